@@ -1,0 +1,31 @@
+# Clearwater-OLT build and test entry points
+
+CW_ROOT := $(abspath .)
+BUILD := $(CW_ROOT)/build
+PYTHON ?= python3
+
+include tools/tools.mk
+
+# Each unit's fragment adds its test targets to UNIT_TESTS, its lint tops to
+# LINT_TOPS (as top:filelist) and its mutant-eligible units to MUTANT_UNITS.
+UNIT_TESTS :=
+LINT_TOPS :=
+LINT_GPARAMS :=
+
+include $(sort $(wildcard mk/*.mk))
+
+.PHONY: all lint test elab mutants model clean
+
+all: lint test elab
+
+test:
+	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt $(UNIT_TESTS)
+
+lint:
+	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
+
+elab:
+	$(PYTHON) dv/run_elab.py $(LINT_TOPS)
+
+clean:
+	rm -rf $(BUILD)

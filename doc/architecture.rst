@@ -1,0 +1,292 @@
+Clearwater-OLT architecture
+===========================
+
+Clearwater-OLT is the channel termination behind one 50G TDM-PON port. Going
+down, it queues Ethernet frames from the switch fabric, schedules them, builds
+125 us frames, encrypts, LDPC-encodes and scrambles them, and hands 160-bit
+words to the serializer. Going up, it finds bursts in the receiver's samples,
+descrambles and decodes them, parses and decrypts them, reassembles the frames
+and returns them to the fabric. The bandwidth allocator, ranging, the message
+engine and the register and statistics logic sit between the two directions.
+
+Everything runs on ``clk`` at 360 MHz, so a frame is exactly 45,000 cycles and
+there is no clock crossing inside the block. The formats on the ports and the
+line are in the *Clearwater-OLT interface specification*; this document covers
+how the block is built.
+
+Block diagram
+-------------
+
+::
+
+   fabric AXIS 256 -> dsq -> dsf build -> aes (ds) -> enc -> dsf phy -> serializer 160
+                               ^ map        ^ messages
+                              bwa <------- rng <------------+
+                               | descriptors, records       | offsets, serial numbers
+   receiver 160x4 -> usa -----+--> dec -> usd (parse, aes us, reassembly) -> fabric AXIS 256
+                     ^ window commands          | reports, messages
+   CPU AXIS 64 <--------------------------------- msg
+   APB4 -> reg (decode, counters, alarms, shadow banks) -> every unit's config port
+
+Units
+-----
+
+======================== ========= =============================================
+Unit                     Prefix    Job
+======================== ========= =============================================
+Downstream queue manager cw_dsq    Port-ID queues in a shared cell buffer,
+                                   tail drop, hierarchical scheduler
+Downstream framer        cw_dsf    TC frame build; after the encoder, PSBd,
+                                   scrambler and 256-to-160 gearbox
+LDPC encoder             cw_enc    Systematic QC-LDPC encoding
+Upstream burst aligner   cw_usa    Windows, delimiter search, descrambling,
+                                   codeword cutting, late and missing bursts
+LDPC decoder             cw_dec    Layered normalized min-sum
+Upstream deframer        cw_usd    Headers, reports, reassembly
+Bandwidth allocator      cw_bwa    One map per frame
+Ranging and activation   cw_rng    Discovery, round trip, equalization, drift
+Message engine           cw_msg    Downstream queues with retry, upstream capture
+AES-CTR                  cw_aes    Two pipelines down, one up, key slots
+Registers and statistics cw_reg    APB4, counters, alarms, shadow commit
+======================== ========= =============================================
+
+The top is ``cw_olt``. Shared modules live in ``rtl/common``: the RAM wrappers
+``cw_ram_sp`` (one port) and ``cw_ram_1r1w``, the FIFOs ``cw_fifo`` (flops)
+and ``cw_fifo_ram``, the register slice ``cw_pipe``, ``cw_rst_sync`` and the
+HEC modules ``cw_hec_gen`` and ``cw_hec_check``. Numbers live in
+``rtl/include/cw_params.vh``, structure fields in ``cw_formats.vh``, and the
+code tables in the generated ``cw_ldpc_table.vh``.
+
+Parameters
+----------
+
+============= ========= ================================================
+Parameter     Default   Builds
+============= ========= ================================================
+ONU_COUNT     128       16, 256
+ALLOC_COUNT   1024      128, 2048
+PORT_COUNT    4096
+DEC_P         8         2 and 4 (10 Gb/s upstream)
+DSQ_CELLS     8192      1024 (64 KiB, layout build)
+USR_CELLS     65536     1024 (64 KiB, layout build)
+============= ========= ================================================
+
+Cells are 64 bytes. ``DSQ_CELLS`` of 8,192 is the 512 KiB queue buffer.
+``USR_CELLS`` of 65,536 is a 4 MiB reassembly buffer: it holds one open frame
+of the average random mix (about 3.2 KB) on each of 1,024 allocation IDs
+plus egress. It does not guarantee that no frame is dropped when every
+allocation ID leaves a maximum frame open; those drops are counted.
+
+Internal interfaces
+-------------------
+
+Every stream below uses ready/valid unless it says otherwise. Multi-bit
+sideband fields are valid with ``valid``. Field packings are in
+``cw_formats.vh``.
+
+Frame stream, queue manager to framer (``dsq_ds_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Whole frames, one after another. The framer may hold ``ready`` low at any
+point, including inside a frame, which is how it fragments a frame across TC
+frames.
+
+============== ===== ==========================================================
+Signal         Width Meaning
+============== ===== ==========================================================
+dsq_ds_valid   1
+dsq_ds_ready   1
+dsq_ds_data    256   Frame bytes, byte 0 of the frame in byte 0 of its first beat
+dsq_ds_last    1     Last beat of the frame
+dsq_ds_port    12    Port ID, constant over the frame
+dsq_ds_length  14    Frame length in bytes, constant over the frame
+dsq_ds_onu     8     ONU of the port ID
+dsq_ds_crypt   1     The port ID is marked for encryption
+dsq_backlog    1     Level, not qualified by valid: some queue holds a frame
+                     that has not been fully sent on this stream
+============== ===== ==========================================================
+
+TC stream, framer to AES to encoder (``tc_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The TC frame, 20,612 words per frame, in order.
+
+================ ===== ========================================================
+Signal           Width Meaning
+================ ===== ========================================================
+\*_tc_valid      1
+\*_tc_ready      1
+\*_tc_data       256   TC frame bytes
+\*_tc_first      1     First word of a TC frame
+\*_tc_last       1     Last word of a TC frame
+\*_tc_frame      51    Frame counter of this TC frame
+\*_tc_crypt      4     Per 8-byte lane: the lane holds encrypted payload
+\*_tc_onu        16    Per 16-byte block (bits 7:0 block 0): ONU of the payload
+\*_tc_key        2     Per 16-byte block: key slot of the payload
+================ ===== ========================================================
+
+The framer drives ``dsf_tc_*``; the AES unit drives ``aes_tc_*`` with the same
+timing and clear sideband. Without the AES unit the top connects the framer
+to the encoder directly, and the framer marks nothing for encryption.
+
+Coded stream, encoder to framer PHY (``enc_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each codeword is its information words unchanged followed by 336 parity bytes
+(10 full words and one with 16 bytes): 68 words for a full codeword, 46 for
+the shortened one.
+
+================ ===== ========================================================
+Signal           Width Meaning
+================ ===== ========================================================
+enc_valid        1
+enc_ready        1
+enc_data         256
+enc_bytes        6     Valid bytes, from byte 0: 32, or 16 on a codeword's
+                       last word
+enc_cw_last      1     Last word of a codeword
+enc_frame_first  1     First word of a frame
+enc_frame_last   1     Last word of a frame
+enc_frame        51    Frame counter
+================ ===== ========================================================
+
+Map stream, allocator to framer (``bwa_map_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Maps in frame order, one per frame, starting with map 0 after
+initialization. The allocator builds map *N+1* after the frame sync of frame
+*N*. The framer keeps two maps: it accepts a new map while it is still reading
+the previous one, and starts TC frame *N* only when map *N* is complete.
+
+============= ===== ===========================================================
+Signal        Width Meaning
+============= ===== ===========================================================
+bwa_map_valid 1
+bwa_map_ready 1
+bwa_map_data  64    One allocation structure, HEC included
+bwa_map_last  1     Last beat of the map
+bwa_map_empty 1     With last: the map is empty and this beat carries nothing
+============= ===== ===========================================================
+
+Frame sync (``dsf_sync``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dsf_sync`` is a one-cycle pulse in the cycle in which the first PSBd byte of
+a frame is handed to the serializer, with ``dsf_sync_frame`` (51 bits) the
+number of that frame. Every time base in the block derives from it.
+
+Burst descriptors, allocator to aligner (``bwa_desc_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One descriptor per expected burst or quiet sub-window, in line-time order,
+``CW_DESC_W`` bits packed as ``{seq, frame, start, length, onu, rate, msg,
+kind}``.
+
+========== ===== ==============================================================
+Field      Width Meaning
+========== ===== ==============================================================
+seq        16    Sequence number, +1 per descriptor
+frame      16    Upstream frame number
+start      17    Data or ranging burst: unit of the first FEC data bit; quiet
+                 sub-window: first unit
+length     20    Burst: coded length L in bytes; quiet sub-window: units
+onu        8     ONU ID (0xFF for a quiet sub-window)
+rate       1     0 for 10 Gb/s, 1 for 25 Gb/s
+msg        1     The burst has a message slot
+kind       2     0 data burst, 1 quiet sub-window, 2 ranging burst
+========== ===== ==============================================================
+
+Allocation records, allocator to deframer (``bwa_rec_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every data or ranging descriptor, one burst record followed by one record
+per allocation, ``CW_REC_W`` bits packed as ``{seq, size, alloc, onu, msg,
+last, kind}``. Quiet sub-windows have no records.
+
+========== ===== ==============================================================
+Field      Width Meaning
+========== ===== ==============================================================
+seq        16    Sequence number of the descriptor
+size       17    Burst record: information bytes / 8 without pad; allocation
+                 record: payload words of 8 bytes
+alloc      12    Allocation ID (allocation record)
+onu        8     ONU ID
+msg        1     Burst record: the burst has a message slot
+last       1     Last record of the burst
+kind       1     0 burst record, 1 allocation record
+========== ===== ==============================================================
+
+Both FIFOs hold five maximum maps (``5 x 2 x ALLOC_COUNT`` entries) plus the
+records held during decoder latency, because with Teqd of three frames and
+maps at their cap about 4.6 maps can be live at once.
+
+Codeword stream, aligner to decoder (``usa_cw_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Valid only: the decoder must take a word in every cycle it is offered.
+
+============== ===== ==========================================================
+Signal         Width Meaning
+============== ===== ==========================================================
+usa_cw_valid   1
+usa_cw_data    640   160 descrambled samples, sample 0 earliest
+usa_cw_count   8     Valid samples in this word, 1 to 160 (0 in an empty token)
+usa_cw_sop     1     First word of a codeword
+usa_cw_eop     1     Last word of a codeword
+usa_cw_tag     56    Tag, valid with sop
+============== ===== ==========================================================
+
+Samples arrive in line order: the present information bits, the pad bits,
+then the 2,688 parity bits. A full codeword is exactly 108 words. An empty
+token (missing or late burst) is a single word with sop, eop, count 0 and the
+tag's ``empty`` bit set.
+
+Tag fields (``CW_TAG_*``): ``seq`` (16), ``onu`` (8), ``first`` and ``last``
+codeword of the burst, ``empty``, ``info_len`` (11, information bytes of this
+codeword including pad, 8 to 1,824), ``status`` (2: normal, late, missing,
+discovery) and ``offset`` (16, signed arrival offset in bits).
+
+Decoded stream, decoder to deframer (``dec_out_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Codewords and empty tokens in arrival order, information bytes only.
+
+================ ===== ========================================================
+Signal           Width Meaning
+================ ===== ========================================================
+dec_out_valid    1
+dec_out_ready    1
+dec_out_data     256   Information bytes, byte 0 first
+dec_out_bytes    6     Valid bytes in this word (0 in an empty token)
+dec_out_sop      1
+dec_out_eop      1
+dec_out_tag      56    The input tag
+dec_out_result   22    ``iterations`` (4), ``corrected`` (15), ``ok``,
+                       ``forced``, ``dropped``
+================ ===== ========================================================
+
+Reports, deframer to allocator (``usd_rpt_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``usd_rpt_valid``, ``usd_rpt_ready``, ``usd_rpt_alloc`` (12) and
+``usd_rpt_words`` (24). Reports from uncorrectable codewords are not sent.
+
+Configuration port (``<unit>_cfg_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register unit reaches each unit through one request at a time.
+
+============== ===== ==========================================================
+Signal         Width Meaning
+============== ===== ==========================================================
+cfg_req        1     Held high until ack
+cfg_write      1
+cfg_addr       20    Byte address inside the unit
+cfg_wdata      32
+cfg_ack        1     One-cycle pulse, at most 12 cycles after req rises
+cfg_rdata      32    With ack
+cfg_error      1     With ack: unmapped address or refused write
+============== ===== ==========================================================
+
+Each unit also drives ``<unit>_init_done``, high from the end of its
+initialization until the next reset.
