@@ -1,0 +1,16 @@
+# Tool commands. Everything outside tools/ calls these variables.
+
+# simulator: compile and run in one step, exits 1 on $error or a failed assertion
+SIM := poppy sim
+SIM_FLAGS := --timescale 1ns/1ps
+
+# simulator run from a random two-state initial state of the design under test
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# synthesis lint: refuses latches, combinational loops, undriven and multiply driven nets
+ELAB := gatesyn lint
+ELAB_FLAGS := --rules chip --no-latches
+
+# synthesis and equivalence, used by the layout flow
+SYNTH := gatesyn
+EQUIV := eqcheck
