@@ -135,7 +135,8 @@ win_rate       out   1     0 for 10 Gb/s, 1 for 25 Gb/s
 ============== ===== ===== ====================================================
 
 Commands come in line-time order, at least 2,000 cycles before the window
-opens. For each command the receiver resets its clock recovery at the start
+opens, with at most 64 commands outstanding (issued, and their window's first
+word not yet delivered), so a receiver queue of 64 commands suffices. For each command the receiver resets its clock recovery at the start
 unit and then delivers exactly ceil(length x bits per unit / 160) words, the
 first with ``rx_start``. Word *k* of a window holds the line bits from
 ``start x bits_per_unit + 160k`` onward, counted within the upstream frame, so
@@ -229,9 +230,10 @@ Offset Bytes Content
 ====== ===== ==================================================================
 0      10    Sync pattern 0x5A3C_F0E1_96C3_0F87_A55A
 10     8     Frame counter structure: bits 63:13 frame counter (51 bits), HEC
-18     8     PON ID structure: bits 63:32 PON ID register, bits 31:13 zero, HEC
-26     8     Operation structure: bits 63:56 profile register, bits 55:13
-             zero, HEC
+18     8     PON ID structure: bits 63:32 the framer's PON_ID register, bits
+             31:13 zero, HEC
+26     8     Operation structure: bits 63:56 the framer's PROFILE register,
+             bits 55:13 zero, HEC
 ====== ===== ==================================================================
 
 The frame counter starts at 0 with the first frame after reset and increments
@@ -271,10 +273,10 @@ TC header:
 ======= ============ ==========================================================
 Bits    Field        Meaning
 ======= ============ ==========================================================
-63:52   map_count    Allocation structures in the map partition (0 to 4,095)
-51:44   msg_count    Messages in the message partition (0 to 255)
-43:28   frame        Frame counter, low 16 bits
-27:13   reserved     0
+63:51   map_count    Allocation structures in the map partition (0 to 4,096)
+50:43   msg_count    Messages in the message partition (0 to 255)
+42:27   frame        Frame counter, low 16 bits
+26:13   reserved     0
 12:0    hec
 ======= ============ ==========================================================
 
@@ -333,10 +335,14 @@ Time units and frames
 ~~~~~~~~~~~~~~~~~~~~~
 
 Upstream time is counted in units of 1.6 ns, 78,125 per frame. A unit is 16
-bits (2 bytes) at 10 Gb/s and 40 bits (5 bytes) at 25 Gb/s. Upstream frame
-*N* begins at the line time of downstream frame *N* plus the equalization
-target Teqd (a register, a whole number of frames from 0 to 3). An ONU applies its
-equalization delay so that its bursts arrive at the units the map gave.
+bits (2 bytes) at 10 Gb/s and 40 bits (5 bytes) at 25 Gb/s. The block's time
+base starts at T0, the cycle in which the serializer takes the first word of
+downstream frame 0. Upstream frame *N* begins (N + Teqd) x 45,000 cycles after
+T0, where Teqd is the equalization target (a register, a whole number of
+frames from 0 to 3), and unit *u* of it begins 0.576 u cycles later. An ONU
+applies its equalization delay so that its bursts arrive at the units the map
+gave. The map in downstream frame *N* is complete at least 9,000 cycles before
+upstream frame *N* begins.
 
 Bursts
 ~~~~~~

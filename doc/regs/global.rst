@@ -9,8 +9,6 @@ Offset  Name          Type Description
 0x008   CONTROL       RW   Bits 1:0 Teqd in frames (0 to 3); bit 8 hard-decision
                            receiver (decoder ignores reliability bits)
 0x00C   FRAME         RO   Downstream frame counter, low 32 bits
-0x010   PON_ID        RW   PON ID sent in the PSBd
-0x014   PROFILE       RW   Bits 7:0 profile byte sent in the PSBd
 0x020   ALARM         W1C  Sticky alarms, one bit each (see Statistics)
 0x024   ALARM_MASK    RW   1 enables the alarm into ``irq``; reset 0
 ======= ============= ==== ======================================================

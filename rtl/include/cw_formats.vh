@@ -10,11 +10,11 @@ localparam CW_HDR_W = 64;
 
 // TC frame header
 localparam CW_TCH_MAP_COUNT_HI = 63;
-localparam CW_TCH_MAP_COUNT_LO = 52;
-localparam CW_TCH_MSG_COUNT_HI = 51;
-localparam CW_TCH_MSG_COUNT_LO = 44;
-localparam CW_TCH_FRAME_HI = 43;
-localparam CW_TCH_FRAME_LO = 28;
+localparam CW_TCH_MAP_COUNT_LO = 51;
+localparam CW_TCH_MSG_COUNT_HI = 50;
+localparam CW_TCH_MSG_COUNT_LO = 43;
+localparam CW_TCH_FRAME_HI = 42;
+localparam CW_TCH_FRAME_LO = 27;
 
 // allocation structure (map)
 localparam CW_AS_ALLOC_HI = 63;
