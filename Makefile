@@ -10,7 +10,7 @@ include tools/tools.mk
 # LINT_TOPS (as top:filelist) and its mutant-eligible units to MUTANT_UNITS.
 UNIT_TESTS :=
 LINT_TOPS :=
-LINT_GPARAMS :=
+ELAB_TOPS = $(LINT_TOPS)
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -25,7 +25,7 @@ lint:
 	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
 
 elab:
-	$(PYTHON) dv/run_elab.py $(LINT_TOPS)
+	ELAB_CMD="$(ELAB) $(ELAB_FLAGS)" $(PYTHON) dv/run_elab.py $(ELAB_TOPS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+-F ../../rtl/common/common.f
+../checkers/cw_fifo_checker.sv
+tb_common.sv
