@@ -1,0 +1,2 @@
+mutants:
+	$(PYTHON) dv/mutants/run.py
