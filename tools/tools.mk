@@ -14,3 +14,9 @@ ELAB_FLAGS := --rules chip --no-latches
 # synthesis and equivalence, used by the layout flow
 SYNTH := gatesyn
 EQUIV := eqcheck
+
+# every tool above must be on PATH
+tools-check:
+	@for tool in poppy gatesyn; do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@echo "tools present"
+.PHONY: tools-check
