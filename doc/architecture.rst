@@ -77,6 +77,77 @@ of the average random mix (about 3.2 KB) on each of 1,024 allocation IDs
 plus egress. It does not guarantee that no frame is dropped when every
 allocation ID leaves a maximum frame open; those drops are counted.
 
+Downstream path
+---------------
+
+The queue manager stores fabric frames in 64-byte cells of a one-port
+512-bit RAM. Even cycles are write slots and odd cycles read slots, so each
+direction gets 92 Gb/s. A frame is accepted or dropped at its first beat: its
+port ID's byte count must be under its threshold and the free cells above a
+reserve of one maximum frame. The scheduler serves backlogged ONUs by deficit
+weighted round robin, the highest backlogged class of that ONU by strict
+priority, and that class's port IDs by deficit round robin. Each level keeps a
+ring of backlogged members, so no decision searches a table.
+
+The framer builds TC frame *N* as soon as frame *N-1* is built and map *N* is
+complete. It runs ahead of the line by the depth of the buffers behind it, so
+the serializer never waits for a frame boundary. The encoder appends parity to
+every 57 (or, for the last codeword, 35) words, and the PHY stage inserts the
+PSBd, scrambles and packs bytes into 160-bit words. Frame sync is the cycle in
+which the PSBd of a frame leaves, and every time base in the block counts from
+the first one.
+
+Upstream path
+-------------
+
+The allocator's descriptors tell the aligner every expected burst in
+line-time order. The aligner opens a receiver window a preamble margin ahead
+of each, finds the delimiter, descrambles and cuts the coded bytes into
+codewords. A missing or late burst still produces a token with its sequence
+number, so the decoder and deframer stay in step with the map. The decoder
+buffers four codewords ahead of an engine that holds two and returns results
+in arrival order. The deframer matches every codeword's tag to the allocation
+records, parses headers, sends queue reports to the allocator and reassembles
+frames per port ID in a shared cell buffer.
+
+Flow control and errors
+-----------------------
+
+=============================== ============== ================================
+Interface                       Flow control   Overload or error
+=============================== ============== ================================
+Fabric to queue manager         TREADY         Frame dropped at its first beat
+                                               by threshold, counted
+Framer to serializer            ready/valid    Never underruns once started
+Receiver to decoder input       none           Forced stop frees a slot; a
+                                               codeword with no slot becomes a
+                                               tagged placeholder, counted
+Decoder to deframer to fabric   ready/valid    The decoder engine pauses when
+                                               its output buffer is full
+Reassembly to fabric            TREADY         Buffer full drops the arriving
+                                               frame, counted per port ID
+CPU to message engine           TREADY         A full queue refuses with an
+                                               event
+=============================== ============== ================================
+
+Frames leave once and in order per port ID, or leave marked errored, or are
+counted. Codewords leave the decoder in arrival order with their tags. Every
+drop has a counter.
+
+Reset and initialization
+------------------------
+
+``rst_n`` is synchronized inside the block and resets everything,
+configuration included. There is one clock domain, so there is no partial
+reset. After release each unit clears the state it keeps in RAM and then
+raises its ``init_done``. Tables with a free list use a watermark (cells above
+it have never been used), so the largest table that must be written entry by
+entry is the 4,096-entry port-ID state, and the block is ready within 8,320
+cycles. Until every unit is ready the top holds ``s_ds_tready``,
+``s_cpu_tready``, ``ser_valid``, ``m_us_tvalid``, ``m_cpu_tvalid`` and
+``win_valid`` low and ignores ``rx_valid``, and APB answers PSLVERR except for
+a read of the status register.
+
 Internal interfaces
 -------------------
 
