@@ -14,9 +14,12 @@ ELAB_TOPS = $(LINT_TOPS)
 
 include $(sort $(wildcard mk/*.mk))
 
-.PHONY: all lint test elab mutants model clean
+.PHONY: all check lint test elab mutants model clean
 
-all: lint test elab
+all: check
+
+# what CI runs
+check: lint test elab mutants
 
 test:
 	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt $(UNIT_TESTS)
