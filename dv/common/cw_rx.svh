@@ -1,0 +1,316 @@
+// Burst-mode receiver model: window queue, line composition, channel errors
+
+class cw_window;
+  bit quiet;
+  longint unsigned frame;
+  int unsigned start;
+  int unsigned length;
+  bit rate;
+  longint unsigned issue_cycle;
+  longint unsigned open_millicycle;
+endclass
+
+class cw_rx_model;
+  virtual cw_rx_if vif;
+  cw_window windows[$];
+  cw_line_burst bursts[$];
+  longint unsigned cycle;
+  longint unsigned t0_cycle;
+  bit t0_known;
+  int teqd = 1;
+  int guard_bits_10g = 0;
+  int guard_bits_25g = 0;
+
+  // channel
+  real ber = 0.0;
+  bit soft_channel;
+  bit noise_outside = 1;
+
+  // results
+  int unsigned errors;
+  int unsigned windows_seen;
+  int unsigned windows_delivered;
+  longint unsigned words_delivered;
+  int unsigned bursts_placed;
+  int unsigned bursts_delivered;
+  int unsigned bit_errors;
+  int unsigned max_outstanding;
+  int unsigned late_placements;
+  bit have_last_window;
+  longint last_window_end_units;
+  int unsigned overlap_checks;
+
+  function new(virtual cw_rx_if rx_vif);
+    vif = rx_vif;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= 20) $error("receiver: %s", text);
+  endfunction
+
+  function void reset();
+    windows.delete();
+    bursts.delete();
+    t0_known = 0;
+    have_last_window = 0;
+    interval_first.delete();
+    interval_end.delete();
+    interval_onu.delete();
+  endfunction
+
+  function void set_t0(longint unsigned t0);
+    t0_cycle = t0;
+    t0_known = 1;
+  endfunction
+
+  static function int bits_per_unit(bit rate);
+    return rate ? 8 * CW_US_BYTES_PER_UNIT_25G : 8 * CW_US_BYTES_PER_UNIT_10G;
+  endfunction
+
+  // Line time of a unit in millicycles: 0.576 cycles per unit
+  function longint unsigned unit_millicycle(longint unsigned frame, longint unsigned unit);
+    return (t0_cycle + (frame + teqd) * CW_FRAME_CYCLES) * 1000 + 576 * unit;
+  endfunction
+
+  // A sample from a Gaussian channel, as the decoder reference model draws them
+  function u8 channel(u8 sample, ref int flips);
+    bit value = sample[3];
+    if (soft_channel) begin
+      real u1 = (real'($urandom) + 1.0) / 4294967297.0;
+      real u2 = real'($urandom) / 4294967296.0;
+      real noise = $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+      real y = (value ? -1.0 : 1.0) + sigma * noise;
+      int reliability = $rtoi((y < 0 ? -y : y) / 0.25);
+      if (reliability > 7) reliability = 7;
+      if ((y < 0) != value) flips++;
+      return {4'd0, y < 0, reliability[2:0]};
+    end
+    return sample;
+  endfunction
+
+  real sigma;
+
+  function void set_channel(real input_ber, bit soft_values);
+    real low = 0.0, high = 10.0;
+    ber = input_ber;
+    soft_channel = soft_values;
+    if (ber <= 0.0) begin
+      soft_channel = 0;
+      return;
+    end
+    for (int i = 0; i < 100; i++) begin
+      real mid = 0.5 * (low + high);
+      real tail = 0.5 * erfc(mid / $sqrt(2.0));
+      if (tail > ber) low = mid;
+      else high = mid;
+    end
+    sigma = 1.0 / (0.5 * (low + high));
+  endfunction
+
+  // Abramowitz and Stegun 7.1.26, close enough to set a noise level
+  static function real erfc(real x);
+    real t = 1.0 / (1.0 + 0.3275911 * x);
+    real poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027
+        + t * 1.061405429))));
+    return poly * $exp(-x * x);
+  endfunction
+
+  // An ONU hands over its burst once it has the map. Errors are drawn now,
+  // so that the frames of a lost codeword can be marked before they leave.
+  function void place(cw_onu onu, cw_line_burst burst, cw_burst_fault fault,
+                      longint unsigned cycle);
+    int bpu = bits_per_unit(burst.rate);
+    bit bad[] = new[burst.cw_info.size()];
+    longint first_ps, end_ps;
+    int fec_first = burst.bits - 8 * burst.length;
+    longint unsigned arrival = unit_millicycle(burst.frame, burst.start) / 1000;
+
+    if (cycle + onu.distance_cycles + onu.response_cycles > arrival) begin
+      late_placements++;
+      error($sformatf("ONU %0d had map %0d at cycle %0d, too late for a burst at cycle %0d",
+                      burst.onu, burst.frame, cycle, arrival));
+    end
+
+    // guard and overlap, in picoseconds of line time
+    first_ps = burst.abs_first_bit * (burst.rate ? 40 : 100);
+    end_ps = (burst.abs_first_bit + burst.bits) * (burst.rate ? 40 : 100);
+    if (!burst.missing) check_overlap(burst, first_ps, end_ps);
+
+    // channel errors and soft_channel values, codeword by codeword
+    foreach (burst.cw_info[c]) begin
+      int first = fec_first + 8 * burst.cw_first[c];
+      int last = first + 8 * (burst.cw_info[c] + CW_PARITY_BYTES);
+      int flips = 0;
+      real cw_ber = ber;
+      bit forced = fault != null && fault.corrupt_codeword == c;
+      if (forced) cw_ber = fault.corrupt_ber;
+      if (soft_channel && !forced) begin
+        for (int i = first; i < last; i++) burst.samples[i] = channel(burst.samples[i], flips);
+      end else if (cw_ber > 0.0) begin
+        for (int i = first; i < last; i++)
+        if (real'($urandom) / 4294967296.0 < cw_ber) begin
+          burst.samples[i] ^= 8'h08;
+          flips++;
+        end
+      end
+      burst.cw_errors.push_back(flips);
+      bit_errors += flips;
+
+      // well inside what the decoder corrects: 1 percent of a codeword
+      bad[c] = forced || flips * 100 > (last - first) * 2;
+      if (bad[c]) burst.uncorrectable = 1;
+    end
+    onu.mark_risk(burst, bad);
+    foreach (burst.places[p]) burst.places[p].frame.due_cycle = arrival + burst.bits / 16 + 1000;
+    if (!burst.missing) begin
+      int at = bursts.size();
+      while (at > 0 && bursts[at-1].abs_first_bit * (bursts[at-1].rate ? 40 : 100) > first_ps)
+        at--;
+      bursts.insert(at, burst);
+    end
+    bursts_placed++;
+  endfunction
+
+  // Bursts on the line, in time order, must keep the guard time between them.
+  longint interval_first[$];
+  longint interval_end[$];
+  int interval_onu[$];
+
+  function void check_overlap(cw_line_burst burst, longint first_ps, longint end_ps);
+    int guard_ps = burst.rate ? guard_bits_25g * 40 : guard_bits_10g * 100;
+    int at = interval_first.size();
+    while (at > 0 && interval_first[at-1] > first_ps) at--;
+    if (at > 0 && interval_end[at-1] + guard_ps > first_ps)
+      error($sformatf("burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
+                      burst.onu, burst.frame, burst.start, interval_onu[at-1]));
+    if (at < interval_first.size() && end_ps + guard_ps > interval_first[at])
+      error($sformatf("burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
+                      burst.onu, burst.frame, burst.start, interval_onu[at]));
+    interval_first.insert(at, first_ps);
+    interval_end.insert(at, end_ps);
+    interval_onu.insert(at, burst.onu);
+    overlap_checks++;
+    if (interval_first.size() > 4096) begin
+      void'(interval_first.pop_front());
+      void'(interval_end.pop_front());
+      void'(interval_onu.pop_front());
+    end
+  endfunction
+
+  function longint unsigned frame_from_low(bit [15:0] low);
+    longint unsigned now = 0;
+    longint unsigned candidate;
+    if (cycle > t0_cycle) now = (cycle - t0_cycle) / CW_FRAME_CYCLES;
+    candidate = {now[63:16], low};
+    if (candidate + 32768 < now) candidate += 65536;
+    return candidate;
+  endfunction
+
+  task monitor_windows();
+    forever begin
+      @(posedge vif.clk);
+      cycle++;
+      if (vif.win_valid === 1'b1) take_window();
+    end
+  endtask
+
+  function void take_window();
+    cw_window window = new;
+    longint end_units, start_units;
+    window.quiet = vif.win_quiet;
+    window.frame = frame_from_low(vif.win_frame);
+    window.start = vif.win_start;
+    window.length = vif.win_length;
+    window.rate = vif.win_rate;
+    window.issue_cycle = cycle;
+    windows_seen++;
+    if (!t0_known) begin
+      error("window command before the first downstream word");
+      return;
+    end
+    if (window.start >= CW_US_UNITS_PER_FRAME) error($sformatf("window start %0d", window.start));
+    window.open_millicycle = unit_millicycle(window.frame, window.start);
+    if (window.open_millicycle < (cycle + 2000) * 1000)
+      error($sformatf("window at frame %0d unit %0d issued only %0d cycles ahead", window.frame,
+                      window.start, longint'(window.open_millicycle / 1000) - longint'(cycle)));
+    start_units = longint'(window.frame) * CW_US_UNITS_PER_FRAME + window.start;
+    end_units = start_units + window.length;
+    if (have_last_window && start_units < last_window_end_units)
+      error($sformatf("window at frame %0d unit %0d overlaps or precedes the previous one",
+                      window.frame, window.start));
+    have_last_window = 1;
+    last_window_end_units = end_units;
+    windows.push_back(window);
+    if (windows.size() > max_outstanding) max_outstanding = windows.size();
+    if (windows.size() > 64) error("more than 64 window commands outstanding");
+  endfunction
+
+  function u8 sample_at(longint abs_bit, bit rate);
+    foreach (bursts[i]) begin
+      cw_line_burst burst = bursts[i];
+      if (abs_bit >= burst.abs_first_bit && abs_bit < burst.abs_first_bit + burst.bits) begin
+        if (burst.rate != rate) begin
+          error("window rate differs from the burst rate");
+          return 0;
+        end
+        return burst.samples[abs_bit-burst.abs_first_bit];
+      end
+    end
+    if (!noise_outside) return 0;
+    return u8'($urandom_range(15, 0));
+  endfunction
+
+  // Words go out at the line rate: word k once its last bit has arrived.
+  task deliver();
+    vif.rx_valid <= 0;
+    vif.rx_start <= 0;
+    vif.rx_data  <= '0;
+    forever begin
+      @(posedge vif.clk);
+      vif.rx_valid <= 0;
+      vif.rx_start <= 0;
+      if (windows.size() != 0 && (cycle + 1) * 1000 >= windows[0].open_millicycle) begin
+        cw_window window = windows.pop_front();
+        int bpu = bits_per_unit(window.rate);
+        int words = (window.length * bpu + 159) / 160;
+        longint unsigned word_millicycles = window.rate ? 2304 : 5760;
+        longint base_bit = (longint'(window.frame) * CW_US_UNITS_PER_FRAME + window.start) * bpu;
+        windows_delivered++;
+        drop_old_bursts(base_bit, window.rate);
+        for (int k = 0; k < words; k++) begin
+          bit [639:0] data;
+          longint unsigned due = window.open_millicycle + (k + 1) * word_millicycles;
+          while ((cycle + 1) * 1000 < due) begin
+            @(posedge vif.clk);
+            vif.rx_valid <= 0;
+            vif.rx_start <= 0;
+          end
+          for (int i = 0; i < 160; i++) data[4*i+:4] = sample_at(base_bit + 160 * k + i,
+                                                                 window.rate);
+          vif.rx_valid <= 1;
+          vif.rx_start <= k == 0;
+          vif.rx_data  <= data;
+          words_delivered++;
+          if (k != words - 1) begin
+            @(posedge vif.clk);
+            vif.rx_valid <= 0;
+            vif.rx_start <= 0;
+          end
+        end
+      end
+    end
+  endtask
+
+  function void drop_old_bursts(longint base_bit, bit rate);
+    int scale = rate ? 40 : 100;
+    while (bursts.size() != 0) begin
+      cw_line_burst burst = bursts[0];
+      int burst_scale = burst.rate ? 40 : 100;
+      if ((burst.abs_first_bit + burst.bits) * burst_scale < base_bit * scale - 1000000) begin
+        void'(bursts.pop_front());
+        bursts_delivered++;
+      end else break;
+    end
+  endfunction
+endclass

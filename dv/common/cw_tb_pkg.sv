@@ -1,0 +1,18 @@
+// Top-level testbench classes: agents, ONU and receiver models, OLT model
+package cw_tb_pkg;
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_ldpc_table.vh"
+
+  `include "cw_util.svh"
+  `include "cw_ldpc.svh"
+  `include "cw_frame.svh"
+  `include "cw_ser.svh"
+  `include "cw_scoreboard.svh"
+  `include "cw_ds_parser.svh"
+  `include "cw_onu.svh"
+  `include "cw_rx.svh"
+  `include "cw_axis.svh"
+  `include "cw_apb.svh"
+  `include "cw_line_model.svh"
+endpackage

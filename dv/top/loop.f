@@ -1,0 +1,2 @@
+-F ../common/classes.f
+tb_loop.sv
