@@ -9,6 +9,7 @@ class cw_axis_source;
   int unsigned frames_sent;
   longint unsigned bytes_sent;
   bit active = 1;
+  bit busy;
 
   function new(virtual cw_axis_if axis_vif);
     vif = axis_vif;
@@ -34,7 +35,9 @@ class cw_axis_source;
         @(posedge vif.clk);
         continue;
       end
+      busy = 1;
       send(pending.pop_front());
+      busy = 0;
     end
   endtask
 

@@ -27,6 +27,7 @@ class cw_line_burst;
   int info_bytes;
   bit missing;
   bit late;
+  bit lost;
   bit uncorrectable;
 endclass
 
@@ -38,6 +39,7 @@ class cw_burst_fault;
   int late_bits;
   int delimiter_errors;
   int corrupt_codeword = -1;
+  bit expect_loss;
   real corrupt_ber = 0.2;
 endclass
 
@@ -155,7 +157,7 @@ class cw_onu;
 
   // Frames with a fragment in an allocation that a lost codeword touches
   function void mark_risk(cw_line_burst burst, bit bad[]);
-    bit all = burst.missing || burst.late || bad[0];
+    bit all = burst.missing || burst.late || burst.lost || bad[0];
     foreach (burst.places[p]) begin
       int g = burst.places[p].alloc_index;
       int first = burst.alloc_start[g];
@@ -310,6 +312,7 @@ class cw_onu;
       burst.missing = fault.missing;
       burst.abs_first_bit += fault.late_bits;
       burst.late = fault.late_bits != 0;
+      burst.lost = fault.expect_loss;
     end
     burst.alloc_start = alloc_start;
     burst.info_bytes = info.size();

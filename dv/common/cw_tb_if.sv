@@ -60,3 +60,9 @@ interface cw_cpu_if (
   logic [63:0] m_tdata;
   logic        m_tlast;
 endinterface
+
+interface cw_reset_if (
+    input logic clk
+);
+  logic rst_n;
+endinterface

@@ -15,4 +15,6 @@ package cw_tb_pkg;
   `include "cw_axis.svh"
   `include "cw_apb.svh"
   `include "cw_line_model.svh"
+  `include "cw_regs.svh"
+  `include "cw_env.svh"
 endpackage

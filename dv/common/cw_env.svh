@@ -1,0 +1,236 @@
+// Top-level environment: every agent and model around one cw_olt
+
+class cw_onu_setup;
+  int onu_id;
+  bit rate;
+  int distance_cycles = 2000;
+  int preamble_bytes = 16;
+  real drift_bits_per_frame = 0.0;
+  bit [11:0] allocs[$];
+  bit [11:0] us_ports[$];
+  bit [11:0] ds_ports[$];
+endclass
+
+class cw_grant_setup;
+  bit [11:0] alloc;
+  int unsigned start;
+  int unsigned size;
+endclass
+
+class cw_env;
+  virtual cw_axis_if ds_vif;
+  virtual cw_axis_if us_vif;
+  virtual cw_ser_if ser_vif;
+  virtual cw_rx_if rx_vif;
+  virtual cw_apb_if apb_vif;
+  virtual cw_cpu_if cpu_vif;
+  virtual cw_reset_if reset_vif;
+
+  cw_axis_source source;
+  cw_axis_monitor ds_monitor;
+  cw_axis_sink sink;
+  cw_axis_monitor us_monitor;
+  cw_ser_model ser;
+  cw_rx_model rx;
+  cw_apb_agent apb;
+  cw_cpu_watch cpu;
+  cw_scoreboard scoreboard;
+  cw_regs regs;
+  cw_cw_dump dump;
+  cw_onu onus[$];
+  cw_onu_setup onu_setups[$];
+  cw_grant_setup grants[$];
+
+  int teqd = 1;
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  longint unsigned release_cycle;
+  longint unsigned ready_cycle;
+  longint unsigned first_open_cycle;
+  longint unsigned last_closed_cycle;
+  bit in_init;
+
+  function new(virtual cw_axis_if ds, virtual cw_axis_if us, virtual cw_ser_if ser_port,
+               virtual cw_rx_if rx_port, virtual cw_apb_if apb_port, virtual cw_cpu_if cpu_port,
+               virtual cw_reset_if reset_port, string dump_path);
+    ds_vif = ds;
+    us_vif = us;
+    ser_vif = ser_port;
+    rx_vif = rx_port;
+    apb_vif = apb_port;
+    cpu_vif = cpu_port;
+    reset_vif = reset_port;
+    scoreboard = new;
+    source = new(ds);
+    ds_monitor = new("fabric downstream", ds, 0);
+    ds_monitor.scoreboard = scoreboard;
+    sink = new(us);
+    us_monitor = new("fabric upstream", us, 1);
+    us_monitor.scoreboard = scoreboard;
+    ser = new(ser_port);
+    rx = new(rx_port);
+    apb = new(apb_port);
+    cpu = new(cpu_port);
+    regs = new(apb);
+    dump = new(dump_path);
+  endfunction
+
+  function void check(bit condition, string text);
+    if (condition) passed++;
+    else begin
+      failed++;
+      if (failed <= 20) $error("test: %s", text);
+    end
+  endfunction
+
+  function cw_onu add_onu(cw_onu_setup setup);
+    cw_onu onu = new($sformatf("onu%0d", setup.onu_id), setup.onu_id, setup.rate);
+    onu.distance_cycles = setup.distance_cycles;
+    onu.preamble_bytes = setup.preamble_bytes;
+    onu.drift_bits_per_frame = setup.drift_bits_per_frame;
+    foreach (setup.allocs[i]) onu.add_alloc(setup.allocs[i], setup.us_ports[i]);
+    foreach (setup.ds_ports[i]) onu.own_port(setup.ds_ports[i]);
+    onu.rx = rx;
+    onu.scoreboard = scoreboard;
+    onu.dump = dump;
+    if (onus.size() == 0) begin
+      onu.parser.dump = dump;
+      scoreboard.idle_watcher = setup.onu_id;
+    end
+    ser.listeners.push_back(onu.parser);
+    onus.push_back(onu);
+    onu_setups.push_back(setup);
+    return onu;
+  endfunction
+
+  // Port states while the block initializes, one cycle at a time
+  task watch_ports();
+    forever begin
+      @(posedge ds_vif.clk);
+      cycle++;
+      if (reset_vif.rst_n !== 1'b1) continue;
+      if (ds_vif.tready === 1'b1 || us_vif.tvalid === 1'b1 || ser_vif.valid === 1'b1
+          || rx_vif.win_valid === 1'b1 || cpu_vif.s_tready === 1'b1
+          || cpu_vif.m_tvalid === 1'b1) begin
+        if (first_open_cycle == 0) first_open_cycle = cycle;
+      end
+    end
+  endtask
+
+  task start_agents();
+    fork
+      watch_ports();
+      source.run();
+      ds_monitor.run();
+      sink.run();
+      us_monitor.run();
+      ser.run();
+      rx.monitor_windows();
+      rx.deliver();
+      cpu.run();
+      t0_watch();
+    join_none
+  endtask
+
+  task t0_watch();
+    forever begin
+      @(posedge ser_vif.clk);
+      if (ser.started && !rx.t0_known) rx.set_t0(ser.t0_cycle);
+    end
+  endtask
+
+  // Everything inside the block and on the line is lost with a reset
+  task assert_reset(int hold_cycles = 20);
+    apb.idle();
+    reset_vif.rst_n <= 0;
+    @(posedge ds_vif.clk);
+    scoreboard.reset();
+    ser.reset();
+    rx.reset();
+    foreach (onus[i]) onus[i].reset();
+    ds_monitor.reset();
+    us_monitor.reset();
+    repeat (hold_cycles) @(posedge ds_vif.clk);
+  endtask
+
+  task reset_and_wait(output bit ready, input int hold_cycles = 20);
+    assert_reset(hold_cycles);
+    release_and_wait(ready);
+  endtask
+
+  // Release, then wait for the ready bit with reads of STATUS and ID. Every
+  // port must stay closed, and APB must refuse, until ready.
+  task release_and_wait(output bit ready);
+    bit [31:0] value;
+    bit slverr;
+    int polls = 0;
+    ready = 0;
+    reset_vif.rst_n <= 1;
+    @(posedge ds_vif.clk);
+    release_cycle = cycle;
+    first_open_cycle = 0;
+    last_closed_cycle = 0;
+    forever begin
+      longint unsigned asked = cycle;
+      regs.read(CW_UNIT_GLOBAL, 20'h004, value, slverr);
+      polls++;
+      if (value[0] === 1'b1) break;
+      last_closed_cycle = asked;
+      check(!slverr, "STATUS read refused during initialization");
+      if (polls % 8 == 0) begin
+        regs.read(CW_UNIT_GLOBAL, 20'h000, value, slverr);
+        check(slverr && value == 0, "ID read answered during initialization");
+        last_closed_cycle = cycle - 1;
+      end
+      if (cycle - release_cycle > 2 * CW_INIT_CYCLES_MAX) begin
+        check(0, "ready bit never set");
+        return;
+      end
+    end
+    ready = 1;
+    ready_cycle = cycle;
+    check(ready_cycle - release_cycle <= CW_INIT_CYCLES_MAX + 8,
+          $sformatf("ready %0d cycles after reset release", ready_cycle - release_cycle));
+    check(first_open_cycle == 0 || first_open_cycle > last_closed_cycle,
+          $sformatf("a port opened at cycle %0d, before the block was ready (cycle %0d)",
+                    first_open_cycle - release_cycle, last_closed_cycle - release_cycle));
+    regs.read(CW_UNIT_GLOBAL, 20'h000, value, slverr);
+    check(!slverr && value == 32'h4357_0100, $sformatf("ID reads 0x%08h", value));
+  endtask
+
+  task configure();
+    bit slverr;
+    bit [31:0] value;
+    regs.write(CW_UNIT_GLOBAL, 20'h008, teqd, slverr);
+    check(!slverr, "CONTROL write refused");
+    regs.read(CW_UNIT_GLOBAL, 20'h008, value, slverr);
+    check(!slverr && value[1:0] == teqd, $sformatf("CONTROL reads 0x%08h", value));
+    rx.teqd = teqd;
+    foreach (onu_setups[i]) regs.setup_onu(onu_setups[i], this);
+    foreach (grants[i]) regs.add_grant(grants[i], this);
+    regs.commit(this);
+  endtask
+
+  function void final_report(longint unsigned until_cycle);
+    dump.close();
+    scoreboard.final_check(until_cycle);
+    scoreboard.report();
+    check(ser.underruns == 0, $sformatf("serializer saw %0d cycles of ready without valid",
+                                        ser.underruns));
+    check(rx.errors == 0, $sformatf("%0d receiver model errors", rx.errors));
+    check(cpu.errors == 0, "CPU channel left its closed state");
+    check(apb.errors == 0, "APB accesses over 16 cycles");
+    check(ds_monitor.errors == 0 && us_monitor.errors == 0, "fabric protocol errors");
+    foreach (onus[i]) begin
+      check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
+      check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
+    end
+    $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
+             onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,
+             rx.windows_delivered, rx.words_delivered);
+    passed += scoreboard.passed;
+    failed += scoreboard.failed;
+    $display("%0d passed, %0d failed", passed, failed);
+  endfunction
+endclass

@@ -1,0 +1,4 @@
++incdir+.
+-F ../common/classes.f
+../checkers/cw_stream_checker.sv
+tb_top.sv

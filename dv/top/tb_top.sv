@@ -1,0 +1,149 @@
+// Top-level testbench: cw_olt with its agents, models and scoreboard
+
+`timescale 1ns / 1ps
+
+module tb_top #(
+    parameter ONU_COUNT = 16,
+    parameter ALLOC_COUNT = 128,
+    parameter PORT_COUNT = 4096,
+    parameter DEC_P = 2,
+    parameter DSQ_CELLS = 8192,
+    parameter USR_CELLS = 8192
+);
+  import cw_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  cw_axis_if ds_if (.clk(clk));
+  cw_axis_if us_if (.clk(clk));
+  cw_ser_if ser_if (.clk(clk));
+  cw_rx_if rx_if (.clk(clk));
+  cw_apb_if apb_if (.clk(clk));
+  cw_cpu_if cpu_if (.clk(clk));
+  cw_reset_if reset_if (.clk(clk));
+
+  cw_olt #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .PORT_COUNT (PORT_COUNT),
+      .DEC_P      (DEC_P),
+      .DSQ_CELLS  (DSQ_CELLS),
+      .USR_CELLS  (USR_CELLS)
+  ) u_olt (
+      .clk         (clk),
+      .rst_n       (reset_if.rst_n),
+      .s_ds_tvalid (ds_if.tvalid),
+      .s_ds_tready (ds_if.tready),
+      .s_ds_tdata  (ds_if.tdata),
+      .s_ds_tkeep  (ds_if.tkeep),
+      .s_ds_tlast  (ds_if.tlast),
+      .s_ds_tuser  (ds_if.tuser[11:0]),
+      .m_us_tvalid (us_if.tvalid),
+      .m_us_tready (us_if.tready),
+      .m_us_tdata  (us_if.tdata),
+      .m_us_tkeep  (us_if.tkeep),
+      .m_us_tlast  (us_if.tlast),
+      .m_us_tuser  (us_if.tuser),
+      .ser_valid   (ser_if.valid),
+      .ser_ready   (ser_if.ready),
+      .ser_data    (ser_if.data),
+      .rx_valid    (rx_if.rx_valid),
+      .rx_start    (rx_if.rx_start),
+      .rx_data     (rx_if.rx_data),
+      .win_valid   (rx_if.win_valid),
+      .win_quiet   (rx_if.win_quiet),
+      .win_frame   (rx_if.win_frame),
+      .win_start   (rx_if.win_start),
+      .win_length  (rx_if.win_length),
+      .win_rate    (rx_if.win_rate),
+      .paddr       (apb_if.paddr),
+      .psel        (apb_if.psel),
+      .penable     (apb_if.penable),
+      .pwrite      (apb_if.pwrite),
+      .pwdata      (apb_if.pwdata),
+      .pstrb       (apb_if.pstrb),
+      .pprot       (apb_if.pprot),
+      .prdata      (apb_if.prdata),
+      .pready      (apb_if.pready),
+      .pslverr     (apb_if.pslverr),
+      .s_cpu_tvalid(cpu_if.s_tvalid),
+      .s_cpu_tready(cpu_if.s_tready),
+      .s_cpu_tdata (cpu_if.s_tdata),
+      .s_cpu_tlast (cpu_if.s_tlast),
+      .m_cpu_tvalid(cpu_if.m_tvalid),
+      .m_cpu_tready(cpu_if.m_tready),
+      .m_cpu_tdata (cpu_if.m_tdata),
+      .m_cpu_tlast (cpu_if.m_tlast),
+      .irq         ()
+  );
+
+  // port rules that hold in every test
+  cw_stream_checker #(
+      .WIDTH(256 + 32 + 1 + 13),
+      .NAME ("m_us")
+  ) u_us_checker (
+      .clk  (clk),
+      .rst_n(reset_if.rst_n),
+      .valid(us_if.tvalid),
+      .ready(us_if.tready),
+      .data ({us_if.tdata, us_if.tkeep, us_if.tlast, us_if.tuser})
+  );
+
+  cw_stream_checker #(
+      .WIDTH(160),
+      .NAME ("ser")
+  ) u_ser_checker (
+      .clk  (clk),
+      .rst_n(reset_if.rst_n),
+      .valid(ser_if.valid),
+      .ready(ser_if.ready),
+      .data (ser_if.data)
+  );
+
+  apb_ready_bound :
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
+      apb_if.psel && apb_if.penable |-> ##[0:16] apb_if.pready)
+  else $error("PREADY later than 16 cycles into the access phase");
+
+  win_fields_known :
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
+      rx_if.win_valid |-> !$isunknown({rx_if.win_quiet, rx_if.win_frame, rx_if.win_start,
+                                       rx_if.win_length, rx_if.win_rate}))
+  else $error("window command with unknown fields");
+
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
+      !$isunknown({ds_if.tready, us_if.tvalid, ser_if.valid, rx_if.win_valid, cpu_if.s_tready,
+                   cpu_if.m_tvalid, apb_if.pready}))
+  else $error("control output unknown out of reset");
+
+  `include "tests/cw_top_tests.svh"
+
+  initial begin
+    string name;
+    string dump_path;
+    cw_env env;
+    cw_top_test test;
+    reset_if.rst_n = 1'b0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
+    env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
+    test = cw_top_test::create(name, env);
+    if (test == null) $fatal(1, "no test named %s", name);
+    test.run();
+  end
+
+  // cycle watchdog, stretched by tests that run longer
+  longint unsigned watchdog_cycles = 40 * CW_FRAME_CYCLES;
+  initial begin
+    longint unsigned count;
+    count = 0;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    forever begin
+      @(posedge clk);
+      count++;
+      if (count > watchdog_cycles) $fatal(1, "watchdog: no end after %0d cycles", count);
+    end
+  end
+endmodule
