@@ -131,7 +131,8 @@ class cw_onu;
 
   function void frame_done(cw_ds_parser source, longint unsigned frame, longint unsigned cycle);
     if (scoreboard != null && onu_id == scoreboard.idle_watcher)
-      scoreboard.ds_frame_done(frame, source.payload_bytes_frame, source.idle_bytes_frame, cycle);
+      scoreboard.ds_frame_done(frame, source.payload_bytes_frame, source.idle_bytes_frame,
+                               source.map_count, cycle);
   endfunction
 
   // upstream side: one burst per burst group of our allocations

@@ -20,6 +20,7 @@ class cw_scoreboard;
   int unsigned ds_idle_violations;
   longint unsigned ds_frame_payload[$];
   longint unsigned ds_frame_idle[$];
+  int ds_frame_map[$];
 
   // upstream model
   cw_eth_frame us_expected[int][$];
@@ -107,7 +108,8 @@ class cw_scoreboard;
   endfunction
 
   function void ds_frame_done(longint unsigned frame_number, longint unsigned payload,
-                              longint unsigned idle, longint unsigned cycle);
+                              longint unsigned idle, int map_count, longint unsigned cycle);
+    ds_frame_map.push_back(map_count);
     ds_frame_payload.push_back(payload);
     ds_frame_idle.push_back(idle);
   endfunction

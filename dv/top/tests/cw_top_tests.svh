@@ -351,8 +351,9 @@ class cw_ds_rate_target extends cw_ds_random_target;
     super.final_checks();
     foreach (env.scoreboard.ds_frame_payload[i]) begin
       real rate = real'(env.scoreboard.ds_frame_payload[i]) * 8.0 / 125000.0;
-      $display("downstream frame %0d: %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s", i,
-               env.scoreboard.ds_frame_payload[i], env.scoreboard.ds_frame_idle[i], rate);
+      $display("downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
+               i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
+               env.scoreboard.ds_frame_idle[i], rate);
       if (env.scoreboard.ds_frame_idle[i] == 0) begin
         full++;
         env.check(rate >= 40.0, $sformatf("frame %0d carried %.2f Gb/s of Ethernet", i, rate));

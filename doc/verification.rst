@@ -1,0 +1,149 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``cw_olt`` only through its ports, as the
+*Clearwater-OLT interface specification* describes them. It is a plain
+class-based SystemVerilog environment (``dv/common`` and ``dv/top``) that runs
+under the simulator and also builds under Verilator, which measures coverage.
+Expected values come from the testbench's own models of the ONUs, the line and
+the block, written from the specification and the *LDPC code* document.
+
+Environment
+-----------
+
+=================== ===========================================================
+Class               Job
+=================== ===========================================================
+``cw_axis_source``  Sends random frames (64 to 9,600 bytes) on chosen port IDs
+                    into ``s_ds_*``, with random valid gaps
+``cw_axis_sink``    Drives ``m_us_tready`` always high, random or in bursts
+``cw_axis_monitor`` Rebuilds frames from the transfers on either fabric port
+                    and checks TKEEP and TUSER rules
+``cw_ser_model``    Serializer: 625 words in 720 cycles, regular or in bursts
+                    with gaps of up to 64 cycles; records T0 and flags any
+                    cycle with ready high and valid low after the first word
+``cw_ds_parser``    One per ONU: finds the PSBd, checks its structures,
+                    descrambles, cuts the 362 codewords, parses the TC header,
+                    map and payload partition, and reassembles frames
+``cw_onu``          Builds each burst that the map grants its allocation IDs:
+                    burst header, allocation headers with queue reports,
+                    fragments, idle filler, pad bytes, LDPC parity, scrambler,
+                    preamble and delimiter, placed at its start unit
+``cw_rx_model``     Receiver: queues window commands and delivers each window
+                    at the line rate, with errors and soft values
+``cw_apb_agent``    APB4 master with the 16-cycle PREADY bound
+``cw_cpu_watch``    Checks that both message channels stay closed
+``cw_scoreboard``   Transaction-level model of the block: frames per port ID
+                    in both directions
+``cw_ds_builder``,  Line model of the OLT side, used only by the self-test
+``cw_us_receiver``  (``tb_loop``) to run the agents without the design
+=================== ===========================================================
+
+The ONU's LDPC encoder (``cw_ldpc``) is written in SystemVerilog from the
+*LDPC code* document and reads the base matrix from the generated table, so
+bursts are encoded as they are built. Every codeword that crosses the line in
+either direction is also written to a dump file for the NumPy check below.
+
+The receiver model opens window *k* at line time
+``T0 + (frame + Teqd) x 45,000 + 0.576 x start`` cycles and delivers word *k*
+once its last bit has arrived, every 2.304 cycles at 25 Gb/s and every 5.76
+cycles at 10 Gb/s. Bits outside every burst are random samples. An ONU places
+its burst when it has parsed the map, and the model flags a burst whose map
+reached the ONU later than its round trip and a response time allow.
+
+Invariants
+----------
+
+Every top-level test checks all three.
+
+================================== ============================================
+Invariant                          How it is checked
+================================== ============================================
+Every codeword satisfies the       ``dv/top/check_codewords.py`` runs the NumPy
+parity check                       model's H.c = 0 over the dump after each run.
+                                   A missing, short or unparsable dump fails.
+No two bursts overlap at the       The receiver model keeps the bursts it places
+receiver after equalization and    in line-time order and fails a burst that
+guard time                         comes closer than the guard time to its
+                                   neighbours; it also fails window commands
+                                   that overlap, come out of order, come less
+                                   than 2,000 cycles ahead or exceed 64
+                                   outstanding.
+Every Ethernet frame leaves once   The scoreboard keeps a queue per port ID in
+and in order per port ID, or is    each direction. A frame must match the head
+counted as errored                 of its queue. A frame that the model marked
+                                   at risk may be missing or carry the errored
+                                   flag; any other frame must arrive intact,
+                                   once, in order and without the flag.
+================================== ============================================
+
+A frame is at risk upstream when one of its fragments sits in an allocation
+that touches a lost codeword (a forced uncorrectable codeword, or more than 2%
+bit errors in it), or in a burst that is missing, late or has a delimiter past
+the tolerance. Downstream, a frame is at risk when its queue is over the
+threshold set in the model at its first beat. These frames are counted, and
+the counters will be compared with the block's statistics registers once they
+are specified.
+
+Tests
+-----
+
+``make test-top`` runs the self-test and then each test below on seed 1, from a
+random initial state, with assertions on. The default build is P = 2, 16 ONUs
+and 128 allocation IDs.
+
+================= =============================================================
+Test              Stimulus and checks
+================= =============================================================
+``loop``          Self-test without the design: the line model builds six
+                  downstream frames, one ONU answers two grants per frame, and
+                  a missing burst, a delimiter with six errors and an
+                  uncorrectable codeword are injected
+``smoke``         Reset, initialization time, closed ports and PSLVERR until
+                  ready, ID and CONTROL, three idle downstream frames, a
+                  message offered to the closed CPU channel
+``traffic``       One 10 Gb/s ONU with two fixed grants per frame, random
+                  frames both ways on four downstream and two upstream port IDs
+``backpressure``  As ``traffic``, with bursty serializer ready, bursty then
+                  30% random ``m_us_tready`` and 40% source gaps
+``delimiter``     One burst with 6 delimiter errors (must be found) and one with
+                  20 (lost, its frames at risk)
+``missing``       One burst missing between two good ones
+``minburst``      Adds a 25 Gb/s ONU granted size 0: one 352-byte codeword
+                  rounded to 355 bytes with 3 pad bytes
+``uncorrectable`` One codeword per burst at 20% bit errors in three frames,
+                  inside frames fragmented across grants
+``reset``         ``rst_n`` in mid-traffic; during reset the fabric, the CPU
+                  channel and APB all offer a transfer, so each is used in the
+                  first cycle after ready
+================= =============================================================
+
+``make target-top-ds`` runs the downstream targets. ``ds_random`` offers
+random 64- to 9,600-byte frames on all 4,096 port IDs and fails on any idle
+filler while a frame accepted more than two frames earlier is still queued.
+``ds_rate`` offers 1,500-byte frames and requires at least 40 Gb/s of Ethernet
+bytes in every downstream frame that carries no idle filler. The map size in
+these runs is whatever the allocator sends with no upstream grants configured,
+and the run prints it with each frame's figures.
+
+Cover points to add
+-------------------
+
+* Fragment split at every TC frame end, and at an allocation end upstream.
+* Idle encapsulation of 0 bytes (8 bytes left in a partition).
+* Burst with 0 to 4 pad bytes, at both rates.
+* Delimiter errors from 0 to the tolerance, and one past it.
+* Missing, late and uncorrectable bursts, each followed by a good burst of the
+  same allocation ID.
+* Reset during each phase: initialization, frame build, burst reception.
+* Serializer gaps of 1, 32 and 64 cycles.
+* Window commands queued: 1, 32 and 64.
+
+Not yet covered
+---------------
+
+The tests that need the allocation table, the ONU burst profile, the shadow
+commit or the port-ID table fail until those registers are specified, because
+the testbench cannot program them. Soft-decision channels, drift, discovery,
+messages, encryption and statistics counters are modelled in part or not at
+all.
