@@ -20,8 +20,8 @@ class cw_apb_agent;
   endtask
 
   // PREADY must come within 16 cycles of the access phase
-  task access(bit write, bit [23:0] address, bit [31:0] wdata, output bit [31:0] rdata,
-              output bit slverr);
+  task access (bit write, bit [23:0] address, bit [31:0] wdata, output bit [31:0] rdata,
+               output bit slverr);
     int waited = 0;
     vif.psel    <= 1;
     vif.penable <= 0;
@@ -48,11 +48,11 @@ class cw_apb_agent;
 
   task write(bit [23:0] address, bit [31:0] value, output bit slverr);
     bit [31:0] unused;
-    access(1, address, value, unused, slverr);
+    access (1, address, value, unused, slverr);
   endtask
 
   task read(bit [23:0] address, output bit [31:0] value, output bit slverr);
-    access(0, address, '0, value, slverr);
+    access (0, address, '0, value, slverr);
   endtask
 endclass
 
@@ -75,8 +75,8 @@ class cw_cpu_watch;
       @(posedge vif.clk);
       if (vif.s_tready === 1'b1 || vif.m_tvalid === 1'b1) begin
         errors++;
-        if (errors <= 5) $error("CPU channel active: s_cpu_tready %b m_cpu_tvalid %b",
-                                vif.s_tready, vif.m_tvalid);
+        if (errors <= 5)
+          $error("CPU channel active: s_cpu_tready %b m_cpu_tvalid %b", vif.s_tready, vif.m_tvalid);
       end
     end
   endtask

@@ -45,8 +45,10 @@ class cw_axis_source;
     int beats = (frame.data.size() + 31) / 32;
     for (int b = 0; b < beats; b++) begin
       bit [255:0] data = '0;
-      bit [31:0] keep = '0;
-      while (gap_percent > 0 && $urandom_range(99, 0) < gap_percent) begin
+      bit [ 31:0] keep = '0;
+      while (gap_percent > 0 && $urandom_range(
+          99, 0
+      ) < gap_percent) begin
         vif.tvalid <= 0;
         @(posedge vif.clk);
       end

@@ -57,7 +57,7 @@ class cw_ds_parser;
   int unsigned frames_delivered;
 
   function new(string parser_name, cw_onu parser_owner);
-    name  = parser_name;
+    name = parser_name;
     owner = parser_owner;
     cw_buffer = new[CW_CW_BYTES];
     tc = new[CW_TC_FRAME_BYTES];
@@ -83,7 +83,7 @@ class cw_ds_parser;
     if (!locked) begin
       sync_window = {sync_window[71:0], value};
       if (sync_window == CW_PSYNC) begin
-        locked = 1;
+        locked   = 1;
         position = CW_PSYNC_BYTES;
         for (int i = 0; i < CW_PSYNC_BYTES; i++) psbd[i] = CW_PSYNC[79-8*i-:8];
         frame_start_cycle = cycle;
@@ -94,8 +94,8 @@ class cw_ds_parser;
     if (position < CW_PSBD_BYTES) begin
       psbd[position] = value;
       if (position < CW_PSYNC_BYTES && value != CW_PSYNC[79-8*position-:8]) begin
-        error($sformatf("sync pattern broken at byte %0d after frame %0d", position,
-                        frame_counter));
+        error($sformatf("sync pattern broken at byte %0d after frame %0d", position, frame_counter
+              ));
         locked = 0;
         sync_window = '0;
         return;
@@ -151,8 +151,7 @@ class cw_ds_parser;
     if (dump != null) dump.write(cw_buffer, 0, info, "ds");
     if (local_check && !cw_ldpc::check(cw_buffer, 0, info)) begin
       codeword_failures++;
-      error($sformatf("codeword %0d of frame %0d fails the parity check", cw_index,
-                      frame_counter));
+      error($sformatf("codeword %0d of frame %0d fails the parity check", cw_index, frame_counter));
     end
     for (int i = 0; i < info; i++) tc[tc_fill++] = cw_buffer[i];
     cw_fill = 0;
@@ -171,8 +170,11 @@ class cw_ds_parser;
       map_count = value[CW_TCH_MAP_COUNT_HI:CW_TCH_MAP_COUNT_LO];
       msg_count = value[CW_TCH_MSG_COUNT_HI:CW_TCH_MSG_COUNT_LO];
       if (value[CW_TCH_FRAME_HI:CW_TCH_FRAME_LO] != frame_counter[15:0])
-        error($sformatf("TC header frame %0d in PHY frame %0d",
-                        value[CW_TCH_FRAME_HI:CW_TCH_FRAME_LO], frame_counter));
+        error($sformatf(
+              "TC header frame %0d in PHY frame %0d",
+              value[CW_TCH_FRAME_HI:CW_TCH_FRAME_LO],
+              frame_counter
+              ));
       if (value[26:13] != 0) error("TC header reserved bits set");
       header_done = 1;
     end
@@ -181,7 +183,8 @@ class cw_ds_parser;
       for (int i = 0; i < map_count; i++) begin
         cw_map_entry entry = new;
         value = cw_util::get_u64(tc, 8 + 8 * i);
-        if (!cw_util::check_struct(value, corrected)) error($sformatf("map structure %0d HEC bad", i));
+        if (!cw_util::check_struct(value, corrected))
+          error($sformatf("map structure %0d HEC bad", i));
         if (corrected) hec_corrected++;
         entry.alloc = value[CW_AS_ALLOC_HI:CW_AS_ALLOC_LO];
         entry.burst = value[CW_AS_BURST];
@@ -217,13 +220,13 @@ class cw_ds_parser;
     bit [11:0] port;
     int room = CW_TC_FRAME_BYTES - offset - 8;
     if (!cw_util::check_struct(value, corrected)) begin
-      error($sformatf("encapsulation header HEC bad at TC byte %0d of frame %0d", offset,
-                      frame_counter));
+      error($sformatf(
+            "encapsulation header HEC bad at TC byte %0d of frame %0d", offset, frame_counter));
       return CW_TC_FRAME_BYTES;
     end
     if (corrected) hec_corrected++;
     length = value[CW_EH_LEN_HI:CW_EH_LEN_LO];
-    port = value[CW_EH_PORT_HI:CW_EH_PORT_LO];
+    port   = value[CW_EH_PORT_HI:CW_EH_PORT_LO];
     if (value[32:13] != 0) error("encapsulation reserved bits set");
     if (length > room) begin
       error($sformatf("encapsulation length %0d over the %0d bytes left", length, room));
@@ -237,8 +240,11 @@ class cw_ds_parser;
     end
     if (room >= 16 && length == 0) error("empty fragment");
     if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR)
-      error($sformatf("port %0d sent with key index %0d, no key configured", port,
-                      value[CW_EH_KEY_HI:CW_EH_KEY_LO]));
+      error($sformatf(
+            "port %0d sent with key index %0d, no key configured",
+            port,
+            value[CW_EH_KEY_HI:CW_EH_KEY_LO]
+            ));
     payload_bytes += length;
     payload_bytes_frame += length;
     for (int i = length; i < cw_util::round_up8(length); i++)
@@ -252,8 +258,8 @@ class cw_ds_parser;
     cw_eth_frame frame;
     int old;
     if (first) begin
-      if (partial.exists(port)) error($sformatf("port %0d: new first fragment on an open frame",
-                                                port));
+      if (partial.exists(port))
+        error($sformatf("port %0d: new first fragment on an open frame", port));
       frame = new;
       frame.port = port;
       frame.data = new[0];

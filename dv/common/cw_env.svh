@@ -190,11 +190,13 @@ class cw_env;
     end
     ready = 1;
     ready_cycle = cycle;
-    check(ready_cycle - release_cycle <= CW_INIT_CYCLES_MAX + 8,
-          $sformatf("ready %0d cycles after reset release", ready_cycle - release_cycle));
-    check(first_open_cycle == 0 || first_open_cycle > last_closed_cycle,
-          $sformatf("a port opened at cycle %0d, before the block was ready (cycle %0d)",
-                    first_open_cycle - release_cycle, last_closed_cycle - release_cycle));
+    check(ready_cycle - release_cycle <= CW_INIT_CYCLES_MAX + 8, $sformatf(
+          "ready %0d cycles after reset release", ready_cycle - release_cycle));
+    check(first_open_cycle == 0 || first_open_cycle > last_closed_cycle, $sformatf(
+          "a port opened at cycle %0d, before the block was ready (cycle %0d)",
+          first_open_cycle - release_cycle,
+          last_closed_cycle - release_cycle
+          ));
     regs.read(CW_UNIT_GLOBAL, 20'h000, value, slverr);
     check(!slverr && value == 32'h4357_0100, $sformatf("ID reads 0x%08h", value));
   endtask
@@ -216,8 +218,8 @@ class cw_env;
     dump.close();
     scoreboard.final_check(until_cycle);
     scoreboard.report();
-    check(ser.underruns == 0, $sformatf("serializer saw %0d cycles of ready without valid",
-                                        ser.underruns));
+    check(ser.underruns == 0, $sformatf(
+          "serializer saw %0d cycles of ready without valid", ser.underruns));
     check(rx.errors == 0, $sformatf("%0d receiver model errors", rx.errors));
     check(cpu.errors == 0, "CPU channel left its closed state");
     check(apb.errors == 0, "APB accesses over 16 cycles");

@@ -23,7 +23,7 @@ class cw_eth_frame;
 
   function void fill(int unsigned frame_length, bit [11:0] frame_port);
     length = frame_length;
-    port = frame_port;
+    port   = frame_port;
     post_randomize();
   endfunction
 
@@ -46,7 +46,7 @@ class cw_cw_dump;
 
   function new(string file_path);
     path = file_path;
-    fd = $fopen(file_path, "w");
+    fd   = $fopen(file_path, "w");
     if (fd == 0) $fatal(1, "cannot open codeword dump %s", file_path);
   endfunction
 

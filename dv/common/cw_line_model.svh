@@ -22,7 +22,7 @@ class cw_ds_builder;
 
   function new(virtual cw_ser_if ser_vif);
     vif = ser_vif;
-    tc = new[CW_TC_FRAME_BYTES];
+    tc  = new[CW_TC_FRAME_BYTES];
   endfunction
 
   function int put_header(int at, int length, bit [11:0] port, bit first, bit last, bit idle);
@@ -35,13 +35,13 @@ class cw_ds_builder;
     int at;
     bit [50:0] fields;
     foreach (tc[i]) tc[i] = 0;
-    fields = {13'(grants.size()), 8'd0, frame_counter[15:0],
-              14'd0};
+    fields = {13'(grants.size()), 8'd0, frame_counter[15:0], 14'd0};
     cw_util::put_u64(tc, 0, cw_util::make_struct(fields));
     at = 8;
     foreach (grants[g]) begin
-      fields = {grants[g].alloc, 1'b1, 1'b0, 1'b0, 1'b0, grants[g].start[16:0],
-                grants[g].size[16:0], 1'b0};
+      fields = {
+        grants[g].alloc, 1'b1, 1'b0, 1'b0, 1'b0, grants[g].start[16:0], grants[g].size[16:0], 1'b0
+      };
       cw_util::put_u64(tc, at, cw_util::make_struct(fields));
       at += 8;
     end
@@ -55,7 +55,7 @@ class cw_ds_builder;
         continue;
       end
       if (frame == null) begin
-        frame = frames.pop_front();
+        frame  = frames.pop_front();
         offset = 0;
       end
       begin
@@ -176,8 +176,9 @@ class cw_us_receiver;
       if (pending.size() != 0) begin
         cw_grant grant = pending[0];
         int bpu = grant.rate ? 40 : 16;
-        int words = ((coded_length(grant.size, grant.rate) / (bpu / 8) + 2 * margin_units) * bpu
-                     + 159) / 160;
+        int words = ((coded_length(
+            grant.size, grant.rate
+        ) / (bpu / 8) + 2 * margin_units) * bpu + 159) / 160;
         if (samples.size() == 160 * words) begin
           receive(pending_frame.pop_front(), pending.pop_front(), samples);
           samples.delete();
@@ -255,7 +256,7 @@ class cw_us_receiver;
         return;
       end
       length = value[CW_EH_LEN_HI:CW_EH_LEN_LO];
-      port = value[CW_EH_PORT_HI:CW_EH_PORT_LO];
+      port   = value[CW_EH_PORT_HI:CW_EH_PORT_LO];
       if (!value[CW_EH_IDLE]) begin
         cw_eth_frame frame;
         int old;

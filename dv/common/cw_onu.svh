@@ -83,9 +83,9 @@ class cw_onu;
   bit started;
 
   function new(string onu_name, int id, bit onu_rate);
-    name = onu_name;
+    name   = onu_name;
     onu_id = id;
-    rate = onu_rate;
+    rate   = onu_rate;
     parser = new({onu_name, ".ds"}, this);
   endfunction
 
@@ -174,8 +174,8 @@ class cw_onu;
   endfunction
 
   function cw_burst_fault find_fault(longint unsigned frame, int index);
-    foreach (faults[i]) if (faults[i].frame == frame && faults[i].burst_index == index)
-      return faults[i];
+    foreach (faults[i])
+    if (faults[i].frame == frame && faults[i].burst_index == index) return faults[i];
     return null;
   endfunction
 
@@ -239,8 +239,8 @@ class cw_onu;
       int header_at = info.size();
       longint report;
       if (!allocs.exists(group[g].alloc)) begin
-        error($sformatf("burst of frame %0d holds allocation %0d of another ONU", frame,
-                        group[g].alloc));
+        error($sformatf(
+              "burst of frame %0d holds allocation %0d of another ONU", frame, group[g].alloc));
         return;
       end
       queue = allocs[group[g].alloc];
@@ -316,7 +316,7 @@ class cw_onu;
       burst.lost = fault.expect_loss;
     end
     burst.alloc_start = alloc_start;
-    burst.info_bytes = info.size();
+    burst.info_bytes  = info.size();
     if (rx != null) rx.place(this, burst, fault, cycle);
     bursts_sent++;
   endfunction

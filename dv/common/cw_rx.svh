@@ -81,7 +81,7 @@ class cw_rx_model;
       real u2 = real'($urandom) / 4294967296.0;
       real noise = $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
       real y = (value ? -1.0 : 1.0) + sigma * noise;
-      int reliability = $rtoi((y < 0 ? -y : y) / 0.25);
+      int  reliability = $rtoi((y < 0 ? -y : y) / 0.25);
       if (reliability > 7) reliability = 7;
       if ((y < 0) != value) flips++;
       return {4'd0, y < 0, reliability[2:0]};
@@ -128,22 +128,27 @@ class cw_rx_model;
 
     if (cycle + onu.distance_cycles + onu.response_cycles > arrival) begin
       late_placements++;
-      error($sformatf("ONU %0d had map %0d at cycle %0d, too late for a burst at cycle %0d",
-                      burst.onu, burst.frame, cycle, arrival));
+      error($sformatf(
+            "ONU %0d had map %0d at cycle %0d, too late for a burst at cycle %0d",
+            burst.onu,
+            burst.frame,
+            cycle,
+            arrival
+            ));
     end
 
     // guard and overlap, in picoseconds of line time
     first_ps = burst.abs_first_bit * (burst.rate ? 40 : 100);
-    end_ps = (burst.abs_first_bit + burst.bits) * (burst.rate ? 40 : 100);
+    end_ps   = (burst.abs_first_bit + burst.bits) * (burst.rate ? 40 : 100);
     if (!burst.missing) check_overlap(burst, first_ps, end_ps);
 
     // channel errors and soft_channel values, codeword by codeword
     foreach (burst.cw_info[c]) begin
-      int first = fec_first + 8 * burst.cw_first[c];
-      int last = first + 8 * (burst.cw_info[c] + CW_PARITY_BYTES);
-      int flips = 0;
+      int  first = fec_first + 8 * burst.cw_first[c];
+      int  last = first + 8 * (burst.cw_info[c] + CW_PARITY_BYTES);
+      int  flips = 0;
       real cw_ber = ber;
-      bit forced = fault != null && fault.corrupt_codeword == c;
+      bit  forced = fault != null && fault.corrupt_codeword == c;
       if (forced) cw_ber = fault.corrupt_ber;
       if (soft_channel && !forced) begin
         for (int i = first; i < last; i++) burst.samples[i] = channel(burst.samples[i], flips);
@@ -165,8 +170,7 @@ class cw_rx_model;
     foreach (burst.places[p]) burst.places[p].frame.due_cycle = arrival + burst.bits / 16 + 1000;
     if (!burst.missing) begin
       int at = bursts.size();
-      while (at > 0 && bursts[at-1].abs_first_bit * (bursts[at-1].rate ? 40 : 100) > first_ps)
-        at--;
+      while (at > 0 && bursts[at-1].abs_first_bit * (bursts[at-1].rate ? 40 : 100) > first_ps) at--;
       bursts.insert(at, burst);
     end
     bursts_placed++;
@@ -182,11 +186,21 @@ class cw_rx_model;
     int at = interval_first.size();
     while (at > 0 && interval_first[at-1] > first_ps) at--;
     if (at > 0 && interval_end[at-1] + guard_ps > first_ps)
-      error($sformatf("burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
-                      burst.onu, burst.frame, burst.start, interval_onu[at-1]));
+      error($sformatf(
+            "burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
+            burst.onu,
+            burst.frame,
+            burst.start,
+            interval_onu[at-1]
+            ));
     if (at < interval_first.size() && end_ps + guard_ps > interval_first[at])
-      error($sformatf("burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
-                      burst.onu, burst.frame, burst.start, interval_onu[at]));
+      error($sformatf(
+            "burst of ONU %0d in frame %0d at unit %0d overlaps ONU %0d's burst",
+            burst.onu,
+            burst.frame,
+            burst.start,
+            interval_onu[at]
+            ));
     interval_first.insert(at, first_ps);
     interval_end.insert(at, end_ps);
     interval_onu.insert(at, burst.onu);
@@ -232,13 +246,20 @@ class cw_rx_model;
     if (window.start >= CW_US_UNITS_PER_FRAME) error($sformatf("window start %0d", window.start));
     window.open_millicycle = unit_millicycle(window.frame, window.start);
     if (window.open_millicycle < (cycle + 2000) * 1000)
-      error($sformatf("window at frame %0d unit %0d issued only %0d cycles ahead", window.frame,
-                      window.start, longint'(window.open_millicycle / 1000) - longint'(cycle)));
+      error($sformatf(
+            "window at frame %0d unit %0d issued only %0d cycles ahead",
+            window.frame,
+            window.start,
+            longint'(window.open_millicycle / 1000) - longint'(cycle)
+            ));
     start_units = longint'(window.frame) * CW_US_UNITS_PER_FRAME + window.start;
-    end_units = start_units + window.length;
+    end_units   = start_units + window.length;
     if (have_last_window && start_units < last_window_end_units)
-      error($sformatf("window at frame %0d unit %0d overlaps or precedes the previous one",
-                      window.frame, window.start));
+      error($sformatf(
+            "window at frame %0d unit %0d overlaps or precedes the previous one",
+            window.frame,
+            window.start
+            ));
     have_last_window = 1;
     last_window_end_units = end_units;
     windows.push_back(window);
@@ -286,8 +307,8 @@ class cw_rx_model;
             vif.rx_valid <= 0;
             vif.rx_start <= 0;
           end
-          for (int i = 0; i < 160; i++) data[4*i+:4] = sample_at(base_bit + 160 * k + i,
-                                                                 window.rate);
+          for (int i = 0; i < 160; i++)
+          data[4*i+:4] = sample_at(base_bit + 160 * k + i, window.rate);
           vif.rx_valid <= 1;
           vif.rx_start <= k == 0;
           vif.rx_data  <= data;

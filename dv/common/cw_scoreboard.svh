@@ -10,7 +10,8 @@ class cw_scoreboard;
   longint unsigned ds_backlog_bytes[int];
   longint unsigned ds_total_backlog;
   longint unsigned ds_threshold_bytes = 64'hffff_ffff;
-  longint unsigned ds_buffer_bytes = CW_FRAME_MAX_BYTES * 1000;
+  longint unsigned ds_buffer_cells = 8192;
+  longint unsigned ds_cells_used;
   longint unsigned idle_margin_cycles = 2 * CW_FRAME_CYCLES;
   int unsigned ds_accepted_frames;
   int unsigned ds_length_drops;
@@ -42,6 +43,7 @@ class cw_scoreboard;
     ds_expected.delete();
     ds_backlog_bytes.delete();
     ds_total_backlog = 0;
+    ds_cells_used = 0;
     us_expected.delete();
   endfunction
 
@@ -56,38 +58,56 @@ class cw_scoreboard;
       return;
     end
     if (!ds_backlog_bytes.exists(frame.port)) ds_backlog_bytes[frame.port] = 0;
-    if (ds_backlog_bytes[frame.port] >= ds_threshold_bytes
-        || ds_total_backlog + CW_FRAME_MAX_BYTES >= ds_buffer_bytes) begin
+    // The block decides at the first beat, against a reserve of one maximum
+    // frame; the model sees the last beat, so it allows two more.
+    if (ds_backlog_bytes[frame.port] >= ds_threshold_bytes || ds_cells_used + 3 * cells(
+            CW_FRAME_MAX_BYTES
+        ) >= ds_buffer_cells) begin
       frame.at_risk = 1;
       ds_predicted_drops++;
     end
     ds_backlog_bytes[frame.port] += length;
     ds_total_backlog += length;
+    ds_cells_used += cells(length);
     ds_expected[frame.port].push_back(frame);
     ds_accepted_frames++;
+  endfunction
+
+  static function int cells(int bytes);
+    return (bytes + 63) / 64;
   endfunction
 
   function void ds_take(cw_eth_frame frame);
     ds_backlog_bytes[frame.port] -= frame.data.size();
     ds_total_backlog -= frame.data.size();
+    ds_cells_used -= cells(frame.data.size());
   endfunction
 
   function void ds_received(cw_eth_frame frame, longint unsigned cycle);
     if (!ds_expected.exists(frame.port) || ds_expected[frame.port].size() == 0) begin
-      check(0, $sformatf("downstream frame on port %0d (length %0d) that the fabric never sent",
-                         frame.port, frame.data.size()));
+      check(0, $sformatf(
+            "downstream frame on port %0d (length %0d) that the fabric never sent",
+            frame.port,
+            frame.data.size()
+            ));
       return;
     end
     while (ds_expected[frame.port].size() > 1 && ds_expected[frame.port][0].at_risk
-           && !ds_expected[frame.port][0].same(frame)) begin
+           && !ds_expected[frame.port][0].same(
+        frame
+    )) begin
       ds_take(ds_expected[frame.port].pop_front());
       ds_threshold_drops_seen++;
     end
     begin
       cw_eth_frame head = ds_expected[frame.port].pop_front();
       ds_take(head);
-      check(head.same(frame), $sformatf("downstream port %0d: got length %0d, expected %s",
-                                        frame.port, frame.data.size(), head.describe()));
+      check(head.same(frame), $sformatf(
+            "downstream port %0d: got length %0d, expected %s",
+            frame.port,
+            frame.data.size(),
+            head.describe()
+            ));
       ds_delivered++;
     end
   endfunction
@@ -100,8 +120,12 @@ class cw_scoreboard;
       if (ds_expected[port].size() != 0 && !ds_expected[port][0].at_risk
           && ds_expected[port][0].sent_cycle + idle_margin_cycles < cycle) begin
         ds_idle_violations++;
-        check(0, $sformatf("idle filler in frame %0d while port %0d has held a frame since cycle %0d",
-                           frame_number, port, ds_expected[port][0].sent_cycle));
+        check(0, $sformatf(
+              "idle filler in frame %0d while port %0d has held a frame since cycle %0d",
+              frame_number,
+              port,
+              ds_expected[port][0].sent_cycle
+              ));
         return;
       end
     end
@@ -123,26 +147,35 @@ class cw_scoreboard;
   function void us_received(cw_eth_frame frame, longint unsigned cycle);
     cw_eth_frame head;
     if (!us_expected.exists(frame.port) || us_expected[frame.port].size() == 0) begin
-      check(0, $sformatf("upstream frame on port %0d (length %0d) that no ONU sent", frame.port,
-                         frame.data.size()));
+      check(
+          0, $sformatf(
+          "upstream frame on port %0d (length %0d) that no ONU sent", frame.port, frame.data.size()
+          ));
       return;
     end
     if (frame.errored) begin
       head = us_expected[frame.port].pop_front();
       us_errored++;
-      check(head.at_risk, $sformatf("upstream port %0d: errored flag on %s, which lost nothing",
-                                    frame.port, head.describe()));
+      check(head.at_risk, $sformatf(
+            "upstream port %0d: errored flag on %s, which lost nothing", frame.port, head.describe()
+            ));
       return;
     end
     while (us_expected[frame.port].size() > 1 && us_expected[frame.port][0].at_risk
-           && !us_expected[frame.port][0].same(frame)) begin
+           && !us_expected[frame.port][0].same(
+        frame
+    )) begin
       void'(us_expected[frame.port].pop_front());
       us_lost++;
     end
     head = us_expected[frame.port].pop_front();
     us_delivered++;
-    check(head.same(frame), $sformatf("upstream port %0d: got length %0d, expected %s",
-                                      frame.port, frame.data.size(), head.describe()));
+    check(head.same(frame), $sformatf(
+          "upstream port %0d: got length %0d, expected %s",
+          frame.port,
+          frame.data.size(),
+          head.describe()
+          ));
   endfunction
 
   // Whatever is still expected after the drain was lost, except what the
@@ -160,9 +193,10 @@ class cw_scoreboard;
   endfunction
 
   function void report();
-    $display("downstream: %0d accepted, %0d delivered, %0d length drops, %0d possible threshold drops, %0d missing at risk",
-             ds_accepted_frames, ds_delivered, ds_length_drops, ds_predicted_drops,
-             ds_threshold_drops_seen);
+    $display(
+        "downstream: %0d accepted, %0d delivered, %0d length drops, %0d possible threshold drops, %0d missing at risk",
+        ds_accepted_frames, ds_delivered, ds_length_drops, ds_predicted_drops,
+        ds_threshold_drops_seen);
     $display("upstream: %0d sent, %0d delivered, %0d errored, %0d lost, %0d still on the line",
              us_sent_frames, us_delivered, us_errored, us_lost, us_in_flight);
   endfunction

@@ -109,11 +109,11 @@ module tb_loop;
       wait (ser.started);
       rx.set_t0(ser.t0_cycle);
       for (int frame = 0; frame < Frames - Teqd; frame++)
-      foreach (grants[g]) begin
-        longint unsigned open = rx.unit_millicycle(frame, grants[g].start) / 1000;
-        while (rx.cycle + 4000 < open) @(posedge clk);
-        line.issue(frame, grants[g]);
-      end
+        foreach (grants[g]) begin
+          longint unsigned open = rx.unit_millicycle(frame, grants[g].start) / 1000;
+          while (rx.cycle + 4000 < open) @(posedge clk);
+          line.issue(frame, grants[g]);
+        end
     endtask
 
     task run();
@@ -137,16 +137,16 @@ module tb_loop;
       check(onu.parser.frames_seen >= Frames - 1, "downstream frames parsed");
       check(rx.errors == 0, "receiver model errors");
       check(line.errors == 0, "line model errors");
-      check(line.bursts_missing == 1, $sformatf("%0d bursts missing, expected 1",
-                                                 line.bursts_missing));
-      check(line.bursts_found == 2 * (Frames - Teqd) - 1,
-            $sformatf("%0d bursts found", line.bursts_found));
-      check(line.codewords_bad == 1, $sformatf("%0d bad codewords, expected 1",
-                                               line.codewords_bad));
-      check(scoreboard.ds_delivered > 100, $sformatf("only %0d downstream frames",
-                                                     scoreboard.ds_delivered));
-      check(scoreboard.us_delivered >= 8, $sformatf("only %0d upstream frames",
-                                                    scoreboard.us_delivered));
+      check(line.bursts_missing == 1, $sformatf(
+            "%0d bursts missing, expected 1", line.bursts_missing));
+      check(line.bursts_found == 2 * (Frames - Teqd) - 1, $sformatf(
+            "%0d bursts found", line.bursts_found));
+      check(line.codewords_bad == 1, $sformatf("%0d bad codewords, expected 1", line.codewords_bad
+            ));
+      check(scoreboard.ds_delivered > 100, $sformatf(
+            "only %0d downstream frames", scoreboard.ds_delivered));
+      check(scoreboard.us_delivered >= 8, $sformatf(
+            "only %0d upstream frames", scoreboard.us_delivered));
       check(scoreboard.us_errored + scoreboard.us_lost >= 1, "no frame lost to the faults");
       $display("loop: %0d codewords dumped, %0d downstream frames, %0d bursts, %0d windows",
                dump.count, onu.parser.frames_seen, onu.bursts_sent, rx.windows_delivered);

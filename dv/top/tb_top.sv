@@ -107,15 +107,23 @@ module tb_top #(
   else $error("PREADY later than 16 cycles into the access phase");
 
   win_fields_known :
-  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
-      rx_if.win_valid |-> !$isunknown({rx_if.win_quiet, rx_if.win_frame, rx_if.win_start,
-                                       rx_if.win_length, rx_if.win_rate}))
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n) rx_if.win_valid |-> !$isunknown(
+      {rx_if.win_quiet, rx_if.win_frame, rx_if.win_start, rx_if.win_length, rx_if.win_rate}
+  ))
   else $error("window command with unknown fields");
 
   outputs_known :
-  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
-      !$isunknown({ds_if.tready, us_if.tvalid, ser_if.valid, rx_if.win_valid, cpu_if.s_tready,
-                   cpu_if.m_tvalid, apb_if.pready}))
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n) !$isunknown(
+      {
+        ds_if.tready,
+        us_if.tvalid,
+        ser_if.valid,
+        rx_if.win_valid,
+        cpu_if.s_tready,
+        cpu_if.m_tvalid,
+        apb_if.pready
+      }
+  ))
   else $error("control output unknown out of reset");
 
   `include "tests/cw_top_tests.svh"
@@ -129,6 +137,7 @@ module tb_top #(
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
+    env.scoreboard.ds_buffer_cells = DSQ_CELLS;
     test = cw_top_test::create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();

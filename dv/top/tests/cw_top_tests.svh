@@ -24,22 +24,52 @@ class cw_top_test;
   bit [11:0] ds_ports[$];
 
   function new(cw_env test_env, string test_name);
-    env = test_env;
+    env  = test_env;
     name = test_name;
   endfunction
 
   static function cw_top_test create(string test_name, cw_env test_env);
     case (test_name)
-      "smoke":         begin cw_smoke_test t = new(test_env, test_name); return t; end
-      "traffic":       begin cw_top_test t = new(test_env, test_name); return t; end
-      "backpressure":  begin cw_backpressure_test t = new(test_env, test_name); return t; end
-      "delimiter":     begin cw_delimiter_test t = new(test_env, test_name); return t; end
-      "missing":       begin cw_missing_test t = new(test_env, test_name); return t; end
-      "minburst":      begin cw_minburst_test t = new(test_env, test_name); return t; end
-      "uncorrectable": begin cw_uncorrectable_test t = new(test_env, test_name); return t; end
-      "reset":         begin cw_reset_test t = new(test_env, test_name); return t; end
-      "ds_random":     begin cw_ds_random_target t = new(test_env, test_name); return t; end
-      "ds_rate":       begin cw_ds_rate_target t = new(test_env, test_name); return t; end
+      "smoke": begin
+        cw_smoke_test t = new(test_env, test_name);
+        return t;
+      end
+      "traffic": begin
+        cw_top_test t = new(test_env, test_name);
+        return t;
+      end
+      "backpressure": begin
+        cw_backpressure_test t = new(test_env, test_name);
+        return t;
+      end
+      "delimiter": begin
+        cw_delimiter_test t = new(test_env, test_name);
+        return t;
+      end
+      "missing": begin
+        cw_missing_test t = new(test_env, test_name);
+        return t;
+      end
+      "minburst": begin
+        cw_minburst_test t = new(test_env, test_name);
+        return t;
+      end
+      "uncorrectable": begin
+        cw_uncorrectable_test t = new(test_env, test_name);
+        return t;
+      end
+      "reset": begin
+        cw_reset_test t = new(test_env, test_name);
+        return t;
+      end
+      "ds_random": begin
+        cw_ds_random_target t = new(test_env, test_name);
+        return t;
+      end
+      "ds_rate": begin
+        cw_ds_rate_target t = new(test_env, test_name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
@@ -47,7 +77,7 @@ class cw_top_test;
   // The first landing's configuration: one 10 Gb/s ONU, two allocation IDs
   // with fixed grants, four downstream port IDs
   virtual function void setup();
-    cw_onu_setup onu = new;
+    cw_onu_setup   onu = new;
     cw_grant_setup grant;
     onu.onu_id = 5;
     onu.rate = CW_RATE_10G;
@@ -123,12 +153,15 @@ class cw_top_test;
   // Traffic must have flowed, or the scoreboard proves nothing
   virtual function void final_checks();
     if (ds_frames > 0)
-      env.check(env.scoreboard.ds_delivered * 10 >= env.scoreboard.ds_accepted_frames * 9
+      env.check(
+          env.scoreboard.ds_delivered * 10 >= env.scoreboard.ds_accepted_frames * 9
                 && env.scoreboard.ds_accepted_frames > 0,
-                $sformatf("%0d of %0d downstream frames delivered", env.scoreboard.ds_delivered,
-                          env.scoreboard.ds_accepted_frames));
-    if (us_frames > 0)
-      env.check(env.scoreboard.us_delivered > 0, "no upstream frame delivered");
+          $sformatf(
+          "%0d of %0d downstream frames delivered",
+          env.scoreboard.ds_delivered,
+          env.scoreboard.ds_accepted_frames
+          ));
+    if (us_frames > 0) env.check(env.scoreboard.us_delivered > 0, "no upstream frame delivered");
   endfunction
 
   task run();
@@ -160,7 +193,7 @@ class cw_smoke_test extends cw_top_test;
   virtual function void setup();
     cw_onu_setup onu = new;
     onu.onu_id = 5;
-    onu.rate = CW_RATE_10G;
+    onu.rate   = CW_RATE_10G;
     void'(env.add_onu(onu));
   endfunction
 
@@ -170,8 +203,8 @@ class cw_smoke_test extends cw_top_test;
   endtask
 
   virtual function void final_checks();
-    env.check(env.onus[0].parser.frames_seen >= 2,
-              $sformatf("%0d downstream frames parsed", env.onus[0].parser.frames_seen));
+    env.check(env.onus[0].parser.frames_seen >= 2, $sformatf(
+              "%0d downstream frames parsed", env.onus[0].parser.frames_seen));
     env.check(env.onus[0].parser.codeword_failures == 0, "downstream parity check in the model");
     env.check(env.ser.started, "no serializer word taken");
   endfunction
@@ -244,7 +277,7 @@ class cw_minburst_test extends cw_top_test;
   endfunction
 
   virtual function void setup();
-    cw_onu_setup onu = new;
+    cw_onu_setup   onu = new;
     cw_grant_setup grant = new;
     super.setup();
     onu.onu_id = 9;
@@ -253,7 +286,7 @@ class cw_minburst_test extends cw_top_test;
     onu.us_ports = '{12'h350};
     void'(env.add_onu(onu));
     grant.alloc = 12'h050;
-    grant.size = 0;
+    grant.size  = 0;
     env.grants.push_back(grant);
   endfunction
 endclass
@@ -315,20 +348,35 @@ endclass
 class cw_ds_random_target extends cw_top_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
-    ds_frames = 3000;
-    us_frames = 0;
+    ds_frames  = 3000;
+    us_frames  = 0;
     run_frames = 8;
   endfunction
 
   virtual function void setup();
     cw_onu_setup onu = new;
     onu.onu_id = 5;
-    onu.rate = CW_RATE_10G;
+    onu.rate   = CW_RATE_10G;
     for (int port = 0; port < 4096; port++) onu.ds_ports.push_back(port);
     ds_ports = onu.ds_ports;
     void'(env.add_onu(onu));
     env.source.gap_percent = 0;
   endfunction
+
+  // Keep the queues well filled but under the drop threshold
+  virtual task body();
+    queue_ds_traffic(ds_frames);
+    fork
+      begin
+        repeat (run_frames * CW_FRAME_CYCLES) begin
+          @(posedge env.ds_vif.clk);
+          env.source.active = env.scoreboard.ds_cells_used < env.scoreboard.ds_buffer_cells / 2;
+        end
+      end
+    join
+    env.source.pending.delete();
+    env.source.active = 1;
+  endtask
 
   virtual function void final_checks();
     super.final_checks();
@@ -347,13 +395,14 @@ class cw_ds_rate_target extends cw_ds_random_target;
 
   virtual function void final_checks();
     real best = 0.0;
-    int full = 0;
+    int  full = 0;
     super.final_checks();
     foreach (env.scoreboard.ds_frame_payload[i]) begin
       real rate = real'(env.scoreboard.ds_frame_payload[i]) * 8.0 / 125000.0;
-      $display("downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
-               i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
-               env.scoreboard.ds_frame_idle[i], rate);
+      $display(
+          "downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
+          i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
+          env.scoreboard.ds_frame_idle[i], rate);
       if (env.scoreboard.ds_frame_idle[i] == 0) begin
         full++;
         env.check(rate >= 40.0, $sformatf("frame %0d carried %.2f Gb/s of Ethernet", i, rate));

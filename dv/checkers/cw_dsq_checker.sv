@@ -1,0 +1,243 @@
+// Queue manager checks: both streams, free cells, slots and the config port
+module cw_dsq_checker #(
+    parameter CELLS = 8192,
+    parameter CELL_W = 13,
+    parameter FREE_W = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init_done,
+    input logic              s_ds_tready,
+    input logic              dsq_ds_valid,
+    input logic              dsq_ds_ready,
+    input logic [     255:0] dsq_ds_data,
+    input logic              dsq_ds_last,
+    input logic [      11:0] dsq_ds_port,
+    input logic [      13:0] dsq_ds_length,
+    input logic [       7:0] dsq_ds_onu,
+    input logic              dsq_ds_crypt,
+    input logic              dsq_backlog,
+    input logic              cfg_req,
+    input logic              cfg_ack,
+    input logic              fl_alloc_take,
+    input logic [CELL_W-1:0] fl_alloc_cell,
+    input logic              fl_free_valid,
+    input logic [CELL_W-1:0] fl_free_cell,
+    input logic [FREE_W-1:0] fl_free_count,
+    input logic              cell_write,
+    input logic              cell_read,
+    input logic              read_slot,
+    input logic              cmd_push,
+    input logic              cmd_room
+);
+
+  localparam INIT_LIMIT = 8320;
+
+  logic [CELLS-1:0] cell_used;
+  int unsigned in_use;
+  int unsigned since_reset;
+  int unsigned req_age;
+  logic in_frame_out;
+  logic [11:0] frame_port;
+  logic [13:0] frame_length;
+  logic [7:0] frame_onu;
+  logic frame_crypt;
+
+  // closed until initialized
+  closed_in :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_ds_tready)
+  else $error("s_ds_tready high before initialization");
+
+  closed_out :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !dsq_ds_valid)
+  else $error("dsq_ds_valid high before initialization");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (!init_done) since_reset <= since_reset + 1;
+  end
+
+  init_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset <= INIT_LIMIT)
+  else $error("initialization longer than %0d cycles", INIT_LIMIT);
+
+  // frame stream
+  out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !dsq_ds_ready |=> dsq_ds_valid)
+  else $error("dsq_ds_valid dropped while stalled");
+
+  out_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !dsq_ds_ready |=>
+      $stable(dsq_ds_data) && $stable(dsq_ds_last) && $stable(dsq_ds_port) &&
+      $stable(dsq_ds_length) && $stable(dsq_ds_onu) && $stable(dsq_ds_crypt))
+  else $error("dsq_ds beat changed while stalled");
+
+  out_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid |-> dsq_backlog)
+  else $error("frame on dsq_ds without dsq_backlog");
+
+  out_length_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsq_ds_valid |-> dsq_ds_length >= 64 && dsq_ds_length <= 9600)
+  else $error("dsq_ds_length %0d outside 64..9600", dsq_ds_length);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_out <= 1'b0;
+      frame_port <= '0;
+      frame_length <= '0;
+      frame_onu <= '0;
+      frame_crypt <= 1'b0;
+    end else if (dsq_ds_valid && dsq_ds_ready) begin
+      in_frame_out <= !dsq_ds_last;
+      frame_port <= dsq_ds_port;
+      frame_length <= dsq_ds_length;
+      frame_onu <= dsq_ds_onu;
+      frame_crypt <= dsq_ds_crypt;
+    end
+  end
+
+  out_side_constant :
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && in_frame_out |->
+      dsq_ds_port == frame_port && dsq_ds_length == frame_length &&
+      dsq_ds_onu == frame_onu && dsq_ds_crypt == frame_crypt)
+  else $error("dsq_ds sideband changed inside a frame");
+
+  // free cells: every cell is either free or allocated, never both
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_used <= '0;
+      in_use <= 0;
+    end else begin
+      if (fl_alloc_take) begin
+        if (cell_used[fl_alloc_cell]) $error("cell %0d allocated twice", fl_alloc_cell);
+        cell_used[fl_alloc_cell] <= 1'b1;
+      end
+      if (fl_free_valid) begin
+        if (!cell_used[fl_free_cell]) $error("cell %0d freed while free", fl_free_cell);
+        cell_used[fl_free_cell] <= 1'b0;
+      end
+      if (fl_alloc_take && fl_free_valid && fl_alloc_cell == fl_free_cell)
+        $error("cell %0d allocated and freed in one cycle", fl_free_cell);
+      in_use <= in_use + (fl_alloc_take ? 1 : 0) - (fl_free_valid ? 1 : 0);
+    end
+  end
+
+  free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_free_count <= CELLS)
+  else $error("free cell count %0d over %0d", fl_free_count, CELLS);
+
+  free_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_free_count + in_use == CELLS)
+  else $error("free cells %0d plus cells in use %0d differ from %0d", fl_free_count, in_use, CELLS);
+
+  // cell RAM slots
+  write_in_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_write |-> !read_slot)
+  else $error("cell write outside a write slot");
+
+  read_in_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_read |-> read_slot)
+  else $error("cell read outside a read slot");
+
+  decision_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_room)
+  else $error("decision pushed into a full command queue");
+
+  // config port: one-cycle ack within 12 cycles of the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) req_age <= 0;
+    else if (cfg_req && !cfg_ack) req_age <= req_age + 1;
+    else req_age <= 0;
+  end
+
+  cfg_ack_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) req_age <= 12)
+  else $error("config request waited %0d cycles", req_age);
+
+  cfg_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |=> !cfg_ack)
+  else $error("config ack longer than one cycle");
+
+  cfg_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |-> cfg_req)
+  else $error("config ack without a request");
+
+endmodule
+
+// Ingress queues are never pushed while full, since tready accounts for them
+module cw_dsq_ingress_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cell_push,
+    input logic       cell_room,
+    input logic       enq_push,
+    input logic       enq_room,
+    input logic       dis_push,
+    input logic       dis_full,
+    input logic [2:0] alloc_count,
+    input logic       alloc_take
+);
+
+  cell_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_push |-> cell_room)
+  else $error("cell write queue overflow");
+
+  enqueue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_push |-> enq_room)
+  else $error("enqueue queue overflow");
+
+  discard_room :
+  assert property (@(posedge clk) disable iff (!rst_n) dis_push |-> !dis_full)
+  else $error("chain walker request overflow");
+
+  alloc_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> alloc_count != 0)
+  else $error("cell taken while none was ready");
+
+endmodule
+
+bind cw_dsq cw_dsq_checker #(
+    .CELLS (DSQ_CELLS),
+    .CELL_W(CELL_W),
+    .FREE_W(FREE_W)
+) u_dsq_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .init_done    (dsq_init_done),
+    .s_ds_tready  (s_ds_tready),
+    .dsq_ds_valid (dsq_ds_valid),
+    .dsq_ds_ready (dsq_ds_ready),
+    .dsq_ds_data  (dsq_ds_data),
+    .dsq_ds_last  (dsq_ds_last),
+    .dsq_ds_port  (dsq_ds_port),
+    .dsq_ds_length(dsq_ds_length),
+    .dsq_ds_onu   (dsq_ds_onu),
+    .dsq_ds_crypt (dsq_ds_crypt),
+    .dsq_backlog  (dsq_backlog),
+    .cfg_req      (dsq_cfg_req),
+    .cfg_ack      (dsq_cfg_ack),
+    .fl_alloc_take(fl_alloc_take),
+    .fl_alloc_cell(fl_alloc_cell),
+    .fl_free_valid(fl_free_valid),
+    .fl_free_cell (fl_free_cell),
+    .fl_free_count(fl_free_count),
+    .cell_write   (wq_pop),
+    .cell_read    (rd_read),
+    .read_slot    (read_slot),
+    .cmd_push     (cmd_push),
+    .cmd_room     (cmd_room)
+);
+
+bind cw_dsq_ingress cw_dsq_ingress_checker u_ingress_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cell_push  (in_complete_s1),
+    .cell_room  (wq_ready),
+    .enq_push   (ev_accept),
+    .enq_room   (enq_in_ready),
+    .dis_push   (dis_valid),
+    .dis_full   (dis_full),
+    .alloc_count(fl_alloc_count),
+    .alloc_take (fl_alloc_take)
+);

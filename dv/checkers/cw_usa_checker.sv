@@ -1,0 +1,157 @@
+// Aligner rules: descriptor handshake, window order, codeword stream framing
+module cw_usa_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         usa_init_done,
+    input logic         bwa_desc_valid,
+    input logic         bwa_desc_ready,
+    input logic [ 80:0] bwa_desc_data,
+    input logic         win_valid,
+    input logic [ 15:0] win_frame,
+    input logic [ 16:0] win_start,
+    input logic [ 17:0] win_length,
+    input logic         rx_valid,
+    input logic         rx_start,
+    input logic         usa_cw_valid,
+    input logic [  7:0] usa_cw_count,
+    input logic         usa_cw_sop,
+    input logic         usa_cw_eop,
+    input logic [ 55:0] usa_cw_tag
+);
+
+  localparam longint UNITS_PER_FRAME = 78125;
+  localparam int TAG_EMPTY = 29;
+  localparam int TAG_INFO_LO = 18;
+  localparam int FULL_INFO = 1824;
+  localparam int FULL_WORDS = 108;
+
+  // descriptor handshake
+  desc_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bwa_desc_valid && !bwa_desc_ready |=> bwa_desc_valid)
+  else $error("descriptor valid dropped before ready");
+
+  desc_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bwa_desc_valid && !bwa_desc_ready |=> $stable(bwa_desc_data))
+  else $error("descriptor changed while waiting");
+
+  desc_closed_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !usa_init_done |-> !bwa_desc_ready)
+  else $error("descriptor taken before initialization");
+
+  // window commands: line-time order, no overlap, at most 64 outstanding
+  longint win_end;
+  bit     win_seen;
+  int     outstanding;
+  longint win_begin;
+
+  assign win_begin = longint'(win_frame) * UNITS_PER_FRAME + longint'(win_start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_seen <= 1'b0;
+      win_end <= 0;
+      outstanding <= 0;
+    end else begin
+      if (win_valid) begin
+        win_seen <= 1'b1;
+        win_end  <= win_begin + longint'(win_length);
+      end
+      outstanding <= outstanding + (win_valid ? 1 : 0) -
+          ((rx_valid && rx_start && usa_init_done && outstanding > 0) ? 1 : 0);
+    end
+  end
+
+  win_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid && win_seen |-> win_begin >= win_end)
+  else $error("window at %0d overlaps or precedes the one ending at %0d", win_begin, win_end);
+
+  win_closed_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !usa_init_done |-> !win_valid)
+  else $error("window command before initialization");
+
+  win_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 64)
+  else $error("%0d window commands outstanding", outstanding);
+
+  // codeword stream
+  bit        in_cw;
+  int        words;
+  bit [55:0] cw_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_cw <= 1'b0;
+      words <= 0;
+      cw_tag <= '0;
+    end else if (usa_cw_valid) begin
+      if (usa_cw_sop) begin
+        cw_tag <= usa_cw_tag;
+        words  <= 1;
+      end else begin
+        words <= words + 1;
+      end
+      in_cw <= !usa_cw_eop;
+    end
+  end
+
+  sop_outside_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) usa_cw_valid && usa_cw_sop |-> !in_cw)
+  else $error("sop inside a codeword");
+
+  word_inside_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) usa_cw_valid && !usa_cw_sop |-> in_cw)
+  else $error("codeword word without sop");
+
+  full_words_before_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) usa_cw_valid && !usa_cw_eop |-> usa_cw_count == 8'd160)
+  else $error("short word inside a codeword");
+
+  eop_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usa_cw_valid && usa_cw_eop |-> usa_cw_count <= 8'd160 &&
+      ((usa_cw_count == 8'd0) == (usa_cw_sop && usa_cw_tag[TAG_EMPTY])))
+  else $error("bad count %0d on the last word", usa_cw_count);
+
+  full_codeword_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usa_cw_valid && usa_cw_eop && !usa_cw_sop &&
+      int'(cw_tag[TAG_INFO_LO+:11]) == FULL_INFO |-> words + 1 == FULL_WORDS)
+  else $error("full codeword of %0d words", words + 1);
+
+  codeword_length_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usa_cw_valid && !usa_cw_sop |-> words + 1 <= FULL_WORDS)
+  else $error("codeword longer than %0d words", FULL_WORDS);
+
+  empty_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usa_cw_valid && usa_cw_sop && usa_cw_tag[TAG_EMPTY] |-> usa_cw_eop)
+  else $error("empty token longer than one word");
+
+  no_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({usa_cw_valid, win_valid, bwa_desc_ready}))
+  else $error("unknown control output");
+
+endmodule
+
+bind cw_usa cw_usa_checker u_usa_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .usa_init_done (usa_init_done),
+    .bwa_desc_valid(bwa_desc_valid),
+    .bwa_desc_ready(bwa_desc_ready),
+    .bwa_desc_data (bwa_desc_data),
+    .win_valid     (win_valid),
+    .win_frame     (win_frame),
+    .win_start     (win_start),
+    .win_length    (win_length),
+    .rx_valid      (rx_valid),
+    .rx_start      (rx_start),
+    .usa_cw_valid  (usa_cw_valid),
+    .usa_cw_count  (usa_cw_count),
+    .usa_cw_sop    (usa_cw_sop),
+    .usa_cw_eop    (usa_cw_eop),
+    .usa_cw_tag    (usa_cw_tag)
+);

@@ -1,0 +1,540 @@
+// Aligner testbench: allocator, ONUs and burst receiver against the reference model
+module tb_usa;
+  import usa_env_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 120000;
+  localparam int LEAD_CYCLES = 2000;
+  localparam int FIRST_UNIT = 4500;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         bwa_desc_valid = 1'b0;
+  logic         bwa_desc_ready;
+  logic [ 80:0] bwa_desc_data = '0;
+  logic         dsf_sync = 1'b0;
+  logic [ 50:0] dsf_sync_frame = '0;
+  logic [  1:0] cfg_teqd = 2'd0;
+  logic         win_valid;
+  logic         win_quiet;
+  logic [ 15:0] win_frame;
+  logic [ 16:0] win_start;
+  logic [ 17:0] win_length;
+  logic         win_rate;
+  logic         rx_valid = 1'b0;
+  logic         rx_start = 1'b0;
+  logic [639:0] rx_data = '0;
+  logic         usa_cw_valid;
+  logic [639:0] usa_cw_data;
+  logic [  7:0] usa_cw_count;
+  logic         usa_cw_sop;
+  logic         usa_cw_eop;
+  logic [ 55:0] usa_cw_tag;
+  logic         usa_drift_valid;
+  logic [  7:0] usa_drift_onu;
+  logic [ 15:0] usa_drift_offset;
+  logic         usa_cfg_req = 1'b0;
+  logic         usa_cfg_write = 1'b0;
+  logic [ 19:0] usa_cfg_addr = '0;
+  logic [ 31:0] usa_cfg_wdata = '0;
+  logic         usa_cfg_ack;
+  logic [ 31:0] usa_cfg_rdata;
+  logic         usa_cfg_error;
+  logic         usa_init_done;
+
+  always #1 clk = ~clk;
+
+  cw_usa u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bwa_desc_valid  (bwa_desc_valid),
+      .bwa_desc_ready  (bwa_desc_ready),
+      .bwa_desc_data   (bwa_desc_data),
+      .dsf_sync        (dsf_sync),
+      .dsf_sync_frame  (dsf_sync_frame),
+      .cfg_teqd        (cfg_teqd),
+      .win_valid       (win_valid),
+      .win_quiet       (win_quiet),
+      .win_frame       (win_frame),
+      .win_start       (win_start),
+      .win_length      (win_length),
+      .win_rate        (win_rate),
+      .rx_valid        (rx_valid),
+      .rx_start        (rx_start),
+      .rx_data         (rx_data),
+      .usa_cw_valid    (usa_cw_valid),
+      .usa_cw_data     (usa_cw_data),
+      .usa_cw_count    (usa_cw_count),
+      .usa_cw_sop      (usa_cw_sop),
+      .usa_cw_eop      (usa_cw_eop),
+      .usa_cw_tag      (usa_cw_tag),
+      .usa_drift_valid (usa_drift_valid),
+      .usa_drift_onu   (usa_drift_onu),
+      .usa_drift_offset(usa_drift_offset),
+      .usa_cfg_req     (usa_cfg_req),
+      .usa_cfg_write   (usa_cfg_write),
+      .usa_cfg_addr    (usa_cfg_addr),
+      .usa_cfg_wdata   (usa_cfg_wdata),
+      .usa_cfg_ack     (usa_cfg_ack),
+      .usa_cfg_rdata   (usa_cfg_rdata),
+      .usa_cfg_error   (usa_cfg_error),
+      .usa_init_done   (usa_init_done)
+  );
+
+  // results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // environment state
+  usa_settings settings;
+  usa_model model;
+  usa_burst plan[$];
+  usa_burst commanded[$];
+  usa_window line[$];
+  usa_codeword expected[$];
+  int drift_onu[$];
+  int drift_offset[$];
+  longint cycle = 0;
+  longint t0 = 0;
+  longint activity = 0;
+  longint next_unit;
+  int next_seq = 0;
+  bit flushing = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // descriptor driver: valid stays up through reset, so the first descriptor
+  // after a reset is offered in the first cycle after initialization
+  usa_burst offered;
+  longint taken_cycle;
+
+  always @(posedge clk) begin
+    if (bwa_desc_valid && bwa_desc_ready && !flushing) begin
+      commanded.push_back(offered);
+      taken_cycle = cycle;
+      activity = cycle;
+      offered = null;
+    end
+    if (offered == null && plan.size() > 0 && !flushing) begin
+      offered = plan.pop_front();
+    end
+    bwa_desc_valid <= (offered != null);
+    bwa_desc_data  <= (offered != null) ? offered.descriptor() : '0;
+  end
+
+  // command monitor: checks each command and hands its window to the line
+  always @(posedge clk) begin
+    if (win_valid && rst_n) begin
+      usa_burst b;
+      usa_window w;
+      activity = cycle;
+      if (commanded.size() == 0) begin
+        check(0, "window command without a descriptor");
+      end else begin
+        b = commanded.pop_front();
+        w = model.window(b);
+        check({win_quiet, win_frame, win_start, win_length, win_rate} ==
+                  {w.quiet, w.frame[15:0], w.start[16:0], w.length[17:0], w.rate},
+              $sformatf("seq %0d command %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d",
+                        b.seq, win_quiet, win_frame, win_start, win_length, win_rate, w.quiet,
+                        w.frame, w.start, w.length, w.rate));
+        w.open_cycle = model.open_cycle(w, t0);
+        check(w.open_cycle - cycle >= LEAD_CYCLES,
+              $sformatf("seq %0d command only %0d cycles ahead", b.seq, w.open_cycle - cycle));
+        model.build_line(w);
+        model.expect_window(w, expected, drift_onu, drift_offset);
+        line.push_back(w);
+      end
+    end
+  end
+
+  // burst receiver: delivers each window's words at line pace from its start
+  usa_window current;
+  int word_index;
+  int word_count;
+
+  function automatic longint due(usa_window w, int index);
+    return w.open_cycle + (longint'(index) * 160 * 72) / (125 * bits_per_unit(w.rate));
+  endfunction
+
+  always @(posedge clk) begin
+    rx_valid <= 1'b0;
+    rx_start <= 1'b0;
+    if (flushing) begin
+      current = null;
+    end else begin
+      if (current == null && line.size() > 0 && line[0].open_cycle <= cycle + 1) begin
+        current = line.pop_front();
+        word_index = 0;
+        word_count = current.line_bits / 160;
+      end
+      if (current != null && due(current, word_index) <= cycle + 1) begin
+        rx_valid <= 1'b1;
+        rx_start <= (word_index == 0);
+        rx_data <= model.word(current, word_index);
+        word_index++;
+        if (word_index == word_count) current = null;
+      end
+    end
+  end
+
+  // codeword stream monitor
+  usa_codeword got;
+  int got_samples;
+  bit got_hard[];
+  bit [2:0] got_rel[];
+  bit [55:0] got_tag;
+
+  task automatic compare_codeword();
+    usa_codeword want;
+    int wrong;
+    int first_wrong;
+    if (expected.size() == 0) begin
+      check(0, $sformatf("unexpected codeword, tag %h", got_tag));
+      return;
+    end
+    want = expected.pop_front();
+    check(got_tag == want.tag, $sformatf("tag %h, expected %h", got_tag, want.tag));
+    check(got_samples == want.samples,
+          $sformatf("seq %0d: %0d samples, expected %0d", want.tag[55:40], got_samples,
+                    want.samples));
+    wrong = 0;
+    first_wrong = -1;
+    for (int n = 0; n < want.samples && n < got_samples; n++) begin
+      if (got_hard[n] != want.hard[n] || got_rel[n] != want.rel[n]) begin
+        wrong++;
+        if (first_wrong < 0) first_wrong = n;
+      end
+    end
+    check(wrong == 0, $sformatf("seq %0d: %0d wrong samples, first at %0d", want.tag[55:40],
+                                wrong, first_wrong));
+  endtask
+
+  always @(posedge clk) begin
+    if (usa_cw_valid && rst_n) begin
+      activity = cycle;
+      if (usa_cw_sop) begin
+        got_tag = usa_cw_tag;
+        got_samples = 0;
+        got_hard = new[2160 * 8];
+        got_rel = new[2160 * 8];
+      end
+      for (int i = 0; i < usa_cw_count && got_samples < 2160 * 8; i++) begin
+        got_hard[got_samples] = usa_cw_data[4*i+3];
+        got_rel[got_samples] = usa_cw_data[4*i+:3];
+        got_samples++;
+      end
+      if (usa_cw_eop) compare_codeword();
+    end
+  end
+
+  // drift reports
+  always @(posedge clk) begin
+    if (usa_drift_valid && rst_n) begin
+      if (drift_onu.size() == 0) begin
+        check(0, "unexpected drift report");
+      end else begin
+        int onu;
+        int offset;
+        onu = drift_onu.pop_front();
+        offset = drift_offset.pop_front();
+        check(usa_drift_onu == onu[7:0] && $signed(usa_drift_offset) == offset,
+              $sformatf("drift %0d %0d, expected %0d %0d", usa_drift_onu,
+                        $signed(usa_drift_offset), onu, offset));
+      end
+    end
+  end
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    if (cycle - activity > WATCHDOG_CYCLES) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // configuration port
+  task automatic cfg_access(input bit write, input int address, input int data,
+                            output int read_data, output bit error);
+    @(posedge clk);
+    usa_cfg_req <= 1'b1;
+    usa_cfg_write <= write;
+    usa_cfg_addr <= address[19:0];
+    usa_cfg_wdata <= data;
+    do @(posedge clk); while (!usa_cfg_ack);
+    read_data = usa_cfg_rdata;
+    error = usa_cfg_error;
+    usa_cfg_req <= 1'b0;
+  endtask
+
+  task automatic check_register(int address, int value, string name);
+    int data;
+    bit error;
+    cfg_access(1'b0, address, 0, data, error);
+    check(!error && data == value, $sformatf("%s reads %0d, expected %0d", name, data, value));
+  endtask
+
+  // keep new windows at least 4,000 cycles ahead of the line
+  function automatic void catch_up();
+    longint unit_now;
+    unit_now = ((cycle - t0 + 4000) * 125) / 72;
+    if (next_unit < unit_now) next_unit = unit_now;
+  endfunction
+
+  // schedule one burst or quiet window after the previous window
+  function automatic void schedule(usa_burst b, int gap_units);
+    longint window_start;
+    longint start;
+    int head;
+    b.seq = next_seq++;
+    window_start = next_unit + gap_units;
+    if (b.kind == KIND_QUIET) begin
+      b.onu = 8'hff;
+      b.frame = int'(window_start / UNITS_PER_FRAME);
+      b.start = int'(window_start % UNITS_PER_FRAME);
+      next_unit = window_start + b.length;
+    end else begin
+      head = settings.margin + delim_units(b.rate);
+      start = window_start + head;
+      b.frame = int'(start / UNITS_PER_FRAME);
+      b.start = int'(start % UNITS_PER_FRAME);
+      next_unit = window_start + head + ceil_div(b.length, b.rate ? 5 : 2) + settings.allowance;
+    end
+    plan.push_back(b);
+  endfunction
+
+  function automatic usa_burst data_burst(bit rate, int info_bytes, int drift, int onu);
+    usa_burst b;
+    b = new();
+    b.rate = rate;
+    b.info_bytes = info_bytes;
+    b.drift = drift;
+    b.onu = onu;
+    b.fill();
+    return b;
+  endfunction
+
+  function automatic usa_burst quiet_window(bit rate, int units, int positions[$]);
+    usa_burst b;
+    b = new();
+    b.kind = KIND_QUIET;
+    b.rate = rate;
+    b.length = units;
+    foreach (positions[i]) begin
+      usa_response r;
+      r = new();
+      r.position = positions[i];
+      r.coded = new[DR_BYTES];
+      foreach (r.coded[k]) r.coded[k] = byte'($urandom);
+      b.responses.push_back(r);
+    end
+    return b;
+  endfunction
+
+  task automatic wait_idle(string phase);
+    while (plan.size() > 0 || commanded.size() > 0 || line.size() > 0 || current != null ||
+           expected.size() > 0 || offered != null)
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(drift_onu.size() == 0, $sformatf("%s: %0d drift reports missing", phase,
+                                           drift_onu.size()));
+  endtask
+
+  task automatic check_counters(string phase);
+    check_register('h10, model.found, {phase, " FOUND"});
+    check_register('h14, model.late, {phase, " LATE"});
+    check_register('h18, model.missing, {phase, " MISSING"});
+    check_register('h1c, model.discovery, {phase, " DISCOVERY"});
+    check_register('h20, 0, {phase, " SHORT_LEAD"});
+  endtask
+
+  // start the time base: frame 0 begins in the cycle after this call
+  task automatic start_time_base();
+    dsf_sync <= 1'b1;
+    dsf_sync_frame <= '0;
+    @(posedge clk);
+    t0 = cycle;
+    dsf_sync <= 1'b0;
+    next_unit = FIRST_UNIT;
+  endtask
+
+  // directed cases and a random mix
+  task automatic directed();
+    usa_burst b;
+    int positions[$];
+
+    // multi-codeword bursts at both rates, early and late drift
+    schedule(data_burst(1'b1, 4000, 13, 1), 40);
+    schedule(data_burst(1'b0, 2000, -27, 2), 40);
+    schedule(data_burst(1'b1, 2 * INFO_BYTES, 0, 3), 40);
+
+    // one-codeword bursts shortened to the minimum, with pad at 25 Gb/s
+    schedule(data_burst(1'b1, 8, 0, 4), 40);
+    schedule(data_burst(1'b0, 8, 5, 5), 40);
+
+    // delimiter errors up to the threshold and beyond it
+    b = data_burst(1'b1, 512, 3, 6);
+    b.delim_errors = settings.mismatch;
+    b.clean_delimiter = 1'b1;
+    schedule(b, 40);
+    b = data_burst(1'b0, 512, -3, 7);
+    b.delim_errors = settings.mismatch + 1;
+    b.clean_delimiter = 1'b1;
+    schedule(b, 40);
+
+    // a missing burst between two good ones
+    schedule(data_burst(1'b1, 800, 7, 8), 40);
+    b = data_burst(1'b1, 800, 0, 9);
+    b.present = 1'b0;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 800, -7, 10), 40);
+
+    // late bursts and early ones
+    schedule(data_burst(1'b1, 1000, 150, 11), 40);
+    schedule(data_burst(1'b0, 1000, 90, 12), 40);
+    schedule(data_burst(1'b1, 1000, -200, 13), 40);
+    schedule(data_burst(1'b0, 1000, -150, 14), 40);
+
+    // quiet windows with two responses, the second close behind the first
+    positions = '{2000, 9000};
+    schedule(quiet_window(1'b1, 800, positions), 40);
+    positions = '{1000, 8000};
+    schedule(quiet_window(1'b0, 1500, positions), 40);
+    positions = '{1000, 1000 + 64 + DR_BYTES * 8 + 150};
+    schedule(quiet_window(1'b1, 400, positions), 40);
+
+    // back to back at the guard time, alternating rates
+    for (int i = 0; i < 6; i++) schedule(data_burst(i % 2 == 0, 600 + 8 * i, i - 3, 20 + i), 0);
+
+    // a ranging burst
+    b = data_burst(1'b1, 64, 21, 30);
+    b.kind = KIND_RANGING;
+    schedule(b, 40);
+  endtask
+
+  task automatic random_mix(int count);
+    for (int i = 0; i < count; i++) begin
+      usa_burst b;
+      int roll;
+      roll = $urandom_range(0, 99);
+      if (roll < 6) begin
+        int positions[$];
+        positions = '{$urandom_range(0, 2000), 6000 + $urandom_range(0, 2000)};
+        schedule(quiet_window($urandom_range(0, 1), 1200, positions), 40);
+      end else begin
+        b = new();
+        if (!b.randomize()) check(0, "randomize failed");
+        b.onu = $urandom_range(0, 127);
+        if (roll < 12) b.present = 1'b0;
+        schedule(b, $urandom_range(0, 60));
+      end
+    end
+  endtask
+
+  // a window whose start lies in the previous upstream frame
+  task automatic frame_edge();
+    usa_burst b;
+    longint target;
+    int head;
+    b = data_burst(1'b1, 300, 4, 40);
+    head = settings.margin + delim_units(1'b1);
+    target = (next_unit / UNITS_PER_FRAME + 1) * UNITS_PER_FRAME + 10 - head;
+    schedule(b, int'(target - next_unit));
+  endtask
+
+  int seed;
+
+  initial begin
+    settings = new();
+    model = new(settings);
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // reset and registers
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!usa_init_done) @(posedge clk);
+    check_register('h00, settings.mismatch, "MISMATCH");
+    check_register('h04, settings.late_threshold, "LATE_THRESHOLD");
+    check_register('h08, settings.margin, "MARGIN");
+    check_register('h0c, settings.allowance, "ALLOWANCE");
+    begin
+      int data;
+      bit error;
+      cfg_access(1'b1, 'h10, 5, data, error);
+      check(error, "write to FOUND accepted");
+      cfg_access(1'b0, 'h40, 0, data, error);
+      check(error, "read of an unmapped address accepted");
+      cfg_access(1'b1, 'h0c, settings.allowance, data, error);
+      check(!error, "write to ALLOWANCE refused");
+    end
+
+    // directed cases, a random mix and a window across a frame edge
+    start_time_base();
+    directed();
+    wait_idle("directed");
+    check_counters("directed");
+    catch_up();
+    random_mix(40);
+    frame_edge();
+    wait_idle("random");
+    check_counters("random");
+
+    // reset in the middle of a burst
+    schedule(data_burst(1'b1, 5000, 0, 50), 40);
+    schedule(data_burst(1'b0, 3000, 0, 51), 40);
+    while (line.size() == 0 && current == null) @(posedge clk);
+    while (current == null) @(posedge clk);
+    repeat (300) @(posedge clk);
+    #0.5 rst_n = 1'b0;
+    flushing = 1'b1;
+    @(posedge clk);
+    plan.delete();
+    commanded.delete();
+    line.delete();
+    expected.delete();
+    drift_onu.delete();
+    drift_offset.delete();
+    model.found = 0;
+    model.late = 0;
+    model.missing = 0;
+    model.discovery = 0;
+    offered = null;
+    repeat (4) @(posedge clk);
+    flushing = 1'b0;
+
+    // a descriptor and frame sync waiting in the first cycle after init
+    next_unit = FIRST_UNIT;
+    schedule(data_burst(1'b1, 900, 2, 60), 0);
+    offered = plan.pop_front();
+    bwa_desc_valid <= 1'b1;
+    bwa_desc_data <= offered.descriptor();
+    dsf_sync <= 1'b1;
+    dsf_sync_frame <= '0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!usa_init_done) @(posedge clk);
+    t0 = cycle;
+    dsf_sync <= 1'b0;
+    @(posedge clk);
+    check(taken_cycle == t0, $sformatf("descriptor taken in cycle %0d, init in %0d",
+                                       taken_cycle, t0));
+    schedule(data_burst(1'b0, 1200, -5, 61), 0);
+    schedule(data_burst(1'b1, 4000, 9, 62), 20);
+    wait_idle("after reset");
+    check_counters("after reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "usa test failed");
+    $finish;
+  end
+
+endmodule
