@@ -105,7 +105,8 @@ Test              Stimulus and checks
 ``traffic``       One 10 Gb/s ONU with two fixed grants per frame, random
                   frames both ways on four downstream and two upstream port IDs
 ``backpressure``  As ``traffic``, with bursty serializer ready, bursty then
-                  30% random ``m_us_tready`` and 40% source gaps
+                  30% random ``m_us_tready``, 40% source gaps and a hard
+                  input BER of 1e-3 on the bursts
 ``delimiter``     One burst with 6 delimiter errors (must be found) and one with
                   20 (lost, its frames at risk)
 ``missing``       One burst missing between two good ones

@@ -29,8 +29,9 @@ endef
 test-top-loop:
 	@mkdir -p $(TOP_BUILD)
 	@rm -f $(TOP_BUILD)/loop_cw.txt
+	@$(PYTHON) dv/lib/hec_vectors.py $(TOP_BUILD)/hec.txt 2000 5
 	@$(SIM) $(SIM_FLAGS) -F dv/top/loop.f --top tb_loop --seed $(TOP_SEED) \
-		+DUMP=$(TOP_BUILD)/loop_cw.txt > $(TOP_BUILD)/loop.log 2>&1; status=$$?; \
+		+DUMP=$(TOP_BUILD)/loop_cw.txt +HEC=$(TOP_BUILD)/hec.txt > $(TOP_BUILD)/loop.log 2>&1; status=$$?; \
 		tail -n 4 $(TOP_BUILD)/loop.log; test $$status -eq 0
 	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/loop_cw.txt --min-ds 1800 --min-us 10
 

@@ -22,6 +22,7 @@ class cw_ds_parser;
   localparam int FrameBytes = CW_PHY_FRAME_BYTES;
   bit [79:0] sync_window;
   bit locked;
+  longint unsigned hunted_bytes;
   int position;
   u8 psbd[CW_PSBD_BYTES];
   bit [57:0] scrambler;
@@ -69,6 +70,7 @@ class cw_ds_parser;
   endfunction
 
   function void reset();
+    hunted_bytes = 0;
     locked = 0;
     sync_window = '0;
     counter_known = 0;
@@ -82,7 +84,11 @@ class cw_ds_parser;
   function void put_byte(u8 value, longint unsigned cycle);
     if (!locked) begin
       sync_window = {sync_window[71:0], value};
+      hunted_bytes++;
       if (sync_window == CW_PSYNC) begin
+        // frame 0 begins with the first word the serializer takes
+        if (!counter_known && hunted_bytes != CW_PSYNC_BYTES)
+          error($sformatf("first PSBd starts %0d bytes into the line", hunted_bytes - 10));
         locked   = 1;
         position = CW_PSYNC_BYTES;
         for (int i = 0; i < CW_PSYNC_BYTES; i++) psbd[i] = CW_PSYNC[79-8*i-:8];

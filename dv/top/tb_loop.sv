@@ -116,7 +116,38 @@ module tb_loop;
         end
     endtask
 
+    // HEC and single-error correction against vectors from an independent script
+    function void check_hec(string path);
+      int fd = $fopen(path, "r");
+      int count = 0;
+      bit [50:0] fields;
+      bit [63:0] word, received;
+      int ok, corrected_flag;
+      string kind;
+      if (fd == 0) begin
+        check(0, $sformatf("no HEC vectors in %s", path));
+        return;
+      end
+      while ($fscanf(
+          fd, "%h %h %h %d %d %s", fields, word, received, ok, corrected_flag, kind
+      ) == 6) begin
+        bit [63:0] value = received;
+        bit corrected;
+        bit good = cw_util::check_struct(value, corrected);
+        check(cw_util::make_struct(fields) == word, $sformatf("HEC of %013h", fields));
+        if (kind == "c") check(good && !corrected && value == word, "clean structure");
+        else if (kind == "s") check(good && corrected && value == word, "single error corrected");
+        else check(!good || value != word, "double error taken for the sent word");
+        count++;
+      end
+      $fclose(fd);
+      check(count > 100, $sformatf("only %0d HEC vectors", count));
+    endfunction
+
     task run();
+      string hec_path;
+      if ($value$plusargs("HEC=%s", hec_path)) check_hec(hec_path);
+      else check(0, "no +HEC vector file");
       add_faults();
       add_traffic();
       fork

@@ -221,6 +221,7 @@ class cw_backpressure_test extends cw_top_test;
     env.ser.bursty = 1;
     env.sink.mode = cw_axis_sink::ModeBursty;
     env.source.gap_percent = 40;
+    env.rx.set_channel(1e-3, 0);
   endfunction
 
   virtual task body();
