@@ -1,0 +1,2 @@
+-F ../common/common.f
+cw_reg.v
