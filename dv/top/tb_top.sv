@@ -101,6 +101,18 @@ module tb_top #(
       .data (ser_if.data)
   );
 
+  // once the first word is out, the serializer never waits for data
+  logic ser_started;
+  always @(posedge clk or negedge reset_if.rst_n) begin
+    if (!reset_if.rst_n) ser_started <= 1'b0;
+    else if (ser_if.valid && ser_if.ready) ser_started <= 1'b1;
+  end
+
+  ser_never_starved :
+  assert property (@(posedge clk) disable iff (!reset_if.rst_n)
+      ser_started && ser_if.ready |-> ser_if.valid)
+  else $error("serializer ready without valid after the first word");
+
   apb_ready_bound :
   assert property (@(posedge clk) disable iff (!reset_if.rst_n)
       apb_if.psel && apb_if.penable |-> ##[0:16] apb_if.pready)

@@ -175,6 +175,10 @@ class cw_top_test;
       $fatal(1, "%s failed: the block never became ready", name);
     end
     env.configure();
+    if (env.failed != 0) begin
+      env.final_report(env.cycle);
+      $fatal(1, "%s failed: the block could not be configured", name);
+    end
     body();
     drain();
     final_checks();
