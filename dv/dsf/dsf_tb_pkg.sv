@@ -112,6 +112,17 @@ package dsf_tb_pkg;
     dsf_frame_item open_frame;
     int open_offset;
 
+    // a reset drops everything offered so far, and frame numbers start again
+    function void restart();
+      frames.delete();
+      maps.delete();
+      messages.delete();
+      open_frame = null;
+      open_offset = 0;
+      idle_seen_now = 0;
+      idle_bytes = 0;
+    endfunction
+
     function void check(bit condition, string what);
       if (condition) passed++;
       else begin

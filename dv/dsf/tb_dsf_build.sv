@@ -81,6 +81,7 @@ module tb_dsf_build;
 
   dsf_build_scoreboard scoreboard;
   int tc_frames_wanted;
+  int reset_at;
   int frame_count;
   int map_count;
   int cycle;
@@ -174,8 +175,9 @@ module tb_dsf_build;
   always @(posedge clk) begin
     if (!rst_n) begin
       bwa_map_valid <= 0;
-      map_now  = null;
-      map_beat = 0;
+      map_now   = null;
+      map_beat  = 0;
+      map_count = 0;
     end else begin
       if (bwa_map_valid && bwa_map_ready) begin
         if (bwa_map_last) map_now = null;
@@ -211,6 +213,7 @@ module tb_dsf_build;
       msg_ds_valid <= 0;
       msg_ds_count <= 0;
       msg_beat = 0;
+      msg_queue.delete();
     end else begin
       if (msg_ds_valid && msg_ds_ready) begin
         if (msg_beat == 1) begin
@@ -252,6 +255,10 @@ module tb_dsf_build;
     if (!rst_n) begin
       dsf_tc_ready <= 0;
       word = 0;
+      tc_frames_seen = 0;
+      idle_lanes_issued = 0;
+      last_progress = cycle;
+      scoreboard.restart();
     end else begin
       cycle++;
       idle_lanes_issued += dsf_idle_lanes;
@@ -320,6 +327,16 @@ module tb_dsf_build;
              ALLOC_COUNT, dsf_crypt_enable ? "on" : "off");
     repeat (5) @(posedge clk);
     rst_n <= 1;
+
+    // optional reset in mid-traffic; the sources offer again in the first cycle
+    if ($value$plusargs("reset_at=%d", reset_at)) begin
+      wait (cycle >= reset_at);
+      @(posedge clk);
+      $display("reset at cycle %0d, TC frame %0d word %0d", cycle, tc_frames_seen, word);
+      rst_n <= 0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1;
+    end
   end
 
 endmodule

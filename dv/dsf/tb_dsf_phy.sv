@@ -78,9 +78,11 @@ module tb_dsf_phy;
   int passed;
   int failed;
   int frames_wanted;
+  int reset_at;
   int ready_mode;
   int source_mode;
   bit traffic_on;
+  bit ready_off;
   bit line_finished;
   event line_done;
   logic [31:0] pon_id_value;
@@ -163,6 +165,8 @@ module tb_dsf_phy;
       ready_phase = 0;
       gap_left = 0;
       run_left = 0;
+    end else if (ready_off) begin
+      ser_ready <= 0;
     end else if (ready_mode == 0) begin
       ser_ready <= ((ready_phase + 1) * 625 / 720) != (ready_phase * 625 / 720);
       ready_phase = (ready_phase + 1) % 720;
@@ -214,10 +218,18 @@ module tb_dsf_phy;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      line_started = 0;
+      line_frame = 0;
+      frame_position = 0;
+      payload_errors = 0;
+      syncs_seen = 0;
+      idle_sum = 0;
+      expected.delete();
+    end else begin
       cycle++;
       idle_sum += idle_lanes;
-      if (line_started && ser_ready && !ser_valid) begin
+      if (line_started && !line_finished && ser_ready && !ser_valid) begin
         check(0, $sformatf("ser_valid low with ser_ready high at cycle %0d", cycle));
       end
       if (traffic_on && !line_finished && cycle - last_progress > WATCHDOG_CYCLES) begin
@@ -304,20 +316,11 @@ module tb_dsf_phy;
     $finish;
   endtask
 
-  initial begin
+  // Registers before traffic. The first access starts in the first cycle
+  // after reset.
+  task automatic program_registers();
     logic [31:0] value;
     logic error;
-    scrambler = new();
-    if (!$value$plusargs("frames=%d", frames_wanted)) frames_wanted = 2;
-    if (!$value$plusargs("ready=%d", ready_mode)) ready_mode = 0;
-    if (!$value$plusargs("source=%d", source_mode)) source_mode = 0;
-    cfg_req = 0;
-    idle_lanes = 0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1;
-    @(posedge clk);
-
-    // registers before traffic
     pon_id_value  = $urandom;
     profile_value = 8'($urandom);
     cfg_access(1, 20'h0, pon_id_value, value, error);
@@ -332,9 +335,34 @@ module tb_dsf_phy;
     check(error, "FRAMES write refused");
     cfg_access(0, 20'h40, 0, value, error);
     check(error && value == 0, "unmapped address refused");
-
     traffic_on = 1;
     last_progress = cycle;
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic error;
+    scrambler = new();
+    if (!$value$plusargs("frames=%d", frames_wanted)) frames_wanted = 2;
+    if (!$value$plusargs("ready=%d", ready_mode)) ready_mode = 0;
+    if (!$value$plusargs("source=%d", source_mode)) source_mode = 0;
+    cfg_req = 0;
+    idle_lanes = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+
+    program_registers();
+    if ($value$plusargs("reset_at=%d", reset_at)) begin
+      wait (cycle >= reset_at);
+      @(posedge clk);
+      $display("reset at cycle %0d, line frame %0d byte %0d", cycle, line_frame, frame_position);
+      traffic_on = 0;
+      rst_n <= 0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1;
+      program_registers();
+    end
+
     fork
       begin
         @(line_done);
@@ -358,6 +386,20 @@ module tb_dsf_phy;
           "IDLE_BYTES %0d, expected %0d", value, idle_sum * 8));
     cfg_access(0, 20'h10, 0, value, error);
     check(!error && value == 0, $sformatf("STATUS %h, underrun set", value));
+
+    // Starve the PHY on purpose to see the sticky flag set and clear. The
+    // checker's valid rule is switched off for this part only.
+    $assertoff(0, dut.u_dsf_phy_checker.valid_whenever_ready);
+    traffic_on = 0;
+    repeat (600) @(posedge clk);
+    cfg_access(0, 20'h10, 0, value, error);
+    check(!error && value == 1, $sformatf("STATUS %h after starving, underrun expected", value));
+    ready_off = 1;
+    repeat (2) @(posedge clk);
+    cfg_access(1, 20'h10, 1, value, error);
+    check(!error, "STATUS clear");
+    cfg_access(0, 20'h10, 0, value, error);
+    check(!error && value == 0, $sformatf("STATUS %h after clear", value));
     $display("ready pattern %0d, source %0d, %0d frames on the line", ready_mode, source_mode,
              line_frame);
     finish_test();
