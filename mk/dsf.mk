@@ -40,12 +40,14 @@ test-dsf:
 	$(call dsf_sim,build_crypt,tb_dsf_build,1,+frames=3 +crypt=1)
 	$(call dsf_sim,build_clear,tb_dsf_build,2,+frames=3 +crypt=0)
 	$(call dsf_sim,build_small,tb_dsf_build,3,+frames=2 -GONU_COUNT=16 -GALLOC_COUNT=128)
+	$(call dsf_sim,build_reset,tb_dsf_build,4,+frames=2 +reset_at=15000)
 	$(call dsf_sim,phy_regular,tb_dsf_phy,1,+frames=2 +ready=0 +source=0)
 	$(call dsf_sim,phy_bursty,tb_dsf_phy,2,+frames=2 +ready=1 +source=0)
 	$(call dsf_sim,phy_regular_paced,tb_dsf_phy,3,+frames=2 +ready=0 +source=1)
 	$(call dsf_sim,phy_bursty_paced,tb_dsf_phy,4,+frames=2 +ready=1 +source=1)
+	$(call dsf_sim,phy_reset,tb_dsf_phy,5,+frames=2 +ready=1 +source=1 +reset_at=20000)
 	$(call dsf_verilate,tb_dsf_build,+frames=1)
-	$(call dsf_verilate,tb_dsf_phy,+frames=1 +ready=1 +source=1)
+	$(call dsf_verilate,tb_dsf_phy,+frames=1 +ready=1 +source=1 +reset_at=5000)
 
 # longer runs, outside CI
 target-dsf:
