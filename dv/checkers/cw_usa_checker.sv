@@ -1,22 +1,22 @@
 // Aligner rules: descriptor handshake, window order, codeword stream framing
 module cw_usa_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         usa_init_done,
-    input logic         bwa_desc_valid,
-    input logic         bwa_desc_ready,
-    input logic [ 80:0] bwa_desc_data,
-    input logic         win_valid,
-    input logic [ 15:0] win_frame,
-    input logic [ 16:0] win_start,
-    input logic [ 17:0] win_length,
-    input logic         rx_valid,
-    input logic         rx_start,
-    input logic         usa_cw_valid,
-    input logic [  7:0] usa_cw_count,
-    input logic         usa_cw_sop,
-    input logic         usa_cw_eop,
-    input logic [ 55:0] usa_cw_tag
+    input logic        clk,
+    input logic        rst_n,
+    input logic        usa_init_done,
+    input logic        bwa_desc_valid,
+    input logic        bwa_desc_ready,
+    input logic [80:0] bwa_desc_data,
+    input logic        win_valid,
+    input logic [15:0] win_frame,
+    input logic [16:0] win_start,
+    input logic [17:0] win_length,
+    input logic        rx_valid,
+    input logic        rx_start,
+    input logic        usa_cw_valid,
+    input logic [ 7:0] usa_cw_count,
+    input logic        usa_cw_sop,
+    input logic        usa_cw_eop,
+    input logic [55:0] usa_cw_tag
 );
 
   localparam longint UNITS_PER_FRAME = 78125;
@@ -32,7 +32,9 @@ module cw_usa_checker (
 
   desc_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bwa_desc_valid && !bwa_desc_ready |=> $stable(bwa_desc_data))
+      bwa_desc_valid && !bwa_desc_ready |=> $stable(
+      bwa_desc_data
+  ))
   else $error("descriptor changed while waiting");
 
   desc_closed_in_init :
@@ -81,8 +83,8 @@ module cw_usa_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_cw <= 1'b0;
-      words <= 0;
+      in_cw  <= 1'b0;
+      words  <= 0;
       cw_tag <= '0;
     end else if (usa_cw_valid) begin
       if (usa_cw_sop) begin
@@ -130,8 +132,9 @@ module cw_usa_checker (
   else $error("empty token longer than one word");
 
   no_unknown :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({usa_cw_valid, win_valid, bwa_desc_ready}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {usa_cw_valid, win_valid, bwa_desc_ready}
+  ))
   else $error("unknown control output");
 
 endmodule

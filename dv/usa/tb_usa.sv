@@ -191,6 +191,9 @@ module tb_usa;
   bit got_hard[];
   bit [2:0] got_rel[];
   bit [55:0] got_tag;
+  int seen_codewords = 0;
+  int seen_tokens = 0;
+  int seen_responses = 0;
 
   task automatic compare_codeword();
     usa_codeword want;
@@ -201,6 +204,9 @@ module tb_usa;
       return;
     end
     want = expected.pop_front();
+    if (want.tag[29]) seen_tokens++;
+    else if (want.tag[17:16] == 2'(STATUS_DISCOVERY)) seen_responses++;
+    else seen_codewords++;
     check(got_tag == want.tag, $sformatf("tag %h, expected %h", got_tag, want.tag));
     check(got_samples == want.samples,
           $sformatf("seq %0d: %0d samples, expected %0d", want.tag[55:40], got_samples,
@@ -338,6 +344,19 @@ module tb_usa;
     return b;
   endfunction
 
+  // make a response's data carry the discovery delimiter after scrambling,
+  // so a search that does not skip the response's own bits finds a false one
+  function automatic void plant_delimiter(usa_burst quiet, usa_response r, int byte_offset);
+    usa_scrambler scrambler;
+    bit [63:0] sequence_bits;
+    scrambler = new(quiet.frame, quiet.start);
+    for (int n = 0; n < byte_offset * 8; n++) void'(scrambler.next());
+    for (int k = 0; k < 64; k++) sequence_bits[63-k] = scrambler.next();
+    for (int i = 0; i < 8; i++) begin
+      r.coded[byte_offset+i] = (DELIM_DISCOVERY ^ sequence_bits) >> (56 - 8 * i);
+    end
+  endfunction
+
   task automatic wait_idle(string phase);
     while (plan.size() > 0 || commanded.size() > 0 || line.size() > 0 || current != null ||
            expected.size() > 0 || offered != null)
@@ -409,6 +428,13 @@ module tb_usa;
     schedule(quiet_window(1'b0, 1500, positions), 40);
     positions = '{1000, 1000 + 64 + DR_BYTES * 8 + 150};
     schedule(quiet_window(1'b1, 400, positions), 40);
+    positions = '{700, 7000};
+    b = quiet_window(1'b0, 900, positions);
+    schedule(b, 40);
+    plant_delimiter(b, b.responses[0], 125);
+
+    // an ONU so early that its delimiter begins one bit before the window
+    schedule(data_burst(1'b0, 200, -(settings.margin + delim_units(1'b0)) * 16 + 63, 15), 40);
 
     // back to back at the guard time, alternating rates
     for (int i = 0; i < 6; i++) schedule(data_burst(i % 2 == 0, 600 + 8 * i, i - 3, 20 + i), 0);
@@ -488,6 +514,7 @@ module tb_usa;
     check_counters("random");
 
     // reset in the middle of a burst
+    catch_up();
     schedule(data_burst(1'b1, 5000, 0, 50), 40);
     schedule(data_burst(1'b0, 3000, 0, 51), 40);
     while (line.size() == 0 && current == null) @(posedge clk);
@@ -532,6 +559,8 @@ module tb_usa;
     wait_idle("after reset");
     check_counters("after reset");
 
+    $display("compared %0d codewords, %0d empty tokens, %0d discovery responses",
+             seen_codewords, seen_tokens, seen_responses);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "usa test failed");
     $finish;

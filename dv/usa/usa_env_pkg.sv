@@ -74,8 +74,8 @@ package usa_env_pkg;
     bit hard[];
     bit [2:0] rel[];
 
-    function bit [55:0] make_tag(int seq, int onu, bit first, bit last, bit empty,
-                                           int info_len, int status, bit [15:0] offset);
+    function bit [55:0] make_tag(int seq, int onu, bit first, bit last, bit empty, int info_len,
+                                 int status, bit [15:0] offset);
       bit [55:0] t;
       t = '0;
       t[55:40] = seq[15:0];
@@ -209,7 +209,7 @@ package usa_env_pkg;
           w.start += UNITS_PER_FRAME;
           w.frame -= 1;
         end
-        w.length = ceil_div(burst.length, burst.rate ? 5 : 2) + head + settings.allowance;
+        w.length   = ceil_div(burst.length, burst.rate ? 5 : 2) + head + settings.allowance;
         w.expected = head * bits_per_unit(burst.rate) - 64;
       end
       w.line_bits = ceil_div(longint'(w.length) * bits_per_unit(w.rate), WORD_SAMPLES) *
@@ -218,8 +218,7 @@ package usa_env_pkg;
     endfunction
 
     function longint open_cycle(usa_window w, longint t0);
-      return t0 + longint'(w.frame + settings.teqd) * FRAME_CYCLES +
-          (longint'(w.start) * 72) / 125;
+      return t0 + longint'(w.frame + settings.teqd) * FRAME_CYCLES + (longint'(w.start) * 72) / 125;
     endfunction
 
     // place preamble, delimiter and scrambled data at a bit position
@@ -257,14 +256,14 @@ package usa_env_pkg;
       w.rel = new[w.line_bits];
       foreach (w.hard[i]) begin
         w.hard[i] = $urandom_range(0, 1);
-        w.rel[i] = 3'($urandom_range(0, 7));
+        w.rel[i]  = 3'($urandom_range(0, 7));
       end
       guard_lo = -1;
       guard_hi = -1;
       if (w.quiet) begin
         foreach (b.responses[r]) begin
-          place(w, b.responses[r].position, DELIM_DISCOVERY, b.responses[r].coded, b.frame,
-                b.start, 8);
+          place(w, b.responses[r].position, DELIM_DISCOVERY, b.responses[r].coded, b.frame, b.start,
+                8);
         end
       end else if (b.present) begin
         place(w, w.expected + b.drift, DELIM_DATA, b.coded, b.frame, b.start, b.preamble_bytes);
@@ -317,8 +316,8 @@ package usa_env_pkg;
         int cw;
         item = new();
         cw = (left > CW_BYTES) ? CW_BYTES : left;
-        item.tag = item.make_tag(seq, onu_field, first, left <= CW_BYTES, 1'b0,
-                                 cw - PARITY_BYTES, status, offset);
+        item.tag = item.make_tag(seq, onu_field, first, left <= CW_BYTES, 1'b0, cw - PARITY_BYTES,
+                                 status, offset);
         item.samples = cw * 8;
         item.hard = new[item.samples];
         item.rel = new[item.samples];
@@ -348,9 +347,10 @@ package usa_env_pkg;
       int word_index;
       int out_bits;
       word_index = (position + 63) / WORD_SAMPLES;
-      out_bits = ceil_div(coded_bytes * 8, WORD_SAMPLES) * WORD_SAMPLES;
-      return longint'(w.length) * bits_per_unit(w.rate) - longint'(word_index) * WORD_SAMPLES >
-          out_bits;
+      out_bits   = ceil_div(coded_bytes * 8, WORD_SAMPLES) * WORD_SAMPLES;
+      return longint'(w.length) * bits_per_unit(
+          w.rate
+      ) - longint'(word_index) * WORD_SAMPLES > out_bits;
     endfunction
 
     // expected stream items and drift reports of one window
@@ -381,7 +381,8 @@ package usa_env_pkg;
           resume_word = word_index + 19;
           resume_index = (index >= 32) ? index - 32 : 0;
         end
-      end else if (!b.present || b.delim_errors > settings.mismatch) begin
+      end else if (!b.present || b.delim_errors > settings.mismatch ||
+                   w.expected + b.drift < 0) begin
         items.push_back(token(b, STATUS_MISSING, 16'h0));
         missing++;
       end else begin

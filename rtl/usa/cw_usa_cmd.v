@@ -1,0 +1,361 @@
+// Window commands from burst descriptors. Each descriptor runs down a short
+// pipeline that works out the receiver window and the numbers the search
+// needs, then leaves as one window command and one entry of the pending
+// window FIFO. The FIFO count is the number of commands whose window has not
+// started yet, so the pipeline holds a command while 64 are outstanding.
+module cw_usa_cmd (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         usa_enable,
+    input  wire         bwa_desc_valid,
+    output wire         bwa_desc_ready,
+    input  wire [ 80:0] bwa_desc_data,
+    input  wire         dsf_sync,
+    // the scrambler seed takes 24 bits of the frame number
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 50:0] dsf_sync_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  1:0] cfg_teqd,
+    input  wire [  9:0] cfg_margin,
+    input  wire [  9:0] cfg_allowance,
+    output reg          win_valid,
+    output reg          win_quiet,
+    output reg  [ 15:0] win_frame,
+    output reg  [ 16:0] win_start,
+    output reg  [ 17:0] win_length,
+    output reg          win_rate,
+    output wire         usa_pend_valid,
+    input  wire         usa_pend_pop,
+    output wire [149:0] usa_pend_ctx,
+    output reg          usa_short_lead
+);
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_usa.vh"
+
+  // time base
+  reg                       usa_tb_valid;
+  reg [USA_CTX_FRAME_W-1:0] usa_tb_frame;
+  reg [               15:0] usa_tb_cycle;
+  reg [               24:0] usa_tb_tick;
+  reg [               25:0] usa_tb_tick_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_tb_valid <= 1'b0;
+      usa_tb_frame <= {USA_CTX_FRAME_W{1'b0}};
+      usa_tb_cycle <= 16'd0;
+      usa_tb_tick <= 25'd0;
+      usa_tb_tick_prev <= 26'd0;
+    end else if (!usa_tb_valid) begin
+      if (dsf_sync && usa_enable) begin
+        usa_tb_valid <= 1'b1;
+        usa_tb_frame <= dsf_sync_frame[USA_CTX_FRAME_W-1:0];
+        usa_tb_cycle <= 16'd1;
+        usa_tb_tick <= USA_LEAD_TICKS + USA_TICKS_PER_CYCLE;
+        usa_tb_tick_prev <= {1'b0, USA_LEAD_TICKS + USA_TICKS_PER_CYCLE} -
+            {1'b0, USA_TICKS_PER_FRAME};
+      end
+    end else if (usa_tb_cycle == USA_FRAME_CYCLES - 16'd1) begin
+      usa_tb_frame <= usa_tb_frame + 1'b1;
+      usa_tb_cycle <= 16'd0;
+      usa_tb_tick <= USA_LEAD_TICKS;
+      usa_tb_tick_prev <= {1'b0, USA_LEAD_TICKS} - {1'b0, USA_TICKS_PER_FRAME};
+    end else begin
+      usa_tb_cycle <= usa_tb_cycle + 1'b1;
+      usa_tb_tick <= usa_tb_tick + USA_TICKS_PER_CYCLE;
+      usa_tb_tick_prev <= usa_tb_tick_prev + {1'b0, USA_TICKS_PER_CYCLE};
+    end
+  end
+
+  // pipeline control
+  wire usa_stall;
+  reg usa_d0_valid;
+  reg usa_d1_valid;
+  reg usa_d2_valid;
+  reg usa_d3_valid;
+  reg usa_d4_valid;
+  wire usa_room;
+  wire [USA_PEND_COUNT_W-1:0] usa_pend_count;
+
+  assign usa_room = (usa_pend_count < USA_PEND_DEPTH);
+  assign usa_stall = usa_d4_valid && !usa_room;
+  assign bwa_desc_ready = usa_enable && !usa_stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_d0_valid <= 1'b0;
+      usa_d1_valid <= 1'b0;
+      usa_d2_valid <= 1'b0;
+      usa_d3_valid <= 1'b0;
+      usa_d4_valid <= 1'b0;
+    end else if (!usa_stall) begin
+      usa_d0_valid <= bwa_desc_valid && bwa_desc_ready;
+      usa_d1_valid <= usa_d0_valid;
+      usa_d2_valid <= usa_d1_valid;
+      usa_d3_valid <= usa_d2_valid;
+      usa_d4_valid <= usa_d3_valid;
+    end
+  end
+
+  // d0: descriptor fields
+  reg [  CW_SEQ_W-1:0] usa_seq_d0;
+  reg [CW_FRAME_W-1:0] usa_frame_d0;
+  reg [ CW_UNIT_W-1:0] usa_start_d0;
+  reg [          19:0] usa_len_d0;
+  reg [          20:0] usa_len_p4_d0;
+  reg [          20:0] usa_len_p19_d0;
+  reg [  CW_ONU_W-1:0] usa_onu_d0;
+  reg                  usa_rate_d0;
+  reg                  usa_quiet_d0;
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_d0 <= bwa_desc_data[CW_DESC_SEQ_LO+:CW_SEQ_W];
+      usa_frame_d0 <= bwa_desc_data[CW_DESC_FRAME_LO+:CW_FRAME_W];
+      usa_start_d0 <= bwa_desc_data[CW_DESC_START_LO+:CW_UNIT_W];
+      usa_len_d0 <= bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W];
+      usa_len_p4_d0 <= {1'b0, bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W]} + 21'd4;
+      usa_len_p19_d0 <= {1'b0, bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W]} + 21'd19;
+      usa_onu_d0 <= bwa_desc_data[CW_DESC_ONU_LO+:CW_ONU_W];
+      usa_rate_d0 <= bwa_desc_data[CW_DESC_RATE];
+      usa_quiet_d0 <= (bwa_desc_data[CW_DESC_KIND_LO+:2] == CW_DESC_KIND_QUIET);
+    end
+  end
+
+  // d1: coded length in units and in output words
+  // only the quotient bits of the reciprocal products and of the rounded
+  // half length are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [            40:0] usa_units25_prod;
+  wire [            40:0] usa_words_prod;
+  wire [            20:0] usa_len_p1_d0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [    CW_SEQ_W-1:0] usa_seq_d1;
+  reg  [   CW_UNIT_W-1:0] usa_start_d1;
+  reg  [            19:0] usa_len_d1;
+  reg  [CW_WIN_LEN_W-1:0] usa_units_d1;
+  reg  [            16:0] usa_words_d1;
+  reg  [    CW_ONU_W-1:0] usa_onu_d1;
+  reg                     usa_rate_d1;
+  reg                     usa_quiet_d1;
+  reg  [            15:0] usa_frame_delta_d1;
+
+  assign usa_units25_prod = usa_len_p4_d0 * USA_RECIP_5;
+  assign usa_words_prod = usa_len_p19_d0 * USA_RECIP_5;
+  assign usa_len_p1_d0 = {1'b0, usa_len_d0} + 21'd1;
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_d1 <= usa_seq_d0;
+      usa_start_d1 <= usa_start_d0;
+      usa_len_d1 <= usa_len_d0;
+      usa_units_d1 <= usa_rate_d0 ? usa_units25_prod[USA_RECIP_5_SHIFT+:CW_WIN_LEN_W] : usa_len_p1_d0[CW_WIN_LEN_W:1];
+      usa_words_d1 <= usa_words_prod[USA_RECIP_20_SHIFT+:17];
+      usa_onu_d1 <= usa_onu_d0;
+      usa_rate_d1 <= usa_rate_d0;
+      usa_quiet_d1 <= usa_quiet_d0;
+      usa_frame_delta_d1 <= usa_frame_d0 - (usa_tb_frame[15:0] - {14'd0, cfg_teqd});
+    end
+  end
+
+  // d2: window in units, expected delimiter, output bits
+  wire [               10:0] usa_head_d1;
+  reg  [       CW_SEQ_W-1:0] usa_seq_d2;
+  reg  [USA_CTX_FRAME_W-1:0] usa_frame_d2;
+  reg  [      CW_UNIT_W-1:0] usa_start_d2;
+  reg  [               17:0] usa_win_start_d2;
+  reg  [               19:0] usa_len_d2;
+  reg  [   CW_WIN_LEN_W-1:0] usa_win_len_d2;
+  reg  [  USA_CTX_EXP_W-1:0] usa_exp_d2;
+  reg  [     USA_BITS_W-1:0] usa_out_bits_d2;
+  reg  [       CW_ONU_W-1:0] usa_onu_d2;
+  reg                        usa_rate_d2;
+  reg                        usa_quiet_d2;
+
+  assign usa_head_d1 = {1'b0, cfg_margin} + (usa_rate_d1 ? {9'd0, USA_DELIM_UNITS_25G} :
+      {8'd0, USA_DELIM_UNITS_10G});
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_d2 <= usa_seq_d1;
+      usa_frame_d2 <= usa_tb_frame - {22'd0, cfg_teqd} +
+          {{(USA_CTX_FRAME_W - 16) {usa_frame_delta_d1[15]}}, usa_frame_delta_d1};
+      usa_start_d2 <= usa_start_d1;
+      usa_onu_d2 <= usa_onu_d1;
+      usa_rate_d2 <= usa_rate_d1;
+      usa_quiet_d2 <= usa_quiet_d1;
+      if (usa_quiet_d1) begin
+        usa_len_d2 <= USA_DR_CODED_BYTES;
+        usa_win_start_d2 <= {1'b0, usa_start_d1};
+        usa_win_len_d2 <= usa_len_d1[CW_WIN_LEN_W-1:0];
+        usa_exp_d2 <= {USA_CTX_EXP_W{1'b0}};
+        usa_out_bits_d2 <= USA_DR_OUT_BITS;
+      end else begin
+        usa_len_d2 <= usa_len_d1;
+        usa_win_start_d2 <= {1'b0, usa_start_d1} - {7'd0, usa_head_d1};
+        usa_win_len_d2 <= usa_units_d1 + {7'd0, usa_head_d1} + {8'd0, cfg_allowance};
+        usa_exp_d2 <= usa_rate_d1 ? {usa_head_d1, 5'd0} + {2'd0, usa_head_d1, 3'd0} - 16'd64 :
+            {1'b0, usa_head_d1, 4'd0} - 16'd64;
+        usa_out_bits_d2 <= {usa_words_d1, 7'd0} + {2'd0, usa_words_d1, 5'd0};
+      end
+    end
+  end
+
+  // d3: window start wrapped into its frame, window length in bits
+  reg  [       CW_SEQ_W-1:0] usa_seq_d3;
+  reg  [USA_CTX_FRAME_W-1:0] usa_frame_d3;
+  reg  [      CW_UNIT_W-1:0] usa_start_d3;
+  reg  [     CW_FRAME_W-1:0] usa_win_frame_d3;
+  reg  [      CW_UNIT_W-1:0] usa_win_start_d3;
+  reg  [               19:0] usa_len_d3;
+  reg  [   CW_WIN_LEN_W-1:0] usa_win_len_d3;
+  reg  [  USA_CTX_EXP_W-1:0] usa_exp_d3;
+  reg  [     USA_BITS_W-1:0] usa_out_bits_d3;
+  reg  [     USA_BITS_W-1:0] usa_win_bits_d3;
+  reg  [       CW_ONU_W-1:0] usa_onu_d3;
+  reg                        usa_rate_d3;
+  reg                        usa_quiet_d3;
+  wire [     USA_BITS_W-1:0] usa_win_len_ext_d2;
+
+  assign usa_win_len_ext_d2 = {{(USA_BITS_W - CW_WIN_LEN_W) {1'b0}}, usa_win_len_d2};
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_d3 <= usa_seq_d2;
+      usa_frame_d3 <= usa_frame_d2;
+      usa_start_d3 <= usa_start_d2;
+      usa_len_d3 <= usa_len_d2;
+      usa_win_len_d3 <= usa_win_len_d2;
+      usa_exp_d3 <= usa_exp_d2;
+      usa_out_bits_d3 <= usa_out_bits_d2;
+      usa_onu_d3 <= usa_onu_d2;
+      usa_rate_d3 <= usa_rate_d2;
+      usa_quiet_d3 <= usa_quiet_d2;
+      usa_win_bits_d3 <= usa_rate_d2 ? (usa_win_len_ext_d2 << 5) + (usa_win_len_ext_d2 << 3) :
+          usa_win_len_ext_d2 << 4;
+      // a window that opens before unit 0 belongs to the previous frame
+      if (usa_win_start_d2[17]) begin
+        usa_win_start_d3 <= usa_win_start_d2[CW_UNIT_W-1:0] + USA_UNITS_PER_FRAME;
+        usa_win_frame_d3 <= usa_frame_d2[CW_FRAME_W-1:0] - 1'b1;
+      end else begin
+        usa_win_start_d3 <= usa_win_start_d2[CW_UNIT_W-1:0];
+        usa_win_frame_d3 <= usa_frame_d2[CW_FRAME_W-1:0];
+      end
+    end
+  end
+
+  // d4: issue, with the opening time in ticks for the lead check
+  reg  [       CW_SEQ_W-1:0] usa_seq_d4;
+  reg  [USA_CTX_FRAME_W-1:0] usa_frame_d4;
+  reg  [      CW_UNIT_W-1:0] usa_start_d4;
+  reg  [     CW_FRAME_W-1:0] usa_win_frame_d4;
+  reg  [     CW_FRAME_W-1:0] usa_open_frame_d4;
+  reg  [      CW_UNIT_W-1:0] usa_win_start_d4;
+  reg  [               24:0] usa_open_tick_d4;
+  reg  [               19:0] usa_len_d4;
+  reg  [   CW_WIN_LEN_W-1:0] usa_win_len_d4;
+  reg  [  USA_CTX_EXP_W-1:0] usa_exp_d4;
+  reg  [     USA_BITS_W-1:0] usa_out_bits_d4;
+  reg  [     USA_BITS_W-1:0] usa_win_bits_d4;
+  reg  [       CW_ONU_W-1:0] usa_onu_d4;
+  reg                        usa_rate_d4;
+  reg                        usa_quiet_d4;
+  wire [               24:0] usa_win_start_ext_d3;
+
+  assign usa_win_start_ext_d3 = {8'd0, usa_win_start_d3};
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_d4 <= usa_seq_d3;
+      usa_frame_d4 <= usa_frame_d3;
+      usa_start_d4 <= usa_start_d3;
+      usa_win_frame_d4 <= usa_win_frame_d3;
+      usa_open_frame_d4 <= usa_win_frame_d3 + {14'd0, cfg_teqd};
+      usa_win_start_d4 <= usa_win_start_d3;
+      usa_open_tick_d4 <= (usa_win_start_ext_d3 << 6) + (usa_win_start_ext_d3 << 3);
+      usa_len_d4 <= usa_len_d3;
+      usa_win_len_d4 <= usa_win_len_d3;
+      usa_exp_d4 <= usa_exp_d3;
+      usa_out_bits_d4 <= usa_out_bits_d3;
+      usa_win_bits_d4 <= usa_win_bits_d3;
+      usa_onu_d4 <= usa_onu_d3;
+      usa_rate_d4 <= usa_rate_d3;
+      usa_quiet_d4 <= usa_quiet_d3;
+    end
+  end
+
+  // lead check against the live time base
+  wire        usa_issue;
+  wire [15:0] usa_frames_ahead;
+  wire        usa_lead_ok;
+
+  assign usa_issue = usa_d4_valid && usa_room;
+  assign usa_frames_ahead = usa_open_frame_d4 - usa_tb_frame[15:0];
+  assign usa_lead_ok = usa_frames_ahead[15] ? 1'b0 :
+      (usa_frames_ahead == 16'd0) ? (usa_open_tick_d4 >= usa_tb_tick) :
+      (usa_frames_ahead == 16'd1) ?
+      ($signed(
+      {1'b0, usa_open_tick_d4}
+  ) >= $signed(
+      usa_tb_tick_prev
+  )) : 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_valid <= 1'b0;
+      usa_short_lead <= 1'b0;
+    end else begin
+      win_valid <= usa_issue;
+      usa_short_lead <= usa_issue && usa_tb_valid && !usa_lead_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (usa_issue) begin
+      win_quiet  <= usa_quiet_d4;
+      win_frame  <= usa_win_frame_d4;
+      win_start  <= usa_win_start_d4;
+      win_length <= usa_win_len_d4;
+      win_rate   <= usa_rate_d4;
+    end
+  end
+
+  // pending windows
+  wire usa_pend_in_ready;
+  wire [USA_CTX_W-1:0] usa_pend_in;
+
+  assign usa_pend_in = {
+    usa_seq_d4,
+    usa_frame_d4,
+    usa_start_d4,
+    usa_len_d4,
+    usa_onu_d4,
+    usa_quiet_d4,
+    usa_exp_d4,
+    usa_win_bits_d4,
+    usa_out_bits_d4
+  };
+
+  // the issue rule keeps the count at 64 or less, below the FIFO's capacity
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire usa_pend_in_ready_unused = usa_pend_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo_ram #(
+      .WIDTH(USA_CTX_W),
+      .DEPTH(USA_PEND_DEPTH)
+  ) u_pend (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (usa_issue),
+      .fifo_in_ready (usa_pend_in_ready),
+      .fifo_in_data  (usa_pend_in),
+      .fifo_out_valid(usa_pend_valid),
+      .fifo_out_ready(usa_pend_pop),
+      .fifo_out_data (usa_pend_ctx),
+      .fifo_count    (usa_pend_count)
+  );
+
+endmodule

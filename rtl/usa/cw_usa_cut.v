@@ -1,0 +1,217 @@
+// Burst realignment, descrambling and codeword cutting. From the word after
+// the delimiter, each receiver word and the one before it are shifted so that
+// the first FEC data bit lands on sample 0, so every receiver word gives at
+// most one codeword word. Hard decisions are descrambled with the burst's
+// sequence and the coded length is cut into 2,160-byte codewords and a tail.
+module cw_usa_cut (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         usa_valid_s5,
+    input  wire [639:0] usa_data_s5,
+    input  wire         usa_burst_s5,
+    input  wire [  7:0] usa_shift_s5,
+    input  wire [ 57:0] usa_seed_s5,
+    input  wire [ 19:0] usa_len_s5,
+    input  wire         usa_token_s5,
+    input  wire [ 55:0] usa_tag_s5,
+    output reg          usa_cw_valid,
+    output reg  [639:0] usa_cw_data,
+    output reg  [  7:0] usa_cw_count,
+    output reg          usa_cw_sop,
+    output reg          usa_cw_eop,
+    output reg  [ 55:0] usa_cw_tag
+);
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_usa.vh"
+
+  localparam COARSE_SAMPLES = CW_RX_SAMPLES + 15;
+  localparam PAIR_SAMPLES = 2 * CW_RX_SAMPLES + 16;
+
+  // 160 scrambler bits from the state, and the state 160 bits on
+  function automatic [CW_RX_SAMPLES+CW_SCR_W-1:0] scramble_step;
+    input [CW_SCR_W-1:0] state;
+    reg [CW_SCR_W+CW_RX_SAMPLES-1:0] sequence_bits;
+    reg [CW_RX_SAMPLES-1:0] block;
+    reg [CW_SCR_W-1:0] next_state;
+    integer index;
+    begin
+      for (index = 0; index < CW_SCR_W; index = index + 1) begin
+        sequence_bits[index] = state[CW_SCR_W-1-index];
+      end
+      for (index = 0; index < CW_RX_SAMPLES; index = index + 1) begin
+        sequence_bits[CW_SCR_W+index] = sequence_bits[index] ^
+            sequence_bits[index+CW_SCR_W-1-CW_SCR_TAP];
+        block[index] = sequence_bits[CW_SCR_W+index];
+      end
+      for (index = 0; index < CW_SCR_W; index = index + 1) begin
+        next_state[index] = sequence_bits[CW_SCR_W+CW_RX_SAMPLES-1-index];
+      end
+      scramble_step = {next_state, block};
+    end
+  endfunction
+
+  // c0: burst state and coarse shift
+  reg                               usa_active;
+  reg                               usa_cw_start;
+  reg                               usa_cw_last;
+  reg                               usa_first_cw;
+  reg  [           USA_SHIFT_W-1:0] usa_shift;
+  reg  [              CW_SCR_W-1:0] usa_scr;
+  reg  [                      19:0] usa_remain;
+  reg  [                      14:0] usa_cw_left;
+  reg  [               CW_RX_W-1:0] usa_prev;
+  reg  [              CW_TAG_W-1:0] usa_burst_tag;
+  wire                              usa_emit;
+  wire                              usa_full;
+  wire [                      14:0] usa_cw_bits;
+  wire [                      14:0] usa_left_now;
+  wire                              usa_last_now;
+  wire                              usa_eop_now;
+  wire [                       7:0] usa_count_now;
+  wire [         CW_INFO_LEN_W-1:0] usa_info_now;
+  // a tail codeword has at most 1,824 information bytes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                      11:0] usa_tail_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CW_RX_SAMPLES+CW_SCR_W-1:0] usa_step;
+
+  assign usa_emit = usa_valid_s5 && usa_active;
+  assign usa_full = usa_remain > USA_CW_BYTES;
+  assign usa_cw_bits = usa_full ? USA_CW_BITS : {usa_remain[11:0], 3'd0};
+  assign usa_left_now = usa_cw_start ? usa_cw_bits : usa_cw_left;
+  assign usa_last_now = usa_cw_start ? !usa_full : usa_cw_last;
+  assign usa_eop_now = (usa_left_now <= 15'd160);
+  assign usa_count_now = usa_eop_now ? usa_left_now[7:0] : 8'd160;
+  assign usa_tail_info = usa_remain[11:0] - {1'b0, USA_PARITY};
+  assign usa_info_now = usa_full ? USA_INFO_FULL : usa_tail_info[CW_INFO_LEN_W-1:0];
+  assign usa_step = scramble_step(usa_scr);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_active   <= 1'b0;
+      usa_cw_start <= 1'b0;
+      usa_cw_last  <= 1'b0;
+      usa_first_cw <= 1'b0;
+    end else if (usa_valid_s5) begin
+      if (usa_emit) begin
+        usa_cw_start <= usa_eop_now;
+        usa_cw_last  <= usa_last_now;
+        if (usa_cw_start) begin
+          usa_first_cw <= 1'b0;
+        end
+        if (usa_eop_now && usa_last_now) begin
+          usa_active <= 1'b0;
+        end
+      end
+      // a new burst takes over after the last word of the previous one
+      if (usa_burst_s5) begin
+        usa_active   <= 1'b1;
+        usa_cw_start <= 1'b1;
+        usa_first_cw <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (usa_valid_s5) begin
+      usa_prev <= usa_data_s5;
+      if (usa_emit) begin
+        usa_scr <= usa_step[CW_RX_SAMPLES+:CW_SCR_W];
+        usa_cw_left <= usa_left_now - 15'd160;
+        if (usa_cw_start && usa_full) begin
+          usa_remain <= usa_remain - USA_CW_BYTES;
+        end
+      end
+      if (usa_burst_s5) begin
+        usa_shift <= usa_shift_s5;
+        usa_scr <= usa_seed_s5;
+        usa_remain <= usa_len_s5;
+        usa_burst_tag <= usa_tag_s5;
+      end
+    end
+  end
+
+  // coarse shift by whole groups of 16 samples
+  wire [  CW_SAMPLE_W*PAIR_SAMPLES-1:0] usa_pair;
+  reg                                   usa_valid_c1;
+  reg                                   usa_emit_c1;
+  reg                                   usa_token_c1;
+  reg  [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse_c1;
+  reg  [                           3:0] usa_fine_c1;
+  reg  [             CW_RX_SAMPLES-1:0] usa_scr_c1;
+  reg  [                           7:0] usa_count_c1;
+  reg                                   usa_sop_c1;
+  reg                                   usa_eop_c1;
+  reg  [                  CW_TAG_W-1:0] usa_tag_c1;
+
+  assign usa_pair = {{(16 * CW_SAMPLE_W) {1'b0}}, usa_data_s5, usa_prev};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_valid_c1 <= 1'b0;
+      usa_emit_c1  <= 1'b0;
+      usa_token_c1 <= 1'b0;
+    end else begin
+      usa_valid_c1 <= usa_emit || (usa_valid_s5 && usa_token_s5);
+      usa_emit_c1  <= usa_emit;
+      usa_token_c1 <= usa_valid_s5 && usa_token_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    usa_coarse_c1 <= usa_pair[CW_SAMPLE_W*16*usa_shift[7:4]+:CW_SAMPLE_W*COARSE_SAMPLES];
+    usa_fine_c1 <= usa_shift[3:0];
+    usa_scr_c1 <= usa_step[CW_RX_SAMPLES-1:0];
+    usa_count_c1 <= usa_count_now;
+    usa_sop_c1 <= usa_cw_start;
+    usa_eop_c1 <= usa_eop_now;
+    usa_tag_c1 <= usa_burst_tag;
+    usa_tag_c1[CW_TAG_FIRST] <= usa_first_cw;
+    usa_tag_c1[CW_TAG_LAST] <= usa_last_now;
+    usa_tag_c1[CW_TAG_EMPTY] <= 1'b0;
+    usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= usa_info_now;
+    if (usa_token_s5) begin
+      usa_tag_c1 <= usa_tag_s5;
+      usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
+      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
+      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+    end
+  end
+
+  // fine shift, descrambling and output
+  wire [CW_RX_W-1:0] usa_fine_c1_word;
+  reg [CW_RX_W-1:0] usa_clear_c1;
+  integer sample;
+
+  assign usa_fine_c1_word = usa_coarse_c1[CW_SAMPLE_W*usa_fine_c1+:CW_RX_W];
+
+  always @* begin
+    usa_clear_c1 = usa_fine_c1_word;
+    for (sample = 0; sample < CW_RX_SAMPLES; sample = sample + 1) begin
+      usa_clear_c1[CW_SAMPLE_W*sample+CW_SAMPLE_W-1] =
+          usa_fine_c1_word[CW_SAMPLE_W*sample+CW_SAMPLE_W-1] ^ usa_scr_c1[sample];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_cw_valid <= 1'b0;
+      usa_cw_sop   <= 1'b0;
+      usa_cw_eop   <= 1'b0;
+      usa_cw_count <= 8'd0;
+    end else begin
+      usa_cw_valid <= usa_valid_c1;
+      usa_cw_sop   <= usa_valid_c1 && (usa_token_c1 || usa_sop_c1);
+      usa_cw_eop   <= usa_valid_c1 && (usa_token_c1 || usa_eop_c1);
+      usa_cw_count <= usa_token_c1 ? 8'd0 : usa_count_c1;
+    end
+  end
+
+  always @(posedge clk) begin
+    usa_cw_data <= usa_emit_c1 ? usa_clear_c1 : {CW_RX_W{1'b0}};
+    usa_cw_tag  <= usa_tag_c1;
+  end
+
+endmodule
