@@ -1,23 +1,28 @@
 # Upstream burst aligner: lint top and own testbench
 
 USA_BUILD := $(BUILD)/usa
-USA_SEED ?= 1
+USA_SEEDS ?= 1 2 3 4
 
 UNIT_TESTS += test-usa
 LINT_TOPS += cw_usa:rtl/usa/usa.f
 
 .PHONY: test-usa verilate-usa
 
+# one run per seed; even seeds start the design from a random state
 test-usa:
 	@mkdir -p $(USA_BUILD)
-	@cd $(USA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/usa/tb_usa.f --top tb_usa \
-	  --seed $(USA_SEED) +seed=$(USA_SEED) > test.log 2>&1; status=$$?; tail -3 test.log; \
-	  grep -q "^[0-9]* passed, 0 failed" test.log && exit $$status || exit 1
+	@for seed in $(USA_SEEDS); do \
+	  if [ $$((seed % 2)) -eq 0 ]; then init="$(call SIM_RANDOM_INIT,$$seed,cw_usa)"; else init=""; fi; \
+	  (cd $(USA_BUILD) && $(SIM) $(SIM_FLAGS) $$init -F $(CW_ROOT)/dv/usa/tb_usa.f --top tb_usa \
+	    --seed $$seed +seed=$$seed > test_$$seed.log 2>&1); status=$$?; \
+	  echo "seed $$seed: $$(tail -1 $(USA_BUILD)/test_$$seed.log)"; \
+	  if [ $$status -ne 0 ] || ! grep -q "^[0-9]* passed, 0 failed" $(USA_BUILD)/test_$$seed.log; then exit 1; fi; \
+	done
 
 # the same testbench under Verilator, which later measures coverage
 verilate-usa:
 	@mkdir -p $(USA_BUILD)/verilator
 	verilator --binary --timing --assert -Wno-fatal -F dv/usa/tb_usa.f --top-module tb_usa \
 	  -Mdir $(USA_BUILD)/verilator -o tb_usa > $(USA_BUILD)/verilator/build.log 2>&1
-	$(USA_BUILD)/verilator/tb_usa +seed=$(USA_SEED) > $(USA_BUILD)/verilator/test.log 2>&1; \
-	  status=$$?; tail -3 $(USA_BUILD)/verilator/test.log; exit $$status
+	$(USA_BUILD)/verilator/tb_usa +seed=1 > $(USA_BUILD)/verilator/test.log 2>&1; \
+	  status=$$?; tail -2 $(USA_BUILD)/verilator/test.log; exit $$status

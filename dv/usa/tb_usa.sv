@@ -110,10 +110,23 @@ module tb_usa;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // windows commanded and not yet started, as the receiver sees them
+  int outstanding = 0;
+  int most_outstanding = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding = 0;
+    end else begin
+      outstanding += (win_valid ? 1 : 0) - ((rx_valid && rx_start) ? 1 : 0);
+      if (outstanding > most_outstanding) most_outstanding = outstanding;
+    end
+  end
+
   // descriptor driver: valid stays up through reset, so the first descriptor
   // after a reset is offered in the first cycle after initialization
   usa_burst offered;
-  longint taken_cycle;
+  longint   taken_cycle;
 
   always @(posedge clk) begin
     if (bwa_desc_valid && bwa_desc_ready && !flushing) begin
@@ -132,7 +145,7 @@ module tb_usa;
   // command monitor: checks each command and hands its window to the line
   always @(posedge clk) begin
     if (win_valid && rst_n) begin
-      usa_burst b;
+      usa_burst  b;
       usa_window w;
       activity = cycle;
       if (commanded.size() == 0) begin
@@ -140,14 +153,26 @@ module tb_usa;
       end else begin
         b = commanded.pop_front();
         w = model.window(b);
-        check({win_quiet, win_frame, win_start, win_length, win_rate} ==
+        check(
+            {win_quiet, win_frame, win_start, win_length, win_rate} ==
                   {w.quiet, w.frame[15:0], w.start[16:0], w.length[17:0], w.rate},
-              $sformatf("seq %0d command %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d",
-                        b.seq, win_quiet, win_frame, win_start, win_length, win_rate, w.quiet,
-                        w.frame, w.start, w.length, w.rate));
+            $sformatf(
+            "seq %0d command %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d",
+            b.seq,
+            win_quiet,
+            win_frame,
+            win_start,
+            win_length,
+            win_rate,
+            w.quiet,
+            w.frame,
+            w.start,
+            w.length,
+            w.rate
+            ));
         w.open_cycle = model.open_cycle(w, t0);
-        check(w.open_cycle - cycle >= LEAD_CYCLES,
-              $sformatf("seq %0d command only %0d cycles ahead", b.seq, w.open_cycle - cycle));
+        check(w.open_cycle - cycle >= LEAD_CYCLES, $sformatf(
+              "seq %0d command only %0d cycles ahead", b.seq, w.open_cycle - cycle));
         model.build_line(w);
         model.expect_window(w, expected, drift_onu, drift_offset);
         line.push_back(w);
@@ -178,7 +203,7 @@ module tb_usa;
       if (current != null && due(current, word_index) <= cycle + 1) begin
         rx_valid <= 1'b1;
         rx_start <= (word_index == 0);
-        rx_data <= model.word(current, word_index);
+        rx_data  <= model.word(current, word_index);
         word_index++;
         if (word_index == word_count) current = null;
       end
@@ -208,9 +233,8 @@ module tb_usa;
     else if (want.tag[17:16] == 2'(STATUS_DISCOVERY)) seen_responses++;
     else seen_codewords++;
     check(got_tag == want.tag, $sformatf("tag %h, expected %h", got_tag, want.tag));
-    check(got_samples == want.samples,
-          $sformatf("seq %0d: %0d samples, expected %0d", want.tag[55:40], got_samples,
-                    want.samples));
+    check(got_samples == want.samples, $sformatf(
+          "seq %0d: %0d samples, expected %0d", want.tag[55:40], got_samples, want.samples));
     wrong = 0;
     first_wrong = -1;
     for (int n = 0; n < want.samples && n < got_samples; n++) begin
@@ -219,8 +243,8 @@ module tb_usa;
         if (first_wrong < 0) first_wrong = n;
       end
     end
-    check(wrong == 0, $sformatf("seq %0d: %0d wrong samples, first at %0d", want.tag[55:40],
-                                wrong, first_wrong));
+    check(wrong == 0, $sformatf(
+          "seq %0d: %0d wrong samples, first at %0d", want.tag[55:40], wrong, first_wrong));
   endtask
 
   always @(posedge clk) begin
@@ -234,7 +258,7 @@ module tb_usa;
       end
       for (int i = 0; i < usa_cw_count && got_samples < 2160 * 8; i++) begin
         got_hard[got_samples] = usa_cw_data[4*i+3];
-        got_rel[got_samples] = usa_cw_data[4*i+:3];
+        got_rel[got_samples]  = usa_cw_data[4*i+:3];
         got_samples++;
       end
       if (usa_cw_eop) compare_codeword();
@@ -251,9 +275,10 @@ module tb_usa;
         int offset;
         onu = drift_onu.pop_front();
         offset = drift_offset.pop_front();
-        check(usa_drift_onu == onu[7:0] && $signed(usa_drift_offset) == offset,
-              $sformatf("drift %0d %0d, expected %0d %0d", usa_drift_onu,
-                        $signed(usa_drift_offset), onu, offset));
+        check(
+            usa_drift_onu == onu[7:0] && $signed(usa_drift_offset) == offset, $sformatf(
+            "drift %0d %0d, expected %0d %0d", usa_drift_onu, $signed(usa_drift_offset), onu, offset
+            ));
       end
     end
   end
@@ -270,9 +295,9 @@ module tb_usa;
   task automatic cfg_access(input bit write, input int address, input int data,
                             output int read_data, output bit error);
     @(posedge clk);
-    usa_cfg_req <= 1'b1;
+    usa_cfg_req   <= 1'b1;
     usa_cfg_write <= write;
-    usa_cfg_addr <= address[19:0];
+    usa_cfg_addr  <= address[19:0];
     usa_cfg_wdata <= data;
     do @(posedge clk); while (!usa_cfg_ack);
     read_data = usa_cfg_rdata;
@@ -327,12 +352,12 @@ module tb_usa;
     return b;
   endfunction
 
-  function automatic usa_burst quiet_window(bit rate, int units, int positions[$]);
+  function automatic usa_burst quiet_window(bit rate, int length_units, int positions[$]);
     usa_burst b;
     b = new();
     b.kind = KIND_QUIET;
     b.rate = rate;
-    b.length = units;
+    b.length = length_units;
     foreach (positions[i]) begin
       usa_response r;
       r = new();
@@ -362,8 +387,8 @@ module tb_usa;
            expected.size() > 0 || offered != null)
       @(posedge clk);
     repeat (20) @(posedge clk);
-    check(drift_onu.size() == 0, $sformatf("%s: %0d drift reports missing", phase,
-                                           drift_onu.size()));
+    check(drift_onu.size() == 0, $sformatf("%s: %0d drift reports missing", phase, drift_onu.size()
+          ));
   endtask
 
   task automatic check_counters(string phase);
@@ -372,6 +397,23 @@ module tb_usa;
     check_register('h18, model.missing, {phase, " MISSING"});
     check_register('h1c, model.discovery, {phase, " DISCOVERY"});
     check_register('h20, 0, {phase, " SHORT_LEAD"});
+  endtask
+
+  task automatic write_settings();
+    int data;
+    bit error;
+    cfg_access(1'b1, 'h00, settings.mismatch, data, error);
+    check(!error, "MISMATCH write refused");
+    cfg_access(1'b1, 'h04, settings.late_threshold, data, error);
+    check(!error, "LATE_THRESHOLD write refused");
+    cfg_access(1'b1, 'h08, settings.margin, data, error);
+    check(!error, "MARGIN write refused");
+    cfg_access(1'b1, 'h0c, settings.allowance, data, error);
+    check(!error, "ALLOWANCE write refused");
+    check_register('h00, settings.mismatch, "MISMATCH");
+    check_register('h04, settings.late_threshold, "LATE_THRESHOLD");
+    check_register('h08, settings.margin, "MARGIN");
+    check_register('h0c, settings.allowance, "ALLOWANCE");
   endtask
 
   // start the time base: frame 0 begins in the cycle after this call
@@ -508,10 +550,41 @@ module tb_usa;
     wait_idle("directed");
     check_counters("directed");
     catch_up();
-    random_mix(40);
+    random_mix(80);
     frame_edge();
     wait_idle("random");
     check_counters("random");
+    check(most_outstanding == 64, $sformatf(
+          "at most %0d windows outstanding, expected 64", most_outstanding));
+
+    // other register settings: wider margin and allowance, later late limit
+    // and a looser delimiter match
+    settings.margin = 40;
+    settings.allowance = 24;
+    settings.late_threshold = 100;
+    settings.mismatch = 10;
+    write_settings();
+    catch_up();
+    begin
+      usa_burst b;
+      b = data_burst(1'b1, 1500, 95, 70);
+      schedule(b, 40);
+      b = data_burst(1'b0, 900, 40, 71);
+      b.delim_errors = 10;
+      b.clean_delimiter = 1'b1;
+      schedule(b, 40);
+      b = data_burst(1'b0, 900, 120, 72);
+      schedule(b, 40);
+      b = data_burst(1'b1, 900, -(settings.margin + 2) * 40 + 64 + 96, 73);
+      b.preamble_bytes = 12;
+      schedule(b, 40);
+    end
+    wait_idle("settings");
+    settings.margin = 32;
+    settings.allowance = 16;
+    settings.late_threshold = 64;
+    settings.mismatch = 8;
+    write_settings();
 
     // reset in the middle of a burst
     catch_up();
@@ -535,7 +608,7 @@ module tb_usa;
     model.discovery = 0;
     offered = null;
     repeat (4) @(posedge clk);
-    flushing = 1'b0;
+    flushing  = 1'b0;
 
     // a descriptor and frame sync waiting in the first cycle after init
     next_unit = FIRST_UNIT;
@@ -552,15 +625,15 @@ module tb_usa;
     t0 = cycle;
     dsf_sync <= 1'b0;
     @(posedge clk);
-    check(taken_cycle == t0, $sformatf("descriptor taken in cycle %0d, init in %0d",
-                                       taken_cycle, t0));
+    check(taken_cycle == t0, $sformatf("descriptor taken in cycle %0d, init in %0d", taken_cycle, t0
+          ));
     schedule(data_burst(1'b0, 1200, -5, 61), 0);
     schedule(data_burst(1'b1, 4000, 9, 62), 20);
     wait_idle("after reset");
     check_counters("after reset");
 
-    $display("compared %0d codewords, %0d empty tokens, %0d discovery responses",
-             seen_codewords, seen_tokens, seen_responses);
+    $display("compared %0d codewords, %0d empty tokens, %0d discovery responses", seen_codewords,
+             seen_tokens, seen_responses);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "usa test failed");
     $finish;
