@@ -23,8 +23,8 @@ module cw_enc_checker (
     input logic         enc_out_parity,
     input logic         enc_out_take,
     input logic         enc_out_tail,
-    input logic [  4:0] enc_fifo_count,
-    input logic [  4:0] enc_vis_count,
+    input logic [  3:0] enc_fifo_count,
+    input logic [  3:0] enc_vis_count,
     input logic         rgp_flush,
     input logic         rgp_in_last
 );
@@ -41,8 +41,9 @@ module cw_enc_checker (
   end
 
   in_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tc_valid && !tc_ready |=> $stable({tc_data, tc_first, tc_last, tc_frame}))
+  assert property (@(posedge clk) disable iff (!rst_n) tc_valid && !tc_ready |=> $stable(
+      {tc_data, tc_first, tc_last, tc_frame}
+  ))
   else begin
     errors++;
     $error("enc: input changed while stalled");
@@ -56,9 +57,9 @@ module cw_enc_checker (
   end
 
   out_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enc_valid && !enc_ready |=>
-      $stable({enc_data, enc_bytes, enc_cw_last, enc_frame_first, enc_frame_last, enc_frame}))
+  assert property (@(posedge clk) disable iff (!rst_n) enc_valid && !enc_ready |=> $stable(
+      {enc_data, enc_bytes, enc_cw_last, enc_frame_first, enc_frame_last, enc_frame}
+  ))
   else begin
     errors++;
     $error("enc: output changed while stalled");
@@ -80,10 +81,10 @@ module cw_enc_checker (
 
   // input rule the encoder relies on
   codeword_long_enough :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_in_take && tc_last |-> enc_word_count >= 6'd16)
+  assert property (@(posedge clk) disable iff (!rst_n) enc_in_take && tc_last |-> enc_word_count >= 6'd8)
   else begin
     errors++;
-    $error("enc: codeword of %0d words, under the 17-word minimum", enc_word_count + 1);
+    $error("enc: codeword of %0d words, under the 9-word minimum", enc_word_count + 1);
   end
 
   // parity slot and output sequence

@@ -25,8 +25,13 @@ def main():
     if len(sys.argv) != 3:
         print("usage: check_enc.py SENT OUT")
         return 2
-    sent = read_dump(sys.argv[1])
-    out = read_dump(sys.argv[2])
+    try:
+        sent = read_dump(sys.argv[1])
+        out = read_dump(sys.argv[2])
+    except (OSError, ValueError) as error:
+        print(f"FAIL unreadable dump: {error}")
+        print("0 passed, 1 failed")
+        return 1
     passed = failed = 0
 
     def expect(condition, what):

@@ -24,7 +24,7 @@ package enc_tb_pkg;
       full_count inside {[1 : 4]};
       short_words dist {
         SHORT_WORDS := 6,
-        [17 : 57] :/ 4
+        [9 : 57] :/ 4
       };
     }
 
@@ -60,34 +60,34 @@ endpackage
 module tb_enc;
   import enc_tb_pkg::*;
 
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b1;
-  logic         tc_valid = 1'b0;
-  logic         tc_ready;
-  logic [255:0] tc_data = '0;
-  logic         tc_first = 1'b0;
-  logic         tc_last = 1'b0;
-  logic [ 50:0] tc_frame = '0;
-  logic         enc_valid;
-  logic         enc_ready = 1'b0;
-  logic [255:0] enc_data;
-  logic [  5:0] enc_bytes;
-  logic         enc_cw_last;
-  logic         enc_frame_first;
-  logic         enc_frame_last;
-  logic [ 50:0] enc_frame;
+  logic           clk = 1'b0;
+  logic           rst_n = 1'b1;
+  logic           tc_valid = 1'b0;
+  logic           tc_ready;
+  logic   [255:0] tc_data = '0;
+  logic           tc_first = 1'b0;
+  logic           tc_last = 1'b0;
+  logic   [ 50:0] tc_frame = '0;
+  logic           enc_valid;
+  logic           enc_ready = 1'b0;
+  logic   [255:0] enc_data;
+  logic   [  5:0] enc_bytes;
+  logic           enc_cw_last;
+  logic           enc_frame_first;
+  logic           enc_frame_last;
+  logic   [ 50:0] enc_frame;
 
-  int           passed = 0;
-  int           failed = 0;
-  int           gap_pct = 0;
-  int           stall_pct = 0;
-  longint       cycle = 0;
-  longint       last_progress = 0;
-  int           out_fd;
-  int           sent_fd;
-  int           codewords_seen = 0;
-  int           codewords_sent = 0;
-  longint       cw_end_cycle[$];
+  int             passed = 0;
+  int             failed = 0;
+  int             gap_pct = 0;
+  int             stall_pct = 0;
+  longint         cycle = 0;
+  longint         last_progress = 0;
+  int             out_fd;
+  int             sent_fd;
+  int             codewords_seen = 0;
+  int             codewords_sent = 0;
+  longint         cw_end_cycle       [$];
 
   always #1 clk = ~clk;
 
@@ -130,9 +130,9 @@ module tb_enc;
     end else if (tc_valid && tc_ready) begin
       enc_word w;
       w = new();
-      w.data  = tc_data;
+      w.data = tc_data;
       w.first = tc_first;
-      w.last  = tc_last;
+      w.last = tc_last;
       w.frame = tc_frame;
       if (in_cw == null) begin
         in_cw = new();
@@ -153,10 +153,12 @@ module tb_enc;
 
   task automatic write_codeword(input enc_codeword sent, input enc_codeword got);
     $fwrite(sent_fd, "%0d %0d ", sent.info.size(), sent.info[0].frame);
-    foreach (sent.info[i]) for (int k = 0; k < 32; k++) $fwrite(sent_fd, "%02x", sent.info[i].data[8*k+:8]);
+    foreach (sent.info[i])
+      for (int k = 0; k < 32; k++) $fwrite(sent_fd, "%02x", sent.info[i].data[8*k+:8]);
     $fwrite(sent_fd, "\n");
     $fwrite(out_fd, "%0d %0d ", got.info.size(), got.info[0].frame);
-    foreach (got.info[i]) for (int k = 0; k < 32; k++) $fwrite(out_fd, "%02x", got.info[i].data[8*k+:8]);
+    foreach (got.info[i])
+      for (int k = 0; k < 32; k++) $fwrite(out_fd, "%02x", got.info[i].data[8*k+:8]);
     foreach (got.parity[i]) begin
       for (int k = 0; k < ((i == PARITY_WORDS - 1) ? 16 : 32); k++) begin
         $fwrite(out_fd, "%02x", got.parity[i][8*k+:8]);
@@ -179,7 +181,7 @@ module tb_enc;
       end else if (!sent.complete || out_index < sent.info.size()) begin
         enc_word w;
         w = new();
-        w.data  = enc_data;
+        w.data = enc_data;
         w.first = enc_frame_first;
         w.frame = enc_frame;
         out_cw.info.push_back(w);
@@ -198,6 +200,8 @@ module tb_enc;
         p = out_index - sent.info.size();
         tail = (p == PARITY_WORDS - 1);
         out_cw.parity.push_back(enc_data);
+        check(!$isunknown(tail ? enc_data[127:0] : enc_data), $sformatf(
+              "codeword %0d parity word %0d unknown bits", codewords_seen, p));
         check(enc_bytes == (tail ? 6'd16 : 6'd32) && enc_cw_last == tail && !enc_frame_first,
               $sformatf("codeword %0d parity word %0d flags", codewords_seen, p));
         check(enc_frame_last == (tail && sent.ended_frame), $sformatf(
@@ -287,7 +291,7 @@ module tb_enc;
     rst_n = 1'b1;
 
     // random gaps and backpressure
-    gap_pct   = 30;
+    gap_pct = 30;
     stall_pct = 40;
     send_frames(12, 0, frame);
     drain();
@@ -337,7 +341,8 @@ module tb_enc;
     first_end = cw_end_cycle[start+2];
     last_end  = cw_end_cycle[codewords_seen-2];
     per_cw    = real'(last_end - first_end) / real'(codewords_seen - 2 - (start + 2));
-    $display("full rate: %0d codewords, %0.2f cycles per full codeword", codewords_seen - start, per_cw);
+    $display("full rate: %0d codewords, %0.2f cycles per full codeword", codewords_seen - start,
+             per_cw);
     check(per_cw <= 124.0, $sformatf("%0.2f cycles per codeword, over 124", per_cw));
 
     $fclose(out_fd);

@@ -1,0 +1,6 @@
+-F ../common/common.f
++incdir+../include
+cw_enc_rotate.v
+cw_enc_regroup.v
+cw_enc_accum.v
+cw_enc.v
