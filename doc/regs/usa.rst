@@ -1,0 +1,35 @@
+Upstream burst aligner registers (unit 4)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= ============== ==== ====================================================
+Offset  Name           Type Description
+======= ============== ==== ====================================================
+0x000   MISMATCH       RW   Bits 6:0: most delimiter bits that may differ for a
+                            position to count as the delimiter; reset 8
+0x004   LATE_THRESHOLD RW   Bits 15:0: largest arrival offset in bits, counted
+                            from the expected delimiter position, at which a
+                            data burst is still on time; reset 64
+0x008   MARGIN         RW   Bits 9:0: units a data window opens before the
+                            expected delimiter; reset 32
+0x00C   ALLOWANCE      RW   Bits 9:0: units a data window stays open after the
+                            expected end of the burst; reset 16
+0x010   FOUND          RO   Data and ranging bursts found on time
+0x014   LATE           RO   Data and ranging bursts found late
+0x018   MISSING        RO   Data and ranging bursts not found in their window
+0x01C   DISCOVERY      RO   Discovery responses found in quiet windows
+0x020   SHORT_LEAD     RO   Window commands issued less than 2,000 cycles
+                            before their window opened
+======= ============== ==== ====================================================
+
+Unused bits read as 0. The counters wrap at 2^32 and are cleared only by
+reset. A write to a counter answers with an error and changes nothing.
+
+MARGIN and ALLOWANCE are taken when a descriptor enters the command pipeline,
+so a write changes the windows of descriptors accepted after it. MISMATCH and
+LATE_THRESHOLD act on the receiver words that reach the search after the write.
+Software changes all four only while no window is outstanding. The allocator
+must leave at least MARGIN + ALLOWANCE units plus the delimiter between the
+end of one burst and the start unit of the next, so that windows never
+overlap. ALLOWANCE x bits per unit must exceed LATE_THRESHOLD by at least 144
+bits, or bursts at the late threshold can no longer be cut within their window
+and are reported late.

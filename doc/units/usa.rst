@@ -1,0 +1,196 @@
+Upstream burst aligner
+======================
+
+The aligner turns the allocator's burst descriptors into receiver window
+commands, finds each burst's delimiter in the receiver's samples, and hands
+the decoder the burst's codewords, descrambled and cut. A burst that comes too
+late or not at all still leaves one empty token on the codeword stream, so the
+decoder and the deframer stay in step with the map.
+
+The line formats are those of *Upstream line format* and *Receiver windows* in
+the *Clearwater-OLT interface specification*. The streams are *Burst
+descriptors* and *Codeword stream* in the architecture document. The
+registers are in *Upstream burst aligner registers*.
+
+================ ===============================================================
+Module           Job
+================ ===============================================================
+``cw_usa``       Top, initialization flag
+``cw_usa_cmd``   Time base, descriptor pipeline, window commands, pending windows
+``cw_usa_corr``  Window word tracking and the delimiter correlator (s0 to s2)
+``cw_usa_track`` First hit, offset and the per-window decision (s3 to s5)
+``cw_usa_cut``   Realignment, descrambling and codeword cutting
+``cw_usa_regs``  Registers and counters
+================ ===============================================================
+
+Nothing is kept in RAM across a reset, so ``usa_init_done`` rises in the
+first cycle after reset is released.
+
+Window commands
+---------------
+
+Descriptors go down a five-stage pipeline, one per cycle, and leave as a
+window command and an entry in the pending window FIFO (64 entries). The FIFO
+count is the number of commands whose first word has not arrived yet. While
+it is 64 the pipeline holds, which also holds ``bwa_desc_ready`` low.
+
+For a data or ranging burst with start unit *s* and coded length *L* at *b*
+bits per unit (16 or 40), the window is:
+
+============= =================================================================
+Field         Value
+============= =================================================================
+start         *s* - MARGIN - *d*, where *d* = ceil(64 / *b*) is 4 units at
+              10 Gb/s and 2 at 25 Gb/s
+length        MARGIN + *d* + ceil(*L* / bytes per unit) + ALLOWANCE
+frame         The descriptor's frame, less one if the start fell below unit 0
+              (the start then has 78,125 added)
+============= =================================================================
+
+For example, a 25 Gb/s burst at unit 10 of frame 5 with *L* = 345 and the
+reset values opens at unit 78,101 of frame 4 and lasts 32 + 2 + 69 + 16 = 119
+units. A quiet sub-window's command is the sub-window itself.
+
+Commands leave as soon as they are ready and the count allows. The time base
+starts at the first ``dsf_sync`` after reset (T0) and from there counts 45,000
+cycles per frame on its own, so later syncs do not move it. At issue we
+compare the opening time, (frame + Teqd) x 45,000 + 0.576 x start cycles after
+T0, with the present cycle, in units of 1/125 cycle. A command with less than
+2,000 cycles of lead still goes out and is counted in SHORT_LEAD. The
+allocator's maps are complete 9,000 cycles ahead, so this only happens when
+maps are late or windows are packed tighter than about 31 cycles each. Before
+the first ``dsf_sync`` nothing is counted.
+
+The scrambler seed needs 24 bits of the upstream frame number, and the
+descriptor carries 16. We take the 24-bit number closest to the time base's
+present frame less Teqd that has the descriptor's low 16 bits.
+
+Delimiter search
+----------------
+
+The correlator keeps the previous word of the window and looks at the 160
+positions whose delimiter would end in the new word. Position *i* of word *c*
+puts the delimiter's first bit at window bit 160 *c* - 63 + *i*, so positions
+before the window (in word 0) are not searched. Each position XORs 64 hard
+decisions with the delimiter (discovery pattern in a quiet window, data
+pattern otherwise) and counts the mismatches as four 16-bit partial counts in
+s1 and their sum in s2. A position is a hit when the count is at most
+MISMATCH. In s3 a two-level priority encoder (ten groups of 16) picks the
+first hit of the word, and s4 adds its position to the word's base.
+
+The offset of a data burst is the delimiter's first bit minus its expected
+place, (MARGIN + *d*) x *b* - 64 bits into the window, so a positive offset is
+late. It saturates to 16 bits in the tag and on the drift port.
+
+Decisions
+---------
+
+=========================== ====================================================
+Event                       Outcome
+=========================== ====================================================
+First hit of a data or      On time when the offset is at most LATE_THRESHOLD
+ranging window              and the burst fits (below); its codewords follow
+                            with status normal. Otherwise a late token with the
+                            offset. Either way a drift report, and the search
+                            of the window stops
+No hit by the window's last Missing token, offset 0
+word
+Hit in a quiet window       A discovery response, when it fits; the search goes
+                            on after it. A response that does not fit ends the
+                            search
+End of a quiet window       Nothing, whatever the number of responses
+=========================== ====================================================
+
+A burst found in word *c* fits when the window has more than 160 x
+ceil(8 *L* / 160) bits after the start of word *c*. Every codeword word is
+built from two receiver words and leaves with the second, so the window must
+reach one word past the burst. With the reset values this holds for every
+offset up to LATE_THRESHOLD at both rates, because ALLOWANCE x *b* -
+LATE_THRESHOLD is at least 144 bits.
+
+A discovery response is one 368-byte codeword (19 words). After a response
+found at position *i* of word *c*, the search skips to word *c* + 19 and, in
+that word, to positions from *i* - 32 on. This keeps a delimiter-like pattern
+inside the response's own bits from being taken as a second response, and it
+keeps two responses' codeword words from meeting in one cycle. A response
+whose delimiter starts closer than about 160 bits behind the previous one can
+therefore be missed, which an ONU's preamble rules out.
+
+The discovery tag has no ONU to name, and its position in a long window needs
+more than 16 bits. We put the position of the delimiter's first bit, counted
+from the window's first bit, in the tag as 24 bits: bits 15:0 in ``offset``
+and bits 23:16 in ``onu``. Its status is discovery and ``info_len`` is 32.
+
+Empty tokens have ``sop``, ``eop``, count 0, zero data and ``first``,
+``last`` and ``empty`` set, with ``info_len`` 0.
+
+Codeword cutting
+----------------
+
+From the word after the one where the delimiter ends, each receiver word
+*c* + 1 + *j* gives codeword word *j*: the pair of words *c* + *j* and
+*c* + 1 + *j* shifted by 1 to 160 samples (16-sample steps in the first cycle,
+0 to 15 samples in the second). Since a full codeword is exactly 108 words,
+codeword boundaries fall on word boundaries, and the stream has at most one
+word per receiver word.
+
+Hard decisions are XORed with the upstream scrambler, seeded with
+``{frame[23:0], start, 17'h1ffff}`` at the first FEC bit (a discovery response
+uses the quiet window's start). We generate 160 scrambler bits per word from
+the 58-bit state. Reliability bits pass unchanged.
+
+While more than 2,160 bytes remain, a full codeword (``info_len`` 1,824) is
+cut, and then the rest, whose ``info_len`` is the rest less 336 and includes
+the pad. Every word but a codeword's last carries 160 samples.
+
+Receiver and reset
+------------------
+
+Receiver words count only inside a commanded window: an ``rx_start`` with no
+pending command, and the words after it, are ignored. A window ends after
+ceil(length x *b* / 160) words. The receiver must deliver exactly that many,
+because a window cut short by the next ``rx_start`` leaves no token. A reset
+forgets every pending command, so the receiver model drops its queue at the
+same reset.
+
+Verification
+------------
+
+``make test-usa`` runs the unit's testbench (``dv/usa``) on four seeds, seeds
+2 and 4 from a random two-state start of ``cw_usa``. The testbench holds the
+allocator, the ONUs and the receiver. It schedules bursts in line time, builds
+each window's line bits (random bits, preamble 0xAA, delimiter, FEC data from
+random bytes scrambled by its own bit-serial scrambler), adds hard-decision
+errors at 1e-2 including the delimiter, and random reliabilities. Its model
+predicts every window command, status, offset, drift report, tag and sample,
+and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
+asserts the descriptor handshake, window order without overlap, at most 64
+outstanding commands, and the codeword stream framing (sop and eop pairing,
+160 samples on every word but the last, 108 words per full codeword).
+
+Directed cases: multi-codeword bursts at both rates, one-codeword bursts of 345
+bytes with a pad byte at 25 Gb/s and 344 bytes at 10 Gb/s, a delimiter with
+MISMATCH errors (found) and one more (missing), a missing burst between two
+good ones, late and early bursts, quiet windows with two responses (one pair
+close together, one with the discovery pattern planted in the first
+response's data), a delimiter starting one bit before its window, six bursts
+back to back with no gap between windows, a ranging burst, a window opening in
+the previous frame, 80 random bursts (reaching 64 outstanding commands),
+other register values, reset in the middle of a burst, and a descriptor and
+frame sync waiting in the first cycle after initialization.
+
+========== ================================================================
+Seed       ``make test-usa`` result
+========== ================================================================
+1          947 passed, 0 failed (159 codewords, 8 tokens, 24 responses)
+2          958 passed, 0 failed
+3          1,024 passed, 0 failed
+4          978 passed, 0 failed
+========== ================================================================
+
+``make verilate-usa`` builds the same testbench with Verilator (``--timing
+--assert``) and runs seed 1.
+
+Not covered yet: Teqd other than 0, frame numbers past 2^16 (the checker's
+window order ignores the wrap), a receiver that cuts a window short, and
+timing after synthesis.
