@@ -99,7 +99,7 @@ package dsf_tb_pkg;
     dsf_map_item maps[$];
     logic [383:0] messages[$];
     bit crypt_enable;
-    bit [255:0] key_slot;
+    bit [255:0] key_slot_of[int];
     bit idle_seen_now;
     int passed;
     int failed;
@@ -123,6 +123,14 @@ package dsf_tb_pkg;
       idle_bytes = 0;
     endfunction
 
+    // the slot vector a TC frame sampled: the latest switch at or before it
+    function bit [255:0] key_slot_for(int frame_number);
+      for (int number = frame_number; number >= 0; number--) begin
+        if (key_slot_of.exists(number)) return key_slot_of[number];
+      end
+      return 0;
+    endfunction
+
     function void check(bit condition, string what);
       if (condition) passed++;
       else begin
@@ -139,6 +147,7 @@ package dsf_tb_pkg;
       int map_count;
       int msg_count;
       bit expect_crypt[];
+      bit [255:0] key_slot = key_slot_for(frame_number);
 
       expect_crypt = new[TC_LANES];
       header = lane_to_struct(lanes[0]);

@@ -168,16 +168,23 @@ module tb_dsf_build;
     end
   end
 
-  // map source
+  // Map source. A map chosen for a key switch holds its last beat until the
+  // previous TC frame is out, so the builder waits at the frame start and
+  // the new slot vector is known to reach exactly that frame's header.
   dsf_map_item map_now;
   int map_beat;
+  int map_frame;
+  bit map_switch;
+  bit key_switches;
+  int switches_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bwa_map_valid <= 0;
-      map_now   = null;
-      map_beat  = 0;
+      map_now = null;
+      map_beat = 0;
       map_count = 0;
+      map_switch = 0;
     end else begin
       if (bwa_map_valid && bwa_map_ready) begin
         if (bwa_map_last) map_now = null;
@@ -187,13 +194,26 @@ module tb_dsf_build;
         map_now = new();
         map_now.capacity = 2 * ALLOC_COUNT;
         if (!map_now.randomize()) $fatal(1, "map randomize failed");
+        map_frame = map_count;
         map_count++;
-        map_beat = 0;
+        map_beat   = 0;
+        map_switch = key_switches && map_frame > 0 && $urandom_range(0, 1) == 0;
         scoreboard.maps.push_back(map_now);
       end
       if (bwa_map_valid && !bwa_map_ready) begin
         // hold
-      end else if (map_now != null && $urandom_range(0, 4) != 0) begin
+      end else if (map_now != null && $urandom_range(
+              0, 4
+          ) != 0 && !(map_switch && (map_now.size == 0 || map_beat == map_now.size - 1) &&
+                      tc_frames_seen < map_frame)) begin
+        if (map_switch && (map_now.size == 0 || map_beat == map_now.size - 1)) begin
+          automatic logic [ONU_COUNT-1:0] slots;
+          for (int index = 0; index < ONU_COUNT; index++) slots[index] = $urandom_range(0, 1);
+          aes_key_slot <= slots;
+          scoreboard.key_slot_of[map_frame] = 256'(slots);
+          map_switch = 0;
+          switches_done++;
+        end
         bwa_map_valid <= 1;
         bwa_map_empty <= map_now.size == 0;
         bwa_map_last  <= (map_now.size == 0) || (map_beat == map_now.size - 1);
@@ -259,6 +279,8 @@ module tb_dsf_build;
       idle_lanes_issued = 0;
       last_progress = cycle;
       scoreboard.restart();
+      scoreboard.key_slot_of.delete();
+      scoreboard.key_slot_of[0] = 256'(aes_key_slot);
     end else begin
       cycle++;
       idle_lanes_issued += dsf_idle_lanes;
@@ -281,6 +303,15 @@ module tb_dsf_build;
         for (int block = 0; block < 2; block++) begin
           block_onu[2*word+block] = dsf_tc_onu[8*block+:8];
           block_key[2*word+block] = dsf_tc_key[block];
+        end
+        // A change in mid-frame must wait for the next TC frame's header,
+        // which cannot have been built before this frame's first word is out.
+        if (key_switches && word == 5000) begin
+          automatic logic [ONU_COUNT-1:0] slots;
+          for (int index = 0; index < ONU_COUNT; index++) slots[index] = $urandom_range(0, 1);
+          aes_key_slot <= slots;
+          scoreboard.key_slot_of[tc_frames_seen+1] = 256'(slots);
+          switches_done++;
         end
         if (word == TC_WORDS - 1) begin
           scoreboard.check_frame(tc_frames_seen, lanes, crypt_lane, block_onu, block_key);
@@ -305,6 +336,7 @@ module tb_dsf_build;
         "idle statistic %0d bytes, parsed %0d", idle_lanes_issued * 8, scoreboard.idle_bytes));
     $display("%0d frames sent whole or in fragments, %0d idle bytes", scoreboard.frames_done,
              scoreboard.idle_bytes);
+    $display("%0d key slot switches", switches_done);
     $display("%0d passed, %0d failed", scoreboard.passed, scoreboard.failed);
     if (scoreboard.failed != 0) $fatal(1, "builder test failed");
     $finish;
@@ -312,6 +344,7 @@ module tb_dsf_build;
 
   initial begin
     int crypt_setting;
+    int key_switch_setting;
     scoreboard = new();
     lanes = new[TC_LANES];
     crypt_lane = new[TC_LANES];
@@ -322,7 +355,8 @@ module tb_dsf_build;
     dsf_crypt_enable = crypt_setting != 0;
     scoreboard.crypt_enable = dsf_crypt_enable;
     for (int index = 0; index < ONU_COUNT; index++) aes_key_slot[index] = $urandom_range(0, 1);
-    scoreboard.key_slot = 256'(aes_key_slot);
+    if (!$value$plusargs("key_switch=%d", key_switch_setting)) key_switch_setting = 1;
+    key_switches = key_switch_setting != 0;
     $display("builder with %0d ONUs, %0d allocation IDs, encryption marking %0s", ONU_COUNT,
              ALLOC_COUNT, dsf_crypt_enable ? "on" : "off");
     repeat (5) @(posedge clk);
