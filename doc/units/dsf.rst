@@ -103,6 +103,9 @@ frame that carries it. ``dsf_tc_crypt`` marks every payload lane of such a
 frame, the partly filled last lane included, and never a header lane. For each
 16-byte block, ``dsf_tc_onu`` and ``dsf_tc_key`` give the ONU and slot of the
 marked lanes in it, and are 0 where the block has no marked lane.
+``dsf_crypt_enable`` is a static setting: it is read both when a header is
+built and when its payload lanes are marked, so it must not change while
+frames are being built.
 
 Messages
 ~~~~~~~~
@@ -195,9 +198,15 @@ again in the first cycle after the reset. The PHY testbench finally starves
 the unit on purpose, with the valid assertion switched off, to see the
 underrun flag set and clear.
 
-Not covered yet: changes of ``aes_key_slot`` or ``dsf_crypt_enable`` during a
-run (each run holds them constant), maps over the capacity (only asserted),
-and ready patterns other than the two above. The scoreboard checks that
+The builder testbench also changes ``aes_key_slot`` in two ways. It changes
+it in the middle of every TC frame, which must only show in the next frame,
+and before some frames it holds back the map's last beat until the previous
+frame is out and changes it then, which also makes the builder wait for a
+late map.
+
+Not covered yet: a change of ``dsf_crypt_enable`` during a run (each run holds
+it constant), maps over the capacity (only asserted), and ready patterns other
+than the two above. The scoreboard checks that
 ``msg_count`` does not exceed the messages offered, but not that it equals
 ``msg_ds_count`` in the cycle the header was built.
 
