@@ -70,8 +70,18 @@ def lines_of(unit_dir):
         if not name.endswith(".v"):
             continue
         path = os.path.join(unit_dir, name)
+        in_reset = False
         for number, text in enumerate(open(path), start=1):
             text = text.rstrip("\n")
+            # reset values of registers qualified by a reset valid bit are
+            # often equivalent faults, so the reset branch is not drawn from
+            if re.search(r"if \(!rst_n\)", text):
+                in_reset = True
+                continue
+            if in_reset:
+                if re.match(r"\s*end( else)?", text):
+                    in_reset = False
+                continue
             pair = candidate(text)
             if pair:
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
