@@ -72,6 +72,7 @@ module cw_usa_cmd (
   // pipeline control
   wire usa_stall;
   reg usa_d0_valid;
+  reg usa_dm_valid;
   reg usa_d1_valid;
   reg usa_d2_valid;
   reg usa_d3_valid;
@@ -86,13 +87,15 @@ module cw_usa_cmd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_d0_valid <= 1'b0;
+      usa_dm_valid <= 1'b0;
       usa_d1_valid <= 1'b0;
       usa_d2_valid <= 1'b0;
       usa_d3_valid <= 1'b0;
       usa_d4_valid <= 1'b0;
     end else if (!usa_stall) begin
       usa_d0_valid <= bwa_desc_valid && bwa_desc_ready;
-      usa_d1_valid <= usa_d0_valid;
+      usa_dm_valid <= usa_d0_valid;
+      usa_d1_valid <= usa_dm_valid;
       usa_d2_valid <= usa_d1_valid;
       usa_d3_valid <= usa_d2_valid;
       usa_d4_valid <= usa_d3_valid;
@@ -106,6 +109,7 @@ module cw_usa_cmd (
   reg [          19:0] usa_len_d0;
   reg [          20:0] usa_len_p4_d0;
   reg [          20:0] usa_len_p19_d0;
+  reg [          20:0] usa_len_p1_d0;
   reg [  CW_ONU_W-1:0] usa_onu_d0;
   reg                  usa_rate_d0;
   reg                  usa_quiet_d0;
@@ -118,19 +122,53 @@ module cw_usa_cmd (
       usa_len_d0 <= bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W];
       usa_len_p4_d0 <= {1'b0, bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W]} + 21'd4;
       usa_len_p19_d0 <= {1'b0, bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W]} + 21'd19;
+      usa_len_p1_d0 <= {1'b0, bwa_desc_data[CW_DESC_LEN_LO+:CW_CODED_LEN_W]} + 21'd1;
       usa_onu_d0 <= bwa_desc_data[CW_DESC_ONU_LO+:CW_ONU_W];
       usa_rate_d0 <= bwa_desc_data[CW_DESC_RATE];
       usa_quiet_d0 <= (bwa_desc_data[CW_DESC_KIND_LO+:2] == CW_DESC_KIND_QUIET);
     end
   end
 
+  // dm: halves of the reciprocal products, so that each stage holds one
+  // narrow multiply or one wide add
+  reg [  CW_SEQ_W-1:0] usa_seq_dm;
+  reg [CW_FRAME_W-1:0] usa_frame_dm;
+  reg [ CW_UNIT_W-1:0] usa_start_dm;
+  reg [          19:0] usa_len_dm;
+  // the rounded half length at 10 Gb/s takes bits 18:1
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [          20:0] usa_len_p1_dm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [          30:0] usa_units_lo_dm;
+  reg [          30:0] usa_units_hi_dm;
+  reg [          30:0] usa_words_lo_dm;
+  reg [          30:0] usa_words_hi_dm;
+  reg [  CW_ONU_W-1:0] usa_onu_dm;
+  reg                  usa_rate_dm;
+  reg                  usa_quiet_dm;
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_dm <= usa_seq_d0;
+      usa_frame_dm <= usa_frame_d0;
+      usa_start_dm <= usa_start_d0;
+      usa_len_dm <= usa_len_d0;
+      usa_len_p1_dm <= usa_len_p1_d0;
+      usa_units_lo_dm <= usa_len_p4_d0 * USA_RECIP_5[9:0];
+      usa_units_hi_dm <= usa_len_p4_d0 * USA_RECIP_5[19:10];
+      usa_words_lo_dm <= usa_len_p19_d0 * USA_RECIP_5[9:0];
+      usa_words_hi_dm <= usa_len_p19_d0 * USA_RECIP_5[19:10];
+      usa_onu_dm <= usa_onu_d0;
+      usa_rate_dm <= usa_rate_d0;
+      usa_quiet_dm <= usa_quiet_d0;
+    end
+  end
+
   // d1: coded length in units and in output words
-  // only the quotient bits of the reciprocal products and of the rounded
-  // half length are used
+  // only the quotient bits of the reciprocal products are used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            40:0] usa_units25_prod;
   wire [            40:0] usa_words_prod;
-  wire [            20:0] usa_len_p1_d0;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [    CW_SEQ_W-1:0] usa_seq_d1;
   reg  [   CW_UNIT_W-1:0] usa_start_d1;
@@ -142,21 +180,21 @@ module cw_usa_cmd (
   reg                     usa_quiet_d1;
   reg  [            15:0] usa_frame_delta_d1;
 
-  assign usa_units25_prod = usa_len_p4_d0 * USA_RECIP_5;
-  assign usa_words_prod = usa_len_p19_d0 * USA_RECIP_5;
-  assign usa_len_p1_d0 = {1'b0, usa_len_d0} + 21'd1;
+  assign usa_units25_prod = {usa_units_hi_dm, 10'd0} + {10'd0, usa_units_lo_dm};
+  assign usa_words_prod   = {usa_words_hi_dm, 10'd0} + {10'd0, usa_words_lo_dm};
 
   always @(posedge clk) begin
     if (!usa_stall) begin
-      usa_seq_d1 <= usa_seq_d0;
-      usa_start_d1 <= usa_start_d0;
-      usa_len_d1 <= usa_len_d0;
-      usa_units_d1 <= usa_rate_d0 ? usa_units25_prod[USA_RECIP_5_SHIFT+:CW_WIN_LEN_W] : usa_len_p1_d0[CW_WIN_LEN_W:1];
+      usa_seq_d1 <= usa_seq_dm;
+      usa_start_d1 <= usa_start_dm;
+      usa_len_d1 <= usa_len_dm;
+      usa_units_d1 <= usa_rate_dm ? usa_units25_prod[USA_RECIP_5_SHIFT+:CW_WIN_LEN_W] :
+          usa_len_p1_dm[CW_WIN_LEN_W:1];
       usa_words_d1 <= usa_words_prod[USA_RECIP_20_SHIFT+:17];
-      usa_onu_d1 <= usa_onu_d0;
-      usa_rate_d1 <= usa_rate_d0;
-      usa_quiet_d1 <= usa_quiet_d0;
-      usa_frame_delta_d1 <= usa_frame_d0 - (usa_tb_frame[15:0] - {14'd0, cfg_teqd});
+      usa_onu_d1 <= usa_onu_dm;
+      usa_rate_d1 <= usa_rate_dm;
+      usa_quiet_d1 <= usa_quiet_dm;
+      usa_frame_delta_d1 <= usa_frame_dm - (usa_tb_frame[15:0] - {14'd0, cfg_teqd});
     end
   end
 
