@@ -186,27 +186,25 @@ module tb_usa;
   int word_count;
 
   function automatic longint due(usa_window w, int index);
+    if (w.burst.fast) return w.open_cycle + index;
     return w.open_cycle + (longint'(index) * 160 * 72) / (125 * bits_per_unit(w.rate));
   endfunction
 
   always @(posedge clk) begin
     rx_valid <= 1'b0;
     rx_start <= 1'b0;
-    if (flushing) begin
-      current = null;
-    end else begin
-      if (current == null && line.size() > 0 && line[0].open_cycle <= cycle + 1) begin
-        current = line.pop_front();
-        word_index = 0;
-        word_count = current.line_bits / 160;
-      end
-      if (current != null && due(current, word_index) <= cycle + 1) begin
-        rx_valid <= 1'b1;
-        rx_start <= (word_index == 0);
-        rx_data  <= model.word(current, word_index);
-        word_index++;
-        if (word_index == word_count) current = null;
-      end
+    // a window under way runs on through a reset of the block
+    if (current == null && line.size() > 0 && line[0].open_cycle <= cycle + 1) begin
+      current = line.pop_front();
+      word_index = 0;
+      word_count = current.line_bits / 160;
+    end
+    if (current != null && due(current, word_index) <= cycle + 1) begin
+      rx_valid <= 1'b1;
+      rx_start <= (word_index == 0);
+      rx_data  <= model.word(current, word_index);
+      word_index++;
+      if (word_index == word_count) current = null;
     end
   end
 
@@ -495,11 +493,14 @@ module tb_usa;
       if (roll < 6) begin
         int positions[$];
         positions = '{$urandom_range(0, 2000), 6000 + $urandom_range(0, 2000)};
-        schedule(quiet_window($urandom_range(0, 1), 1200, positions), 40);
+        b = quiet_window($urandom_range(0, 1), 1200, positions);
+        b.fast = ($urandom_range(0, 2) == 0);
+        schedule(b, 40);
       end else begin
         b = new();
         if (!b.randomize()) check(0, "randomize failed");
-        b.onu = $urandom_range(0, 127);
+        b.onu  = $urandom_range(0, 127);
+        b.fast = ($urandom_range(0, 2) == 0);
         if (roll < 12) b.present = 1'b0;
         schedule(b, $urandom_range(0, 60));
       end

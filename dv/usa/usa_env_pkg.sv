@@ -109,6 +109,8 @@ package usa_env_pkg;
     int length;
     int onu;
     bit present = 1;
+    // the receiver sends this window one word per cycle
+    bit fast = 0;
     int delim_errors = 0;
     bit clean_delimiter = 0;
     int preamble_bytes = 12;
