@@ -106,6 +106,8 @@ package dsf_tb_pkg;
     int frames_done;
     int fragments;
     int idle_items;
+    int end_fills;
+    int resumes_inside_beat;
     longint idle_bytes;
 
     // the frame being carried over a TC frame boundary
@@ -202,6 +204,7 @@ package dsf_tb_pkg;
                 length,
                 remaining
                 ));
+          if (remaining == 1) end_fills++;
           if (remaining > 1) begin
             bit allowed = (open_frame == null) &&
                 ((frames.size() > 0) ? frames[0].idle_before : idle_seen_now);
@@ -226,6 +229,7 @@ package dsf_tb_pkg;
           if (open_frame != null) begin
             frame = open_frame;
             first = 0;
+            if (open_offset % 32 != 0) resumes_inside_beat++;
           end else begin
             if (frames.size() == 0) begin
               check(0, $sformatf(

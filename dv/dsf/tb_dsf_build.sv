@@ -103,6 +103,26 @@ module tb_dsf_build;
     return frame;
   endfunction
 
+  // Directed end of partition: with empty maps, no messages and a constant
+  // backlog the lane position is known, so the last frame of each TC frame
+  // is sized to leave exactly one lane for the idle end filler.
+  bit end_fill;
+
+  function automatic void plan_end_fill_frames();
+    for (int frame_number = 0; frame_number < tc_frames_wanted; frame_number++) begin
+      int left = TC_LANES - 1;
+      while (left > 1) begin
+        dsf_frame_item frame = new_frame();
+        if (left - 1 - (int'(frame.length) + 7) / 8 < 1210) begin
+          frame.length = (left - 2 <= 1200) ? 8 * (left - 2) : 4800;
+          frame.post_randomize();
+        end
+        left -= 1 + (int'(frame.length) + 7) / 8;
+        pending.push_back(frame);
+      end
+    end
+  endfunction
+
   function automatic logic [255:0] beat_data(dsf_frame_item frame, int number);
     logic [255:0] data;
     for (int index = 0; index < 32; index++) begin
@@ -132,7 +152,7 @@ module tb_dsf_build;
       end
 
       // refill after the source has drained
-      if (pending.size() == 0 && current == null) begin
+      if (!end_fill && pending.size() == 0 && current == null) begin
         if (quiet_cycles > 0) quiet_cycles--;
         else begin
           automatic int burst = $urandom_range(10, 150);
@@ -193,7 +213,8 @@ module tb_dsf_build;
       if (map_now == null && map_count < tc_frames_wanted + 2) begin
         map_now = new();
         map_now.capacity = 2 * ALLOC_COUNT;
-        if (!map_now.randomize()) $fatal(1, "map randomize failed");
+        if (end_fill) map_now.entries = new[0];
+        else if (!map_now.randomize()) $fatal(1, "map randomize failed");
         map_frame = map_count;
         map_count++;
         map_beat   = 0;
@@ -241,7 +262,7 @@ module tb_dsf_build;
           msg_beat = 0;
         end else msg_beat = 1;
       end
-      if ($urandom_range(0, 5000) == 0) begin
+      if (!end_fill && $urandom_range(0, 5000) == 0) begin
         repeat ($urandom_range(
             1, 40
         )) begin
@@ -336,7 +357,13 @@ module tb_dsf_build;
         "idle statistic %0d bytes, parsed %0d", idle_lanes_issued * 8, scoreboard.idle_bytes));
     $display("%0d frames sent whole or in fragments, %0d idle bytes", scoreboard.frames_done,
              scoreboard.idle_bytes);
-    $display("%0d key slot switches", switches_done);
+    if (end_fill) begin
+      scoreboard.check(scoreboard.end_fills == tc_frames_wanted, $sformatf(
+                       "%0d end fillers in %0d frames", scoreboard.end_fills, tc_frames_wanted));
+    end
+    $display("%0d key slot switches, %0d fragments, %0d resumed inside a beat, %0d end fillers",
+             switches_done, scoreboard.fragments, scoreboard.resumes_inside_beat,
+             scoreboard.end_fills);
     $display("%0d passed, %0d failed", scoreboard.passed, scoreboard.failed);
     if (scoreboard.failed != 0) $fatal(1, "builder test failed");
     $finish;
@@ -351,6 +378,8 @@ module tb_dsf_build;
     block_onu = new[TC_WORDS * 2];
     block_key = new[TC_WORDS * 2];
     if (!$value$plusargs("frames=%d", tc_frames_wanted)) tc_frames_wanted = 3;
+    end_fill = $test$plusargs("end_fill");
+    if (end_fill) plan_end_fill_frames();
     if (!$value$plusargs("crypt=%d", crypt_setting)) crypt_setting = 1;
     dsf_crypt_enable = crypt_setting != 0;
     scoreboard.crypt_enable = dsf_crypt_enable;
