@@ -185,7 +185,10 @@ offered and checks the header, map, messages, every encapsulation header
 and HEC, payload and padding, fragments across frames, the end filler, the
 encryption sideband and the idle rule above. An idle item is accepted only
 if the source had a cycle with neither a frame offered nor backlog between the
-previous frame and the next one.
+previous frame and the next one. Random traffic almost never leaves exactly
+one lane at the end of a frame, so one directed run (``+end_fill``) uses empty
+maps, no messages and a constant backlog, and sizes the last frame of each TC
+frame to leave one lane, which must become the idle end filler.
 
 ``tb_dsf_phy`` sends coded frames with random bytes, either with random gaps or
 paced at one codeword per 124 cycles, against a regular 625-in-720 ready
