@@ -1,6 +1,6 @@
 // Queue manager checks: both streams, free cells, slots and the config port
 module cw_dsq_checker #(
-    parameter CELLS = 8192,
+    parameter CELLS  = 8192,
     parameter CELL_W = 13,
     parameter FREE_W = 14
 ) (
@@ -67,9 +67,19 @@ module cw_dsq_checker #(
   else $error("dsq_ds_valid dropped while stalled");
 
   out_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !dsq_ds_ready |=>
-      $stable(dsq_ds_data) && $stable(dsq_ds_last) && $stable(dsq_ds_port) &&
-      $stable(dsq_ds_length) && $stable(dsq_ds_onu) && $stable(dsq_ds_crypt))
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !dsq_ds_ready |=> $stable(
+      dsq_ds_data
+  ) && $stable(
+      dsq_ds_last
+  ) && $stable(
+      dsq_ds_port
+  ) && $stable(
+      dsq_ds_length
+  ) && $stable(
+      dsq_ds_onu
+  ) && $stable(
+      dsq_ds_crypt
+  ))
   else $error("dsq_ds beat changed while stalled");
 
   out_backlog :

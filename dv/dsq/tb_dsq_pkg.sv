@@ -104,6 +104,20 @@ package tb_dsq_pkg;
     endfunction
   endclass
 
+  // randomizes one frame per call
+  class dsq_generator;
+    function dsq_frame create(int unsigned ports[$], int bad_pct, int small_pct,
+                              int unsigned serial);
+      dsq_frame frame = new();
+      frame.port_choices = ports;
+      frame.bad_length_pct = bad_pct;
+      frame.small_pct = small_pct;
+      frame.serial = serial;
+      if (!frame.randomize()) $fatal(1, "frame randomization failed");
+      return frame;
+    endfunction
+  endclass
+
   // a frame seen on dsq_ds
   class dsq_out_frame;
     int unsigned port;
@@ -127,7 +141,7 @@ package tb_dsq_pkg;
 
     task idle();
       vif.s_tvalid <= 1'b0;
-      vif.s_tlast <= 1'b0;
+      vif.s_tlast  <= 1'b0;
     endtask
 
     // returns 0 if a reset cut the frame short
@@ -136,8 +150,10 @@ package tb_dsq_pkg;
       done = 0;
       for (int b = 0; b < beats; b++) begin
         logic [255:0] word = '0;
-        logic [31:0] keep = '0;
-        while (idle_pct != 0 && $urandom_range(99) < idle_pct) begin
+        logic [ 31:0] keep = '0;
+        while (idle_pct != 0 && $urandom_range(
+            99
+        ) < idle_pct) begin
           vif.s_tvalid <= 1'b0;
           @(posedge vif.clk);
           if (abort) return;
@@ -151,10 +167,10 @@ package tb_dsq_pkg;
           end
         end
         vif.s_tvalid <= 1'b1;
-        vif.s_tdata <= word;
-        vif.s_tkeep <= keep;
-        vif.s_tlast <= (b == beats - 1);
-        vif.s_tuser <= 12'(frame.port);
+        vif.s_tdata  <= word;
+        vif.s_tkeep  <= keep;
+        vif.s_tlast  <= (b == beats - 1);
+        vif.s_tuser  <= 12'(frame.port);
         do begin
           @(posedge vif.clk);
           if (abort) return;
@@ -203,19 +219,22 @@ package tb_dsq_pkg;
           end
           for (int k = 0; k < 32; k++) begin
             if (current.data.size() < current.length) current.data.push_back(vif.o_data[8*k+:8]);
-            else checks.check(vif.o_data[8*k+:8] == 8'd0,
-                              $sformatf("port %0d: byte past the frame end is not zero", current.port));
+            else
+              checks.check(vif.o_data[8*k+:8] == 8'd0, $sformatf(
+                           "port %0d: byte past the frame end is not zero", current.port));
           end
           if (vif.o_last) begin
-            checks.check(current.data.size() == current.length,
-                         $sformatf("port %0d: last beat after %0d of %0d bytes", current.port,
-                                   current.data.size(), current.length));
+            checks.check(current.data.size() == current.length, $sformatf(
+                         "port %0d: last beat after %0d of %0d bytes",
+                         current.port,
+                         current.data.size(),
+                         current.length
+                         ));
             frames.push_back(current);
             current = null;
           end else begin
-            checks.check(current.data.size() < current.length,
-                         $sformatf("port %0d: frame runs past its length %0d", current.port,
-                                   current.length));
+            checks.check(current.data.size() < current.length, $sformatf(
+                         "port %0d: frame runs past its length %0d", current.port, current.length));
           end
         end
         vif.o_ready <= ($urandom_range(99) < ready_pct);
@@ -234,12 +253,12 @@ package tb_dsq_pkg;
       this.checks = checks;
     endfunction
 
-    task automatic access(bit write, bit [19:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                          output bit error);
+    task automatic access (bit write, bit [19:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                           output bit error);
       int wait_cycles = 0;
-      vif.cfg_req <= 1'b1;
+      vif.cfg_req   <= 1'b1;
       vif.cfg_write <= write;
-      vif.cfg_addr <= addr;
+      vif.cfg_addr  <= addr;
       vif.cfg_wdata <= wdata;
       do begin
         @(posedge vif.clk);
@@ -255,13 +274,13 @@ package tb_dsq_pkg;
     task automatic write(bit [19:0] addr, bit [31:0] wdata);
       bit [31:0] rdata;
       bit error;
-      access(1'b1, addr, wdata, rdata, error);
+      access (1'b1, addr, wdata, rdata, error);
       checks.check(!error, $sformatf("config write to %h refused", addr));
     endtask
 
     task automatic read(bit [19:0] addr, output bit [31:0] rdata);
       bit error;
-      access(1'b0, addr, 32'd0, rdata, error);
+      access (1'b0, addr, 32'd0, rdata, error);
       checks.check(!error, $sformatf("config read of %h refused", addr));
     endtask
 
@@ -324,9 +343,9 @@ package tb_dsq_pkg;
           break;
         end
         // an earlier frame of this port ID was dropped
-        checks.check(expected.fate != FATE_ACCEPT,
-                     $sformatf("port %0d: frame %0d missing, frame %0d came instead", port,
-                               expected.serial, serial));
+        checks.check(
+            expected.fate != FATE_ACCEPT, $sformatf(
+            "port %0d: frame %0d missing, frame %0d came instead", port, expected.serial, serial));
         drops[port]++;
       end
       checks.check(found, $sformatf("port %0d: frame out of order or duplicated", port));
@@ -336,9 +355,15 @@ package tb_dsq_pkg;
       bit same = (out.length == expected.length) && (out.data.size() == expected.length);
       for (int i = 0; same && i < expected.length; i++) same = (out.data[i] == expected.data[i]);
       checks.check(same, $sformatf("port %0d frame %0d: bytes differ", out.port, expected.serial));
-      checks.check(out.onu == expected.onu && out.crypt == expected.crypt,
-                   $sformatf("port %0d frame %0d: ONU %0d crypt %0d, expected %0d %0d", out.port,
-                             expected.serial, out.onu, out.crypt, expected.onu, expected.crypt));
+      checks.check(out.onu == expected.onu && out.crypt == expected.crypt, $sformatf(
+                   "port %0d frame %0d: ONU %0d crypt %0d, expected %0d %0d",
+                   out.port,
+                   expected.serial,
+                   out.onu,
+                   out.crypt,
+                   expected.onu,
+                   expected.crypt
+                   ));
       matched++;
       bytes_matched += expected.length;
     endfunction
@@ -346,12 +371,12 @@ package tb_dsq_pkg;
     // frames still pending at the end were dropped, unless they had to leave
     function void finish();
       foreach (pending[port]) begin
-        foreach (pending[port][i]) begin
-          checks.check(pending[port][i].fate != FATE_ACCEPT,
-                       $sformatf("port %0d: frame %0d never left", port, pending[port][i].serial));
+        while (pending[port].size() != 0) begin
+          dsq_frame frame = pending[port].pop_front();
+          checks.check(frame.fate != FATE_ACCEPT, $sformatf(
+                       "port %0d: frame %0d never left", port, frame.serial));
           drops[port]++;
         end
-        pending[port].delete();
       end
     endfunction
   endclass
@@ -381,8 +406,8 @@ package tb_dsq_pkg;
 
     function bit onu_backlogged(int unsigned onu);
       for (int c = 0; c < CLASS_COUNT; c++)
-        if (class_ring.exists(ring_index(onu, c)) && class_ring[ring_index(onu, c)].size() != 0)
-          return 1;
+      if (class_ring.exists(ring_index(onu, c)) && class_ring[ring_index(onu, c)].size() != 0)
+        return 1;
       return 0;
     endfunction
 
@@ -413,13 +438,13 @@ package tb_dsq_pkg;
       int unsigned length;
       int sent;
       for (int c = CLASS_COUNT - 1; c >= 0; c--)
-        if (class_ring.exists(ring_index(onu, c)) && class_ring[ring_index(onu, c)].size() != 0)
-          ring = ring_index(onu, c);
-      port = class_ring[ring][0];
+      if (class_ring.exists(ring_index(onu, c)) && class_ring[ring_index(onu, c)].size() != 0)
+        ring = ring_index(onu, c);
+      port   = class_ring[ring][0];
       serial = queue[port].pop_front();
       length = queue_length[port].pop_front();
 
-      sent = port_deficit[port] - int'(length);
+      sent   = port_deficit[port] - int'(length);
       if (queue[port].size() == 0) begin
         void'(class_ring[ring].pop_front());
       end else if (sent <= 0) begin
@@ -434,8 +459,7 @@ package tb_dsq_pkg;
       if (!onu_backlogged(onu)) begin
         void'(onu_ring.pop_front());
       end else if (sent <= 0) begin
-        onu_deficit[onu] = (sent < -DEFICIT_FLOOR ? -DEFICIT_FLOOR : sent) +
-            int'(onu_quantum[onu]);
+        onu_deficit[onu] = (sent < -DEFICIT_FLOOR ? -DEFICIT_FLOOR : sent) + int'(onu_quantum[onu]);
         onu_ring.push_back(onu_ring.pop_front());
       end else begin
         onu_deficit[onu] = sent;
