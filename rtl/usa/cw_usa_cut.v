@@ -28,6 +28,7 @@ module cw_usa_cut (
 
   localparam COARSE_SAMPLES = CW_RX_SAMPLES + 15;
   localparam PAIR_SAMPLES = 2 * CW_RX_SAMPLES + 16;
+  localparam COARSE_GROUPS = CW_RX_SAMPLES / 16;
 
   // 160 scrambler bits from the state, and the state 160 bits on
   function automatic [CW_RX_SAMPLES+CW_SCR_W-1:0] scramble_step;
@@ -148,6 +149,19 @@ module cw_usa_cut (
 
   assign usa_pair = {{(16 * CW_SAMPLE_W) {1'b0}}, usa_data_s5, usa_prev};
 
+  // the shift is 1 to 160 samples, so only groups 0 to 10 occur
+  reg [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse;
+  integer group;
+
+  always @* begin
+    usa_coarse = {(CW_SAMPLE_W * COARSE_SAMPLES) {1'b0}};
+    for (group = 0; group <= COARSE_GROUPS; group = group + 1) begin
+      if (usa_shift[7:4] == group[3:0]) begin
+        usa_coarse = usa_pair[CW_SAMPLE_W*16*group+:CW_SAMPLE_W*COARSE_SAMPLES];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_valid_c1 <= 1'b0;
@@ -161,7 +175,7 @@ module cw_usa_cut (
   end
 
   always @(posedge clk) begin
-    usa_coarse_c1 <= usa_pair[CW_SAMPLE_W*16*usa_shift[7:4]+:CW_SAMPLE_W*COARSE_SAMPLES];
+    usa_coarse_c1 <= usa_coarse;
     usa_fine_c1 <= usa_shift[3:0];
     usa_scr_c1 <= usa_step[CW_RX_SAMPLES-1:0];
     usa_count_c1 <= usa_count_now;
