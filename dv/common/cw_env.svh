@@ -42,6 +42,8 @@ class cw_env;
   cw_grant_setup grants[$];
 
   int teqd = 1;
+  bit [31:0] pon_id;
+  bit [7:0] profile;
   int unsigned passed;
   int unsigned failed;
   longint unsigned cycle;
@@ -209,9 +211,60 @@ class cw_env;
     regs.read(CW_UNIT_GLOBAL, 20'h008, value, slverr);
     check(!slverr && value[1:0] == teqd, $sformatf("CONTROL reads 0x%08h", value));
     rx.teqd = teqd;
+
+    // PSBd fields, checked on the line at the end
+    pon_id  = $urandom;
+    profile = $urandom;
+    regs.write(CW_UNIT_DSF, 20'h000, pon_id, slverr);
+    check(!slverr, "PON_ID write refused");
+    regs.write(CW_UNIT_DSF, 20'h004, profile, slverr);
+    check(!slverr, "PROFILE write refused");
+    regs.read(CW_UNIT_DSF, 20'h004, value, slverr);
+    check(!slverr && value == profile, $sformatf("PROFILE reads 0x%08h", value));
+    regs.read(CW_UNIT_USA, 20'h000, value, slverr);
+    check(!slverr && value == 8, $sformatf("aligner MISMATCH reads %0d, reset value 8", value));
     foreach (onu_setups[i]) regs.setup_onu(onu_setups[i], this);
     foreach (grants[i]) regs.add_grant(grants[i], this);
     regs.commit(this);
+  endtask
+
+  // Counters and status the register sections define
+  task check_registers();
+    bit [31:0] value;
+    bit slverr;
+    int found_min, found_max, missing_min, missing_max;
+    longint unsigned at;
+
+    regs.read(CW_UNIT_DSF, 20'h010, value, slverr);
+    check(!slverr && value[0] == 0, $sformatf("framer STATUS 0x%08h: underrun", value));
+    regs.read(CW_UNIT_DSF, 20'h008, value, slverr);
+    if (onus.size() != 0) begin
+      int seen = onus[0].parser.frames_seen;
+      check(!slverr && value >= seen && value <= seen + 2, $sformatf(
+            "framer FRAMES %0d, %0d frames parsed from the line", value, seen));
+      check(onus[0].parser.pon_id == pon_id && onus[0].parser.profile == profile, $sformatf(
+            "PSBd carries PON ID 0x%08h profile 0x%02h, written 0x%08h 0x%02h",
+            onus[0].parser.pon_id,
+            onus[0].parser.profile,
+            pon_id,
+            profile
+            ));
+    end
+    regs.write(CW_UNIT_DSF, 20'h008, 32'h0, slverr);
+    check(slverr, "write to framer FRAMES accepted");
+
+    at = cycle;
+    rx.expected_counts(at, found_min, found_max, missing_min, missing_max);
+    regs.read(CW_UNIT_USA, 20'h010, value, slverr);
+    check(!slverr && value >= found_min && value <= found_max, $sformatf(
+          "aligner FOUND %0d, expected %0d to %0d", value, found_min, found_max));
+    regs.read(CW_UNIT_USA, 20'h018, value, slverr);
+    check(!slverr && value >= missing_min && value <= missing_max, $sformatf(
+          "aligner MISSING %0d, expected %0d to %0d", value, missing_min, missing_max));
+    regs.read(CW_UNIT_USA, 20'h014, value, slverr);
+    check(!slverr && value == 0, $sformatf("aligner LATE %0d, expected 0", value));
+    regs.read(CW_UNIT_USA, 20'h020, value, slverr);
+    check(!slverr && value == 0, $sformatf("aligner SHORT_LEAD %0d, expected 0", value));
   endtask
 
   function void final_report(longint unsigned until_cycle);

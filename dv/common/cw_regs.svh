@@ -33,8 +33,8 @@ class cw_regs;
   endfunction
 
   task setup_onu(cw_onu_setup setup, cw_env env);
-    unspecified(env, "ONU burst profile");
-    unspecified(env, "port-ID table of the queue manager");
+    if (setup.allocs.size() != 0) unspecified(env, "ONU burst profile");
+    if (setup.ds_ports.size() != 0) unspecified(env, "port-ID table of the queue manager");
   endtask
 
   task add_grant(cw_grant_setup grant, cw_env env);

@@ -39,6 +39,9 @@ class cw_rx_model;
   bit have_last_window;
   longint last_window_end_units;
   int unsigned overlap_checks;
+  longint unsigned burst_arrival[$];
+  bit burst_found[$];
+  bit burst_missing[$];
 
   function new(virtual cw_rx_if rx_vif);
     vif = rx_vif;
@@ -49,7 +52,32 @@ class cw_rx_model;
     if (errors <= 20) $error("receiver: %s", text);
   endfunction
 
+  // Bursts the aligner must have counted by a cycle, and those it may have
+  function void expected_counts(longint unsigned at_cycle, output int found_min,
+                                output int found_max, output int missing_min,
+                                output int missing_max);
+    found_min   = 0;
+    found_max   = 0;
+    missing_min = 0;
+    missing_max = 0;
+    foreach (burst_arrival[i]) begin
+      bit done = burst_arrival[i] + 8000 < at_cycle;
+      bit maybe = burst_arrival[i] < at_cycle;
+      if (burst_found[i]) begin
+        found_min += done;
+        found_max += maybe;
+      end
+      if (burst_missing[i]) begin
+        missing_min += done;
+        missing_max += maybe;
+      end
+    end
+  endfunction
+
   function void reset();
+    burst_arrival.delete();
+    burst_found.delete();
+    burst_missing.delete();
     windows.delete();
     bursts.delete();
     t0_known = 0;
@@ -167,6 +195,9 @@ class cw_rx_model;
       if (bad[c]) burst.uncorrectable = 1;
     end
     onu.mark_risk(burst, bad);
+    burst_arrival.push_back(arrival);
+    burst_found.push_back(!burst.missing && !burst.late && !burst.lost);
+    burst_missing.push_back(burst.missing || burst.lost);
     foreach (burst.places[p]) burst.places[p].frame.due_cycle = arrival + burst.bits / 16 + 1000;
     if (!burst.missing) begin
       int at = bursts.size();

@@ -182,6 +182,7 @@ class cw_top_test;
     body();
     drain();
     final_checks();
+    env.check_registers();
     env.final_report(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
     if (env.failed != 0) $fatal(1, "%s failed", name);
     $finish;
