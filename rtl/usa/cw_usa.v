@@ -52,10 +52,10 @@ module cw_usa (
     end
   end
 
-  wire [ USA_MISMATCH_W-1:0] cfg_mismatch;
-  wire [ USA_LATE_THR_W-1:0] cfg_late_threshold;
-  wire [   USA_MARGIN_W-1:0] cfg_margin;
-  wire [USA_ALLOWANCE_W-1:0] cfg_allowance;
+  wire [ USA_MISMATCH_W-1:0] usa_mismatch;
+  wire [ USA_LATE_THR_W-1:0] usa_late_threshold;
+  wire [   USA_MARGIN_W-1:0] usa_margin;
+  wire [USA_ALLOWANCE_W-1:0] usa_allowance;
   wire                       usa_pend_valid;
   wire                       usa_pend_pop;
   wire [      USA_CTX_W-1:0] usa_pend_ctx;
@@ -100,10 +100,10 @@ module cw_usa (
       .usa_count_missing  (usa_count_missing),
       .usa_count_discovery(usa_count_discovery),
       .usa_short_lead     (usa_short_lead),
-      .cfg_mismatch       (cfg_mismatch),
-      .cfg_late_threshold (cfg_late_threshold),
-      .cfg_margin         (cfg_margin),
-      .cfg_allowance      (cfg_allowance)
+      .usa_mismatch       (usa_mismatch),
+      .usa_late_threshold (usa_late_threshold),
+      .usa_margin         (usa_margin),
+      .usa_allowance      (usa_allowance)
   );
 
   cw_usa_cmd u_cmd (
@@ -116,8 +116,8 @@ module cw_usa (
       .dsf_sync      (dsf_sync),
       .dsf_sync_frame(dsf_sync_frame),
       .cfg_teqd      (cfg_teqd),
-      .cfg_margin    (cfg_margin),
-      .cfg_allowance (cfg_allowance),
+      .usa_margin    (usa_margin),
+      .usa_allowance (usa_allowance),
       .win_valid     (win_valid),
       .win_quiet     (win_quiet),
       .win_frame     (win_frame),
@@ -140,7 +140,7 @@ module cw_usa (
       .usa_pend_valid  (usa_pend_valid),
       .usa_pend_pop    (usa_pend_pop),
       .usa_pend_ctx    (usa_pend_ctx),
-      .cfg_mismatch    (cfg_mismatch),
+      .usa_mismatch    (usa_mismatch),
       .usa_resume_armed(usa_resume_armed),
       .usa_resume_word (usa_resume_word),
       .usa_resume_index(usa_resume_index),
@@ -158,7 +158,7 @@ module cw_usa (
   cw_usa_track u_track (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_late_threshold (cfg_late_threshold),
+      .usa_late_threshold (usa_late_threshold),
       .usa_valid_s2       (usa_valid_s2),
       .usa_first_s2       (usa_first_s2),
       .usa_last_s2        (usa_last_s2),

@@ -16,8 +16,8 @@ module cw_usa_cmd (
     input  wire [ 50:0] dsf_sync_frame,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  1:0] cfg_teqd,
-    input  wire [  9:0] cfg_margin,
-    input  wire [  9:0] cfg_allowance,
+    input  wire [  9:0] usa_margin,
+    input  wire [  9:0] usa_allowance,
     output reg          win_valid,
     output reg          win_quiet,
     output reg  [ 15:0] win_frame,
@@ -212,7 +212,7 @@ module cw_usa_cmd (
   reg                        usa_rate_d2;
   reg                        usa_quiet_d2;
 
-  assign usa_head_d1 = {1'b0, cfg_margin} + (usa_rate_d1 ? {9'd0, USA_DELIM_UNITS_25G} :
+  assign usa_head_d1 = {1'b0, usa_margin} + (usa_rate_d1 ? {9'd0, USA_DELIM_UNITS_25G} :
       {8'd0, USA_DELIM_UNITS_10G});
 
   always @(posedge clk) begin
@@ -233,7 +233,7 @@ module cw_usa_cmd (
       end else begin
         usa_len_d2 <= usa_len_d1;
         usa_win_start_d2 <= {1'b0, usa_start_d1} - {7'd0, usa_head_d1};
-        usa_win_len_d2 <= usa_units_d1 + {7'd0, usa_head_d1} + {8'd0, cfg_allowance};
+        usa_win_len_d2 <= usa_units_d1 + {7'd0, usa_head_d1} + {8'd0, usa_allowance};
         usa_exp_d2 <= usa_rate_d1 ? {usa_head_d1, 5'd0} + {2'd0, usa_head_d1, 3'd0} - 16'd64 :
             {1'b0, usa_head_d1, 4'd0} - 16'd64;
         usa_out_bits_d2 <= {usa_words_d1, 7'd0} + {2'd0, usa_words_d1, 5'd0};

@@ -13,7 +13,7 @@ module cw_usa_corr (
     input  wire         usa_pend_valid,
     output wire         usa_pend_pop,
     input  wire [149:0] usa_pend_ctx,
-    input  wire [  6:0] cfg_mismatch,
+    input  wire [  6:0] usa_mismatch,
     input  wire         usa_resume_armed,
     input  wire [ 16:0] usa_resume_word,
     input  wire [  7:0] usa_resume_index,
@@ -202,7 +202,7 @@ module cw_usa_corr (
         usa_count = usa_count + {{(USA_COUNT_W - USA_PART_W) {1'b0}},
                                  usa_part_s1[(position*USA_PARTS+part)*USA_PART_W+:USA_PART_W]};
       end
-      usa_hit_s1[position] = (usa_count <= cfg_mismatch) &&
+      usa_hit_s1[position] = (usa_count <= usa_mismatch) &&
           !(usa_first_s1 && position < USA_FIRST_LOW) &&
           !(usa_resume_here_s1 && position < usa_resume_index);
     end

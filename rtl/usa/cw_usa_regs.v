@@ -17,10 +17,10 @@ module cw_usa_regs (
     input  wire        usa_count_missing,
     input  wire        usa_count_discovery,
     input  wire        usa_short_lead,
-    output reg  [ 6:0] cfg_mismatch,
-    output reg  [15:0] cfg_late_threshold,
-    output reg  [ 9:0] cfg_margin,
-    output reg  [ 9:0] cfg_allowance
+    output reg  [ 6:0] usa_mismatch,
+    output reg  [15:0] usa_late_threshold,
+    output reg  [ 9:0] usa_margin,
+    output reg  [ 9:0] usa_allowance
 );
 
   `include "cw_params.vh"
@@ -49,19 +49,19 @@ module cw_usa_regs (
     usa_writable = 1'b0;
     case (usa_offset)
       USA_REG_MISMATCH: begin
-        usa_read[USA_MISMATCH_W-1:0] = cfg_mismatch;
+        usa_read[USA_MISMATCH_W-1:0] = usa_mismatch;
         usa_writable = 1'b1;
       end
       USA_REG_LATE_THRESHOLD: begin
-        usa_read[USA_LATE_THR_W-1:0] = cfg_late_threshold;
+        usa_read[USA_LATE_THR_W-1:0] = usa_late_threshold;
         usa_writable = 1'b1;
       end
       USA_REG_MARGIN: begin
-        usa_read[USA_MARGIN_W-1:0] = cfg_margin;
+        usa_read[USA_MARGIN_W-1:0] = usa_margin;
         usa_writable = 1'b1;
       end
       USA_REG_ALLOWANCE: begin
-        usa_read[USA_ALLOWANCE_W-1:0] = cfg_allowance;
+        usa_read[USA_ALLOWANCE_W-1:0] = usa_allowance;
         usa_writable = 1'b1;
       end
       USA_REG_FOUND: usa_read = usa_found;
@@ -79,10 +79,10 @@ module cw_usa_regs (
       usa_cfg_ack <= 1'b0;
       usa_cfg_rdata <= {CW_REG_W{1'b0}};
       usa_cfg_error <= 1'b0;
-      cfg_mismatch <= USA_MISMATCH_RESET;
-      cfg_late_threshold <= USA_LATE_THR_RESET;
-      cfg_margin <= USA_MARGIN_RESET;
-      cfg_allowance <= USA_ALLOWANCE_RESET;
+      usa_mismatch <= USA_MISMATCH_RESET;
+      usa_late_threshold <= USA_LATE_THR_RESET;
+      usa_margin <= USA_MARGIN_RESET;
+      usa_allowance <= USA_ALLOWANCE_RESET;
     end else begin
       usa_cfg_ack   <= usa_access;
       usa_cfg_rdata <= {CW_REG_W{1'b0}};
@@ -92,10 +92,10 @@ module cw_usa_regs (
           usa_cfg_error <= 1'b1;
         end else if (usa_cfg_write) begin
           case (usa_offset)
-            USA_REG_MISMATCH: cfg_mismatch <= usa_cfg_wdata[USA_MISMATCH_W-1:0];
-            USA_REG_LATE_THRESHOLD: cfg_late_threshold <= usa_cfg_wdata[USA_LATE_THR_W-1:0];
-            USA_REG_MARGIN: cfg_margin <= usa_cfg_wdata[USA_MARGIN_W-1:0];
-            USA_REG_ALLOWANCE: cfg_allowance <= usa_cfg_wdata[USA_ALLOWANCE_W-1:0];
+            USA_REG_MISMATCH: usa_mismatch <= usa_cfg_wdata[USA_MISMATCH_W-1:0];
+            USA_REG_LATE_THRESHOLD: usa_late_threshold <= usa_cfg_wdata[USA_LATE_THR_W-1:0];
+            USA_REG_MARGIN: usa_margin <= usa_cfg_wdata[USA_MARGIN_W-1:0];
+            USA_REG_ALLOWANCE: usa_allowance <= usa_cfg_wdata[USA_ALLOWANCE_W-1:0];
             default: ;
           endcase
         end else begin

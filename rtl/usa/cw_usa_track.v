@@ -6,7 +6,7 @@
 module cw_usa_track (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [ 15:0] cfg_late_threshold,
+    input  wire [ 15:0] usa_late_threshold,
     input  wire         usa_valid_s2,
     input  wire         usa_first_s2,
     input  wire         usa_last_s2,
@@ -164,7 +164,7 @@ module cw_usa_track (
   assign usa_late_s4 = $signed(
       usa_offset_s4
   ) > $signed(
-      {{(USA_BITS_W - USA_LATE_THR_W) {1'b0}}, cfg_late_threshold}
+      {{(USA_BITS_W - USA_LATE_THR_W) {1'b0}}, usa_late_threshold}
   );
   assign usa_offset_sat_s4 = ($signed(
       usa_offset_s4
