@@ -22,6 +22,7 @@ class cw_top_test;
   int run_frames = 6;
   int drain_frames = 3;
   bit [11:0] ds_ports[$];
+  int ds_next_id;
 
   function new(cw_env test_env, string test_name);
     env  = test_env;
@@ -102,7 +103,7 @@ class cw_top_test;
   function void queue_ds_traffic(int count);
     for (int i = 0; i < count; i++) begin
       cw_eth_frame frame = new;
-      frame.id = i;
+      frame.id = ds_next_id++;
       frame.min_length = ds_min_length;
       frame.max_length = ds_max_length;
       if (!frame.randomize() with {port inside {ds_ports};}) $fatal(1, "randomize failed");
@@ -134,8 +135,22 @@ class cw_top_test;
     return 1;
   endfunction
 
+  // Frames one byte outside the length range are dropped and counted
+  function void queue_bad_lengths();
+    cw_eth_frame frame = new;
+    frame.id = 90000;
+    frame.fill(CW_FRAME_MIN_BYTES - 1, ds_ports[0]);
+    env.source.pending.push_back(frame);
+    frame = new;
+    frame.id = 90001;
+    frame.fill(CW_FRAME_MAX_BYTES + 1, ds_ports[0]);
+    env.source.pending.push_back(frame);
+  endfunction
+
   virtual task body();
-    queue_ds_traffic(ds_frames);
+    queue_ds_traffic(ds_frames / 2);
+    queue_bad_lengths();
+    queue_ds_traffic(ds_frames / 2);
     queue_us_traffic(us_frames);
     wait_frames(run_frames);
   endtask
