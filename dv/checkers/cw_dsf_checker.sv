@@ -18,12 +18,7 @@ module cw_dsf_build_checker #(
     input logic         dsf_tc_ready,
     input logic [255:0] dsf_tc_data,
     input logic         dsf_tc_first,
-    input logic         dsf_tc_last,
-    input logic         dsf_valid_s2,
-    input logic         dsf_last_s2,
-    input logic [  3:0] dsf_total_s2,
-    input logic         dsf_push_s2,
-    input logic         dsf_out_in_ready
+    input logic         dsf_tc_last
 );
 
   localparam int TC_WORDS = 20612;
@@ -75,6 +70,18 @@ module cw_dsf_build_checker #(
       dsf_tc_valid && dsf_tc_ready |-> (dsf_tc_last == (tc_word == TC_WORDS - 1)) &&
       (dsf_tc_first == (tc_word == 0)))
   else $error("TC frame first/last at word %0d", tc_word);
+
+endmodule
+
+module cw_dsf_pack_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dsf_valid_s2,
+    input logic       dsf_last_s2,
+    input logic [3:0] dsf_total_s2,
+    input logic       dsf_push_s2,
+    input logic       dsf_out_in_ready
+);
 
   packer_empty_at_frame_end :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,22 +161,27 @@ endmodule
 bind cw_dsf_build cw_dsf_build_checker #(
     .ALLOC_COUNT(ALLOC_COUNT)
 ) u_dsf_build_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dsq_ds_valid (dsq_ds_valid),
+    .dsq_ds_ready (dsq_ds_ready),
+    .dsq_ds_last  (dsq_ds_last),
+    .dsq_ds_length(dsq_ds_length),
+    .bwa_map_valid(bwa_map_valid),
+    .bwa_map_ready(bwa_map_ready),
+    .bwa_map_last (bwa_map_last),
+    .msg_ds_valid (msg_ds_valid),
+    .msg_ds_ready (msg_ds_ready),
+    .dsf_tc_valid (dsf_tc_valid),
+    .dsf_tc_ready (dsf_tc_ready),
+    .dsf_tc_data  (dsf_tc_data),
+    .dsf_tc_first (dsf_tc_first),
+    .dsf_tc_last  (dsf_tc_last)
+);
+
+bind cw_dsf_pack cw_dsf_pack_checker u_dsf_pack_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .dsq_ds_valid    (dsq_ds_valid),
-    .dsq_ds_ready    (dsq_ds_ready),
-    .dsq_ds_last     (dsq_ds_last),
-    .dsq_ds_length   (dsq_ds_length),
-    .bwa_map_valid   (bwa_map_valid),
-    .bwa_map_ready   (bwa_map_ready),
-    .bwa_map_last    (bwa_map_last),
-    .msg_ds_valid    (msg_ds_valid),
-    .msg_ds_ready    (msg_ds_ready),
-    .dsf_tc_valid    (dsf_tc_valid),
-    .dsf_tc_ready    (dsf_tc_ready),
-    .dsf_tc_data     (dsf_tc_data),
-    .dsf_tc_first    (dsf_tc_first),
-    .dsf_tc_last     (dsf_tc_last),
     .dsf_valid_s2    (dsf_valid_s2),
     .dsf_last_s2     (dsf_last_s2),
     .dsf_total_s2    (dsf_total_s2),
