@@ -7,6 +7,7 @@ UNIT_TESTS += test-dsf
 LINT_TOPS += cw_dsf_build:rtl/dsf/dsf.f
 LINT_TOPS += cw_dsf_build:rtl/dsf/dsf.f:ONU_COUNT=16,ALLOC_COUNT=128
 LINT_TOPS += cw_dsf_build:rtl/dsf/dsf.f:ONU_COUNT=256,ALLOC_COUNT=2048
+LINT_TOPS += cw_dsf_pack:rtl/dsf/dsf.f
 LINT_TOPS += cw_dsf_phy:rtl/dsf/dsf.f
 LINT_TOPS += cw_dsf_regs:rtl/dsf/dsf.f
 

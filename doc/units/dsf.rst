@@ -35,8 +35,8 @@ Payload            The lanes of one ``dsq_ds`` beat that belong to the item,
 
 The format stage adds HECs, puts 8-byte structures into line order (first byte
 in bus byte 0), rotates a beat that resumes at lane 1 to 3 down to lane 0,
-zeroes the padding of a frame's last lane and clears unused lanes. A lane
-packer then keeps up to three left-over lanes and writes a 32-byte word
+zeroes the padding of a frame's last lane and clears unused lanes. The lane
+packer (``cw_dsf_pack``) then keeps up to three left-over lanes and writes a 32-byte word
 whenever it has four. The TC frame is a whole number of words, so the packer
 is empty at every frame end, and the checker asserts this.
 
