@@ -232,6 +232,7 @@ module tb_dsq;
                  "%0d frames accepted, %0d left the block", value, scoreboard.matched));
     cfg.read(REG_FREE_CELLS, value);
     checks.check(value == DSQ_CELLS, $sformatf("%0d free cells after draining", value));
+    $display("cfg: longest wait for an ack %0d cycles", cfg.longest_wait);
     checks.check(!vif.backlog, "backlog still set after draining");
   endtask
 
@@ -305,6 +306,7 @@ module tb_dsq;
   task automatic test_random(int frames, int port_count, int gap_pct, int ready_pct);
     int unsigned ports[$];
     int unsigned disabled[int];
+    bit stop = 0;
     for (int i = 0; i < port_count; i++) begin
       int port = $urandom_range(PORT_COUNT - 1);
       ports.push_back(port);
@@ -321,12 +323,28 @@ module tb_dsq;
     end
     source.idle_pct = gap_pct;
     sink.ready_pct  = ready_pct;
-    for (int i = 0; i < frames; i++) begin
-      dsq_frame frame = new_frame(ports, 3, 30);
-      if (disabled.exists(frame.port)) frame.fate = FATE_DROP;
-      send(frame);
-      drain_sink();
-    end
+    fork
+      begin
+        for (int i = 0; i < frames; i++) begin
+          dsq_frame frame = new_frame(ports, 3, 30);
+          if (disabled.exists(frame.port)) frame.fate = FATE_DROP;
+          send(frame);
+          drain_sink();
+        end
+        stop = 1;
+      end
+      // register reads compete with the datapath for the table RAMs
+      begin
+        while (!stop) begin
+          bit [31:0] value;
+          bit [19:0] table_base[4] = '{TAB_PORT_LIMIT, TAB_PORT_MAP, TAB_PORT_SERVICE, TAB_DROPS};
+          int port = ports[$urandom_range(ports.size()-1)];
+          cfg.read(table_base[$urandom_range(3)] + 20'(4 * port), value);
+          cfg.read(TAB_ONU_QUANTUM + 20'(4 * onu_of(port)), value);
+          gap($urandom_range(8));
+        end
+      end
+    join
     sink.ready_pct = 100;
     wait_empty();
     check_counters();
@@ -571,6 +589,13 @@ module tb_dsq;
         @(posedge vif.init_done);
         cfg.access(1'b0, REG_FREE_CELLS, 32'd0, value, error);
         checks.check(!error, "register access in the first ready cycle refused");
+      end
+      begin
+        // both requests are up in the first ready cycle, and the beat is taken in it
+        @(posedge vif.init_done);
+        @(posedge clk);
+        checks.check(vif.s_tvalid && vif.s_tready, "first beat not taken in the first ready cycle");
+        checks.check(vif.cfg_req, "no register request in the first ready cycle");
       end
     join
     for (int i = 0; i < 200; i++) begin
