@@ -6,7 +6,7 @@ USA_SEEDS ?= 1 2 3 4
 UNIT_TESTS += test-usa
 LINT_TOPS += cw_usa:rtl/usa/usa.f
 
-.PHONY: test-usa verilate-usa
+.PHONY: test-usa target-usa verilate-usa
 
 # one run per seed; even seeds start the design from a random state
 test-usa:
@@ -18,6 +18,10 @@ test-usa:
 	  echo "seed $$seed: $$(tail -1 $(USA_BUILD)/test_$$seed.log)"; \
 	  if [ $$status -ne 0 ] || ! grep -q "^[0-9]* passed, 0 failed" $(USA_BUILD)/test_$$seed.log; then exit 1; fi; \
 	done
+
+# forty seeds, about a minute on two cores
+target-usa:
+	@$(MAKE) --no-print-directory test-usa USA_SEEDS="$$(seq -s ' ' 1 40)"
 
 # the same testbench under Verilator, which later measures coverage
 verilate-usa:

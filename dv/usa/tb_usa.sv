@@ -171,8 +171,8 @@ module tb_usa;
             w.rate
             ));
         w.open_cycle = model.open_cycle(w, t0);
-        check(w.open_cycle - cycle >= LEAD_CYCLES, $sformatf(
-              "seq %0d command only %0d cycles ahead", b.seq, w.open_cycle - cycle));
+        check((w.open_cycle - cycle >= LEAD_CYCLES) == !b.short_lead, $sformatf(
+              "seq %0d command %0d cycles ahead", b.seq, w.open_cycle - cycle));
         model.build_line(w);
         model.expect_window(w, expected, drift_onu, drift_offset);
         line.push_back(w);
@@ -310,10 +310,15 @@ module tb_usa;
     check(!error && data == value, $sformatf("%s reads %0d, expected %0d", name, data, value));
   endtask
 
+  // first unit, counted from upstream frame 0, that opens at or after a cycle
+  function automatic longint unit_at(longint at_cycle);
+    return ((at_cycle - t0 - longint'(settings.teqd) * FRAME_CYCLES) * 125 + 71) / 72;
+  endfunction
+
   // keep new windows at least 4,000 cycles ahead of the line
   function automatic void catch_up();
     longint unit_now;
-    unit_now = ((cycle - t0 + 4000) * 125) / 72;
+    unit_now = unit_at(cycle + 4000);
     if (next_unit < unit_now) next_unit = unit_now;
   endfunction
 
@@ -394,7 +399,7 @@ module tb_usa;
     check_register('h14, model.late, {phase, " LATE"});
     check_register('h18, model.missing, {phase, " MISSING"});
     check_register('h1c, model.discovery, {phase, " DISCOVERY"});
-    check_register('h20, 0, {phase, " SHORT_LEAD"});
+    check_register('h20, model.short_lead, {phase, " SHORT_LEAD"});
   endtask
 
   task automatic write_settings();
@@ -460,6 +465,7 @@ module tb_usa;
     schedule(data_burst(1'b0, 1000, 90, 12), 40);
     schedule(data_burst(1'b1, 1000, -200, 13), 40);
     schedule(data_burst(1'b0, 1000, -150, 14), 40);
+    schedule(data_burst(1'b1, 5600, 40000, 16), 40);
 
     // quiet windows with two responses, the second close behind the first
     positions = '{2000, 9000};
@@ -472,6 +478,17 @@ module tb_usa;
     b = quiet_window(1'b0, 900, positions);
     schedule(b, 40);
     plant_delimiter(b, b.responses[0], 125);
+
+    // responses with no gap at all: the second is found when the first one's
+    // delimiter ended at word position 32 or later, and missed otherwise
+    positions = '{1000, 1000 + 64 + DR_BYTES * 8};
+    b = quiet_window(1'b1, 400, positions);
+    b.responses[1].preamble_bytes = 0;
+    schedule(b, 40);
+    positions = '{1060, 1060 + 64 + DR_BYTES * 8};
+    b = quiet_window(1'b1, 400, positions);
+    b.responses[1].preamble_bytes = 0;
+    schedule(b, 40);
 
     // an ONU so early that its delimiter begins one bit before the window
     schedule(data_burst(1'b0, 200, -(settings.margin + delim_units(1'b0)) * 16 + 63, 15), 40);
@@ -516,6 +533,40 @@ module tb_usa;
     head = settings.margin + delim_units(1'b1);
     target = (next_unit / UNITS_PER_FRAME + 1) * UNITS_PER_FRAME + 10 - head;
     schedule(b, int'(target - next_unit));
+  endtask
+
+  // a command just under and one just over the lead, so SHORT_LEAD counts one
+  task automatic lead_probe(int lead, bit expect_short);
+    usa_burst b;
+    @(posedge clk);
+    b = data_burst(1'b1, 200, 0, 80);
+    b.short_lead = expect_short;
+    next_unit = unit_at(cycle + lead);
+    schedule(b, 0);
+    if (expect_short) model.short_lead++;
+    wait_idle("lead probe");
+  endtask
+
+  // with the late threshold out of the way, a delimiter ending in the word
+  // from which the burst no longer fits is late, and one word earlier it fits
+  task automatic fit_edge();
+    usa_burst b;
+    usa_window w;
+    int info;
+    int out_bits;
+    int word_index;
+    int position;
+    for (info = 8; info < 8000; info += 8) begin
+      b = data_burst(1'b1, info, 0, 90);
+      w = model.window(b);
+      out_bits = ceil_div(b.length * 8, 160) * 160;
+      if ((w.length * 40 - out_bits) % 160 == 0) break;
+    end
+    word_index = (w.length * 40 - out_bits) / 160;
+    position = 160 * word_index - 63 + 20;
+    b.drift = position - w.expected;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, info, position - 160 - w.expected, 91), 40);
   endtask
 
   int seed;
@@ -584,7 +635,20 @@ module tb_usa;
     settings.margin = 32;
     settings.allowance = 16;
     settings.late_threshold = 64;
+    settings.late_threshold = 2000;
+    settings.teqd = 1;
+    cfg_teqd <= 2'd1;
+    write_settings();
+    catch_up();
+    fit_edge();
+    wait_idle("fit edge");
+    lead_probe(1950, 1'b1);
+    lead_probe(2100, 1'b0);
+    check_counters("settings");
+    settings.late_threshold = 64;
     settings.mismatch = 8;
+    settings.teqd = 0;
+    cfg_teqd <= 2'd0;
     write_settings();
 
     // reset in the middle of a burst
@@ -607,6 +671,7 @@ module tb_usa;
     model.late = 0;
     model.missing = 0;
     model.discovery = 0;
+    model.short_lead = 0;
     offered = null;
     repeat (4) @(posedge clk);
     flushing  = 1'b0;

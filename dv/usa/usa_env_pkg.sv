@@ -93,6 +93,7 @@ package usa_env_pkg;
   // A discovery response inside a quiet window
   class usa_response;
     int position;
+    int preamble_bytes = 8;
     byte coded[];
   endclass
 
@@ -109,6 +110,8 @@ package usa_env_pkg;
     int length;
     int onu;
     bit present = 1;
+    // the command is meant to come with less than 2,000 cycles of lead
+    bit short_lead = 0;
     // the receiver sends this window one word per cycle
     bit fast = 0;
     int delim_errors = 0;
@@ -186,6 +189,7 @@ package usa_env_pkg;
     int late;
     int missing;
     int discovery;
+    int short_lead;
 
     function new(usa_settings settings);
       this.settings = settings;
@@ -265,7 +269,7 @@ package usa_env_pkg;
       if (w.quiet) begin
         foreach (b.responses[r]) begin
           place(w, b.responses[r].position, DELIM_DISCOVERY, b.responses[r].coded, b.frame, b.start,
-                8);
+                b.responses[r].preamble_bytes);
         end
       end else if (b.present) begin
         place(w, w.expected + b.drift, DELIM_DATA, b.coded, b.frame, b.start, b.preamble_bytes);
