@@ -157,40 +157,45 @@ Verification
 ------------
 
 ``make test-usa`` runs the unit's testbench (``dv/usa``) on four seeds, seeds
-2 and 4 from a random two-state start of ``cw_usa``. The testbench holds the
-allocator, the ONUs and the receiver. It schedules bursts in line time, builds
-each window's line bits (random bits, preamble 0xAA, delimiter, FEC data from
-random bytes scrambled by its own bit-serial scrambler), adds hard-decision
-errors at 1e-2 including the delimiter, and random reliabilities. Its model
-predicts every window command, status, offset, drift report, tag and sample,
+2 and 4 from a random two-state start of ``cw_usa``, and ``make target-usa``
+runs seeds 1 to 40. The testbench holds the allocator, the ONUs and the
+receiver. It schedules bursts in line time, builds each window's line bits
+(random bits, preamble 0xAA, delimiter, FEC data from random bytes scrambled
+by its own bit-serial scrambler), adds hard-decision errors at 1e-2 including
+the delimiter, and random reliabilities. The receiver sends words at line pace
+or, for a third of the random windows, one per cycle. The model predicts every
+window command and its lead, status, offset, drift report, tag and sample,
 and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
 asserts the descriptor handshake, window order without overlap, at most 64
 outstanding commands, and the codeword stream framing (sop and eop pairing,
 160 samples on every word but the last, 108 words per full codeword).
 
-Directed cases: multi-codeword bursts at both rates, one-codeword bursts of 345
-bytes with a pad byte at 25 Gb/s and 344 bytes at 10 Gb/s, a delimiter with
-MISMATCH errors (found) and one more (missing), a missing burst between two
-good ones, late and early bursts, quiet windows with two responses (one pair
-close together, one with the discovery pattern planted in the first
-response's data), a delimiter starting one bit before its window, six bursts
-back to back with no gap between windows, a ranging burst, a window opening in
-the previous frame, 80 random bursts (reaching 64 outstanding commands),
-other register values, reset in the middle of a burst, and a descriptor and
-frame sync waiting in the first cycle after initialization.
+Directed cases:
 
-========== ================================================================
-Seed       ``make test-usa`` result
-========== ================================================================
-1          947 passed, 0 failed (159 codewords, 8 tokens, 24 responses)
-2          958 passed, 0 failed
-3          1,024 passed, 0 failed
-4          978 passed, 0 failed
-========== ================================================================
+* multi-codeword bursts at both rates, and two full codewords without pad;
+* one-codeword bursts of 345 bytes with a pad byte at 25 Gb/s and of 344
+  bytes at 10 Gb/s;
+* a delimiter with MISMATCH errors (found) and one with one more (missing);
+* a missing burst between two good ones;
+* late and early bursts, and one 40,000 bits late (offset saturates);
+* quiet windows with two responses, close together, with no gap (the second
+  found or missed by the rule above), and with the discovery pattern planted
+  in the first response's data;
+* a data burst in a quiet window and a discovery response in a data window,
+  both ignored;
+* a delimiter starting one bit before its window;
+* six bursts back to back with no gap between windows, and a ranging burst;
+* a window opening in the previous frame;
+* 80 random bursts, reaching 64 outstanding commands;
+* other register values with Teqd of 1, bursts on either side of the window
+  end rule, and commands with 1,950 and 2,100 cycles of lead;
+* reset in the middle of a burst, with the receiver finishing that window
+  through the reset, and a descriptor and frame sync waiting in the first
+  cycle after initialization.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.
 
-Not covered yet: Teqd other than 0, frame numbers past 2^16 (the checker's
-window order ignores the wrap), a receiver that cuts a window short, and
-timing after synthesis.
+Not covered yet: frame numbers past 2^16 (the checker's window order ignores
+the wrap), negative offset saturation, and a receiver that cuts a window
+short.

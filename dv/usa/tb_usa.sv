@@ -490,6 +490,18 @@ module tb_usa;
     b.responses[1].preamble_bytes = 0;
     schedule(b, 40);
 
+    // a data burst in a quiet window and a discovery response in a data
+    // window are both ignored
+    positions = '{1500, 6000};
+    b = quiet_window(1'b1, 400, positions);
+    b.responses[0].data_delimiter = 1'b1;
+    schedule(b, 40);
+    b = data_burst(1'b1, 40, 0, 17);
+    b.coded = new[DR_BYTES];
+    foreach (b.coded[i]) b.coded[i] = byte'($urandom);
+    b.discovery_delimiter = 1'b1;
+    schedule(b, 40);
+
     // an ONU so early that its delimiter begins one bit before the window
     schedule(data_burst(1'b0, 200, -(settings.margin + delim_units(1'b0)) * 16 + 63, 15), 40);
 

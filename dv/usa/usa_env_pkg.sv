@@ -94,6 +94,8 @@ package usa_env_pkg;
   class usa_response;
     int position;
     int preamble_bytes = 8;
+    // an ONU's data burst where only discovery responses belong
+    bit data_delimiter = 0;
     byte coded[];
   endclass
 
@@ -110,6 +112,8 @@ package usa_env_pkg;
     int length;
     int onu;
     bit present = 1;
+    // a discovery response where the data burst belongs
+    bit discovery_delimiter = 0;
     // the command is meant to come with less than 2,000 cycles of lead
     bit short_lead = 0;
     // the receiver sends this window one word per cycle
@@ -268,11 +272,13 @@ package usa_env_pkg;
       guard_hi = -1;
       if (w.quiet) begin
         foreach (b.responses[r]) begin
-          place(w, b.responses[r].position, DELIM_DISCOVERY, b.responses[r].coded, b.frame, b.start,
-                b.responses[r].preamble_bytes);
+          place(w, b.responses[r].position,
+                b.responses[r].data_delimiter ? DELIM_DATA : DELIM_DISCOVERY, b.responses[r].coded,
+                b.frame, b.start, b.responses[r].preamble_bytes);
         end
       end else if (b.present) begin
-        place(w, w.expected + b.drift, DELIM_DATA, b.coded, b.frame, b.start, b.preamble_bytes);
+        place(w, w.expected + b.drift, b.discovery_delimiter ? DELIM_DISCOVERY : DELIM_DATA,
+              b.coded, b.frame, b.start, b.preamble_bytes);
         if (b.clean_delimiter) begin
           guard_lo = w.expected + b.drift;
           guard_hi = guard_lo + 63;
@@ -374,6 +380,7 @@ package usa_env_pkg;
           int word_index;
           int index;
           position = b.responses[r].position;
+          if (b.responses[r].data_delimiter) continue;
           word_index = (position + 63) / WORD_SAMPLES;
           index = position + 63 - word_index * WORD_SAMPLES;
           if (armed && (word_index < resume_word ||
@@ -388,7 +395,7 @@ package usa_env_pkg;
           resume_index = (index >= 32) ? index - 32 : 0;
         end
       end else if (!b.present || b.delim_errors > settings.mismatch ||
-                   w.expected + b.drift < 0) begin
+                   w.expected + b.drift < 0 || b.discovery_delimiter) begin
         items.push_back(token(b, STATUS_MISSING, 16'h0));
         missing++;
       end else begin
