@@ -190,8 +190,8 @@ Directed cases:
 * other register values with Teqd of 1, bursts on either side of the window
   end rule, and commands with 1,950 and 2,100 cycles of lead;
 * reset in the middle of a burst, with the receiver finishing that window
-  through the reset, and a descriptor and frame sync waiting in the first
-  cycle after initialization.
+  through the reset, and a descriptor, a frame sync and a register read
+  waiting in the first cycle after initialization.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.

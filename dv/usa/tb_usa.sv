@@ -281,6 +281,17 @@ module tb_usa;
     end
   end
 
+  // the first register answer after a reset
+  longint first_ack_cycle = -1;
+  int first_ack_data;
+
+  always @(posedge clk) begin
+    if (usa_cfg_ack && first_ack_cycle < 0) begin
+      first_ack_cycle = cycle;
+      first_ack_data  = usa_cfg_rdata;
+    end
+  end
+
   // cycle watchdog
   always @(posedge clk) begin
     if (cycle - activity > WATCHDOG_CYCLES) begin
@@ -696,13 +707,21 @@ module tb_usa;
     bwa_desc_data <= offered.descriptor();
     dsf_sync <= 1'b1;
     dsf_sync_frame <= '0;
+    usa_cfg_req <= 1'b1;
+    usa_cfg_write <= 1'b0;
+    usa_cfg_addr <= 20'h00000;
+    first_ack_cycle = -1;
     @(posedge clk);
+    check(first_ack_cycle < 0, "register access answered in reset");
     rst_n <= 1'b1;
     @(posedge clk);
     while (!usa_init_done) @(posedge clk);
     t0 = cycle;
     dsf_sync <= 1'b0;
+    usa_cfg_req <= 1'b0;
     @(posedge clk);
+    check(first_ack_cycle == t0 && first_ack_data == settings.mismatch, $sformatf(
+          "first register read answered in cycle %0d with %0d", first_ack_cycle, first_ack_data));
     check(taken_cycle == t0, $sformatf("descriptor taken in cycle %0d, init in %0d", taken_cycle, t0
           ));
     schedule(data_burst(1'b0, 1200, -5, 61), 0);
