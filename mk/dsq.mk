@@ -29,6 +29,8 @@ test-dsq:
 	@mkdir -p $(DSQ_BUILD)
 	$(call dsq_sim,cfg,cfg,1,)
 	$(call dsq_sim,order,order,2,)
+	$(call dsq_sim,order_small,order_small,17,)
+	$(call dsq_sim,order_exact,order_exact,18,)
 	$(call dsq_sim,threshold,threshold,3,)
 	$(call dsq_sim,exhaust,exhaust,4,)
 	$(call dsq_sim,collide,collide,5,)

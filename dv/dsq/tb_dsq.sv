@@ -351,7 +351,11 @@ module tb_dsq;
   endtask
 
   // exact order: load with the scheduler held, then release
-  task automatic test_order(int frames);
+  // Mode 0 uses quanta of a maximum frame and more, mode 1 small quanta on
+  // fewer port IDs with more frames each, mode 2 fixed 1,000-byte frames with
+  // quanta in whole frames, so deficits land exactly on zero. Every class
+  // ring holds two port IDs.
+  task automatic test_order(int frames, int mode);
     dsq_sched_model model = new();
     int unsigned ports[$];
     int unsigned onus[$];
@@ -360,15 +364,17 @@ module tb_dsq;
     int unsigned cells_used = 0;
     for (int i = 0; i < 5; i++) onus.push_back((i * 37 + 3) % ONU_COUNT);
     foreach (onus[i]) begin
-      int quantum = (i == 4) ? 3000 : 9600 * (i + 1);
+      int quantum = (mode == 1) ? 1000 + 1500 * i : (mode == 2) ? 1000 * (i + 2) :
+          (i == 4) ? 3000 : 9600 * (i + 1);
       config_onu(onus[i], quantum);
       model.onu_quantum[onus[i]] = quantum;
     end
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 0; i < ((mode == 1) ? 10 : 40); i++) begin
       int port = 100 + 97 * i;
       int onu = onus[i%onus.size()];
-      int class_id = (i / 5) % 4;
-      int quantum = (i % 7 == 6) ? 2000 : 9600 + 3000 * (i % 4);
+      int class_id = (mode == 1) ? 0 : (i / 5) % 4;
+      int quantum = (mode == 1) ? 500 + 700 * (i % 5) : (mode == 2) ? 1000 * (1 + i % 3) :
+          (i % 7 == 6) ? 2000 : 9600 + 3000 * (i % 4);
       config_port(port, onu, class_id, quantum, 1'(i % 2));
       model.port_onu[port] = onu;
       model.port_class[port] = class_id;
@@ -379,7 +385,11 @@ module tb_dsq;
     source.idle_pct = 0;
     // stay clear of the reserve, so every frame is kept
     for (int i = 0; i < frames; i++) begin
-      dsq_frame frame = new_frame(ports, 0, 40);
+      dsq_frame frame = (mode == 2) ? fixed_frame(
+          ports[$urandom_range(ports.size()-1)], 1000
+      ) : new_frame(
+          ports, 0, (mode == 1) ? 75 : 40
+      );
       if (cells_used + frame.cells() + RESERVE_CELLS + 8 > DSQ_CELLS) break;
       cells_used += frame.cells();
       frame.fate = FATE_ACCEPT;
@@ -458,6 +468,31 @@ module tb_dsq;
       runt = fixed_frame(14, 1);
       send(runt);
     end
+    // back-to-back one-beat frames while registers are read: the reads must
+    // still find free table slots
+    begin
+      bit stop = 0;
+      fork
+        begin
+          source.idle_pct = 0;
+          for (int i = 0; i < 300; i++) begin
+            dsq_frame runt = fixed_frame(15, $urandom_range(1, 32));
+            bit done;
+            scoreboard.sent(runt);
+            source.send(runt, done);
+          end
+          source.idle();
+          stop = 1;
+        end
+        begin
+          bit [31:0] value;
+          while (!stop) begin
+            cfg.read(TAB_LENGTH_ERRORS + 20'(4 * 15), value);
+            cfg.read(TAB_PORT_LIMIT + 20'(4 * 15), value);
+          end
+        end
+      join
+    end
     gap(16);
     sink.ready_pct = 60;
     set_hold(1'b0);
@@ -465,21 +500,32 @@ module tb_dsq;
     foreach (ports[i]) port_onu[ports[i]] = onu_of(ports[i]);
     port_onu[13] = onu_of(13);
     port_onu[14] = onu_of(14);
+    port_onu[15] = onu_of(15);
     check_counters();
   endtask
 
   // fill the buffer with the scheduler held: frames beyond the reserve drop
   task automatic test_exhaust();
     int unsigned free_cells = DSQ_CELLS;
+    int unsigned fill = DSQ_CELLS - RESERVE_CELLS - 1;
     bit [31:0] value;
     int unsigned ports[$] = '{200, 201, 202, 203};
+    int unsigned lengths[$];
     set_hold(1'b1);
-    for (int i = 0; i < DSQ_CELLS / 100 + 12; i++) begin
-      int unsigned port = ports[i%4];
-      int unsigned length = (i % 5 == 4) ? $urandom_range(64, 500) : 9600;
-      dsq_frame frame;
-      if (i == 3) length = 9650;
-      frame = fixed_frame(port, length);
+
+    // an over-long frame first: its cells come back
+    lengths.push_back(9650);
+    // fill the buffer to one cell above the reserve
+    for (int i = 0; i < fill / 150; i++) lengths.push_back(9600);
+    if (fill % 150 != 0) lengths.push_back(64 * (fill % 150));
+    // one cell takes it to the reserve, then nothing fits
+    lengths.push_back(64);
+    lengths.push_back(64);
+    lengths.push_back(9600);
+    lengths.push_back(300);
+
+    foreach (lengths[i]) begin
+      dsq_frame frame = fixed_frame(ports[i%4], lengths[i]);
       if (frame.legal()) begin
         if (free_cells > RESERVE_CELLS) begin
           frame.fate = FATE_ACCEPT;
@@ -487,13 +533,13 @@ module tb_dsq;
         end else frame.fate = FATE_DROP;
       end
       send(frame);
-      if (i == 3) gap(400);
+      if (i == 0) gap(400);
     end
     gap(16);
     cfg.read(REG_FREE_CELLS, value);
     checks.check(value == free_cells, $sformatf("%0d free cells, model has %0d", value, free_cells
                  ));
-    checks.check(free_cells <= RESERVE_CELLS, "buffer never reached its reserve");
+    checks.check(free_cells == RESERVE_CELLS, "buffer did not stop exactly at its reserve");
     sink.ready_pct = 50;
     set_hold(1'b0);
     wait_empty();
@@ -501,14 +547,17 @@ module tb_dsq;
     check_counters();
   endtask
 
-  // short queues on two port IDs, so enqueue and dequeue meet on one queue
+  // Short queues, so enqueue and dequeue meet on one queue. Port IDs 500 to
+  // 503 share one class ring, so joins also meet decisions on that ring.
   task automatic test_collide(int frames);
-    int unsigned ports[$] = '{500, 501};
+    int unsigned ports[$] = '{500, 501, 502, 503, 504};
     int unsigned same_queue = 0;
     int unsigned last_frame = 0;
+    int unsigned ring_to_decision = 0;
+    int unsigned ring_to_enqueue = 0;
     bit stop = 0;
-    config_port(500, 9, 0, 9600, 1'b0);
-    config_port(501, 9, 1, 9600, 1'b1);
+    for (int i = 0; i < 4; i++) config_port(500 + i, 9, 0, 9600 + 2000 * i, 1'(i));
+    config_port(504, 9, 1, 9600, 1'b1);
     sink.ready_pct = 100;
     fork
       begin
@@ -517,14 +566,20 @@ module tb_dsq;
           if (dut.u_engine.enq_valid_e1 && dut.u_engine.dec_qt_wr_q &&
               dut.u_engine.dec_qt_waddr_q == dut.u_engine.enq_port_e1)
             same_queue++;
-          if (dut.u_engine.dec_valid_s3 && dut.u_engine.dec_empty_s3 && dut.u_engine.enq_start_e0 &&
-              dut.u_engine.enq_port_e0 == dut.u_engine.dec_port_s3)
+          if (dut.u_engine.dec_valid_s3 && dut.u_engine.dec_empty_s3 &&
+              dut.u_engine.enq_start_e0 && dut.u_engine.enq_port_e0 == dut.u_engine.dec_port_s3)
             last_frame++;
+          if (dut.u_engine.dec_valid_s1 && dut.u_engine.enq_cr_wr_q &&
+              dut.u_engine.enq_cr_waddr_q == {dut.u_engine.dec_onu_s1, dut.u_engine.dec_class_s1})
+            ring_to_decision++;
+          if (dut.u_engine.enq_valid_e1 && dut.u_engine.dec_cr_wr_q &&
+              dut.u_engine.dec_cr_waddr_q == dut.u_engine.enq_ring_e1)
+            ring_to_enqueue++;
         end
       end
       begin
         for (int i = 0; i < frames; i++) begin
-          dsq_frame frame = fixed_frame(ports[$urandom_range(1)], $urandom_range(64, 160));
+          dsq_frame frame = fixed_frame(ports[$urandom_range(4)], $urandom_range(64, 160));
           frame.fate = FATE_ACCEPT;
           source.idle_pct = $urandom_range(60);
           send(frame);
@@ -537,8 +592,12 @@ module tb_dsq;
     join
     $display("collide: %0d enqueues met a dequeue of the same queue, %0d met its last frame",
              same_queue, last_frame);
+    $display("collide: %0d ring joins forwarded to a decision, %0d ring updates to a join",
+             ring_to_decision, ring_to_enqueue);
     checks.check(same_queue > 0, "no enqueue met a dequeue on one queue");
     checks.check(last_frame > 0, "no enqueue met the dequeue of a queue's last frame");
+    checks.check(ring_to_decision > 0, "no ring join met a decision on that ring");
+    checks.check(ring_to_enqueue > 0, "no ring update met a join on that ring");
     check_counters();
   endtask
 
@@ -816,7 +875,9 @@ module tb_dsq;
       "cfg": test_cfg();
       "random": test_random(1500, 96, 20, 60);
       "random_long": test_random(12000, 400, 10, 55);
-      "order": test_order(400);
+      "order": test_order(400, 0);
+      "order_small": test_order(900, 1);
+      "order_exact": test_order(400, 2);
       "threshold": test_threshold();
       "exhaust": test_exhaust();
       "collide": test_collide(600);
