@@ -29,7 +29,7 @@ first cycle after reset is released.
 Window commands
 ---------------
 
-Descriptors go down a five-stage pipeline, one per cycle, and leave as a
+Descriptors go down a six-stage pipeline, one per cycle, and leave as a
 window command and an entry in the pending window FIFO (64 entries). The FIFO
 count is the number of commands whose first word has not arrived yet. While
 it is 64 the pipeline holds, which also holds ``bwa_desc_ready`` low.
@@ -47,7 +47,8 @@ frame         The descriptor's frame, less one if the start fell below unit 0
               (the start then has 78,125 added)
 ============= =================================================================
 
-For example, a 25 Gb/s burst at unit 10 of frame 5 with *L* = 345 and the
+The unit counts use constant reciprocals, split over two stages, in place of
+a divider. For example, a 25 Gb/s burst at unit 10 of frame 5 with *L* = 345 and the
 reset values opens at unit 78,101 of frame 4 and lasts 32 + 2 + 69 + 16 = 119
 units. A quiet sub-window's command is the sub-window itself.
 
@@ -112,8 +113,10 @@ A discovery response is one 368-byte codeword (19 words). After a response
 found at position *i* of word *c*, the search skips to word *c* + 19 and, in
 that word, to positions from *i* - 32 on. This keeps a delimiter-like pattern
 inside the response's own bits from being taken as a second response, and it
-keeps two responses' codeword words from meeting in one cycle. A response
-whose delimiter starts closer than about 160 bits behind the previous one can
+keeps two responses' codeword words from meeting in one cycle. Positions
+skipped in this way start inside the previous response, except when its
+delimiter ended at a word position below 32, where the skip reaches up to 31
+bits past its end. A response that follows with less than 32 bits of gap can
 therefore be missed, which an ONU's preamble rules out.
 
 The discovery tag has no ONU to name, and its position in a long window needs
