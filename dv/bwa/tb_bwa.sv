@@ -1,0 +1,474 @@
+// Allocator testbench: random fixed tables against the reference model,
+// refusal, commit in the sync cycle, forced deadline and map build time
+module tb_bwa_env #(
+    parameter int ONU_COUNT = 128,
+    parameter int ALLOC_COUNT = 1024,
+    parameter bit FULL = 1
+);
+  import bwa_tb_pkg::*;
+
+  localparam bit [19:0] REG_COMMIT = 20'h00000;
+  localparam bit [19:0] REG_STATUS = 20'h00004;
+  localparam bit [19:0] REG_MAP_CYCLES = 20'h00008;
+  localparam bit [19:0] REG_MISSES = 20'h0000c;
+  localparam bit [19:0] REG_STRUCTURES = 20'h00010;
+  localparam bit [19:0] REG_BURSTS = 20'h00014;
+  localparam bit [19:0] REG_CHECK_CYCLES = 20'h00018;
+  localparam int DEADLINE = 36000;
+  localparam longint WATCHDOG = 3_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  logic cfg_req = 1'b0;
+  logic cfg_write = 1'b0;
+  logic [19:0] cfg_addr = '0;
+  logic [31:0] cfg_wdata = '0;
+  logic cfg_ack;
+  logic [31:0] cfg_rdata;
+  logic cfg_error;
+  logic init_done;
+  logic dsf_sync = 1'b0;
+  logic [50:0] dsf_sync_frame = '0;
+  logic map_valid;
+  logic map_ready = 1'b0;
+  logic [63:0] map_data;
+  logic map_last;
+  logic map_empty;
+  logic desc_valid;
+  logic desc_ready = 1'b0;
+  logic [80:0] desc_data;
+  logic rec_valid;
+  logic rec_ready = 1'b0;
+  logic [55:0] rec_data;
+  logic rpt_valid = 1'b0;
+  logic rpt_ready;
+  logic [11:0] rpt_alloc = '0;
+  logic [23:0] rpt_words = '0;
+  logic deadline_alarm;
+  int alarms = 0;
+  int ready_percent = 80;
+  int map_seen = 0;
+  int desc_seen = 0;
+  int rec_seen = 0;
+
+  bwa_model model;
+  table_gen generator;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: test stalled at cycle %0d", cycle);
+    if (deadline_alarm) alarms++;
+  end
+
+  cw_bwa #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .bwa_cfg_req       (cfg_req),
+      .bwa_cfg_write     (cfg_write),
+      .bwa_cfg_addr      (cfg_addr),
+      .bwa_cfg_wdata     (cfg_wdata),
+      .bwa_cfg_ack       (cfg_ack),
+      .bwa_cfg_rdata     (cfg_rdata),
+      .bwa_cfg_error     (cfg_error),
+      .bwa_init_done     (init_done),
+      .dsf_sync          (dsf_sync),
+      .dsf_sync_frame    (dsf_sync_frame),
+      .bwa_map_valid     (map_valid),
+      .bwa_map_ready     (map_ready),
+      .bwa_map_data      (map_data),
+      .bwa_map_last      (map_last),
+      .bwa_map_empty     (map_empty),
+      .bwa_desc_valid    (desc_valid),
+      .bwa_desc_ready    (desc_ready),
+      .bwa_desc_data     (desc_data),
+      .bwa_rec_valid     (rec_valid),
+      .bwa_rec_ready     (rec_ready),
+      .bwa_rec_data      (rec_data),
+      .usd_rpt_valid     (rpt_valid),
+      .usd_rpt_ready     (rpt_ready),
+      .usd_rpt_alloc     (rpt_alloc),
+      .usd_rpt_words     (rpt_words),
+      .bwa_deadline_alarm(deadline_alarm)
+  );
+
+  // output consumers with random backpressure, compared item by item
+  always @(negedge clk) begin
+    map_ready  <= ($urandom_range(99) < ready_percent);
+    desc_ready <= ($urandom_range(99) < ready_percent);
+    rec_ready  <= ($urandom_range(99) < ready_percent);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && map_valid && map_ready) begin
+      map_seen++;
+      if (model.map_items.size() == 0) check(0, $sformatf("unexpected map item %h", {map_empty, map_last, map_data}));
+      else begin
+        bit [65:0] expected;
+        expected = model.map_items.pop_front();
+        check({map_empty, map_last, map_data} == expected,
+              $sformatf("map item %h, expected %h", {map_empty, map_last, map_data}, expected));
+      end
+    end
+    if (rst_n && desc_valid && desc_ready) begin
+      desc_seen++;
+      if (model.desc_items.size() == 0) check(0, $sformatf("unexpected descriptor %h", desc_data));
+      else begin
+        bit [80:0] expected;
+        expected = model.desc_items.pop_front();
+        check(desc_data == expected, $sformatf("descriptor %h, expected %h", desc_data, expected));
+      end
+    end
+    if (rst_n && rec_valid && rec_ready) begin
+      rec_seen++;
+      if (model.rec_items.size() == 0) check(0, $sformatf("unexpected record %h", rec_data));
+      else begin
+        bit [55:0] expected;
+        expected = model.rec_items.pop_front();
+        check(rec_data == expected, $sformatf("record %h, expected %h", rec_data, expected));
+      end
+    end
+  end
+
+  // configuration port master
+  task automatic cfg_access(bit write, bit [19:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit error);
+    int waited = 0;
+    cfg_req <= 1'b1;
+    cfg_write <= write;
+    cfg_addr <= addr;
+    cfg_wdata <= wdata;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (cfg_ack !== 1'b1 && waited < 40);
+    check(waited <= 13, $sformatf("configuration access to %h acknowledged after %0d cycles", addr, waited));
+    rdata = cfg_rdata;
+    error = cfg_error;
+    cfg_req <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic cfg_write_ok(bit [19:0] addr, bit [31:0] wdata);
+    bit [31:0] rdata;
+    bit error;
+    cfg_access(1, addr, wdata, rdata, error);
+    check(!error, $sformatf("write to %h refused", addr));
+  endtask
+
+  task automatic cfg_read(bit [19:0] addr, output bit [31:0] rdata);
+    bit error;
+    cfg_access(0, addr, 0, rdata, error);
+    check(!error, $sformatf("read of %h refused", addr));
+  endtask
+
+  function automatic bit [31:0] alloc_word0(alloc_t e);
+    return {e.en, 1'b0, e.cls, 1'b0, 3'(e.k - 1), 16'd0, 8'(e.onu)};
+  endfunction
+
+  function automatic bit [31:0] profile_word(profile_t p);
+    return {p.en, 6'd0, p.rate, 8'(p.period), 4'd0, 12'(p.overhead)};
+  endfunction
+
+  // write the entries of a table that differ from the shadow bank
+  task automatic write_table(bwa_table t);
+    bwa_table s = model.shadow();
+    foreach (t.allocs[a]) begin
+      bit [19:0] base = 20'h10000 + 20'(a * 16);
+      if (alloc_word0(t.allocs[a]) != alloc_word0(s.allocs[a])) cfg_write_ok(base, alloc_word0(t.allocs[a]));
+      if (t.allocs[a].size != s.allocs[a].size) cfg_write_ok(base + 4, 32'(t.allocs[a].size));
+      if (t.allocs[a].rates != s.allocs[a].rates) cfg_write_ok(base + 8, t.allocs[a].rates);
+      if (t.allocs[a].weight != s.allocs[a].weight) cfg_write_ok(base + 12, 32'(t.allocs[a].weight));
+      s.allocs[a] = t.allocs[a];
+    end
+    foreach (t.onus[o]) begin
+      if (profile_word(t.onus[o]) != profile_word(s.onus[o])) begin
+        cfg_write_ok(20'h30000 + 20'(o * 4), profile_word(t.onus[o]));
+        s.onus[o] = t.onus[o];
+      end
+    end
+  endtask
+
+  // read back a few shadow entries
+  task automatic read_back(int count);
+    bwa_table s = model.shadow();
+    bit [31:0] rdata;
+    for (int n = 0; n < count; n++) begin
+      int a = $urandom_range(ALLOC_COUNT - 1);
+      int o = $urandom_range(ONU_COUNT - 1);
+      int word = $urandom_range(3);
+      bit [31:0] expected;
+      case (word)
+        0: expected = alloc_word0(s.allocs[a]);
+        1: expected = 32'(s.allocs[a].size);
+        2: expected = s.allocs[a].rates;
+        default: expected = 32'(s.allocs[a].weight);
+      endcase
+      cfg_read(20'h10000 + 20'(a * 16 + word * 4), rdata);
+      check(rdata == expected, $sformatf("allocation %0d word %0d reads %h, expected %h", a, word, rdata, expected));
+      cfg_read(20'h30000 + 20'(o * 4), rdata);
+      check(rdata == profile_word(s.onus[o]), $sformatf("ONU %0d profile reads %h, expected %h", o, rdata,
+                                                        profile_word(s.onus[o])));
+    end
+  endtask
+
+  task automatic commit();
+    cfg_write_ok(REG_COMMIT, 32'h1);
+    model.write_commit();
+  endtask
+
+  // one frame sync; the map of the next frame is expected
+  task automatic sync(bit fallback = 0);
+    dsf_sync <= 1'b1;
+    dsf_sync_frame <= 51'(model.frame - 1);
+    model.sync_seen();
+    model.build(fallback);
+    @(negedge clk);
+    dsf_sync <= 1'b0;
+  endtask
+
+  // wait until every expected item has come out and the allocator is idle
+  task automatic drain(output int cycles);
+    longint start = cycle;
+    do @(negedge clk); while ((model.map_items.size() != 0 || model.desc_items.size() != 0 ||
+                               model.rec_items.size() != 0 || dut.map_state != 3'd1) && cycle - start < 200000);
+    check(model.map_items.size() == 0 && model.desc_items.size() == 0 && model.rec_items.size() == 0,
+          $sformatf("outputs missing after %0d cycles: %0d map, %0d descriptors, %0d records", cycle - start,
+                    model.map_items.size(), model.desc_items.size(), model.rec_items.size()));
+    cycles = int'(cycle - start);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic check_status();
+    bit [31:0] status, misses, structures;
+    cfg_read(REG_STATUS, status);
+    check(status[0] == model.active && status[1] == model.commit_pending && status[2] == model.refused
+          && status[3] == model.refused_placement && status[4] == model.refused_count
+          && status[5] == model.last_fallback,
+          $sformatf("status %h: bank %0d pending %0d refused %0d/%0d/%0d fallback %0d expected", status,
+                    model.active, model.commit_pending, model.refused, model.refused_placement,
+                    model.refused_count, model.last_fallback));
+    cfg_read(REG_MISSES, misses);
+    check(misses == model.misses, $sformatf("deadline misses %0d, expected %0d", misses, model.misses));
+    cfg_read(REG_STRUCTURES, structures);
+    check(structures == model.structures[model.active],
+          $sformatf("structures %0d, expected %0d", structures, model.structures[model.active]));
+  endtask
+
+  task automatic frames(int count);
+    int cycles;
+    for (int n = 0; n < count; n++) begin
+      sync();
+      drain(cycles);
+    end
+  endtask
+
+  // random tables, each committed and followed for a few frames
+  task automatic random_tables(int count);
+    int cycles;
+    for (int n = 0; n < count; n++) begin
+      if (!generator.randomize()) $fatal(1, "randomize failed");
+      write_table(generator.table_out);
+      read_back(4);
+      commit();
+      sync();
+      drain(cycles);
+      check_status();
+      $display("table %0d: %s, %0d bursts, %0d structures, map built in %0d cycles", n,
+               model.refused ? "refused" : "accepted", model.schedule[model.active].size(),
+               model.structures[model.active], cycles);
+      frames(3);
+    end
+  endtask
+
+  // a table whose bursts overlap is refused and the old bank stays
+  task automatic refused_table();
+    bwa_table t = model.banks[model.active].copy();
+    bit [31:0] rdata;
+    bit error;
+    int cycles;
+    int old_bank = model.active;
+    foreach (t.allocs[a]) t.allocs[a].en = 0;
+    foreach (t.onus[o]) t.onus[o].en = 0;
+    // ONU 0 with two bursts of 30,000 units and ONU 1 with one of 20,000
+    t.onus[0] = '{en: 1, rate: 1, period: 0, overhead: 40};
+    t.onus[1] = '{en: 1, rate: 1, period: 0, overhead: 40};
+    t.allocs[0] = '{en: 1, cls: 0, k: 2, onu: 0, size: 15000, rates: 0, weight: 0};
+    t.allocs[1] = '{en: 1, cls: 0, k: 1, onu: 1, size: 9000, rates: 0, weight: 0};
+    write_table(t);
+    commit();
+    // table writes are refused while the commit is pending
+    cfg_access(1, 20'h10000, 32'h0, rdata, error);
+    check(error, "table write accepted while a commit was pending");
+    sync();
+    drain(cycles);
+    check(model.refused && model.refused_placement && model.active == old_bank, "model did not refuse the table");
+    check_status();
+    frames(2);
+  endtask
+
+  // a commit written in the sync cycle takes effect at the following sync
+  task automatic commit_in_sync_cycle();
+    int cycles;
+    if (!generator.randomize() with {max_bursts == 2;}) $fatal(1, "randomize failed");
+    write_table(generator.table_out);
+    cfg_req   <= 1'b1;
+    cfg_write <= 1'b1;
+    cfg_addr  <= REG_COMMIT;
+    cfg_wdata <= 32'h1;
+    // the request is seen in the same cycle as the sync
+    sync();
+    model.write_commit();
+    while (cfg_ack !== 1'b1) @(negedge clk);
+    cfg_req <= 1'b0;
+    drain(cycles);
+    check_status();
+    check(model.commit_pending, "model lost the commit written in the sync cycle");
+    frames(2);
+    check_status();
+  endtask
+
+  // Syncs faster than the map: a second sync 20 cycles after the first ends
+  // the message pass (ONU_COUNT cycles), so the map goes out as the fallback.
+  task automatic forced_deadline(bit with_commit);
+    int cycles;
+    int alarms_before = alarms;
+    if (with_commit) begin
+      if (!generator.randomize()) $fatal(1, "randomize failed");
+      write_table(generator.table_out);
+      commit();
+    end
+    sync(1);
+    repeat (20) @(negedge clk);
+    sync(0);
+    drain(cycles);
+    check(alarms == alarms_before + 1, $sformatf("%0d deadline alarms, expected 1", alarms - alarms_before));
+    check_status();
+    frames(1);
+  endtask
+
+  // map build cycles from the sync, with and without the commit check
+  task automatic build_time(string label, bwa_table t);
+    bit [31:0] commit_cycles, check_cycles, steady_cycles, bursts;
+    int cycles;
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    cfg_read(REG_MAP_CYCLES, commit_cycles);
+    cfg_read(REG_CHECK_CYCLES, check_cycles);
+    cfg_read(REG_BURSTS, bursts);
+    check_status();
+    sync();
+    drain(cycles);
+    cfg_read(REG_MAP_CYCLES, steady_cycles);
+    $display("map build %s: %0d allocation IDs, %0d structures, %0d bursts: %0d cycles with the commit check (check %0d), %0d cycles without; %0.1f cycles per ID",
+             label, ALLOC_COUNT, model.structures[model.active], bursts, commit_cycles, check_cycles,
+             steady_cycles, real'(commit_cycles) / ALLOC_COUNT);
+    check(!model.refused, "build-time table refused");
+    check(commit_cycles <= DEADLINE && steady_cycles <= DEADLINE,
+          $sformatf("map build %0d / %0d cycles over the deadline", commit_cycles, steady_cycles));
+    check(commit_cycles <= 17 * ALLOC_COUNT, $sformatf("map build %0d cycles over 17 per allocation ID",
+                                                      commit_cycles));
+  endtask
+
+  // every allocation ID fixed, on ONUs with one or two bursts
+  function automatic bwa_table full_table();
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int per_onu = ALLOC_COUNT / ONU_COUNT;
+    foreach (t.onus[o]) t.onus[o] = '{en: 1, rate: 1, period: 1 + (o % 3), overhead: 8};
+    foreach (t.allocs[a]) begin
+      int o = a / per_onu;
+      int k = ((o % 2) == 1 && (a % per_onu) < 2) ? 2 : 1;
+      t.allocs[a] = '{en: 1, cls: 0, k: k, onu: o, size: a % 2, rates: 0, weight: 0};
+    end
+    return t;
+  endfunction
+
+  // the latest report per allocation ID is kept and readable
+  task automatic reports();
+    int latest[int];
+    bit [31:0] rdata;
+    for (int n = 0; n < 40; n++) begin
+      int a = $urandom_range(15);
+      rpt_valid <= 1'b1;
+      rpt_alloc <= 12'(a);
+      rpt_words <= 24'($urandom());
+      @(negedge clk);
+      if (rpt_ready) latest[a] = rpt_words;
+    end
+    rpt_valid <= 1'b0;
+    @(negedge clk);
+    foreach (latest[a]) begin
+      cfg_read(20'h40000 + 20'(a * 4), rdata);
+      check(rdata == 32'(latest[a]), $sformatf("report of %0d reads %h, expected %h", a, rdata, latest[a]));
+    end
+  endtask
+
+  task automatic unmapped_accesses();
+    bit [31:0] rdata;
+    bit error;
+    cfg_access(1, REG_STATUS, 32'h1, rdata, error);
+    check(error, "write to STATUS accepted");
+    cfg_access(0, 20'h00100, 0, rdata, error);
+    check(error, "read of an unmapped register accepted");
+    cfg_access(0, 20'h10000 + 20'(ALLOC_COUNT * 16), 0, rdata, error);
+    check(error, "read past the allocation table accepted");
+    cfg_access(0, 20'h30000 + 20'(ONU_COUNT * 4), 0, rdata, error);
+    check(error, "read past the ONU profiles accepted");
+    cfg_access(1, 20'h40000, 0, rdata, error);
+    check(error, "write to the report table accepted");
+  endtask
+
+  initial begin
+    int cycles;
+    model = new(ALLOC_COUNT, ONU_COUNT);
+    generator = new(ALLOC_COUNT, ONU_COUNT);
+    repeat (3) @(negedge clk);
+    rst_n <= 1'b1;
+    while (init_done !== 1'b1) @(negedge clk);
+    // map 0 comes right after initialization
+    model.build(0);
+    drain(cycles);
+
+    if (FULL) begin
+      unmapped_accesses();
+      reports();
+      random_tables(6);
+      refused_table();
+      commit_in_sync_cycle();
+      forced_deadline(0);
+      forced_deadline(1);
+      random_tables(2);
+    end
+    build_time("full table", full_table());
+
+    $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen, rec_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "allocator test failed");
+    $finish;
+  end
+
+endmodule
+
+module tb_bwa;
+  tb_bwa_env #(
+      .ONU_COUNT(128),
+      .ALLOC_COUNT(1024),
+      .FULL(1)
+  ) env ();
+endmodule
+
+module tb_bwa_2048;
+  tb_bwa_env #(
+      .ONU_COUNT(128),
+      .ALLOC_COUNT(2048),
+      .FULL(0)
+  ) env ();
+endmodule

@@ -1,0 +1,185 @@
+// Allocator rules: guard spacing and codeword sizes in every published map,
+// output streams, FIFO room and the commit and deadline bookkeeping
+module cw_bwa_publish_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pub_start,
+    input logic        len_valid_s7,
+    input logic        burst_s7,
+    input logic [56:0] entry_s7,
+    input logic [20:0] len_units_s7,
+    input logic [20:0] len_bytes_s7,
+    input logic [20:0] len_coded_s7,
+    input logic [ 9:0] len_codewords_s7,
+    input logic        len_rate_s7
+);
+
+  logic [31:0] previous_end;
+  logic [31:0] region_start;
+  logic [31:0] burst_start;
+  logic [31:0] last_codeword;
+
+  assign burst_start = 32'(entry_s7[16:0]);
+  assign region_start = burst_start - 32'(entry_s7[55:44]);
+  assign last_codeword = 32'(len_bytes_s7) - 32'd2160 * (32'(len_codewords_s7) - 32'd1);
+
+  // end of the previous burst of the map being published
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) previous_end <= 0;
+    else if (pub_start) previous_end <= 0;
+    else if (len_valid_s7 && burst_s7) previous_end <= burst_start + 32'(len_units_s7);
+  end
+
+  guard_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_valid_s7 && burst_s7 |-> (burst_start >= 32'(entry_s7[55:44])) && (region_start >= previous_end))
+  else $error("burst at unit %0d with overhead %0d starts inside the previous burst, which ends at %0d",
+              burst_start, entry_s7[55:44], previous_end);
+
+  burst_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_valid_s7 && burst_s7 |-> burst_start + 32'(len_units_s7) <= 32'd78125)
+  else $error("burst at unit %0d of %0d units runs past the frame", burst_start, len_units_s7);
+
+  last_codeword_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_valid_s7 && burst_s7 |-> (len_codewords_s7 != 0) && (last_codeword >= 32'd344)
+          && (last_codeword <= 32'd2160))
+  else $error("last codeword of %0d bytes in a grant of %0d bytes", last_codeword, len_bytes_s7);
+
+  grant_covers_codewords :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_valid_s7 && burst_s7 |-> (len_bytes_s7 >= len_coded_s7)
+          && (len_bytes_s7 - len_coded_s7 < (len_rate_s7 ? 21'd5 : 21'd2))
+          && (len_bytes_s7 == len_units_s7 * (len_rate_s7 ? 21'd5 : 21'd2)))
+  else $error("grant %0d bytes does not round %0d coded bytes up to a unit", len_bytes_s7, len_coded_s7);
+
+endmodule
+
+module cw_bwa_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        bwa_map_valid,
+    input logic        bwa_map_ready,
+    input logic [65:0] map_fifo_data,
+    input logic        bwa_desc_valid,
+    input logic        bwa_desc_ready,
+    input logic [80:0] bwa_desc_data,
+    input logic        bwa_rec_valid,
+    input logic        bwa_rec_ready,
+    input logic [55:0] bwa_rec_data,
+    input logic        pub_map_valid,
+    input logic        map_in_ready,
+    input logic        pub_desc_valid,
+    input logic        desc_in_ready,
+    input logic        pub_rec_valid,
+    input logic        rec_in_ready,
+    input logic        bwa_deadline_alarm,
+    input logic        cmp_done,
+    input logic        cmp_placement_error,
+    input logic        cmp_count_error,
+    input logic        bank,
+    input logic        init_done,
+    input logic        pub_busy,
+    input logic        usd_rpt_ready
+);
+
+  cw_stream_checker #(
+      .WIDTH(66),
+      .NAME ("bwa map")
+  ) u_map_stream (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bwa_map_valid),
+      .ready(bwa_map_ready),
+      .data (map_fifo_data)
+  );
+
+  cw_stream_checker #(
+      .WIDTH(81),
+      .NAME ("bwa descriptors")
+  ) u_desc_stream (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bwa_desc_valid),
+      .ready(bwa_desc_ready),
+      .data (bwa_desc_data)
+  );
+
+  cw_stream_checker #(
+      .WIDTH(56),
+      .NAME ("bwa records")
+  ) u_rec_stream (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(bwa_rec_valid),
+      .ready(bwa_rec_ready),
+      .data (bwa_rec_data)
+  );
+
+  no_fifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!pub_map_valid || map_in_ready) && (!pub_desc_valid || desc_in_ready) && (!pub_rec_valid || rec_in_ready))
+  else $error("publisher pushed into a full output FIFO");
+
+  alarm_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bwa_deadline_alarm |=> !bwa_deadline_alarm)
+  else $error("deadline alarm held for more than one cycle");
+
+  refused_keeps_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_done && (cmp_placement_error || cmp_count_error) |=> $stable(bank))
+  else $error("a refused table changed the active bank");
+
+  bank_changes_on_check :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(bank) |-> $past(cmp_done))
+  else $error("bank swapped without a finished check");
+
+  quiet_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !bwa_map_valid && !bwa_desc_valid && !bwa_rec_valid && !usd_rpt_ready && !pub_busy)
+  else $error("allocator output before initialization ended");
+
+endmodule
+
+bind cw_bwa_publish cw_bwa_publish_checker u_publish_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pub_start       (pub_start),
+    .len_valid_s7    (len_valid_s7),
+    .burst_s7        (burst_s7),
+    .entry_s7        (entry_s7),
+    .len_units_s7    (len_units_s7),
+    .len_bytes_s7    (len_bytes_s7),
+    .len_coded_s7    (len_coded_s7),
+    .len_codewords_s7(len_codewords_s7),
+    .len_rate_s7     (len_rate_s7)
+);
+
+bind cw_bwa cw_bwa_checker u_bwa_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bwa_map_valid      (bwa_map_valid),
+    .bwa_map_ready      (bwa_map_ready),
+    .map_fifo_data      (map_fifo_data),
+    .bwa_desc_valid     (bwa_desc_valid),
+    .bwa_desc_ready     (bwa_desc_ready),
+    .bwa_desc_data      (bwa_desc_data),
+    .bwa_rec_valid      (bwa_rec_valid),
+    .bwa_rec_ready      (bwa_rec_ready),
+    .bwa_rec_data       (bwa_rec_data),
+    .pub_map_valid      (pub_map_valid),
+    .map_in_ready       (map_in_ready),
+    .pub_desc_valid     (pub_desc_valid),
+    .desc_in_ready      (desc_in_ready),
+    .pub_rec_valid      (pub_rec_valid),
+    .rec_in_ready       (rec_in_ready),
+    .bwa_deadline_alarm (bwa_deadline_alarm),
+    .cmp_done           (cmp_done),
+    .cmp_placement_error(cmp_placement_error),
+    .cmp_count_error    (cmp_count_error),
+    .bank               (bank),
+    .init_done          (init_done),
+    .pub_busy           (pub_busy),
+    .usd_rpt_ready      (usd_rpt_ready)
+);
