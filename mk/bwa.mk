@@ -1,0 +1,13 @@
+# Bandwidth allocator, fixed-grant path
+BWA_BUILD := $(BUILD)/bwa
+
+UNIT_TESTS += test-bwa
+LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048
+
+.PHONY: test-bwa
+
+# random tables against the model at 1,024 IDs, then map build time at 2,048
+test-bwa:
+	@mkdir -p $(BWA_BUILD)
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 > sim.log 2>&1; status=$$?; grep "map build\|compared" sim.log; tail -1 sim.log; exit $$status
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_2048 --seed 1 > sim_2048.log 2>&1; status=$$?; grep "map build\|compared" sim_2048.log; tail -1 sim_2048.log; exit $$status
