@@ -17,7 +17,7 @@ DSQ_VERILATOR_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-
 define dsq_sim
 	@cd $(DSQ_BUILD) && $(SIM) $(SIM_FLAGS) -F $(DSQ_TB)/tb_dsq.f --top tb_dsq --seed $(3) \
 	  +test=$(2) $(4) > $(1).log 2>&1; status=$$?; \
-	grep -E '^(rate|share|collide|cfg):' $(1).log || true; \
+	grep -E '^(rate|share|collide|cfg|init):' $(1).log || true; \
 	printf '%-22s %s\n' $(1) "$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(1).log | tail -n 1)"; \
 	if [ $$status -ne 0 ] || ! grep -qE '^[0-9]+ passed, 0 failed$$' $(1).log; then \
 	  echo "FAIL $(1): see $(DSQ_BUILD)/$(1).log"; exit 1; fi

@@ -136,6 +136,7 @@ module tb_dsq;
     longint start = cycle;
     while (!vif.init_done) @(posedge clk);
     checks.check(cycle - start <= 8320, $sformatf("initialization took %0d cycles", cycle - start));
+    $display("init: ready %0d cycles after reset release", cycle - start);
   endtask
 
   function automatic int unsigned onu_of(int port);

@@ -1,0 +1,150 @@
+Downstream queue manager
+========================
+
+The queue manager keeps one queue per port ID in a shared buffer of 64-byte
+cells and hands whole frames to the framer in scheduler order. ``cw_dsq``
+contains five parts:
+
+================= =============================================================
+Module            Job
+================= =============================================================
+cw_dsq_ingress    Takes fabric beats, decides admission, packs cells, links
+                  them, and reports finished frames and drops
+cw_dsq_freelist   Watermark for never-used cells, RAM FIFO of returned cells,
+                  four ready cells for ingress
+cw_dsq_engine     Queue, frame-record, ring and deficit tables, one link and
+                  one decision per four cycles
+cw_dsq_reader     Follows each chosen frame's cells, frees them and sends beats;
+                  frees the cells of over-long frames
+cw_dsq_cfg        Register decode, configuration tables and the two counter
+                  RAMs (``cw_dsq_counter``)
+================= =============================================================
+
+Everything visible at the ports and registers is in *Downstream queue manager
+registers* in the interface specification. This page explains how it is built.
+
+Cells and slots
+---------------
+
+The cell RAM is one ``cw_ram_sp`` of ``DSQ_CELLS`` x 512 bits. Even cycles are
+write slots and odd cycles read slots, so both directions get one cell per two
+cycles (92 Gb/s). Ingress pairs two beats into a cell and queues it in a
+three-entry write queue that drains in write slots. A frame always starts in a
+new cell, and its last cell is padded with zeros. Each cell's successor goes
+into the link RAM when the next cell is allocated, so a frame is a chain from
+its first cell.
+
+Free cells come from a watermark until every cell has been used once, then
+from a RAM FIFO of returned cells. Nothing has to be written at reset. A
+four-entry buffer in front keeps cells ready, and ingress only takes a beat
+that may need a cell while two are ready.
+
+Frames longer than 9,600 bytes are kept up to their 150th cell and are then
+known to be errors. The reader's chain walker frees those cells in write slots
+(it has the link RAM's read port there), one cell per two cycles. A runt
+never takes a cell, because a frame of one or two beats writes its only cell
+at its last beat, when its length is known.
+
+Queues and rounds
+-----------------
+
+A queue is a list of frames, not of cells. The queue table holds, per port ID,
+the first cell and length of the head frame, the first cell of the tail frame
+and the byte count. The frame-record RAM, indexed by a frame's first cell,
+holds the first cell and length of the next frame in the queue. Sending a
+frame therefore needs one read to find the next head, however long the frame
+is. A copy of the byte counts serves the admission lookup.
+
+The engine works in rounds of four cycles. In phase 3 it reads the queue
+entry and class ring of the next finished frame, and in phase 0 it links the
+frame (append, or join the rings when the queue was empty). A decision runs
+in the same round:
+
+===== ========================================================================
+Phase Decision step
+===== ========================================================================
+0     Head ONU and its first backlogged class from flops; read the class ring,
+      the ONU deficit and quantum
+1     Head port ID of the ring; read its queue entry, ring link, deficit and
+      quantum
+2     Charge the frame length to both deficits, form the turn-end values, read
+      the head frame's record
+3     Write the new head, byte count, deficit and rings; push the frame to the
+      reader
+===== ========================================================================
+
+A decision's writes land in phase 3, so the next decision reads them in phase
+0 without any stall or bypass, even on the same ONU and port ID. Only the link
+step overlaps a decision, and two bypasses cover it. The link step reads in
+phase 3 while the decision writes, so it takes the decision's queue and ring
+writes from registers. The decision reads its class ring in phase 0 while the
+link step writes it, so phase 1 takes the link step's ring write instead. The
+link step's other writes land before the decision reads them. The outcome is
+that a decision always goes before a link in the same round. ``make
+test-dsq`` counts both bypasses in its collide test.
+
+The ONU ring, the ONU next pointers and the per-ONU class masks are flops. The
+class rings (``ONU_COUNT`` x 4 entries), port ring links and deficits are RAMs.
+Nothing searches a table: the class is a priority encoder over four mask bits.
+
+A turn-end deficit is clamped at -9,600 before the quantum is added, so it
+fits in 22 bits for any quantum up to 2^20 - 1. Both the clamped and the
+unclamped sums are formed in phase 2.
+
+Reader
+------
+
+The reader takes chosen frames from a four-entry command queue. In each read
+slot it reads one cell and that cell's link, frees the cell, and uses the link
+in the next cycle. Cells go into a four-entry FIFO that the output splits into
+beats, so the framer may stall at any beat. A one-cell frame costs one read
+slot, so 64-byte frames leave at one decision per four cycles.
+
+Initialization
+--------------
+
+After reset one counter writes the reset value of every port-ID entry in the
+queue table, the byte counts, the configuration tables and both counter RAMs,
+one entry per cycle. ``dsq_init_done`` rises 4,097 cycles after the release
+of ``rst_n``. The ring, deficit, link and frame-record RAMs are written before
+they are read, so they are not cleared.
+
+Register reads wait for a cycle in which the datapath does not read the same
+RAM. The datapath reads the port tables at most every other cycle, since a
+one-beat frame costs ingress an extra cycle, and the engine's tables in fixed
+phases.
+
+Measured results
+----------------
+
+``make test-dsq`` reports these figures from its rate and share tests
+(360 MHz, 32-byte beats):
+
+==================================== ==========================================
+Measurement                          Result
+==================================== ==========================================
+Ingress, 64-byte frames              0.502 beats per cycle, 46.25 Gb/s
+Ingress, 65-byte frames              0.751 beats per cycle, 46.84 Gb/s
+Ingress, random 64 to 9,600 bytes    0.997 beats per cycle, 91.48 Gb/s
+Egress, 64-byte frames               0.25 decisions per cycle, 46.08 Gb/s
+Egress, 1,500-byte frames            0.978 beats per cycle, 90.00 Gb/s
+Egress, random 64 to 9,600 bytes     0.994 beats per cycle, 91.30 Gb/s
+ONU shares, quanta 1:2:3:4           0.0997, 0.1990, 0.2997, 0.4016
+==================================== ==========================================
+
+The share test keeps every queue backlogged and checks each ONU's share within
+5 % and each port ID's share within its ONU within a quantum and a maximum
+frame at each end of the window.
+
+The testbench
+-------------
+
+``dv/dsq`` holds a class-based testbench: a fabric source with random gaps, a
+frame-stream sink with random ready, a config agent, a scoreboard that matches
+every frame's bytes, port ID, ONU and crypt flag in order per port ID and
+counts the missing ones as drops, and a reference scheduler model written from
+the rules in the interface specification. The order tests load frames with
+HOLD set, release it and compare every frame with the model. The bound
+checker ``cw_dsq_checker`` asserts the stream rules, the slot use, the free
+cells (no cell allocated twice, the count in range and accounted for), the
+12-cycle register answer and the 8,320-cycle initialization.
