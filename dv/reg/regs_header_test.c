@@ -1,0 +1,23 @@
+/* Compile check of the register header, with a few addresses worked by hand. */
+#include "cw_olt_regs.h"
+
+#define CW_CHECK(name, condition) typedef char name[(condition) ? 1 : -1]
+
+CW_CHECK(bwa_alloc_address, CW_BWA_BASE + CW_BWA_ALLOC(3, CW_BWA_ALLOC_SIZE) == 0x710034ul);
+CW_CHECK(bwa_onu_address, CW_BWA_BASE + CW_BWA_ONU(127) == 0x7301FCul);
+CW_CHECK(global_alarm_address, CW_GLOBAL_BASE + CW_GLOBAL_ALARM == 0x000020ul);
+CW_CHECK(dsq_port_map_address, CW_DSQ_BASE + CW_DSQ_PORT_MAP(4095) == 0x123FFCul);
+CW_CHECK(usa_short_lead_address, CW_USA_BASE + CW_USA_SHORT_LEAD == 0x400020ul);
+CW_CHECK(dsf_status_address, CW_DSF_BASE + CW_DSF_STATUS == 0x200010ul);
+CW_CHECK(alarm_bits, (CW_ALARM_ALL & CW_ALARM_UNIT_TIMEOUT) != 0u);
+
+/* a fixed flow of 10 words in 2 bursts on ONU 5 */
+unsigned long cw_regs_header_example(void);
+
+unsigned long cw_regs_header_example(void)
+{
+    unsigned long mode = CW_BWA_MODE_ENABLE | (CW_BWA_CLASS_FIXED << CW_BWA_MODE_CLASS_SHIFT) |
+                         ((2u - 1u) << CW_BWA_MODE_BURSTS_M1_SHIFT) | (5u << CW_BWA_MODE_ONU_SHIFT);
+    unsigned long profile = CW_BWA_ONU_ENABLE | CW_BWA_ONU_RATE_25G | (2u << CW_BWA_ONU_PERIOD_SHIFT) | 52u;
+    return mode ^ profile ^ (CW_BWA_BASE + CW_BWA_ALLOC(7, CW_BWA_ALLOC_MODE)) ^ CW_BWA_COMMIT_GO;
+}
