@@ -1,0 +1,154 @@
+/* Clearwater-OLT register map: unit bases, register offsets and field masks. */
+#ifndef CW_OLT_REGS_H
+#define CW_OLT_REGS_H
+
+/* Units: PADDR[23:20] selects the unit, PADDR[19:0] the byte inside it */
+#define CW_UNIT_SHIFT 20u
+#define CW_UNIT_BASE(unit) ((unsigned long)(unit) << CW_UNIT_SHIFT)
+
+#define CW_UNIT_GLOBAL 0u
+#define CW_UNIT_DSQ 1u
+#define CW_UNIT_DSF 2u
+#define CW_UNIT_ENC 3u
+#define CW_UNIT_USA 4u
+#define CW_UNIT_DEC 5u
+#define CW_UNIT_USD 6u
+#define CW_UNIT_BWA 7u
+#define CW_UNIT_RNG 8u
+#define CW_UNIT_MSG 9u
+#define CW_UNIT_AES 10u
+#define CW_UNIT_STAT 11u
+
+#define CW_GLOBAL_BASE CW_UNIT_BASE(CW_UNIT_GLOBAL)
+#define CW_DSQ_BASE CW_UNIT_BASE(CW_UNIT_DSQ)
+#define CW_DSF_BASE CW_UNIT_BASE(CW_UNIT_DSF)
+#define CW_USA_BASE CW_UNIT_BASE(CW_UNIT_USA)
+#define CW_BWA_BASE CW_UNIT_BASE(CW_UNIT_BWA)
+
+/* Global registers (unit 0) */
+#define CW_GLOBAL_ID 0x000u
+#define CW_GLOBAL_STATUS 0x004u
+#define CW_GLOBAL_CONTROL 0x008u
+#define CW_GLOBAL_FRAME 0x00Cu
+#define CW_GLOBAL_CFG_TIMEOUTS 0x010u
+#define CW_GLOBAL_ALARM 0x020u
+#define CW_GLOBAL_ALARM_MASK 0x024u
+
+#define CW_GLOBAL_ID_VALUE 0x43570100u
+#define CW_GLOBAL_STATUS_READY 0x00000001u
+#define CW_GLOBAL_CONTROL_TEQD_MASK 0x00000003u
+#define CW_GLOBAL_CONTROL_TEQD_SHIFT 0u
+#define CW_GLOBAL_CONTROL_HARD 0x00000100u
+
+#define CW_ALARM_LOS 0x00000001u
+#define CW_ALARM_LOB 0x00000002u
+#define CW_ALARM_MAP_DEADLINE 0x00000004u
+#define CW_ALARM_QUEUE_OVERFLOW 0x00000008u
+#define CW_ALARM_REASSEMBLY_OVERFLOW 0x00000010u
+#define CW_ALARM_DECODER_OVERFLOW 0x00000020u
+#define CW_ALARM_UNIT_TIMEOUT 0x00000040u
+#define CW_ALARM_ALL 0x0000007Fu
+
+/* Downstream queue manager (unit 1): entry n of a table is at its base + 4n */
+#define CW_DSQ_CONTROL 0x00000u
+#define CW_DSQ_STATUS 0x00004u
+#define CW_DSQ_FREE_CELLS 0x00008u
+#define CW_DSQ_ACCEPTED 0x0000Cu
+#define CW_DSQ_PORT_LIMIT(port) (0x10000u + 4u * (unsigned)(port))
+#define CW_DSQ_PORT_MAP(port) (0x20000u + 4u * (unsigned)(port))
+#define CW_DSQ_PORT_SERVICE(port) (0x30000u + 4u * (unsigned)(port))
+#define CW_DSQ_ONU_QUANTUM(onu) (0x40000u + 4u * (unsigned)(onu))
+#define CW_DSQ_DROPS(port) (0x50000u + 4u * (unsigned)(port))
+#define CW_DSQ_LENGTH_ERRORS(port) (0x60000u + 4u * (unsigned)(port))
+
+#define CW_DSQ_CONTROL_HOLD 0x00000001u
+#define CW_DSQ_STATUS_READY 0x00000001u
+#define CW_DSQ_PORT_LIMIT_ENABLE 0x80000000u
+#define CW_DSQ_PORT_LIMIT_BYTES_MASK 0x000FFFFFu
+#define CW_DSQ_PORT_MAP_ONU_MASK 0x000000FFu
+#define CW_DSQ_PORT_MAP_ONU_SHIFT 0u
+#define CW_DSQ_PORT_MAP_CLASS_MASK 0x00000300u
+#define CW_DSQ_PORT_MAP_CLASS_SHIFT 8u
+#define CW_DSQ_PORT_SERVICE_QUANTUM_MASK 0x000FFFFFu
+#define CW_DSQ_PORT_SERVICE_CRYPT 0x80000000u
+#define CW_DSQ_ONU_QUANTUM_MASK 0x000FFFFFu
+
+/* Downstream framer (unit 2) */
+#define CW_DSF_PON_ID 0x000u
+#define CW_DSF_PROFILE 0x004u
+#define CW_DSF_FRAMES 0x008u
+#define CW_DSF_IDLE_BYTES 0x00Cu
+#define CW_DSF_STATUS 0x010u
+
+#define CW_DSF_PROFILE_MASK 0x000000FFu
+#define CW_DSF_STATUS_UNDERRUN 0x00000001u
+
+/* Upstream burst aligner (unit 4) */
+#define CW_USA_MISMATCH 0x000u
+#define CW_USA_LATE_THRESHOLD 0x004u
+#define CW_USA_MARGIN 0x008u
+#define CW_USA_ALLOWANCE 0x00Cu
+#define CW_USA_FOUND 0x010u
+#define CW_USA_LATE 0x014u
+#define CW_USA_MISSING 0x018u
+#define CW_USA_DISCOVERY 0x01Cu
+#define CW_USA_SHORT_LEAD 0x020u
+
+#define CW_USA_MISMATCH_MASK 0x0000007Fu
+#define CW_USA_LATE_THRESHOLD_MASK 0x0000FFFFu
+#define CW_USA_MARGIN_MASK 0x000003FFu
+#define CW_USA_ALLOWANCE_MASK 0x000003FFu
+
+/* Bandwidth allocator (unit 7) */
+#define CW_BWA_COMMIT 0x00000u
+#define CW_BWA_STATUS 0x00004u
+#define CW_BWA_MAP_CYCLES 0x00008u
+#define CW_BWA_MISSES 0x0000Cu
+#define CW_BWA_STRUCTURES 0x00010u
+#define CW_BWA_BURSTS 0x00014u
+#define CW_BWA_CHECK_CYCLES 0x00018u
+#define CW_BWA_ALLOC(id, word) (0x10000u + 16u * (unsigned)(id) + 4u * (unsigned)(word))
+#define CW_BWA_ONU(onu) (0x30000u + 4u * (unsigned)(onu))
+#define CW_BWA_REPORT(id) (0x40000u + 4u * (unsigned)(id))
+
+#define CW_BWA_COMMIT_GO 0x00000001u
+#define CW_BWA_STATUS_BANK 0x00000001u
+#define CW_BWA_STATUS_PENDING 0x00000002u
+#define CW_BWA_STATUS_REFUSED 0x00000004u
+#define CW_BWA_STATUS_PLACEMENT 0x00000008u
+#define CW_BWA_STATUS_TOO_MANY 0x00000010u
+#define CW_BWA_STATUS_FALLBACK 0x00000020u
+
+/* allocation entry words */
+#define CW_BWA_ALLOC_MODE 0u
+#define CW_BWA_ALLOC_SIZE 1u
+#define CW_BWA_ALLOC_RATES 2u
+#define CW_BWA_ALLOC_WEIGHT 3u
+#define CW_BWA_MODE_ENABLE 0x80000000u
+#define CW_BWA_MODE_CLASS_MASK 0x30000000u
+#define CW_BWA_MODE_CLASS_SHIFT 28u
+#define CW_BWA_MODE_BURSTS_M1_MASK 0x07000000u
+#define CW_BWA_MODE_BURSTS_M1_SHIFT 24u
+#define CW_BWA_MODE_ONU_MASK 0x000000FFu
+#define CW_BWA_MODE_ONU_SHIFT 0u
+#define CW_BWA_CLASS_FIXED 0u
+#define CW_BWA_CLASS_ASSURED 1u
+#define CW_BWA_CLASS_NON_ASSURED 2u
+#define CW_BWA_CLASS_BEST_EFFORT 3u
+#define CW_BWA_SIZE_MASK 0x0001FFFFu
+#define CW_BWA_RATES_ASSURED_MASK 0x0000FFFFu
+#define CW_BWA_RATES_ASSURED_SHIFT 0u
+#define CW_BWA_RATES_MAXIMUM_MASK 0xFFFF0000u
+#define CW_BWA_RATES_MAXIMUM_SHIFT 16u
+#define CW_BWA_WEIGHT_MASK 0x000000FFu
+
+/* ONU profile word */
+#define CW_BWA_ONU_ENABLE 0x80000000u
+#define CW_BWA_ONU_RATE_25G 0x01000000u
+#define CW_BWA_ONU_PERIOD_MASK 0x00FF0000u
+#define CW_BWA_ONU_PERIOD_SHIFT 16u
+#define CW_BWA_ONU_OVERHEAD_MASK 0x00000FFFu
+#define CW_BWA_ONU_OVERHEAD_SHIFT 0u
+#define CW_BWA_REPORT_MASK 0x00FFFFFFu
+
+#endif /* CW_OLT_REGS_H */
