@@ -1,0 +1,71 @@
+Bandwidth allocator registers (unit 7)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= ============== ==== ====================================================
+Offset  Name           Type Description
+======= ============== ==== ====================================================
+0x000   COMMIT         RW   Write 1 to bit 0 to commit the shadow tables. Reads
+                            bit 0 as 1 while a commit is pending
+0x004   STATUS         RO   Bit 0 active bank; bit 1 commit pending; bit 2 the
+                            last commit was refused; bit 3 refused because its
+                            fixed bursts cannot be placed; bit 4 refused because
+                            it has more than 2 x ALLOC_COUNT structures; bit 5
+                            the last map was a fallback map
+0x008   MAP_CYCLES     RO   Cycles from the frame sync to the last output entry
+                            of the most recent map
+0x00C   MISSES         RO   Maps published as fallback maps, wrapping at 2^32
+0x010   STRUCTURES     RO   Allocation structures per map in the active
+                            schedule
+0x014   BURSTS         RO   Bursts per map in the active schedule
+0x018   CHECK_CYCLES   RO   Cycles taken by the most recent commit check
+0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
+                            allocation ID *n* (words below)
+0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
+0x40000 REPORT[n]      RO   Latest queue-status report of allocation ID *n*, in
+                            8-byte words (bits 23:0)
+======= ============== ==== ====================================================
+
+Allocation entry, at 0x10000 + 16 *n*:
+
+====== ======= ================================================================
+Word   Bits    Field
+====== ======= ================================================================
++0x0   31      Enable
++0x0   29:28   Class: 0 fixed, 1 assured, 2 non-assured, 3 best effort
++0x0   26:24   Bursts per frame minus one (fixed class, 1 to 8 bursts)
++0x0   7:0     ONU ID
++0x4   16:0    Fixed size in 8-byte words, granted in every burst of the flow
++0x8   15:0    Assured rate in 8-byte words per frame
++0x8   31:16   Maximum rate in 8-byte words per frame
++0xC   7:0     Weight
+====== ======= ================================================================
+
+ONU profile, at 0x30000 + 4 *n*:
+
+====== ================================================================
+Bits   Field
+====== ================================================================
+31     Enable
+24     Upstream rate: 0 for 10 Gb/s, 1 for 25 Gb/s
+23:16  Message-slot period in frames; 0 gives no periodic message slot
+11:0   Overhead in units: guard, preamble and delimiter before the start unit
+====== ================================================================
+
+Unused bits read as 0 and writes to them are ignored. Every table word
+resets to 0. Reads and writes of ALLOC and ONU reach the shadow bank. While a
+commit is pending they answer with an error and change nothing, and so does
+an ALLOC or ONU index past the table, any write to a read-only register or to
+REPORT, and any unmapped address. A second commit written while one is
+pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4.
+
+A commit written before a frame sync is checked right after that sync, and a
+table that passes becomes active for the map built after that sync. One
+written in the sync cycle or later waits for the next sync. After a swap the
+shadow bank holds the table that was active before, so software rewrites the
+entries it changes before the next commit. A refused table leaves the active
+bank, and the shadow bank's contents, as they were.
+
+The assured rate, maximum rate and weight fields, the assured, non-assured
+and best-effort classes and the stored reports are kept for the classes that
+are not yet granted. Only enabled fixed entries of enabled ONUs below
+ONU_COUNT get grants.
