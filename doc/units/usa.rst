@@ -191,7 +191,8 @@ Directed cases:
 * a window opening in the previous frame;
 * 80 random bursts, reaching 64 outstanding commands;
 * other register values with Teqd of 1, bursts on either side of the window
-  end rule, and commands with 1,950 and 2,100 cycles of lead;
+  end rule, a margin of 900 units with a burst 34,000 bits early (offset
+  saturates), and commands with 1,950 and 2,100 cycles of lead;
 * reset in the middle of a burst, with the receiver finishing that window
   through the reset, and a descriptor, a frame sync and a register read
   waiting in the first cycle after initialization.
@@ -200,5 +201,4 @@ Directed cases:
 --assert``) and runs seed 1.
 
 Not covered yet: frame numbers past 2^16 (the checker's window order ignores
-the wrap), negative offset saturation, and a receiver that cuts a window
-short.
+the wrap) and a receiver that cuts a window short.
