@@ -1,7 +1,9 @@
 // Per-port-ID event counters in RAM with a read-modify-write pipeline.
 // An increment reads in s0 and writes back in s1. A back-to-back increment of
 // the same entry reads before that write lands, so s1 forwards the value
-// written in the previous cycle. Register reads use cycles with no increment.
+// written in the previous cycle. The forward is decided in s0 and both sums
+// are formed in s1, so only a select follows the adders. Register reads use
+// cycles with no increment.
 module cw_dsq_counter #(
     parameter DEPTH   = 4096,
     parameter WIDTH   = 32,
@@ -22,8 +24,7 @@ module cw_dsq_counter #(
 
   reg                cnt_inc_s1;
   reg  [INDEX_W-1:0] cnt_index_s1;
-  reg                cnt_wr_q;
-  reg  [INDEX_W-1:0] cnt_wr_index_q;
+  reg                cnt_forward_s1;
   reg  [  WIDTH-1:0] cnt_wr_data_q;
   wire [  WIDTH-1:0] cnt_rdata_s1;
   wire [  WIDTH-1:0] cnt_value_s1;
@@ -38,21 +39,20 @@ module cw_dsq_counter #(
   assign cnt_ram_raddr = cnt_inc ? cnt_inc_index : cnt_rd_index;
 
   // forward the write of the previous cycle
-  assign cnt_value_s1 = (cnt_wr_q && (cnt_wr_index_q == cnt_index_s1)) ? cnt_wr_data_q :
-      cnt_rdata_s1;
+  assign cnt_value_s1 = cnt_forward_s1 ? cnt_wr_data_q : cnt_rdata_s1;
   assign cnt_rd_data = cnt_value_s1;
 
   assign cnt_ram_write = cnt_init || cnt_inc_s1;
   assign cnt_ram_waddr = cnt_init ? cnt_init_index : cnt_index_s1;
-  assign cnt_ram_wdata = cnt_init ? {WIDTH{1'b0}} : cnt_value_s1 + 1'b1;
+  assign cnt_ram_wdata = cnt_init ? {WIDTH{1'b0}} :
+      cnt_forward_s1 ? cnt_wr_data_q + 1'b1 : cnt_rdata_s1 + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_inc_s1 <= 1'b0;
       cnt_index_s1 <= {INDEX_W{1'b0}};
       cnt_rd_valid <= 1'b0;
-      cnt_wr_q <= 1'b0;
-      cnt_wr_index_q <= {INDEX_W{1'b0}};
+      cnt_forward_s1 <= 1'b0;
       cnt_wr_data_q <= {WIDTH{1'b0}};
     end else begin
       cnt_inc_s1   <= cnt_inc && !cnt_init;
@@ -60,9 +60,8 @@ module cw_dsq_counter #(
       if (cnt_ram_read) begin
         cnt_index_s1 <= cnt_ram_raddr;
       end
-      cnt_wr_q <= cnt_ram_write;
-      cnt_wr_index_q <= cnt_ram_waddr;
-      cnt_wr_data_q <= cnt_ram_wdata;
+      cnt_forward_s1 <= cnt_ram_read && cnt_ram_write && (cnt_ram_waddr == cnt_ram_raddr);
+      cnt_wr_data_q  <= cnt_ram_wdata;
     end
   end
 
