@@ -30,7 +30,8 @@ writes the shadow bank, and the map logic uses the active bank. Each table
 sits in ``cw_ram_sp`` wrappers, one per register word and bank. After reset
 both banks are cleared, which takes max(ALLOC_COUNT, ONU_COUNT) + 1 cycles
 (1,025 by default); ``bwa_init_done`` then rises and map 0, which is empty,
-is published.
+is published. Configuration requests are not answered before
+``bwa_init_done``, and the outputs and ``usd_rpt_ready`` stay low.
 
 A commit is checked at the first frame sync after it is written. The check
 reads the shadow bank and compiles it into a schedule, the list of every
@@ -168,28 +169,33 @@ kept, table writes refused while pending), writes a commit in the sync cycle
 forces the deadline twice by sending a second sync 20 cycles after the
 first, which is before the message pass (ONU_COUNT cycles) can end: once
 plainly and once with a commit pending, which is then checked at the
-following map. The bound checkers assert guard spacing between consecutive
+following map. It resets the unit while a map is being published and
+checks that the outputs stay low through reset and initialization, that an
+access in the first cycle of ``bwa_init_done`` is answered, and that map 0 and
+later tables come out as before. The bound checkers assert guard spacing between consecutive
 bursts (each burst's region starts after the previous burst ends), the
 bursts' fit in the frame, the last-codeword size, the grant rounding, the
 output streams' handshakes, FIFO room, the alarm pulse and that the bank
 changes only when a check passes.
 
-Map build time, from the sync to the last output entry, for a table with
-every allocation ID fixed (128 ONUs at 25 Gb/s, half of them with two
-bursts), with the outputs ready 80% of the time:
+Map build time, from the sync to the last output entry, with the outputs
+ready 80% of the time, for two tables with every allocation ID fixed. The
+first spreads them over 128 ONUs at 25 Gb/s, half of them with two bursts.
+The second puts them on 64 ONUs with eight bursts each, one allocation in
+every burst and the rest in the first, which is the slowest case for the
+check because it walks each ONU's whole list once per burst.
 
-========================== ========== ========== ============== ===============
-Run                        IDs        Bursts     With the check Without
-========================== ========== ========== ============== ===============
-``make test-bwa``          1,024      192        7,196 cycles   1,484 cycles
-``make test-bwa``          2,048      192        11,888 cycles  2,593 cycles
-========================== ========== ========== ============== ===============
+================ ====== ====== ============== ========= ============ ==========
+Run              IDs    Bursts With the check Check     Without      Per ID
+================ ====== ====== ============== ========= ============ ==========
+``test-bwa``     1,024  192    7,197 cycles   5,711     1,485        7.0
+``test-bwa``     1,024  512    15,581 cycles  13,455    2,125        15.2
+``test-bwa``     2,048  192    11,890 cycles  9,295     2,599        5.8
+``test-bwa``     2,048  512    27,016 cycles  23,695    3,291        13.2
+================ ====== ====== ============== ========= ============ ==========
 
-Both are well inside the requirement of 36,000 cycles per map and the budget
-of 17 cycles per allocation ID. The check walks an ONU's whole allocation
-list once per burst, so its time grows with the number of bursts times the
-allocations per ONU. A table with eight bursts on every ONU and many
-allocations per ONU has not been measured.
+All are inside the requirement of 36,000 cycles per map and the budget of 17
+cycles per allocation ID, counted on the map that includes the check.
 
 Not yet built
 -------------
@@ -197,5 +203,5 @@ Not yet built
 Assured, non-assured and best-effort grants, grants from reports, message
 slots requested by the burst header's pending flag, quiet windows and
 ranging grants come with the later parts. The deadline by the 36,000-cycle
-timer is only reached through the next sync in the testbench, and reset in
-the middle of a map is not yet tested.
+timer is only reached through the next sync in the testbench, since no
+table makes the check that slow.

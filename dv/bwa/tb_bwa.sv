@@ -108,12 +108,13 @@ module tb_bwa_env #(
   always @(posedge clk) begin
     if (rst_n && map_valid && map_ready) begin
       map_seen++;
-      if (model.map_items.size() == 0) check(0, $sformatf("unexpected map item %h", {map_empty, map_last, map_data}));
+      if (model.map_items.size() == 0)
+        check(0, $sformatf("unexpected map item %h", {map_empty, map_last, map_data}));
       else begin
         bit [65:0] expected;
         expected = model.map_items.pop_front();
-        check({map_empty, map_last, map_data} == expected,
-              $sformatf("map item %h, expected %h", {map_empty, map_last, map_data}, expected));
+        check({map_empty, map_last, map_data} == expected, $sformatf(
+              "map item %h, expected %h", {map_empty, map_last, map_data}, expected));
       end
     end
     if (rst_n && desc_valid && desc_ready) begin
@@ -140,15 +141,16 @@ module tb_bwa_env #(
   task automatic cfg_access(bit write, bit [19:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit error);
     int waited = 0;
-    cfg_req <= 1'b1;
+    cfg_req   <= 1'b1;
     cfg_write <= write;
-    cfg_addr <= addr;
+    cfg_addr  <= addr;
     cfg_wdata <= wdata;
     do begin
       @(negedge clk);
       waited++;
     end while (cfg_ack !== 1'b1 && waited < 40);
-    check(waited <= 13, $sformatf("configuration access to %h acknowledged after %0d cycles", addr, waited));
+    check(waited <= 13, $sformatf(
+          "configuration access to %h acknowledged after %0d cycles", addr, waited));
     rdata = cfg_rdata;
     error = cfg_error;
     cfg_req <= 1'b0;
@@ -181,10 +183,12 @@ module tb_bwa_env #(
     bwa_table s = model.shadow();
     foreach (t.allocs[a]) begin
       bit [19:0] base = 20'h10000 + 20'(a * 16);
-      if (alloc_word0(t.allocs[a]) != alloc_word0(s.allocs[a])) cfg_write_ok(base, alloc_word0(t.allocs[a]));
+      if (alloc_word0(t.allocs[a]) != alloc_word0(s.allocs[a]))
+        cfg_write_ok(base, alloc_word0(t.allocs[a]));
       if (t.allocs[a].size != s.allocs[a].size) cfg_write_ok(base + 4, 32'(t.allocs[a].size));
       if (t.allocs[a].rates != s.allocs[a].rates) cfg_write_ok(base + 8, t.allocs[a].rates);
-      if (t.allocs[a].weight != s.allocs[a].weight) cfg_write_ok(base + 12, 32'(t.allocs[a].weight));
+      if (t.allocs[a].weight != s.allocs[a].weight)
+        cfg_write_ok(base + 12, 32'(t.allocs[a].weight));
       s.allocs[a] = t.allocs[a];
     end
     foreach (t.onus[o]) begin
@@ -211,10 +215,11 @@ module tb_bwa_env #(
         default: expected = 32'(s.allocs[a].weight);
       endcase
       cfg_read(20'h10000 + 20'(a * 16 + word * 4), rdata);
-      check(rdata == expected, $sformatf("allocation %0d word %0d reads %h, expected %h", a, word, rdata, expected));
+      check(rdata == expected, $sformatf(
+            "allocation %0d word %0d reads %h, expected %h", a, word, rdata, expected));
       cfg_read(20'h30000 + 20'(o * 4), rdata);
-      check(rdata == profile_word(s.onus[o]), $sformatf("ONU %0d profile reads %h, expected %h", o, rdata,
-                                                        profile_word(s.onus[o])));
+      check(rdata == profile_word(s.onus[o]), $sformatf(
+            "ONU %0d profile reads %h, expected %h", o, rdata, profile_word(s.onus[o])));
     end
   endtask
 
@@ -236,11 +241,19 @@ module tb_bwa_env #(
   // wait until every expected item has come out and the allocator is idle
   task automatic drain(output int cycles);
     longint start = cycle;
-    do @(negedge clk); while ((model.map_items.size() != 0 || model.desc_items.size() != 0 ||
-                               model.rec_items.size() != 0 || dut.map_state != 3'd1) && cycle - start < 200000);
-    check(model.map_items.size() == 0 && model.desc_items.size() == 0 && model.rec_items.size() == 0,
-          $sformatf("outputs missing after %0d cycles: %0d map, %0d descriptors, %0d records", cycle - start,
-                    model.map_items.size(), model.desc_items.size(), model.rec_items.size()));
+    do
+      @(negedge clk);
+    while ((model.map_items.size() != 0 || model.desc_items.size() != 0 ||
+            model.rec_items.size() != 0 || dut.map_state != 3'd1) && cycle - start < 200000);
+    check(
+        model.map_items.size() == 0 && model.desc_items.size() == 0 && model.rec_items.size() == 0,
+        $sformatf(
+        "outputs missing after %0d cycles: %0d map, %0d descriptors, %0d records",
+        cycle - start,
+        model.map_items.size(),
+        model.desc_items.size(),
+        model.rec_items.size()
+        ));
     cycles = int'(cycle - start);
     repeat (4) @(negedge clk);
   endtask
@@ -248,17 +261,26 @@ module tb_bwa_env #(
   task automatic check_status();
     bit [31:0] status, misses, structures;
     cfg_read(REG_STATUS, status);
-    check(status[0] == model.active && status[1] == model.commit_pending && status[2] == model.refused
+    check(
+        status[0] == model.active && status[1] == model.commit_pending && status[2] == model.refused
           && status[3] == model.refused_placement && status[4] == model.refused_count
           && status[5] == model.last_fallback,
-          $sformatf("status %h: bank %0d pending %0d refused %0d/%0d/%0d fallback %0d expected", status,
-                    model.active, model.commit_pending, model.refused, model.refused_placement,
-                    model.refused_count, model.last_fallback));
+        $sformatf(
+        "status %h: bank %0d pending %0d refused %0d/%0d/%0d fallback %0d expected",
+        status,
+        model.active,
+        model.commit_pending,
+        model.refused,
+        model.refused_placement,
+        model.refused_count,
+        model.last_fallback
+        ));
     cfg_read(REG_MISSES, misses);
-    check(misses == model.misses, $sformatf("deadline misses %0d, expected %0d", misses, model.misses));
+    check(misses == model.misses, $sformatf(
+          "deadline misses %0d, expected %0d", misses, model.misses));
     cfg_read(REG_STRUCTURES, structures);
-    check(structures == model.structures[model.active],
-          $sformatf("structures %0d, expected %0d", structures, model.structures[model.active]));
+    check(structures == model.structures[model.active], $sformatf(
+          "structures %0d, expected %0d", structures, model.structures[model.active]));
   endtask
 
   task automatic frames(int count);
@@ -297,8 +319,8 @@ module tb_bwa_env #(
     foreach (t.allocs[a]) t.allocs[a].en = 0;
     foreach (t.onus[o]) t.onus[o].en = 0;
     // ONU 0 with two bursts of 30,000 units and ONU 1 with one of 20,000
-    t.onus[0] = '{en: 1, rate: 1, period: 0, overhead: 40};
-    t.onus[1] = '{en: 1, rate: 1, period: 0, overhead: 40};
+    t.onus[0]   = '{en: 1, rate: 1, period: 0, overhead: 40};
+    t.onus[1]   = '{en: 1, rate: 1, period: 0, overhead: 40};
     t.allocs[0] = '{en: 1, cls: 0, k: 2, onu: 0, size: 15000, rates: 0, weight: 0};
     t.allocs[1] = '{en: 1, cls: 0, k: 1, onu: 1, size: 9000, rates: 0, weight: 0};
     write_table(t);
@@ -308,7 +330,8 @@ module tb_bwa_env #(
     check(error, "table write accepted while a commit was pending");
     sync();
     drain(cycles);
-    check(model.refused && model.refused_placement && model.active == old_bank, "model did not refuse the table");
+    check(model.refused && model.refused_placement && model.active == old_bank,
+          "model did not refuse the table");
     check_status();
     frames(2);
   endtask
@@ -348,7 +371,8 @@ module tb_bwa_env #(
     repeat (20) @(negedge clk);
     sync(0);
     drain(cycles);
-    check(alarms == alarms_before + 1, $sformatf("%0d deadline alarms, expected 1", alarms - alarms_before));
+    check(alarms == alarms_before + 1, $sformatf(
+          "%0d deadline alarms, expected 1", alarms - alarms_before));
     check_status();
     frames(1);
   endtask
@@ -368,14 +392,15 @@ module tb_bwa_env #(
     sync();
     drain(cycles);
     cfg_read(REG_MAP_CYCLES, steady_cycles);
-    $display("map build %s: %0d allocation IDs, %0d structures, %0d bursts: %0d cycles with the commit check (check %0d), %0d cycles without; %0.1f cycles per ID",
-             label, ALLOC_COUNT, model.structures[model.active], bursts, commit_cycles, check_cycles,
-             steady_cycles, real'(commit_cycles) / ALLOC_COUNT);
+    $display(
+        "map build %s: %0d allocation IDs, %0d structures, %0d bursts: %0d cycles with the commit check (check %0d), %0d cycles without; %0.1f cycles per ID",
+        label, ALLOC_COUNT, model.structures[model.active], bursts, commit_cycles, check_cycles,
+        steady_cycles, real'(commit_cycles) / ALLOC_COUNT);
     check(!model.refused, "build-time table refused");
-    check(commit_cycles <= DEADLINE && steady_cycles <= DEADLINE,
-          $sformatf("map build %0d / %0d cycles over the deadline", commit_cycles, steady_cycles));
-    check(commit_cycles <= 17 * ALLOC_COUNT, $sformatf("map build %0d cycles over 17 per allocation ID",
-                                                      commit_cycles));
+    check(commit_cycles <= DEADLINE && steady_cycles <= DEADLINE, $sformatf(
+          "map build %0d / %0d cycles over the deadline", commit_cycles, steady_cycles));
+    check(commit_cycles <= 17 * ALLOC_COUNT, $sformatf(
+          "map build %0d cycles over 17 per allocation ID", commit_cycles));
   endtask
 
   // every allocation ID fixed, on ONUs with one or two bursts
@@ -390,6 +415,64 @@ module tb_bwa_env #(
     end
     return t;
   endfunction
+
+  // Eight bursts on each of 64 ONUs, one allocation in all eight and the
+  // rest in the first, so the check walks every list eight times.
+  function automatic bwa_table eight_burst_table();
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int per_onu = ALLOC_COUNT / 64;
+    for (int o = 0; o < 64; o++) t.onus[o] = '{en: 1, rate: 1, period: 1, overhead: 8};
+    foreach (t.allocs[a]) begin
+      t.allocs[a] = '{
+          en: 1,
+          cls: 0,
+          k: ((a % per_onu) == 0) ? 8 : 1,
+          onu: a / per_onu,
+          size: 0,
+          rates: 0,
+          weight: 0
+      };
+    end
+    return t;
+  endfunction
+
+  // reset while a map is being published, then an access in the first
+  // cycle of init_done and map 0 again
+  task automatic reset_mid_map();
+    bit [31:0] rdata;
+    bit error;
+    int cycles;
+    sync();
+    repeat (150) @(negedge clk);
+    check(dut.map_state == 3'd5, "reset test: map not in publication");
+    rst_n <= 1'b0;
+    repeat (5) begin
+      @(negedge clk);
+      check(!map_valid && !desc_valid && !rec_valid && !init_done && !cfg_ack,
+            "outputs active during reset");
+    end
+    model.reset();
+    rst_n   <= 1'b1;
+    cfg_req <= 1'b0;
+    while (init_done !== 1'b1) begin
+      @(negedge clk);
+      if (init_done !== 1'b1)
+        check(!map_valid && !desc_valid && !rec_valid && !rpt_ready, $sformatf(
+              "outputs active during initialization: %0d%0d%0d%0d",
+              map_valid,
+              desc_valid,
+              rec_valid,
+              rpt_ready
+              ));
+    end
+    model.build(0);
+    cfg_access(0, REG_STATUS, 0, rdata, error);
+    check(!error && rdata == 32'h0, $sformatf(
+          "first access after initialization: status %h error %0d", rdata, error));
+    drain(cycles);
+    read_back(4);
+    frames(1);
+  endtask
 
   // the latest report per allocation ID is kept and readable
   task automatic reports();
@@ -407,7 +490,8 @@ module tb_bwa_env #(
     @(negedge clk);
     foreach (latest[a]) begin
       cfg_read(20'h40000 + 20'(a * 4), rdata);
-      check(rdata == 32'(latest[a]), $sformatf("report of %0d reads %h, expected %h", a, rdata, latest[a]));
+      check(rdata == 32'(latest[a]), $sformatf(
+            "report of %0d reads %h, expected %h", a, rdata, latest[a]));
     end
   endtask
 
@@ -448,8 +532,14 @@ module tb_bwa_env #(
       random_tables(2);
     end
     build_time("full table", full_table());
+    build_time("eight bursts per ONU", eight_burst_table());
+    if (FULL) begin
+      reset_mid_map();
+      random_tables(2);
+    end
 
-    $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen, rec_seen);
+    $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
+             rec_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "allocator test failed");
     $finish;

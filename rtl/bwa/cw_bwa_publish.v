@@ -49,6 +49,11 @@ module cw_bwa_publish #(
   reg  [SCHED_AW-1:0] pub_issue_ptr;
   reg                 pub_valid_s1;
   reg                 pub_last_s1;
+  reg                 pub_valid_s2;
+  reg                 pub_last_s2;
+  reg                 pub_msg_s2;
+  reg  [        16:0] pub_words_s2;
+  reg  [ BWA_S_W-1:0] pub_entry_s2;
   reg  [         3:0] pub_in_flight;
 
   wire                pub_issue;
@@ -98,11 +103,15 @@ module cw_bwa_publish #(
       pub_issue_ptr <= {SCHED_AW{1'b0}};
       pub_valid_s1 <= 1'b0;
       pub_last_s1 <= 1'b0;
+      pub_valid_s2 <= 1'b0;
+      pub_last_s2 <= 1'b0;
       pub_in_flight <= 4'd0;
       pub_done <= 1'b0;
     end else begin
       pub_done <= 1'b0;
       pub_valid_s1 <= pub_issue;
+      pub_valid_s2 <= pub_valid_s1;
+      pub_last_s2 <= pub_last_s1;
       pub_last_s1 <= pub_issue && (pub_issue_ptr == pub_length_q - 1'b1);
       pub_in_flight <= pub_in_flight + {3'd0, pub_issue} - {3'd0, len_valid_s7};
       if (pub_start) begin
@@ -140,15 +149,22 @@ module cw_bwa_publish #(
   assign pub_words_s1 = pub_sched_rdata[BWA_S_WORDS_LO+:BWA_WORDS_W] +
       (pub_msg_s1 ? BWA_MSG_WORDS : {BWA_WORDS_W{1'b0}});
 
+  // entry, message flag and words registered ahead of the length pipeline
+  always @(posedge clk) begin
+    pub_msg_s2   <= pub_msg_s1;
+    pub_words_s2 <= pub_words_s1;
+    pub_entry_s2 <= pub_sched_rdata;
+  end
+
   cw_bwa_len #(
       .TAG_W(TAG_W)
   ) u_len (
       .clk              (clk),
       .rst_n            (rst_n),
-      .len_in_valid     (pub_valid_s1),
-      .len_in_words     (pub_words_s1),
-      .len_in_rate      (pub_sched_rdata[BWA_S_RATE]),
-      .len_in_tag       ({pub_last_s1, pub_msg_s1, pub_sched_rdata}),
+      .len_in_valid     (pub_valid_s2),
+      .len_in_words     (pub_words_s2),
+      .len_in_rate      (pub_entry_s2[BWA_S_RATE]),
+      .len_in_tag       ({pub_last_s2, pub_msg_s2, pub_entry_s2}),
       .len_out_valid    (len_valid_s7),
       .len_out_words    (len_words_s7),
       .len_out_units    (len_units_s7),
