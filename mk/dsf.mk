@@ -50,6 +50,7 @@ test-dsf:
 	$(call dsf_sim,build_random_start,tb_dsf_build,7,+frames=1 $(call SIM_RANDOM_INIT,7,cw_dsf_build))
 	$(call dsf_sim,phy_random_start,tb_dsf_phy,7,+frames=1 +ready=1 +source=1 $(call SIM_RANDOM_INIT,7,cw_dsf_phy))
 	$(call dsf_sim,phy_reset,tb_dsf_phy,5,+frames=2 +ready=1 +source=1 +reset_at=20000)
+	$(call dsf_sim,phy_short_frames,tb_dsf_phy,9,+frames=300 +ready=2 +source=0 +short_frames)
 	$(call dsf_verilate,tb_dsf_build,+frames=1)
 	$(call dsf_verilate,tb_dsf_phy,+frames=1 +ready=1 +source=1 +reset_at=5000)
 

@@ -196,7 +196,20 @@ pattern or a bursty one with gaps of 1 to 64 cycles. It checks the PSBd fields
 and HECs, descrambles with its own byte-wise scrambler, compares every byte,
 and checks frame lengths, the byte 0 and byte 10 starts, ``dsf_sync`` and the
 registers. It also checks that ``ser_valid`` never drops while ``ser_ready``
-is high. One run of each testbench resets the unit in mid-traffic and starts
+is high.
+
+Full-length frames only ever start at byte 0 or byte 10 of a word, so one
+directed run (``+short_frames``) sends frames of one to three codewords of one
+to eight words each. The PHY stage frames by ``enc_frame_first`` alone, so it
+handles them like any other frame, and their starts fall at every even byte of
+a word (odd ones cannot occur, since every piece has an even length). The
+serializer takes a word every other cycle in this run, which keeps the output
+FIFO full and often leaves the gearbox holding exactly 20 bytes when a PSBd
+arrives. Its marker then has to wait for one word before it reaches the word
+that is flagged. The run fails unless every even start byte and a PSBd at
+gearbox byte 20 were seen. ``dsf_sync_frame`` is not checked in this run,
+because a short frame leaves the line after the next one has already entered
+the gearbox. One run of each testbench resets the unit in mid-traffic and starts
 again in the first cycle after the reset. The PHY testbench finally starves
 the unit on purpose, with the valid assertion switched off, to see the
 underrun flag set and clear.
@@ -208,8 +221,7 @@ frame is out and changes it then, which also makes the builder wait for a
 late map.
 
 Not covered yet: a change of ``dsf_crypt_enable`` during a run (each run holds
-it constant), maps over the capacity (only asserted), and ready patterns other
-than the two above. The scoreboard checks that
+it constant) and maps over the capacity (only asserted). The scoreboard checks that
 ``msg_count`` does not exceed the messages offered, but not that it equals
 ``msg_ds_count`` in the cycle the header was built.
 

@@ -107,7 +107,10 @@ module cw_dsf_phy_checker (
     input logic         ser_ready,
     input logic [159:0] ser_data,
     input logic         dsf_sync,
-    input logic [  5:0] dsf_gear_count
+    input logic [  5:0] dsf_gear_count,
+    input logic         dsf_accept_s1,
+    input logic         dsf_chunk_psbd_s1,
+    input logic [  5:0] dsf_fill_s1
 );
 
   cw_stream_checker #(
@@ -156,6 +159,19 @@ module cw_dsf_phy_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dsf_gear_count <= 6'd52)
   else $error("gearbox holds %0d bytes", dsf_gear_count);
 
+  // PSBd entering at gearbox byte 20, so its marker passes one word first
+  int psbd_at_byte_20;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) psbd_at_byte_20 <= 0;
+    else if (dsf_accept_s1 && dsf_chunk_psbd_s1 && dsf_fill_s1 == 6'd20)
+      psbd_at_byte_20 <= psbd_at_byte_20 + 1;
+  end
+
+  psbd_at_gear_byte_20 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      dsf_accept_s1 && dsf_chunk_psbd_s1 && dsf_fill_s1 == 6'd20);
+
 endmodule
 
 bind cw_dsf_build cw_dsf_build_checker #(
@@ -190,17 +206,20 @@ bind cw_dsf_pack cw_dsf_pack_checker u_dsf_pack_checker (
 );
 
 bind cw_dsf_phy cw_dsf_phy_checker u_dsf_phy_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .enc_valid      (enc_valid),
-    .enc_ready      (enc_ready),
-    .enc_data       (enc_data),
-    .enc_bytes      (enc_bytes),
-    .enc_cw_last    (enc_cw_last),
-    .enc_frame_first(enc_frame_first),
-    .ser_valid      (ser_valid),
-    .ser_ready      (ser_ready),
-    .ser_data       (ser_data),
-    .dsf_sync       (dsf_sync),
-    .dsf_gear_count (dsf_gear_count)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .enc_valid        (enc_valid),
+    .enc_ready        (enc_ready),
+    .enc_data         (enc_data),
+    .enc_bytes        (enc_bytes),
+    .enc_cw_last      (enc_cw_last),
+    .enc_frame_first  (enc_frame_first),
+    .ser_valid        (ser_valid),
+    .ser_ready        (ser_ready),
+    .ser_data         (ser_data),
+    .dsf_sync         (dsf_sync),
+    .dsf_gear_count   (dsf_gear_count),
+    .dsf_accept_s1    (dsf_accept_s1),
+    .dsf_chunk_psbd_s1(dsf_chunk_psbd_s1),
+    .dsf_fill_s1      (dsf_fill_s1)
 );

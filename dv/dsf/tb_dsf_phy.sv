@@ -81,6 +81,7 @@ module tb_dsf_phy;
   int reset_at;
   int ready_mode;
   int source_mode;
+  bit short_frames;
   bit traffic_on;
   bit ready_off;
   bit line_finished;
@@ -99,15 +100,42 @@ module tb_dsf_phy;
     end
   endfunction
 
-  // coded stream model: 361 full codewords and a shortened one per frame
+  // Coded stream model: 361 full codewords and a shortened one per frame. In
+  // the short frame run a frame has one to three codewords of one to eight
+  // words instead, so that frame starts fall at every even byte of a
+  // serializer word and at every gearbox fill; the PHY frames by
+  // enc_frame_first alone, so it sees nothing else unusual.
   byte unsigned expected[$];
   int source_frame;
   int source_codeword;
   int source_word;
   int pace_wait;
+  int plan_words[$];
+  int plan_codewords;
+  int frame_length[$];
 
   function automatic int codeword_words(int codeword);
+    if (short_frames) return plan_words[codeword];
     return (codeword == FULL_CODEWORDS) ? SHORT_WORDS : FULL_WORDS;
+  endfunction
+
+  function automatic int last_codeword();
+    return short_frames ? plan_codewords - 1 : FULL_CODEWORDS;
+  endfunction
+
+  function automatic void plan_frame();
+    int length = PSBD_BYTES;
+    if (!short_frames) begin
+      frame_length.push_back(PHY_FRAME_BYTES);
+      return;
+    end
+    plan_words.delete();
+    plan_codewords = $urandom_range(1, 3);
+    for (int codeword = 0; codeword < plan_codewords; codeword++) begin
+      plan_words.push_back($urandom_range(1, 8));
+      length += 32 * plan_words[codeword] - 16;
+    end
+    frame_length.push_back(length);
   endfunction
 
   always @(posedge clk) begin
@@ -117,15 +145,18 @@ module tb_dsf_phy;
       source_codeword = 0;
       source_word = 0;
       pace_wait = 0;
+      frame_length.delete();
+      plan_frame();
     end else begin
       if (pace_wait > 0) pace_wait--;
       if (enc_valid && enc_ready) begin
         for (int index = 0; index < enc_bytes; index++) expected.push_back(enc_data[8*index+:8]);
         if (source_word == codeword_words(source_codeword) - 1) begin
           source_word = 0;
-          if (source_codeword == FULL_CODEWORDS) begin
+          if (source_codeword == last_codeword()) begin
             source_codeword = 0;
             source_frame++;
+            plan_frame();
           end else source_codeword++;
         end else begin
           if (source_word == 0 && source_mode == 1) pace_wait = ENCODER_PACE - 1;
@@ -134,7 +165,7 @@ module tb_dsf_phy;
       end
       if (enc_valid && !enc_ready) begin
         // hold
-      end else if (traffic_on && source_frame <= frames_wanted &&
+      end else if (traffic_on && source_frame <= frames_wanted + (short_frames ? 40 : 0) &&
                    ((source_mode == 1) ? (source_word != 0 || pace_wait == 0) :
                     ($urandom_range(
               0, 9
@@ -144,7 +175,7 @@ module tb_dsf_phy;
         enc_bytes <= (source_word == codeword_words(source_codeword) - 1) ? 6'd16 : 6'd32;
         enc_cw_last <= source_word == codeword_words(source_codeword) - 1;
         enc_frame_first <= source_codeword == 0 && source_word == 0;
-        enc_frame_last <= source_codeword == FULL_CODEWORDS && source_word == codeword_words(
+        enc_frame_last <= source_codeword == last_codeword() && source_word == codeword_words(
             source_codeword
         ) - 1;
         enc_frame <= 51'(source_frame);
@@ -154,7 +185,8 @@ module tb_dsf_phy;
     end
   end
 
-  // serializer ready: 625 in 720, regular or in bursts with gaps up to 64
+  // serializer ready: 625 in 720, regular or in bursts with gaps up to 64,
+  // or every other cycle for the short frame run
   int ready_phase;
   int gap_left;
   int run_left;
@@ -170,6 +202,11 @@ module tb_dsf_phy;
     end else if (ready_mode == 0) begin
       ser_ready <= ((ready_phase + 1) * 625 / 720) != (ready_phase * 625 / 720);
       ready_phase = (ready_phase + 1) % 720;
+    end else if (ready_mode == 2) begin
+      // Every other cycle, slower than the line, so the output FIFO stays
+      // full and the gearbox rests one cycle after each word it writes.
+      ser_ready <= ready_phase == 0;
+      ready_phase = 1 - ready_phase;
     end else begin
       if (run_left > 0) begin
         ser_ready <= 1;
@@ -194,6 +231,7 @@ module tb_dsf_phy;
   int syncs_seen;
   bit line_started;
   longint payload_errors;
+  bit [19:0] start_bytes_seen;
 
   function automatic logic [63:0] psbd_struct(int offset);
     logic [63:0] value;
@@ -225,6 +263,7 @@ module tb_dsf_phy;
       payload_errors = 0;
       syncs_seen = 0;
       idle_sum = 0;
+      start_bytes_seen = 0;
       expected.delete();
     end else begin
       cycle++;
@@ -245,10 +284,16 @@ module tb_dsf_phy;
           automatic byte unsigned line_byte = ser_data[8*index+:8];
           if (frame_position == 0) begin
             starts_frame = 1;
-            check(dsf_sync_frame == 51'(line_frame), $sformatf(
-                  "sync frame %0d, expected %0d", dsf_sync_frame, line_frame));
-            check(index == ((line_frame % 2) ? 10 : 0), $sformatf(
-                  "frame %0d starts at byte %0d of its word", line_frame, index));
+            start_bytes_seen[index] = 1;
+            // Short frames are shorter than the output FIFO, so the frame
+            // number register has moved on by the time their PSBd leaves. It
+            // is checked on full-length frames only.
+            if (!short_frames) begin
+              check(dsf_sync_frame == 51'(line_frame), $sformatf(
+                    "sync frame %0d, expected %0d", dsf_sync_frame, line_frame));
+              check(index == ((line_frame % 2) ? 10 : 0), $sformatf(
+                    "frame %0d starts at byte %0d of its word", line_frame, index));
+            end
           end
           if (frame_position < PSBD_BYTES) begin
             psbd[frame_position] = line_byte;
@@ -270,9 +315,12 @@ module tb_dsf_phy;
             end
           end
           frame_position++;
-          if (frame_position == PHY_FRAME_BYTES) begin
+          if (frame_length.size() == 0) begin
+            check(0, $sformatf("frame %0d on the line before it was sent", line_frame));
+          end else if (frame_position == frame_length[0]) begin
+            void'(frame_length.pop_front());
             check(payload_errors == 0, $sformatf("frame %0d payload", line_frame));
-            $display("line frame %0d checked at cycle %0d", line_frame, cycle);
+            if (!short_frames) $display("line frame %0d checked at cycle %0d", line_frame, cycle);
             payload_errors = 0;
             frame_position = 0;
             line_frame++;
@@ -346,6 +394,7 @@ module tb_dsf_phy;
     if (!$value$plusargs("frames=%d", frames_wanted)) frames_wanted = 2;
     if (!$value$plusargs("ready=%d", ready_mode)) ready_mode = 0;
     if (!$value$plusargs("source=%d", source_mode)) source_mode = 0;
+    short_frames = $test$plusargs("short_frames");
     cfg_req = 0;
     idle_lanes = 0;
     repeat (5) @(posedge clk);
@@ -386,6 +435,16 @@ module tb_dsf_phy;
           "IDLE_BYTES %0d, expected %0d", value, idle_sum * 8));
     cfg_access(0, 20'h10, 0, value, error);
     check(!error && value == 0, $sformatf("STATUS %h, underrun set", value));
+
+    // Every even byte of a word must have started a frame, and a PSBd must
+    // have entered the gearbox at byte 20, where its marker waits one word.
+    if (short_frames) begin
+      check(start_bytes_seen == 20'h55555, $sformatf(
+            "frame start bytes seen %05h, every even byte expected", start_bytes_seen));
+      check(dut.u_dsf_phy_checker.psbd_at_byte_20 > 0, "no PSBd entered the gearbox at byte 20");
+      $display("frame starts at word bytes %05h, %0d PSBd at gearbox byte 20", start_bytes_seen,
+               dut.u_dsf_phy_checker.psbd_at_byte_20);
+    end
 
     // Starve the PHY on purpose to see the sticky flag set and clear. The
     // checker's valid rule is switched off for this part only.
