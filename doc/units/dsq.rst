@@ -145,6 +145,9 @@ every frame's bytes, port ID, ONU and crypt flag in order per port ID and
 counts the missing ones as drops, and a reference scheduler model written from
 the rules in the interface specification. The order tests load frames with
 HOLD set, release it and compare every frame with the model. The bound
-checker ``cw_dsq_checker`` asserts the stream rules, the slot use, the free
-cells (no cell allocated twice, the count in range and accounted for), the
-12-cycle register answer and the 8,320-cycle initialization.
+checker ``cw_dsq_checker`` asserts the rules of both streams (including the
+full beats and constant port ID that ingress relies on), the slot use, the
+free cells (no cell allocated twice, the count in range and accounted for),
+the 12-cycle register answer and the 8,320-cycle initialization. A second
+checker on ``cw_dsq_ingress`` asserts that none of its queues is pushed while
+full.

@@ -7,7 +7,11 @@ module cw_dsq_checker #(
     input logic              clk,
     input logic              rst_n,
     input logic              init_done,
+    input logic              s_ds_tvalid,
     input logic              s_ds_tready,
+    input logic [      31:0] s_ds_tkeep,
+    input logic              s_ds_tlast,
+    input logic [      11:0] s_ds_tuser,
     input logic              dsq_ds_valid,
     input logic              dsq_ds_ready,
     input logic [     255:0] dsq_ds_data,
@@ -42,6 +46,44 @@ module cw_dsq_checker #(
   logic [13:0] frame_length;
   logic [7:0] frame_onu;
   logic frame_crypt;
+
+  // fabric side: the rules ingress relies on
+  logic in_frame_in;
+  logic [11:0] frame_port_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_in   <= 1'b0;
+      frame_port_in <= '0;
+    end else if (s_ds_tvalid && s_ds_tready) begin
+      in_frame_in <= !s_ds_tlast;
+      if (!in_frame_in) frame_port_in <= s_ds_tuser;
+    end
+  end
+
+  in_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ds_tvalid && !s_ds_tready |=> s_ds_tvalid)
+  else $error("s_ds_tvalid dropped before tready");
+
+  in_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s_ds_tvalid && !s_ds_tready |=> $stable(
+      s_ds_tkeep
+  ) && $stable(
+      s_ds_tlast
+  ) && $stable(
+      s_ds_tuser
+  ))
+  else $error("s_ds beat changed while stalled");
+
+  in_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ds_tvalid && !s_ds_tlast |-> s_ds_tkeep == 32'hffff_ffff)
+  else $error("s_ds beat before the last is not full");
+
+  in_port_constant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ds_tvalid && in_frame_in |-> s_ds_tuser == frame_port_in)
+  else $error("s_ds_tuser changed inside a frame");
 
   // closed until initialized
   closed_in :
@@ -215,7 +257,11 @@ bind cw_dsq cw_dsq_checker #(
     .clk          (clk),
     .rst_n        (rst_n),
     .init_done    (dsq_init_done),
+    .s_ds_tvalid  (s_ds_tvalid),
     .s_ds_tready  (s_ds_tready),
+    .s_ds_tkeep   (s_ds_tkeep),
+    .s_ds_tlast   (s_ds_tlast),
+    .s_ds_tuser   (s_ds_tuser),
     .dsq_ds_valid (dsq_ds_valid),
     .dsq_ds_ready (dsq_ds_ready),
     .dsq_ds_data  (dsq_ds_data),
