@@ -5,6 +5,7 @@ class cw_onu_setup;
   bit rate;
   int distance_cycles = 2000;
   int preamble_bytes = 16;
+  int guard_units = 32;
   real drift_bits_per_frame = 0.0;
   bit [11:0] allocs[$];
   bit [11:0] us_ports[$];
@@ -13,8 +14,9 @@ endclass
 
 class cw_grant_setup;
   bit [11:0] alloc;
-  int unsigned start;
+  int onu_id;
   int unsigned size;
+  int bursts = 1;
 endclass
 
 class cw_env;
@@ -89,7 +91,9 @@ class cw_env;
   function cw_onu add_onu(cw_onu_setup setup);
     cw_onu onu = new($sformatf("onu%0d", setup.onu_id), setup.onu_id, setup.rate);
     onu.distance_cycles = setup.distance_cycles;
-    onu.preamble_bytes = setup.preamble_bytes;
+    onu.preamble_bytes  = setup.preamble_bytes;
+    if (setup.rate) rx.guard_bits_25g = setup.guard_units * 8 * CW_US_BYTES_PER_UNIT_25G;
+    else rx.guard_bits_10g = setup.guard_units * 8 * CW_US_BYTES_PER_UNIT_10G;
     onu.drift_bits_per_frame = setup.drift_bits_per_frame;
     foreach (setup.allocs[i]) onu.add_alloc(setup.allocs[i], setup.us_ports[i]);
     foreach (setup.ds_ports[i]) onu.own_port(setup.ds_ports[i]);
@@ -225,7 +229,30 @@ class cw_env;
     check(!slverr && value == 8, $sformatf("aligner MISMATCH reads %0d, reset value 8", value));
     foreach (onu_setups[i]) regs.setup_onu(onu_setups[i], this);
     foreach (grants[i]) regs.add_grant(grants[i], this);
-    regs.commit(this);
+    if (grants.size() != 0) regs.commit(this);
+  endtask
+
+  // Drops and length errors of the queue manager, per port ID, must match
+  // what the model saw go missing
+  task check_queue_counters();
+    bit [31:0] value;
+    bit slverr;
+    int ports[$];
+    foreach (onu_setups[o])
+      foreach (onu_setups[o].ds_ports[i]) ports.push_back(onu_setups[o].ds_ports[i]);
+    foreach (ports[i]) begin
+      int port = ports[i];
+      int lost = scoreboard.ds_lost.exists(port) ? scoreboard.ds_lost[port] : 0;
+      int length_errors = scoreboard.ds_length_errors.exists(
+          port
+      ) ? scoreboard.ds_length_errors[port] : 0;
+      regs.read(CW_UNIT_DSQ, 20'h50000 + 4 * port, value, slverr);
+      check(!slverr && value == lost, $sformatf(
+            "port %0d DROPS %0d, %0d frames missing", port, value, lost));
+      regs.read(CW_UNIT_DSQ, 20'h60000 + 4 * port, value, slverr);
+      check(!slverr && value == length_errors, $sformatf(
+            "port %0d LENGTH_ERRORS %0d, %0d sent", port, value, length_errors));
+    end
   endtask
 
   // Counters and status the register sections define
@@ -252,6 +279,17 @@ class cw_env;
     end
     regs.write(CW_UNIT_DSF, 20'h008, 32'h0, slverr);
     check(slverr, "write to framer FRAMES accepted");
+
+    check_queue_counters();
+    regs.read(CW_UNIT_BWA, 20'h008, value, slverr);
+    check(!slverr && value <= 36000, $sformatf("allocator MAP_CYCLES %0d", value));
+    regs.read(CW_UNIT_BWA, 20'h00C, value, slverr);
+    check(!slverr && value == 0, $sformatf("allocator MISSES %0d", value));
+    foreach (grants[i]) begin
+      regs.read(CW_UNIT_BWA, 20'h40000 + 4 * grants[i].alloc, value, slverr);
+      check(!slverr && value == 0, $sformatf(
+            "allocation %0d REPORT %0d after the drain", grants[i].alloc, value));
+    end
 
     at = cycle;
     rx.expected_counts(at, found_min, found_max, missing_min, missing_max);

@@ -32,16 +32,47 @@ class cw_regs;
     env.check(0, $sformatf("cannot program the %s: its registers are not specified", what));
   endfunction
 
+  // Port IDs of an ONU go to it in class 0; its allocation IDs get a
+  // burst profile in the allocator's shadow bank.
   task setup_onu(cw_onu_setup setup, cw_env env);
-    if (setup.allocs.size() != 0) unspecified(env, "ONU burst profile");
-    if (setup.ds_ports.size() != 0) unspecified(env, "port-ID table of the queue manager");
+    bit slverr;
+    int unit_bytes = setup.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
+    int overhead = setup.guard_units + (setup.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes;
+    foreach (setup.ds_ports[i]) begin
+      write(CW_UNIT_DSQ, 20'h20000 + 4 * setup.ds_ports[i], setup.onu_id, slverr);
+      env.check(!slverr, $sformatf("PORT_MAP write for port %0d refused", setup.ds_ports[i]));
+    end
+    if (setup.allocs.size() != 0) begin
+      write(CW_UNIT_BWA, 20'h30000 + 4 * setup.onu_id, {
+            1'b1, 6'd0, setup.rate, 8'd0, 4'd0, overhead[11:0]}, slverr);
+      env.check(!slverr, $sformatf("ONU profile write for ONU %0d refused", setup.onu_id));
+    end
   endtask
 
+  // A fixed flow of the given size in every burst
   task add_grant(cw_grant_setup grant, cw_env env);
-    unspecified(env, "allocation table");
+    bit slverr;
+    bit [19:0] base = 20'h10000 + 16 * grant.alloc;
+    bit [2:0] bursts = grant.bursts - 1;
+    write(CW_UNIT_BWA, base + 4, grant.size, slverr);
+    env.check(!slverr, $sformatf("fixed size write for allocation %0d refused", grant.alloc));
+    write(CW_UNIT_BWA, base, {1'b1, 1'b0, 2'd0, 1'b0, bursts, 16'd0, grant.onu_id[7:0]}, slverr);
+    env.check(!slverr, $sformatf("allocation %0d write refused", grant.alloc));
   endtask
 
+  // The shadow bank becomes active at a frame sync, unless it is refused
   task commit(cw_env env);
-    if (env.grants.size() != 0) unspecified(env, "shadow-bank commit");
+    bit slverr;
+    bit [31:0] value;
+    int polls = 0;
+    write(CW_UNIT_BWA, 20'h000, 32'h1, slverr);
+    env.check(!slverr, "allocator COMMIT write refused");
+    do begin
+      repeat (200) @(posedge env.ds_vif.clk);
+      read(CW_UNIT_BWA, 20'h004, value, slverr);
+      polls++;
+    end while (value[1] && polls < 2 * CW_FRAME_CYCLES / 200);
+    env.check(!slverr && !value[1] && !value[2], $sformatf(
+              "allocator STATUS 0x%08h after commit", value));
   endtask
 endclass

@@ -9,7 +9,9 @@ class cw_scoreboard;
   cw_eth_frame ds_expected[int][$];
   longint unsigned ds_backlog_bytes[int];
   longint unsigned ds_total_backlog;
-  longint unsigned ds_threshold_bytes = 64'hffff_ffff;
+  longint unsigned ds_threshold_bytes = 20'hfffff;
+  int unsigned ds_length_errors[int];
+  int unsigned ds_lost[int];
   longint unsigned ds_buffer_cells = 8192;
   longint unsigned ds_cells_used;
   longint unsigned idle_margin_cycles = 2 * CW_FRAME_CYCLES;
@@ -55,6 +57,7 @@ class cw_scoreboard;
     frame.length = length;
     if (length < CW_FRAME_MIN_BYTES || length > CW_FRAME_MAX_BYTES) begin
       ds_length_drops++;
+      ds_length_errors[frame.port]++;
       return;
     end
     if (!ds_backlog_bytes.exists(frame.port)) ds_backlog_bytes[frame.port] = 0;
@@ -98,6 +101,7 @@ class cw_scoreboard;
     )) begin
       ds_take(ds_expected[frame.port].pop_front());
       ds_threshold_drops_seen++;
+      ds_lost[frame.port]++;
     end
     begin
       cw_eth_frame head = ds_expected[frame.port].pop_front();
@@ -182,8 +186,10 @@ class cw_scoreboard;
   // line has not yet carried to the block
   function void final_check(longint unsigned until_cycle);
     foreach (ds_expected[port, i]) begin
-      if (ds_expected[port][i].at_risk) ds_threshold_drops_seen++;
-      else check(0, $sformatf("downstream %s never arrived", ds_expected[port][i].describe()));
+      if (ds_expected[port][i].at_risk) begin
+        ds_threshold_drops_seen++;
+        ds_lost[port]++;
+      end else check(0, $sformatf("downstream %s never arrived", ds_expected[port][i].describe()));
     end
     foreach (us_expected[port, i]) begin
       if (us_expected[port][i].at_risk) us_lost++;

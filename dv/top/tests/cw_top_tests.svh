@@ -89,11 +89,14 @@ class cw_top_test;
     void'(env.add_onu(onu));
     grant = new;
     grant.alloc = 12'h040;
+    grant.onu_id = onu.onu_id;
     grant.size = 1000;
     env.grants.push_back(grant);
     grant = new;
     grant.alloc = 12'h041;
+    grant.onu_id = onu.onu_id;
     grant.size = 120;
+    grant.bursts = 2;
     env.grants.push_back(grant);
   endfunction
 

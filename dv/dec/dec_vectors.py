@@ -1,0 +1,193 @@
+#!/usr/bin/env python3
+"""Decoder testbench glue: write noisy codeword streams, then score the decoded output."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import ldpc  # noqa: E402
+
+MIN_INFO = 8
+TAIL_MIN_INFO = 8
+
+
+def word_hex(samples):
+    """One 640-bit receiver word, sample 0 in the least significant nibble."""
+    padded = np.zeros(160, dtype=np.uint8)
+    padded[:len(samples)] = samples
+    return "".join("%x" % v for v in padded[::-1])
+
+
+def pick_length(rng, lengths):
+    if lengths == "full":
+        return ldpc.K_BYTES
+    if lengths == "tail":
+        return TAIL_MIN_INFO
+    choice = rng.random()
+    if choice < 0.5:
+        return ldpc.K_BYTES
+    if choice < 0.65:
+        return MIN_INFO
+    return int(rng.integers(MIN_INFO, ldpc.K_BYTES + 1))
+
+
+def generate(args):
+    rng = np.random.default_rng(args.seed)
+    hard = args.channel == "hard"
+    records = []
+    lines = []
+    seq = 0
+    burst_left = 0
+    for _ in range(args.codewords):
+        if burst_left == 0:
+            burst_left = int(rng.integers(1, 4))
+            if args.gap:
+                lines.append(f"G {int(rng.integers(0, args.gap + 1))}")
+            if rng.random() < args.empty:
+                lines.append(f"E {seq & 0xffff}")
+                records.append(("E", seq))
+                seq += 1
+        burst_left -= 1
+        k_bytes = pick_length(rng, args.lengths)
+        info = rng.integers(0, 256, size=(1, k_bytes), dtype=np.uint8)
+        line = ldpc.encode(info, k_bytes)[0]
+        bits = ldpc.bytes_to_bits(line)
+        if hard:
+            samples = ldpc.bsc_samples(bits, args.ber, rng)
+        else:
+            samples = ldpc.soft_samples(bits, args.ber, rng)
+        words = [samples[i:i + 160] for i in range(0, len(samples), 160)]
+        lines.append(f"C {seq & 0xffff} {k_bytes} {len(words)}")
+        for w in words:
+            lines.append(f"{len(w)} {word_hex(w)}")
+        records.append(("C", seq, k_bytes, info[0], samples))
+        seq += 1
+    with open(os.path.join(args.out, args.name + ".stim"), "w") as f:
+        f.write("\n".join(lines) + "\n")
+    np.save(os.path.join(args.out, args.name + ".npy"),
+            np.array([(r[0], r[1], r[2] if r[0] == "C" else 0,
+                       r[3] if r[0] == "C" else None, r[4] if r[0] == "C" else None)
+                      for r in records], dtype=object), allow_pickle=True)
+    print(f"{args.name}: {args.codewords} codewords, {len(records) - args.codewords} empty tokens, "
+          f"{args.channel} channel at BER {args.ber}")
+    return 0
+
+
+def read_output(path):
+    items = []
+    for line in open(path):
+        parts = line.split()
+        if not parts or parts[0] != "O":
+            continue
+        seq, empty, dropped, iters, corrected, ok, forced, nbytes = (int(v) for v in parts[1:9])
+        data = bytes.fromhex(parts[9]) if nbytes else b""
+        items.append(dict(seq=seq, empty=empty, dropped=dropped, iters=iters, corrected=corrected,
+                          ok=ok, forced=forced, data=np.frombuffer(data, dtype=np.uint8)))
+    return items
+
+
+def score(args):
+    hard = args.channel == "hard"
+    records = np.load(os.path.join(args.out, args.name + ".npy"), allow_pickle=True)
+    items = read_output(os.path.join(args.out, args.name + ".out"))
+    passed = failed = 0
+
+    def check(condition, text):
+        nonlocal passed, failed
+        if condition:
+            passed += 1
+        else:
+            failed += 1
+            print("FAIL", text)
+
+    check(len(items) == len(records), f"{len(items)} output items for {len(records)} inputs")
+    check([it["seq"] for it in items] == [int(r[1]) & 0xffff for r in records[:len(items)]],
+          "output order differs from input order")
+
+    # reference decoder on the same samples, grouped by length
+    codewords = [r for r in records if r[0] == "C"]
+    ref_ok = {}
+    ref_iters = {}
+    by_length = {}
+    for r in codewords:
+        by_length.setdefault(int(r[2]), []).append(r)
+    for k_bytes, group in by_length.items():
+        samples = np.stack([g[4] for g in group])
+        bits, iters, _ = ldpc.decode(samples, k_bytes, hard=hard)
+        for g, b, it in zip(group, bits, iters):
+            sent = ldpc.bytes_to_bits(g[3])
+            ref_ok[int(g[1])] = bool((b[:8 * k_bytes] == sent).all())
+            ref_iters[int(g[1])] = int(it)
+
+    outputs = {it["seq"]: it for it in items}
+    dec_fail = ref_fail = undetected = dropped = forced = lost = 0
+    iters = []
+    for r in codewords:
+        seq = int(r[1])
+        k_bytes = int(r[2])
+        out = outputs.get(seq & 0xffff)
+        ref_fail += 0 if ref_ok[seq] else 1
+        if out is None:
+            dec_fail += 1
+            continue
+        if out["dropped"]:
+            dropped += 1
+            dec_fail += 1
+            continue
+        forced += out["forced"]
+        lost += 1 if (out["forced"] and not out["ok"]) else 0
+        iters.append(out["iters"])
+        good = len(out["data"]) == k_bytes and (out["data"] == r[3]).all()
+        if not good:
+            dec_fail += 1
+            if out["ok"]:
+                undetected += 1
+        else:
+            # corrected information bits from the transmitted word and the channel
+            sent = ldpc.bytes_to_bits(r[3])
+            channel = (r[4][:8 * k_bytes] >> 3) & 1
+            check(out["corrected"] == int((sent != channel).sum()),
+                  f"codeword {seq}: corrected {out['corrected']}, channel flipped {(sent != channel).sum()}")
+        check(1 <= out["iters"] <= 12 or out["forced"], f"codeword {seq}: {out['iters']} iterations")
+    for it in items:
+        if it["empty"]:
+            check(len(it["data"]) == 0 and not it["dropped"], f"empty token {it['seq']} carries data")
+
+    limit = 1.5 * ref_fail + 2
+    mean_dec = float(np.mean(iters)) if iters else 0.0
+    mean_ref = float(np.mean([ref_iters[int(r[1])] for r in codewords]))
+    print(f"{args.name}: {len(codewords)} codewords, decoder failures {dec_fail}, NumPy failures {ref_fail}, "
+          f"limit {limit:.1f}, undetected {undetected}, dropped {dropped}, forced {forced}, lost {lost}")
+    print(f"{args.name}: mean iterations decoder {mean_dec:.3f}, NumPy {mean_ref:.3f}")
+    if args.expect == "ber":
+        check(dec_fail <= limit, f"decoder failures {dec_fail} over the limit {limit:.1f}")
+        check(dropped == 0, f"{dropped} codewords dropped")
+    elif args.expect == "nodrop":
+        check(dropped == 0, f"{dropped} codewords dropped")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["gen", "score"])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--codewords", type=int, default=20)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--channel", choices=["hard", "soft"], default="hard")
+    parser.add_argument("--ber", type=float, default=1e-2)
+    parser.add_argument("--lengths", choices=["full", "mixed", "tail"], default="mixed")
+    parser.add_argument("--empty", type=float, default=0.0)
+    parser.add_argument("--gap", type=int, default=0)
+    parser.add_argument("--expect", choices=["ber", "nodrop", "none"], default="ber")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    return generate(args) if args.mode == "gen" else score(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

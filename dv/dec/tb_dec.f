@@ -1,0 +1,3 @@
+-F ../../rtl/dec/dec.f
+../checkers/cw_fifo_checker.sv
+tb_dec.sv

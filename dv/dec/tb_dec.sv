@@ -1,0 +1,417 @@
+// Decoder testbench: streams a vector file at receiver pace, sinks the output
+// under random backpressure and writes what it decoded for the Python scorer
+interface dec_if (
+    input logic clk
+);
+  logic         rst_n;
+  logic         cfg_hard;
+  logic         cw_valid;
+  logic [639:0] cw_data;
+  logic [  7:0] cw_count;
+  logic         cw_sop;
+  logic         cw_eop;
+  logic [ 55:0] cw_tag;
+  logic         out_valid;
+  logic         out_ready;
+  logic [255:0] out_data;
+  logic [  5:0] out_bytes;
+  logic         out_sop;
+  logic         out_eop;
+  logic [ 55:0] out_tag;
+  logic [ 21:0] out_result;
+  logic         cfg_req;
+  logic         cfg_write;
+  logic [ 19:0] cfg_addr;
+  logic [ 31:0] cfg_wdata;
+  logic         cfg_ack;
+  logic [ 31:0] cfg_rdata;
+  logic         cfg_error;
+  logic         init_done;
+endinterface
+
+package tb_dec_pkg;
+
+  localparam int TAG_INFO_LEN_LO = 18;
+  localparam int TAG_EMPTY = 29;
+  localparam int TAG_SEQ_LO = 40;
+  localparam int RES_CORR_LO = 4;
+  localparam int RES_OK = 19;
+  localparam int RES_FORCED = 20;
+  localparam int RES_DROPPED = 21;
+
+  class dec_item;
+    bit             empty;
+    int             seq;
+    int             info_len;
+    int             gap;
+    int             counts[$];
+    logic [639:0]   words[$];
+    logic [55:0]    tag;
+
+    function void make_tag(int onu);
+      tag = '0;
+      tag[TAG_SEQ_LO+:16] = seq[15:0];
+      tag[32+:8] = onu[7:0];
+      tag[TAG_EMPTY] = empty;
+      tag[TAG_INFO_LEN_LO+:11] = info_len[10:0];
+      tag[16+:2] = empty ? 2'd2 : 2'd0;
+    endfunction
+  endclass
+
+  // scoreboard of what left the decoder
+  class dec_scoreboard;
+    int passed;
+    int failed;
+    int expected_seq[$];
+    int expected_len[$];
+    bit expected_empty[$];
+    int outputs;
+    int codewords;
+    int dropped;
+    int forced;
+    int lost;
+    int uncorrectable;
+    longint iterations;
+    longint corrected;
+    int fd;
+
+    function new(string path);
+      fd = $fopen(path, "w");
+      if (fd == 0) $fatal(1, "cannot write %s", path);
+    endfunction
+
+    function void check(bit condition, string what);
+      if (condition) passed++;
+      else begin
+        failed++;
+        $error("%s", what);
+      end
+    endfunction
+
+    function void expect_item(dec_item item);
+      expected_seq.push_back(item.seq & 16'hffff);
+      expected_len.push_back(item.info_len);
+      expected_empty.push_back(item.empty);
+    endfunction
+
+    function void take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
+      int seq;
+      int len;
+      bit empty;
+      string text;
+      seq = tag[TAG_SEQ_LO+:16];
+      if (expected_seq.size() == 0) begin
+        check(0, $sformatf("output %0d with nothing expected", seq));
+        return;
+      end
+      check(seq == expected_seq[0], $sformatf("output seq %0d, expected %0d", seq, expected_seq[0]));
+      len = expected_len.pop_front();
+      empty = expected_empty.pop_front();
+      void'(expected_seq.pop_front());
+      outputs++;
+      if (empty) begin
+        check(tag[TAG_EMPTY] && data.size() == 0 && !result[RES_DROPPED],
+              $sformatf("empty token %0d came out wrong", seq));
+      end else if (result[RES_DROPPED]) begin
+        dropped++;
+        check(data.size() == 0, $sformatf("dropped placeholder %0d carries data", seq));
+      end else begin
+        codewords++;
+        check(data.size() == len, $sformatf("codeword %0d: %0d bytes, expected %0d", seq, data.size(), len));
+        check(result[3:0] >= 1 || result[RES_FORCED], $sformatf("codeword %0d: no iteration", seq));
+        check(result[3:0] <= 12, $sformatf("codeword %0d: %0d iterations", seq, result[3:0]));
+        iterations += result[3:0];
+        corrected += result[RES_CORR_LO+:15];
+        if (!result[RES_OK]) uncorrectable++;
+        if (result[RES_FORCED]) forced++;
+        if (result[RES_FORCED] && !result[RES_OK]) lost++;
+      end
+      text = "";
+      foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
+      $fdisplay(fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %s", seq, tag[TAG_EMPTY], result[RES_DROPPED],
+                result[3:0], result[RES_CORR_LO+:15], result[RES_OK], result[RES_FORCED], data.size(),
+                text);
+    endfunction
+  endclass
+
+  class dec_env;
+    virtual dec_if vif;
+    dec_item items[$];
+    dec_scoreboard board;
+    real rate_bits;
+    int ready_pct;
+    longint cycle;
+    longint last_progress;
+    longint watchdog;
+    longint first_in;
+    longint last_out;
+
+    function new(virtual dec_if vif, string out_path);
+      this.vif = vif;
+      board = new(out_path);
+    endfunction
+
+    function void read_stim(string path);
+      int fd;
+      string kind;
+      int a, b, c;
+      int gap;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot read %s", path);
+      gap = 0;
+      while ($fscanf(fd, "%s", kind) == 1) begin
+        dec_item item;
+        if (kind == "G") begin
+          void'($fscanf(fd, "%d", a));
+          gap = a;
+          continue;
+        end
+        item = new();
+        item.gap = gap;
+        gap = 0;
+        if (kind == "E") begin
+          void'($fscanf(fd, "%d", a));
+          item.empty = 1;
+          item.seq = a;
+          item.info_len = 0;
+        end else begin
+          void'($fscanf(fd, "%d %d %d", a, b, c));
+          item.empty = 0;
+          item.seq = a;
+          item.info_len = b;
+          for (int w = 0; w < c; w++) begin
+            int count;
+            logic [639:0] data;
+            void'($fscanf(fd, "%d %h", count, data));
+            item.counts.push_back(count);
+            item.words.push_back(data);
+          end
+        end
+        item.make_tag($urandom_range(127));
+        items.push_back(item);
+      end
+      $fclose(fd);
+    endfunction
+
+    task automatic drive();
+      real credit;
+      credit = 0.0;
+      foreach (items[n]) begin
+        dec_item item = items[n];
+        repeat (item.gap) @(posedge vif.clk);
+        board.expect_item(item);
+        if (item.empty) begin
+          @(negedge vif.clk);
+          vif.cw_valid = 1;
+          vif.cw_sop = 1;
+          vif.cw_eop = 1;
+          vif.cw_count = 0;
+          vif.cw_data = '0;
+          vif.cw_tag = item.tag;
+          @(negedge vif.clk);
+          vif.cw_valid = 0;
+          continue;
+        end
+        foreach (item.words[w]) begin
+          // receiver pace: a word leaves once the line has carried its samples
+          while (credit < item.counts[w]) begin
+            @(negedge vif.clk);
+            vif.cw_valid = 0;
+            credit += rate_bits;
+          end
+          credit -= item.counts[w];
+          vif.cw_valid = 1;
+          vif.cw_sop = (w == 0);
+          vif.cw_eop = (w == item.words.size() - 1);
+          vif.cw_count = item.counts[w];
+          vif.cw_data = item.words[w];
+          vif.cw_tag = item.tag;
+          if (first_in < 0) first_in = cycle;
+        end
+        @(negedge vif.clk);
+        vif.cw_valid = 0;
+      end
+    endtask
+
+    task automatic sink();
+      byte unsigned data[$];
+      forever begin
+        @(posedge vif.clk);
+        if (vif.out_valid && vif.out_ready) begin
+          if (vif.out_sop) data.delete();
+          for (int b = 0; b < vif.out_bytes; b++) data.push_back(vif.out_data[8*b+:8]);
+          last_progress = cycle;
+          if (vif.out_eop) begin
+            board.take(vif.out_tag, vif.out_result, data);
+            last_out = cycle;
+          end
+        end
+      end
+    endtask
+
+    task automatic backpressure();
+      forever begin
+        @(negedge vif.clk);
+        vif.out_ready = ($urandom_range(99) < ready_pct);
+      end
+    endtask
+
+    task automatic count_cycles();
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+        if (vif.cw_valid) last_progress = cycle;
+        if (cycle - last_progress > watchdog)
+          $fatal(1, "watchdog: no decoder progress for %0d cycles", watchdog);
+      end
+    endtask
+
+    task automatic cfg_read(input logic [19:0] addr, output logic [31:0] data, output bit error);
+      @(negedge vif.clk);
+      vif.cfg_req = 1;
+      vif.cfg_write = 0;
+      vif.cfg_addr = addr;
+      do @(posedge vif.clk); while (!vif.cfg_ack);
+      data = vif.cfg_rdata;
+      error = vif.cfg_error;
+      @(negedge vif.clk);
+      vif.cfg_req = 0;
+    endtask
+
+    task automatic check_registers();
+      logic [31:0] value;
+      bit error;
+      cfg_read(20'h010, value, error);
+      board.check(!error && value == board.codewords, $sformatf("CODEWORDS %0d, counted %0d", value, board.codewords));
+      cfg_read(20'h014, value, error);
+      board.check(value == 32'(board.corrected), $sformatf("CORRECTED %0d, counted %0d", value, board.corrected));
+      cfg_read(20'h018, value, error);
+      board.check(value == board.uncorrectable, $sformatf("UNCORRECTABLE %0d, counted %0d", value, board.uncorrectable));
+      cfg_read(20'h01c, value, error);
+      board.check(value == board.forced, $sformatf("FORCED %0d, counted %0d", value, board.forced));
+      cfg_read(20'h020, value, error);
+      board.check(value == board.lost, $sformatf("LOST %0d, counted %0d", value, board.lost));
+      cfg_read(20'h024, value, error);
+      board.check(value == board.dropped, $sformatf("DROPPED %0d, counted %0d", value, board.dropped));
+      cfg_read(20'h028, value, error);
+      board.check(value == 32'(board.iterations), $sformatf("ITERATIONS %0d, counted %0d", value, board.iterations));
+      cfg_read(20'h0fc, value, error);
+      board.check(error, "unmapped register answered without error");
+    endtask
+  endclass
+
+endpackage
+
+module tb_dec;
+  import tb_dec_pkg::*;
+
+  parameter int DEC_P = 8;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  dec_if dif (.clk(clk));
+
+  cw_dec #(
+      .DEC_P(DEC_P)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (dif.rst_n),
+      .cfg_hard      (dif.cfg_hard),
+      .usa_cw_valid  (dif.cw_valid),
+      .usa_cw_data   (dif.cw_data),
+      .usa_cw_count  (dif.cw_count),
+      .usa_cw_sop    (dif.cw_sop),
+      .usa_cw_eop    (dif.cw_eop),
+      .usa_cw_tag    (dif.cw_tag),
+      .dec_out_valid (dif.out_valid),
+      .dec_out_ready (dif.out_ready),
+      .dec_out_data  (dif.out_data),
+      .dec_out_bytes (dif.out_bytes),
+      .dec_out_sop   (dif.out_sop),
+      .dec_out_eop   (dif.out_eop),
+      .dec_out_tag   (dif.out_tag),
+      .dec_out_result(dif.out_result),
+      .dec_cfg_req   (dif.cfg_req),
+      .dec_cfg_write (dif.cfg_write),
+      .dec_cfg_addr  (dif.cfg_addr),
+      .dec_cfg_wdata (dif.cfg_wdata),
+      .dec_cfg_ack   (dif.cfg_ack),
+      .dec_cfg_rdata (dif.cfg_rdata),
+      .dec_cfg_error (dif.cfg_error),
+      .dec_init_done (dif.init_done)
+  );
+
+  initial begin
+    dec_env env;
+    string stim;
+    string out;
+    int rate;
+    int hard;
+    int ready;
+    longint busy;
+    longint layers;
+    longint stalls;
+
+    if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
+    if (!$value$plusargs("out=%s", out)) $fatal(1, "no +out");
+    if (!$value$plusargs("rate=%d", rate)) rate = 25;
+    if (!$value$plusargs("hard=%d", hard)) hard = 1;
+    if (!$value$plusargs("ready=%d", ready)) ready = 100;
+
+    dif.rst_n = 0;
+    dif.cfg_hard = hard[0];
+    dif.cw_valid = 0;
+    dif.cw_sop = 0;
+    dif.cw_eop = 0;
+    dif.cw_count = 0;
+    dif.cw_data = '0;
+    dif.cw_tag = '0;
+    dif.out_ready = 0;
+    dif.cfg_req = 0;
+    dif.cfg_write = 0;
+    dif.cfg_addr = '0;
+    dif.cfg_wdata = '0;
+
+    env = new(dif, out);
+    env.rate_bits = (rate == 10) ? 10.0e9 / 360.0e6 : 25.0e9 / 360.0e6;
+    env.ready_pct = ready;
+    env.watchdog = 30000;
+    env.first_in = -1;
+    env.read_stim(stim);
+
+    repeat (5) @(posedge clk);
+    dif.rst_n = 1;
+    wait (dif.init_done);
+    busy = 0;
+    layers = 0;
+    stalls = 0;
+    fork
+      env.sink();
+      env.backpressure();
+      env.count_cycles();
+      forever begin
+        @(posedge clk);
+        if (|u_dut.u_core.slot_active) busy++;
+        if (u_dut.u_core.core_layer_done) layers++;
+        if (u_dut.u_core.core_stall) stalls++;
+      end
+    join_none
+    env.drive();
+    wait (env.board.outputs == env.items.size());
+    repeat (10) @(posedge clk);
+    env.check_registers();
+    $display("tb_dec: P=%0d, %0d items, %0d codewords, %0d dropped, %0d forced, %0d lost, %0d uncorrectable",
+             DEC_P, env.board.outputs, env.board.codewords, env.board.dropped, env.board.forced,
+             env.board.lost, env.board.uncorrectable);
+    if (layers > 0)
+      $display("tb_dec: mean iterations %0.3f, engine busy %0d cycles, %0d layers, %0.1f cycles per iteration, %0d stall cycles, %0d cycles in all",
+               real'(env.board.iterations) / (env.board.codewords > 0 ? env.board.codewords : 1),
+               busy, layers, real'(busy) * 7.0 / real'(layers), stalls, env.cycle - env.first_in);
+    $fclose(env.board.fd);
+    $display("%0d passed, %0d failed", env.board.passed, env.board.failed);
+    if (env.board.failed != 0) $fatal(1, "tb_dec failed");
+    $finish;
+  end
+
+endmodule
