@@ -6,6 +6,7 @@ class cw_onu_setup;
   int distance_cycles = 2000;
   int preamble_bytes = 16;
   int guard_units = 32;
+  bit map_ports = 1;
   real drift_bits_per_frame = 0.0;
   bit [11:0] allocs[$];
   bit [11:0] us_ports[$];

@@ -38,10 +38,11 @@ class cw_regs;
     bit slverr;
     int unit_bytes = setup.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
     int overhead = setup.guard_units + (setup.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes;
-    foreach (setup.ds_ports[i]) begin
-      write(CW_UNIT_DSQ, 20'h20000 + 4 * setup.ds_ports[i], setup.onu_id, slverr);
-      env.check(!slverr, $sformatf("PORT_MAP write for port %0d refused", setup.ds_ports[i]));
-    end
+    if (setup.map_ports)
+      foreach (setup.ds_ports[i]) begin
+        write(CW_UNIT_DSQ, 20'h20000 + 4 * setup.ds_ports[i], setup.onu_id, slverr);
+        env.check(!slverr, $sformatf("PORT_MAP write for port %0d refused", setup.ds_ports[i]));
+      end
     if (setup.allocs.size() != 0) begin
       write(CW_UNIT_BWA, 20'h30000 + 4 * setup.onu_id, {
             1'b1, 6'd0, setup.rate, 8'd0, 4'd0, overhead[11:0]}, slverr);

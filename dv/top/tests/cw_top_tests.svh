@@ -381,7 +381,9 @@ class cw_ds_random_target extends cw_top_test;
     cw_onu_setup onu = new;
     onu.onu_id = 5;
     onu.rate   = CW_RATE_10G;
+    // every port ID stays on its reset ONU, and the model watches them all
     for (int port = 0; port < 4096; port++) onu.ds_ports.push_back(port);
+    onu.map_ports = 0;
     ds_ports = onu.ds_ports;
     void'(env.add_onu(onu));
     env.source.gap_percent = 0;
