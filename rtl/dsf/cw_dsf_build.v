@@ -328,7 +328,6 @@ module cw_dsf_build #(
       dsf_kind_s1 <= DSF_KIND_HDR;
       dsf_count_s1 <= 3'd0;
       dsf_fields_s1 <= 51'd0;
-      dsf_data_s1 <= {CW_WORD_W{1'b0}};
       dsf_offset_s1 <= {DSF_LANE_IDX_W{1'b0}};
       dsf_pad_s1 <= 1'b0;
       dsf_pad_bytes_s1 <= 3'd0;
@@ -400,7 +399,6 @@ module cw_dsf_build #(
         DSF_ST_MSG: begin
           if (dsf_issue_s0) begin
             dsf_kind_s1  <= DSF_KIND_DATA;
-            dsf_data_s1  <= msg_ds_data;
             dsf_msg_beat <= !dsf_msg_beat;
             if (dsf_msg_beat) begin
               dsf_msg_left <= dsf_msg_left - 1'b1;
@@ -457,7 +455,6 @@ module cw_dsf_build #(
         DSF_ST_DATA: begin
           if (dsf_issue_s0) begin
             dsf_kind_s1 <= DSF_KIND_DATA;
-            dsf_data_s1 <= dsq_ds_data;
             dsf_offset_s1 <= dsf_beat_lane;
             dsf_pad_s1 <= dsf_frame_end_s0 && (dsf_frm_pad != 3'd0);
             dsf_pad_bytes_s1 <= dsf_frm_pad;
@@ -480,6 +477,13 @@ module cw_dsf_build #(
         end
       endcase
     end
+  end
+
+  // The data register loads in every cycle, not only on issue, to keep the
+  // issue decision off the enables of 256 flops. Only issued chunks are
+  // taken by the packer, so the extra loads are never seen.
+  always @(posedge clk) begin
+    dsf_data_s1 <= (dsf_state == DSF_ST_MSG) ? msg_ds_data : dsq_ds_data;
   end
 
   // format stage: HEC, byte order, lane rotation, padding
