@@ -62,11 +62,12 @@ module cw_dsq_reader #(
   wire [PORT_IDX_W-1:0] cmd_port;
   wire [ ONU_IDX_W-1:0] cmd_onu;
   wire                  cmd_crypt;
-  // occupancy is read through cmd_room only
+  wire [           2:0] out_count;
+  // The command queue is watched through cmd_room, and a cell read is issued
+  // only while the cell FIFO has room, so neither signal below is needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           2:0] cmd_count;
-  wire [           2:0] out_count;
-  wire                  out_in_ready_unused;
+  wire                  out_cell_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // frame being read
@@ -217,7 +218,7 @@ module cw_dsq_reader #(
       .clk           (clk),
       .rst_n         (rst_n),
       .fifo_in_valid (rd_valid_s1),
-      .fifo_in_ready (out_in_ready_unused),
+      .fifo_in_ready (out_cell_ready),
       .fifo_in_data  ({rd_side_s1, rd_data}),
       .fifo_out_valid(out_valid),
       .fifo_out_ready(out_pop),
