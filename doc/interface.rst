@@ -134,6 +134,17 @@ win_length     out   18    Window length in units
 win_rate       out   1     0 for 10 Gb/s, 1 for 25 Gb/s
 ============== ===== ===== ====================================================
 
+For a data or ranging burst with start unit *s* and coded length *L* at *b*
+bits per unit, the window opens at unit *s* - MARGIN - *d*, where *d* =
+ceil(64 / *b*) covers the delimiter (4 units at 10 Gb/s, 2 at 25 Gb/s), and
+lasts MARGIN + *d* + ceil(*L* / bytes per unit) + ALLOWANCE units. MARGIN and
+ALLOWANCE are aligner registers (reset values 32 and 16). A window whose start
+falls below unit 0 opens in the previous upstream frame, with 78,125 added to
+its start. A quiet sub-window's command is the sub-window itself. Receiver
+words outside a commanded window, and an ``rx_start`` with no command
+pending, are ignored. After a reset the receiver must drop the commands it
+has queued.
+
 Commands come in line-time order, at least 2,000 cycles before the window
 opens, with at most 64 commands outstanding (issued, and their window's first
 word not yet delivered), so a receiver queue of 64 commands suffices. For each command the receiver resets its clock recovery at the start
