@@ -40,13 +40,13 @@ package tb_dec_pkg;
   localparam int RES_DROPPED = 21;
 
   class dec_item;
-    bit             empty;
-    int             seq;
-    int             info_len;
-    int             gap;
-    int             counts[$];
-    logic [639:0]   words[$];
-    logic [55:0]    tag;
+    bit           empty;
+    int           seq;
+    int           info_len;
+    int           gap;
+    int           counts   [$];
+    logic [639:0] words    [$];
+    logic [ 55:0] tag;
 
     function void make_tag(int onu);
       tag = '0;
@@ -104,20 +104,22 @@ package tb_dec_pkg;
         check(0, $sformatf("output %0d with nothing expected", seq));
         return;
       end
-      check(seq == expected_seq[0], $sformatf("output seq %0d, expected %0d", seq, expected_seq[0]));
-      len = expected_len.pop_front();
+      check(seq == expected_seq[0], $sformatf("output seq %0d, expected %0d", seq, expected_seq[0]
+            ));
+      len   = expected_len.pop_front();
       empty = expected_empty.pop_front();
       void'(expected_seq.pop_front());
       outputs++;
       if (empty) begin
-        check(tag[TAG_EMPTY] && data.size() == 0 && !result[RES_DROPPED],
-              $sformatf("empty token %0d came out wrong", seq));
+        check(tag[TAG_EMPTY] && data.size() == 0 && !result[RES_DROPPED], $sformatf(
+              "empty token %0d came out wrong", seq));
       end else if (result[RES_DROPPED]) begin
         dropped++;
         check(data.size() == 0, $sformatf("dropped placeholder %0d carries data", seq));
       end else begin
         codewords++;
-        check(data.size() == len, $sformatf("codeword %0d: %0d bytes, expected %0d", seq, data.size(), len));
+        check(data.size() == len, $sformatf(
+              "codeword %0d: %0d bytes, expected %0d", seq, data.size(), len));
         check(result[3:0] >= 1 || result[RES_FORCED], $sformatf("codeword %0d: no iteration", seq));
         check(result[3:0] <= 12, $sformatf("codeword %0d: %0d iterations", seq, result[3:0]));
         iterations += result[3:0];
@@ -128,9 +130,9 @@ package tb_dec_pkg;
       end
       text = "";
       foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
-      $fdisplay(fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %s", seq, tag[TAG_EMPTY], result[RES_DROPPED],
-                result[3:0], result[RES_CORR_LO+:15], result[RES_OK], result[RES_FORCED], data.size(),
-                text);
+      $fdisplay(fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %s", seq, tag[TAG_EMPTY],
+                result[RES_DROPPED], result[3:0], result[RES_CORR_LO+:15], result[RES_OK],
+                result[RES_FORCED], data.size(), text);
     endfunction
   endclass
 
@@ -159,7 +161,9 @@ package tb_dec_pkg;
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot read %s", path);
       gap = 0;
-      while ($fscanf(fd, "%s", kind) == 1) begin
+      while ($fscanf(
+          fd, "%s", kind
+      ) == 1) begin
         dec_item item;
         if (kind == "G") begin
           void'($fscanf(fd, "%d", a));
@@ -198,39 +202,44 @@ package tb_dec_pkg;
       credit = 0.0;
       foreach (items[n]) begin
         dec_item item = items[n];
-        repeat (item.gap) @(posedge vif.clk);
+        if (item.gap > 0) begin
+          @(negedge vif.clk);
+          vif.cw_valid = 0;
+          repeat (item.gap) @(negedge vif.clk);
+          credit = 0.0;
+        end
         board.expect_item(item);
         if (item.empty) begin
           @(negedge vif.clk);
           vif.cw_valid = 1;
-          vif.cw_sop = 1;
-          vif.cw_eop = 1;
+          vif.cw_sop   = 1;
+          vif.cw_eop   = 1;
           vif.cw_count = 0;
-          vif.cw_data = '0;
-          vif.cw_tag = item.tag;
-          @(negedge vif.clk);
-          vif.cw_valid = 0;
+          vif.cw_data  = '0;
+          vif.cw_tag   = item.tag;
           continue;
         end
         foreach (item.words[w]) begin
           // receiver pace: a word leaves once the line has carried its samples
+          @(negedge vif.clk);
+          credit += rate_bits;
           while (credit < item.counts[w]) begin
-            @(negedge vif.clk);
             vif.cw_valid = 0;
+            @(negedge vif.clk);
             credit += rate_bits;
           end
           credit -= item.counts[w];
           vif.cw_valid = 1;
-          vif.cw_sop = (w == 0);
-          vif.cw_eop = (w == item.words.size() - 1);
+          vif.cw_sop   = (w == 0);
+          vif.cw_eop   = (w == item.words.size() - 1);
           vif.cw_count = item.counts[w];
-          vif.cw_data = item.words[w];
-          vif.cw_tag = item.tag;
+          vif.cw_data  = item.words[w];
+          vif.cw_tag   = item.tag;
           if (first_in < 0) first_in = cycle;
         end
-        @(negedge vif.clk);
-        vif.cw_valid = 0;
       end
+      @(negedge vif.clk);
+      vif.cw_valid = 0;
     endtask
 
     task automatic sink();
@@ -268,11 +277,11 @@ package tb_dec_pkg;
 
     task automatic cfg_read(input logic [19:0] addr, output logic [31:0] data, output bit error);
       @(negedge vif.clk);
-      vif.cfg_req = 1;
+      vif.cfg_req   = 1;
       vif.cfg_write = 0;
-      vif.cfg_addr = addr;
+      vif.cfg_addr  = addr;
       do @(posedge vif.clk); while (!vif.cfg_ack);
-      data = vif.cfg_rdata;
+      data  = vif.cfg_rdata;
       error = vif.cfg_error;
       @(negedge vif.clk);
       vif.cfg_req = 0;
@@ -282,19 +291,24 @@ package tb_dec_pkg;
       logic [31:0] value;
       bit error;
       cfg_read(20'h010, value, error);
-      board.check(!error && value == board.codewords, $sformatf("CODEWORDS %0d, counted %0d", value, board.codewords));
+      board.check(!error && value == board.codewords, $sformatf(
+                  "CODEWORDS %0d, counted %0d", value, board.codewords));
       cfg_read(20'h014, value, error);
-      board.check(value == 32'(board.corrected), $sformatf("CORRECTED %0d, counted %0d", value, board.corrected));
+      board.check(value == 32'(board.corrected), $sformatf(
+                  "CORRECTED %0d, counted %0d", value, board.corrected));
       cfg_read(20'h018, value, error);
-      board.check(value == board.uncorrectable, $sformatf("UNCORRECTABLE %0d, counted %0d", value, board.uncorrectable));
+      board.check(value == board.uncorrectable, $sformatf(
+                  "UNCORRECTABLE %0d, counted %0d", value, board.uncorrectable));
       cfg_read(20'h01c, value, error);
       board.check(value == board.forced, $sformatf("FORCED %0d, counted %0d", value, board.forced));
       cfg_read(20'h020, value, error);
       board.check(value == board.lost, $sformatf("LOST %0d, counted %0d", value, board.lost));
       cfg_read(20'h024, value, error);
-      board.check(value == board.dropped, $sformatf("DROPPED %0d, counted %0d", value, board.dropped));
+      board.check(value == board.dropped, $sformatf("DROPPED %0d, counted %0d", value, board.dropped
+                  ));
       cfg_read(20'h028, value, error);
-      board.check(value == 32'(board.iterations), $sformatf("ITERATIONS %0d, counted %0d", value, board.iterations));
+      board.check(value == 32'(board.iterations), $sformatf(
+                  "ITERATIONS %0d, counted %0d", value, board.iterations));
       cfg_read(20'h0fc, value, error);
       board.check(error, "unmapped register answered without error");
     endtask
@@ -383,7 +397,7 @@ module tb_dec;
     repeat (5) @(posedge clk);
     dif.rst_n = 1;
     wait (dif.init_done);
-    busy = 0;
+    busy   = 0;
     layers = 0;
     stalls = 0;
     fork
@@ -401,13 +415,20 @@ module tb_dec;
     wait (env.board.outputs == env.items.size());
     repeat (10) @(posedge clk);
     env.check_registers();
-    $display("tb_dec: P=%0d, %0d items, %0d codewords, %0d dropped, %0d forced, %0d lost, %0d uncorrectable",
-             DEC_P, env.board.outputs, env.board.codewords, env.board.dropped, env.board.forced,
-             env.board.lost, env.board.uncorrectable);
+    $display(
+        "tb_dec: P=%0d, %0d items, %0d codewords, %0d dropped, %0d forced, %0d lost, %0d uncorrectable",
+        DEC_P, env.board.outputs, env.board.codewords, env.board.dropped, env.board.forced,
+        env.board.lost, env.board.uncorrectable);
     if (layers > 0)
-      $display("tb_dec: mean iterations %0.3f, engine busy %0d cycles, %0d layers, %0.1f cycles per iteration, %0d stall cycles, %0d cycles in all",
-               real'(env.board.iterations) / (env.board.codewords > 0 ? env.board.codewords : 1),
-               busy, layers, real'(busy) * 7.0 / real'(layers), stalls, env.cycle - env.first_in);
+      $display(
+          "tb_dec: mean iterations %0.3f, engine busy %0d cycles, %0d layers, %0.1f cycles per iteration, %0d stall cycles, %0d cycles in all",
+          real'(env.board.iterations) / (env.board.codewords > 0 ? env.board.codewords : 1),
+          busy,
+          layers,
+          real'(busy) * 7.0 / real'(layers),
+          stalls,
+          env.cycle - env.first_in
+      );
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);
     if (env.board.failed != 0) $fatal(1, "tb_dec failed");

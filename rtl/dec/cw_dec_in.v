@@ -1,0 +1,310 @@
+// Input buffer of four codewords, written at the receiver rate. Each arriving
+// codeword takes the next free slot and its samples are packed into 384-sample
+// block columns; information samples fill columns 0 upward, and the parity
+// samples start again at column 38, so the known zeros of a shortened codeword
+// are never written. A codeword that finds no free slot is dropped whole.
+module cw_dec_in (
+    clk,
+    rst_n,
+    in_enable,
+    usa_cw_valid,
+    usa_cw_data,
+    usa_cw_count,
+    usa_cw_sop,
+    usa_cw_eop,
+    usa_cw_tag,
+    load_start,
+    load_samples,
+    load_bound_col,
+    load_bound_fill,
+    in_ready,
+    in_used,
+    order_push,
+    order_kind,
+    order_tag,
+    in_force,
+    in_drop
+);
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_ldpc_table.vh"
+  `include "cw_dec_params.vh"
+
+  localparam Z = LDPC_Z;
+  localparam COLS = LDPC_COLS;
+  localparam COL_BITS = Z * CW_SAMPLE_W;
+  localparam WORD_BITS = CW_RX_W;
+  localparam WIDE_BITS = COL_BITS + WORD_BITS;
+  localparam [LDPC_COL_W-1:0] FIRST_PARITY_COL = LDPC_INFO_COLS;
+  localparam [DEC_POS_W:0] Z_WIDE = LDPC_Z;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_enable;
+  input wire usa_cw_valid;
+  input wire [CW_RX_W-1:0] usa_cw_data;
+  input wire [7:0] usa_cw_count;
+  input wire usa_cw_sop;
+  input wire usa_cw_eop;
+  input wire [CW_TAG_W-1:0] usa_cw_tag;
+  input wire load_start;
+  output wire [COLS*COL_BITS-1:0] load_samples;
+  output reg [LDPC_COL_W-1:0] load_bound_col;
+  output reg [DEC_POS_W-1:0] load_bound_fill;
+  output wire in_ready;
+  output reg [2:0] in_used;
+  output reg order_push;
+  output reg [DEC_KIND_W-1:0] order_kind;
+  output reg [CW_TAG_W-1:0] order_tag;
+  output reg in_force;
+  output reg in_drop;
+
+  // slot bookkeeping
+  reg [DEC_IN_PTR_W-1:0] in_wr_ptr;
+  reg [DEC_IN_PTR_W-1:0] in_rd_ptr;
+  reg [DEC_IN_SLOTS-1:0] in_complete;
+  reg [LDPC_COL_W-1:0] in_bound_col[0:DEC_IN_SLOTS-1];
+  reg [DEC_POS_W-1:0] in_bound_fill[0:DEC_IN_SLOTS-1];
+  reg in_dropping;
+
+  // accepted word, one cycle later
+  reg a_valid;
+  reg a_sop;
+  reg a_eop;
+  reg [CW_RX_W-1:0] a_data;
+  reg [7:0] a_count;
+  reg [CW_INFO_LEN_W-1:0] a_info_len;
+  reg [DEC_IN_PTR_W-1:0] a_slot;
+
+  // packing state
+  reg [COL_BITS-1:0] asm_buf;
+  reg [DEC_POS_W-1:0] asm_pos;
+  reg [LDPC_COL_W-1:0] asm_col;
+  reg [DEC_LEFT_W-1:0] asm_left;
+  reg asm_parity;
+
+  reg [DEC_POS_W-1:0] cur_pos;
+  reg [LDPC_COL_W-1:0] cur_col;
+  reg [DEC_LEFT_W-1:0] cur_left;
+  reg cur_parity;
+  reg [COL_BITS-1:0] cur_buf;
+  reg [7:0] take;
+  reg info_end;
+  reg [WORD_BITS-1:0] word_masked;
+  reg [WORD_BITS-1:0] word_taken;
+  reg [WIDE_BITS-1:0] wide;
+  reg [DEC_POS_W:0] fill_sum;
+  reg full;
+  reg [COL_BITS-1:0] rest;
+  reg [DEC_POS_W-1:0] pos_after;
+  reg [LDPC_COL_W-1:0] col_after;
+  reg first_write;
+  reg second_write;
+  reg [LDPC_COL_W-1:0] second_col;
+  reg asm_bound_valid;
+  reg [LDPC_COL_W-1:0] asm_bound_col;
+  reg [DEC_POS_W-1:0] asm_bound_fill;
+  reg [COL_BITS-1:0] next_buf;
+  reg [DEC_POS_W-1:0] next_pos;
+  reg [LDPC_COL_W-1:0] next_col;
+  reg [DEC_LEFT_W-1:0] next_left;
+  reg next_parity;
+
+  wire word_in = in_enable && usa_cw_valid;
+  wire word_empty = usa_cw_tag[CW_TAG_EMPTY];
+  wire [2:0] used_now = in_used - (load_start ? 3'd1 : 3'd0);
+  wire slot_free = (used_now != DEC_IN_SLOTS[2:0]);
+  wire accept_sop = word_in && usa_cw_sop && !word_empty && slot_free;
+  wire accept_word = word_in && !word_empty && (usa_cw_sop ? slot_free : !in_dropping);
+
+  assign in_ready = in_complete[in_rd_ptr];
+
+  // arrivals: slot, order entry, forced stop and drop
+  always @(posedge clk or negedge rst_n) begin : p_arrive
+    integer s;
+    if (!rst_n) begin
+      in_wr_ptr   <= {DEC_IN_PTR_W{1'b0}};
+      in_rd_ptr   <= {DEC_IN_PTR_W{1'b0}};
+      in_used     <= 3'd0;
+      in_dropping <= 1'b0;
+      order_push  <= 1'b0;
+      order_kind  <= DEC_KIND_CODEWORD;
+      order_tag   <= {CW_TAG_W{1'b0}};
+      in_force    <= 1'b0;
+      in_drop     <= 1'b0;
+      for (s = 0; s < DEC_IN_SLOTS; s = s + 1) begin
+        in_bound_col[s]  <= {LDPC_COL_W{1'b0}};
+        in_bound_fill[s] <= {DEC_POS_W{1'b0}};
+      end
+      load_bound_col  <= {LDPC_COL_W{1'b0}};
+      load_bound_fill <= {DEC_POS_W{1'b0}};
+    end else begin
+      order_push <= word_in && usa_cw_sop;
+      order_tag  <= usa_cw_tag;
+      in_force   <= accept_sop && (in_used == DEC_IN_SLOTS[2:0] - 3'd1);
+      in_drop    <= word_in && usa_cw_sop && !word_empty && !slot_free;
+      if (word_empty) begin
+        order_kind <= DEC_KIND_EMPTY;
+      end else if (slot_free) begin
+        order_kind <= DEC_KIND_CODEWORD;
+      end else begin
+        order_kind <= DEC_KIND_DROPPED;
+      end
+
+      if (word_in && usa_cw_sop && !word_empty) begin
+        in_dropping <= !slot_free && !usa_cw_eop;
+      end else if (word_in && usa_cw_eop) begin
+        in_dropping <= 1'b0;
+      end
+
+      if (accept_sop) begin
+        in_wr_ptr <= in_wr_ptr + 1'b1;
+      end
+      in_used <= in_used + (accept_sop ? 3'd1 : 3'd0) - (load_start ? 3'd1 : 3'd0);
+      if (load_start) begin
+        in_rd_ptr       <= in_rd_ptr + 1'b1;
+        load_bound_col  <= in_bound_col[in_rd_ptr];
+        load_bound_fill <= in_bound_fill[in_rd_ptr];
+      end
+      if (asm_bound_valid) begin
+        in_bound_col[a_slot]  <= asm_bound_col;
+        in_bound_fill[a_slot] <= asm_bound_fill;
+      end
+    end
+  end
+
+  // completion flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_complete <= {DEC_IN_SLOTS{1'b0}};
+    end else begin
+      if (accept_sop) begin
+        in_complete[in_wr_ptr] <= 1'b0;
+      end
+      if (a_valid && a_eop) begin
+        in_complete[a_slot] <= 1'b1;
+      end
+      if (load_start) begin
+        in_complete[in_rd_ptr] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+      a_slot  <= {DEC_IN_PTR_W{1'b0}};
+    end else begin
+      a_valid <= accept_word;
+      if (accept_sop) begin
+        a_slot <= in_wr_ptr;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept_word) begin
+      a_sop      <= usa_cw_sop;
+      a_eop      <= usa_cw_eop;
+      a_data     <= usa_cw_data;
+      a_count    <= usa_cw_count;
+      a_info_len <= usa_cw_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // packing into block columns
+
+
+  always @(*) begin : p_pack
+    integer n;
+    cur_pos = a_sop ? {DEC_POS_W{1'b0}} : asm_pos;
+    cur_col = a_sop ? {LDPC_COL_W{1'b0}} : asm_col;
+    cur_left = a_sop ? {a_info_len, 3'b000} : asm_left;
+    cur_parity = a_sop ? 1'b0 : asm_parity;
+    cur_buf = a_sop ? {COL_BITS{1'b0}} : asm_buf;
+
+    // samples of this word that are still information
+    info_end = !cur_parity && ({6'd0, a_count} >= cur_left);
+    take = cur_parity ? a_count : info_end ? cur_left[7:0] : a_count;
+    for (n = 0; n < CW_RX_SAMPLES; n = n + 1) begin
+      word_masked[n*CW_SAMPLE_W+:CW_SAMPLE_W] = (n < a_count) ? a_data[n*CW_SAMPLE_W+:CW_SAMPLE_W]
+          : {CW_SAMPLE_W{1'b0}};
+      word_taken[n*CW_SAMPLE_W+:CW_SAMPLE_W] = (n < take) ? a_data[n*CW_SAMPLE_W+:CW_SAMPLE_W]
+          : {CW_SAMPLE_W{1'b0}};
+    end
+
+    // place them behind the samples already held
+    wide = {{WORD_BITS{1'b0}}, cur_buf} | ({{COL_BITS{1'b0}}, word_taken} << (cur_pos * CW_SAMPLE_W));
+    fill_sum = {1'b0, cur_pos} + {2'b00, take};
+    full = (fill_sum >= Z_WIDE);
+    first_write = a_valid && full;
+    rest = full ? {{(COL_BITS - WORD_BITS) {1'b0}}, wide[WIDE_BITS-1:COL_BITS]} : wide[COL_BITS-1:0];
+    pos_after = full ? fill_sum[DEC_POS_W-1:0] - Z_WIDE[DEC_POS_W-1:0] : fill_sum[DEC_POS_W-1:0];
+    col_after = full ? cur_col + 1'b1 : cur_col;
+
+    // end of the information: flush a partial column, parity starts at column 38
+    second_write = a_valid && info_end && (pos_after != {DEC_POS_W{1'b0}});
+    second_col = col_after;
+    asm_bound_valid = a_valid && info_end;
+    asm_bound_col = col_after;
+    asm_bound_fill = pos_after;
+    if (info_end) begin
+      next_buf = {{(COL_BITS - WORD_BITS) {1'b0}}, word_masked >> ({1'b0, take} * CW_SAMPLE_W)};
+      next_pos = {1'b0, a_count - take};
+      next_col = FIRST_PARITY_COL;
+      next_left = {DEC_LEFT_W{1'b0}};
+      next_parity = 1'b1;
+    end else begin
+      next_buf = rest;
+      next_pos = pos_after;
+      next_col = col_after;
+      next_left = cur_left - {6'd0, take};
+      next_parity = cur_parity;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_pos    <= {DEC_POS_W{1'b0}};
+      asm_col    <= {LDPC_COL_W{1'b0}};
+      asm_left   <= {DEC_LEFT_W{1'b0}};
+      asm_parity <= 1'b0;
+    end else if (a_valid) begin
+      asm_pos    <= next_pos;
+      asm_col    <= next_col;
+      asm_left   <= next_left;
+      asm_parity <= next_parity;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_valid) begin
+      asm_buf <= next_buf;
+    end
+  end
+
+  // one RAM per block column, one word per slot
+  genvar gc;
+  generate
+    for (gc = 0; gc < COLS; gc = gc + 1) begin : g_col
+      wire col_first = first_write && (cur_col == gc);
+      wire col_second = second_write && (second_col == gc);
+
+      cw_ram_1r1w #(
+          .WIDTH(COL_BITS),
+          .DEPTH(DEC_IN_SLOTS)
+      ) u_col (
+          .clk      (clk),
+          .ram_read (load_start),
+          .ram_raddr(in_rd_ptr),
+          .ram_rdata(load_samples[gc*COL_BITS+:COL_BITS]),
+          .ram_write(col_first || col_second),
+          .ram_waddr(a_slot),
+          .ram_wdata(col_first ? wide[COL_BITS-1:0] : rest)
+      );
+    end
+  endgenerate
+
+endmodule
