@@ -188,7 +188,13 @@ if the source had a cycle with neither a frame offered nor backlog between the
 previous frame and the next one. Random traffic almost never leaves exactly
 one lane at the end of a frame, so one directed run (``+end_fill``) uses empty
 maps, no messages and a constant backlog, and sizes the last frame of each TC
-frame to leave one lane, which must become the idle end filler.
+frame to leave one lane, which must become the idle end filler. Two more runs
+of the same kind (``+end_lanes=2`` and ``+end_lanes=3``) leave two and three
+lanes, so the next frame must be cut after one or two payload lanes (8 or 16
+bytes) in every TC frame and resume in the next one. Maps of exactly
+``2 x ALLOC_COUNT`` structures are also rare in random traffic, so two runs
+(``+full_maps``, at the default and the smallest build) send only maps of
+that size.
 
 ``tb_dsf_phy`` sends coded frames with random bytes, either with random gaps or
 paced at one codeword per 124 cycles, against a regular 625-in-720 ready
@@ -221,7 +227,7 @@ frame is out and changes it then, which also makes the builder wait for a
 late map.
 
 Not covered yet: a change of ``dsf_crypt_enable`` during a run (each run holds
-it constant) and maps over the capacity (only asserted). The scoreboard checks that
+it constant) and maps over the capacity, which are only asserted against. The scoreboard checks that
 ``msg_count`` does not exceed the messages offered, but not that it equals
 ``msg_ds_count`` in the cycle the header was built.
 

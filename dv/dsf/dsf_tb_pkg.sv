@@ -108,6 +108,7 @@ package dsf_tb_pkg;
     int idle_items;
     int end_fills;
     int resumes_inside_beat;
+    int short_cuts[4];
     longint idle_bytes;
 
     // the frame being carried over a TC frame boundary
@@ -296,6 +297,7 @@ package dsf_tb_pkg;
             open_frame = frame;
             open_offset += expected_length;
             fragments++;
+            if (expected_length < 32) short_cuts[expected_length/8]++;
           end
         end
       end

@@ -104,20 +104,30 @@ module tb_dsf_build;
   endfunction
 
   // Directed end of partition: with empty maps, no messages and a constant
-  // backlog the lane position is known, so the last frame of each TC frame
-  // is sized to leave exactly one lane for the idle end filler.
+  // backlog the lane position is known, so the frames of each TC frame are
+  // sized to leave exactly end_lanes lanes. One lane must become the idle end
+  // filler. With two or three lanes left the next frame is cut after one or
+  // two payload lanes, and its rest opens the next payload partition.
   bit end_fill;
+  int end_lanes;
 
   function automatic void plan_end_fill_frames();
+    int carry = 0;
     for (int frame_number = 0; frame_number < tc_frames_wanted; frame_number++) begin
-      int left = TC_LANES - 1;
-      while (left > 1) begin
+      int left = TC_LANES - 1 - carry;
+      carry = 0;
+      while (left > end_lanes) begin
         dsf_frame_item frame = new_frame();
         if (left - 1 - (int'(frame.length) + 7) / 8 < 1210) begin
-          frame.length = (left - 2 <= 1200) ? 8 * (left - 2) : 4800;
+          frame.length = (left - end_lanes - 1 <= 1200) ? 8 * (left - end_lanes - 1) : 4800;
           frame.post_randomize();
         end
         left -= 1 + (int'(frame.length) + 7) / 8;
+        pending.push_back(frame);
+      end
+      if (end_lanes > 1) begin
+        dsf_frame_item frame = new_frame();
+        carry = 1 + (int'(frame.length) - 8 * (end_lanes - 1) + 7) / 8;
         pending.push_back(frame);
       end
     end
@@ -195,6 +205,7 @@ module tb_dsf_build;
   int map_beat;
   int map_frame;
   bit map_switch;
+  bit full_maps;
   bit key_switches;
   int switches_done;
 
@@ -215,6 +226,10 @@ module tb_dsf_build;
         map_now.capacity = 2 * ALLOC_COUNT;
         if (end_fill) map_now.entries = new[0];
         else if (!map_now.randomize()) $fatal(1, "map randomize failed");
+        if (full_maps) begin
+          map_now.size = map_now.capacity;
+          map_now.post_randomize();
+        end
         map_frame = map_count;
         map_count++;
         map_beat   = 0;
@@ -357,9 +372,14 @@ module tb_dsf_build;
         "idle statistic %0d bytes, parsed %0d", idle_lanes_issued * 8, scoreboard.idle_bytes));
     $display("%0d frames sent whole or in fragments, %0d idle bytes", scoreboard.frames_done,
              scoreboard.idle_bytes);
-    if (end_fill) begin
+    if (end_fill && end_lanes == 1) begin
       scoreboard.check(scoreboard.end_fills == tc_frames_wanted, $sformatf(
                        "%0d end fillers in %0d frames", scoreboard.end_fills, tc_frames_wanted));
+    end
+    if (end_fill && end_lanes > 1) begin
+      scoreboard.check(scoreboard.short_cuts[end_lanes-1] == tc_frames_wanted, $sformatf(
+                       "%0d cuts after %0d lanes in %0d frames", scoreboard.short_cuts[end_lanes-1],
+                       end_lanes - 1, tc_frames_wanted));
     end
     $display("%0d key slot switches, %0d fragments, %0d resumed inside a beat, %0d end fillers",
              switches_done, scoreboard.fragments, scoreboard.resumes_inside_beat,
@@ -379,6 +399,8 @@ module tb_dsf_build;
     block_key = new[TC_WORDS * 2];
     if (!$value$plusargs("frames=%d", tc_frames_wanted)) tc_frames_wanted = 3;
     end_fill = $test$plusargs("end_fill");
+    full_maps = $test$plusargs("full_maps");
+    if (!$value$plusargs("end_lanes=%d", end_lanes)) end_lanes = 1;
     if (end_fill) plan_end_fill_frames();
     if (!$value$plusargs("crypt=%d", crypt_setting)) crypt_setting = 1;
     dsf_crypt_enable = crypt_setting != 0;
