@@ -114,6 +114,12 @@ RAM. The datapath reads the port tables at most every other cycle, since a
 one-beat frame costs ingress an extra cycle, and the engine's tables in fixed
 phases.
 
+The drop and length-error counters are read-modify-write pipelines in RAM. A
+one-beat runt straight after the last beat of another frame of the same port
+ID counts twice in consecutive cycles, so the second read misses the first
+write. The counter forwards the value it wrote in the previous cycle for that
+case.
+
 Measured results
 ----------------
 

@@ -469,6 +469,16 @@ module tb_dsq;
       runt = fixed_frame(14, 1);
       send(runt);
     end
+    // A two-beat runt and a one-beat runt back to back count two length
+    // errors of one port ID in consecutive cycles.
+    source.idle_pct = 0;
+    for (int i = 0; i < 20; i++) begin
+      dsq_frame runt = fixed_frame(16, $urandom_range(33, 63));
+      send(runt);
+      runt = fixed_frame(16, $urandom_range(1, 32));
+      send(runt);
+    end
+
     // back-to-back one-beat frames while registers are read: the reads must
     // still find free table slots
     begin
@@ -502,6 +512,7 @@ module tb_dsq;
     port_onu[13] = onu_of(13);
     port_onu[14] = onu_of(14);
     port_onu[15] = onu_of(15);
+    port_onu[16] = onu_of(16);
     check_counters();
   endtask
 
