@@ -234,4 +234,5 @@ it constant) and maps over the capacity, which are only asserted against. The sc
 The bound checker ``cw_dsf_checker.sv`` asserts the stream rules on
 ``dsf_tc``, ``enc`` and ``ser``, ``ser_valid`` whenever ``ser_ready`` is high
 after the first word, map length, the ``dsq_ds_last`` rule, TC frame length,
-an empty lane packer at frame end and the gearbox bound.
+an empty lane packer at frame end, the gearbox bound and that a PSBd never
+enters the gearbox while the previous one is still marked there.

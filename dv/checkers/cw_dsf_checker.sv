@@ -110,7 +110,8 @@ module cw_dsf_phy_checker (
     input logic [  5:0] dsf_gear_count,
     input logic         dsf_accept_s1,
     input logic         dsf_chunk_psbd_s1,
-    input logic [  5:0] dsf_fill_s1
+    input logic [  5:0] dsf_fill_s1,
+    input logic         dsf_mark_valid
 );
 
   cw_stream_checker #(
@@ -168,6 +169,13 @@ module cw_dsf_phy_checker (
       psbd_at_byte_20 <= psbd_at_byte_20 + 1;
   end
 
+  // The gearbox follows one PSBd marker at a time, so the previous frame's
+  // first byte must have left the gearbox before the next PSBd enters.
+  one_marker_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsf_accept_s1 && dsf_chunk_psbd_s1 |-> !dsf_mark_valid)
+  else $error("PSBd entered the gearbox while the previous one was still marked");
+
   psbd_at_gear_byte_20 :
   cover property (@(posedge clk) disable iff (!rst_n)
       dsf_accept_s1 && dsf_chunk_psbd_s1 && dsf_fill_s1 == 6'd20);
@@ -221,5 +229,6 @@ bind cw_dsf_phy cw_dsf_phy_checker u_dsf_phy_checker (
     .dsf_gear_count   (dsf_gear_count),
     .dsf_accept_s1    (dsf_accept_s1),
     .dsf_chunk_psbd_s1(dsf_chunk_psbd_s1),
-    .dsf_fill_s1      (dsf_fill_s1)
+    .dsf_fill_s1      (dsf_fill_s1),
+    .dsf_mark_valid   (dsf_mark_valid)
 );
