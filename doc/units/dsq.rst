@@ -132,7 +132,9 @@ Measurement                          Result
 Ingress, 64-byte frames              0.502 beats per cycle, 46.25 Gb/s
 Ingress, 65-byte frames              0.751 beats per cycle, 46.84 Gb/s
 Ingress, random 64 to 9,600 bytes    0.997 beats per cycle, 91.48 Gb/s
-Egress, 64-byte frames               0.25 decisions per cycle, 46.08 Gb/s
+Egress, 64-byte frames               one decision per 4 cycles in steady
+                                     state (0.249 per cycle over the whole
+                                     drain), 46.08 Gb/s
 Egress, 1,500-byte frames            0.978 beats per cycle, 90.00 Gb/s
 Egress, random 64 to 9,600 bytes     0.994 beats per cycle, 91.30 Gb/s
 ONU shares, quanta 1:2:3:4           0.0997, 0.1990, 0.2997, 0.4016
