@@ -378,8 +378,11 @@ module tb_dsf_build;
     end
     if (end_fill && end_lanes > 1) begin
       scoreboard.check(scoreboard.short_cuts[end_lanes-1] == tc_frames_wanted, $sformatf(
-                       "%0d cuts after %0d lanes in %0d frames", scoreboard.short_cuts[end_lanes-1],
-                       end_lanes - 1, tc_frames_wanted));
+                       "%0d cuts after %0d lanes in %0d frames",
+                       scoreboard.short_cuts[end_lanes-1],
+                       end_lanes - 1,
+                       tc_frames_wanted
+                       ));
     end
     $display("%0d key slot switches, %0d fragments, %0d resumed inside a beat, %0d end fillers",
              switches_done, scoreboard.fragments, scoreboard.resumes_inside_beat,
@@ -398,7 +401,7 @@ module tb_dsf_build;
     block_onu = new[TC_WORDS * 2];
     block_key = new[TC_WORDS * 2];
     if (!$value$plusargs("frames=%d", tc_frames_wanted)) tc_frames_wanted = 3;
-    end_fill = $test$plusargs("end_fill");
+    end_fill  = $test$plusargs("end_fill");
     full_maps = $test$plusargs("full_maps");
     if (!$value$plusargs("end_lanes=%d", end_lanes)) end_lanes = 1;
     if (end_fill) plan_end_fill_frames();
