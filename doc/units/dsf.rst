@@ -36,8 +36,8 @@ Payload            The lanes of one ``dsq_ds`` beat that belong to the item,
 The format stage adds HECs, puts 8-byte structures into line order (first byte
 in bus byte 0), rotates a beat that resumes at lane 1 to 3 down to lane 0,
 zeroes the padding of a frame's last lane and clears unused lanes. The lane
-packer (``cw_dsf_pack``) then keeps up to three left-over lanes and writes a 32-byte word
-whenever it has four. The TC frame is a whole number of words, so the packer
+packer (``cw_dsf_pack``) then keeps up to three left-over lanes and writes a
+32-byte word whenever it has four. The TC frame is a whole number of words, so the packer
 is empty at every frame end, and the checker asserts this.
 
 The issue stage only sends a chunk when the output FIFO (four words) has room
@@ -124,8 +124,9 @@ The PHY stage has three steps: scramble, gearbox and output FIFO.
 Each coded word is scrambled as it is taken. The LFSR advances by 256 or 128
 bits in one step (a full word or a codeword's 16-byte last word), and it is
 loaded with ``{frame, 7'h7f}`` on a frame's first word. The keystream for a
-whole word is an XOR network over the 58 register bits. The same step also builds the 34-byte PSBd from ``enc_frame`` and the
-PON_ID and PROFILE registers.
+whole word is an XOR network over the 58 register bits. The same step also
+builds the 34-byte PSBd from ``enc_frame`` and the PON_ID and PROFILE
+registers.
 
 The gearbox holds up to 52 bytes. In each cycle it writes a 20-byte word to
 the FIFO if it has one and the FIFO has room, and it takes a new piece at the
@@ -227,9 +228,9 @@ frame is out and changes it then, which also makes the builder wait for a
 late map.
 
 Not covered yet: a change of ``dsf_crypt_enable`` during a run (each run holds
-it constant) and maps over the capacity, which are only asserted against. The scoreboard checks that
-``msg_count`` does not exceed the messages offered, but not that it equals
-``msg_ds_count`` in the cycle the header was built.
+it constant) and maps over the capacity, which are only asserted against. The
+scoreboard checks that ``msg_count`` does not exceed the messages offered, but
+not that it equals ``msg_ds_count`` in the cycle the header was built.
 
 The bound checker ``cw_dsf_checker.sv`` asserts the stream rules on
 ``dsf_tc``, ``enc`` and ``ser``, ``ser_valid`` whenever ``ser_ready`` is high

@@ -2,8 +2,8 @@
 // is complete. The issue stage walks the header, the map, the messages and the
 // encapsulated frames as chunks of up to four 8-byte lanes, one per cycle, the
 // next stage formats them (HECs, map read data, lane rotation and padding) and
-// the lane packer (cw_dsf_pack) joins them into 32-byte words. We issue only against credit in
-// the output FIFO, so nothing behind the issue stage ever stalls.
+// the lane packer (cw_dsf_pack) joins them into 32-byte words. We issue only
+// against credit in the output FIFO, so nothing behind the issue stage stalls.
 module cw_dsf_build #(
     parameter ONU_COUNT   = 128,
     parameter ALLOC_COUNT = 1024
