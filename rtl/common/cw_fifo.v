@@ -16,7 +16,7 @@ module cw_fifo #(
     output reg  [COUNT_W-1:0] fifo_count
 );
 
-  localparam [COUNT_W-1:0] FIFO_FULL = DEPTH;
+  localparam [COUNT_W-1:0] FIFO_FULL = DEPTH[COUNT_W-1:0];
   localparam [PTR_W-1:0] FIFO_LAST = DEPTH[PTR_W-1:0] - 1'b1;
 
   reg [WIDTH-1:0] fifo_mem[0:DEPTH-1];

@@ -18,7 +18,7 @@ module cw_fifo_ram #(
     output wire [COUNT_W-1:0] fifo_count
 );
 
-  localparam [COUNT_W-1:0] RAM_FULL = DEPTH;
+  localparam [COUNT_W-1:0] RAM_FULL = DEPTH[COUNT_W-1:0];
   localparam [PTR_W-1:0] RAM_LAST = DEPTH[PTR_W-1:0] - 1'b1;
 
   reg  [  PTR_W-1:0] fifo_wr_ptr;
