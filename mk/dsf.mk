@@ -66,3 +66,4 @@ target-dsf:
 	$(call dsf_sim,build_long_large,tb_dsf_build,13,+frames=8 -GONU_COUNT=256 -GALLOC_COUNT=2048)
 	$(call dsf_sim,phy_long_bursty,tb_dsf_phy,11,+frames=8 +ready=1 +source=1)
 	$(call dsf_sim,phy_long_regular,tb_dsf_phy,12,+frames=8 +ready=0 +source=1)
+	$(call dsf_sim,phy_long_short_frames,tb_dsf_phy,13,+frames=3000 +ready=2 +source=0 +short_frames)
