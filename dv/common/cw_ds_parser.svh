@@ -58,6 +58,7 @@ class cw_ds_parser;
   longint unsigned payload_bytes_frame;
   longint unsigned idle_bytes_frame;
   int unsigned frames_delivered;
+  int unsigned messages;
 
   function new(string parser_name, cw_onu parser_owner);
     name = parser_name;
@@ -215,6 +216,7 @@ class cw_ds_parser;
     if (cw_index != CW_TC_FULL_CWS + 1 || tc_fill != CW_TC_FRAME_BYTES)
       error($sformatf("frame %0d ended with %0d codewords", frame_counter, cw_index));
     frames_seen++;
+    messages += msg_count;
     payload_bytes_frame = 0;
     idle_bytes_frame = 0;
     offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;

@@ -319,6 +319,9 @@ class cw_env;
     foreach (onus[i]) begin
       check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
       check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
+      check(onus[i].parser.messages == 0,
+            $sformatf("%0d downstream messages with the message engine closed",
+                      onus[i].parser.messages));
     end
     $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
              onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,

@@ -21,7 +21,9 @@ def word_hex(samples):
     return "".join("%x" % v for v in padded[::-1])
 
 
-def pick_length(rng, lengths):
+def pick_length(rng, lengths, index):
+    if lengths == "captail":
+        return ldpc.K_BYTES if index % 2 == 0 else TAIL_MIN_INFO
     if lengths == "full":
         return ldpc.K_BYTES
     if lengths == "tail":
@@ -41,7 +43,7 @@ def generate(args):
     lines = []
     seq = 0
     burst_left = 0
-    for _ in range(args.codewords):
+    for index in range(args.codewords):
         if burst_left == 0:
             burst_left = int(rng.integers(1, 4))
             if args.gap:
@@ -51,7 +53,7 @@ def generate(args):
                 records.append(("E", seq))
                 seq += 1
         burst_left -= 1
-        k_bytes = pick_length(rng, args.lengths)
+        k_bytes = pick_length(rng, args.lengths, index)
         info = rng.integers(0, 256, size=(1, k_bytes), dtype=np.uint8)
         line = ldpc.encode(info, k_bytes)[0]
         bits = ldpc.bytes_to_bits(line)
@@ -180,7 +182,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--channel", choices=["hard", "soft"], default="hard")
     parser.add_argument("--ber", type=float, default=1e-2)
-    parser.add_argument("--lengths", choices=["full", "mixed", "tail"], default="mixed")
+    parser.add_argument("--lengths", choices=["full", "mixed", "tail", "captail"], default="mixed")
     parser.add_argument("--empty", type=float, default=0.0)
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--expect", choices=["ber", "nodrop", "none"], default="ber")

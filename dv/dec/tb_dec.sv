@@ -366,6 +366,8 @@ module tb_dec;
     longint busy;
     longint layers;
     longint stalls;
+    longint force_at;
+    longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
     if (!$value$plusargs("out=%s", out)) $fatal(1, "no +out");
@@ -400,6 +402,8 @@ module tb_dec;
     busy   = 0;
     layers = 0;
     stalls = 0;
+    force_at = -1;
+    force_worst = 0;
     fork
       env.sink();
       env.backpressure();
@@ -409,6 +413,12 @@ module tb_dec;
         if (|u_dut.u_core.slot_active) busy++;
         if (u_dut.u_core.core_layer_done) layers++;
         if (u_dut.u_core.core_stall) stalls++;
+        // forced stop to the input slot it frees
+        if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
+        if (u_dut.load_start && force_at >= 0) begin
+          if (env.cycle - force_at > force_worst) force_worst = env.cycle - force_at;
+          force_at = -1;
+        end
       end
     join_none
     env.drive();
@@ -429,6 +439,7 @@ module tb_dec;
           stalls,
           env.cycle - env.first_in
       );
+    $display("tb_dec: longest forced stop to a free input slot %0d cycles", force_worst);
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);
     if (env.board.failed != 0) $fatal(1, "tb_dec failed");

@@ -184,6 +184,7 @@ module tb_usa;
   usa_window current;
   int word_index;
   int word_count;
+  int stray_words = 0;
 
   function automatic longint due(usa_window w, int index);
     if (w.burst.fast) return w.open_cycle + index;
@@ -198,13 +199,21 @@ module tb_usa;
       current = line.pop_front();
       word_index = 0;
       word_count = current.line_bits / 160;
+      if (!current.burst.stray_start) word_count = model.delivered(current);
     end
     if (current != null && due(current, word_index) <= cycle + 1) begin
       rx_valid <= 1'b1;
-      rx_start <= (word_index == 0);
+      rx_start <= (word_index == 0) ||
+          (current.burst.stray_start && word_index == current.burst.cut_words);
       rx_data  <= model.word(current, word_index);
       word_index++;
       if (word_index == word_count) current = null;
+    end else if (current == null && stray_words > 0) begin
+      // words of a window that was never commanded
+      rx_valid <= 1'b1;
+      rx_start <= 1'b1;
+      rx_data  <= {20{$urandom}};
+      stray_words--;
     end
   end
 
@@ -342,13 +351,13 @@ module tb_usa;
     window_start = next_unit + gap_units;
     if (b.kind == KIND_QUIET) begin
       b.onu = 8'hff;
-      b.frame = int'(window_start / UNITS_PER_FRAME);
+      b.frame = settings.frame_base + int'(window_start / UNITS_PER_FRAME);
       b.start = int'(window_start % UNITS_PER_FRAME);
       next_unit = window_start + b.length;
     end else begin
       head = settings.margin + delim_units(b.rate);
       start = window_start + head;
-      b.frame = int'(start / UNITS_PER_FRAME);
+      b.frame = settings.frame_base + int'(start / UNITS_PER_FRAME);
       b.start = int'(start % UNITS_PER_FRAME);
       next_unit = window_start + head + ceil_div(b.length, b.rate ? 5 : 2) + settings.allowance;
     end
@@ -411,6 +420,7 @@ module tb_usa;
     check_register('h18, model.missing, {phase, " MISSING"});
     check_register('h1c, model.discovery, {phase, " DISCOVERY"});
     check_register('h20, model.short_lead, {phase, " SHORT_LEAD"});
+    check_register('h24, model.cut_short, {phase, " CUT_SHORT"});
   endtask
 
   task automatic write_settings();
@@ -433,7 +443,7 @@ module tb_usa;
   // start the time base: frame 0 begins in the cycle after this call
   task automatic start_time_base();
     dsf_sync <= 1'b1;
-    dsf_sync_frame <= '0;
+    dsf_sync_frame <= 51'(settings.frame_base);
     @(posedge clk);
     t0 = cycle;
     dsf_sync <= 1'b0;

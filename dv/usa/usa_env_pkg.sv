@@ -27,6 +27,8 @@ package usa_env_pkg;
     int mismatch = 8;
     int teqd = 0;
     int ber_per_10k = 100;
+    // upstream frame number at the time base's first sync
+    int frame_base = 0;
   endclass
 
   function automatic int bits_per_unit(bit rate);
@@ -121,6 +123,10 @@ package usa_env_pkg;
     int delim_errors = 0;
     bit clean_delimiter = 0;
     int preamble_bytes = 12;
+    // the receiver ends the window after this many words (0: all of them)
+    int cut_words = 0;
+    // instead, it raises rx_start with no command at word cut_words and goes on
+    bit stray_start = 0;
     byte coded[];
     usa_response responses[$];
 
@@ -194,6 +200,7 @@ package usa_env_pkg;
     int missing;
     int discovery;
     int short_lead;
+    int cut_short;
 
     function new(usa_settings settings);
       this.settings = settings;
@@ -228,7 +235,16 @@ package usa_env_pkg;
     endfunction
 
     function longint open_cycle(usa_window w, longint t0);
-      return t0 + longint'(w.frame + settings.teqd) * FRAME_CYCLES + (longint'(w.start) * 72) / 125;
+      return t0 + longint'(w.frame - settings.frame_base + settings.teqd) * FRAME_CYCLES +
+          (longint'(w.start) * 72) / 125;
+    endfunction
+
+    // receiver words that reach the block inside the window
+    function int delivered(usa_window w);
+      int words;
+      words = w.line_bits / WORD_SAMPLES;
+      if (w.burst.cut_words > 0 && w.burst.cut_words < words) return w.burst.cut_words;
+      return words;
     endfunction
 
     // place preamble, delimiter and scrambled data at a bit position
@@ -314,34 +330,61 @@ package usa_env_pkg;
       return value;
     endfunction
 
-    // the codewords that the burst at a delimiter position must give
+    // the codewords that the burst at a delimiter position must give; a window
+    // cut short after `words` words closes the open codeword with a word of
+    // zero samples, or ends the burst with an empty token at a codeword edge
     function void cut(usa_window w, int position, byte coded[], int seq, int onu, int status,
-                      bit [15:0] offset, bit [7:0] onu_field, ref usa_codeword items[$]);
+                      bit [15:0] offset, bit [7:0] onu_field, int words, ref usa_codeword items[$]);
       int at;
       int left;
+      int out_word;
+      int end_word;
       bit first;
       at = 0;
       left = coded.size();
       first = 1'b1;
+      out_word = 0;
+      end_word = (position + 63) / WORD_SAMPLES;
       while (left > 0) begin
         usa_codeword item;
         int cw;
+        int cw_words;
+        int receiver;
+        int kept;
         item = new();
         cw = (left > CW_BYTES) ? CW_BYTES : left;
+        cw_words = ceil_div(cw * 8, WORD_SAMPLES);
+        receiver = end_word + 1 + out_word;
+        if (receiver >= words) begin
+          item.tag = item.make_tag(seq, onu_field, first, 1'b1, 1'b1, 0, STATUS_MISSING, offset);
+          item.samples = 0;
+          items.push_back(item);
+          return;
+        end
+        kept = (receiver + cw_words > words) ? words - receiver : cw_words;
         item.tag = item.make_tag(seq, onu_field, first, left <= CW_BYTES, 1'b0, cw - PARITY_BYTES,
                                  status, offset);
-        item.samples = cw * 8;
+        item.samples = (kept < cw_words) ? WORD_SAMPLES * kept +
+            ((cw * 8 - WORD_SAMPLES * kept > WORD_SAMPLES) ? WORD_SAMPLES :
+             cw * 8 - WORD_SAMPLES * kept) : cw * 8;
         item.hard = new[item.samples];
         item.rel = new[item.samples];
         for (int n = 0; n < item.samples; n++) begin
           int line;
           line = position + 64 + at * 8 + n;
-          item.hard[n] = coded[at+n/8][7-n%8] ^ w.error[line];
-          item.rel[n] = w.rel[line];
+          if (n < WORD_SAMPLES * kept) begin
+            item.hard[n] = coded[at+n/8][7-n%8] ^ w.error[line];
+            item.rel[n] = w.rel[line];
+          end else begin
+            item.hard[n] = 1'b0;
+            item.rel[n] = 3'd0;
+          end
         end
         items.push_back(item);
+        if (kept < cw_words) return;
         at += cw;
         left -= cw;
+        out_word += cw_words;
         first = 1'b0;
       end
     endfunction
@@ -369,7 +412,10 @@ package usa_env_pkg;
     function void expect_window(usa_window w, ref usa_codeword items[$], ref int drift_onu[$],
                                 ref int drift_offset[$]);
       usa_burst b;
+      int words;
       b = w.burst;
+      words = delivered(w);
+      if (words < w.line_bits / WORD_SAMPLES) cut_short++;
       if (w.quiet) begin
         int resume_word;
         int resume_index;
@@ -386,16 +432,18 @@ package usa_env_pkg;
           if (armed && (word_index < resume_word ||
                         (word_index == resume_word && index < resume_index)))
             continue;
+          if (word_index >= words) break;
           if (!fits(w, position, DR_BYTES)) break;
           cut(w, position, b.responses[r].coded, b.seq, 0, STATUS_DISCOVERY, position[15:0],
-              position[23:16], items);
+              position[23:16], words, items);
           discovery++;
           armed = 1;
           resume_word = word_index + 19;
           resume_index = (index >= 32) ? index - 32 : 0;
         end
       end else if (!b.present || b.delim_errors > settings.mismatch ||
-                   w.expected + b.drift < 0 || b.discovery_delimiter) begin
+                   w.expected + b.drift < 0 || b.discovery_delimiter ||
+                   (w.expected + b.drift + 63) / WORD_SAMPLES >= words) begin
         items.push_back(token(b, STATUS_MISSING, 16'h0));
         missing++;
       end else begin
@@ -408,7 +456,7 @@ package usa_env_pkg;
           late++;
         end else begin
           cut(w, position, b.coded, b.seq, b.onu, STATUS_NORMAL, saturate16(b.drift), b.onu[7:0],
-              items);
+              words, items);
           found++;
         end
       end

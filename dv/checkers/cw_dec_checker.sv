@@ -1,0 +1,186 @@
+// Decoder invariants: no silent input loss, arrival order kept, output handshake
+module cw_dec_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         in_enable,
+    input logic         usa_cw_valid,
+    input logic         usa_cw_sop,
+    input logic [ 55:0] usa_cw_tag,
+    input logic         load_start,
+    input logic         in_ready,
+    input logic         out_room,
+    input logic [  2:0] in_used,
+    input logic [  2:0] out_used,
+    input logic         in_drop,
+    input logic         order_push,
+    input logic         order_full,
+    input logic         asm_end,
+    input logic [  5:0] asm_end_col,
+    input logic [  8:0] asm_end_pos,
+    input logic         dec_out_valid,
+    input logic         dec_out_ready,
+    input logic [255:0] dec_out_data,
+    input logic [  5:0] dec_out_bytes,
+    input logic         dec_out_sop,
+    input logic         dec_out_eop,
+    input logic [ 55:0] dec_out_tag,
+    input logic [ 21:0] dec_out_result
+);
+
+  localparam int TAG_EMPTY = 29;
+  localparam int RES_DROPPED = 21;
+
+  wire [319:0] out_bundle = {
+    dec_out_data, dec_out_bytes, dec_out_sop, dec_out_eop, dec_out_tag
+  };
+
+  // output handshake
+  out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && !dec_out_ready |=> dec_out_valid)
+  else $error("decoder output dropped valid before ready");
+
+  out_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_out_valid && !dec_out_ready |=> $stable(out_bundle) && $stable(dec_out_result))
+  else $error("decoder output changed while stalled");
+
+  out_bytes_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid |-> dec_out_bytes <= 6'd32)
+  else $error("decoder output word with %0d bytes", dec_out_bytes);
+
+  token_is_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_out_valid && (dec_out_tag[TAG_EMPTY] || dec_out_result[RES_DROPPED])
+      |-> dec_out_sop && dec_out_eop && dec_out_bytes == 6'd0)
+  else $error("empty token or dropped placeholder is not a single empty word");
+
+  // buffers
+  in_slots_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_used <= 3'd4)
+  else $error("input buffer holds %0d codewords", in_used);
+
+  out_entries_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_used <= 3'd4)
+  else $error("output buffer holds %0d codewords", out_used);
+
+  load_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> in_ready && out_room)
+  else $error("codeword loaded without a complete input or a free output entry");
+
+  // a codeword without a slot is dropped and counted, never lost silently
+  full_input_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_enable && usa_cw_valid && usa_cw_sop && !usa_cw_tag[TAG_EMPTY]
+      && in_used == 3'd4 && !load_start |=> in_drop)
+  else $error("codeword arrived at a full input buffer without a drop");
+
+  order_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full)
+  else $error("arrival order queue overflowed");
+
+  // every codeword fills the seven parity columns exactly
+  codeword_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_end |-> asm_end_col == 6'd45 && asm_end_pos == 9'd0)
+  else $error("codeword ended at column %0d position %0d", asm_end_col, asm_end_pos);
+
+  // output order equals arrival order
+  logic [55:0] order_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_tags.delete();
+    end else begin
+      if (dec_out_valid && dec_out_ready && dec_out_sop) begin
+        order_in_sequence :
+        assert (order_tags.size() != 0 && order_tags[0] == dec_out_tag)
+        else $error("decoder output tag %h out of arrival order", dec_out_tag);
+        if (order_tags.size() != 0) void'(order_tags.pop_front());
+      end
+      if (in_enable && usa_cw_valid && usa_cw_sop) order_tags.push_back(usa_cw_tag);
+    end
+  end
+
+endmodule
+
+bind cw_dec cw_dec_checker u_dec_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_enable     (dec_init_done),
+    .usa_cw_valid  (usa_cw_valid),
+    .usa_cw_sop    (usa_cw_sop),
+    .usa_cw_tag    (usa_cw_tag),
+    .load_start    (load_start),
+    .in_ready      (in_ready),
+    .out_room      (out_room),
+    .in_used       (in_used),
+    .out_used      (out_used),
+    .in_drop       (in_drop),
+    .order_push    (order_push),
+    .order_full    (order_full),
+    .asm_end       (u_in.a_valid && u_in.a_eop),
+    .asm_end_col   (u_in.next_col),
+    .asm_end_pos   (u_in.next_pos),
+    .dec_out_valid (dec_out_valid),
+    .dec_out_ready (dec_out_ready),
+    .dec_out_data  (dec_out_data),
+    .dec_out_bytes (dec_out_bytes),
+    .dec_out_sop   (dec_out_sop),
+    .dec_out_eop   (dec_out_eop),
+    .dec_out_tag   (dec_out_tag),
+    .dec_out_result(dec_out_result)
+);
+
+// Engine invariants: the Q fifo never overruns and a slot never has more
+// layers in flight than the pipeline can hold
+module cw_dec_core_checker #(
+    parameter int QD = 16
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       q_write,
+    input logic       q_read,
+    input logic [2:0] inflight0,
+    input logic [2:0] inflight1,
+    input logic [1:0] slot_active,
+    input logic       copy_busy,
+    input logic       copy_slot
+);
+
+  int q_fill;
+
+  always @(posedge clk) begin
+    if (!rst_n) q_fill <= 0;
+    else q_fill <= q_fill + (q_write ? 1 : 0) - (q_read ? 1 : 0);
+  end
+
+  q_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) q_fill <= QD && q_fill >= 0)
+  else $error("Q fifo holds %0d groups of %0d", q_fill, QD);
+
+  q_read_has_data :
+  assert property (@(posedge clk) disable iff (!rst_n) q_read |-> q_fill > 0 || q_write)
+  else $error("Q fifo read while empty");
+
+  inflight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight0 <= 3'd4 && inflight1 <= 3'd4)
+  else $error("too many layers in flight");
+
+  copy_into_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_busy |-> !slot_active[copy_slot])
+  else $error("copy into a slot that still holds a codeword");
+
+endmodule
+
+bind cw_dec_core cw_dec_core_checker #(
+    .QD(QD)
+) u_core_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .q_write    (s2_valid),
+    .q_read     (q_read),
+    .inflight0  (slot_inflight[0]),
+    .inflight1  (slot_inflight[1]),
+    .slot_active(slot_active),
+    .copy_busy  (copy_busy),
+    .copy_slot  (copy_slot)
+);
