@@ -30,9 +30,7 @@ module cw_dec_checker (
   localparam int TAG_EMPTY = 29;
   localparam int RES_DROPPED = 21;
 
-  wire [319:0] out_bundle = {
-    dec_out_data, dec_out_bytes, dec_out_sop, dec_out_eop, dec_out_tag
-  };
+  wire [319:0] out_bundle = {dec_out_data, dec_out_bytes, dec_out_sop, dec_out_eop, dec_out_tag};
 
   // output handshake
   out_valid_held :
@@ -40,8 +38,11 @@ module cw_dec_checker (
   else $error("decoder output dropped valid before ready");
 
   out_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dec_out_valid && !dec_out_ready |=> $stable(out_bundle) && $stable(dec_out_result))
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && !dec_out_ready |=> $stable(
+      out_bundle
+  ) && $stable(
+      dec_out_result
+  ))
   else $error("decoder output changed while stalled");
 
   out_bytes_range :
@@ -171,13 +172,14 @@ module cw_dec_core_checker #(
 
 endmodule
 
+// the Q fifo holds four rows of groups
 bind cw_dec_core cw_dec_core_checker #(
-    .QD(QD)
+    .QD(4 * 32 / DEC_P)
 ) u_core_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .q_write    (s2_valid),
-    .q_read     (q_read),
+    .q_write    (u_layer.s2_valid),
+    .q_read     (u_layer.q_read),
     .inflight0  (slot_inflight[0]),
     .inflight1  (slot_inflight[1]),
     .slot_active(slot_active),

@@ -399,7 +399,7 @@ module tb_dec;
     repeat (5) @(posedge clk);
     dif.rst_n = 1;
     wait (dif.init_done);
-    busy   = 0;
+    busy = 0;
     layers = 0;
     stalls = 0;
     force_at = -1;

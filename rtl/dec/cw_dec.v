@@ -41,7 +41,8 @@ module cw_dec #(
   localparam COLS = LDPC_COLS;
   localparam ICOLS = LDPC_INFO_COLS;
   localparam SAMPLES_W = COLS * Z * CW_SAMPLE_W;
-  localparam [7:0] P_VALUE = DEC_P;
+  localparam integer P_INT = DEC_P;
+  localparam [7:0] P_VALUE = P_INT[7:0];
 
   input wire clk;
   input wire rst_n;
@@ -63,7 +64,10 @@ module cw_dec #(
   input wire dec_cfg_req;
   input wire dec_cfg_write;
   input wire [CW_CFG_ADDR_W-1:0] dec_cfg_addr;
+  // CONTROL has one bit, the counter clear
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_REG_W-1:0] dec_cfg_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg dec_cfg_ack;
   output reg [CW_REG_W-1:0] dec_cfg_rdata;
   output reg dec_cfg_error;
@@ -79,9 +83,14 @@ module cw_dec #(
   wire order_push;
   wire [DEC_KIND_W-1:0] order_kind;
   wire [CW_TAG_W-1:0] order_tag;
-  wire order_full;
   wire in_force;
+  // the drop and order-full flags and the layer strobe are seen only by the
+  // bound checker and the testbench
+  /* verilator lint_off UNUSEDSIGNAL */
   wire in_drop;
+  wire order_full;
+  wire core_layer_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire out_room;
   wire [2:0] out_used;
   wire [DEC_OUT_PTR_W-1:0] out_alloc_entry;
@@ -100,7 +109,6 @@ module cw_dec #(
   wire core_done_ok;
   wire core_done_forced;
   wire core_stall;
-  wire core_layer_done;
 
   // nothing is held in RAM that needs clearing, so the unit is ready one
   // cycle after reset

@@ -36,8 +36,8 @@ module cw_dec_in (
   localparam COL_BITS = Z * CW_SAMPLE_W;
   localparam WORD_BITS = CW_RX_W;
   localparam WIDE_BITS = COL_BITS + WORD_BITS;
-  localparam [LDPC_COL_W-1:0] FIRST_PARITY_COL = LDPC_INFO_COLS;
-  localparam [DEC_POS_W:0] Z_WIDE = LDPC_Z;
+  localparam [LDPC_COL_W-1:0] FIRST_PARITY_COL = LDPC_INFO_COLS[LDPC_COL_W-1:0];
+  localparam [DEC_POS_W:0] Z_WIDE = LDPC_Z[DEC_POS_W:0];
 
   input wire clk;
   input wire rst_n;

@@ -50,7 +50,8 @@ module cw_dec_out (
   localparam [1:0] EMIT_IDLE = 2'd0;
   localparam [1:0] EMIT_COUNT = 2'd1;
   localparam [1:0] EMIT_SEND = 2'd2;
-  localparam [5:0] COUNT_LAST = ICOLS - 1;
+  localparam integer COLUMN_BYTES_INT = LDPC_Z / 8;
+  localparam [CW_INFO_LEN_W:0] COLUMN_BYTES = COLUMN_BYTES_INT[CW_INFO_LEN_W:0];
 
   input wire clk;
   input wire rst_n;
@@ -82,21 +83,29 @@ module cw_dec_out (
   output wire [CW_TAG_W-1:0] dec_out_tag;
   output wire [CW_RES_W-1:0] dec_out_result;
 
+  // the low five bits of the rounded length only select the byte in a word
+  /* verilator lint_off UNUSEDSIGNAL */
   function [5:0] head_len_words;
     input [CW_INFO_LEN_W-1:0] length;
     reg [CW_INFO_LEN_W:0] rounded;
     begin
       rounded = {1'b0, length} + 12'd31;
-      head_len_words = rounded[CW_INFO_LEN_W:5];
+      head_len_words = rounded[CW_INFO_LEN_W-1:5];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // arrival order
   wire order_valid;
   wire order_ready;
   wire order_in_ready;
   wire [ORDER_W-1:0] order_head;
+  // occupancy and input ready are not needed: the order queue is sized for
+  // every item in the unit, and the output fifo is never written without room
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0] order_count;
+  wire out_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DEC_KIND_W-1:0] head_kind = order_head[CW_TAG_W+:DEC_KIND_W];
   wire [CW_TAG_W-1:0] head_tag = order_head[CW_TAG_W-1:0];
 
@@ -127,6 +136,7 @@ module cw_dec_out (
   // emitter
   reg [1:0] emit_state;
   reg [5:0] emit_col;
+  reg [CW_INFO_LEN_W:0] emit_col_end;
   reg [5:0] emit_word;
   reg [5:0] emit_words;
   reg [4:0] emit_pair;
@@ -153,7 +163,6 @@ module cw_dec_out (
 
   // output skid fifo
   wire out_fifo_in_valid;
-  wire out_fifo_in_ready;
   reg [OUT_W-1:0] out_fifo_in_data;
   wire [OUT_W-1:0] out_fifo_out_data;
   wire [2:0] out_fifo_count;
@@ -174,6 +183,7 @@ module cw_dec_out (
     if (!rst_n) begin
       emit_state <= EMIT_IDLE;
       emit_col <= 6'd0;
+      emit_col_end <= COLUMN_BYTES;
       count_all_read <= 1'b0;
       emit_word <= 6'd0;
       emit_words <= 6'd0;
@@ -207,6 +217,7 @@ module cw_dec_out (
           if (order_valid && (head_kind == DEC_KIND_CODEWORD) && ent_done[emit_entry] && !send_v1) begin
             emit_state <= EMIT_COUNT;
             emit_col <= 6'd0;
+            emit_col_end <= COLUMN_BYTES;
             count_all_read <= 1'b0;
             emit_tag <= head_tag;
             emit_words <= head_words;
@@ -214,10 +225,12 @@ module cw_dec_out (
         end
         EMIT_COUNT: begin
           if (count_read) begin
-            if (emit_col == COUNT_LAST) begin
+            // only columns that hold information bytes
+            if ({1'b0, emit_len} <= emit_col_end) begin
               count_all_read <= 1'b1;
             end else begin
               emit_col <= emit_col + 6'd1;
+              emit_col_end <= emit_col_end + COLUMN_BYTES;
             end
           end else if (!count_v1 && !count_v2) begin
             emit_state <= EMIT_SEND;
@@ -291,8 +304,8 @@ module cw_dec_out (
   always @(*) begin : p_reads
     integer col;
     for (col = 0; col < ICOLS; col = col + 1) begin
-      col_read[col] = (count_read && (emit_col == col))
-          || (send_issue && ((col == {emit_pair, 1'b0}) || (col == {emit_pair, 1'b1})));
+      col_read[col] = (count_read && (emit_col == col[5:0]))
+          || (send_issue && ((col[5:0] == {emit_pair, 1'b0}) || (col[5:0] == {emit_pair, 1'b1})));
     end
   end
 
