@@ -7,6 +7,7 @@ UNIT_TESTS += test-dsq
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f:ONU_COUNT=16
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f:ONU_COUNT=256
+LINT_TOPS += cw_dsq:rtl/dsq/dsq.f:DSQ_CELLS=1024
 
 # Testbench arithmetic mixes int and longint on purpose; make lint holds the
 # RTL to the width rules.
