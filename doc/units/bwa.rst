@@ -18,7 +18,7 @@ Module              Job
 ``cw_bwa_tables``   Double-banked allocation table and ONU profiles
 ``cw_bwa_compile``  Commit check: placement and the line-time-ordered schedule
 ``cw_bwa_publish``  Schedule to structures, descriptors and records
-``cw_bwa_len``      Burst length in units and bytes (six-stage pipeline)
+``cw_bwa_len``      Burst length in units and bytes (seven-stage pipeline)
 ``cw_bwa_min8``     Earliest of the eight merge heads
 =================== ===========================================================
 
@@ -188,10 +188,10 @@ check because it walks each ONU's whole list once per burst.
 ================ ====== ====== ============== ========= ============ ==========
 Run              IDs    Bursts With the check Check     Without      Per ID
 ================ ====== ====== ============== ========= ============ ==========
-``test-bwa``     1,024  192    7,197 cycles   5,711     1,485        7.0
-``test-bwa``     1,024  512    15,581 cycles  13,455    2,125        15.2
-``test-bwa``     2,048  192    11,890 cycles  9,295     2,599        5.8
-``test-bwa``     2,048  512    27,016 cycles  23,695    3,291        13.2
+``test-bwa``     1,024  192    7,519 cycles   6,032     1,486        7.3
+``test-bwa``     1,024  512    16,159 cycles  14,032    2,126        15.8
+``test-bwa``     2,048  192    12,200 cycles  9,616     2,573        6.0
+``test-bwa``     2,048  512    27,585 cycles  24,272    3,281        13.5
 ================ ====== ====== ============== ========= ============ ==========
 
 All are inside the requirement of 36,000 cycles per map and the budget of 17

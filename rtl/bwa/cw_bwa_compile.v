@@ -56,6 +56,7 @@ module cw_bwa_compile #(
   localparam [3:0] CMP_HEAD_LOAD = 4'd7;
   localparam [3:0] CMP_PICK = 4'd8;
   localparam [3:0] CMP_BURST = 4'd9;
+  localparam [3:0] CMP_PREP = 4'd15;
   localparam [3:0] CMP_LIST = 4'd10;
   localparam [3:0] CMP_LAST = 4'd11;
   localparam [3:0] CMP_ENTRY = 4'd12;
@@ -132,9 +133,9 @@ module cw_bwa_compile #(
   wire                    gather_take;
 
   // ONU lists
-  wire                    next_write;
-  wire    [ ALLOC_AW-1:0] next_waddr;
-  wire    [   ALLOC_AW:0] next_wdata;
+  reg                     next_write;
+  reg     [ ALLOC_AW-1:0] next_waddr;
+  reg     [   ALLOC_AW:0] next_wdata;
   reg                     next_read;
   reg     [ ALLOC_AW-1:0] next_raddr;
   wire    [   ALLOC_AW:0] next_rdata;
@@ -143,6 +144,7 @@ module cw_bwa_compile #(
 
   // placement
   reg     [     ONU_AW:0] place_onu;
+  reg     [         11:0] place_overhead;
   reg     [         17:0] place_words;
   reg     [          2:0] place_km1;
   reg     [         16:0] place_cursor;
@@ -180,6 +182,8 @@ module cw_bwa_compile #(
   wire                    min_any;
 
   // burst emission
+  reg     [ ALLOC_AW-1:0] burst_head;
+  reg                     burst_fits;
   reg     [         17:0] merge_end;
   reg     [ SCHED_AW-1:0] sched_ptr;
   reg     [ SCHED_AW-1:0] burst_addr;
@@ -244,11 +248,11 @@ module cw_bwa_compile #(
         end
         CMP_HEAD_READ: place_read = group_has[head_index];
         CMP_BURST: begin
-          if (pick_any && ({1'b0, head_region[pick_index]} >= merge_end)) begin
+          if (pick_any && burst_fits) begin
             cmp_alloc_en = 1'b1;
-            cmp_alloc_addr = onu_head[sel_onu];
+            cmp_alloc_addr = burst_head;
             next_read = 1'b1;
-            next_raddr = onu_head[sel_onu];
+            next_raddr = burst_head;
           end
         end
         CMP_ENTRY: begin
@@ -271,9 +275,21 @@ module cw_bwa_compile #(
       (cmp_alloc_a0[BWA_A0_CLASS_LO+:2] == BWA_CLASS_FIXED) && ({1'b0, gather_onu_s1} < ONU_LIMIT);
   assign gather_take = gather_v2 && gather_ok_s2 && cmp_onu_rdata[BWA_P_EN];
 
-  assign next_write = gather_take;
-  assign next_waddr = gather_a2;
-  assign next_wdata = {onu_has[gather_onu_s2], onu_head[gather_onu_s2]};
+  // The link write is registered once more, which keeps the profile RAM's
+  // output off the list RAM's write pins. The placement reads the lists two
+  // cycles after the last link at the earliest.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_write <= 1'b0;
+    end else begin
+      next_write <= gather_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    next_waddr <= gather_a2;
+    next_wdata <= {onu_has[gather_onu_s2], onu_head[gather_onu_s2]};
+  end
   assign list_more = next_rdata[ALLOC_AW];
   assign list_next = next_rdata[ALLOC_AW-1:0];
 
@@ -324,7 +340,7 @@ module cw_bwa_compile #(
 
   // reserved region of the ONU being placed, saturated past one frame
   assign place_region = (len_units[20:17] != 4'd0) ? {1'b0, UNIT_LIMIT} :
-      {1'b0, len_units[16:0]} + {6'd0, cmp_onu_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W]};
+      {1'b0, len_units[16:0]} + {6'd0, place_overhead};
   assign place_end = {1'b0, place_cursor} + place_region;
 
   // earliest head of the eight groups
@@ -371,6 +387,7 @@ module cw_bwa_compile #(
       onu_has <= {ONU_COUNT{1'b0}};
       place_onu <= {(ONU_AW + 1) {1'b0}};
       place_words <= 18'd0;
+      place_overhead <= 12'd0;
       place_km1 <= 3'd0;
       place_cursor <= 17'd0;
       len_valid <= 1'b0;
@@ -395,6 +412,8 @@ module cw_bwa_compile #(
       pick_index <= 3'd0;
       pick_any <= 1'b0;
       merge_end <= 18'd0;
+      burst_head <= {ALLOC_AW{1'b0}};
+      burst_fits <= 1'b0;
       sched_ptr <= {SCHED_AW{1'b0}};
       burst_addr <= {SCHED_AW{1'b0}};
       burst_start <= 17'd0;
@@ -490,7 +509,8 @@ module cw_bwa_compile #(
 
           CMP_LEN: begin
             len_valid <= 1'b1;
-            len_rate  <= cmp_onu_rdata[BWA_P_RATE];
+            len_rate <= cmp_onu_rdata[BWA_P_RATE];
+            place_overhead <= cmp_onu_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
             if (place_words + 18'd7 > {1'b0, BWA_WORDS_MAX}) begin
               len_words <= BWA_WORDS_MAX;
             end else if (cmp_onu_rdata[BWA_P_PERIOD_LO+:8] != 8'd0) begin
@@ -509,12 +529,7 @@ module cw_bwa_compile #(
               end else begin
                 place_write <= 1'b1;
                 place_waddr <= place_onu[ONU_AW-1:0];
-                place_wdata <= {
-                  place_cursor,
-                  place_region[16:0],
-                  cmp_onu_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W],
-                  cmp_onu_rdata[BWA_P_RATE]
-                };
+                place_wdata <= {place_cursor, place_region[16:0], place_overhead, len_rate};
                 group_has[place_km1] <= 1'b1;
                 group_tail[place_km1] <= place_onu[ONU_AW-1:0];
                 place_cursor <= place_end[16:0];
@@ -555,13 +570,20 @@ module cw_bwa_compile #(
           CMP_PICK: begin
             pick_index <= min_index;
             pick_any   <= min_any;
+            cmp_state  <= CMP_PREP;
+          end
+
+          // list head and overlap test registered ahead of the list reads
+          CMP_PREP: begin
+            burst_head <= onu_head[sel_onu];
+            burst_fits <= ({1'b0, head_region[pick_index]} >= merge_end);
             cmp_state  <= CMP_BURST;
           end
 
           CMP_BURST: begin
             if (!pick_any) begin
               cmp_state <= CMP_DONE;
-            end else if ({1'b0, head_region[pick_index]} < merge_end) begin
+            end else if (!burst_fits) begin
               cmp_placement_error <= 1'b1;
               cmp_state <= CMP_DONE;
             end else begin
@@ -571,7 +593,7 @@ module cw_bwa_compile #(
               burst_start <= head_region[pick_index] + {5'd0, head_overhead[pick_index]};
               burst_words <= 18'd1;
               held_valid  <= 1'b0;
-              list_alloc  <= onu_head[sel_onu];
+              list_alloc  <= burst_head;
               cmp_state   <= CMP_LIST;
             end
           end
