@@ -19,6 +19,8 @@ Offset  Name           Type Description
 0x01C   DISCOVERY      RO   Discovery responses found in quiet windows
 0x020   SHORT_LEAD     RO   Window commands issued less than 2,000 cycles
                             before their window opened
+0x024   CUT_SHORT      RO   Windows closed by an ``rx_start`` before all their
+                            words arrived
 ======= ============== ==== ====================================================
 
 Unused bits read as 0. The counters wrap at 2^32 and are cleared only by

@@ -64,7 +64,11 @@ the first ``dsf_sync`` nothing is counted.
 
 The scrambler seed needs 24 bits of the upstream frame number, and the
 descriptor carries 16. We take the 24-bit number closest to the time base's
-present frame less Teqd that has the descriptor's low 16 bits.
+frame less Teqd that has the descriptor's low 16 bits. The time base's frame
+and the 16-bit difference are sampled in the same cycle, because a descriptor
+can wait in the pipeline across a frame tick while 64 commands are
+outstanding. The time base starts at ``dsf_sync_frame`` (low 24 bits), so
+upstream frames past 65,535 get their full number in the seed.
 
 Delimiter search
 ----------------
@@ -116,8 +120,7 @@ inside the response's own bits from being taken as a second response, and it
 keeps two responses' codeword words from meeting in one cycle. Positions
 skipped in this way start inside the previous response, except when its
 delimiter ended at a word position below 32, where the skip reaches up to 31
-bits past its end. A response that follows with less than 32 bits of gap can
-therefore be missed, which an ONU's preamble rules out.
+bits past its end (see *Limits*).
 
 The discovery tag has no ONU to name, and its position in a long window needs
 more than 16 bits. We put the position of the delimiter's first bit, counted
@@ -151,10 +154,45 @@ Receiver and reset
 
 Receiver words count only inside a commanded window: an ``rx_start`` with no
 pending command, and the words after it, are ignored. A window ends after
-ceil(length x *b* / 160) words. The receiver must deliver exactly that many,
-because a window cut short by the next ``rx_start`` leaves no token. A reset
-forgets every pending command, so the receiver model drops its queue at the
-same reset.
+ceil(length x *b* / 160) words. A reset forgets every pending command, so the
+receiver model drops its queue at the same reset.
+
+A receiver should deliver exactly that many words. When an ``rx_start``
+arrives before a window has had all its words, we close that window in the
+slot of the ``rx_start``, count it in CUT_SHORT, and then open the next
+window as usual (or ignore the words, when no command is pending). What the
+closed window leaves on the codeword stream depends on how far it got:
+
+=============================== ===============================================
+State of the closed window      Codeword stream
+=============================== ===============================================
+Data window still searching     Missing token, counted in MISSING
+Burst decided late or missing   Nothing more; its token has gone out
+Burst cut inside a codeword     A last word with eop and zero samples (hard
+                                decision 0, reliability 0), with the count
+                                the word would have had; no later codewords
+Burst cut at a codeword edge,   Empty token with the burst's tag, ``last``
+or found in the last word       set and status missing
+Quiet window                    As for a burst if a response is being cut,
+                                otherwise nothing
+=============================== ===============================================
+
+A codeword closed inside is shorter than its ``info_len`` says, and its tag
+(sent with sop) may not have ``last`` set. The next descriptor's sequence
+number is then the first sign of the burst's end. Words that stop early with
+no later ``rx_start`` leave the window open until the next one starts.
+
+With a margin below 6 units, the first word of a data window can already
+decide a late burst. If that happens in the slot where the previous window
+closes, the late token waits one cycle, after the previous window's close.
+
+Limits
+------
+
+* A discovery response that starts less than 32 bits after the end of the
+  previous one can be missed. On the line, responses are at least a guard
+  time apart, and each has its preamble.
+* A window closed early loses the rest of its burst, as described above.
 
 Verification
 ------------
@@ -169,9 +207,11 @@ the delimiter, and random reliabilities. The receiver sends words at line pace
 or, for a third of the random windows, one per cycle. The model predicts every
 window command and its lead, status, offset, drift report, tag and sample,
 and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
-asserts the descriptor handshake, window order without overlap, at most 64
-outstanding commands, and the codeword stream framing (sop and eop pairing,
-160 samples on every word but the last, 108 words per full codeword).
+asserts the descriptor handshake, window order without overlap (frame
+numbers compared modulo 2^16), at most 64 outstanding commands, and the
+codeword stream framing (sop and eop pairing, 160 samples on every word but
+the last, and exactly the words of the coded length in every codeword except
+one closed early).
 
 Directed cases:
 
@@ -195,10 +235,27 @@ Directed cases:
   saturates), and commands with 1,950 and 2,100 cycles of lead;
 * reset in the middle of a burst, with the receiver finishing that window
   through the reset, and a descriptor, a frame sync and a register read
-  waiting in the first cycle after initialization.
+  waiting in the first cycle after initialization;
+* the delimiter's last bit at each of the 160 word positions, at both rates
+  (at 25 Gb/s the last 16 are late), one burst of 344 or 345 bytes per
+  window, back to back;
+* offsets exactly at LATE_THRESHOLD and one bit past it, at both rates;
+* single codewords of exactly 2,160 bytes at both rates, three at 10 Gb/s,
+  and 344-byte bursts back to back;
+* 72 descriptors whose windows all open after the next frame tick, so that
+  the last ones wait in the pipeline across the tick;
+* windows cut short by the next window: before the delimiter, inside a
+  codeword, in the last word of a codeword, at a codeword edge, with the
+  delimiter in the last word delivered, in a one-codeword burst, and inside
+  a discovery response; the same with an ``rx_start`` that no command
+  explains; and, with a margin of 0, a late token in the next window's first
+  word meeting the close;
+* a second reset with an uncommanded ``rx_start`` in every cycle around the
+  release, then a time base started at frame 65,535 with windows across the
+  16-bit wrap, one of them opening in the frame before its burst.
+
+The testbench also counts, inside the cutter, each way of closing a window
+early and fails if one of them was never reached.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.
-
-Not covered yet: frame numbers past 2^16 (the checker's window order ignores
-the wrap) and a receiver that cuts a window short.

@@ -16,13 +16,14 @@ module cw_usa_checker (
     input logic [ 7:0] usa_cw_count,
     input logic        usa_cw_sop,
     input logic        usa_cw_eop,
-    input logic [55:0] usa_cw_tag
+    input logic [55:0] usa_cw_tag,
+    input logic        usa_close_s5
 );
 
   localparam longint UNITS_PER_FRAME = 78125;
   localparam int TAG_EMPTY = 29;
   localparam int TAG_INFO_LO = 18;
-  localparam int FULL_INFO = 1824;
+  localparam int PARITY_BYTES = 336;
   localparam int FULL_WORDS = 108;
 
   // descriptor handshake
@@ -41,23 +42,31 @@ module cw_usa_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !usa_init_done |-> !bwa_desc_ready)
   else $error("descriptor taken before initialization");
 
-  // window commands: line-time order, no overlap, at most 64 outstanding
-  longint win_end;
-  bit     win_seen;
-  int     outstanding;
-  longint win_begin;
+  // window commands: line-time order, no overlap, at most 64 outstanding;
+  // frame numbers are 16 bits, so the distance is taken modulo 2^16 frames
+  bit     [15:0] last_frame;
+  longint        last_start;
+  longint        last_length;
+  bit            win_seen;
+  int            outstanding;
+  longint        win_distance;
 
-  assign win_begin = longint'(win_frame) * UNITS_PER_FRAME + longint'(win_start);
+  assign win_distance = longint'(shortint'(win_frame - last_frame)) * UNITS_PER_FRAME +
+      longint'(win_start) - last_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_seen <= 1'b0;
-      win_end <= 0;
+      last_frame <= '0;
+      last_start <= 0;
+      last_length <= 0;
       outstanding <= 0;
     end else begin
       if (win_valid) begin
         win_seen <= 1'b1;
-        win_end  <= win_begin + longint'(win_length);
+        last_frame <= win_frame;
+        last_start <= longint'(win_start);
+        last_length <= longint'(win_length);
       end
       outstanding <= outstanding + (win_valid ? 1 : 0) -
           ((rx_valid && rx_start && usa_init_done && outstanding > 0) ? 1 : 0);
@@ -65,8 +74,14 @@ module cw_usa_checker (
   end
 
   win_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) win_valid && win_seen |-> win_begin >= win_end)
-  else $error("window at %0d overlaps or precedes the one ending at %0d", win_begin, win_end);
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid && win_seen |-> win_distance >= last_length)
+  else
+    $error(
+        "window at frame %0d unit %0d begins %0d units after the previous start, inside it",
+        win_frame,
+        win_start,
+        win_distance
+    );
 
   win_closed_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !usa_init_done |-> !win_valid)
@@ -115,11 +130,19 @@ module cw_usa_checker (
       ((usa_cw_count == 8'd0) == (usa_cw_sop && usa_cw_tag[TAG_EMPTY])))
   else $error("bad count %0d on the last word", usa_cw_count);
 
-  full_codeword_words :
+  // a codeword has the words of its coded length, unless a window closed
+  // early ended it, two cycles after the close reached the cutter
+  int cw_words;
+
+  assign cw_words = ((int'(cw_tag[TAG_INFO_LO+:11]) + PARITY_BYTES) * 8 + 159) / 160;
+
+  codeword_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-      usa_cw_valid && usa_cw_eop && !usa_cw_sop &&
-      int'(cw_tag[TAG_INFO_LO+:11]) == FULL_INFO |-> words + 1 == FULL_WORDS)
-  else $error("full codeword of %0d words", words + 1);
+      usa_cw_valid && usa_cw_eop && !usa_cw_sop |-> words + 1 == cw_words ||
+      (words + 1 < cw_words && $past(
+      usa_close_s5, 2
+  )))
+  else $error("codeword of %0d words, %0d expected", words + 1, cw_words);
 
   codeword_length_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,5 +179,6 @@ bind cw_usa cw_usa_checker u_usa_checker (
     .usa_cw_count  (usa_cw_count),
     .usa_cw_sop    (usa_cw_sop),
     .usa_cw_eop    (usa_cw_eop),
-    .usa_cw_tag    (usa_cw_tag)
+    .usa_cw_tag    (usa_cw_tag),
+    .usa_close_s5  (usa_close_s5)
 );

@@ -205,11 +205,11 @@ module tb_usa;
       rx_valid <= 1'b1;
       rx_start <= (word_index == 0) ||
           (current.burst.stray_start && word_index == current.burst.cut_words);
-      rx_data  <= model.word(current, word_index);
+      rx_data <= model.word(current, word_index);
       word_index++;
       if (word_index == word_count) current = null;
     end else if (current == null && stray_words > 0) begin
-      // words of a window that was never commanded
+      // words of windows that were never commanded, each with its own rx_start
       rx_valid <= 1'b1;
       rx_start <= 1'b1;
       rx_data  <= {20{$urandom}};
@@ -533,6 +533,19 @@ module tb_usa;
     b = data_burst(1'b1, 64, 21, 30);
     b.kind = KIND_RANGING;
     schedule(b, 40);
+
+    // exactly at the late threshold and one bit past it
+    schedule(data_burst(1'b1, 600, settings.late_threshold, 31), 40);
+    schedule(data_burst(1'b1, 600, settings.late_threshold + 1, 32), 40);
+    schedule(data_burst(1'b0, 600, settings.late_threshold, 33), 40);
+    schedule(data_burst(1'b0, 600, settings.late_threshold + 1, 34), 40);
+
+    // one and three whole codewords, and 344-byte bursts back to back
+    schedule(data_burst(1'b1, INFO_BYTES, 0, 35), 40);
+    schedule(data_burst(1'b0, INFO_BYTES, 0, 36), 40);
+    schedule(data_burst(1'b0, 3 * INFO_BYTES, -1, 37), 40);
+    schedule(data_burst(1'b0, 8, 1, 38), 0);
+    schedule(data_burst(1'b0, 8, -1, 39), 0);
   endtask
 
   task automatic random_mix(int count);
@@ -602,6 +615,159 @@ module tb_usa;
     schedule(data_burst(1'b1, info, position - 160 - w.expected, 91), 40);
   endtask
 
+  // the delimiter's last bit at every position of a word, at one rate
+  task automatic offset_sweep(bit rate);
+    usa_burst  b;
+    usa_window w;
+    int        first;
+    b = data_burst(rate, 8, 0, 0);
+    w = model.window(b);
+    first = -((w.expected + 63) % 160);
+    for (int i = 0; i < 160; i++) begin
+      b = data_burst(rate, 8, first + i, i);
+      b.fast = (i % 3 == 0);
+      schedule(b, 0);
+    end
+  endtask
+
+  function automatic int delimiter_word(usa_burst b);
+    usa_window w;
+    w = model.window(b);
+    return (w.expected + b.drift + 63) / 160;
+  endfunction
+
+  // windows that the receiver ends early, each followed by a whole one
+  task automatic cut_short_cases();
+    usa_burst b;
+    int positions[$];
+
+    // before the delimiter
+    b = data_burst(1'b1, 3000, 0, 100);
+    b.cut_words = 3;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 400, 0, 101), 0);
+
+    // inside the second codeword, and inside the last word of the first one
+    b = data_burst(1'b1, 4000, 5, 102);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 40;
+    schedule(b, 40);
+    schedule(data_burst(1'b0, 600, -4, 103), 0);
+    b = data_burst(1'b0, 3000, 17, 104);
+    b.cut_words = delimiter_word(b) + 1 + 107;
+    b.fast = 1'b1;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 600, 2, 105), 0);
+
+    // at the edge after the first codeword
+    b = data_burst(1'b0, 3000, -9, 106);
+    b.cut_words = delimiter_word(b) + 1 + 108;
+    schedule(b, 40);
+    schedule(data_burst(1'b0, 600, 0, 107), 0);
+
+    // delimiter in the last word delivered
+    b = data_burst(1'b1, 900, 12, 108);
+    b.cut_words = delimiter_word(b) + 1;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 300, 0, 109), 0);
+
+    // a one-codeword burst cut in its last word
+    b = data_burst(1'b1, 8, 0, 110);
+    b.cut_words = delimiter_word(b) + 1 + 17;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 8, 0, 111), 0);
+
+    // a quiet window cut inside its first response
+    positions = '{1000, 7000};
+    b = quiet_window(1'b1, 600, positions);
+    b.cut_words = (1000 + 63) / 160 + 1 + 10;
+    schedule(b, 40);
+    schedule(data_burst(1'b0, 400, 0, 112), 0);
+  endtask
+
+  // an rx_start that no command explains, inside a window
+  task automatic stray_cases();
+    usa_burst b;
+    b = data_burst(1'b1, 4000, 0, 113);
+    b.cut_words = delimiter_word(b) + 1 + 50;
+    b.stray_start = 1'b1;
+    schedule(b, 40);
+    wait_idle("stray inside a burst");
+    catch_up();
+    b = data_burst(1'b0, 500, 0, 114);
+    b.cut_words = 2;
+    b.stray_start = 1'b1;
+    schedule(b, 40);
+    wait_idle("stray before the delimiter");
+  endtask
+
+  // more than 64 windows that all open after the next frame tick, so the
+  // descriptors behind them wait in the pipeline across the tick
+  task automatic stall_across_frame();
+    longint unit_now;
+    catch_up();
+    unit_now  = unit_at(cycle + 4000);
+    next_unit = (unit_now / UNITS_PER_FRAME + 1) * UNITS_PER_FRAME + 500;
+    for (int i = 0; i < 72; i++) schedule(data_burst(i % 2 == 0, 8, i % 7 - 3, 130 + i), 0);
+  endtask
+
+  // the receiver goes on with a window under way, as a real one would
+  task automatic reset_block();
+    #0.5 rst_n = 1'b0;
+    flushing = 1'b1;
+    @(posedge clk);
+    plan.delete();
+    commanded.delete();
+    line.delete();
+    expected.delete();
+    drift_onu.delete();
+    drift_offset.delete();
+    model.found = 0;
+    model.late = 0;
+    model.missing = 0;
+    model.discovery = 0;
+    model.short_lead = 0;
+    model.cut_short = 0;
+    offered = null;
+    repeat (4) @(posedge clk);
+    flushing = 1'b0;
+  endtask
+
+  // With no margin the next window's first word can already decide a late
+  // burst, in the same slot as the close of the window before it.
+  task automatic close_meets_late();
+    usa_burst b;
+    settings.margin = 0;
+    settings.late_threshold = 20;
+    write_settings();
+    catch_up();
+    b = data_burst(1'b1, 900, 100, 115);
+    b.cut_words = 1;
+    schedule(b, 40);
+    schedule(data_burst(1'b1, 600, 40, 116), 0);
+    b = data_burst(1'b1, 3000, 0, 117);
+    b.cut_words = delimiter_word(b) + 1 + 30;
+    schedule(b, 40);
+    b = data_burst(1'b1, 600, 40, 118);
+    b.fast = 1'b1;
+    schedule(b, 0);
+    wait_idle("close meets late");
+  endtask
+
+  // each way of closing a window early, counted inside the cutter
+  int close_words = 0;
+  int close_empties = 0;
+  int close_tokens = 0;
+  int held_tokens = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      close_words += u_dut.u_cut.usa_close_word ? 1 : 0;
+      close_empties += u_dut.u_cut.usa_close_empty ? 1 : 0;
+      close_tokens += u_dut.u_cut.usa_close_token_s5 ? 1 : 0;
+      held_tokens += u_dut.u_cut.usa_hold ? 1 : 0;
+    end
+  end
+
   int seed;
 
   initial begin
@@ -635,12 +801,25 @@ module tb_usa;
     wait_idle("directed");
     check_counters("directed");
     catch_up();
+    offset_sweep(1'b0);
+    offset_sweep(1'b1);
+    wait_idle("offset sweep");
+    catch_up();
+    cut_short_cases();
+    wait_idle("cut short");
+    stall_across_frame();
+    wait_idle("stall across a frame");
+    check_counters("sweep and cut short");
+    catch_up();
     random_mix(80);
     frame_edge();
     wait_idle("random");
     check_counters("random");
     check(most_outstanding == 64, $sformatf(
           "at most %0d windows outstanding, expected 64", most_outstanding));
+    catch_up();
+    stray_cases();
+    check_counters("stray");
 
     // other register settings: wider margin and allowance, later late limit
     // and a looser delimiter match
@@ -667,7 +846,6 @@ module tb_usa;
     wait_idle("settings");
     settings.margin = 32;
     settings.allowance = 16;
-    settings.late_threshold = 64;
     settings.late_threshold = 2000;
     settings.teqd = 1;
     cfg_teqd <= 2'd1;
@@ -680,7 +858,9 @@ module tb_usa;
     catch_up();
     schedule(data_burst(1'b1, 700, -34000, 92), 40);
     wait_idle("wide margin");
+    close_meets_late();
     settings.margin = 32;
+    settings.late_threshold = 2000;
     write_settings();
     lead_probe(1950, 1'b1);
     lead_probe(2100, 1'b0);
@@ -698,23 +878,7 @@ module tb_usa;
     while (line.size() == 0 && current == null) @(posedge clk);
     while (current == null) @(posedge clk);
     repeat (300) @(posedge clk);
-    #0.5 rst_n = 1'b0;
-    flushing = 1'b1;
-    @(posedge clk);
-    plan.delete();
-    commanded.delete();
-    line.delete();
-    expected.delete();
-    drift_onu.delete();
-    drift_offset.delete();
-    model.found = 0;
-    model.late = 0;
-    model.missing = 0;
-    model.discovery = 0;
-    model.short_lead = 0;
-    offered = null;
-    repeat (4) @(posedge clk);
-    flushing  = 1'b0;
+    reset_block();
 
     // a descriptor and frame sync waiting in the first cycle after init
     next_unit = FIRST_UNIT;
@@ -746,6 +910,36 @@ module tb_usa;
     wait_idle("after reset");
     check_counters("after reset");
 
+    // Reset again and start the time base at upstream frame 65,535, so that
+    // windows cross the 16-bit wrap of the frame number. Every receiver word
+    // around the release raises rx_start with no command behind it.
+    reset_block();
+    stray_words = 8;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (!usa_init_done) @(posedge clk);
+    settings.frame_base = 65535;
+    start_time_base();
+    schedule(data_burst(1'b1, 2000, 3, 140), 40);
+    frame_edge();
+    schedule(data_burst(1'b0, 1500, -2, 141), 40);
+    begin
+      int positions[$];
+      positions = '{900, 6500};
+      schedule(quiet_window(1'b1, 600, positions), 40);
+    end
+    schedule(data_burst(1'b1, 3 * INFO_BYTES, 0, 142), 0);
+    wait_idle("frame wrap");
+    check_counters("frame wrap");
+
+    check(close_words >= 3 && close_empties >= 2 && close_tokens >= 3 && held_tokens >= 2,
+          $sformatf(
+          "closes: %0d words, %0d empty, %0d tokens, %0d held",
+          close_words,
+          close_empties,
+          close_tokens,
+          held_tokens
+          ));
     $display("compared %0d codewords, %0d empty tokens, %0d discovery responses", seen_codewords,
              seen_tokens, seen_responses);
     $display("%0d passed, %0d failed", passed, failed);

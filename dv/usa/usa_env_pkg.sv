@@ -374,10 +374,10 @@ package usa_env_pkg;
           line = position + 64 + at * 8 + n;
           if (n < WORD_SAMPLES * kept) begin
             item.hard[n] = coded[at+n/8][7-n%8] ^ w.error[line];
-            item.rel[n] = w.rel[line];
+            item.rel[n]  = w.rel[line];
           end else begin
             item.hard[n] = 1'b0;
-            item.rel[n] = 3'd0;
+            item.rel[n]  = 3'd0;
           end
         end
         items.push_back(item);

@@ -63,6 +63,7 @@ module cw_usa (
   wire                       usa_resume_armed;
   wire [ USA_WORD_IDX_W-1:0] usa_resume_word;
   wire [    USA_SHIFT_W-1:0] usa_resume_index;
+  wire                       usa_close_s2;
   wire                       usa_valid_s2;
   wire                       usa_first_s2;
   wire                       usa_last_s2;
@@ -80,10 +81,14 @@ module cw_usa (
   wire [               19:0] usa_len_s5;
   wire                       usa_token_s5;
   wire [       CW_TAG_W-1:0] usa_tag_s5;
+  wire                       usa_close_s5;
+  wire                       usa_close_token_s5;
+  wire [       CW_TAG_W-1:0] usa_close_tag_s5;
   wire                       usa_count_found;
   wire                       usa_count_late;
   wire                       usa_count_missing;
   wire                       usa_count_discovery;
+  wire                       usa_count_cut_short;
 
   cw_usa_regs u_regs (
       .clk                (clk),
@@ -99,6 +104,7 @@ module cw_usa (
       .usa_count_late     (usa_count_late),
       .usa_count_missing  (usa_count_missing),
       .usa_count_discovery(usa_count_discovery),
+      .usa_count_cut_short(usa_count_cut_short),
       .usa_short_lead     (usa_short_lead),
       .usa_mismatch       (usa_mismatch),
       .usa_late_threshold (usa_late_threshold),
@@ -144,6 +150,7 @@ module cw_usa (
       .usa_resume_armed(usa_resume_armed),
       .usa_resume_word (usa_resume_word),
       .usa_resume_index(usa_resume_index),
+      .usa_close_s2    (usa_close_s2),
       .usa_valid_s2    (usa_valid_s2),
       .usa_first_s2    (usa_first_s2),
       .usa_last_s2     (usa_last_s2),
@@ -159,6 +166,7 @@ module cw_usa (
       .clk                (clk),
       .rst_n              (rst_n),
       .usa_late_threshold (usa_late_threshold),
+      .usa_close_s2       (usa_close_s2),
       .usa_valid_s2       (usa_valid_s2),
       .usa_first_s2       (usa_first_s2),
       .usa_last_s2        (usa_last_s2),
@@ -179,32 +187,39 @@ module cw_usa (
       .usa_len_s5         (usa_len_s5),
       .usa_token_s5       (usa_token_s5),
       .usa_tag_s5         (usa_tag_s5),
+      .usa_close_s5       (usa_close_s5),
+      .usa_close_token_s5 (usa_close_token_s5),
+      .usa_close_tag_s5   (usa_close_tag_s5),
       .usa_drift_valid    (usa_drift_valid),
       .usa_drift_onu      (usa_drift_onu),
       .usa_drift_offset   (usa_drift_offset),
       .usa_count_found    (usa_count_found),
       .usa_count_late     (usa_count_late),
       .usa_count_missing  (usa_count_missing),
-      .usa_count_discovery(usa_count_discovery)
+      .usa_count_discovery(usa_count_discovery),
+      .usa_count_cut_short(usa_count_cut_short)
   );
 
   cw_usa_cut u_cut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .usa_valid_s5(usa_valid_s5),
-      .usa_data_s5 (usa_data_s5),
-      .usa_burst_s5(usa_burst_s5),
-      .usa_shift_s5(usa_shift_s5),
-      .usa_seed_s5 (usa_seed_s5),
-      .usa_len_s5  (usa_len_s5),
-      .usa_token_s5(usa_token_s5),
-      .usa_tag_s5  (usa_tag_s5),
-      .usa_cw_valid(usa_cw_valid),
-      .usa_cw_data (usa_cw_data),
-      .usa_cw_count(usa_cw_count),
-      .usa_cw_sop  (usa_cw_sop),
-      .usa_cw_eop  (usa_cw_eop),
-      .usa_cw_tag  (usa_cw_tag)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .usa_valid_s5      (usa_valid_s5),
+      .usa_data_s5       (usa_data_s5),
+      .usa_burst_s5      (usa_burst_s5),
+      .usa_shift_s5      (usa_shift_s5),
+      .usa_seed_s5       (usa_seed_s5),
+      .usa_len_s5        (usa_len_s5),
+      .usa_token_s5      (usa_token_s5),
+      .usa_tag_s5        (usa_tag_s5),
+      .usa_close_s5      (usa_close_s5),
+      .usa_close_token_s5(usa_close_token_s5),
+      .usa_close_tag_s5  (usa_close_tag_s5),
+      .usa_cw_valid      (usa_cw_valid),
+      .usa_cw_data       (usa_cw_data),
+      .usa_cw_count      (usa_cw_count),
+      .usa_cw_sop        (usa_cw_sop),
+      .usa_cw_eop        (usa_cw_eop),
+      .usa_cw_tag        (usa_cw_tag)
   );
 
 endmodule

@@ -11,6 +11,7 @@ localparam [7:0] USA_REG_LATE = 8'h14;
 localparam [7:0] USA_REG_MISSING = 8'h18;
 localparam [7:0] USA_REG_DISCOVERY = 8'h1c;
 localparam [7:0] USA_REG_SHORT_LEAD = 8'h20;
+localparam [7:0] USA_REG_CUT_SHORT = 8'h24;
 
 // register widths and reset values
 localparam USA_MISMATCH_W = 7;

@@ -167,18 +167,19 @@ module cw_usa_cmd (
   // d1: coded length in units and in output words
   // only the quotient bits of the reciprocal products are used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            40:0] usa_units25_prod;
-  wire [            40:0] usa_words_prod;
+  wire [               40:0] usa_units25_prod;
+  wire [               40:0] usa_words_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [    CW_SEQ_W-1:0] usa_seq_d1;
-  reg  [   CW_UNIT_W-1:0] usa_start_d1;
-  reg  [            19:0] usa_len_d1;
-  reg  [CW_WIN_LEN_W-1:0] usa_units_d1;
-  reg  [            16:0] usa_words_d1;
-  reg  [    CW_ONU_W-1:0] usa_onu_d1;
-  reg                     usa_rate_d1;
-  reg                     usa_quiet_d1;
-  reg  [            15:0] usa_frame_delta_d1;
+  reg  [       CW_SEQ_W-1:0] usa_seq_d1;
+  reg  [      CW_UNIT_W-1:0] usa_start_d1;
+  reg  [               19:0] usa_len_d1;
+  reg  [   CW_WIN_LEN_W-1:0] usa_units_d1;
+  reg  [               16:0] usa_words_d1;
+  reg  [       CW_ONU_W-1:0] usa_onu_d1;
+  reg                        usa_rate_d1;
+  reg                        usa_quiet_d1;
+  reg  [     CW_FRAME_W-1:0] usa_frame_delta_d1;
+  reg  [USA_CTX_FRAME_W-1:0] usa_frame_ref_d1;
 
   assign usa_units25_prod = {usa_units_hi_dm, 10'd0} + {10'd0, usa_units_lo_dm};
   assign usa_words_prod   = {usa_words_hi_dm, 10'd0} + {10'd0, usa_words_lo_dm};
@@ -194,7 +195,11 @@ module cw_usa_cmd (
       usa_onu_d1 <= usa_onu_dm;
       usa_rate_d1 <= usa_rate_dm;
       usa_quiet_d1 <= usa_quiet_dm;
-      usa_frame_delta_d1 <= usa_frame_dm - (usa_tb_frame[15:0] - {14'd0, cfg_teqd});
+      // Take the reference frame in the same cycle as the difference. A
+      // descriptor can wait here across a frame tick while the pipeline holds.
+      usa_frame_ref_d1 <= usa_tb_frame - {{(USA_CTX_FRAME_W - 2) {1'b0}}, cfg_teqd};
+      usa_frame_delta_d1 <= usa_frame_dm -
+          (usa_tb_frame[CW_FRAME_W-1:0] - {{(CW_FRAME_W - 2) {1'b0}}, cfg_teqd});
     end
   end
 
@@ -218,8 +223,8 @@ module cw_usa_cmd (
   always @(posedge clk) begin
     if (!usa_stall) begin
       usa_seq_d2 <= usa_seq_d1;
-      usa_frame_d2 <= usa_tb_frame - {22'd0, cfg_teqd} +
-          {{(USA_CTX_FRAME_W - 16) {usa_frame_delta_d1[15]}}, usa_frame_delta_d1};
+      usa_frame_d2 <= usa_frame_ref_d1 +
+          {{(USA_CTX_FRAME_W - CW_FRAME_W) {usa_frame_delta_d1[CW_FRAME_W-1]}}, usa_frame_delta_d1};
       usa_start_d2 <= usa_start_d1;
       usa_onu_d2 <= usa_onu_d1;
       usa_rate_d2 <= usa_rate_d1;

@@ -2,7 +2,8 @@
 // of its window, and the 64-bit delimiter is compared with the hard decisions
 // at the 160 positions that end in the new word. Mismatches are counted in
 // two stages (four 16-bit partial counts, then their sum) and every position
-// within the mismatch threshold becomes a hit.
+// within the mismatch threshold becomes a hit. An rx_start inside a window
+// closes that window, and the close travels down with the slot it came in.
 module cw_usa_corr (
     input  wire         clk,
     input  wire         rst_n,
@@ -17,6 +18,7 @@ module cw_usa_corr (
     input  wire         usa_resume_armed,
     input  wire [ 16:0] usa_resume_word,
     input  wire [  7:0] usa_resume_index,
+    output reg          usa_close_s2,
     output reg          usa_valid_s2,
     output reg          usa_first_s2,
     output reg          usa_last_s2,
@@ -38,6 +40,7 @@ module cw_usa_corr (
   reg  [    USA_BITS_W-1:0] usa_pos_base;
   reg  [ CW_RX_SAMPLES-1:0] usa_last_hard;
   wire                      usa_open;
+  wire                      usa_close;
   wire                      usa_take;
   wire [    USA_BITS_W-1:0] usa_bits_now;
   wire [USA_WORD_IDX_W-1:0] usa_word_now;
@@ -47,6 +50,7 @@ module cw_usa_corr (
 
   assign usa_open = usa_enable && rx_valid && rx_start && usa_pend_valid;
   assign usa_pend_pop = usa_open;
+  assign usa_close = usa_enable && rx_valid && rx_start && usa_active;
   assign usa_take = usa_enable && rx_valid && (usa_open || (usa_active && !rx_start));
   assign usa_bits_now = usa_open ? usa_pend_ctx[USA_CTX_WBITS_LO+:USA_BITS_W] : usa_bits_left;
   assign usa_word_now = usa_open ? {USA_WORD_IDX_W{1'b0}} : usa_word;
@@ -84,6 +88,7 @@ module cw_usa_corr (
   end
 
   // s0: input word
+  reg                      usa_close_s0;
   reg                      usa_valid_s0;
   reg                      usa_first_s0;
   reg                      usa_last_s0;
@@ -98,10 +103,12 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_close_s0 <= 1'b0;
       usa_valid_s0 <= 1'b0;
       usa_first_s0 <= 1'b0;
       usa_last_s0  <= 1'b0;
     end else begin
+      usa_close_s0 <= usa_close;
       usa_valid_s0 <= usa_take;
       usa_first_s0 <= usa_open;
       usa_last_s0  <= usa_take && usa_last_now;
@@ -125,6 +132,7 @@ module cw_usa_corr (
   wire [                                    63:0] usa_pattern_s0;
   wire [                     2*CW_RX_SAMPLES-1:0] usa_pair_s0;
   reg  [USA_SEARCH_SPAN*USA_PARTS*USA_PART_W-1:0] usa_part_s1;
+  reg                                             usa_close_s1;
   reg                                             usa_valid_s1;
   reg                                             usa_first_s1;
   reg                                             usa_last_s1;
@@ -167,10 +175,12 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_close_s1 <= 1'b0;
       usa_valid_s1 <= 1'b0;
       usa_first_s1 <= 1'b0;
       usa_last_s1  <= 1'b0;
     end else begin
+      usa_close_s1 <= usa_close_s0;
       usa_valid_s1 <= usa_valid_s0;
       usa_first_s1 <= usa_first_s0;
       usa_last_s1  <= usa_last_s0;
@@ -214,10 +224,12 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_close_s2 <= 1'b0;
       usa_valid_s2 <= 1'b0;
       usa_first_s2 <= 1'b0;
       usa_last_s2  <= 1'b0;
     end else begin
+      usa_close_s2 <= usa_close_s1;
       usa_valid_s2 <= usa_valid_s1;
       usa_first_s2 <= usa_first_s1;
       usa_last_s2  <= usa_last_s1;

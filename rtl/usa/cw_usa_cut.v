@@ -3,6 +3,8 @@
 // the first FEC data bit lands on sample 0, so every receiver word gives at
 // most one codeword word. Hard decisions are descrambled with the burst's
 // sequence and the coded length is cut into 2,160-byte codewords and a tail.
+// A window closed early ends its burst at once, with a last word of zero
+// samples inside a codeword or with an empty token at a codeword edge.
 module cw_usa_cut (
     input  wire         clk,
     input  wire         rst_n,
@@ -14,6 +16,9 @@ module cw_usa_cut (
     input  wire [ 19:0] usa_len_s5,
     input  wire         usa_token_s5,
     input  wire [ 55:0] usa_tag_s5,
+    input  wire         usa_close_s5,
+    input  wire         usa_close_token_s5,
+    input  wire [ 55:0] usa_close_tag_s5,
     output reg          usa_cw_valid,
     output reg  [639:0] usa_cw_data,
     output reg  [  7:0] usa_cw_count,
@@ -78,7 +83,7 @@ module cw_usa_cut (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CW_RX_SAMPLES+CW_SCR_W-1:0] usa_step;
 
-  assign usa_emit = usa_valid_s5 && usa_active;
+  assign usa_emit = usa_valid_s5 && usa_active && !usa_close_s5;
   assign usa_full = usa_remain > USA_CW_BYTES;
   assign usa_cw_bits = usa_full ? USA_CW_BITS : {usa_remain[11:0], 3'd0};
   assign usa_left_now = usa_cw_start ? usa_cw_bits : usa_cw_left;
@@ -89,13 +94,44 @@ module cw_usa_cut (
   assign usa_info_now = usa_full ? USA_INFO_FULL : usa_tail_info[CW_INFO_LEN_W-1:0];
   assign usa_step = scramble_step(usa_scr);
 
+  // closing a window early
+  wire usa_close_word;
+  wire usa_close_empty;
+  wire usa_close_out;
+  wire usa_token_in;
+  reg usa_hold;
+  reg [CW_TAG_W-1:0] usa_hold_tag;
+
+  assign usa_close_word = usa_close_s5 && usa_active && !usa_cw_start;
+  assign usa_close_empty = usa_close_s5 && usa_active && usa_cw_start;
+  assign usa_close_out = usa_close_word || usa_close_empty || usa_close_token_s5;
+  assign usa_token_in = usa_valid_s5 && usa_token_s5;
+
+  // A late token of the new window's first word can meet the close of the old
+  // one. It waits one cycle, which is always free because that window has
+  // then decided and no burst of it is being cut.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_hold <= 1'b0;
+    end else begin
+      usa_hold <= usa_close_out && usa_token_in;
+    end
+  end
+
+  always @(posedge clk) begin
+    usa_hold_tag <= usa_tag_s5;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_active   <= 1'b0;
       usa_cw_start <= 1'b0;
       usa_cw_last  <= 1'b0;
       usa_first_cw <= 1'b0;
-    end else if (usa_valid_s5) begin
+    end else begin
+      if (usa_close_s5) begin
+        usa_active <= 1'b0;
+      end
       if (usa_emit) begin
         usa_cw_start <= usa_eop_now;
         usa_cw_last  <= usa_last_now;
@@ -107,7 +143,7 @@ module cw_usa_cut (
         end
       end
       // a new burst takes over after the last word of the previous one
-      if (usa_burst_s5) begin
+      if (usa_valid_s5 && usa_burst_s5) begin
         usa_active   <= 1'b1;
         usa_cw_start <= 1'b1;
         usa_first_cw <= 1'b1;
@@ -168,9 +204,10 @@ module cw_usa_cut (
       usa_emit_c1  <= 1'b0;
       usa_token_c1 <= 1'b0;
     end else begin
-      usa_valid_c1 <= usa_emit || (usa_valid_s5 && usa_token_s5);
-      usa_emit_c1  <= usa_emit;
-      usa_token_c1 <= usa_valid_s5 && usa_token_s5;
+      usa_valid_c1 <= usa_emit || usa_close_out || usa_token_in || usa_hold;
+      usa_emit_c1 <= usa_emit;
+      usa_token_c1 <= usa_close_empty || usa_close_token_s5 || (usa_token_in && !usa_close_out) ||
+          usa_hold;
     end
   end
 
@@ -179,15 +216,25 @@ module cw_usa_cut (
     usa_fine_c1 <= usa_shift[3:0];
     usa_scr_c1 <= usa_step[CW_RX_SAMPLES-1:0];
     usa_count_c1 <= usa_count_now;
-    usa_sop_c1 <= usa_cw_start;
-    usa_eop_c1 <= usa_eop_now;
+    usa_sop_c1 <= usa_cw_start && !usa_close_word;
+    usa_eop_c1 <= usa_eop_now || usa_close_word;
     usa_tag_c1 <= usa_burst_tag;
     usa_tag_c1[CW_TAG_FIRST] <= usa_first_cw;
     usa_tag_c1[CW_TAG_LAST] <= usa_last_now;
     usa_tag_c1[CW_TAG_EMPTY] <= 1'b0;
     usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= usa_info_now;
-    if (usa_token_s5) begin
-      usa_tag_c1 <= usa_tag_s5;
+    if (usa_close_empty) begin
+      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
+      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+      usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= {CW_INFO_LEN_W{1'b0}};
+      usa_tag_c1[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_MISSING;
+    end else if (usa_close_token_s5) begin
+      usa_tag_c1 <= usa_close_tag_s5;
+      usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
+      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
+      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+    end else if (usa_hold || usa_token_s5) begin
+      usa_tag_c1 <= usa_hold ? usa_hold_tag : usa_tag_s5;
       usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
       usa_tag_c1[CW_TAG_LAST] <= 1'b1;
       usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;

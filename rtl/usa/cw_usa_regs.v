@@ -16,6 +16,7 @@ module cw_usa_regs (
     input  wire        usa_count_late,
     input  wire        usa_count_missing,
     input  wire        usa_count_discovery,
+    input  wire        usa_count_cut_short,
     input  wire        usa_short_lead,
     output reg  [ 6:0] usa_mismatch,
     output reg  [15:0] usa_late_threshold,
@@ -31,6 +32,7 @@ module cw_usa_regs (
   reg  [USA_COUNTER_W-1:0] usa_missing;
   reg  [USA_COUNTER_W-1:0] usa_discovery;
   reg  [USA_COUNTER_W-1:0] usa_short;
+  reg  [USA_COUNTER_W-1:0] usa_cut_short;
   wire                     usa_access;
   wire                     usa_high_zero;
   wire [              7:0] usa_offset;
@@ -69,6 +71,7 @@ module cw_usa_regs (
       USA_REG_MISSING: usa_read = usa_missing;
       USA_REG_DISCOVERY: usa_read = usa_discovery;
       USA_REG_SHORT_LEAD: usa_read = usa_short;
+      USA_REG_CUT_SHORT: usa_read = usa_cut_short;
       default: usa_mapped = 1'b0;
     endcase
   end
@@ -113,6 +116,7 @@ module cw_usa_regs (
       usa_missing <= {USA_COUNTER_W{1'b0}};
       usa_discovery <= {USA_COUNTER_W{1'b0}};
       usa_short <= {USA_COUNTER_W{1'b0}};
+      usa_cut_short <= {USA_COUNTER_W{1'b0}};
     end else begin
       if (usa_count_found) begin
         usa_found <= usa_found + 1'b1;
@@ -128,6 +132,9 @@ module cw_usa_regs (
       end
       if (usa_short_lead) begin
         usa_short <= usa_short + 1'b1;
+      end
+      if (usa_count_cut_short) begin
+        usa_cut_short <= usa_cut_short + 1'b1;
       end
     end
   end

@@ -3,10 +3,13 @@
 // window's state: a data window takes its first hit and stops, a quiet window
 // takes one discovery response per hit and searches on after it. Late and
 // missing bursts become empty tokens in the word slot where they are decided.
+// A window closed early by the receiver still searching for its burst gets
+// a missing token in the slot of the close.
 module cw_usa_track (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 15:0] usa_late_threshold,
+    input  wire         usa_close_s2,
     input  wire         usa_valid_s2,
     input  wire         usa_first_s2,
     input  wire         usa_last_s2,
@@ -27,13 +30,17 @@ module cw_usa_track (
     output reg  [ 19:0] usa_len_s5,
     output reg          usa_token_s5,
     output reg  [ 55:0] usa_tag_s5,
+    output reg          usa_close_s5,
+    output reg          usa_close_token_s5,
+    output reg  [ 55:0] usa_close_tag_s5,
     output reg          usa_drift_valid,
     output reg  [  7:0] usa_drift_onu,
     output reg  [ 15:0] usa_drift_offset,
     output reg          usa_count_found,
     output reg          usa_count_late,
     output reg          usa_count_missing,
-    output reg          usa_count_discovery
+    output reg          usa_count_discovery,
+    output reg          usa_count_cut_short
 );
 
   `include "cw_params.vh"
@@ -70,6 +77,7 @@ module cw_usa_track (
     end
   end
 
+  reg                      usa_close_s3;
   reg                      usa_valid_s3;
   reg                      usa_first_s3;
   reg                      usa_last_s3;
@@ -84,11 +92,13 @@ module cw_usa_track (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_close_s3 <= 1'b0;
       usa_valid_s3 <= 1'b0;
       usa_first_s3 <= 1'b0;
       usa_last_s3  <= 1'b0;
       usa_hit_s3   <= 1'b0;
     end else begin
+      usa_close_s3 <= usa_close_s2;
       usa_valid_s3 <= usa_valid_s2;
       usa_first_s3 <= usa_first_s2;
       usa_last_s3  <= usa_last_s2;
@@ -109,6 +119,7 @@ module cw_usa_track (
   end
 
   // s4: position and offset of the hit
+  reg                      usa_close_s4;
   reg                      usa_valid_s4;
   reg                      usa_first_s4;
   reg                      usa_last_s4;
@@ -123,11 +134,13 @@ module cw_usa_track (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_close_s4 <= 1'b0;
       usa_valid_s4 <= 1'b0;
       usa_first_s4 <= 1'b0;
       usa_last_s4  <= 1'b0;
       usa_hit_s4   <= 1'b0;
     end else begin
+      usa_close_s4 <= usa_close_s3;
       usa_valid_s4 <= usa_valid_s3;
       usa_first_s4 <= usa_first_s3;
       usa_last_s4  <= usa_last_s3;
@@ -156,7 +169,9 @@ module cw_usa_track (
   wire                      usa_take_hit;
   wire [      CW_SCR_W-1:0] usa_seed_s4;
   wire [USA_WORD_IDX_W-1:0] usa_resume_word_s4;
+  wire                      usa_close_token_s4;
   reg                       usa_searching;
+  reg  [     USA_CTX_W-1:0] usa_ctx_prev;
 
   assign usa_quiet_s4 = usa_ctx_s4[USA_CTX_QUIET];
   assign usa_seq_s4 = usa_ctx_s4[USA_CTX_SEQ_LO+:CW_SEQ_W];
@@ -183,6 +198,14 @@ module cw_usa_track (
     usa_ctx_s4[USA_CTX_FRAME_LO+:24], usa_ctx_s4[USA_CTX_START_LO+:CW_UNIT_W], CW_SCR_US_FILL
   };
   assign usa_resume_word_s4 = usa_word_s4 + USA_DR_WORDS;
+  assign usa_close_token_s4 = usa_close_s4 && usa_searching && !usa_ctx_prev[USA_CTX_QUIET];
+
+  // the window that a close ends is the one of the last word seen
+  always @(posedge clk) begin
+    if (usa_valid_s4) begin
+      usa_ctx_prev <= usa_ctx_s4;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +221,9 @@ module cw_usa_track (
       usa_count_late <= 1'b0;
       usa_count_missing <= 1'b0;
       usa_count_discovery <= 1'b0;
+      usa_close_s5 <= 1'b0;
+      usa_close_token_s5 <= 1'b0;
+      usa_count_cut_short <= 1'b0;
     end else begin
       usa_valid_s5 <= usa_valid_s4;
       usa_burst_s5 <= 1'b0;
@@ -205,8 +231,16 @@ module cw_usa_track (
       usa_drift_valid <= 1'b0;
       usa_count_found <= 1'b0;
       usa_count_late <= 1'b0;
-      usa_count_missing <= 1'b0;
       usa_count_discovery <= 1'b0;
+      usa_close_s5 <= usa_close_s4;
+      usa_close_token_s5 <= usa_close_token_s4;
+      usa_count_cut_short <= usa_close_s4;
+      // A data window is at least 18 words long, so its first word never
+      // decides a missing burst in the slot where the previous one closes.
+      usa_count_missing <= usa_close_token_s4;
+      if (usa_close_s4) begin
+        usa_searching <= 1'b0;
+      end
       if (usa_valid_s4) begin
         if (usa_first_s4) begin
           usa_searching <= 1'b1;
@@ -246,6 +280,11 @@ module cw_usa_track (
 
   // event fields
   always @(posedge clk) begin
+    usa_close_tag_s5 <= {CW_TAG_W{1'b0}};
+    usa_close_tag_s5[CW_TAG_SEQ_LO+:CW_SEQ_W] <= usa_ctx_prev[USA_CTX_SEQ_LO+:CW_SEQ_W];
+    usa_close_tag_s5[CW_TAG_ONU_LO+:CW_ONU_W] <= usa_ctx_prev[USA_CTX_ONU_LO+:CW_ONU_W];
+    usa_close_tag_s5[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_MISSING;
+
     usa_data_s5 <= usa_data_s4;
     usa_shift_s5 <= usa_index_s4 + 1'b1;
     usa_seed_s5 <= usa_seed_s4;
