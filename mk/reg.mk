@@ -2,7 +2,7 @@
 REG_BUILD := $(BUILD)/reg
 
 UNIT_TESTS += test-reg
-LINT_TOPS += cw_reg:rtl/reg/reg.f
+LINT_TOPS += cw_reg:rtl/reg/reg.f cw_reg:rtl/reg/reg.f:UNITS_PRESENT=16\'h0ffe
 
 .PHONY: test-reg test-reg-header
 
