@@ -9,6 +9,7 @@ LINT_TOPS += cw_reg:rtl/reg/reg.f cw_reg:rtl/reg/reg.f:UNITS_PRESENT=16\'h0ffe
 test-reg: test-reg-header
 	@mkdir -p $(REG_BUILD)
 	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 1 > sim.log 2>&1; status=$$?; tail -1 sim.log; exit $$status
+	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,7,cw_reg) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 2 > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
 
 # the register header must compile as plain C99 without warnings
 test-reg-header:

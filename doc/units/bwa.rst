@@ -155,8 +155,10 @@ FIFO holds five maximum maps plus slack.
 Verification
 ------------
 
-``make test-bwa`` runs ``tb_bwa`` (128 ONUs, 1,024 IDs) and ``tb_bwa_2048``
-(128 ONUs, 2,048 IDs) under the simulator. The reference model in
+``make test-bwa`` runs ``tb_bwa`` (128 ONUs, 1,024 IDs) twice, from reset
+with seed 1 and from a random start state of every register and RAM of
+``cw_bwa`` with seed 2, and then ``tb_bwa_2048`` (128 ONUs, 2,048 IDs), all
+under the simulator. The reference model in
 ``bwa_tb_pkg`` computes the schedule, lengths, message slots, HECs and
 records from this document, and a monitor compares every map beat,
 descriptor and record in order, with random backpressure on all three
@@ -177,6 +179,14 @@ bursts (each burst's region starts after the previous burst ends), the
 bursts' fit in the frame, the last-codeword size, the grant rounding, the
 output streams' handshakes, FIFO room, the alarm pulse and that the bank
 changes only when a check passes.
+
+================================== ========================================
+Run                                Result
+================================== ========================================
+``tb_bwa``, seed 1                 35,208 passed, 0 failed
+``tb_bwa``, random start, seed 2   36,732 passed, 0 failed
+``tb_bwa_2048``, seed 1            32,178 passed, 0 failed
+================================== ========================================
 
 Map build time, from the sync to the last output entry, with the outputs
 ready 80% of the time, for two tables with every allocation ID fixed. The

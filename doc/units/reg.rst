@@ -68,8 +68,12 @@ time, stable requests, no request before ready, zero read data with PSLVERR
 and the ``irq`` equation. The same target also compiles the register header
 ``sw/cw_olt_regs.h`` as C99 with warnings as errors.
 
-============================== ============================================
-Run                            Result
-============================== ============================================
-``make test-reg`` (seed 1)     22,244 passed, 0 failed
-============================== ============================================
+``make test-reg`` runs the testbench twice: from reset with seed 1, and with
+every register of ``cw_reg`` starting from a random value (seed 2).
+
+================================== ========================================
+Run                                Result
+================================== ========================================
+``make test-reg``, seed 1          22,244 passed, 0 failed
+``make test-reg``, random start    22,211 passed, 0 failed
+================================== ========================================
