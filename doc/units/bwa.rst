@@ -156,7 +156,7 @@ Verification
 ------------
 
 ``make test-bwa`` runs ``tb_bwa`` (128 ONUs, 1,024 IDs) twice, from reset
-with seed 1 and from a random start state of every register and RAM of
+with seed 1 and from a random two-state start of
 ``cw_bwa`` with seed 2, and then ``tb_bwa_2048`` (128 ONUs, 2,048 IDs), all
 under the simulator. The reference model in
 ``bwa_tb_pkg`` computes the schedule, lengths, message slots, HECs and
