@@ -3,6 +3,6 @@
 # $(call SYNTH_RUN,top,file list,output folder,top parameters)
 SYNTH_RUN = gatesyn $(CW_ROOT)/tools/synth.tcl top=$(1) filelist=$(2) out=$(3) \
 	sdc=$(SYN_SDC) "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "dont_use=$(SYN_DONT_USE)" "params=$(4)" \
-	"blackboxes=$(SYN_BLACKBOXES)" threads=$(SYN_THREADS)
+	"blackboxes=$(SYN_BLACKBOXES)" goal=$(SYN_GOAL) threads=$(SYN_THREADS)
 
 SYNTH_VERSION = gatesyn --version

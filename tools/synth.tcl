@@ -1,6 +1,6 @@
 # Unit synthesis and timing at the slow corner
 # Words: top=T filelist=F out=DIR sdc=FILE libs="..." lefs="..." dont_use="..."
-#        params="N=V .." blackboxes="..." threads=N
+#        params="N=V .." blackboxes="..." goal=balanced|speed threads=N
 
 foreach word $argv {
   set eq [string first = $word]
@@ -11,7 +11,7 @@ foreach key {top filelist out sdc libs} {
     error "synth.tcl: missing $key="
   }
 }
-foreach {key default} {lefs "" dont_use "" params "" blackboxes "" threads 2} {
+foreach {key default} {lefs "" dont_use "" params "" blackboxes "" goal balanced threads 2} {
   if {![info exists arg($key)]} {
     set arg($key) $default
   }
@@ -72,7 +72,7 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 read_sdc $arg(sdc)
 
-synthesize
+synthesize -goal $arg(goal)
 
 # results
 file mkdir $arg(out)
