@@ -69,7 +69,9 @@ at a time, and then merges the eight groups of ONUs with 1 to 8 bursts. Each
 group yields its bursts in time order, so the earliest of the eight group
 heads is always the next burst. For each burst the ONU's list is walked once
 and the included allocations are written to the schedule, followed by the
-burst entry with its information words.
+burst entry with its information words in a slot kept for it. While the list
+is walked, the group's next head is loaded from the placement table and the
+next burst is picked, so a burst costs the ONU's list length plus two cycles.
 
 Example. ONU 3 runs at 25 Gb/s with overhead 40 and message period 2. It has
 allocation 9 (*k* = 2, size 10) and allocation 12 (*k* = 1, size 4), so
@@ -107,7 +109,9 @@ The first burst of an ONU in the frame carries the message slot when the ONU
 is marked. Its descriptor and burst record have ``msg`` set, its first map
 structure has ``msg`` set, and 48 bytes are added to its length.
 
-Publication turns a burst entry into a descriptor (``seq`` + 1 per
+An allocation entry is the last of its burst when a burst entry or the end
+of the schedule follows it, so publication holds each entry until the next
+one is read. Publication turns a burst entry into a descriptor (``seq`` + 1 per
 descriptor from 0 after reset, ``frame`` the map's frame number, ``kind``
 data) and a burst record, and an allocation entry into a map structure and an
 allocation record. The first structure of a burst has ``burst`` set and the
@@ -155,10 +159,11 @@ FIFO holds five maximum maps plus slack.
 Verification
 ------------
 
-``make test-bwa`` runs ``tb_bwa`` (128 ONUs, 1,024 IDs) twice, from reset
-with seed 1 and from a random two-state start of
-``cw_bwa`` with seed 2, and then ``tb_bwa_2048`` (128 ONUs, 2,048 IDs), all
-under the simulator. The reference model in
+``make test-bwa`` runs, under the simulator, ``tb_bwa`` (128 ONUs, 1,024
+IDs) twice, from reset with seed 1 and from a random two-state start of
+``cw_bwa`` with seed 2, then ``tb_bwa_small`` (16 ONUs, 128 IDs) with the same
+tests, and ``tb_bwa_2048`` (128 ONUs) and ``tb_bwa_256`` (256 ONUs) at 2,048
+IDs with the build-time tables only. The reference model in
 ``bwa_tb_pkg`` computes the schedule, lengths, message slots, HECs and
 records from this document, and a monitor compares every map beat,
 descriptor and record in order, with random backpressure on all three
@@ -183,27 +188,35 @@ changes only when a check passes.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 35,208 passed, 0 failed
+``tb_bwa``, seed 1                 35,204 passed, 0 failed
 ``tb_bwa``, random start, seed 2   36,732 passed, 0 failed
+``tb_bwa_small``, seed 1           15,606 passed, 0 failed
 ``tb_bwa_2048``, seed 1            32,178 passed, 0 failed
+``tb_bwa_256``, seed 1             33,714 passed, 0 failed
 ================================== ========================================
 
 Map build time, from the sync to the last output entry, with the outputs
 ready 80% of the time, for two tables with every allocation ID fixed. The
-first spreads them over 128 ONUs at 25 Gb/s, half of them with two bursts.
-The second puts them on 64 ONUs with eight bursts each, one allocation in
+first spreads them over all ONUs at 25 Gb/s, half of them with two bursts.
+The second puts them on up to 64 ONUs with eight bursts each, one allocation in
 every burst and the rest in the first, which is the slowest case for the
 check because it walks each ONU's whole list once per burst.
 
-================ ====== ====== ============== ========= ============ ==========
-Run              IDs    Bursts With the check Check     Without      Per ID
-================ ====== ====== ============== ========= ============ ==========
-``test-bwa``     1,024  192    7,519 cycles   6,032     1,486        7.3
-``test-bwa``     1,024  512    16,159 cycles  14,032    2,126        15.8
-``test-bwa``     2,048  192    12,200 cycles  9,616     2,573        6.0
-``test-bwa``     2,048  512    27,585 cycles  24,272    3,281        13.5
-================ ====== ====== ============== ========= ============ ==========
+================ ====== ====== ====== ============== ======== ======== ======
+Run              ONUs   IDs    Bursts With the check Check    Without  Per ID
+================ ====== ====== ====== ============== ======== ======== ======
+``tb_bwa_small`` 16     128    24     874            674      199      6.8
+``tb_bwa_small`` 16     128    128    2,113          1,713    399      16.5
+``tb_bwa``       128    1,024  192    6,754          5,266    1,487    6.6
+``tb_bwa``       128    1,024  512    14,113         11,985   2,127    13.8
+``tb_bwa_2048``  128    2,048  192    11,433         8,850    2,626    5.6
+``tb_bwa_2048``  128    2,048  512    25,487         22,225   3,306    12.4
+``tb_bwa_256``   256    2,048  384    13,474         10,514   2,959    6.6
+``tb_bwa_256``   256    2,048  512    25,799         22,353   3,442    12.6
+================ ====== ====== ====== ============== ======== ======== ======
 
+Times are in cycles, all from ``make test-bwa``. The eight-burst table uses at
+most 64 ONUs, so its burst count stops at 512.
 All are inside the requirement of 36,000 cycles per map and the budget of 17
 cycles per allocation ID, counted on the map that includes the check.
 

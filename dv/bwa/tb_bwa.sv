@@ -357,8 +357,9 @@ module tb_bwa_env #(
     check_status();
   endtask
 
-  // Syncs faster than the map: a second sync 20 cycles after the first ends
-  // the message pass (ONU_COUNT cycles), so the map goes out as the fallback.
+  // Syncs faster than the map: a second sync ONU_COUNT / 2 cycles after the
+  // first ends the message pass (ONU_COUNT cycles), so the map goes out as
+  // the fallback.
   task automatic forced_deadline(bit with_commit);
     int cycles;
     int alarms_before = alarms;
@@ -368,7 +369,7 @@ module tb_bwa_env #(
       commit();
     end
     sync(1);
-    repeat (20) @(negedge clk);
+    repeat (ONU_COUNT / 2) @(negedge clk);
     sync(0);
     drain(cycles);
     check(alarms == alarms_before + 1, $sformatf(
@@ -416,12 +417,13 @@ module tb_bwa_env #(
     return t;
   endfunction
 
-  // Eight bursts on each of 64 ONUs, one allocation in all eight and the
-  // rest in the first, so the check walks every list eight times.
+  // Eight bursts on each of up to 64 ONUs, one allocation in all eight and
+  // the rest in the first, so the check walks every list eight times.
   function automatic bwa_table eight_burst_table();
     bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
-    int per_onu = ALLOC_COUNT / 64;
-    for (int o = 0; o < 64; o++) t.onus[o] = '{en: 1, rate: 1, period: 1, overhead: 8};
+    int onus = (ONU_COUNT < 64) ? ONU_COUNT : 64;
+    int per_onu = ALLOC_COUNT / onus;
+    for (int o = 0; o < onus; o++) t.onus[o] = '{en: 1, rate: 1, period: 1, overhead: 8};
     foreach (t.allocs[a]) begin
       t.allocs[a] = '{
           en: 1,
@@ -558,6 +560,22 @@ endmodule
 module tb_bwa_2048;
   tb_bwa_env #(
       .ONU_COUNT(128),
+      .ALLOC_COUNT(2048),
+      .FULL(0)
+  ) env ();
+endmodule
+
+module tb_bwa_small;
+  tb_bwa_env #(
+      .ONU_COUNT(16),
+      .ALLOC_COUNT(128),
+      .FULL(1)
+  ) env ();
+endmodule
+
+module tb_bwa_256;
+  tb_bwa_env #(
+      .ONU_COUNT(256),
       .ALLOC_COUNT(2048),
       .FULL(0)
   ) env ();

@@ -54,14 +54,17 @@ module cw_bwa_compile #(
   localparam [3:0] CMP_PLACE = 4'd5;
   localparam [3:0] CMP_HEAD_READ = 4'd6;
   localparam [3:0] CMP_HEAD_LOAD = 4'd7;
-  localparam [3:0] CMP_PICK = 4'd8;
+  localparam [3:0] CMP_WAIT = 4'd8;
   localparam [3:0] CMP_BURST = 4'd9;
-  localparam [3:0] CMP_PREP = 4'd15;
   localparam [3:0] CMP_LIST = 4'd10;
-  localparam [3:0] CMP_LAST = 4'd11;
   localparam [3:0] CMP_ENTRY = 4'd12;
-  localparam [3:0] CMP_LOAD = 4'd13;
   localparam [3:0] CMP_DONE = 4'd14;
+
+  // head advance after each burst, overlapped with the burst's list walk
+  localparam [1:0] ADV_READY = 2'd0;
+  localparam [1:0] ADV_LOAD = 2'd1;
+  localparam [1:0] ADV_PICK = 2'd2;
+  localparam [1:0] ADV_PREP = 2'd3;
 
   localparam PLACE_W = 47;
   localparam [ALLOC_AW-1:0] ALLOC_LAST = ALLOC_COUNT[ALLOC_AW-1:0] - 1'b1;
@@ -190,9 +193,13 @@ module cw_bwa_compile #(
   reg     [         16:0] burst_start;
   reg     [         17:0] burst_words;
   reg     [ ALLOC_AW-1:0] list_alloc;
-  reg                     held_valid;
-  reg     [ ALLOC_AW-1:0] held_alloc;
-  reg     [         16:0] held_size;
+  reg     [          1:0] adv_state;
+  reg     [          2:0] adv_index;
+  reg     [   ONU_AW-1:0] burst_onu;
+  reg     [          2:0] burst_j;
+  reg     [          2:0] burst_km1;
+  reg     [         11:0] burst_overhead;
+  reg                     burst_rate;
   wire    [          2:0] walk_km1;
   wire                    walk_include;
   wire    [   ONU_AW-1:0] sel_onu;
@@ -248,14 +255,10 @@ module cw_bwa_compile #(
         end
         CMP_HEAD_READ: place_read = group_has[head_index];
         CMP_BURST: begin
-          if (pick_any && burst_fits) begin
-            cmp_alloc_en = 1'b1;
-            cmp_alloc_addr = burst_head;
-            next_read = 1'b1;
-            next_raddr = burst_head;
-          end
-        end
-        CMP_ENTRY: begin
+          cmp_alloc_en = 1'b1;
+          cmp_alloc_addr = burst_head;
+          next_read = 1'b1;
+          next_raddr = burst_head;
           if (sel_onu != group_tail[pick_index]) begin
             place_read  = 1'b1;
             place_raddr = group_next[sel_onu];
@@ -361,7 +364,7 @@ module cw_bwa_compile #(
   assign sel_onu = head_onu[pick_index];
   assign sel_burst = head_burst[pick_index];
   assign walk_km1 = cmp_alloc_a0[BWA_A0_KM1_LO+:3];
-  assign walk_include = INCL[{pick_index, walk_km1, sel_burst}];
+  assign walk_include = INCL[{burst_km1, walk_km1, burst_j}];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,9 +422,13 @@ module cw_bwa_compile #(
       burst_start <= 17'd0;
       burst_words <= 18'd0;
       list_alloc <= {ALLOC_AW{1'b0}};
-      held_valid <= 1'b0;
-      held_alloc <= {ALLOC_AW{1'b0}};
-      held_size <= 17'd0;
+      adv_state <= ADV_READY;
+      adv_index <= 3'd0;
+      burst_onu <= {ONU_AW{1'b0}};
+      burst_j <= 3'd0;
+      burst_km1 <= 3'd0;
+      burst_overhead <= 12'd0;
+      burst_rate <= 1'b0;
     end else begin
       cmp_done <= 1'b0;
       cmp_sched_write <= 1'b0;
@@ -441,8 +448,31 @@ module cw_bwa_compile #(
         cmp_structures <= cmp_structures + {{(ALLOC_AW + 1) {1'b0}}, gather_km1_s2} + 1'b1;
       end
 
+      // head advance: load the new head, pick the earliest, look up its list
+      case (adv_state)
+        ADV_LOAD: begin
+          head_region[adv_index] <= place_rdata[PLACE_W-1-:17] + head_offset[adv_index];
+          head_length[adv_index] <= place_rdata[29:13];
+          head_overhead[adv_index] <= place_rdata[12:1];
+          head_rate[adv_index] <= place_rdata[0];
+          adv_state <= ADV_PICK;
+        end
+        ADV_PICK: begin
+          pick_index <= min_index;
+          pick_any   <= min_any;
+          adv_state  <= ADV_PREP;
+        end
+        ADV_PREP: begin
+          burst_head <= onu_head[sel_onu];
+          burst_fits <= ({1'b0, head_region[pick_index]} >= merge_end);
+          adv_state  <= ADV_READY;
+        end
+        default: ;
+      endcase
+
       if (cmp_abort) begin
         cmp_state <= CMP_IDLE;
+        adv_state <= ADV_READY;
         gather_issue <= 1'b0;
       end else begin
         case (cmp_state)
@@ -544,7 +574,8 @@ module cw_bwa_compile #(
             if (group_has[head_index]) begin
               cmp_state <= CMP_HEAD_LOAD;
             end else if (head_index == 3'd7) begin
-              cmp_state <= CMP_PICK;
+              adv_state <= ADV_PICK;
+              cmp_state <= CMP_WAIT;
             end else begin
               head_index <= head_index + 1'b1;
             end
@@ -560,111 +591,101 @@ module cw_bwa_compile #(
             head_overhead[head_index] <= place_rdata[12:1];
             head_rate[head_index] <= place_rdata[0];
             if (head_index == 3'd7) begin
-              cmp_state <= CMP_PICK;
+              adv_state <= ADV_PICK;
+              cmp_state <= CMP_WAIT;
             end else begin
               head_index <= head_index + 1'b1;
               cmp_state  <= CMP_HEAD_READ;
             end
           end
 
-          CMP_PICK: begin
-            pick_index <= min_index;
-            pick_any   <= min_any;
-            cmp_state  <= CMP_PREP;
-          end
-
-          // list head and overlap test registered ahead of the list reads
-          CMP_PREP: begin
-            burst_head <= onu_head[sel_onu];
-            burst_fits <= ({1'b0, head_region[pick_index]} >= merge_end);
-            cmp_state  <= CMP_BURST;
-          end
-
-          CMP_BURST: begin
-            if (!pick_any) begin
-              cmp_state <= CMP_DONE;
-            end else if (!burst_fits) begin
-              cmp_placement_error <= 1'b1;
-              cmp_state <= CMP_DONE;
-            end else begin
-              merge_end   <= {1'b0, head_region[pick_index]} + {1'b0, head_length[pick_index]};
-              burst_addr  <= sched_ptr;
-              sched_ptr   <= sched_ptr + 1'b1;
-              burst_start <= head_region[pick_index] + {5'd0, head_overhead[pick_index]};
-              burst_words <= 18'd1;
-              held_valid  <= 1'b0;
-              list_alloc  <= burst_head;
-              cmp_state   <= CMP_LIST;
+          // next burst, once the head advance has picked it
+          CMP_WAIT: begin
+            if (adv_state == ADV_READY) begin
+              if (!pick_any) begin
+                cmp_state <= CMP_DONE;
+              end else if (!burst_fits) begin
+                cmp_placement_error <= 1'b1;
+                cmp_state <= CMP_DONE;
+              end else begin
+                cmp_state <= CMP_BURST;
+              end
             end
+          end
+
+          // take the burst and start advancing its group's head
+          CMP_BURST: begin
+            merge_end <= {1'b0, head_region[pick_index]} + {1'b0, head_length[pick_index]};
+            burst_addr <= sched_ptr;
+            sched_ptr <= sched_ptr + 1'b1;
+            burst_start <= head_region[pick_index] + {5'd0, head_overhead[pick_index]};
+            burst_words <= 18'd1;
+            burst_onu <= sel_onu;
+            burst_j <= sel_burst;
+            burst_km1 <= pick_index;
+            burst_overhead <= head_overhead[pick_index];
+            burst_rate <= head_rate[pick_index];
+            list_alloc <= burst_head;
+            adv_index <= pick_index;
+            if (sel_onu != group_tail[pick_index]) begin
+              head_onu[pick_index] <= group_next[sel_onu];
+              adv_state <= ADV_LOAD;
+            end else if (sel_burst == pick_index) begin
+              head_valid[pick_index] <= 1'b0;
+              adv_state <= ADV_PICK;
+            end else begin
+              head_onu[pick_index] <= group_head[pick_index];
+              head_burst[pick_index] <= sel_burst + 1'b1;
+              head_offset[pick_index] <= head_offset[pick_index] + spacing(pick_index);
+              adv_state <= ADV_LOAD;
+            end
+            cmp_state <= CMP_LIST;
           end
 
           // walk the ONU's list and write the allocations of this burst
           CMP_LIST: begin
             if (walk_include) begin
-              if (held_valid) begin
-                cmp_sched_write <= 1'b1;
-                cmp_sched_addr <= sched_ptr;
-                cmp_sched_wdata <= {
-                  1'b1, 26'd0, 1'b0, held_size, {(12 - ALLOC_AW) {1'b0}}, held_alloc
-                };
-                sched_ptr <= sched_ptr + 1'b1;
-              end
-              held_valid <= 1'b1;
-              held_alloc <= list_alloc;
-              held_size <= cmp_alloc_size;
+              cmp_sched_write <= 1'b1;
+              cmp_sched_addr <= sched_ptr;
+              cmp_sched_wdata <= {
+                1'b1, 27'd0, cmp_alloc_size, {(12 - ALLOC_AW) {1'b0}}, list_alloc
+              };
+              sched_ptr <= sched_ptr + 1'b1;
               burst_words <= (burst_sum > {2'b00, BWA_WORDS_MAX}) ? {1'b0, BWA_WORDS_MAX} :
                   burst_sum[17:0];
             end
             if (list_more) begin
               list_alloc <= list_next;
             end else begin
-              cmp_state <= CMP_LAST;
+              cmp_state <= CMP_ENTRY;
             end
           end
 
-          CMP_LAST: begin
-            cmp_sched_write <= 1'b1;
-            cmp_sched_addr <= sched_ptr;
-            cmp_sched_wdata <= {1'b1, 26'd0, 1'b1, held_size, {(12 - ALLOC_AW) {1'b0}}, held_alloc};
-            sched_ptr <= sched_ptr + 1'b1;
-            cmp_state <= CMP_ENTRY;
-          end
-
-          // burst entry, then the group's next head
+          // burst entry into the slot kept for it
           CMP_ENTRY: begin
             cmp_sched_write <= 1'b1;
             cmp_sched_addr <= burst_addr;
             cmp_sched_wdata <= {
               1'b0,
-              head_overhead[pick_index],
-              (sel_burst == 3'd0),
+              burst_overhead,
+              (burst_j == 3'd0),
               burst_words[16:0],
-              head_rate[pick_index],
+              burst_rate,
               {(8 - ONU_AW) {1'b0}},
-              sel_onu,
+              burst_onu,
               burst_start
             };
             cmp_bursts <= cmp_bursts + 1'b1;
-            if (sel_onu != group_tail[pick_index]) begin
-              head_onu[pick_index] <= group_next[sel_onu];
-              cmp_state <= CMP_LOAD;
-            end else if (sel_burst == pick_index) begin
-              head_valid[pick_index] <= 1'b0;
-              cmp_state <= CMP_PICK;
+            if (adv_state != ADV_READY) begin
+              cmp_state <= CMP_WAIT;
+            end else if (!pick_any) begin
+              cmp_state <= CMP_DONE;
+            end else if (!burst_fits) begin
+              cmp_placement_error <= 1'b1;
+              cmp_state <= CMP_DONE;
             end else begin
-              head_onu[pick_index] <= group_head[pick_index];
-              head_burst[pick_index] <= sel_burst + 1'b1;
-              head_offset[pick_index] <= head_offset[pick_index] + spacing(pick_index);
-              cmp_state <= CMP_LOAD;
+              cmp_state <= CMP_BURST;
             end
-          end
-
-          CMP_LOAD: begin
-            head_region[pick_index] <= place_rdata[PLACE_W-1-:17] + head_offset[pick_index];
-            head_length[pick_index] <= place_rdata[29:13];
-            head_overhead[pick_index] <= place_rdata[12:1];
-            head_rate[pick_index] <= place_rdata[0];
-            cmp_state <= CMP_PICK;
           end
 
           default: begin

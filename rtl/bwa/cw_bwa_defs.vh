@@ -50,7 +50,7 @@ localparam BWA_P_RATE = 20;
 localparam BWA_P_EN = 21;
 
 // schedule entry, {kind, fields}: burst {overhead, first, words, rate, onu, start}
-// or allocation {last, size, alloc}
+// or allocation {size, alloc}
 localparam BWA_S_W = 57;
 localparam BWA_S_KIND = 56;
 localparam BWA_S_START_LO = 0;
@@ -61,7 +61,6 @@ localparam BWA_S_FIRST = 43;
 localparam BWA_S_OVH_LO = 44;
 localparam BWA_S_ALLOC_LO = 0;
 localparam BWA_S_SIZE_LO = 12;
-localparam BWA_S_LAST = 29;
 
 // burst sizing
 localparam BWA_WORDS_W = 17;

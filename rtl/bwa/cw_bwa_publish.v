@@ -38,7 +38,7 @@ module cw_bwa_publish #(
   `include "cw_formats.vh"
   `include "cw_bwa_defs.vh"
 
-  localparam TAG_W = BWA_S_W + 2;
+  localparam TAG_W = BWA_S_W + 3;
   localparam ONU_AW = (ONU_COUNT > 1) ? $clog2(ONU_COUNT) : 1;
 
   reg                 pub_active;
@@ -54,6 +54,14 @@ module cw_bwa_publish #(
   reg                 pub_msg_s2;
   reg  [        16:0] pub_words_s2;
   reg  [ BWA_S_W-1:0] pub_entry_s2;
+  reg                 hold_valid;
+  reg                 hold_final;
+  reg                 hold_msg;
+  reg  [        16:0] hold_words;
+  reg  [ BWA_S_W-1:0] hold_entry;
+  wire                hold_emit;
+  wire                hold_last_alloc;
+  wire                last_alloc_s7;
   reg  [         3:0] pub_in_flight;
 
   wire                pub_issue;
@@ -104,6 +112,7 @@ module cw_bwa_publish #(
       pub_valid_s1 <= 1'b0;
       pub_last_s1 <= 1'b0;
       pub_valid_s2 <= 1'b0;
+      hold_valid <= 1'b0;
       pub_last_s2 <= 1'b0;
       pub_in_flight <= 4'd0;
       pub_done <= 1'b0;
@@ -111,8 +120,13 @@ module cw_bwa_publish #(
       pub_done <= 1'b0;
       pub_valid_s1 <= pub_issue;
       pub_valid_s2 <= pub_valid_s1;
-      pub_last_s2 <= pub_last_s1;
-      pub_last_s1 <= pub_issue && (pub_issue_ptr == pub_length_q - 1'b1);
+      if (pub_valid_s2) begin
+        hold_valid <= 1'b1;
+      end else if (hold_emit) begin
+        hold_valid <= 1'b0;
+      end
+      pub_last_s2   <= pub_last_s1;
+      pub_last_s1   <= pub_issue && (pub_issue_ptr == pub_length_q - 1'b1);
       pub_in_flight <= pub_in_flight + {3'd0, pub_issue} - {3'd0, len_valid_s7};
       if (pub_start) begin
         pub_no_msg <= pub_fallback;
@@ -154,17 +168,28 @@ module cw_bwa_publish #(
     pub_msg_s2   <= pub_msg_s1;
     pub_words_s2 <= pub_words_s1;
     pub_entry_s2 <= pub_sched_rdata;
+    if (pub_valid_s2) begin
+      hold_final <= pub_last_s2;
+      hold_msg   <= pub_msg_s2;
+      hold_words <= pub_words_s2;
+      hold_entry <= pub_entry_s2;
+    end
   end
+
+  // An allocation entry is the last of its burst when a burst entry or the
+  // end of the schedule follows it, so each entry waits for the next one.
+  assign hold_emit = hold_valid && (pub_valid_s2 || hold_final);
+  assign hold_last_alloc = hold_final || (pub_valid_s2 && !pub_entry_s2[BWA_S_KIND]);
 
   cw_bwa_len #(
       .TAG_W(TAG_W)
   ) u_len (
       .clk              (clk),
       .rst_n            (rst_n),
-      .len_in_valid     (pub_valid_s2),
-      .len_in_words     (pub_words_s2),
-      .len_in_rate      (pub_entry_s2[BWA_S_RATE]),
-      .len_in_tag       ({pub_last_s2, pub_msg_s2, pub_entry_s2}),
+      .len_in_valid     (hold_emit),
+      .len_in_words     (hold_words),
+      .len_in_rate      (hold_entry[BWA_S_RATE]),
+      .len_in_tag       ({hold_final, hold_last_alloc, hold_msg, hold_entry}),
       .len_out_valid    (len_valid_s7),
       .len_out_words    (len_words_s7),
       .len_out_units    (len_units_s7),
@@ -177,7 +202,8 @@ module cw_bwa_publish #(
 
   assign entry_s7 = len_tag_s7[BWA_S_W-1:0];
   assign msg_s7 = len_tag_s7[BWA_S_W];
-  assign last_s7 = len_tag_s7[BWA_S_W+1];
+  assign last_alloc_s7 = len_tag_s7[BWA_S_W+1];
+  assign last_s7 = len_tag_s7[BWA_S_W+2];
   assign burst_s7 = !entry_s7[BWA_S_KIND];
 
   // map structure of an allocation entry
@@ -259,7 +285,7 @@ module cw_bwa_publish #(
           entry_s7[BWA_S_ALLOC_LO+:CW_ALLOC_W],
           cur_onu,
           1'b0,
-          entry_s7[BWA_S_LAST],
+          last_alloc_s7,
           CW_REC_KIND_ALLOC
         };
         cur_first <= 1'b0;
