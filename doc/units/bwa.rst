@@ -171,10 +171,11 @@ outputs. ``tb_bwa`` writes eight random tables (1 to 24 ONUs, *k* from 1 to
 4, mixed rates, plus disabled, non-fixed, orphaned and disabled-ONU entries
 that must stay out of the map), reads entries back, and follows each for
 four frames. It also commits a table whose bursts overlap (refused, old bank
-kept, table writes refused while pending), writes a commit in the sync cycle
+kept, table accesses refused while pending) and one with more than 2 x
+ALLOC_COUNT structures (refused for size), writes a commit in the sync cycle
 (taken at the next sync), checks reports, unmapped accesses and STATUS, and
-forces the deadline twice by sending a second sync 20 cycles after the
-first, which is before the message pass (ONU_COUNT cycles) can end: once
+forces the deadline twice by sending a second sync ONU_COUNT / 2 cycles after
+the first, which is before the message pass (ONU_COUNT cycles) can end: once
 plainly and once with a commit pending, which is then checked at the
 following map. It resets the unit while a map is being published and
 checks that the outputs stay low through reset and initialization, that an
@@ -188,9 +189,9 @@ changes only when a check passes.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 35,204 passed, 0 failed
-``tb_bwa``, random start, seed 2   36,732 passed, 0 failed
-``tb_bwa_small``, seed 1           15,606 passed, 0 failed
+``tb_bwa``, seed 1                 40,047 passed, 0 failed
+``tb_bwa``, random start, seed 2   41,066 passed, 0 failed
+``tb_bwa_small``, seed 1           17,005 passed, 0 failed
 ``tb_bwa_2048``, seed 1            32,178 passed, 0 failed
 ``tb_bwa_256``, seed 1             33,714 passed, 0 failed
 ================================== ========================================

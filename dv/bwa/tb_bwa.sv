@@ -325,15 +325,40 @@ module tb_bwa_env #(
     t.allocs[1] = '{en: 1, cls: 0, k: 1, onu: 1, size: 9000, rates: 0, weight: 0};
     write_table(t);
     commit();
-    // table writes are refused while the commit is pending
+    // table accesses are refused while the commit is pending
     cfg_access(1, 20'h10000, 32'h0, rdata, error);
     check(error, "table write accepted while a commit was pending");
+    cfg_access(0, 20'h30000, 32'h0, rdata, error);
+    check(error && rdata == 0, "profile read accepted while a commit was pending");
     sync();
     drain(cycles);
     check(model.refused && model.refused_placement && model.active == old_bank,
           "model did not refuse the table");
     check_status();
     frames(2);
+  endtask
+
+  // more fixed structures than 2 x ALLOC_COUNT are refused before placement
+  task automatic too_many_structures();
+    bwa_table t = model.banks[model.active].copy();
+    int cycles;
+    int old_bank = model.active;
+    foreach (t.allocs[a]) begin
+      t.allocs[a].en = (a < ALLOC_COUNT / 4 + 1);
+      t.allocs[a].cls = 0;
+      t.allocs[a].k = 8;
+      t.allocs[a].onu = a % 4;
+      t.allocs[a].size = 0;
+    end
+    foreach (t.onus[o]) t.onus[o] = '{en: (o < 4), rate: 1, period: 0, overhead: 8};
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check(model.refused && model.refused_count && model.active == old_bank,
+          "model did not refuse the table for its size");
+    check_status();
+    frames(1);
   endtask
 
   // a commit written in the sync cycle takes effect at the following sync
@@ -528,6 +553,7 @@ module tb_bwa_env #(
       reports();
       random_tables(6);
       refused_table();
+      too_many_structures();
       commit_in_sync_cycle();
       forced_deadline(0);
       forced_deadline(1);
