@@ -45,6 +45,11 @@ known to be errors. The reader's chain walker frees those cells in write slots
 never takes a cell, because a frame of one or two beats writes its only cell
 at its last beat, when its length is known.
 
+The first beat never completes a cell, so the admission result only has to
+reach a register, and later beats read that register. The over-length check
+compares each beat's byte count with the room left in the frame, which is
+kept in a register, so it does not wait for the length sum.
+
 Queues and rounds
 -----------------
 
@@ -55,10 +60,10 @@ holds the first cell and length of the next frame in the queue. Sending a
 frame therefore needs one read to find the next head, however long the frame
 is. A copy of the byte counts serves the admission lookup.
 
-The engine works in rounds of four cycles. In phase 3 it reads the queue
-entry and class ring of the next finished frame, and in phase 0 it links the
-frame (append, or join the rings when the queue was empty). A decision runs
-in the same round:
+The engine works in rounds of four cycles. In phase 2 it reads the queue
+entry and class ring of the next finished frame, in phase 3 it registers
+them, and in phase 0 it links the frame (append, or join the rings when the
+queue was empty). A decision runs in the same round:
 
 ===== ========================================================================
 Phase Decision step
@@ -67,29 +72,34 @@ Phase Decision step
       the ONU deficit and quantum
 1     Head port ID of the ring; read its queue entry, ring link, deficit and
       quantum
-2     Charge the frame length to both deficits, form the turn-end values, read
-      the head frame's record
-3     Write the new head, byte count, deficit and rings; push the frame to the
-      reader
+2     Subtract the frame length from both deficits and compare them with the
+      floor; read the head frame's record
+3     Add the quanta at a turn end; write the new head, byte count, deficits
+      and rings; push the frame to the reader
 ===== ========================================================================
 
 A decision's writes land in phase 3, so the next decision reads them in phase
 0 without any stall or bypass, even on the same ONU and port ID. Only the link
 step overlaps a decision, and two bypasses cover it. The link step reads in
-phase 3 while the decision writes, so it takes the decision's queue and ring
-writes from registers. The decision reads its class ring in phase 0 while the
-link step writes it, so phase 1 takes the link step's ring write instead. The
-link step's other writes land before the decision reads them. The outcome is
-that a decision always goes before a link in the same round. ``make
-test-dsq`` counts both bypasses in its collide test.
+phase 2, before the decision writes, so in phase 3 it takes the decision's
+queue and ring words instead of the RAM words where they are for the same
+entry. The decision reads its class ring in phase 0 while the link step
+writes it, so phase 1 takes the link step's ring write instead. The link
+step's other writes land before the decision reads them. The outcome is that
+a decision always goes before a link in the same round. ``make test-dsq``
+counts both bypasses in its collide test.
+
+Every table word is registered before the logic that computes its new value,
+so no path runs from a RAM output to a RAM input.
 
 The ONU ring, the ONU next pointers and the per-ONU class masks are flops. The
 class rings (``ONU_COUNT`` x 4 entries), port ring links and deficits are RAMs.
 Nothing searches a table: the class is a priority encoder over four mask bits.
 
 A turn-end deficit is clamped at -9,600 before the quantum is added, so it
-fits in 22 bits for any quantum up to 2^20 - 1. Both the clamped and the
-unclamped sums are formed in phase 2.
+fits in 22 bits for any quantum up to 2^20 - 1. Phase 2 forms the charged
+deficit and its comparison with the floor, and phase 3 adds the quantum to
+the charged deficit or to the floor.
 
 Reader
 ------
@@ -114,11 +124,12 @@ RAM. The datapath reads the port tables at most every other cycle, since a
 one-beat frame costs ingress an extra cycle, and the engine's tables in fixed
 phases.
 
-The drop and length-error counters are read-modify-write pipelines in RAM. A
-one-beat runt straight after the last beat of another frame of the same port
-ID counts twice in consecutive cycles, so the second read misses the first
-write. The counter forwards the value it wrote in the previous cycle for that
-case.
+The drop and length-error counters are read-modify-write pipelines in RAM:
+read in s0, add one in s1 and write in s2. A one-beat runt straight after the
+last beat of another frame of the same port ID counts twice in consecutive
+cycles, and back-to-back runts count every other cycle, so a read can miss
+the writes of the two increments before it. The counter compares the entry
+with both in s0, and s1 takes the newer hit in place of the RAM word.
 
 Measured results
 ----------------

@@ -575,18 +575,14 @@ module tb_dsq;
       begin
         while (!stop) begin
           @(posedge clk);
-          if (dut.u_engine.enq_valid_e1 && dut.u_engine.dec_qt_wr_q &&
-              dut.u_engine.dec_qt_waddr_q == dut.u_engine.enq_port_e1)
-            same_queue++;
+          if (dut.u_engine.enq_valid_e1 && dut.u_engine.enq_qt_hit_e1) same_queue++;
           if (dut.u_engine.dec_valid_s3 && dut.u_engine.dec_empty_s3 &&
-              dut.u_engine.enq_start_e0 && dut.u_engine.enq_port_e0 == dut.u_engine.dec_port_s3)
+              dut.u_engine.enq_valid_e1 && dut.u_engine.enq_port_e1 == dut.u_engine.dec_port_s3)
             last_frame++;
           if (dut.u_engine.dec_valid_s1 && dut.u_engine.enq_cr_wr_q &&
               dut.u_engine.enq_cr_waddr_q == {dut.u_engine.dec_onu_s1, dut.u_engine.dec_class_s1})
             ring_to_decision++;
-          if (dut.u_engine.enq_valid_e1 && dut.u_engine.dec_cr_wr_q &&
-              dut.u_engine.dec_cr_waddr_q == dut.u_engine.enq_ring_e1)
-            ring_to_enqueue++;
+          if (dut.u_engine.enq_valid_e1 && dut.u_engine.enq_cr_hit_e1) ring_to_enqueue++;
         end
       end
       begin

@@ -1,9 +1,8 @@
 // Per-port-ID event counters in RAM with a read-modify-write pipeline.
-// An increment reads in s0 and writes back in s1. A back-to-back increment of
-// the same entry reads before that write lands, so s1 forwards the value
-// written in the previous cycle. The forward is decided in s0 and both sums
-// are formed in s1, so only a select follows the adders. Register reads use
-// cycles with no increment.
+// An increment reads in s0, adds one in s1 and writes back in s2, so neither
+// RAM pin sees the adder. A read in s0 misses the writes of s0 and s1, so s1
+// takes the newer of those two for the same entry instead of the RAM word.
+// The hits are decided in s0. Register reads use cycles with no increment.
 module cw_dsq_counter #(
     parameter DEPTH   = 4096,
     parameter WIDTH   = 32,
@@ -24,8 +23,12 @@ module cw_dsq_counter #(
 
   reg                cnt_inc_s1;
   reg  [INDEX_W-1:0] cnt_index_s1;
-  reg                cnt_forward_s1;
-  reg  [  WIDTH-1:0] cnt_wr_data_q;
+  reg                cnt_near_s1;
+  reg                cnt_far_s1;
+  reg                cnt_inc_s2;
+  reg  [INDEX_W-1:0] cnt_index_s2;
+  reg  [  WIDTH-1:0] cnt_sum_s2;
+  reg  [  WIDTH-1:0] cnt_written_q;
   wire [  WIDTH-1:0] cnt_rdata_s1;
   wire [  WIDTH-1:0] cnt_value_s1;
   wire               cnt_ram_read;
@@ -34,34 +37,45 @@ module cw_dsq_counter #(
   wire [INDEX_W-1:0] cnt_ram_waddr;
   wire [  WIDTH-1:0] cnt_ram_wdata;
 
-  assign cnt_rd_grant = cnt_rd_req && !cnt_inc && !cnt_init;
-  assign cnt_ram_read = cnt_inc || cnt_rd_grant;
+  assign cnt_rd_grant  = cnt_rd_req && !cnt_inc && !cnt_init;
+  assign cnt_ram_read  = cnt_inc || cnt_rd_grant;
   assign cnt_ram_raddr = cnt_inc ? cnt_inc_index : cnt_rd_index;
 
-  // forward the write of the previous cycle
-  assign cnt_value_s1 = cnt_forward_s1 ? cnt_wr_data_q : cnt_rdata_s1;
-  assign cnt_rd_data = cnt_value_s1;
+  // writes in flight: the one in s2 now lands before s1 reads, the one in s1
+  // is still being summed
+  assign cnt_value_s1  = cnt_near_s1 ? cnt_sum_s2 : cnt_far_s1 ? cnt_written_q : cnt_rdata_s1;
+  assign cnt_rd_data   = cnt_value_s1;
 
-  assign cnt_ram_write = cnt_init || cnt_inc_s1;
-  assign cnt_ram_waddr = cnt_init ? cnt_init_index : cnt_index_s1;
-  assign cnt_ram_wdata = cnt_init ? {WIDTH{1'b0}} :
-      cnt_forward_s1 ? cnt_wr_data_q + 1'b1 : cnt_rdata_s1 + 1'b1;
+  assign cnt_ram_write = cnt_init || cnt_inc_s2;
+  assign cnt_ram_waddr = cnt_init ? cnt_init_index : cnt_index_s2;
+  assign cnt_ram_wdata = cnt_init ? {WIDTH{1'b0}} : cnt_sum_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_inc_s1 <= 1'b0;
       cnt_index_s1 <= {INDEX_W{1'b0}};
+      cnt_near_s1 <= 1'b0;
+      cnt_far_s1 <= 1'b0;
       cnt_rd_valid <= 1'b0;
-      cnt_forward_s1 <= 1'b0;
-      cnt_wr_data_q <= {WIDTH{1'b0}};
+      cnt_inc_s2 <= 1'b0;
+      cnt_index_s2 <= {INDEX_W{1'b0}};
+      cnt_sum_s2 <= {WIDTH{1'b0}};
+      cnt_written_q <= {WIDTH{1'b0}};
     end else begin
       cnt_inc_s1   <= cnt_inc && !cnt_init;
       cnt_rd_valid <= cnt_rd_grant;
       if (cnt_ram_read) begin
         cnt_index_s1 <= cnt_ram_raddr;
       end
-      cnt_forward_s1 <= cnt_ram_read && cnt_ram_write && (cnt_ram_waddr == cnt_ram_raddr);
-      cnt_wr_data_q  <= cnt_ram_wdata;
+      cnt_near_s1 <= cnt_ram_read && cnt_inc_s1 && (cnt_index_s1 == cnt_ram_raddr);
+      cnt_far_s1  <= cnt_ram_read && cnt_inc_s2 && (cnt_index_s2 == cnt_ram_raddr);
+
+      cnt_inc_s2  <= cnt_inc_s1;
+      if (cnt_inc_s1) begin
+        cnt_index_s2 <= cnt_index_s1;
+        cnt_sum_s2   <= cnt_value_s1 + 1'b1;
+      end
+      cnt_written_q <= cnt_sum_s2;
     end
   end
 

@@ -1,7 +1,7 @@
 // Queue manager scheduler and queue tables. Work runs in rounds of four
 // cycles: each round can link one finished frame into its queue (read in
-// phase 3, write in phase 0) and take one scheduling decision (read in
-// phases 0 to 2, write in phase 3). Decisions pick the head ONU of the ONU
+// phase 2, register in phase 3, write in phase 0) and take one scheduling
+// decision (read in phases 0 to 2, write in phase 3). Decisions pick the head ONU of the ONU
 // ring, its highest backlogged class, and the head port ID of that class
 // ring, then send that port ID's head frame and charge both deficits.
 module cw_dsq_engine #(
@@ -55,6 +55,7 @@ module cw_dsq_engine #(
   localparam FR_W = CELL_W + DSQ_LEN_W;
   localparam CR_W = 2 * PORT_IDX_W;
   localparam signed [DSQ_DEF_W-1:0] DEF_FLOOR = DSQ_DEF_FLOOR;
+  localparam [DSQ_DEF_W-1:0] DEF_FLOOR_LOW = -DEF_FLOOR;
 
   wire phase_0 = (phase == 2'd0);
   wire phase_1 = (phase == 2'd1);
@@ -100,7 +101,7 @@ module cw_dsq_engine #(
   wire [FR_W-1:0] fr_rdata;
 
   // ---------------------------------------------------------------------
-  // enqueue: read in phase 3, link in phase 0
+  // enqueue: read in phase 2, register the words in phase 3, link in phase 0
 
   wire [PORT_IDX_W-1:0] enq_port_e0;
   wire [CELL_W-1:0] enq_cell_e0;
@@ -116,36 +117,45 @@ module cw_dsq_engine #(
   reg [ONU_IDX_W-1:0] enq_onu_e1;
   reg [DSQ_CLASS_W-1:0] enq_class_e1;
 
-  // decision writes of phase 3, forwarded to the enqueue reads of that cycle
-  reg dec_qt_wr_q;
-  reg [PORT_IDX_W-1:0] dec_qt_waddr_q;
-  reg [QT_W-1:0] dec_qt_wdata_q;
-  reg dec_cr_wr_q;
-  reg [RING_W-1:0] dec_cr_waddr_q;
-  reg [CR_W-1:0] dec_cr_wdata_q;
+  // The words read in phase 2 miss the decision's writes of phase 3, so
+  // phase 3 takes those instead where they hit, and registers the result.
+  // The link then works from registers alone.
+  wire enq_qt_hit_e1;
+  wire enq_cr_hit_e1;
+  wire [RING_W-1:0] enq_ring_e1;
+  wire [QT_W-1:0] enq_qt_e1;
+  wire [CELL_W-1:0] enq_qt_head_e1;
+  wire [DSQ_LEN_W-1:0] enq_qt_len_e1;
+  wire [CELL_W-1:0] enq_qt_tail_e1;
+  wire [DSQ_BYTES_W-1:0] enq_qt_bytes_e1;
+
+  reg enq_valid_e2;
+  reg [PORT_IDX_W-1:0] enq_port_e2;
+  reg [CELL_W-1:0] enq_cell_e2;
+  reg [DSQ_LEN_W-1:0] enq_len_e2;
+  reg [ONU_IDX_W-1:0] enq_onu_e2;
+  reg [DSQ_CLASS_W-1:0] enq_class_e2;
+  reg [CELL_W-1:0] enq_qt_head_e2;
+  reg [DSQ_LEN_W-1:0] enq_qt_len_e2;
+  reg [CELL_W-1:0] enq_qt_tail_e2;
+  reg [DSQ_BYTES_W-1:0] enq_bytes_e2;
+  reg enq_empty_e2;
+  reg [CR_W-1:0] enq_cr_e2;
 
   // enqueue ring writes of phase 0, forwarded to the decision read of that cycle
   reg enq_cr_wr_q;
   reg [RING_W-1:0] enq_cr_waddr_q;
   reg [CR_W-1:0] enq_cr_wdata_q;
 
-  wire [QT_W-1:0] enq_qt_e1;
-  wire [CR_W-1:0] enq_cr_e1;
-  wire [RING_W-1:0] enq_ring_e1;
-  wire [CELL_W-1:0] enq_qt_head_e1;
-  wire [DSQ_LEN_W-1:0] enq_qt_len_e1;
-  wire [CELL_W-1:0] enq_qt_tail_e1;
-  wire [DSQ_BYTES_W-1:0] enq_qt_bytes_e1;
-  wire enq_empty_e1;
-  wire enq_ring_busy_e1;
-  wire enq_onu_idle_e1;
-  wire [DSQ_BYTES_W-1:0] enq_bytes_e1;
-  wire [QT_W-1:0] enq_qt_new_e1;
-  wire [CR_W-1:0] enq_cr_new_e1;
-  wire enq_join_e1;
+  wire [RING_W-1:0] enq_ring_e2;
+  wire enq_ring_busy_e2;
+  wire enq_onu_idle_e2;
+  wire [QT_W-1:0] enq_qt_new_e2;
+  wire [CR_W-1:0] enq_cr_new_e2;
+  wire enq_join_e2;
 
   assign {enq_port_e0, enq_cell_e0, enq_len_e0, enq_onu_e0, enq_class_e0} = enq_data;
-  assign enq_start_e0 = phase_3 && enq_valid && init_done;
+  assign enq_start_e0 = phase_2 && enq_valid && init_done;
   assign enq_ready = enq_start_e0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -167,21 +177,6 @@ module cw_dsq_engine #(
       end
     end
   end
-
-  assign enq_ring_e1 = {enq_onu_e1, enq_class_e1};
-  assign enq_qt_e1 = (dec_qt_wr_q && dec_qt_waddr_q == enq_port_e1) ? dec_qt_wdata_q : qt_rdata;
-  assign enq_cr_e1 = (dec_cr_wr_q && dec_cr_waddr_q == enq_ring_e1) ? dec_cr_wdata_q : cr_rdata;
-  assign {enq_qt_head_e1, enq_qt_len_e1, enq_qt_tail_e1, enq_qt_bytes_e1} = enq_qt_e1;
-  assign enq_empty_e1 = (enq_qt_bytes_e1 == {DSQ_BYTES_W{1'b0}});
-  assign enq_ring_busy_e1 = sch_mask[enq_onu_e1][enq_class_e1];
-  assign enq_onu_idle_e1 = (sch_mask[enq_onu_e1] == {DSQ_CLASS_COUNT{1'b0}});
-  assign enq_join_e1 = enq_valid_e1 && enq_empty_e1;
-  assign enq_bytes_e1 = enq_qt_bytes_e1 + {{(DSQ_BYTES_W - DSQ_LEN_W) {1'b0}}, enq_len_e1};
-  assign enq_qt_new_e1 = enq_empty_e1 ?
-      {enq_cell_e1, enq_len_e1, enq_cell_e1, enq_bytes_e1} :
-      {enq_qt_head_e1, enq_qt_len_e1, enq_cell_e1, enq_bytes_e1};
-  assign enq_cr_new_e1 = enq_ring_busy_e1 ? {enq_cr_e1[CR_W-1-:PORT_IDX_W], enq_port_e1} :
-      {enq_port_e1, enq_port_e1};
 
   // ---------------------------------------------------------------------
   // decision: ring in phase 0, queue in phase 1, frame record in phase 2,
@@ -214,12 +209,8 @@ module cw_dsq_engine #(
   wire signed [DSQ_DEF_W-1:0] dec_len_ext_s2;
   wire signed [DSQ_DEF_W-1:0] dec_port_def_s2;
   wire signed [DSQ_DEF_W-1:0] dec_port_sent_s2;
-  wire signed [DSQ_DEF_W-1:0] dec_port_rot_s2;
   wire signed [DSQ_DEF_W-1:0] dec_onu_def_ext_s2;
   wire signed [DSQ_DEF_W-1:0] dec_onu_sent_s2;
-  wire signed [DSQ_DEF_W-1:0] dec_onu_rot_s2;
-  wire signed [DSQ_DEF_W-1:0] dec_port_quantum_s2;
-  wire signed [DSQ_DEF_W-1:0] dec_onu_quantum_ext_s2;
 
   reg dec_valid_s3;
   reg [ONU_IDX_W-1:0] dec_onu_s3;
@@ -234,10 +225,14 @@ module cw_dsq_engine #(
   reg dec_empty_s3;
   reg dec_port_end_s3;
   reg [DSQ_DEF_W-1:0] dec_port_sent_s3;
-  reg [DSQ_DEF_W-1:0] dec_port_rot_s3;
+  reg dec_port_floor_s3;
+  reg [DSQ_QUANTUM_W-1:0] dec_port_quantum_s3;
+  wire [DSQ_DEF_W-1:0] dec_port_rot_s3;
   reg dec_onu_end_s3;
   reg [DSQ_DEF_W-1:0] dec_onu_sent_s3;
-  reg [DSQ_DEF_W-1:0] dec_onu_rot_s3;
+  reg dec_onu_floor_s3;
+  reg [DSQ_QUANTUM_W-1:0] dec_onu_quantum_s3;
+  wire [DSQ_DEF_W-1:0] dec_onu_rot_s3;
   reg dec_crypt_s3;
   wire [CELL_W-1:0] dec_next_head_s3;
   wire [DSQ_LEN_W-1:0] dec_next_len_s3;
@@ -300,19 +295,9 @@ module cw_dsq_engine #(
   assign dec_left_s2 = dec_bytes_s2 - {{(DSQ_BYTES_W - DSQ_LEN_W) {1'b0}}, dec_len_s2};
   assign dec_len_ext_s2 = {{(DSQ_DEF_W - DSQ_LEN_W) {1'b0}}, dec_len_s2};
   assign dec_port_def_s2 = def_rdata;
-  assign dec_port_quantum_s2 = {{(DSQ_DEF_W - DSQ_QUANTUM_W) {1'b0}}, sv_quantum};
   assign dec_onu_def_ext_s2 = dec_onu_def_s2;
-  assign dec_onu_quantum_ext_s2 = {{(DSQ_DEF_W - DSQ_QUANTUM_W) {1'b0}}, dec_onu_quantum_s2};
   assign dec_port_sent_s2 = dec_port_def_s2 - dec_len_ext_s2;
   assign dec_onu_sent_s2 = dec_onu_def_ext_s2 - dec_len_ext_s2;
-
-  // At the end of a turn the deficit is raised to the floor if below it and
-  // the quantum is added. Both sums are formed here so phase 3 only selects.
-  assign dec_port_rot_s2 = (dec_port_def_s2 - dec_len_ext_s2 + DEF_FLOOR < 0) ?
-      dec_port_quantum_s2 - DEF_FLOOR : dec_port_def_s2 - dec_len_ext_s2 + dec_port_quantum_s2;
-  assign dec_onu_rot_s2 = (dec_onu_def_ext_s2 - dec_len_ext_s2 + DEF_FLOOR < 0) ?
-      dec_onu_quantum_ext_s2 - DEF_FLOOR :
-      dec_onu_def_ext_s2 - dec_len_ext_s2 + dec_onu_quantum_ext_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,10 +314,12 @@ module cw_dsq_engine #(
       dec_empty_s3 <= 1'b0;
       dec_port_end_s3 <= 1'b0;
       dec_port_sent_s3 <= {DSQ_DEF_W{1'b0}};
-      dec_port_rot_s3 <= {DSQ_DEF_W{1'b0}};
+      dec_port_floor_s3 <= 1'b0;
+      dec_port_quantum_s3 <= {DSQ_QUANTUM_W{1'b0}};
       dec_onu_end_s3 <= 1'b0;
       dec_onu_sent_s3 <= {DSQ_DEF_W{1'b0}};
-      dec_onu_rot_s3 <= {DSQ_DEF_W{1'b0}};
+      dec_onu_floor_s3 <= 1'b0;
+      dec_onu_quantum_s3 <= {DSQ_QUANTUM_W{1'b0}};
       dec_crypt_s3 <= 1'b0;
     end else begin
       dec_valid_s3 <= dec_valid_s2;
@@ -349,16 +336,25 @@ module cw_dsq_engine #(
         dec_empty_s3 <= (dec_left_s2 == {DSQ_BYTES_W{1'b0}});
         dec_port_end_s3 <= (dec_port_sent_s2 <= 0);
         dec_port_sent_s3 <= dec_port_sent_s2;
-        dec_port_rot_s3 <= dec_port_rot_s2;
+        dec_port_floor_s3 <= (dec_port_sent_s2 < -DEF_FLOOR);
+        dec_port_quantum_s3 <= sv_quantum;
         dec_onu_end_s3 <= (dec_onu_sent_s2 <= 0);
         dec_onu_sent_s3 <= dec_onu_sent_s2;
-        dec_onu_rot_s3 <= dec_onu_rot_s2;
+        dec_onu_floor_s3 <= (dec_onu_sent_s2 < -DEF_FLOOR);
+        dec_onu_quantum_s3 <= dec_onu_quantum_s2;
         dec_crypt_s3 <= sv_crypt;
       end
     end
   end
 
   // s3: move the head, update the rings, send the frame
+  // At the end of a turn the deficit is raised to the floor if below it and
+  // the quantum is added. Phase 2 only subtracts and compares, so neither
+  // RAM output feeds more than one carry chain.
+  assign dec_port_rot_s3 = (dec_port_floor_s3 ? DEF_FLOOR_LOW : dec_port_sent_s3) +
+      {{(DSQ_DEF_W - DSQ_QUANTUM_W) {1'b0}}, dec_port_quantum_s3};
+  assign dec_onu_rot_s3 = (dec_onu_floor_s3 ? DEF_FLOOR_LOW : dec_onu_sent_s3) +
+      {{(DSQ_DEF_W - DSQ_QUANTUM_W) {1'b0}}, dec_onu_quantum_s3};
   assign {dec_next_head_s3, dec_next_len_s3} = fr_rdata;
   assign dec_ring_s3 = {dec_onu_s3, dec_class_s3};
   assign dec_ring_alone_s3 = (dec_port_s3 == dec_ring_tail_s3);
@@ -376,6 +372,57 @@ module cw_dsq_engine #(
   assign cmd_data = {dec_head_s3, dec_len_s3, dec_port_s3, dec_onu_s3, dec_crypt_s3};
 
   // ---------------------------------------------------------------------
+  // enqueue words and link
+
+  assign enq_ring_e1 = {enq_onu_e1, enq_class_e1};
+  assign enq_qt_hit_e1 = phase_3 && dec_valid_s3 && (dec_port_s3 == enq_port_e1);
+  assign enq_cr_hit_e1 = phase_3 && dec_cr_write_s3 && (dec_ring_s3 == enq_ring_e1);
+  assign enq_qt_e1 = enq_qt_hit_e1 ? dec_qt_new_s3 : qt_rdata;
+  assign {enq_qt_head_e1, enq_qt_len_e1, enq_qt_tail_e1, enq_qt_bytes_e1} = enq_qt_e1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_valid_e2 <= 1'b0;
+      enq_port_e2 <= {PORT_IDX_W{1'b0}};
+      enq_cell_e2 <= {CELL_W{1'b0}};
+      enq_len_e2 <= {DSQ_LEN_W{1'b0}};
+      enq_onu_e2 <= {ONU_IDX_W{1'b0}};
+      enq_class_e2 <= {DSQ_CLASS_W{1'b0}};
+      enq_qt_head_e2 <= {CELL_W{1'b0}};
+      enq_qt_len_e2 <= {DSQ_LEN_W{1'b0}};
+      enq_qt_tail_e2 <= {CELL_W{1'b0}};
+      enq_bytes_e2 <= {DSQ_BYTES_W{1'b0}};
+      enq_empty_e2 <= 1'b0;
+      enq_cr_e2 <= {CR_W{1'b0}};
+    end else begin
+      enq_valid_e2 <= enq_valid_e1;
+      if (enq_valid_e1) begin
+        enq_port_e2 <= enq_port_e1;
+        enq_cell_e2 <= enq_cell_e1;
+        enq_len_e2 <= enq_len_e1;
+        enq_onu_e2 <= enq_onu_e1;
+        enq_class_e2 <= enq_class_e1;
+        enq_qt_head_e2 <= enq_qt_head_e1;
+        enq_qt_len_e2 <= enq_qt_len_e1;
+        enq_qt_tail_e2 <= enq_qt_tail_e1;
+        enq_bytes_e2 <= enq_qt_bytes_e1 + {{(DSQ_BYTES_W - DSQ_LEN_W) {1'b0}}, enq_len_e1};
+        enq_empty_e2 <= (enq_qt_bytes_e1 == {DSQ_BYTES_W{1'b0}});
+        enq_cr_e2 <= enq_cr_hit_e1 ? dec_cr_new_s3 : cr_rdata;
+      end
+    end
+  end
+
+  assign enq_ring_e2 = {enq_onu_e2, enq_class_e2};
+  assign enq_ring_busy_e2 = sch_mask[enq_onu_e2][enq_class_e2];
+  assign enq_onu_idle_e2 = (sch_mask[enq_onu_e2] == {DSQ_CLASS_COUNT{1'b0}});
+  assign enq_join_e2 = enq_valid_e2 && enq_empty_e2;
+  assign enq_qt_new_e2 = enq_empty_e2 ?
+      {enq_cell_e2, enq_len_e2, enq_cell_e2, enq_bytes_e2} :
+      {enq_qt_head_e2, enq_qt_len_e2, enq_cell_e2, enq_bytes_e2};
+  assign enq_cr_new_e2 = enq_ring_busy_e2 ? {enq_cr_e2[CR_W-1-:PORT_IDX_W], enq_port_e2} :
+      {enq_port_e2, enq_port_e2};
+
+  // ---------------------------------------------------------------------
   // ONU ring and class masks
 
   always @(posedge clk or negedge rst_n) begin
@@ -389,14 +436,14 @@ module cw_dsq_engine #(
       sch_onu_any  <= 1'b0;
     end else begin
       // enqueue joins in phase 0
-      if (phase_0 && enq_join_e1) begin
-        sch_mask[enq_onu_e1][enq_class_e1] <= 1'b1;
-        if (enq_onu_idle_e1) begin
-          sch_onu_tail <= enq_onu_e1;
+      if (phase_0 && enq_join_e2) begin
+        sch_mask[enq_onu_e2][enq_class_e2] <= 1'b1;
+        if (enq_onu_idle_e2) begin
+          sch_onu_tail <= enq_onu_e2;
           if (sch_onu_any) begin
-            sch_onu_next[sch_onu_tail] <= enq_onu_e1;
+            sch_onu_next[sch_onu_tail] <= enq_onu_e2;
           end else begin
-            sch_onu_head <= enq_onu_e1;
+            sch_onu_head <= enq_onu_e2;
             sch_onu_any  <= 1'b1;
           end
         end
@@ -427,25 +474,13 @@ module cw_dsq_engine #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_qt_wr_q <= 1'b0;
-      dec_qt_waddr_q <= {PORT_IDX_W{1'b0}};
-      dec_qt_wdata_q <= {QT_W{1'b0}};
-      dec_cr_wr_q <= 1'b0;
-      dec_cr_waddr_q <= {RING_W{1'b0}};
-      dec_cr_wdata_q <= {CR_W{1'b0}};
       enq_cr_wr_q <= 1'b0;
       enq_cr_waddr_q <= {RING_W{1'b0}};
       enq_cr_wdata_q <= {CR_W{1'b0}};
     end else begin
-      dec_qt_wr_q <= phase_3 && dec_valid_s3;
-      dec_qt_waddr_q <= dec_port_s3;
-      dec_qt_wdata_q <= dec_qt_new_s3;
-      dec_cr_wr_q <= phase_3 && dec_cr_write_s3;
-      dec_cr_waddr_q <= dec_ring_s3;
-      dec_cr_wdata_q <= dec_cr_new_s3;
-      enq_cr_wr_q <= phase_0 && enq_join_e1;
-      enq_cr_waddr_q <= enq_ring_e1;
-      enq_cr_wdata_q <= enq_cr_new_e1;
+      enq_cr_wr_q <= phase_0 && enq_join_e2;
+      enq_cr_waddr_q <= enq_ring_e2;
+      enq_cr_wdata_q <= enq_cr_new_e2;
     end
   end
 
@@ -453,36 +488,36 @@ module cw_dsq_engine #(
   // tables
 
   assign qt_read = enq_start_e0 || (phase_1 && dec_valid_s1);
-  assign qt_raddr = phase_3 ? enq_port_e0 : dec_cr_s1[CR_W-1-:PORT_IDX_W];
-  assign qt_write = init_busy || (phase_0 && enq_valid_e1) || (phase_3 && dec_valid_s3);
-  assign qt_waddr = init_busy ? init_index : phase_0 ? enq_port_e1 : dec_port_s3;
-  assign qt_wdata = init_busy ? {QT_W{1'b0}} : phase_0 ? enq_qt_new_e1 : dec_qt_new_s3;
+  assign qt_raddr = phase_2 ? enq_port_e0 : dec_cr_s1[CR_W-1-:PORT_IDX_W];
+  assign qt_write = init_busy || (phase_0 && enq_valid_e2) || (phase_3 && dec_valid_s3);
+  assign qt_waddr = init_busy ? init_index : phase_0 ? enq_port_e2 : dec_port_s3;
+  assign qt_wdata = init_busy ? {QT_W{1'b0}} : phase_0 ? enq_qt_new_e2 : dec_qt_new_s3;
 
   assign cr_read = enq_start_e0 || dec_go_s0;
-  assign cr_raddr = phase_3 ? {enq_onu_e0, enq_class_e0} : {sch_onu_head, dec_class_s0};
-  assign cr_write = (phase_0 && enq_join_e1) || (phase_3 && dec_cr_write_s3);
-  assign cr_waddr = phase_0 ? enq_ring_e1 : dec_ring_s3;
-  assign cr_wdata = phase_0 ? enq_cr_new_e1 : dec_cr_new_s3;
+  assign cr_raddr = phase_2 ? {enq_onu_e0, enq_class_e0} : {sch_onu_head, dec_class_s0};
+  assign cr_write = (phase_0 && enq_join_e2) || (phase_3 && dec_cr_write_s3);
+  assign cr_waddr = phase_0 ? enq_ring_e2 : dec_ring_s3;
+  assign cr_wdata = phase_0 ? enq_cr_new_e2 : dec_cr_new_s3;
 
-  assign nxt_write = (phase_0 && enq_join_e1 && enq_ring_busy_e1) ||
+  assign nxt_write = (phase_0 && enq_join_e2 && enq_ring_busy_e2) ||
       (phase_3 && dec_valid_s3 && !dec_empty_s3 && dec_port_end_s3 && !dec_ring_alone_s3);
-  assign nxt_waddr = phase_0 ? enq_cr_e1[PORT_IDX_W-1:0] : dec_ring_tail_s3;
-  assign nxt_wdata = phase_0 ? enq_port_e1 : dec_port_s3;
+  assign nxt_waddr = phase_0 ? enq_cr_e2[PORT_IDX_W-1:0] : dec_ring_tail_s3;
+  assign nxt_wdata = phase_0 ? enq_port_e2 : dec_port_s3;
 
-  assign def_write = (phase_0 && enq_join_e1) || (phase_3 && dec_valid_s3 && !dec_empty_s3);
-  assign def_waddr = phase_0 ? enq_port_e1 : dec_port_s3;
+  assign def_write = (phase_0 && enq_join_e2) || (phase_3 && dec_valid_s3 && !dec_empty_s3);
+  assign def_waddr = phase_0 ? enq_port_e2 : dec_port_s3;
   assign def_wdata = phase_0 ? {DSQ_DEF_W{1'b0}} :
       dec_port_end_s3 ? dec_port_rot_s3 : dec_port_sent_s3;
 
-  assign onu_def_write = (phase_0 && enq_join_e1 && enq_onu_idle_e1) ||
+  assign onu_def_write = (phase_0 && enq_join_e2 && enq_onu_idle_e2) ||
       (phase_3 && dec_valid_s3 && !dec_onu_empty_s3);
-  assign onu_def_waddr = phase_0 ? enq_onu_e1 : dec_onu_s3;
+  assign onu_def_waddr = phase_0 ? enq_onu_e2 : dec_onu_s3;
   assign onu_def_wdata = phase_0 ? {DSQ_DEF_W{1'b0}} :
       dec_onu_end_s3 ? dec_onu_rot_s3 : dec_onu_sent_s3;
 
-  assign fr_write = phase_0 && enq_valid_e1 && !enq_empty_e1;
-  assign fr_waddr = enq_qt_tail_e1;
-  assign fr_wdata = {enq_cell_e1, enq_len_e1};
+  assign fr_write = phase_0 && enq_valid_e2 && !enq_empty_e2;
+  assign fr_waddr = enq_qt_tail_e2;
+  assign fr_wdata = {enq_cell_e2, enq_len_e2};
 
   assign sv_read = phase_1 && dec_valid_s1;
   assign sv_port = dec_cr_s1[CR_W-1-:PORT_IDX_W];

@@ -104,6 +104,7 @@ module cw_dsq_ingress #(
   reg                      fr_over;
   reg                      fr_half;
   reg     [ DSQ_LEN_W-1:0] fr_len;
+  reg     [ DSQ_LEN_W-1:0] fr_room;
   reg     [           7:0] fr_cells;
   reg     [    CELL_W-1:0] fr_first;
   reg     [    CELL_W-1:0] fr_prev;
@@ -116,13 +117,14 @@ module cw_dsq_ingress #(
   wire                     in_accept_s1;
   wire    [ DSQ_LEN_W-1:0] in_len_prior_s1;
   wire    [ DSQ_LEN_W-1:0] in_len_s1;
+  wire    [ DSQ_LEN_W-1:0] in_room_prior_s1;
+  wire    [           6:0] in_short_sum_s1;
   wire                     in_over_s1;
   wire                     in_store_s1;
   wire                     in_half_s1;
   wire                     in_runt_s1;
   wire                     in_complete_s1;
   wire                     in_hold_s1;
-  wire    [           7:0] in_cells_prior_s1;
   wire    [           7:0] in_cells_s1;
   wire    [    CELL_W-1:0] in_first_cell_s1;
   wire    [PORT_IDX_W-1:0] in_port_eff_s1;
@@ -186,30 +188,38 @@ module cw_dsq_ingress #(
   end
 
   // admission at the first beat
+  // The first beat never completes a cell (a one-beat frame is a runt), so
+  // the admission result only has to reach fr_accept, and every later step
+  // of the frame reads that register.
   assign in_admit_s1 = in_lookup_enable && (in_lookup_bytes < in_lookup_thresh) &&
       (fl_free_count > RESERVE);
-  assign in_accept_s1 = in_first_s1 ? in_admit_s1 : fr_accept;
+  assign in_accept_s1 = !in_first_s1 && fr_accept;
   assign in_port_eff_s1 = in_first_s1 ? in_port_s1 : fr_port;
   assign in_onu_s1 = in_first_s1 ? in_lookup_onu : fr_onu;
   assign in_class_s1 = in_first_s1 ? in_lookup_class : fr_class;
 
   // length
+  // Over-length and runt checks use the room left and the low length bits,
+  // so neither waits for the full length sum.
   assign in_len_prior_s1 = in_first_s1 ? {DSQ_LEN_W{1'b0}} : fr_len;
   assign in_len_s1 = in_len_prior_s1 + {{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1};
-  assign in_over_s1 = (!in_first_s1 && fr_over) || (in_len_s1 > LEN_MAX);
-  assign in_runt_s1 = in_last_s1 && (in_len_s1 < LEN_MIN);
+  assign in_room_prior_s1 = in_first_s1 ? LEN_MAX : fr_room;
+  assign in_over_s1 = !in_first_s1 &&
+      (fr_over || ({{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1} > fr_room));
+  assign in_short_sum_s1 = {1'b0, fr_len[5:0]} + {1'b0, in_bytes_s1};
+  assign in_runt_s1 = in_last_s1 && (in_first_s1 ||
+      ((fr_len < LEN_MIN) && (in_short_sum_s1 < LEN_MIN[6:0])));
 
   // cell packing
   assign in_store_s1 = in_valid_s1 && in_accept_s1 && !in_over_s1;
   assign in_half_s1 = !in_first_s1 && fr_half;
   assign in_complete_s1 = in_store_s1 && (in_half_s1 || in_last_s1) && !in_runt_s1;
-  assign in_hold_s1 = in_store_s1 && !in_half_s1 && !in_last_s1;
-  assign in_cells_prior_s1 = in_first_s1 ? 8'd0 : fr_cells;
-  assign in_cells_s1 = in_cells_prior_s1 + {7'd0, in_complete_s1};
-  assign in_first_cell_s1 = (in_cells_prior_s1 == 8'd0) ? fl_alloc_cell : fr_first;
+  assign in_hold_s1 = in_valid_s1 && !in_half_s1 && !in_last_s1;
+  assign in_cells_s1 = (in_first_s1 ? 8'd0 : fr_cells) + {7'd0, in_complete_s1};
+  assign in_first_cell_s1 = (in_first_s1 || fr_cells == 8'd0) ? fl_alloc_cell : fr_first;
 
   assign fl_alloc_take = in_complete_s1;
-  assign link_write = in_complete_s1 && (in_cells_prior_s1 != 8'd0);
+  assign link_write = in_complete_s1 && (fr_cells != 8'd0);
   assign link_cell = fr_prev;
   assign link_next = fl_alloc_cell;
 
@@ -219,6 +229,7 @@ module cw_dsq_ingress #(
       fr_over <= 1'b0;
       fr_half <= 1'b0;
       fr_len <= {DSQ_LEN_W{1'b0}};
+      fr_room <= {DSQ_LEN_W{1'b0}};
       fr_cells <= 8'd0;
       fr_first <= {CELL_W{1'b0}};
       fr_prev <= {CELL_W{1'b0}};
@@ -226,10 +237,11 @@ module cw_dsq_ingress #(
       fr_onu <= {ONU_IDX_W{1'b0}};
       fr_class <= 2'd0;
     end else if (in_valid_s1) begin
-      fr_accept <= in_accept_s1;
+      fr_accept <= in_first_s1 ? in_admit_s1 : fr_accept;
       fr_over <= in_over_s1;
-      fr_half <= in_store_s1 ? in_hold_s1 : in_half_s1;
+      fr_half <= in_hold_s1 || (in_half_s1 && !in_store_s1);
       fr_len <= in_over_s1 ? fr_len : in_len_s1;
+      fr_room <= in_room_prior_s1 - {{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1};
       fr_cells <= in_cells_s1;
       fr_port <= in_port_eff_s1;
       fr_onu <= in_onu_s1;
@@ -255,10 +267,11 @@ module cw_dsq_ingress #(
   assign ev_accept = in_end_s1 && !in_bad_len_s1 && in_accept_s1;
   assign ev_port = in_port_eff_s1;
 
-  // over-long frames were kept up to their limit and give their cells back
-  assign dis_valid = in_end_s1 && in_over_s1 && (in_cells_s1 != 8'd0);
+  // Over-long frames were kept up to their limit and give their cells back.
+  // An over-long beat is never a first beat and completes no cell.
+  assign dis_valid = in_end_s1 && in_over_s1 && (fr_cells != 8'd0);
   assign dis_cell = fr_first;
-  assign dis_count = in_cells_s1;
+  assign dis_count = fr_cells;
 
   cw_fifo #(
       .WIDTH(CELL_W + 512),
@@ -285,7 +298,7 @@ module cw_dsq_ingress #(
       .rst_n         (rst_n),
       .fifo_in_valid (ev_accept),
       .fifo_in_ready (enq_in_ready),
-      .fifo_in_data  ({in_port_eff_s1, in_first_cell_s1, in_len_s1, in_onu_s1, in_class_s1}),
+      .fifo_in_data  ({fr_port, in_first_cell_s1, in_len_s1, fr_onu, fr_class}),
       .fifo_out_valid(enq_valid),
       .fifo_out_ready(enq_ready),
       .fifo_out_data (enq_data),
