@@ -188,6 +188,7 @@ module cw_bwa #(
   wire [56:0] sched_rdata[0:1];
 
   // publication and output FIFOs
+  reg pub_go;
   wire pub_start;
   wire pub_busy;
   wire pub_done;
@@ -359,8 +360,7 @@ module cw_bwa #(
   assign cmp_start = (map_state == MAP_START) && commit_armed;
   assign cmp_abort = (map_state == MAP_CHECK) && deadline_hit;
 
-  // The publisher starts in the cycle after the state enters MAP_PUBLISH.
-  reg pub_go;
+  // the publisher starts in the cycle the state enters MAP_PUBLISH
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pub_go <= 1'b0;
