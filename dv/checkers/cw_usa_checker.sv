@@ -17,7 +17,11 @@ module cw_usa_checker (
     input logic        usa_cw_sop,
     input logic        usa_cw_eop,
     input logic [55:0] usa_cw_tag,
-    input logic        usa_close_s5
+    input logic        usa_close_s5,
+    input logic        pend_push,
+    input logic        pend_in_ready,
+    input logic        cut_hold,
+    input logic        cut_other_output
 );
 
   localparam longint UNITS_PER_FRAME = 78125;
@@ -154,6 +158,16 @@ module cw_usa_checker (
       usa_cw_valid && usa_cw_sop && usa_cw_tag[TAG_EMPTY] |-> usa_cw_eop)
   else $error("empty token longer than one word");
 
+  // the issue rule keeps the pending window FIFO from refusing a command
+  pend_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> pend_in_ready)
+  else $error("window command lost at a full pending FIFO");
+
+  // a late token held behind a close finds its cycle free
+  held_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_hold |-> !cut_other_output)
+  else $error("held token meets another codeword stream output");
+
   no_unknown :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {usa_cw_valid, win_valid, bwa_desc_ready}
@@ -163,22 +177,26 @@ module cw_usa_checker (
 endmodule
 
 bind cw_usa cw_usa_checker u_usa_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .usa_init_done (usa_init_done),
-    .bwa_desc_valid(bwa_desc_valid),
-    .bwa_desc_ready(bwa_desc_ready),
-    .bwa_desc_data (bwa_desc_data),
-    .win_valid     (win_valid),
-    .win_frame     (win_frame),
-    .win_start     (win_start),
-    .win_length    (win_length),
-    .rx_valid      (rx_valid),
-    .rx_start      (rx_start),
-    .usa_cw_valid  (usa_cw_valid),
-    .usa_cw_count  (usa_cw_count),
-    .usa_cw_sop    (usa_cw_sop),
-    .usa_cw_eop    (usa_cw_eop),
-    .usa_cw_tag    (usa_cw_tag),
-    .usa_close_s5  (usa_close_s5)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .usa_init_done   (usa_init_done),
+    .bwa_desc_valid  (bwa_desc_valid),
+    .bwa_desc_ready  (bwa_desc_ready),
+    .bwa_desc_data   (bwa_desc_data),
+    .win_valid       (win_valid),
+    .win_frame       (win_frame),
+    .win_start       (win_start),
+    .win_length      (win_length),
+    .rx_valid        (rx_valid),
+    .rx_start        (rx_start),
+    .usa_cw_valid    (usa_cw_valid),
+    .usa_cw_count    (usa_cw_count),
+    .usa_cw_sop      (usa_cw_sop),
+    .usa_cw_eop      (usa_cw_eop),
+    .usa_cw_tag      (usa_cw_tag),
+    .usa_close_s5    (usa_close_s5),
+    .pend_push       (u_cmd.usa_issue),
+    .pend_in_ready   (u_cmd.usa_pend_in_ready),
+    .cut_hold        (u_cut.usa_hold),
+    .cut_other_output(u_cut.usa_emit || u_cut.usa_close_out || u_cut.usa_token_in)
 );

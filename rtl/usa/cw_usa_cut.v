@@ -65,7 +65,7 @@ module cw_usa_cut (
   reg                               usa_first_cw;
   reg  [           USA_SHIFT_W-1:0] usa_shift;
   reg  [              CW_SCR_W-1:0] usa_scr;
-  reg  [                      19:0] usa_remain;
+  reg  [        CW_CODED_LEN_W-1:0] usa_remain;
   reg  [                      14:0] usa_cw_left;
   reg  [               CW_RX_W-1:0] usa_prev;
   reg  [              CW_TAG_W-1:0] usa_burst_tag;
@@ -151,20 +151,34 @@ module cw_usa_cut (
     end
   end
 
-  always @(posedge clk) begin
-    if (usa_valid_s5) begin
-      usa_prev <= usa_data_s5;
+  // length and shift of the burst under way
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_shift   <= {USA_SHIFT_W{1'b0}};
+      usa_remain  <= {CW_CODED_LEN_W{1'b0}};
+      usa_cw_left <= 15'd0;
+    end else if (usa_valid_s5) begin
       if (usa_emit) begin
-        usa_scr <= usa_step[CW_RX_SAMPLES+:CW_SCR_W];
         usa_cw_left <= usa_left_now - 15'd160;
         if (usa_cw_start && usa_full) begin
           usa_remain <= usa_remain - USA_CW_BYTES;
         end
       end
       if (usa_burst_s5) begin
-        usa_shift <= usa_shift_s5;
-        usa_scr <= usa_seed_s5;
+        usa_shift  <= usa_shift_s5;
         usa_remain <= usa_len_s5;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (usa_valid_s5) begin
+      usa_prev <= usa_data_s5;
+      if (usa_emit) begin
+        usa_scr <= usa_step[CW_RX_SAMPLES+:CW_SCR_W];
+      end
+      if (usa_burst_s5) begin
+        usa_scr <= usa_seed_s5;
         usa_burst_tag <= usa_tag_s5;
       end
     end
