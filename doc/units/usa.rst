@@ -52,12 +52,17 @@ a divider. For example, a 25 Gb/s burst at unit 10 of frame 5 with *L* = 345 and
 reset values opens at unit 78,101 of frame 4 and lasts 32 + 2 + 69 + 16 = 119
 units. A quiet sub-window's command is the sub-window itself.
 
-Commands leave as soon as they are ready and the count allows. The time base
-starts at the first ``dsf_sync`` after reset (T0) and from there counts 45,000
-cycles per frame on its own, so later syncs do not move it. At issue we
-compare the opening time, (frame + Teqd) x 45,000 + 0.576 x start cycles after
-T0, with the present cycle, in units of 1/125 cycle. A command with less than
-2,000 cycles of lead still goes out and is counted in SHORT_LEAD. The
+Commands are issued as soon as they are ready and the count allows, and
+``win_valid`` follows three cycles after issue. By then the command's entry is
+visible at the output of the pending window FIFO, so a receiver can start the
+window in the cycle after ``win_valid``. This matters only for a late map
+whose window has already opened, which the receiver then starts at once. The
+time base starts at the first ``dsf_sync`` after reset (T0) and from there
+counts 45,000 cycles per frame on its own, so later syncs do not move it. At
+issue we compare the opening time, (frame + Teqd) x 45,000 + 0.576 x start
+cycles after T0, with the cycle of ``win_valid``, in units of 1/125 cycle. A
+command with less than 2,000 cycles of lead still goes out and is counted in
+SHORT_LEAD. The
 allocator's maps are complete 9,000 cycles ahead, so this only happens when
 maps are late or windows are packed tighter than about 31 cycles each. Before
 the first ``dsf_sync`` nothing is counted.
@@ -232,7 +237,9 @@ Directed cases:
 * 80 random bursts, reaching 64 outstanding commands;
 * other register values with Teqd of 1, bursts on either side of the window
   end rule, a margin of 900 units with a burst 34,000 bits early (offset
-  saturates), and commands with 1,950 and 2,100 cycles of lead;
+  saturates), commands with 1,950 and 2,100 cycles of lead, and one whose
+  window opened 50 cycles before its descriptor came, started by the
+  receiver in the cycle after the command;
 * reset in the middle of a burst, with the receiver finishing that window
   through the reset, and a descriptor, a frame sync and a register read
   waiting in the first cycle after initialization;

@@ -864,6 +864,11 @@ module tb_usa;
     write_settings();
     lead_probe(1950, 1'b1);
     lead_probe(2100, 1'b0);
+
+    // a map so late that the window has opened before its command, so the
+    // receiver starts it in the cycle after the command
+    repeat (300) @(posedge clk);
+    lead_probe(-50, 1'b1);
     check_counters("settings");
     settings.late_threshold = 64;
     settings.mismatch = 8;

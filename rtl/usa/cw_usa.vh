@@ -62,8 +62,12 @@ localparam [10:0] USA_PARITY = 11'd336;
 localparam [15:0] USA_FRAME_CYCLES = 16'd45000;
 localparam [24:0] USA_TICKS_PER_FRAME = 25'd5625000;
 localparam [24:0] USA_TICKS_PER_CYCLE = 25'd125;
-localparam [24:0] USA_LEAD_TICKS = 25'd250000;
+// 2,000 cycles of lead at the receiver port, checked three cycles ahead of it
+localparam [24:0] USA_LEAD_TICKS = 25'd250375;
 localparam [16:0] USA_UNITS_PER_FRAME = 17'd78125;
+
+// window command: quiet, frame, start, length, rate
+localparam USA_CMD_W = 1 + CW_FRAME_W + CW_UNIT_W + CW_WIN_LEN_W + 1;
 
 // pending window FIFO
 localparam USA_PEND_DEPTH = 64;

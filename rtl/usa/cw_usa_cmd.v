@@ -345,23 +345,37 @@ module cw_usa_cmd (
       usa_tb_tick_prev
   )) : 1'b1;
 
+  // The command leaves three cycles after issue, when its pending entry is
+  // at the FIFO output, so a receiver that starts the window at once (a late
+  // map) still finds it there.
+  reg                 usa_cmd_valid_o1;
+  reg                 usa_cmd_valid_o2;
+  reg [USA_CMD_W-1:0] usa_cmd_o1;
+  reg [USA_CMD_W-1:0] usa_cmd_o2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      usa_cmd_valid_o1 <= 1'b0;
+      usa_cmd_valid_o2 <= 1'b0;
       win_valid <= 1'b0;
       usa_short_lead <= 1'b0;
     end else begin
-      win_valid <= usa_issue;
+      usa_cmd_valid_o1 <= usa_issue;
+      usa_cmd_valid_o2 <= usa_cmd_valid_o1;
+      win_valid <= usa_cmd_valid_o2;
       usa_short_lead <= usa_issue && usa_tb_valid && !usa_lead_ok;
     end
   end
 
   always @(posedge clk) begin
     if (usa_issue) begin
-      win_quiet  <= usa_quiet_d4;
-      win_frame  <= usa_win_frame_d4;
-      win_start  <= usa_win_start_d4;
-      win_length <= usa_win_len_d4;
-      win_rate   <= usa_rate_d4;
+      usa_cmd_o1 <= {usa_quiet_d4, usa_win_frame_d4, usa_win_start_d4, usa_win_len_d4, usa_rate_d4};
+    end
+    if (usa_cmd_valid_o1) begin
+      usa_cmd_o2 <= usa_cmd_o1;
+    end
+    if (usa_cmd_valid_o2) begin
+      {win_quiet, win_frame, win_start, win_length, win_rate} <= usa_cmd_o2;
     end
   end
 
