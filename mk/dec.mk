@@ -13,6 +13,7 @@ LINT_TOPS += cw_dec:rtl/dec/dec.f cw_dec:rtl/dec/dec.f:DEC_P=4 cw_dec:rtl/dec/de
 # $(5) percent of cycles with output ready, $(6) vector options
 define dec_run
 	mkdir -p $(DEC_BUILD)/$(1)
+	rm -f $(DEC_BUILD)/$(1).out
 	$(DEC_VECTORS) gen --out $(DEC_BUILD) --name $(1) $(6)
 	cd $(DEC_BUILD)/$(1) && $(SIM) $(SIM_FLAGS) -F $(DEC_TB) --top tb_dec -GDEC_P=$(2) --seed 1 \
 	  +stim=../$(1).stim +out=../$(1).out +rate=$(3) +hard=$(4) +ready=$(5) > sim.log 2>&1; \
@@ -32,3 +33,4 @@ target-dec:
 	$(call dec_run,p8_soft_2000,8,25,0,100,--codewords 2000 --seed 22 --channel soft --ber 2.1e-2 --lengths full)
 	$(call dec_run,p2_hard_2000,2,10,1,100,--codewords 2000 --seed 23 --channel hard --ber 1e-2 --lengths full)
 	$(call dec_run,p2_soft_2000,2,10,0,100,--codewords 2000 --seed 24 --channel soft --ber 2.1e-2 --lengths full)
+	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)

@@ -24,6 +24,8 @@ def word_hex(samples):
 def pick_length(rng, lengths, index):
     if lengths == "captail":
         return ldpc.K_BYTES if index % 2 == 0 else TAIL_MIN_INFO
+    if lengths == "burst3":
+        return ldpc.K_BYTES if index % 3 != 2 else int(rng.integers(MIN_INFO, ldpc.K_BYTES + 1))
     if lengths == "full":
         return ldpc.K_BYTES
     if lengths == "tail":
@@ -167,7 +169,9 @@ def score(args):
     if args.expect == "ber":
         check(dec_fail <= limit, f"decoder failures {dec_fail} over the limit {limit:.1f}")
         check(dropped == 0, f"{dropped} codewords dropped")
-    elif args.expect == "nodrop":
+    if args.no_lost:
+        check(lost == 0 and dropped == 0, f"{lost} codewords lost to overflow, {dropped} dropped")
+    if args.expect == "nodrop":
         check(dropped == 0, f"{dropped} codewords dropped")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -182,9 +186,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--channel", choices=["hard", "soft"], default="hard")
     parser.add_argument("--ber", type=float, default=1e-2)
-    parser.add_argument("--lengths", choices=["full", "mixed", "tail", "captail"], default="mixed")
+    parser.add_argument("--lengths", choices=["full", "mixed", "tail", "captail", "burst3"], default="mixed")
     parser.add_argument("--empty", type=float, default=0.0)
     parser.add_argument("--gap", type=int, default=0)
+    parser.add_argument("--no-lost", action="store_true")
     parser.add_argument("--expect", choices=["ber", "nodrop", "none"], default="ber")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)

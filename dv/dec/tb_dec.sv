@@ -422,7 +422,7 @@ module tb_dec;
       end
     join_none
     env.drive();
-    wait (env.board.outputs == env.items.size());
+    while (env.board.outputs != env.items.size()) @(posedge clk);
     repeat (10) @(posedge clk);
     env.check_registers();
     $display(

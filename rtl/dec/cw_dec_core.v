@@ -123,7 +123,14 @@ module cw_dec_core #(
   reg  [        COLS-1:0] post_waddr;
   wire [     DEC_P*Z-1:0] sign_rdata;
 
-  // write-back stage of the layer pipeline
+  // new posteriors and the write-back stage of the layer pipeline
+  wire                    w1_valid;
+  wire                    w1_slot;
+  wire [             2:0] w1_row;
+  wire [     GROUP_W-1:0] w1_group;
+  wire [DEC_P*COLV_W-1:0] w1_post;
+  reg  [     DEC_P*6-1:0] w1_col;
+  reg  [        COLS-1:0] w1_hit;
   wire                    w3_valid;
   wire                    w3_slot;
   wire [             2:0] w3_row;
@@ -197,16 +204,38 @@ module cw_dec_core #(
     integer lane;
     integer other;
     reg [5:0] col;
+    reg from_w1;
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
       col = sched_col(cand_row, {cand_group, lane[LANE_W-1:0]});
       cand_col[lane*6+:6] = col;
-      cand_hazard[lane] = pending[pend_index(cand_slot, col)] &&
-          !(w3_valid && (w3_slot == cand_slot) && w3_hit[col]);
-      cand_bypass[lane] = w3_write && (w3_slot == cand_slot) && w3_hit[col];
+      from_w1 = w1_valid && (w1_slot == cand_slot) && w1_hit[col];
+      cand_hazard[lane] = pending[pend_index(cand_slot, col)] && !from_w1;
+      cand_bypass[lane] = from_w1 || (w3_write && (w3_slot == cand_slot) && w3_hit[col]);
       cand_bypass_data[lane*COLV_W+:COLV_W] = {COLV_W{1'b0}};
       for (other = 0; other < DEC_P; other = other + 1) begin
-        if (w3_col[other*6+:6] == col) begin
+        if (from_w1) begin
+          if (w1_col[other*6+:6] == col) begin
+            cand_bypass_data[lane*COLV_W+:COLV_W] = w1_post[other*COLV_W+:COLV_W];
+          end
+        end else if (w3_col[other*6+:6] == col) begin
           cand_bypass_data[lane*COLV_W+:COLV_W] = w3_post[other*COLV_W+:COLV_W];
+        end
+      end
+    end
+  end
+
+  // columns of the group in W1
+  always @(*) begin : p_w1_cols
+    integer lane;
+    integer col;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      w1_col[lane*6+:6] = sched_col(w1_row, {w1_group, lane[LANE_W-1:0]});
+    end
+    for (col = 0; col < COLS; col = col + 1) begin
+      w1_hit[col] = 1'b0;
+      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+        if (w1_valid && (w1_col[lane*6+:6] == col[LDPC_COL_W-1:0])) begin
+          w1_hit[col] = 1'b1;
         end
       end
     end
@@ -236,7 +265,7 @@ module cw_dec_core #(
     end
   end
 
-  // scoreboard: a column is pending from its read until its write-back
+  // scoreboard: a column is pending from its read until its new value is made
   always @(posedge clk or negedge rst_n) begin : p_pending
     integer lane;
     reg [2*COLS-1:0] next;
@@ -244,9 +273,9 @@ module cw_dec_core #(
       pending <= {2 * COLS{1'b0}};
     end else begin
       next = pending;
-      if (w3_valid) begin
+      if (w1_valid) begin
         for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-          next[pend_index(w3_slot, w3_col[lane*6+:6])] = 1'b0;
+          next[pend_index(w1_slot, w1_col[lane*6+:6])] = 1'b0;
         end
       end
       if (issue) begin
@@ -391,6 +420,11 @@ module cw_dec_core #(
       .issue_bypass_data(cand_bypass_data),
       .post_rdata       (post_rdata),
       .sign_rdata       (sign_rdata),
+      .w1_valid         (w1_valid),
+      .w1_slot          (w1_slot),
+      .w1_row           (w1_row),
+      .w1_group         (w1_group),
+      .w1_post          (w1_post),
       .w3_valid         (w3_valid),
       .w3_slot          (w3_slot),
       .w3_row           (w3_row),

@@ -2,7 +2,8 @@
 // cycle. Reads are rotated into check order, the old message is taken off,
 // and min1, min2, index and parities are folded over the row. The row's new
 // message then goes back onto the Q values kept in a small fifo, and the
-// results leave rotated back to column order for the write-back stage.
+// results leave rotated back to column order for the write-back stage. The
+// new posteriors are also offered to the read stage in the cycle they are made.
 module cw_dec_layer #(
     parameter DEC_P = 8
 ) (
@@ -18,6 +19,11 @@ module cw_dec_layer #(
     issue_bypass_data,
     post_rdata,
     sign_rdata,
+    w1_valid,
+    w1_slot,
+    w1_row,
+    w1_group,
+    w1_post,
     w3_valid,
     w3_slot,
     w3_row,
@@ -57,6 +63,11 @@ module cw_dec_layer #(
   input wire [DEC_P*COLV_W-1:0] issue_bypass_data;
   input wire [COLS*COLV_W-1:0] post_rdata;
   input wire [DEC_P*Z-1:0] sign_rdata;
+  output reg w1_valid;
+  output wire w1_slot;
+  output wire [2:0] w1_row;
+  output reg [GROUP_W-1:0] w1_group;
+  output reg [DEC_P*COLV_W-1:0] w1_post;
   output reg w3_valid;
   output reg w3_slot;
   output reg [2:0] w3_row;
@@ -148,16 +159,6 @@ module cw_dec_layer #(
   reg  [DEC_P*Z*DEC_MAG_W-1:0] s3_mag;
   reg  [          DEC_P*Z-1:0] s3_qsign;
   reg  [          DEC_P*Z-1:0] s3_psign;
-  reg                          s4_valid;
-  reg                          s4_slot;
-  reg  [                  2:0] s4_row;
-  reg  [       DEC_ITER_W-1:0] s4_iter;
-  reg  [          GROUP_W-1:0] s4_group;
-  reg  [      Z*DEC_MAG_W-1:0] s4_min1;
-  reg  [      Z*DEC_MAG_W-1:0] s4_min2;
-  reg  [      Z*DEC_IDX_W-1:0] s4_idx;
-  reg  [                Z-1:0] s4_qpar;
-  reg  [                Z-1:0] s4_ppar;
   reg  [      Z*DEC_MAG_W-1:0] acc_min1;
   reg  [      Z*DEC_MAG_W-1:0] acc_min2;
   reg  [      Z*DEC_IDX_W-1:0] acc_idx;
@@ -179,17 +180,6 @@ module cw_dec_layer #(
   reg                          wj_unsat;
   reg  [          GROUP_W-1:0] wseq_left;
   reg  [          GROUP_W-1:0] wseq_group;
-  reg                          w1_valid;
-  reg  [          GROUP_W-1:0] w1_group;
-  reg                          w2_valid;
-  reg                          w2_slot;
-  reg  [                  2:0] w2_row;
-  reg  [       DEC_ITER_W-1:0] w2_iter;
-  reg  [          GROUP_W-1:0] w2_group;
-  reg                          w2_unsat;
-  reg                          w2_changed;
-  reg  [     DEC_P*COLV_W-1:0] w2_post;
-  reg  [          DEC_P*Z-1:0] w2_msign;
 
   // Q fifo between the read and write phases
   reg  [           QPTR_W-1:0] q_wr_ptr;
@@ -201,6 +191,8 @@ module cw_dec_layer #(
   wire [     Z*DEC_CMSG_W-1:0] cmsg_rdata;
   reg  [     Z*DEC_CMSG_W-1:0] cmsg_wdata;
   wire                         q_read;
+  reg  [          DEC_P*Z-1:0] w1_msign;
+  reg                          w1_changed;
 
   // ---------------------------------------------------------------------
   // R1: select, forward, rotate
@@ -320,13 +312,13 @@ module cw_dec_layer #(
   end
 
   // ---------------------------------------------------------------------
-  // R3: min1, min2 and index over the lanes of a group
+  // R3: min1, min2 and index over the group's lanes, folded into the row
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      r5_valid <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
+      r5_valid <= s3_valid && (s3_group == GROUP_LAST);
     end
   end
 
@@ -339,6 +331,8 @@ module cw_dec_layer #(
     reg [DEC_IDX_W-1:0] idx;
     reg qpar;
     reg ppar;
+    reg [DEC_MAG_W-1:0] a1;
+    reg [DEC_MAG_W-1:0] a2;
     if (s3_valid) begin
       for (i = 0; i < Z; i = i + 1) begin
         m1   = {DEC_MAG_W{1'b1}};
@@ -358,65 +352,31 @@ module cw_dec_layer #(
           qpar = qpar ^ s3_qsign[lane*Z+i];
           ppar = ppar ^ s3_psign[lane*Z+i];
         end
-        s4_min1[i*DEC_MAG_W+:DEC_MAG_W] <= m1;
-        s4_min2[i*DEC_MAG_W+:DEC_MAG_W] <= m2;
-        s4_idx[i*DEC_IDX_W+:DEC_IDX_W]  <= idx;
-        s4_qpar[i]                      <= qpar;
-        s4_ppar[i]                      <= ppar;
-      end
-      s4_slot  <= s3_slot;
-      s4_row   <= s3_row;
-      s4_iter  <= s3_iter;
-      s4_group <= s3_group;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // R4: fold the group into the row accumulator
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r5_valid <= 1'b0;
-    end else begin
-      r5_valid <= s4_valid && (s4_group == GROUP_LAST);
-    end
-  end
-
-  always @(posedge clk) begin : p_r4
-    integer i;
-    reg [DEC_MAG_W-1:0] a1;
-    reg [DEC_MAG_W-1:0] a2;
-    reg [DEC_MAG_W-1:0] b1;
-    reg [DEC_MAG_W-1:0] b2;
-    if (s4_valid) begin
-      for (i = 0; i < Z; i = i + 1) begin
         a1 = acc_min1[i*DEC_MAG_W+:DEC_MAG_W];
         a2 = acc_min2[i*DEC_MAG_W+:DEC_MAG_W];
-        b1 = s4_min1[i*DEC_MAG_W+:DEC_MAG_W];
-        b2 = s4_min2[i*DEC_MAG_W+:DEC_MAG_W];
-        if (s4_group == {GROUP_W{1'b0}}) begin
-          acc_min1[i*DEC_MAG_W+:DEC_MAG_W] <= b1;
-          acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= b2;
-          acc_idx[i*DEC_IDX_W+:DEC_IDX_W]  <= s4_idx[i*DEC_IDX_W+:DEC_IDX_W];
-          acc_qpar[i]                      <= s4_qpar[i];
-          acc_ppar[i]                      <= s4_ppar[i];
+        if (s3_group == {GROUP_W{1'b0}}) begin
+          acc_min1[i*DEC_MAG_W+:DEC_MAG_W] <= m1;
+          acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= m2;
+          acc_idx[i*DEC_IDX_W+:DEC_IDX_W]  <= idx;
+          acc_qpar[i]                      <= qpar;
+          acc_ppar[i]                      <= ppar;
         end else begin
-          if (b1 < a1) begin
-            acc_min1[i*DEC_MAG_W+:DEC_MAG_W] <= b1;
-            acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= (a1 < b2) ? a1 : b2;
-            acc_idx[i*DEC_IDX_W+:DEC_IDX_W]  <= s4_idx[i*DEC_IDX_W+:DEC_IDX_W];
+          if (m1 < a1) begin
+            acc_min1[i*DEC_MAG_W+:DEC_MAG_W] <= m1;
+            acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= (a1 < m2) ? a1 : m2;
+            acc_idx[i*DEC_IDX_W+:DEC_IDX_W]  <= idx;
           end else begin
-            acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= (b1 < a2) ? b1 : a2;
+            acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= (m1 < a2) ? m1 : a2;
           end
-          acc_qpar[i] <= acc_qpar[i] ^ s4_qpar[i];
-          acc_ppar[i] <= acc_ppar[i] ^ s4_ppar[i];
+          acc_qpar[i] <= acc_qpar[i] ^ qpar;
+          acc_ppar[i] <= acc_ppar[i] ^ ppar;
         end
       end
     end
-    if (s4_valid && (s4_group == GROUP_LAST)) begin
-      r5_slot <= s4_slot;
-      r5_row  <= s4_row;
-      r5_iter <= s4_iter;
+    if (s3_valid && (s3_group == GROUP_LAST)) begin
+      r5_slot <= s3_slot;
+      r5_row  <= s3_row;
+      r5_iter <= s3_iter;
     end
   end
 
@@ -510,68 +470,54 @@ module cw_dec_layer #(
   end
 
   // ---------------------------------------------------------------------
-  // W1: new message, new posterior
+  // W1: new message and posterior, rotated back to column order
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w2_valid <= 1'b0;
       w3_valid <= 1'b0;
     end else begin
-      w2_valid <= w1_valid;
-      w3_valid <= w2_valid;
+      w3_valid <= w1_valid;
     end
   end
 
-  always @(posedge clk) begin : p_w1
+  assign w1_slot = wj_slot;
+  assign w1_row  = wj_row;
+
+  always @(*) begin : p_w1
     integer lane;
     integer i;
     reg [4:0] k;
     reg [DEC_MSG_W-1:0] mag;
     reg [PW-1:0] q;
-    reg [PW-1:0] post;
+    reg [COLV_W-1:0] post;
     reg sign;
-    reg changed;
-    if (w1_valid) begin
-      changed = 1'b0;
-      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        k = {w1_group, lane[LANE_W-1:0]};
-        for (i = 0; i < Z; i = i + 1) begin
-          q = q_rdata[(lane*Z+i)*QE_W+:PW];
-          sign = q[PW-1] ^ wm_qpar[i];
-          mag = (k == wm_idx[i*DEC_IDX_W+:DEC_IDX_W]) ? wm_min2[i*DEC_MSG_W+:DEC_MSG_W]
-              : wm_min1[i*DEC_MSG_W+:DEC_MSG_W];
-          post = sign ? q - {{(PW - DEC_MSG_W) {1'b0}}, mag} : q + {{(PW - DEC_MSG_W) {1'b0}}, mag};
-          w2_post[(lane*Z+i)*PW+:PW] <= post;
-          w2_msign[lane*Z+i] <= sign;
-          changed = changed | (post[PW-1] ^ q_rdata[(lane*Z+i)*QE_W+PW]);
-        end
+    w1_changed = 1'b0;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      k = {w1_group, lane[LANE_W-1:0]};
+      for (i = 0; i < Z; i = i + 1) begin
+        q = q_rdata[(lane*Z+i)*QE_W+:PW];
+        sign = q[PW-1] ^ wm_qpar[i];
+        mag = (k == wm_idx[i*DEC_IDX_W+:DEC_IDX_W]) ? wm_min2[i*DEC_MSG_W+:DEC_MSG_W]
+            : wm_min1[i*DEC_MSG_W+:DEC_MSG_W];
+        post[i*PW+:PW] = sign ? q - {{(PW - DEC_MSG_W) {1'b0}}, mag}
+            : q + {{(PW - DEC_MSG_W) {1'b0}}, mag};
+        w1_msign[lane*Z+i] = sign;
+        w1_changed = w1_changed | (post[i*PW+PW-1] ^ q_rdata[(lane*Z+i)*QE_W+PW]);
       end
-      w2_changed <= changed;
-      w2_slot    <= wj_slot;
-      w2_row     <= wj_row;
-      w2_iter    <= wj_iter;
-      w2_group   <= w1_group;
-      w2_unsat   <= wj_unsat;
+      w1_post[lane*COLV_W+:COLV_W] = rotate_up(post, sched_shift(wj_row, k));
     end
   end
 
-  // ---------------------------------------------------------------------
-  // W2: rotate back to column order
-
-  always @(posedge clk) begin : p_w2
-    integer lane;
-    if (w2_valid) begin
-      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        w3_post[lane*COLV_W+:COLV_W] <= rotate_up(
-            w2_post[lane*COLV_W+:COLV_W], sched_shift(w2_row, {w2_group, lane[LANE_W-1:0]}));
-      end
-      w3_msign   <= w2_msign;
-      w3_changed <= w2_changed;
-      w3_slot    <= w2_slot;
-      w3_row     <= w2_row;
-      w3_iter    <= w2_iter;
-      w3_group   <= w2_group;
-      w3_unsat   <= w2_unsat;
+  always @(posedge clk) begin
+    if (w1_valid) begin
+      w3_post    <= w1_post;
+      w3_msign   <= w1_msign;
+      w3_changed <= w1_changed;
+      w3_slot    <= wj_slot;
+      w3_row     <= wj_row;
+      w3_iter    <= wj_iter;
+      w3_group   <= w1_group;
+      w3_unsat   <= wj_unsat;
     end
   end
 
