@@ -81,8 +81,15 @@ module cw_bwa_checker (
     input logic        bank,
     input logic        init_done,
     input logic        pub_busy,
-    input logic        usd_rpt_ready
+    input logic        usd_rpt_ready,
+    input logic        dsf_sync,
+    input logic [50:0] dsf_sync_frame,
+    input logic [ 2:0] map_state,
+    input logic [ 1:0] sync_pending,
+    input logic [15:0] map_frame
 );
+
+  localparam logic [2:0] MAP_IDLE = 3'd1;
 
   cw_stream_checker #(
       .WIDTH(66),
@@ -140,6 +147,12 @@ module cw_bwa_checker (
       !init_done |-> !bwa_map_valid && !bwa_desc_valid && !bwa_rec_valid && !usd_rpt_ready && !pub_busy)
   else $error("allocator output before initialization ended");
 
+  // a sync that starts a map at once carries the frame before the map's
+  frame_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dsf_sync && (map_state == MAP_IDLE) && (sync_pending == 0) |-> map_frame == dsf_sync_frame[15:0])
+  else $error("sync of frame %0d while the last map was %0d", dsf_sync_frame, map_frame);
+
 endmodule
 
 bind cw_bwa_publish cw_bwa_publish_checker u_publish_checker (
@@ -181,5 +194,10 @@ bind cw_bwa cw_bwa_checker u_bwa_checker (
     .bank               (bank),
     .init_done          (init_done),
     .pub_busy           (pub_busy),
-    .usd_rpt_ready      (usd_rpt_ready)
+    .usd_rpt_ready      (usd_rpt_ready),
+    .dsf_sync           (dsf_sync),
+    .dsf_sync_frame     (dsf_sync_frame),
+    .map_state          (map_state),
+    .sync_pending       (sync_pending),
+    .map_frame          (map_frame)
 );

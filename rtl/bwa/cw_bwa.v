@@ -1,11 +1,9 @@
-// Bandwidth allocator, fixed-grant path. Software fills the shadow tables
-// and sets commit; the next frame sync checks the shadow table and, if its
-// fixed bursts fit, compiles it into a line-time-ordered schedule and swaps
-// banks. Every frame sync then publishes the next frame's map, descriptors
-// and allocation records from the active schedule, adding message slots.
-// A map whose check or message pass has not ended by the deadline (36,000
-// cycles or the next sync) is published from the schedule without message
-// slots, and the deadline alarm is raised.
+// Bandwidth allocator, fixed-grant path. A commit written before a frame
+// sync is checked after that sync, and a table whose fixed bursts fit becomes
+// the active schedule, every burst of the frame in line-time order. Each sync
+// then publishes the next frame's map, descriptors and records from that
+// schedule, with message slots added. A map that is not ready by its
+// deadline goes out without message slots and raises the deadline alarm.
 module cw_bwa #(
     parameter ONU_COUNT   = 128,
     parameter ALLOC_COUNT = 1024
@@ -212,8 +210,8 @@ module cw_bwa #(
   wire map_in_ready;
   wire desc_in_ready;
   wire rec_in_ready;
-  // Maps are numbered locally in frame order from map 0, so the framer's
-  // frame number is only compared by the bound checker.
+  // Maps are numbered locally in frame order from map 0. The bound checker
+  // compares the numbers with the framer's.
   wire unused_frame = ^dsf_sync_frame;
   // The message pass reads only the period of the active profiles, and
   // the publisher's busy flag is watched by the bound checker.
