@@ -151,7 +151,7 @@ module cw_bwa_checker (
   frame_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       dsf_sync && (map_state == MAP_IDLE) && (sync_pending == 0) |-> map_frame == dsf_sync_frame[15:0])
-  else $error("sync of frame %0d while the last map was %0d", dsf_sync_frame, map_frame);
+  else $error("sync of frame %0d while the last map was %0d", $sampled(dsf_sync_frame), $sampled(map_frame));
 
 endmodule
 
