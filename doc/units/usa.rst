@@ -172,7 +172,7 @@ closed window leaves on the codeword stream depends on how far it got:
 State of the closed window      Codeword stream
 =============================== ===============================================
 Data window still searching     Missing token, counted in MISSING
-Burst decided late or missing   Nothing more; its token has gone out
+Burst decided late or missing   Nothing more, since its token has gone out
 Burst cut inside a codeword     A last word with eop and zero samples (hard
                                 decision 0, reliability 0), with the count
                                 the word would have had; no later codewords
@@ -209,7 +209,8 @@ receiver. It schedules bursts in line time, builds each window's line bits
 (random bits, preamble 0xAA, delimiter, FEC data from random bytes scrambled
 by its own bit-serial scrambler), adds hard-decision errors at 1e-2 including
 the delimiter, and random reliabilities. The receiver sends words at line pace
-or, for a third of the random windows, one per cycle. The model predicts every
+or, for a third of the random windows, one per cycle, and it ends one random
+data window in twenty early. The model predicts every
 window command and its lead, status, offset, drift report, tag and sample,
 and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
 asserts the descriptor handshake, window order without overlap (frame

@@ -540,6 +540,12 @@ module tb_usa;
     schedule(data_burst(1'b0, 600, settings.late_threshold, 33), 40);
     schedule(data_burst(1'b0, 600, settings.late_threshold + 1, 34), 40);
 
+    // one-unit quiet sub-windows back to back, so that windows start in
+    // consecutive cycles, then a burst that must still find its own command
+    positions = {};
+    for (int i = 0; i < 8; i++) schedule(quiet_window(1'b1, 1, positions), 0);
+    schedule(data_burst(1'b1, 300, 0, 40), 0);
+
     // one and three whole codewords, and 344-byte bursts back to back
     schedule(data_burst(1'b1, INFO_BYTES, 0, 35), 40);
     schedule(data_burst(1'b0, INFO_BYTES, 0, 36), 40);
@@ -565,6 +571,8 @@ module tb_usa;
         b.onu  = $urandom_range(0, 127);
         b.fast = ($urandom_range(0, 2) == 0);
         if (roll < 12) b.present = 1'b0;
+        // one window in twenty ends early, anywhere in it
+        if (roll >= 95) b.cut_words = $urandom_range(1, model.window(b).line_bits / 160 - 1);
         schedule(b, $urandom_range(0, 60));
       end
     end
@@ -753,6 +761,17 @@ module tb_usa;
     wait_idle("close meets late");
   endtask
 
+  // windows started in consecutive cycles
+  int     adjacent_starts = 0;
+  longint last_start_cycle = -10;
+
+  always @(posedge clk) begin
+    if (rst_n && rx_valid && rx_start) begin
+      if (last_start_cycle == cycle - 1) adjacent_starts++;
+      last_start_cycle = cycle;
+    end
+  end
+
   // each way of closing a window early, counted inside the cutter
   int close_words = 0;
   int close_empties = 0;
@@ -800,6 +819,8 @@ module tb_usa;
     directed();
     wait_idle("directed");
     check_counters("directed");
+    check(adjacent_starts >= 7, $sformatf("%0d windows started right after another", adjacent_starts
+          ));
     catch_up();
     offset_sweep(1'b0);
     offset_sweep(1'b1);
