@@ -10,22 +10,24 @@ LINT_TOPS += cw_dec:rtl/dec/dec.f cw_dec:rtl/dec/dec.f:DEC_P=4 cw_dec:rtl/dec/de
 .PHONY: test-dec target-dec
 
 # $(1) run name, $(2) P, $(3) line rate in Gb/s, $(4) hard-decision receiver,
-# $(5) percent of cycles with output ready, $(6) vector options
+# $(5) percent of cycles with output ready, $(6) vector options,
+# $(7) further simulator options
 define dec_run
 	mkdir -p $(DEC_BUILD)/$(1)
 	rm -f $(DEC_BUILD)/$(1).out
 	$(DEC_VECTORS) gen --out $(DEC_BUILD) --name $(1) $(6)
 	cd $(DEC_BUILD)/$(1) && $(SIM) $(SIM_FLAGS) -F $(DEC_TB) --top tb_dec -GDEC_P=$(2) --seed 1 \
-	  +stim=../$(1).stim +out=../$(1).out +rate=$(3) +hard=$(4) +ready=$(5) > sim.log 2>&1; \
+	  +stim=../$(1).stim +out=../$(1).out +rate=$(3) +hard=$(4) +ready=$(5) $(7) > sim.log 2>&1; \
 	  status=$$?; grep '^tb_dec\|passed\|Error\|ERROR\|FATAL' sim.log; exit $$status
 	$(DEC_VECTORS) score --out $(DEC_BUILD) --name $(1) $(6)
 endef
 
 test-dec:
 	$(call dec_run,p2_hard,2,10,1,70,--codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300)
-	$(call dec_run,p8_soft,8,25,0,80,--codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100)
+	$(call dec_run,p8_soft,8,25,0,80,--codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100,$(call SIM_RANDOM_INIT,7,cw_dec))
 	$(call dec_run,p8_cap,8,25,1,100,--codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
 	$(call dec_run,p2_cap,2,10,1,100,--codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
+	$(call dec_run,p8_reset,8,25,1,80,--codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
 	$(call dec_run,p8_stall,8,25,1,15,--codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
 
 target-dec:

@@ -82,21 +82,29 @@ def generate(args):
 
 def read_output(path):
     items = []
+    lost = set()
     for line in open(path):
         parts = line.split()
+        if parts and parts[0] == "L":
+            lost.add(int(parts[1]))
         if not parts or parts[0] != "O":
             continue
         seq, empty, dropped, iters, corrected, ok, forced, nbytes = (int(v) for v in parts[1:9])
         data = bytes.fromhex(parts[9]) if nbytes else b""
         items.append(dict(seq=seq, empty=empty, dropped=dropped, iters=iters, corrected=corrected,
                           ok=ok, forced=forced, data=np.frombuffer(data, dtype=np.uint8)))
-    return items
+    return items, lost
 
 
 def score(args):
     hard = args.channel == "hard"
     records = np.load(os.path.join(args.out, args.name + ".npy"), allow_pickle=True)
-    items = read_output(os.path.join(args.out, args.name + ".out"))
+    items, lost_in_reset = read_output(os.path.join(args.out, args.name + ".out"))
+    if lost_in_reset:
+        # items in the unit at a reset are gone, and their sequence numbers are
+        # taken again by nothing, so they simply leave the comparison
+        print(f"{args.name}: {len(lost_in_reset)} items lost to the reset")
+        records = np.array([r for r in records if (int(r[1]) & 0xffff) not in lost_in_reset], dtype=object)
     passed = failed = 0
 
     def check(condition, text):

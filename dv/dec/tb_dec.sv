@@ -94,6 +94,21 @@ package tb_dec_pkg;
       expected_empty.push_back(item.empty);
     endfunction
 
+    // a reset loses everything not yet out, and clears the unit's counters
+    function void reset_flush();
+      foreach (expected_seq[i]) $fdisplay(fd, "L %0d", expected_seq[i]);
+      expected_seq.delete();
+      expected_len.delete();
+      expected_empty.delete();
+      codewords = 0;
+      dropped = 0;
+      forced = 0;
+      lost = 0;
+      uncorrectable = 0;
+      iterations = 0;
+      corrected = 0;
+    endfunction
+
     function void take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
       int seq;
       int len;
@@ -147,6 +162,8 @@ package tb_dec_pkg;
     longint watchdog;
     longint first_in;
     longint last_out;
+    int reset_item;
+    int lost_items;
 
     function new(virtual dec_if vif, string out_path);
       this.vif = vif;
@@ -220,6 +237,10 @@ package tb_dec_pkg;
           continue;
         end
         foreach (item.words[w]) begin
+          if (n == reset_item && w == item.words.size() / 2) begin
+            reset_in_traffic();
+            break;
+          end
           // receiver pace: a word leaves once the line has carried its samples
           @(negedge vif.clk);
           credit += rate_bits;
@@ -240,6 +261,30 @@ package tb_dec_pkg;
       end
       @(negedge vif.clk);
       vif.cw_valid = 0;
+    endtask
+
+    // reset in mid-codeword, then a register read and traffic in the first
+    // cycle after the reset ends
+    task automatic reset_in_traffic();
+      logic [31:0] value;
+      bit error;
+      @(negedge vif.clk);
+      vif.cw_valid = 0;
+      vif.rst_n = 0;
+      lost_items = board.expected_seq.size();
+      board.reset_flush();
+      repeat (3) @(negedge vif.clk);
+      vif.rst_n = 1;
+      vif.cfg_req = 1;
+      vif.cfg_write = 0;
+      vif.cfg_addr = 20'h010;
+      do @(posedge vif.clk); while (!vif.cfg_ack);
+      value = vif.cfg_rdata;
+      error = vif.cfg_error;
+      @(negedge vif.clk);
+      vif.cfg_req = 0;
+      board.check(!error && value == 0, $sformatf("CODEWORDS %0d right after reset", value));
+      board.check(vif.init_done, "decoder not ready in the first cycles after reset");
     endtask
 
     task automatic sink();
@@ -363,6 +408,7 @@ module tb_dec;
     int rate;
     int hard;
     int ready;
+    int reset_item;
     longint busy;
     longint layers;
     longint stalls;
@@ -374,6 +420,7 @@ module tb_dec;
     if (!$value$plusargs("rate=%d", rate)) rate = 25;
     if (!$value$plusargs("hard=%d", hard)) hard = 1;
     if (!$value$plusargs("ready=%d", ready)) ready = 100;
+    if (!$value$plusargs("reset_item=%d", reset_item)) reset_item = -1;
 
     dif.rst_n = 0;
     dif.cfg_hard = hard[0];
@@ -392,6 +439,7 @@ module tb_dec;
     env = new(dif, out);
     env.rate_bits = (rate == 10) ? 10.0e9 / 360.0e6 : 25.0e9 / 360.0e6;
     env.ready_pct = ready;
+    env.reset_item = reset_item;
     env.watchdog = 30000;
     env.first_in = -1;
     env.read_stim(stim);
@@ -422,7 +470,7 @@ module tb_dec;
       end
     join_none
     env.drive();
-    while (env.board.outputs != env.items.size()) @(posedge clk);
+    while (env.board.outputs + env.lost_items != env.items.size()) @(posedge clk);
     repeat (10) @(posedge clk);
     env.check_registers();
     $display(
