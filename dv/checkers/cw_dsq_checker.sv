@@ -297,3 +297,92 @@ bind cw_dsq_ingress cw_dsq_ingress_checker u_ingress_checker (
     .alloc_count(fl_alloc_count),
     .alloc_take (fl_alloc_take)
 );
+
+// Scheduler invariants: every ONU in the ring has a backlogged class, no
+// class is backlogged while the ring is empty, and every decision finds a
+// frame of legal length in its queue.
+module cw_dsq_engine_checker #(
+    parameter ONU_COUNT = 128,
+    parameter ONU_IDX_W = 7,
+    parameter BYTES_W = 20,
+    parameter LEN_W = 14
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [          3:0] masks       [ONU_COUNT],
+    input logic [ONU_IDX_W-1:0] onu_head,
+    input logic                 onu_any,
+    input logic                 dec_valid_s2,
+    input logic [  BYTES_W-1:0] dec_bytes_s2,
+    input logic [    LEN_W-1:0] dec_len_s2
+);
+
+  logic any_backlogged;
+
+  always_comb begin
+    any_backlogged = 1'b0;
+    for (int onu = 0; onu < ONU_COUNT; onu++) any_backlogged |= (masks[onu] != 4'd0);
+  end
+
+  head_backlogged :
+  assert property (@(posedge clk) disable iff (!rst_n) onu_any |-> masks[onu_head] != 4'd0)
+  else $error("head ONU of the ring has no backlogged class");
+
+  idle_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !onu_any |-> !any_backlogged)
+  else $error("class backlogged while the ONU ring is empty");
+
+  decision_has_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_s2 |-> dec_len_s2 >= 64 && dec_len_s2 <= 9600 && dec_bytes_s2 >= BYTES_W'(dec_len_s2))
+  else
+    $error(
+        "decision on a queue without a frame: %0d bytes, head frame %0d", dec_bytes_s2, dec_len_s2
+    );
+
+endmodule
+
+// Queues whose producers do not look at the ready signal, because their
+// room is kept by other means, are never pushed while full.
+module cw_dsq_queue_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic room
+);
+
+  push_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> room)
+  else $error("%m: pushed while full");
+
+endmodule
+
+bind cw_dsq_engine cw_dsq_engine_checker #(
+    .ONU_COUNT(ONU_COUNT),
+    .ONU_IDX_W(ONU_IDX_W),
+    .BYTES_W  (DSQ_BYTES_W),
+    .LEN_W    (DSQ_LEN_W)
+) u_engine_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .masks       (sch_mask),
+    .onu_head    (sch_onu_head),
+    .onu_any     (sch_onu_any),
+    .dec_valid_s2(dec_valid_s2),
+    .dec_bytes_s2(dec_bytes_s2),
+    .dec_len_s2  (dec_len_s2)
+);
+
+bind cw_dsq_reader cw_dsq_queue_checker u_cell_fifo_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (rd_valid_s1),
+    .room (out_cell_ready)
+);
+
+bind cw_dsq_freelist cw_dsq_queue_checker u_returned_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (fl_free_valid),
+    .room (fl_return_ready)
+);

@@ -125,8 +125,20 @@ class cw_env;
     end
   endtask
 
+  // Offer downstream frames only while the model's buffer is half empty, so
+  // that no frame meets the admission limits unless a test wants it to
+  bit throttle = 1;
+
+  task throttle_source();
+    forever begin
+      @(posedge ds_vif.clk);
+      if (throttle) source.active = scoreboard.ds_cells_used < scoreboard.ds_buffer_cells / 2;
+    end
+  endtask
+
   task start_agents();
     fork
+      throttle_source();
       watch_ports();
       source.run();
       ds_monitor.run();
@@ -287,9 +299,13 @@ class cw_env;
     regs.read(CW_UNIT_BWA, 20'h00C, value, slverr);
     check(!slverr && value == 0, $sformatf("allocator MISSES %0d", value));
     foreach (grants[i]) begin
+      longint reports[$];
+      bit known = 0;
+      rx.expected_reports(grants[i].alloc, cycle, reports);
       regs.read(CW_UNIT_BWA, 20'h40000 + 4 * grants[i].alloc, value, slverr);
-      check(!slverr && value == 0, $sformatf(
-            "allocation %0d REPORT %0d after the drain", grants[i].alloc, value));
+      foreach (reports[r]) if (reports[r] == value) known = 1;
+      check(!slverr && known, $sformatf(
+            "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
     end
 
     at = cycle;
@@ -319,9 +335,8 @@ class cw_env;
     foreach (onus[i]) begin
       check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
       check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
-      check(onus[i].parser.messages == 0,
-            $sformatf("%0d downstream messages with the message engine closed",
-                      onus[i].parser.messages));
+      check(onus[i].parser.messages == 0, $sformatf(
+            "%0d downstream messages with the message engine closed", onus[i].parser.messages));
     end
     $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
              onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,

@@ -25,6 +25,8 @@ class cw_line_burst;
   cw_fragment_place places[$];
   int alloc_start[$];
   int info_bytes;
+  longint reports[$];
+  bit [11:0] report_allocs[$];
   bit missing;
   bit late;
   bit lost;
@@ -250,6 +252,8 @@ class cw_onu;
       report = queue.backlog_words();
       if (report > 24'hffffff) report = 24'hffffff;
       fields = {group[g].alloc, report[23:0], 15'd0};
+      burst.reports.push_back(report);
+      burst.report_allocs.push_back(group[g].alloc);
       begin
         bit [63:0] header = cw_util::make_struct(fields);
         for (int i = 0; i < 8; i++) info[header_at+i] = header[63-8*i-:8];

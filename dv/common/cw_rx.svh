@@ -40,6 +40,7 @@ class cw_rx_model;
   longint last_window_end_units;
   int unsigned overlap_checks;
   longint unsigned burst_arrival[$];
+  cw_line_burst burst_record[$];
   bit burst_found[$];
   bit burst_missing[$];
 
@@ -74,8 +75,26 @@ class cw_rx_model;
     end
   endfunction
 
+  // Reports the allocator may hold for an allocation ID at a cycle: from the
+  // last burst surely received, and any burst still arriving
+  function void expected_reports(bit [11:0] alloc, longint unsigned at_cycle,
+                                 ref longint reports[$]);
+    reports.delete();
+    foreach (burst_record[i]) begin
+      cw_line_burst burst = burst_record[i];
+      if (burst.missing || burst.late || burst.lost || burst.uncorrectable) continue;
+      if (burst_arrival[i] >= at_cycle) continue;
+      foreach (burst.report_allocs[a]) begin
+        if (burst.report_allocs[a] != alloc) continue;
+        if (burst_arrival[i] + 8000 < at_cycle) reports.delete();
+        reports.push_back(burst.reports[a]);
+      end
+    end
+  endfunction
+
   function void reset();
     burst_arrival.delete();
+    burst_record.delete();
     burst_found.delete();
     burst_missing.delete();
     windows.delete();
@@ -196,6 +215,7 @@ class cw_rx_model;
     end
     onu.mark_risk(burst, bad);
     burst_arrival.push_back(arrival);
+    burst_record.push_back(burst);
     burst_found.push_back(!burst.missing && !burst.late && !burst.lost);
     burst_missing.push_back(burst.missing || burst.lost);
     foreach (burst.places[p]) burst.places[p].frame.due_cycle = arrival + burst.bits / 16 + 1000;

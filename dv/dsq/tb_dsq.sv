@@ -763,6 +763,225 @@ module tb_dsq;
     check_counters();
   endtask
 
+  // compare the frames of a held load with the model, in order
+  task automatic drain_against_model(dsq_sched_model model, string what);
+    int unsigned out_index = 0;
+    while (!model.empty()) begin
+      int unsigned port, expected, got;
+      model.decide(port, expected);
+      while (sink.frames.size() == 0) @(posedge clk);
+      begin
+        dsq_out_frame out = sink.frames[0];
+        got = {out.data[3], out.data[2], out.data[1], out.data[0]};
+        checks.check(out.port == port && got == expected, $sformatf(
+                     "%s: frame %0d out: port %0d serial %0d, model says port %0d serial %0d",
+                     what,
+                     out_index,
+                     out.port,
+                     got,
+                     port,
+                     expected
+                     ));
+      end
+      scoreboard.received(sink.frames.pop_front());
+      out_index++;
+    end
+  endtask
+
+  // a remapped frame leaves with one of the ONUs its port ID had
+  function automatic void receive_remapped(dsq_out_frame out, ref int unsigned allowed[int][$]);
+    int unsigned found[$] = allowed[out.port].find_first with (item == out.onu);
+    checks.check(found.size() != 0, $sformatf(
+                 "port %0d left with ONU %0d, never mapped to it", out.port, out.onu));
+    scoreboard.received(out);
+  endfunction
+
+  // A port ID keeps the ONU and class it joined with until its queue
+  // empties. First with the scheduler held, where the model gives the exact
+  // order and ONU, then under traffic, where every frame must still leave
+  // once and in order with an ONU that its port ID was mapped to.
+  task automatic test_remap();
+    dsq_sched_model model = new();
+    int unsigned ports[$];
+    int unsigned allowed[int][$];
+    int unsigned cells_used = 0;
+    bit stop = 0;
+    for (int onu = 20; onu < 24; onu++) begin
+      config_onu(onu, 4000 * (onu - 18));
+      model.onu_quantum[onu] = 4000 * (onu - 18);
+    end
+    for (int i = 0; i < 12; i++) begin
+      int port = 600 + 11 * i;
+      config_port(port, 20 + i % 3, i % 4, 3000 + 1500 * (i % 5), 1'(i % 2));
+      model.port_onu[port] = 20 + i % 3;
+      model.port_class[port] = i % 4;
+      model.port_quantum[port] = 3000 + 1500 * (i % 5);
+      ports.push_back(port);
+    end
+
+    // held: remap and change quanta between frames, in three loads
+    source.idle_pct = 0;
+    for (int load = 0; load < 3; load++) begin
+      set_hold(1'b1);
+      cells_used = 0;
+      for (int i = 0; i < 100; i++) begin
+        dsq_frame frame;
+        if (i % 10 == 9) begin
+          int port = ports[$urandom_range(ports.size()-1)];
+          int onu = $urandom_range(20, 23);
+          int class_id = $urandom_range(3);
+          int quantum = $urandom_range(0, 20000);
+          config_port(port, onu, class_id, quantum, port_crypt[port]);
+          model.port_onu[port] = onu;
+          model.port_class[port] = class_id;
+          model.port_quantum[port] = quantum;
+          config_onu(onu, $urandom_range(0, 30000));
+          model.onu_quantum[onu] = onu_quantum[onu];
+        end
+        frame = new_frame(ports, 0, 60);
+        if (cells_used + frame.cells() + RESERVE_CELLS + 8 > DSQ_CELLS) break;
+        cells_used += frame.cells();
+        frame.fate = FATE_ACCEPT;
+        model.enqueue(frame.serial, frame.port, frame.length);
+        frame.onu = model.ring_of_port[frame.port] / CLASS_COUNT;
+        send(frame);
+      end
+      gap(32);
+      sink.ready_pct = 70;
+      set_hold(1'b0);
+      // map writes while draining change nothing, since no queue joins a ring
+      fork
+        drain_against_model(model, "remap held");
+        begin
+          for (int i = 0; i < 10; i++) begin
+            int port = ports[$urandom_range(ports.size()-1)];
+            int onu = $urandom_range(20, 23);
+            int class_id = $urandom_range(3);
+            cfg.write(TAB_PORT_MAP + 20'(4 * port), 32'((class_id << 8) | onu));
+            port_onu[port] = onu;
+            port_class[port] = class_id;
+            model.port_onu[port] = onu;
+            model.port_class[port] = class_id;
+            gap($urandom_range(50));
+          end
+        end
+      join
+      wait_empty();
+    end
+
+    // traffic: remap under load
+    foreach (ports[i]) begin
+      config_port(ports[i], 20 + i % 4, i % 4, 9600, port_crypt[ports[i]]);
+      allowed[ports[i]].push_back(20 + i % 4);
+    end
+    source.idle_pct = 10;
+    sink.ready_pct  = 60;
+    fork
+      begin
+        for (int i = 0; i < 1500; i++) begin
+          dsq_frame frame = new_frame(ports, 0, 70);
+          frame.onu_checked = 0;
+          send(frame);
+          while (sink.frames.size() != 0) begin
+            receive_remapped(sink.frames.pop_front(), allowed);
+          end
+        end
+        stop = 1;
+      end
+      begin
+        while (!stop) begin
+          int port = ports[$urandom_range(ports.size()-1)];
+          int onu = $urandom_range(20, 23);
+          allowed[port].push_back(onu);
+          config_port(port, onu, $urandom_range(3), $urandom_range(0, 20000), port_crypt[port]);
+          config_onu(onu, $urandom_range(0, 30000));
+          gap($urandom_range(10, 200));
+        end
+      end
+    join
+    sink.ready_pct = 100;
+    while (vif.backlog || vif.o_valid || sink.frames.size() != 0) begin
+      @(posedge clk);
+      while (sink.frames.size() != 0) begin
+        receive_remapped(sink.frames.pop_front(), allowed);
+      end
+    end
+    wait_empty();
+    check_counters();
+  endtask
+
+  // Exact threshold edges, and quanta of 0, 1 and the largest value, which
+  // the model must still order exactly.
+  task automatic test_edges();
+    dsq_sched_model model = new();
+    int unsigned edge_ports[$] = '{30, 31, 32, 33, 34};
+    int unsigned limits[$] = '{1000, 1001, 1, 20'hfffff, 20'hfffff};
+    int unsigned quantum_ports[$] = '{35, 36, 37, 38};
+    config_onu(40, 0);
+    config_onu(41, 20'hfffff);
+    config_onu(42, 1);
+    config_onu(43, 9600);
+    model.onu_quantum[40] = 0;
+    model.onu_quantum[41] = 20'hfffff;
+    model.onu_quantum[42] = 1;
+    model.onu_quantum[43] = 9600;
+    foreach (edge_ports[i]) begin
+      config_port(edge_ports[i], 43, 0, 9600, 1'b0);
+      model.port_onu[edge_ports[i]] = 43;
+      model.port_class[edge_ports[i]] = 0;
+      model.port_quantum[edge_ports[i]] = 9600;
+      cfg.set_limit(edge_ports[i], i != 4, limits[i]);
+    end
+    config_port(35, 40, 0, 0, 1'b0);
+    config_port(36, 40, 0, 20'hfffff, 1'b1);
+    config_port(37, 41, 2, 20'hfffff, 1'b0);
+    config_port(38, 42, 3, 1, 1'b1);
+    foreach (quantum_ports[i]) begin
+      model.port_onu[quantum_ports[i]] = port_onu[quantum_ports[i]];
+      model.port_class[quantum_ports[i]] = port_class[quantum_ports[i]];
+      model.port_quantum[quantum_ports[i]] = port_quantum[quantum_ports[i]];
+    end
+    set_hold(1'b1);
+    source.idle_pct = 0;
+
+    // each row: port, length, kept; the byte count is exact once linked
+    begin
+      int unsigned rows[$][3] = '{
+          '{30, 1000, 1},
+          '{30, 64, 0},
+          '{31, 1000, 1},
+          '{31, 64, 1},
+          '{31, 64, 0},
+          '{32, 64, 1},
+          '{32, 64, 0},
+          '{33, 9600, 1},
+          '{33, 9600, 1},
+          '{33, 9600, 1},
+          '{34, 64, 0}
+      };
+      foreach (rows[i]) begin
+        dsq_frame frame = fixed_frame(rows[i][0], rows[i][1]);
+        frame.fate = rows[i][2] ? FATE_ACCEPT : FATE_DROP;
+        if (rows[i][2]) model.enqueue(frame.serial, frame.port, frame.length);
+        send(frame);
+        gap(12);
+      end
+    end
+    for (int i = 0; i < 80; i++) begin
+      dsq_frame frame = new_frame(quantum_ports, 0, 50);
+      frame.fate = FATE_ACCEPT;
+      model.enqueue(frame.serial, frame.port, frame.length);
+      send(frame);
+    end
+    gap(32);
+    sink.ready_pct = 80;
+    set_hold(1'b0);
+    drain_against_model(model, "edges");
+    sink.ready_pct = 100;
+    wait_empty();
+    check_counters();
+  endtask
+
   // long-run shares under constant backlog
   task automatic test_share(int cycles);
     int unsigned onus[4] = '{5, 6, 7, 8};
@@ -892,6 +1111,8 @@ module tb_dsq;
       "reset": test_reset();
       "rate": test_rate();
       "share": test_share(1200000);
+      "remap": test_remap();
+      "edges": test_edges();
       default: checks.check(0, {"unknown test ", test});
     endcase
     finish_test();

@@ -54,6 +54,7 @@ package tb_dsq_pkg;
     int unsigned onu;
     bit crypt;
     fate_e fate = FATE_EITHER;
+    bit onu_checked = 1;
     byte unsigned data[];
 
     constraint c_pick {pick < port_choices.size();}
@@ -355,15 +356,17 @@ package tb_dsq_pkg;
       bit same = (out.length == expected.length) && (out.data.size() == expected.length);
       for (int i = 0; same && i < expected.length; i++) same = (out.data[i] == expected.data[i]);
       checks.check(same, $sformatf("port %0d frame %0d: bytes differ", out.port, expected.serial));
-      checks.check(out.onu == expected.onu && out.crypt == expected.crypt, $sformatf(
-                   "port %0d frame %0d: ONU %0d crypt %0d, expected %0d %0d",
-                   out.port,
-                   expected.serial,
-                   out.onu,
-                   out.crypt,
-                   expected.onu,
-                   expected.crypt
-                   ));
+      checks.check(
+          (out.onu == expected.onu || !expected.onu_checked) && out.crypt == expected.crypt,
+          $sformatf(
+          "port %0d frame %0d: ONU %0d crypt %0d, expected %0d %0d",
+          out.port,
+          expected.serial,
+          out.onu,
+          out.crypt,
+          expected.onu,
+          expected.crypt
+          ));
       matched++;
       bytes_matched += expected.length;
     endfunction

@@ -740,7 +740,7 @@ module tb_usa;
     flushing = 1'b0;
   endtask
 
-  // With no margin the next window's first word can already decide a late
+  // With no margin the next window's first word can already decide its
   // burst, in the same slot as the close of the window before it.
   task automatic close_meets_late();
     usa_burst b;
@@ -756,6 +756,14 @@ module tb_usa;
     b.cut_words = delimiter_word(b) + 1 + 30;
     schedule(b, 40);
     b = data_burst(1'b1, 600, 40, 118);
+    b.fast = 1'b1;
+    schedule(b, 0);
+
+    // and a burst found on time in that first word
+    b = data_burst(1'b1, 3000, 0, 119);
+    b.cut_words = delimiter_word(b) + 1 + 30;
+    schedule(b, 40);
+    b = data_burst(1'b1, 600, 10, 120);
     b.fast = 1'b1;
     schedule(b, 0);
     wait_idle("close meets late");

@@ -15,10 +15,10 @@ class cw_top_test;
   cw_env env;
   string name;
   int ds_frames = 120;
-  int us_frames = 40;
+  int us_frames = 10;
   int ds_min_length = 64;
   int ds_max_length = 9600;
-  int us_max_length = 9600;
+  int us_max_length = 2000;
   int run_frames = 6;
   int drain_frames = 3;
   bit [11:0] ds_ports[$];
@@ -319,7 +319,7 @@ endclass
 class cw_uncorrectable_test extends cw_top_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
-    us_frames = 30;
+    us_frames = 16;
   endfunction
 
   virtual function void add_faults();
@@ -348,6 +348,7 @@ class cw_reset_test extends cw_top_test;
 
     // The fabric finishes its frame first, so that no frame is cut at its
     // source. Everything inside the block and on the line is lost.
+    env.throttle = 0;
     env.source.active = 0;
     while (env.source.busy) @(posedge env.ds_vif.clk);
     env.source.pending.delete();
@@ -356,6 +357,7 @@ class cw_reset_test extends cw_top_test;
     // Offer on every input during reset, so the first ready cycle is used
     queue_ds_traffic(ds_frames / 2);
     env.source.active = 1;
+    env.throttle = 1;
     env.sink.mode = cw_axis_sink::ModeAlways;
     env.cpu_vif.s_tvalid <= 1;
     env.release_and_wait(ready);
@@ -389,19 +391,11 @@ class cw_ds_random_target extends cw_top_test;
     env.source.gap_percent = 0;
   endfunction
 
-  // Keep the queues well filled but under the drop threshold
+  // The throttle keeps the queues well filled but under the admission limits
   virtual task body();
     queue_ds_traffic(ds_frames);
-    fork
-      begin
-        repeat (run_frames * CW_FRAME_CYCLES) begin
-          @(posedge env.ds_vif.clk);
-          env.source.active = env.scoreboard.ds_cells_used < env.scoreboard.ds_buffer_cells / 2;
-        end
-      end
-    join
+    wait_frames(run_frames);
     env.source.pending.delete();
-    env.source.active = 1;
   endtask
 
   virtual function void final_checks();

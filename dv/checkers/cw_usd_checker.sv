@@ -1,0 +1,126 @@
+// Upstream deframer invariants: cell ownership, queue room, handshakes, reset
+module cw_usd_checker #(
+    parameter USR_CELLS = 1024,
+    parameter CELL_W = 10
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              usd_init_done,
+    input logic              dec_out_ready,
+    input logic              bwa_rec_ready,
+    input logic              m_us_tvalid,
+    input logic              m_us_tready,
+    input logic              m_us_tlast,
+    input logic [     255:0] m_us_tdata,
+    input logic [      31:0] m_us_tkeep,
+    input logic [      12:0] m_us_tuser,
+    input logic              usd_rpt_valid,
+    input logic              usd_rpt_ready,
+    input logic [      35:0] usd_rpt_data,
+    input logic              usd_msg_valid,
+    input logic              usd_msg_ready,
+    input logic [      72:0] usd_msg_data,
+    input logic              cell_take,
+    input logic [CELL_W-1:0] cell_taken,
+    input logic              free_push,
+    input logic [CELL_W-1:0] free_cell_in,
+    input logic              egq_push,
+    input logic              egq_room,
+    input logic              free_room
+);
+
+  // cell ownership: a cell is taken only when free and freed only when taken
+  bit cell_owned[USR_CELLS];
+  int cycles_since_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (cell_owned[index]) cell_owned[index] = 1'b0;
+      cycles_since_reset = 0;
+    end else begin
+      cycles_since_reset++;
+      if (free_push) begin
+        if (!cell_owned[free_cell_in]) $error("cell %0d freed but not allocated", free_cell_in);
+        cell_owned[free_cell_in] = 1'b0;
+      end
+      if (cell_take) begin
+        if (cell_owned[cell_taken]) $error("cell %0d allocated twice", cell_taken);
+        cell_owned[cell_taken] = 1'b1;
+      end
+    end
+  end
+
+  // queues that must never refuse
+  egress_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) egq_push |-> egq_room)
+  else $error("egress queue full on push");
+
+  free_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_room)
+  else $error("free list full on push");
+
+  // closed ports until initialization ends, within the stated bound
+  closed_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !usd_init_done |-> !dec_out_ready && !bwa_rec_ready && !m_us_tvalid)
+  else $error("a port is open before initialization ends");
+
+  init_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cycles_since_reset > 8320 |-> usd_init_done)
+  else $error("initialization longer than 8,320 cycles");
+
+  // output handshakes
+  fabric_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_us_tvalid && !m_us_tready |=>
+      m_us_tvalid && $stable(m_us_tdata) && $stable(m_us_tkeep) && $stable(m_us_tlast) &&
+      $stable(m_us_tuser))
+  else $error("fabric beat changed while stalled");
+
+  report_held :
+  assert property (@(posedge clk) disable iff (!rst_n) usd_rpt_valid && !usd_rpt_ready |=>
+      usd_rpt_valid && $stable(usd_rpt_data))
+  else $error("report changed while stalled");
+
+  message_held :
+  assert property (@(posedge clk) disable iff (!rst_n) usd_msg_valid && !usd_msg_ready |=>
+      usd_msg_valid && $stable(usd_msg_data))
+  else $error("message beat changed while stalled");
+
+  // keep is contiguous from byte 0 and full except on the last beat
+  keep_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) m_us_tvalid |->
+      ((m_us_tkeep + 32'd1) & m_us_tkeep) == 32'd0 && m_us_tkeep[0] &&
+      (m_us_tlast || m_us_tkeep == 32'hffff_ffff))
+  else $error("bad tkeep %h", m_us_tkeep);
+
+endmodule
+
+bind cw_usd cw_usd_checker #(
+    .USR_CELLS(USR_CELLS),
+    .CELL_W   (CELL_W)
+) u_usd_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .usd_init_done(usd_init_done),
+    .dec_out_ready(dec_out_ready),
+    .bwa_rec_ready(bwa_rec_ready),
+    .m_us_tvalid  (m_us_tvalid),
+    .m_us_tready  (m_us_tready),
+    .m_us_tlast   (m_us_tlast),
+    .m_us_tdata   (m_us_tdata),
+    .m_us_tkeep   (m_us_tkeep),
+    .m_us_tuser   (m_us_tuser),
+    .usd_rpt_valid(usd_rpt_valid),
+    .usd_rpt_ready(usd_rpt_ready),
+    .usd_rpt_data ({usd_rpt_alloc, usd_rpt_words}),
+    .usd_msg_valid(usd_msg_valid),
+    .usd_msg_ready(usd_msg_ready),
+    .usd_msg_data ({usd_msg_onu, usd_msg_last, usd_msg_data}),
+    .cell_take    (cell_take),
+    .cell_taken   (cell_taken),
+    .free_push    (free_push),
+    .free_cell_in (free_cell_in),
+    .egq_push     (egq_push),
+    .egq_room     (egq_room),
+    .free_room    (free_room)
+);

@@ -1,0 +1,739 @@
+// Upstream deframer testbench
+module tb_usd;
+  import usd_tb_pkg::*;
+
+  localparam int ONU_COUNT = 16;
+  localparam int ALLOC_COUNT = 128;
+  localparam int PORT_COUNT = 4096;
+  localparam int USR_CELLS = 1024;
+  localparam int WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int passed = 0;
+  int failed = 0;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic dec_out_valid = 1'b0;
+  logic dec_out_ready;
+  logic [255:0] dec_out_data = '0;
+  logic [5:0] dec_out_bytes = '0;
+  logic dec_out_sop = 1'b0;
+  logic dec_out_eop = 1'b0;
+  logic [55:0] dec_out_tag = '0;
+  logic [21:0] dec_out_result = '0;
+  logic bwa_rec_valid = 1'b0;
+  logic bwa_rec_ready;
+  logic [55:0] bwa_rec_data = '0;
+  logic usd_rpt_valid;
+  logic usd_rpt_ready = 1'b1;
+  logic [11:0] usd_rpt_alloc;
+  logic [23:0] usd_rpt_words;
+  logic usd_bh_valid;
+  logic [7:0] usd_bh_onu;
+  logic [7:0] usd_bh_ack;
+  logic usd_bh_ack_valid;
+  logic usd_bh_pending;
+  logic usd_msg_valid;
+  logic usd_msg_ready = 1'b1;
+  logic [63:0] usd_msg_data;
+  logic [7:0] usd_msg_onu;
+  logic usd_msg_last;
+  logic dsf_sync = 1'b0;
+  logic [ONU_COUNT-1:0] rng_onu_down = '0;
+  logic m_us_tvalid;
+  logic m_us_tready = 1'b1;
+  logic [255:0] m_us_tdata;
+  logic [31:0] m_us_tkeep;
+  logic m_us_tlast;
+  logic [12:0] m_us_tuser;
+  logic usd_cfg_req = 1'b0;
+  logic usd_cfg_write = 1'b0;
+  logic [19:0] usd_cfg_addr = '0;
+  logic [31:0] usd_cfg_wdata = '0;
+  logic usd_cfg_ack;
+  logic [31:0] usd_cfg_rdata;
+  logic usd_cfg_error;
+  logic usd_init_done;
+
+  cw_usd #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .PORT_COUNT (PORT_COUNT),
+      .USR_CELLS  (USR_CELLS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dec_out_valid   (dec_out_valid),
+      .dec_out_ready   (dec_out_ready),
+      .dec_out_data    (dec_out_data),
+      .dec_out_bytes   (dec_out_bytes),
+      .dec_out_sop     (dec_out_sop),
+      .dec_out_eop     (dec_out_eop),
+      .dec_out_tag     (dec_out_tag),
+      .dec_out_result  (dec_out_result),
+      .bwa_rec_valid   (bwa_rec_valid),
+      .bwa_rec_ready   (bwa_rec_ready),
+      .bwa_rec_data    (bwa_rec_data),
+      .usd_rpt_valid   (usd_rpt_valid),
+      .usd_rpt_ready   (usd_rpt_ready),
+      .usd_rpt_alloc   (usd_rpt_alloc),
+      .usd_rpt_words   (usd_rpt_words),
+      .usd_bh_valid    (usd_bh_valid),
+      .usd_bh_onu      (usd_bh_onu),
+      .usd_bh_ack      (usd_bh_ack),
+      .usd_bh_ack_valid(usd_bh_ack_valid),
+      .usd_bh_pending  (usd_bh_pending),
+      .usd_msg_valid   (usd_msg_valid),
+      .usd_msg_ready   (usd_msg_ready),
+      .usd_msg_data    (usd_msg_data),
+      .usd_msg_onu     (usd_msg_onu),
+      .usd_msg_last    (usd_msg_last),
+      .dsf_sync        (dsf_sync),
+      .rng_onu_down    (rng_onu_down),
+      .m_us_tvalid     (m_us_tvalid),
+      .m_us_tready     (m_us_tready),
+      .m_us_tdata      (m_us_tdata),
+      .m_us_tkeep      (m_us_tkeep),
+      .m_us_tlast      (m_us_tlast),
+      .m_us_tuser      (m_us_tuser),
+      .usd_cfg_req     (usd_cfg_req),
+      .usd_cfg_write   (usd_cfg_write),
+      .usd_cfg_addr    (usd_cfg_addr),
+      .usd_cfg_wdata   (usd_cfg_wdata),
+      .usd_cfg_ack     (usd_cfg_ack),
+      .usd_cfg_rdata   (usd_cfg_rdata),
+      .usd_cfg_error   (usd_cfg_error),
+      .usd_init_done   (usd_init_done)
+  );
+
+  task automatic check(input bit condition, input string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  // stimulus queues
+  typedef struct {
+    logic [255:0] data;
+    logic [5:0] bytes;
+    logic sop;
+    logic eop;
+    logic [55:0] tag;
+    logic [21:0] result;
+  } word_t;
+
+  word_t words[$];
+  logic [55:0] records[$];
+  usd_ref model;
+  bit allow_drops = 1'b0;
+  int drops_seen = 0;
+  int valid_percent = 100;
+  int ready_percent = 100;
+  int progress = 0;
+  int beats_seen = 0;
+
+  // tag and record packing from the interface specification
+  function automatic logic [55:0] make_tag(int seq, int onu, bit first, bit last, bit empty,
+                                            int info_len, int status);
+    return {16'(seq), 8'(onu), first, last, empty, 11'(info_len), 2'(status), 16'd0};
+  endfunction
+
+  function automatic logic [55:0] make_record(int seq, int size, int alloc_id, int onu, bit msg,
+                                               bit last, bit kind);
+    return {16'(seq), 17'(size), 12'(alloc_id), 8'(onu), msg, last, kind};
+  endfunction
+
+  // queue a burst: its records, then its codewords or an empty token
+  task automatic send_burst(usd_burst b);
+    int offset = 0;
+    b.build();
+    records.push_back(make_record(b.seq, b.info_size / 8, 0, b.onu, b.msg, b.allocs.size() == 0,
+                                  1'b0));
+    foreach (b.allocs[a])
+      records.push_back(make_record(b.seq, b.allocs[a].size, b.allocs[a].id, b.onu, 1'b0,
+                                    a == b.allocs.size() - 1, 1'b1));
+    if (b.missing) begin
+      word_t w;
+      w.data = '0;
+      w.bytes = 0;
+      w.sop = 1;
+      w.eop = 1;
+      w.tag = make_tag(b.seq, b.onu, 1, 1, 1, 0, 2);
+      w.result = '0;
+      words.push_back(w);
+    end else begin
+      for (int c = 0; c < b.codewords(); c++) begin
+        int length = (c == b.codewords() - 1) ? b.info.size() - offset : INFO_BYTES;
+        logic [55:0] tag = make_tag(b.seq, b.onu, c == 0, c == b.codewords() - 1, 0, length, 0);
+        if (b.cw_status[c] == CW_DROPPED) begin
+          word_t w;
+          w.data = '0;
+          w.bytes = 0;
+          w.sop = 1;
+          w.eop = 1;
+          w.tag = tag;
+          w.result = 22'h300000;
+          words.push_back(w);
+        end else begin
+          for (int start = 0; start < length; start += 32) begin
+            word_t w;
+            w.data = '0;
+            w.bytes = (length - start >= 32) ? 32 : length - start;
+            for (int i = 0; i < w.bytes; i++) w.data[8*i+:8] = b.info[offset+start+i];
+            w.sop = start == 0;
+            w.eop = start + 32 >= length;
+            w.tag = tag;
+            w.result = (b.cw_status[c] == CW_GOOD) ? 22'h080000 : 22'h00000c;
+            words.push_back(w);
+          end
+        end
+        offset += length;
+      end
+    end
+    model.burst(b);
+  endtask
+
+  // drivers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_out_valid <= 1'b0;
+      bwa_rec_valid <= 1'b0;
+    end else begin
+      if (dec_out_valid && dec_out_ready) begin
+        void'(words.pop_front());
+        progress++;
+      end
+      if (bwa_rec_valid && bwa_rec_ready) begin
+        void'(records.pop_front());
+        progress++;
+      end
+      if (!(dec_out_valid && !dec_out_ready)) begin
+        dec_out_valid <= words.size() > (dec_out_valid && dec_out_ready ? 1 : 0) &&
+            $urandom_range(1, 100) <= valid_percent;
+      end
+      bwa_rec_valid <= records.size() > (bwa_rec_valid && bwa_rec_ready ? 1 : 0);
+      m_us_tready <= $urandom_range(1, 100) <= ready_percent;
+    end
+  end
+
+  always @(*) begin
+    word_t w;
+    if (words.size() > 0) begin
+      w = words[0];
+      dec_out_data = w.data;
+      dec_out_bytes = w.bytes;
+      dec_out_sop = w.sop;
+      dec_out_eop = w.eop;
+      dec_out_tag = w.tag;
+      dec_out_result = w.result;
+    end
+    if (records.size() > 0) bwa_rec_data = records[0];
+  end
+
+  // fabric monitor and scoreboard
+  byte rx_data[$];
+  int rx_port = -1;
+  bit rx_errored;
+
+  task automatic deliver(int port, bit is_errored, byte data[$]);
+    usd_frame frame;
+    if (model.pending(port) == 0) begin
+      check(0, $sformatf("unexpected frame on port %0d, %0d bytes", port, data.size()));
+      return;
+    end
+    frame = model.peek(port);
+    if (allow_drops && !is_errored) begin
+      while (model.pending(port) > 1 && (frame.errored || frame.data != data)) begin
+        void'(model.pop(port));
+        drops_seen++;
+        frame = model.peek(port);
+      end
+    end
+    void'(model.pop(port));
+    check(frame.errored == is_errored, $sformatf(
+          "port %0d: errored %0d, expected %0d", port, is_errored, frame.errored));
+    if (!is_errored && !frame.errored)
+      check(frame.data == data, $sformatf(
+            "port %0d: %0d bytes differ from the %0d expected", port, data.size(),
+            frame.data.size()));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && m_us_tvalid && m_us_tready) begin
+      progress++;
+      beats_seen++;
+      if (rx_port >= 0)
+        check(rx_port == m_us_tuser[11:0] && rx_errored == m_us_tuser[12],
+              "TUSER changed inside a frame");
+      rx_port = m_us_tuser[11:0];
+      rx_errored = m_us_tuser[12];
+      for (int i = 0; i < 32; i++) if (m_us_tkeep[i]) rx_data.push_back(m_us_tdata[8*i+:8]);
+      if (m_us_tlast) begin
+        deliver(rx_port, rx_errored, rx_data);
+        rx_data.delete();
+        rx_port = -1;
+      end
+    end
+  end
+
+  // reports, burst-header events and messages
+  byte msg_data[$];
+  always @(posedge clk) begin
+    if (rst_n && usd_rpt_valid && usd_rpt_ready) begin
+      if (model.reports.size() == 0) check(0, "unexpected report");
+      else begin
+        check(usd_rpt_alloc == model.report_allocs[0] && usd_rpt_words == model.reports[0],
+              $sformatf("report %0d:%h, expected %0d:%h", usd_rpt_alloc, usd_rpt_words,
+                        model.report_allocs[0], model.reports[0]));
+        void'(model.reports.pop_front());
+        void'(model.report_allocs.pop_front());
+      end
+    end
+    if (rst_n && usd_bh_valid) begin
+      if (model.bh_events.size() == 0) check(0, "unexpected burst-header event");
+      else begin
+        check({usd_bh_onu, usd_bh_ack, usd_bh_ack_valid, usd_bh_pending, 6'd0} ==
+                  model.bh_events[0], "burst-header event differs");
+        void'(model.bh_events.pop_front());
+      end
+    end
+    if (rst_n && usd_msg_valid && usd_msg_ready) begin
+      for (int i = 0; i < 8; i++) msg_data.push_back(usd_msg_data[8*i+:8]);
+      if (usd_msg_last) begin
+        if (model.messages.size() == 0) check(0, "unexpected message");
+        else begin
+          check(msg_data == model.messages[0] && usd_msg_onu == model.message_onus[0],
+                "message differs");
+          void'(model.messages.pop_front());
+          void'(model.message_onus.pop_front());
+        end
+        msg_data.delete();
+      end
+    end
+  end
+
+  // register access
+  task automatic cfg_read(input logic [19:0] addr, output logic [31:0] data);
+    int wait_cycles = 0;
+    @(posedge clk);
+    usd_cfg_addr <= addr;
+    usd_cfg_write <= 1'b0;
+    usd_cfg_req <= 1'b1;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!usd_cfg_ack);
+    data = usd_cfg_rdata;
+    usd_cfg_req <= 1'b0;
+    check(!usd_cfg_error && wait_cycles <= 12, $sformatf(
+          "register %h: error %0d after %0d cycles", addr, usd_cfg_error, wait_cycles));
+  endtask
+
+  task automatic cfg_write(input logic [19:0] addr, input logic [31:0] data);
+    @(posedge clk);
+    usd_cfg_addr <= addr;
+    usd_cfg_wdata <= data;
+    usd_cfg_write <= 1'b1;
+    usd_cfg_req <= 1'b1;
+    do @(posedge clk); while (!usd_cfg_ack);
+    usd_cfg_req <= 1'b0;
+    usd_cfg_write <= 1'b0;
+    check(!usd_cfg_error, "register write refused");
+  endtask
+
+  // reset and wait for initialization
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    words.delete();
+    records.delete();
+    rx_data.delete();
+    msg_data.delete();
+    rx_port = -1;
+    model = new();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    do @(posedge clk); while (!usd_init_done);
+  endtask
+
+  // wait until every queued word is taken and the fabric is quiet
+  task automatic drain(input int quiet);
+    int idle = 0;
+    int last_progress = progress;
+    int stalled = 0;
+    while (idle < quiet) begin
+      @(posedge clk);
+      if (progress != last_progress || words.size() != 0 || records.size() != 0) begin
+        idle = 0;
+        last_progress = progress;
+      end else idle++;
+      if (words.size() != 0 && progress == last_progress) stalled++;
+      else stalled = 0;
+      if (stalled > WATCHDOG) begin
+        failed++;
+        $fatal(1, "watchdog: no progress for %0d cycles", WATCHDOG);
+      end
+    end
+  endtask
+
+  // age every open frame out through the sweep
+  task automatic sweep_all();
+    for (int i = 0; i < 10; i++) begin
+      @(posedge clk);
+      dsf_sync <= 1'b1;
+      @(posedge clk);
+      dsf_sync <= 1'b0;
+    end
+    model.flush();
+    repeat (PORT_COUNT * 12) @(posedge clk);
+    drain(200);
+  endtask
+
+  // compare counters and leftovers with the model
+  task automatic final_checks(input string name);
+    logic [31:0] value;
+    int dropped_total = 0;
+    foreach (model.ports_seen[port]) begin
+      if (!allow_drops)
+        check(model.pending(port) == 0, $sformatf(
+              "%s: port %0d still expects %0d frames", name, port, model.pending(port)));
+    end
+    check(model.reports.size() == 0, $sformatf("%s: %0d reports missing", name,
+                                                model.reports.size()));
+    check(model.bh_events.size() == 0, $sformatf("%s: burst-header events missing", name));
+    check(model.messages.size() == 0, $sformatf("%s: messages missing", name));
+    foreach (model.ports_seen[port]) begin
+      cfg_read(20'h10000 + port * 16 + 0, value);
+      if (!allow_drops)
+        check(value == model.count_ok[port], $sformatf(
+              "%s: port %0d good frames %0d, expected %0d", name, port, value,
+              model.count_ok[port]));
+      cfg_read(20'h10000 + port * 16 + 4, value);
+      if (!allow_drops)
+        check(value == model.count_errored[port], $sformatf(
+              "%s: port %0d errored frames %0d, expected %0d", name, port, value,
+              model.count_errored[port]));
+      cfg_read(20'h10000 + port * 16 + 8, value);
+      dropped_total += value;
+      if (!allow_drops) check(value == 0, $sformatf("%s: port %0d dropped %0d", name, port, value));
+      cfg_read(20'h10000 + port * 16 + 12, value);
+      if (!allow_drops)
+        check(value == model.count_discarded[port], $sformatf(
+              "%s: port %0d discarded %0d, expected %0d", name, port, value,
+              model.count_discarded[port]));
+    end
+    foreach (model.allocs_seen[id]) begin
+      cfg_read(20'h20000 + id * 8, value);
+      check(value == model.loss[id], $sformatf("%s: allocation %0d loss %0d, expected %0d", name,
+                                               id, value, model.loss[id]));
+      cfg_read(20'h20000 + id * 8 + 4, value);
+      check(value == model.skipped[id], $sformatf(
+            "%s: allocation %0d skipped %0d bytes, expected %0d", name, id, value,
+            model.skipped[id]));
+    end
+    if (allow_drops) begin
+      int left = 0;
+      foreach (model.ports_seen[port]) left += model.pending(port);
+      check(dropped_total > 0, $sformatf("%s: no frame was dropped", name));
+      check(dropped_total == drops_seen + left, $sformatf(
+            "%s: %0d drops counted, %0d frames missing", name, dropped_total, drops_seen + left));
+    end
+    cfg_read(20'h00004, value);
+    check(value == USR_CELLS, $sformatf("%s: %0d cells free after drain", name, value));
+    $display("%s: done, %0d passed, %0d failed so far", name, passed, failed);
+  endtask
+
+  // random bursts of one ONU over a few allocation IDs
+  task automatic random_bursts(usd_gen gen, int count, int error_mode);
+    for (int n = 0; n < count; n++) begin
+      int ids[$];
+      int sizes[$];
+      usd_burst b;
+      int allocs = $urandom_range(1, 3);
+      for (int a = 0; a < allocs; a++) begin
+        ids.push_back(gen.onu * 4 + a);
+        sizes.push_back($urandom_range(8, 500));
+      end
+      b = gen.burst(ids, sizes, $urandom_range(0, 3) == 0);
+      if (error_mode != 0) begin
+        int pick = $urandom_range(0, 5);
+        b.build();
+        if (pick == 0) b.missing = 1'b1;
+        else if (pick == 1) b.cw_status[$urandom_range(0, b.codewords() - 1)] = CW_UNCORRECTABLE;
+        else if (pick == 2) b.cw_status[$urandom_range(0, b.codewords() - 1)] = CW_DROPPED;
+        else if (pick == 3 && b.allocs[0].items.size() > 0)
+          b.flips[b.allocs[0].items[$urandom_range(0, b.allocs[0].items.size()-1)].header_lane] = 1;
+        else if (pick == 4 && b.allocs[0].items.size() > 0)
+          b.flips[b.allocs[0].items[$urandom_range(0, b.allocs[0].items.size()-1)].header_lane] = 2;
+        b.cw_status = b.cw_status;
+      end
+      send_burst(b);
+    end
+  endtask
+
+  // tests
+  task automatic test_clean();
+    usd_gen gen = new(3, 100);
+    reset_dut();
+    valid_percent = 60;
+    ready_percent = 70;
+    random_bursts(gen, 30, 0);
+    drain(300);
+    sweep_all();
+    final_checks("clean traffic with backpressure");
+  endtask
+
+  task automatic test_errors();
+    usd_gen gen = new(5, 65530);
+    reset_dut();
+    valid_percent = 80;
+    ready_percent = 90;
+    random_bursts(gen, 40, 1);
+    drain(300);
+    sweep_all();
+    final_checks("random errors");
+  endtask
+
+  // a frame across three grants: its middle or last grant is lost
+  task automatic test_lost_fragments();
+    usd_gen gen = new(7, 500);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    gen.max_frame = 9000;
+    ids.push_back(40);
+    sizes.push_back(300);
+    // first fragment, then the middle in an uncorrectable codeword
+    for (int round = 0; round < 4; round++) begin
+      b = gen.burst(ids, sizes, 0);
+      b.build();
+      if (round == 1) b.cw_status[0] = CW_UNCORRECTABLE;
+      if (round == 2) b.missing = 1'b1;
+      send_burst(b);
+    end
+    drain(300);
+    sweep_all();
+    final_checks("lost middle and last fragments");
+  endtask
+
+  task automatic test_header_errors();
+    usd_gen gen = new(9, 700);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    logic [31:0] value;
+    reset_dut();
+    gen.max_frame = 200;
+    ids.push_back(60);
+    ids.push_back(61);
+    sizes.push_back(120);
+    sizes.push_back(120);
+    b = gen.burst(ids, sizes, 1);
+    b.build();
+    b.flips[0] = 1;
+    b.flips[b.allocs[0].header_lane] = 1;
+    b.flips[b.allocs[0].items[1].header_lane] = 1;
+    send_burst(b);
+    b = gen.burst(ids, sizes, 0);
+    b.build();
+    b.flips[b.allocs[0].items[1].header_lane] = 2;
+    b.flips[b.allocs[1].header_lane] = 2;
+    send_burst(b);
+    check(b.lane_bad(b.allocs[0].items[1].header_lane) &&
+          b.lane_bad(b.allocs[1].header_lane), "planned double errors are detectable");
+    drain(300);
+    cfg_read(20'h00010, value);
+    check(value == 3, $sformatf("%0d headers corrected, expected 3", value));
+    sweep_all();
+    final_checks("header errors");
+  endtask
+
+  task automatic test_buffer_full();
+    usd_gen gen = new(11, 900);
+    reset_dut();
+    allow_drops = 1'b1;
+    drops_seen = 0;
+    ready_percent = 0;
+    gen.max_frame = 3000;
+    random_bursts(gen, 30, 0);
+    drain(2000);
+    ready_percent = 100;
+    drain(300);
+    sweep_all();
+    final_checks("buffer full");
+    allow_drops = 1'b0;
+  endtask
+
+  // an abandoned partial frame is closed by the age sweep, another by ONU down
+  task automatic test_sweep();
+    usd_gen gen = new(12, 1200);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    int beats_before;
+    reset_dut();
+    gen.max_frame = 4000;
+    ids.push_back(70);
+    sizes.push_back(100);
+    b = gen.burst(ids, sizes, 0);
+    send_burst(b);
+    drain(300);
+    beats_before = beats_seen;
+    model.flush();
+    rng_onu_down[12] = 1'b1;
+    repeat (PORT_COUNT * 12) @(posedge clk);
+    rng_onu_down[12] = 1'b0;
+    drain(100);
+    check(beats_seen > beats_before, "ONU down closed the open frame");
+    b = gen.burst(ids, sizes, 0);
+    send_burst(b);
+    drain(300);
+    sweep_all();
+    final_checks("age and ONU-down sweep");
+  endtask
+
+  // the reassembly model's stale-read cases: fragments of one port ID back to
+  // back and with one idle lane between them
+  task automatic test_back_to_back();
+    usd_gen gen = new(13, 1500);
+    usd_burst b = new();
+    usd_alloc alloc = new();
+    int lanes = 0;
+    reset_dut();
+    b.seq = 1500;
+    b.onu = 13;
+    alloc.id = 80;
+    alloc.report = 5;
+    for (int pattern = 0; pattern < 4; pattern++) begin
+      usd_item first_part = new();
+      usd_item last_part = new();
+      first_part.port = 200;
+      first_part.first = 1;
+      first_part.len = 64;
+      last_part.port = 200;
+      last_part.last = 1;
+      last_part.len = 36 + pattern;
+      repeat (first_part.len) first_part.payload.push_back(8'($urandom));
+      repeat (last_part.len) last_part.payload.push_back(8'($urandom));
+      alloc.items.push_back(first_part);
+      lanes += 9;
+      if (pattern % 2 == 1) begin
+        usd_item idle = new();
+        idle.idle = 1;
+        idle.len = 0;
+        alloc.items.push_back(idle);
+        lanes += 1;
+      end
+      alloc.items.push_back(last_part);
+      lanes += 1 + (last_part.len + 7) / 8;
+    end
+    alloc.size = lanes;
+    b.allocs.push_back(alloc);
+    valid_percent = 100;
+    ready_percent = 100;
+    send_burst(b);
+    drain(300);
+    final_checks("back-to-back fragments of one port ID");
+  endtask
+
+  // 64 ONUs back to back at 25 Gb/s send a three-codeword burst every 702
+  // cycles; the deframer must take such bursts at least that fast
+  task automatic test_throughput();
+    usd_gen gen = new(15, 2000);
+    int first_cycle;
+    int cycles = 0;
+    int bursts = 12;
+    int taken = 0;
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    gen.max_frame = 1500;
+    for (int n = 0; n < bursts; n++) begin
+      int ids[$];
+      int sizes[$];
+      usd_burst b;
+      ids.push_back(100 + n % 4);
+      ids.push_back(104 + n % 4);
+      sizes.push_back(290);
+      sizes.push_back(290);
+      b = gen.burst(ids, sizes, 1);
+      send_burst(b);
+    end
+    taken = words.size();
+    while (words.size() == taken) @(posedge clk);
+    while (words.size() != 0) begin
+      @(posedge clk);
+      cycles++;
+    end
+    $display("throughput: %0d bursts of 3 codewords in %0d cycles, %0d per burst", bursts, cycles,
+             cycles / bursts);
+    check(cycles <= bursts * 702, $sformatf(
+          "%0d cycles for %0d bursts, the line allows %0d", cycles, bursts, bursts * 702));
+    drain(300);
+    sweep_all();
+    final_checks("throughput");
+  endtask
+
+  // reset in mid-traffic, then a transfer in the first cycle after initialization
+  task automatic test_reset();
+    usd_gen gen = new(14, 1700);
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 50;
+    random_bursts(gen, 6, 0);
+    repeat (700) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    words.delete();
+    records.delete();
+    rx_data.delete();
+    rx_port = -1;
+    model = new();
+    gen = new(14, 1800);
+    random_bursts(gen, 6, 0);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    while (!usd_init_done) begin
+      check(!dec_out_ready && !bwa_rec_ready && !m_us_tvalid, "port open during initialization");
+      @(negedge clk);
+    end
+    check(dec_out_valid && dec_out_ready && bwa_rec_valid && bwa_rec_ready,
+          "transfer in the first cycle after initialization");
+    drain(300);
+    sweep_all();
+    final_checks("reset in mid-traffic");
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    test_back_to_back();
+    test_clean();
+    test_header_errors();
+    test_lost_fragments();
+    test_errors();
+    test_sweep();
+    test_buffer_full();
+    test_throughput();
+    test_reset();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "usd testbench failed");
+    $finish;
+  end
+
+  // overall watchdog
+  initial begin
+    repeat (6000000) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
