@@ -713,8 +713,7 @@ module tb_usd;
 
   initial begin
     int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     test_back_to_back();
     test_clean();
     test_header_errors();

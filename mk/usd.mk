@@ -1,0 +1,36 @@
+# Upstream deframer: unit testbench, Verilator build and lint tops
+
+USD_BUILD := $(BUILD)/usd
+USD_SEEDS ?= 1 2
+USD_TARGET_SEEDS ?= 3 4 5 6 7 8 9 10
+
+UNIT_TESTS += test-usd
+LINT_TOPS += cw_usd:rtl/usd/usd.f
+LINT_TOPS += cw_usd:rtl/usd/usd.f:USR_CELLS=1024
+LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=256,ALLOC_COUNT=2048
+LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=16,ALLOC_COUNT=128
+
+.PHONY: test-usd target-usd usd-verilator
+
+define usd_run
+	mkdir -p $(USD_BUILD)/seed$(1)
+	cd $(USD_BUILD)/seed$(1) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/usd/usd.f --top tb_usd --seed $(1) > run.log 2>&1; \
+	  status=$$?; tail -n 1 run.log; \
+	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log || { grep -m 20 -E 'ERROR|FATAL|Error' run.log; exit 1; }
+
+endef
+
+test-usd:
+	$(foreach seed,$(USD_SEEDS),$(call usd_run,$(seed)))
+
+target-usd:
+	$(foreach seed,$(USD_TARGET_SEEDS),$(call usd_run,$(seed)))
+
+# the same testbench under Verilator, which later measures coverage
+usd-verilator:
+	mkdir -p $(USD_BUILD)/verilator
+	verilator --binary --timing --assert -Wno-fatal -F $(CW_ROOT)/dv/usd/usd.f --top-module tb_usd \
+	  -Mdir $(USD_BUILD)/verilator/obj -o tb_usd > $(USD_BUILD)/verilator/build.log 2>&1 || \
+	  { tail -n 30 $(USD_BUILD)/verilator/build.log; exit 1; }
+	cd $(USD_BUILD)/verilator && ./obj/tb_usd +seed=1 > run.log 2>&1; status=$$?; tail -n 1 run.log; \
+	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log

@@ -1,0 +1,623 @@
+// Upstream deframer: decoded codewords in, reports, burst-header events,
+// messages and reassembled frames out. The splitter and parser walk each
+// burst by its allocation records, reassembly links fragments per port ID in
+// a shared cell buffer, and egress sends finished frames to the fabric.
+module cw_usd #(
+    parameter ONU_COUNT   = 128,
+    parameter ALLOC_COUNT = 1024,
+    parameter PORT_COUNT  = 4096,
+    parameter USR_CELLS   = 65536
+) (
+    clk,
+    rst_n,
+    dec_out_valid,
+    dec_out_ready,
+    dec_out_data,
+    dec_out_bytes,
+    dec_out_sop,
+    dec_out_eop,
+    dec_out_tag,
+    dec_out_result,
+    bwa_rec_valid,
+    bwa_rec_ready,
+    bwa_rec_data,
+    usd_rpt_valid,
+    usd_rpt_ready,
+    usd_rpt_alloc,
+    usd_rpt_words,
+    usd_bh_valid,
+    usd_bh_onu,
+    usd_bh_ack,
+    usd_bh_ack_valid,
+    usd_bh_pending,
+    usd_msg_valid,
+    usd_msg_ready,
+    usd_msg_data,
+    usd_msg_onu,
+    usd_msg_last,
+    dsf_sync,
+    rng_onu_down,
+    m_us_tvalid,
+    m_us_tready,
+    m_us_tdata,
+    m_us_tkeep,
+    m_us_tlast,
+    m_us_tuser,
+    usd_cfg_req,
+    usd_cfg_write,
+    usd_cfg_addr,
+    usd_cfg_wdata,
+    usd_cfg_ack,
+    usd_cfg_rdata,
+    usd_cfg_error,
+    usd_init_done
+);
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_usd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // decoded stream
+  input wire dec_out_valid;
+  output wire dec_out_ready;
+  input wire [CW_WORD_W-1:0] dec_out_data;
+  input wire [CW_BYTE_CNT_W-1:0] dec_out_bytes;
+  input wire dec_out_sop;
+  input wire dec_out_eop;
+  input wire [CW_TAG_W-1:0] dec_out_tag;
+  input wire [CW_RES_W-1:0] dec_out_result;
+  // allocation records
+  input wire bwa_rec_valid;
+  output wire bwa_rec_ready;
+  input wire [CW_REC_W-1:0] bwa_rec_data;
+  // reports
+  output wire usd_rpt_valid;
+  input wire usd_rpt_ready;
+  output wire [CW_ALLOC_W-1:0] usd_rpt_alloc;
+  output wire [CW_REPORT_W-1:0] usd_rpt_words;
+  // burst-header events
+  output wire usd_bh_valid;
+  output wire [CW_ONU_W-1:0] usd_bh_onu;
+  output wire [7:0] usd_bh_ack;
+  output wire usd_bh_ack_valid;
+  output wire usd_bh_pending;
+  // upstream messages
+  output wire usd_msg_valid;
+  input wire usd_msg_ready;
+  output wire [63:0] usd_msg_data;
+  output wire [CW_ONU_W-1:0] usd_msg_onu;
+  output wire usd_msg_last;
+  // frame sync and ONU state
+  input wire dsf_sync;
+  input wire [ONU_COUNT-1:0] rng_onu_down;
+  // fabric upstream
+  output wire m_us_tvalid;
+  input wire m_us_tready;
+  output wire [CW_WORD_W-1:0] m_us_tdata;
+  output wire [CW_WORD_BYTES-1:0] m_us_tkeep;
+  output wire m_us_tlast;
+  output wire [CW_PORT_W:0] m_us_tuser;
+  // configuration
+  input wire usd_cfg_req;
+  input wire usd_cfg_write;
+  input wire [CW_CFG_ADDR_W-1:0] usd_cfg_addr;
+  // only the age limit is writable
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CW_REG_W-1:0] usd_cfg_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg usd_cfg_ack;
+  output reg [CW_REG_W-1:0] usd_cfg_rdata;
+  output reg usd_cfg_error;
+  output reg usd_init_done;
+
+
+  localparam CELL_W = $clog2(USR_CELLS);
+  localparam PORT_AW = $clog2(PORT_COUNT);
+  localparam ALLOC_AW = $clog2(ALLOC_COUNT);
+  localparam EGQ_W = 2 + CW_PORT_W + CW_FRAME_LEN_W + CELL_W;
+  localparam INIT_COUNT = (PORT_COUNT > ALLOC_COUNT) ? PORT_COUNT : ALLOC_COUNT;
+  localparam INIT_W = $clog2(INIT_COUNT + 1);
+  localparam FIFO_COUNT_W = $clog2(USR_CELLS + 4);
+  localparam [INIT_W-1:0] INIT_LAST = INIT_COUNT[INIT_W-1:0] - 1'b1;
+  localparam [CELL_W:0] CELLS_TOTAL = USR_CELLS[CELL_W:0];
+
+  // initialization
+  reg [INIT_W-1:0] init_addr;
+  reg              init_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_addr <= {INIT_W{1'b0}};
+      init_clear <= 1'b1;
+      usd_init_done <= 1'b0;
+    end else begin
+      if (init_clear) begin
+        init_addr <= init_addr + 1'b1;
+        if (init_addr == INIT_LAST) begin
+          init_clear <= 1'b0;
+        end
+      end
+      usd_init_done <= !init_clear;
+    end
+  end
+
+  // splitter
+  wire                      tok_valid;
+  wire                      tok_ready;
+  wire [               1:0] tok_kind;
+  wire [              63:0] tok_data;
+  wire [              63:0] tok_struct;
+  wire                      tok_hec_good;
+  wire                      tok_hec_fixed;
+  wire                      tok_cw_bad;
+  wire                      tok_sop;
+  wire                      tok_eop;
+  wire [      CW_TAG_W-1:0] tok_tag;
+  wire [USD_LANE_CNT_W-1:0] tok_count;
+  wire                      split_discovery;
+
+  cw_usd_split u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .split_enable   (usd_init_done),
+      .dec_out_valid  (dec_out_valid),
+      .dec_out_ready  (dec_out_ready),
+      .dec_out_data   (dec_out_data),
+      .dec_out_bytes  (dec_out_bytes),
+      .dec_out_sop    (dec_out_sop),
+      .dec_out_eop    (dec_out_eop),
+      .dec_out_tag    (dec_out_tag),
+      .dec_out_result (dec_out_result),
+      .tok_valid      (tok_valid),
+      .tok_ready      (tok_ready),
+      .tok_kind       (tok_kind),
+      .tok_data       (tok_data),
+      .tok_struct     (tok_struct),
+      .tok_hec_good   (tok_hec_good),
+      .tok_hec_fixed  (tok_hec_fixed),
+      .tok_cw_bad     (tok_cw_bad),
+      .tok_sop        (tok_sop),
+      .tok_eop        (tok_eop),
+      .tok_tag        (tok_tag),
+      .tok_count      (tok_count),
+      .split_discovery(split_discovery)
+  );
+
+  // record prefetch, so that records are taken as soon as they come
+  wire                rec_valid;
+  wire                rec_ready;
+  wire [CW_REC_W-1:0] rec_data;
+  wire                rec_room;
+  // occupancy is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         2:0] rec_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign bwa_rec_ready = rec_room && usd_init_done;
+
+  cw_fifo #(
+      .WIDTH(CW_REC_W),
+      .DEPTH(4)
+  ) u_rec_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (bwa_rec_valid && usd_init_done),
+      .fifo_in_ready (rec_room),
+      .fifo_in_data  (bwa_rec_data),
+      .fifo_out_valid(rec_valid),
+      .fifo_out_ready(rec_ready),
+      .fifo_out_data (rec_data),
+      .fifo_count    (rec_count)
+  );
+
+  // parser
+  wire                      ev_hold;
+  wire                      dcr_in_valid;
+  wire [               2:0] dcr_in_kind;
+  wire [     CW_PORT_W-1:0] dcr_in_port;
+  wire                      dcr_in_first;
+  wire                      dcr_in_last;
+  wire                      dcr_in_fin;
+  wire                      dcr_in_bad;
+  wire [    USD_LOSS_W-1:0] dcr_in_loss;
+  wire [    CW_ALLOC_W-1:0] dcr_in_alloc;
+  wire [CW_FRAME_LEN_W-1:0] dcr_in_len;
+  wire [              63:0] dcr_in_data;
+  // key index and block index are for the AES pipeline, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               1:0] dcr_in_key;
+  wire [      CW_ONU_W-1:0] dcr_in_onu;
+  wire [USD_LANE_CNT_W-2:0] dcr_in_block;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                       alloc_cfg_req;
+  wire                      alloc_cfg_ack;
+  wire [    USD_LOSS_W-1:0] alloc_cfg_loss;
+  wire [    USD_SKIP_W-1:0] alloc_cfg_skip;
+  wire                      cnt_burst;
+  wire                      cnt_bh_bad;
+  wire                      cnt_hec_fixed;
+  wire                      cnt_msg_sent;
+  wire                      cnt_msg_discarded;
+  wire                      cnt_unmatched;
+  wire                      cnt_ah_bad;
+  wire                      cnt_rpt_suppressed;
+  wire                      cnt_eh_bad;
+
+  cw_usd_parse #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_parse (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .parse_enable      (usd_init_done),
+      .tok_valid         (tok_valid),
+      .tok_ready         (tok_ready),
+      .tok_kind          (tok_kind),
+      .tok_data          (tok_data),
+      .tok_struct        (tok_struct),
+      .tok_hec_good      (tok_hec_good),
+      .tok_hec_fixed     (tok_hec_fixed),
+      .tok_cw_bad        (tok_cw_bad),
+      .tok_sop           (tok_sop),
+      .tok_eop           (tok_eop),
+      .tok_tag           (tok_tag),
+      .tok_count         (tok_count),
+      .bwa_rec_valid     (rec_valid),
+      .bwa_rec_ready     (rec_ready),
+      .bwa_rec_data      (rec_data),
+      .usd_rpt_valid     (usd_rpt_valid),
+      .usd_rpt_ready     (usd_rpt_ready),
+      .usd_rpt_alloc     (usd_rpt_alloc),
+      .usd_rpt_words     (usd_rpt_words),
+      .usd_bh_valid      (usd_bh_valid),
+      .usd_bh_onu        (usd_bh_onu),
+      .usd_bh_ack        (usd_bh_ack),
+      .usd_bh_ack_valid  (usd_bh_ack_valid),
+      .usd_bh_pending    (usd_bh_pending),
+      .usd_msg_valid     (usd_msg_valid),
+      .usd_msg_ready     (usd_msg_ready),
+      .usd_msg_data      (usd_msg_data),
+      .usd_msg_onu       (usd_msg_onu),
+      .usd_msg_last      (usd_msg_last),
+      .ev_hold           (ev_hold),
+      .ev_valid          (dcr_in_valid),
+      .ev_kind           (dcr_in_kind),
+      .ev_port           (dcr_in_port),
+      .ev_first          (dcr_in_first),
+      .ev_last           (dcr_in_last),
+      .ev_fin            (dcr_in_fin),
+      .ev_bad            (dcr_in_bad),
+      .ev_loss           (dcr_in_loss),
+      .ev_alloc          (dcr_in_alloc),
+      .ev_len            (dcr_in_len),
+      .ev_data           (dcr_in_data),
+      .ev_key            (dcr_in_key),
+      .ev_onu            (dcr_in_onu),
+      .ev_block          (dcr_in_block),
+      .init_clear        (init_clear),
+      .init_addr         (init_addr[ALLOC_AW-1:0]),
+      .alloc_cfg_req     (alloc_cfg_req),
+      .alloc_cfg_addr    (usd_cfg_addr[3+:ALLOC_AW]),
+      .alloc_cfg_ack     (alloc_cfg_ack),
+      .alloc_cfg_loss    (alloc_cfg_loss),
+      .alloc_cfg_skip    (alloc_cfg_skip),
+      .cnt_burst         (cnt_burst),
+      .cnt_bh_bad        (cnt_bh_bad),
+      .cnt_hec_fixed     (cnt_hec_fixed),
+      .cnt_msg_sent      (cnt_msg_sent),
+      .cnt_msg_discarded (cnt_msg_discarded),
+      .cnt_unmatched     (cnt_unmatched),
+      .cnt_ah_bad        (cnt_ah_bad),
+      .cnt_rpt_suppressed(cnt_rpt_suppressed),
+      .cnt_eh_bad        (cnt_eh_bad)
+  );
+
+  // Decryption point. The upstream AES pipeline goes here and takes each
+  // payload lane with its key index, ONU and block index; until it exists the
+  // lanes pass unchanged and the key index and block index end here.
+  wire [63:0] dcr_out_data;
+
+  assign dcr_out_data = dcr_in_data;
+
+  // reassembly
+  reg  [   USD_AGE_W-1:0] age_limit;
+  wire                    port_cfg_ack;
+  wire [4*USD_PCNT_W-1:0] port_cfg_data;
+  reg                     port_cfg_req;
+  wire                    free_valid;
+  wire [      CELL_W-1:0] free_cell_out;
+  wire                    free_pop;
+  wire [        CELL_W:0] free_mark;
+  // cell allocations are watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    cell_take;
+  wire [      CELL_W-1:0] cell_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    cellw_en;
+  wire [             1:0] cellw_bank;
+  wire [        CELL_W:0] cellw_addr;
+  wire [            63:0] cellw_data;
+  wire                    linkw_en;
+  wire [      CELL_W-1:0] linkw_addr;
+  wire [      CELL_W-1:0] linkw_data;
+  wire                    egq_push;
+  wire [       EGQ_W-1:0] egq_in_data;
+
+  cw_usd_rsm #(
+      .PORT_COUNT(PORT_COUNT),
+      .ONU_COUNT (ONU_COUNT),
+      .USR_CELLS (USR_CELLS)
+  ) u_rsm (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_clear   (init_clear),
+      .init_addr    (init_addr[PORT_AW-1:0]),
+      .rsm_enable   (usd_init_done),
+      .ev_hold      (ev_hold),
+      .ev_valid     (dcr_in_valid),
+      .ev_kind      (dcr_in_kind),
+      .ev_port      (dcr_in_port),
+      .ev_first     (dcr_in_first),
+      .ev_last      (dcr_in_last),
+      .ev_fin       (dcr_in_fin),
+      .ev_bad       (dcr_in_bad),
+      .ev_loss      (dcr_in_loss),
+      .ev_alloc     (dcr_in_alloc),
+      .ev_len       (dcr_in_len),
+      .ev_data      (dcr_out_data),
+      .ev_onu       (dcr_in_onu),
+      .frame_tick   (dsf_sync),
+      .age_limit    (age_limit),
+      .onu_down     (rng_onu_down),
+      .port_cfg_req (port_cfg_req),
+      .port_cfg_addr(usd_cfg_addr[4+:PORT_AW]),
+      .port_cfg_ack (port_cfg_ack),
+      .port_cfg_data(port_cfg_data),
+      .free_valid   (free_valid),
+      .free_cell    (free_cell_out),
+      .free_pop     (free_pop),
+      .free_mark    (free_mark),
+      .cell_take    (cell_take),
+      .cell_taken   (cell_taken),
+      .cellw_en     (cellw_en),
+      .cellw_bank   (cellw_bank),
+      .cellw_addr   (cellw_addr),
+      .cellw_data   (cellw_data),
+      .linkw_en     (linkw_en),
+      .linkw_addr   (linkw_addr),
+      .linkw_data   (linkw_data),
+      .egq_push     (egq_push),
+      .egq_data     (egq_in_data)
+  );
+
+  // egress queue: every queued frame owns at least one cell, so a queue as
+  // deep as the buffer never fills
+  wire                    egq_valid;
+  wire                    egq_ready;
+  wire [       EGQ_W-1:0] egq_out_data;
+  // occupancy and room are watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FIFO_COUNT_W-1:0] egq_count;
+  wire                    egq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo_ram #(
+      .WIDTH(EGQ_W),
+      .DEPTH(USR_CELLS)
+  ) u_egq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (egq_push),
+      .fifo_in_ready (egq_room),
+      .fifo_in_data  (egq_in_data),
+      .fifo_out_valid(egq_valid),
+      .fifo_out_ready(egq_ready),
+      .fifo_out_data (egq_out_data),
+      .fifo_count    (egq_count)
+  );
+
+  // free list: cells above the watermark have never been used
+  wire                    free_push;
+  wire [      CELL_W-1:0] free_cell_in;
+  wire [FIFO_COUNT_W-1:0] free_count;
+  // the free list has a slot for every cell, so it is never full
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    free_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo_ram #(
+      .WIDTH(CELL_W),
+      .DEPTH(USR_CELLS)
+  ) u_free (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (free_push),
+      .fifo_in_ready (free_room),
+      .fifo_in_data  (free_cell_in),
+      .fifo_out_valid(free_valid),
+      .fifo_out_ready(free_pop),
+      .fifo_out_data (free_cell_out),
+      .fifo_count    (free_count)
+  );
+
+  // cell buffer: one bank per 8-byte lane of a 32-byte half cell
+  wire                 cellr_en;
+  wire [     CELL_W:0] cellr_addr;
+  wire [CW_WORD_W-1:0] cellr_data;
+  wire                 linkr_en;
+  wire [   CELL_W-1:0] linkr_addr;
+  wire [   CELL_W-1:0] linkr_data;
+
+  generate
+    genvar bank;
+    for (bank = 0; bank < CW_LANE_COUNT; bank = bank + 1) begin : g_bank
+      cw_ram_1r1w #(
+          .WIDTH(64),
+          .DEPTH(2 * USR_CELLS)
+      ) u_cells (
+          .clk      (clk),
+          .ram_read (cellr_en),
+          .ram_raddr(cellr_addr),
+          .ram_rdata(cellr_data[64*bank+:64]),
+          .ram_write(cellw_en && cellw_bank == bank),
+          .ram_waddr(cellw_addr),
+          .ram_wdata(cellw_data)
+      );
+    end
+  endgenerate
+
+  cw_ram_1r1w #(
+      .WIDTH(CELL_W),
+      .DEPTH(USR_CELLS)
+  ) u_links (
+      .clk      (clk),
+      .ram_read (linkr_en),
+      .ram_raddr(linkr_addr),
+      .ram_rdata(linkr_data),
+      .ram_write(linkw_en),
+      .ram_waddr(linkw_addr),
+      .ram_wdata(linkw_data)
+  );
+
+  // egress
+  cw_usd_egr #(
+      .USR_CELLS(USR_CELLS)
+  ) u_egr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .egq_valid  (egq_valid),
+      .egq_ready  (egq_ready),
+      .egq_data   (egq_out_data),
+      .cellr_en   (cellr_en),
+      .cellr_addr (cellr_addr),
+      .cellr_data (cellr_data),
+      .linkr_en   (linkr_en),
+      .linkr_addr (linkr_addr),
+      .linkr_data (linkr_data),
+      .free_push  (free_push),
+      .free_cell  (free_cell_in),
+      .m_us_tvalid(m_us_tvalid),
+      .m_us_tready(m_us_tready),
+      .m_us_tdata (m_us_tdata),
+      .m_us_tkeep (m_us_tkeep),
+      .m_us_tlast (m_us_tlast),
+      .m_us_tuser (m_us_tuser)
+  );
+
+  // global counters
+  reg [USD_CNT_W-1:0] count_burst;
+  reg [USD_CNT_W-1:0] count_bh_bad;
+  reg [USD_CNT_W-1:0] count_hec_fixed;
+  reg [USD_CNT_W-1:0] count_msg_sent;
+  reg [USD_CNT_W-1:0] count_msg_discarded;
+  reg [USD_CNT_W-1:0] count_unmatched;
+  reg [USD_CNT_W-1:0] count_ah_bad;
+  reg [USD_CNT_W-1:0] count_rpt_suppressed;
+  reg [USD_CNT_W-1:0] count_eh_bad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_burst <= {USD_CNT_W{1'b0}};
+      count_bh_bad <= {USD_CNT_W{1'b0}};
+      count_hec_fixed <= {USD_CNT_W{1'b0}};
+      count_msg_sent <= {USD_CNT_W{1'b0}};
+      count_msg_discarded <= {USD_CNT_W{1'b0}};
+      count_unmatched <= {USD_CNT_W{1'b0}};
+      count_ah_bad <= {USD_CNT_W{1'b0}};
+      count_rpt_suppressed <= {USD_CNT_W{1'b0}};
+      count_eh_bad <= {USD_CNT_W{1'b0}};
+    end else begin
+      count_burst <= count_burst + {{(USD_CNT_W - 1) {1'b0}}, cnt_burst};
+      count_bh_bad <= count_bh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_bh_bad};
+      count_hec_fixed <= count_hec_fixed + {{(USD_CNT_W - 1) {1'b0}}, cnt_hec_fixed};
+      count_msg_sent <= count_msg_sent + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_sent};
+      count_msg_discarded <= count_msg_discarded + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_discarded};
+      count_unmatched <= count_unmatched +
+          {{(USD_CNT_W - 1) {1'b0}}, cnt_unmatched || split_discovery};
+      count_ah_bad <= count_ah_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_ah_bad};
+      count_rpt_suppressed <= count_rpt_suppressed + {{(USD_CNT_W - 1) {1'b0}}, cnt_rpt_suppressed};
+      count_eh_bad <= count_eh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_eh_bad};
+    end
+  end
+
+  // configuration port
+  reg cfg_busy;
+  wire [3:0] cfg_window = usd_cfg_addr[19:16];
+  wire [   CELL_W+1:0] cells_free = {1'b0, CELLS_TOTAL - free_mark} +
+      {{(CELL_W + 2 - FIFO_COUNT_W) {1'b0}}, free_count};
+  reg [CW_REG_W-1:0] direct_rdata;
+  reg direct_hit;
+
+  always @(*) begin
+    direct_hit   = 1'b1;
+    direct_rdata = {CW_REG_W{1'b0}};
+    case (usd_cfg_addr)
+      USD_REG_AGE_LIMIT: direct_rdata = {{(CW_REG_W - USD_AGE_W) {1'b0}}, age_limit};
+      USD_REG_FREE_CELLS: direct_rdata = {{(CW_REG_W - CELL_W - 2) {1'b0}}, cells_free};
+      USD_REG_BURSTS: direct_rdata = count_burst;
+      USD_REG_BH_BAD: direct_rdata = count_bh_bad;
+      USD_REG_HEC_CORRECTED: direct_rdata = count_hec_fixed;
+      USD_REG_MSG_SENT: direct_rdata = count_msg_sent;
+      USD_REG_MSG_DISCARDED: direct_rdata = count_msg_discarded;
+      USD_REG_CW_UNMATCHED: direct_rdata = count_unmatched;
+      USD_REG_AH_BAD: direct_rdata = count_ah_bad;
+      USD_REG_RPT_SUPPRESSED: direct_rdata = count_rpt_suppressed;
+      USD_REG_EH_BAD: direct_rdata = count_eh_bad;
+      default: direct_hit = 1'b0;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_limit <= USD_AGE_DEFAULT;
+      cfg_busy <= 1'b0;
+      port_cfg_req <= 1'b0;
+      alloc_cfg_req <= 1'b0;
+      usd_cfg_ack <= 1'b0;
+      usd_cfg_rdata <= {CW_REG_W{1'b0}};
+      usd_cfg_error <= 1'b0;
+    end else begin
+      usd_cfg_ack   <= 1'b0;
+      usd_cfg_error <= 1'b0;
+      if (usd_cfg_req && !cfg_busy && !usd_cfg_ack) begin
+        cfg_busy <= 1'b1;
+        if (cfg_window == 4'h0) begin
+          usd_cfg_ack   <= 1'b1;
+          usd_cfg_rdata <= usd_cfg_write ? {CW_REG_W{1'b0}} : direct_rdata;
+          usd_cfg_error <= !direct_hit || (usd_cfg_write && usd_cfg_addr != USD_REG_AGE_LIMIT);
+          if (usd_cfg_write && usd_cfg_addr == USD_REG_AGE_LIMIT) begin
+            age_limit <= usd_cfg_wdata[USD_AGE_W-1:0];
+          end
+        end else if (cfg_window == USD_WIN_PORT && !usd_cfg_write &&
+                     {20'd0, usd_cfg_addr[15:4]} < PORT_COUNT) begin
+          port_cfg_req <= 1'b1;
+        end else if (cfg_window == USD_WIN_ALLOC && !usd_cfg_write && usd_cfg_addr[15] == 1'b0 &&
+                     {20'd0, usd_cfg_addr[14:3]} < ALLOC_COUNT) begin
+          alloc_cfg_req <= 1'b1;
+        end else begin
+          usd_cfg_ack   <= 1'b1;
+          usd_cfg_rdata <= {CW_REG_W{1'b0}};
+          usd_cfg_error <= 1'b1;
+        end
+      end
+      if (port_cfg_ack) begin
+        port_cfg_req <= 1'b0;
+        usd_cfg_ack <= 1'b1;
+        usd_cfg_rdata <= {
+          {(CW_REG_W - USD_PCNT_W) {1'b0}}, port_cfg_data[usd_cfg_addr[3:2]*USD_PCNT_W+:USD_PCNT_W]
+        };
+      end
+      if (alloc_cfg_ack) begin
+        alloc_cfg_req <= 1'b0;
+        usd_cfg_ack <= 1'b1;
+        usd_cfg_rdata <= usd_cfg_addr[2] ? alloc_cfg_skip :
+            {{(CW_REG_W - USD_LOSS_W) {1'b0}}, alloc_cfg_loss};
+      end
+      if (usd_cfg_ack) begin
+        cfg_busy <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+-F ../common/common.f
++incdir+.
+cw_usd_split.v
+cw_usd_parse.v
+cw_usd_rsm.v
+cw_usd_egr.v
+cw_usd.v
