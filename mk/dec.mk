@@ -35,4 +35,5 @@ target-dec:
 	$(call dec_run,p8_soft_2000,8,25,0,100,--codewords 2000 --seed 22 --channel soft --ber 2.1e-2 --lengths full)
 	$(call dec_run,p2_hard_2000,2,10,1,100,--codewords 2000 --seed 23 --channel hard --ber 1e-2 --lengths full)
 	$(call dec_run,p2_soft_2000,2,10,0,100,--codewords 2000 --seed 24 --channel soft --ber 2.1e-2 --lengths full)
+	$(call dec_run,p4_hard_200,4,10,1,100,--codewords 200 --seed 26 --channel hard --ber 1e-2 --lengths mixed)
 	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)

@@ -413,6 +413,8 @@ module tb_dec;
     longint layers;
     longint stalls;
     longint force_at;
+    longint both_busy;
+    longint both_layers;
     longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
@@ -452,6 +454,8 @@ module tb_dec;
     stalls = 0;
     force_at = -1;
     force_worst = 0;
+    both_busy = 0;
+    both_layers = 0;
     fork
       env.sink();
       env.backpressure();
@@ -461,6 +465,10 @@ module tb_dec;
         if (|u_dut.u_core.slot_active) busy++;
         if (u_dut.u_core.core_layer_done) layers++;
         if (u_dut.u_core.core_stall) stalls++;
+        if (&u_dut.u_core.slot_active) begin
+          both_busy++;
+          if (u_dut.u_core.core_layer_done) both_layers++;
+        end
         // forced stop to the input slot it frees
         if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
         if (u_dut.load_start && force_at >= 0) begin
@@ -488,6 +496,13 @@ module tb_dec;
           env.cycle - env.first_in
       );
     $display("tb_dec: longest forced stop to a free input slot %0d cycles", force_worst);
+    if (both_layers > 0)
+      $display(
+          "tb_dec: with both engine slots busy, %0d cycles, %0d layers, %0.1f cycles per iteration",
+          both_busy,
+          both_layers,
+          real'(both_busy) * 7.0 / real'(both_layers)
+      );
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);
     if (env.board.failed != 0) $fatal(1, "tb_dec failed");
