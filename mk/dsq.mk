@@ -39,6 +39,8 @@ test-dsq:
 	$(call dsq_sim,random,random,7,)
 	$(call dsq_sim,rate,rate,8,)
 	$(call dsq_sim,share,share,9,)
+	$(call dsq_sim,remap,remap,19,)
+	$(call dsq_sim,edges,edges,20,)
 	$(call dsq_sim,random_start,random,10,$(call SIM_RANDOM_INIT,10,cw_dsq))
 	$(call dsq_sim,order_onu16,order,11,-G ONU_COUNT=16)
 	$(call dsq_sim,random_onu16,random,12,-G ONU_COUNT=16)
@@ -57,7 +59,7 @@ target-dsq:
 	$(call dsq_sim,order_long,order,25,)
 	@cd $(DSQ_BUILD) && verilator $(DSQ_VERILATOR_FLAGS) --Mdir obj_tb_dsq -F $(DSQ_TB)/tb_dsq.f \
 	  --top-module tb_dsq > verilate.log 2>&1 || { echo "FAIL Verilator build of tb_dsq"; exit 1; }
-	@cd $(DSQ_BUILD) && for test in cfg order order_small order_exact threshold exhaust collide reset rate; do \
+	@cd $(DSQ_BUILD) && for test in cfg order order_small order_exact threshold exhaust collide reset rate remap edges; do \
 	  obj_tb_dsq/Vtb_dsq +test=$$test > verilator_$$test.log 2>&1; status=$$?; \
 	  printf '%-22s %s\n' "$$test (Verilator)" "$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' verilator_$$test.log | tail -n 1)"; \
 	  if [ $$status -ne 0 ] || ! grep -qE '^[0-9]+ passed, 0 failed$$' verilator_$$test.log; then \

@@ -167,6 +167,15 @@ HOLD set, release it and compare every frame with the model. The bound
 checker ``cw_dsq_checker`` asserts the rules of both streams (including the
 full beats and constant port ID that ingress relies on), the slot use, the
 free cells (no cell allocated twice, the count in range and accounted for),
-the 12-cycle register answer and the 8,320-cycle initialization. A second
-checker on ``cw_dsq_ingress`` asserts that none of its queues is pushed while
-full.
+the 12-cycle register answer and the 8,320-cycle initialization. Further
+checkers assert that no queue in ingress, the reader's cell FIFO or the FIFO
+of returned cells is pushed while full, that the head of the ONU ring always
+has a backlogged class and no class is backlogged while the ring is empty,
+and that every decision finds a frame of legal length in its queue.
+
+The remap test rewrites PORT_MAP and the quanta between held loads, checks
+the order and ONU of every frame against the model, and then rewrites them
+under traffic, where each frame must leave once, in order and with an ONU
+that its port ID was mapped to. The edges test checks thresholds one byte
+either side of a queue's byte count and quanta of 0, 1 and 2^20 - 1 against
+the model.
