@@ -32,5 +32,5 @@ usd-verilator:
 	verilator --binary --timing --assert -Wno-fatal -F $(CW_ROOT)/dv/usd/usd.f --top-module tb_usd \
 	  -Mdir $(USD_BUILD)/verilator/obj -o tb_usd > $(USD_BUILD)/verilator/build.log 2>&1 || \
 	  { tail -n 30 $(USD_BUILD)/verilator/build.log; exit 1; }
-	cd $(USD_BUILD)/verilator && ./obj/tb_usd +seed=1 > run.log 2>&1; status=$$?; tail -n 1 run.log; \
+	cd $(USD_BUILD)/verilator && ./obj/tb_usd +seed=1 > run.log 2>&1; status=$$?; grep -E "passed, [0-9]+ failed$$" run.log; \
 	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log

@@ -136,6 +136,7 @@ module tb_usd;
   int ready_percent = 100;
   int progress = 0;
   int beats_seen = 0;
+  int init_cycles = 0;
 
   // tag and record packing from the interface specification
   function automatic logic [55:0] make_tag(int seq, int onu, bit first, bit last, bit empty,
@@ -149,7 +150,7 @@ module tb_usd;
   endfunction
 
   // queue a burst: its records, then its codewords or an empty token
-  task automatic send_burst(usd_burst b);
+  task automatic send_burst(usd_burst b, bit records_only = 1'b0);
     int offset = 0;
     b.build();
     records.push_back(make_record(b.seq, b.info_size / 8, 0, b.onu, b.msg, b.allocs.size() == 0,
@@ -157,7 +158,8 @@ module tb_usd;
     foreach (b.allocs[a])
       records.push_back(make_record(b.seq, b.allocs[a].size, b.allocs[a].id, b.onu, 1'b0,
                                     a == b.allocs.size() - 1, 1'b1));
-    if (b.missing) begin
+    if (b.missing && records_only) begin
+    end else if (b.missing) begin
       word_t w;
       w.data = '0;
       w.bytes = 0;
@@ -357,7 +359,12 @@ module tb_usd;
     model = new();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    do @(posedge clk); while (!usd_init_done);
+    init_cycles = 0;
+    do begin
+      @(posedge clk);
+      init_cycles++;
+    end while (!usd_init_done);
+    check(init_cycles <= 8320, $sformatf("initialization took %0d cycles", init_cycles));
   endtask
 
   // wait until every queued word is taken and the fabric is quiet
@@ -444,6 +451,18 @@ module tb_usd;
     end
     cfg_read(20'h00004, value);
     check(value == USR_CELLS, $sformatf("%s: %0d cells free after drain", name, value));
+    begin
+      int good = 0;
+      int bad = 0;
+      int discarded = 0;
+      foreach (model.ports_seen[port]) begin
+        good += model.count_ok[port];
+        bad += model.count_errored[port];
+        discarded += model.count_discarded[port];
+      end
+      $display("%s: model frames %0d good, %0d errored, %0d fragments discarded; %0d drops",
+               name, good, bad, discarded, dropped_total);
+    end
     $display("%s: done, %0d passed, %0d failed so far", name, passed, failed);
   endtask
 
@@ -498,28 +517,80 @@ module tb_usd;
     final_checks("random errors");
   endtask
 
-  // a frame across three grants: its middle or last grant is lost
+  function automatic usd_item make_item(int port, bit first, bit last, int length);
+    usd_item item = new();
+    item.port = port;
+    item.first = first;
+    item.last = last;
+    item.len = length;
+    repeat (length) item.payload.push_back(8'($urandom));
+    return item;
+  endfunction
+
+  function automatic usd_alloc make_alloc(int id, usd_item items[$]);
+    usd_alloc alloc = new();
+    alloc.id = id;
+    alloc.report = id;
+    alloc.size = 0;
+    foreach (items[k]) begin
+      alloc.items.push_back(items[k]);
+      alloc.size += 1 + (items[k].len + 7) / 8;
+    end
+    return alloc;
+  endfunction
+
+  // directed losses on three port IDs over four grants:
+  //   port 300: first, middle in an uncorrectable codeword, last in a missing
+  //   burst, then a new first fragment closes it;
+  //   port 302: first, middle in the missing burst, last;
+  //   port 304: a whole frame after everything, which must be good
   task automatic test_lost_fragments();
-    usd_gen gen = new(7, 500);
     usd_burst b;
-    int ids[$];
-    int sizes[$];
+    usd_item items[$];
     reset_dut();
     valid_percent = 100;
     ready_percent = 100;
-    gen.max_frame = 9000;
-    ids.push_back(40);
-    sizes.push_back(300);
-    // first fragment, then the middle in an uncorrectable codeword
     for (int round = 0; round < 4; round++) begin
-      b = gen.burst(ids, sizes, 0);
+      b = new();
+      b.seq = 500 + round;
+      b.onu = 7;
+      items.delete();
+      case (round)
+        0: begin
+          items.push_back(make_item(300, 1, 0, 800));
+          b.allocs.push_back(make_alloc(40, items));
+          items.delete();
+          items.push_back(make_item(302, 1, 0, 600));
+          b.allocs.push_back(make_alloc(41, items));
+        end
+        1: begin
+          items.push_back(make_item(300, 0, 0, 800));
+          b.allocs.push_back(make_alloc(40, items));
+        end
+        2: begin
+          items.push_back(make_item(300, 0, 1, 400));
+          b.allocs.push_back(make_alloc(40, items));
+          items.delete();
+          items.push_back(make_item(302, 0, 0, 600));
+          b.allocs.push_back(make_alloc(41, items));
+          b.missing = 1'b1;
+        end
+        default: begin
+          items.push_back(make_item(300, 1, 1, 200));
+          b.allocs.push_back(make_alloc(40, items));
+          items.delete();
+          items.push_back(make_item(302, 0, 1, 100));
+          items.push_back(make_item(304, 1, 1, 100));
+          b.allocs.push_back(make_alloc(41, items));
+        end
+      endcase
       b.build();
       if (round == 1) b.cw_status[0] = CW_UNCORRECTABLE;
-      if (round == 2) b.missing = 1'b1;
       send_burst(b);
     end
+    check(model.count_errored[300] == 1 && model.count_errored[302] == 1 &&
+          model.count_ok[300] == 1 && model.count_ok[304] == 1, "model outcome of the plan");
     drain(300);
-    sweep_all();
     final_checks("lost middle and last fragments");
   endtask
 
@@ -681,6 +752,41 @@ module tb_usd;
     final_checks("throughput");
   endtask
 
+  // a discovery response, a codeword older than every record, and records
+  // whose burst never came
+  task automatic test_unmatched();
+    usd_gen gen = new(10, 3000);
+    usd_burst b;
+    word_t w;
+    int ids[$];
+    int sizes[$];
+    logic [31:0] value;
+    reset_dut();
+    ids.push_back(90);
+    sizes.push_back(50);
+    w.data = '1;
+    w.bytes = 32;
+    w.sop = 1;
+    w.eop = 1;
+    w.tag = make_tag(2999, 255, 1, 1, 0, 32, 3);
+    w.result = 22'h080000;
+    words.push_back(w);
+    b = gen.burst(ids, sizes, 0);
+    b.missing = 1'b1;
+    send_burst(b, 1'b1);
+    w.tag = make_tag(2990, 10, 1, 1, 0, 32, 0);
+    words.push_back(w);
+    b = gen.burst(ids, sizes, 1);
+    send_burst(b);
+    drain(300);
+    cfg_read(20'h0001c, value);
+    check(value == 2, $sformatf("%0d unmatched codewords, expected 2", value));
+    cfg_read(20'h00008, value);
+    check(value == 1, $sformatf("%0d bursts matched, expected 1", value));
+    sweep_all();
+    final_checks("unmatched codewords and records");
+  endtask
+
   // reset in mid-traffic, then a transfer in the first cycle after initialization
   task automatic test_reset();
     usd_gen gen = new(14, 1700);
@@ -722,7 +828,9 @@ module tb_usd;
     test_sweep();
     test_buffer_full();
     test_throughput();
+    test_unmatched();
     test_reset();
+    $display("initialization: %0d cycles", init_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "usd testbench failed");
     $finish;

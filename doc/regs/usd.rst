@@ -1,0 +1,59 @@
+Upstream deframer registers (unit 6)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= ================ ==== ==================================================
+Offset  Name             Type Description
+======= ================ ==== ==================================================
+0x000   AGE_LIMIT        RW   Bits 3:0: age in frames at which the sweep closes
+                              a partial frame; 0 turns the age check off;
+                              reset 8
+0x004   FREE_CELLS       RO   Reassembly cells not held by any frame
+0x008   BURSTS           RO   Codewords' bursts matched to a burst record
+0x00C   BH_BAD           RO   Burst headers not reported: bad HEC, ONU other
+                              than the record's, uncorrectable or lost
+                              codeword
+0x010   HEC_CORRECTED    RO   Burst, allocation and encapsulation headers with
+                              one bit corrected
+0x014   MSG_SENT         RO   Upstream messages forwarded
+0x018   MSG_DISCARDED    RO   Message slots in uncorrectable codewords
+0x01C   CW_UNMATCHED     RO   Codewords without a record, discovery responses
+                              included
+0x020   AH_BAD           RO   Allocation headers with a bad HEC or an
+                              allocation ID other than the record's
+0x024   RPT_SUPPRESSED   RO   Reports not sent because their codeword was
+                              uncorrectable
+0x028   EH_BAD           RO   Encapsulation headers with a bad HEC or a length
+                              that does not fit the allocation
+======= ================ ==== ==================================================
+
+Per-port-ID counters sit at 0x1_0000 + 16 x port ID, per-allocation-ID
+counters at 0x2_0000 + 8 x allocation ID. Both windows are read-only.
+
+====== ================= ======================================================
+Offset Name              Description
+====== ================= ======================================================
++0x0   FRAMES_GOOD       Frames sent to the fabric without the errored flag
++0x4   FRAMES_ERRORED    Frames sent with the errored flag
++0x8   FRAMES_DROPPED    Frames dropped because the cell buffer was full
++0xC   FRAGS_DISCARDED   Fragments with no open frame to join, fragments that
+                         would take a frame past 9,600 bytes, and frames that
+                         closed with no payload
+====== ================= ======================================================
+
+====== ================= ======================================================
+Offset Name              Description
+====== ================= ======================================================
++0x0   LOSS              Bits 15:0: loss count of the allocation ID
++0x4   SKIPPED_BYTES     Payload bytes of the allocation ID that were lost or
+                         skipped
+====== ================= ======================================================
+
+Unused bits read as 0. The global counters are 32 bits, the per-port-ID
+counters 16 bits, and all wrap. Every counter is cleared by reset only. A
+write to any register but AGE_LIMIT, and a read past the last port ID or
+allocation ID, answers with an error.
+
+A read of a per-port-ID or per-allocation-ID counter returns the value before
+or after an update made in the same cycles, never a mix. A per-allocation-ID
+counter read during an allocation of that ID returns the value from before
+the allocation.

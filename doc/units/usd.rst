@@ -1,0 +1,334 @@
+Upstream deframer
+=================
+
+The deframer takes decoded codewords, walks each burst by the allocator's
+records, and turns it into burst-header events, queue-status reports,
+upstream messages and payload fragments. Reassembly joins the fragments of
+each port ID in a shared cell buffer and sends every finished frame to the
+fabric as one packet, with the errored flag in TUSER when any part of it may
+be missing or damaged.
+
+The line formats are those of *Upstream line format* in the *Clearwater-OLT
+interface specification*. The streams are *Allocation records*, *Decoded
+stream* and *Reports* in the architecture document, and the registers are in
+*Upstream deframer registers*.
+
+================= ==============================================================
+Module            Job
+================= ==============================================================
+``cw_usd``        Top: initialization, record prefetch, decryption point, free
+                  list, egress queue, cell and link RAMs, registers
+``cw_usd_split``  Words to 8-byte lanes, HEC check and correction per lane
+``cw_usd_parse``  Record matching, burst walk, reports, messages, loss counts
+``cw_usd_rsm``    Port-ID state pipeline, cell allocation, sweep
+``cw_usd_egr``    Egress: cell chains to fabric beats, cell freeing
+================= ==============================================================
+
+Ports
+-----
+
+================== ===== ===== ===============================================
+Signal             Dir   Width Description
+================== ===== ===== ===============================================
+dec_out_*          in          Decoded stream (ready/valid)
+bwa_rec_*          in    56    Allocation records (ready/valid)
+usd_rpt_*          out         Reports: ``alloc`` (12), ``words`` (24)
+usd_bh_valid       out   1     One-cycle pulse per good burst header
+usd_bh_onu         out   8     With ``usd_bh_valid``
+usd_bh_ack         out   8     Acknowledged message sequence number
+usd_bh_ack_valid   out   1
+usd_bh_pending     out   1     The ONU has a message waiting
+usd_msg_valid      out   1     Upstream message beat (ready/valid)
+usd_msg_ready      in    1
+usd_msg_data       out   64    Message bytes 8k to 8k+7 in beat k, byte 8k in
+                               bits 7:0
+usd_msg_onu        out   8     ONU of the burst, constant over a message
+usd_msg_last       out   1     On the sixth beat
+dsf_sync           in    1     Frame sync, counts frame age for the sweep
+rng_onu_down       in    128   ONUs marked lost or disabled (tied to 0 until
+                               ranging drives it)
+m_us_*             out         Fabric upstream, as in the interface
+                               specification
+usd_cfg_*          in/out      Configuration port, unit 6
+usd_init_done      out   1     High from the end of initialization
+================== ===== ===== ===============================================
+
+Parsing
+-------
+
+The splitter hands the parser one lane per cycle. Every lane has been through
+``cw_hec_check`` on its way, so a lane that is a header arrives with its
+corrected value and a good or bad flag. A dropped codeword (result
+``dropped``) becomes one LOST token standing for ceil(info_len / 8) lanes and
+its words are ignored. An empty token stays one EMPTY token standing for the
+whole burst. Codewords tagged as discovery responses have no records and are
+dropped in the splitter and counted in CW_UNMATCHED.
+
+At the first codeword of a burst the parser compares the tag's sequence
+number with the next record (a burst record), modulo 2^16:
+
+* equal: the burst starts, sized by the record (information bytes / 8);
+* the record is older: its burst never came, so the record and its
+  allocation records are taken as a missing burst;
+* the record is newer: the codeword has no record and is discarded, counted
+  in CW_UNMATCHED.
+
+The burst is then walked lane by lane: burst header, the six message lanes if
+the record has ``msg`` set, and for each allocation record its header lane and
+``size`` payload lanes. Lanes past the burst record's size are pad. A codeword
+of another burst arriving before the last codeword of this one ends the burst
+early, and the missing rest is handled as lost lanes.
+
+Lost lanes (LOST and EMPTY tokens, the rest of a burst that ended early) are
+skipped one structure per cycle: the burst header, the message slot, an
+allocation header, or as much of an allocation's payload as is lost. A
+missing burst of *n* allocations therefore takes about 2 *n* cycles.
+
+============================== ===============================================
+Lane                           Outcome
+============================== ===============================================
+Burst header                   Event if the HEC is good or corrected, the ONU
+                               matches the record and the codeword is
+                               correctable; otherwise BH_BAD
+Message lane 0                 The message is forwarded if its type (byte 1)
+                               is not 0 and the codeword is correctable;
+                               idle messages are dropped silently, those in
+                               uncorrectable codewords count in MSG_DISCARDED
+Allocation header              Report if the HEC is good or corrected, the
+                               allocation ID matches the record and the
+                               codeword is correctable. A bad header or a
+                               mismatch skips the allocation's payload
+Encapsulation header           Starts a fragment (or idle filler) if the HEC
+                               is good or corrected, ``length`` is at most
+                               9,600, the padded fragment fits in the rest of
+                               the allocation, and a fragment without
+                               ``last`` has a length that is a multiple of 8.
+                               Otherwise the rest of the allocation is skipped
+                               (EH_BAD)
+Payload lane                   Goes to reassembly
+============================== ===============================================
+
+The rule on non-last fragments keeps every fragment but the last of a frame a
+whole number of lanes, so reassembly never has to shift bytes. An ONU only
+cuts a frame at the end of an allocation, which is always on a lane boundary,
+so this costs nothing in normal traffic.
+
+Loss counts
+~~~~~~~~~~~
+
+Each allocation ID has a 16-bit loss count and a 32-bit count of skipped
+payload bytes, kept in a RAM and read when an allocation starts. The loss
+count rises by one when an allocation ends that lost lanes, skipped lanes
+after a bad header, or had any lane (header included) in an uncorrectable
+codeword. It also rises by one for every allocation of a missing burst.
+Skipped bytes count every payload byte from the first lost or skipped lane to
+the end of the allocation, and the whole payload of a missing burst's
+allocations. Every fragment event carries the loss count as it was at the
+start of its allocation.
+
+Reassembly
+----------
+
+Each port ID has one state word in a two-port RAM: open and dropping flags,
+errored flag, head and tail cell, length, the loss count and allocation ID
+taken at the first fragment, the ONU, the frame number at the first fragment,
+and the four per-port-ID counters. Events run through three stages: S0 reads
+the state, S1 waits for the RAM, and S2 decides and writes it back. The state
+of the fragment in flight lives in the working register from its header to
+its last lane and is written back then.
+
+A read at S0 misses the writes made in the same cycle and the next one, so S2
+takes the state from two write-back registers when their port ID matches, the
+newer first. With only the newer register a fragment header that follows its
+own port's last write by one idle cycle reads stale state. The Murphi model
+below finds exactly that case, and the testbench repeats it.
+
+============================== ===============================================
+At S2                          Outcome
+============================== ===============================================
+First fragment, no open frame  A new frame opens; loss count, allocation ID,
+                               ONU and frame number are taken
+First fragment, frame open     The open frame leaves errored, then the new one
+                               opens
+Later fragment, frame open     Joins the frame; if it would take the frame past
+                               9,600 bytes the frame leaves errored and the
+                               fragment is discarded
+Later fragment, nothing open   Discarded, counted in FRAGS_DISCARDED (not
+                               counted again while the port is dropping)
+Payload lane                   Written to the frame's cell; a new cell is taken
+                               at every 64 bytes
+No free cell                   The frame is dropped and counted in
+                               FRAMES_DROPPED; the cells it holds go to egress
+                               to be freed unsent, and its later fragments are
+                               discarded up to its last one
+Last lane of the last fragment The frame leaves, errored if any lane came from
+                               an uncorrectable codeword, a fragment was cut by
+                               lost lanes, or the loss count or allocation ID
+                               differs from the one taken at the first fragment
+============================== ===============================================
+
+A frame that closes with no payload is counted in FRAGS_DISCARDED and not
+sent. Frames leave the egress queue in the order in which they finish,
+whatever their port ID.
+
+The cell buffer holds ``USR_CELLS`` cells of 64 bytes in four banks of 8-byte
+lanes, so a lane write never needs a write mask. Cell links sit in their own
+RAM. Free cells come from a FIFO of freed cells or, while that is empty, from
+a watermark that walks through cells never used since reset, so nothing has
+to be written to build the free list. Each queued frame owns at least one
+cell, so an egress queue as deep as the buffer never fills.
+
+Sweep
+~~~~~
+
+A sweep visits one port ID in a free S0 slot at most every 8 cycles. When no
+slot has been free for 128 cycles it holds the parser for one cycle to make
+one. A full round over 4,096 port IDs therefore takes 32,768 cycles when the
+line is quiet and at most 524,288 cycles (about 11.7 frames) under
+continuous traffic. A visit closes an open frame when its age in frames
+(``dsf_sync`` pulses since its first fragment, modulo 16) is at least
+AGE_LIMIT, or when ``rng_onu_down`` is set for the ONU of its first fragment.
+The frame leaves errored and its cells are freed after egress. The port ID
+whose fragment is in the working register is skipped until the next round.
+
+Egress
+~~~~~~
+
+Egress follows each frame's chain two beats per cell and frees every cell as
+its last read is issued. It issues a read only when the four-beat output
+buffer has room for it, so ``m_us_tready`` may stay low for any time. While
+it does, the buffer fills and arriving frames are dropped and counted.
+
+Initialization and reset
+------------------------
+
+After reset the port-ID state and allocation counter RAMs are cleared, one
+row of each per cycle, so at the default sizes the 4,096 port IDs set the
+time: ``usd_init_done`` rises about 4,100 cycles after the release, well
+inside the specification's 8,320. Until then ``dec_out_ready``, ``bwa_rec_ready`` and
+``m_us_tvalid`` are low. Records go through a four-entry prefetch FIFO, so
+``bwa_rec_ready`` is high from the first cycle after initialization whether
+or not a codeword is waiting.
+
+Decryption point
+----------------
+
+Payload lanes pass the decryption point in ``cw_usd`` between the parser and
+reassembly, with the fragment's key index, the burst's ONU and the lane's
+16-byte block index in the burst. The upstream AES pipeline is not built yet,
+so the lanes pass unchanged and are never decrypted.
+
+Configuration port
+------------------
+
+Direct registers answer in the cycle after the request. Counter window reads
+take an S0 slot or a free read cycle of the allocation RAM, and the testbench
+checks that every read answers within the port's 12 cycles.
+``usd_cfg_req`` must be low in the cycle after ``usd_cfg_ack``.
+
+Murphi model
+------------
+
+``model/reassembly.m`` models the port-ID state pipeline cycle by cycle: the
+state RAM read at S0 and written at S2, the two write-back registers, the
+working register, sweep visits in any slot, the free list, the egress queue
+and the drop rule. The environment sends fragments of two port IDs in order,
+can lose whole fragments (raising that port's loss count) and can mark lanes
+uncorrectable. ``make model`` checks:
+
+* every cell has exactly one owner (free list, an open frame or a queued
+  frame);
+* a frame sent without the errored flag holds exactly the fragments of one
+  frame, from its first to its last, in order;
+* frames of a port ID leave in order, each fragment at most once;
+* once traffic stops and nothing is open, every frame sent went out or was
+  counted;
+* from every state, a state with all cells free and the pipeline empty can be
+  reached (a Rumur liveness property), and no state is stuck.
+
+The model runs at 2 port IDs, 2 cells, 2 frames per port ID of at most 2
+fragments, one cell per fragment and at most one loss per port ID. It found no
+error in 3,488,260 states (140 s on 8 threads, liveness included). Runs with 3
+cells or two cells per fragment did not finish in five minutes and were cut
+down to this size. The model leaves out the parser and its loss-count RAM
+(events carry the loss value), byte lengths and the 9,600-byte limit, counters,
+register reads, and the age itself: a sweep visit that finds nothing to close
+is the same as an idle slot, so every modeled visit closes what is open.
+Egress takes a whole frame in one step.
+
+A second run with one write-back register must fail; it does, on the case
+above (a fragment end, one idle cycle, then a header of the same port ID).
+With no write-back register it fails on back-to-back fragments of one port ID.
+Both cases are repeated in the testbench.
+
+Testbench
+---------
+
+``dv/usd`` has a burst generator that fills allocations with random frames
+fragmented at allocation ends, a receiver model written from the rules above,
+and a scoreboard that checks every fabric frame against the model in order
+per port ID: the errored flag always, and for good frames every byte. Reports,
+burst-header events and messages are checked in order, and at the end of each
+case the per-port-ID and per-allocation-ID counters are read through the
+configuration port and compared with the model. ``cw_usd_checker`` is bound
+to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
+the egress queue and free list never refuse, the output handshakes, the shape
+of TKEEP, and that the ports stay closed until initialization ends, within
+8,320 cycles. The per-port-ID order is checked by the scoreboard, not by the
+checker.
+
+==================================== =========================================
+Case                                 What it does
+==================================== =========================================
+back-to-back fragments               The model's two stale-read cases on one
+                                     port ID, then its counters
+clean traffic                        30 random bursts, 60% decoder valid, 70%
+                                     fabric ready
+header errors                        One-bit errors in burst, allocation and
+                                     encapsulation headers (3 corrected); two-
+                                     bit errors in an encapsulation and an
+                                     allocation header
+lost fragments                       A 9,000-byte frame over four grants whose
+                                     second is uncorrectable and third missing
+random errors                        40 bursts, each with one of: missing,
+                                     uncorrectable codeword, dropped codeword,
+                                     one-bit or two-bit header error
+age and ONU-down sweep               An abandoned partial frame closed by ONU
+                                     down, another by age
+buffer full                          Fabric stalled while 30 bursts arrive with
+                                     a 1,024-cell buffer; drops counted and
+                                     every other frame exact
+throughput                           12 three-codeword bursts back to back
+unmatched                            A discovery response, a codeword older
+                                     than every record, and records whose
+                                     burst never came
+reset in mid-traffic                 Reset during traffic, then a word and a
+                                     record taken in the first cycle after
+                                     initialization
+==================================== =========================================
+
+``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
+``make target-usd`` with seeds 3 to 10. ``make usd-verilator`` builds and runs
+it under Verilator.
+
+Results
+~~~~~~~
+
+========================================== ========== ========================
+Result                                     Target     Measured
+========================================== ========== ========================
+Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
+(64 ONUs back to back)                                seed 1)
+Cycles from reset release to               8,320      4,098 (``make test-usd``,
+``usd_init_done``                                     seed 1)
+========================================== ========== ========================
+
+Known limits
+------------
+
+* The upstream AES pipeline is not built; payload is passed unchanged.
+* Discovery responses are dropped here; they reach ranging by no path yet.
+* The unit has not been synthesized for timing at 360 MHz. The parser's next
+  state logic compares and subtracts 17-bit lane counts in one stage and is
+  the first place to look.
+* ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
