@@ -54,10 +54,11 @@ in DROPS. A refused frame of legal length is counted in DROPS. The threshold
 0 refuses every frame, like a cleared enable bit.
 
 ``s_ds_tready`` is low until ``dsq_init_done``, in the cycle after the last
-beat of a one-beat frame, and for single cycles when the cell write queue,
-the queue of finished frames or the next free cells run short. Ingress takes
-at least 0.5 beats per cycle (46 Gb/s) for every mix of legal frames. Every
-beat except the last must carry 32 bytes.
+beat of a one-beat frame, while the cell write queue, the queue of finished
+frames or the next free cells run short, and for a cycle after an over-long
+frame (longer if the cells of the previous over-long frame are still being
+freed). Ingress takes at least 0.5 beats per cycle (46 Gb/s) for every mix of
+legal frames. Every beat except the last must carry 32 bytes.
 
 Scheduling
 ^^^^^^^^^^

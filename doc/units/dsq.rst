@@ -140,20 +140,41 @@ Measured results
 ==================================== ==========================================
 Measurement                          Result
 ==================================== ==========================================
-Ingress, 64-byte frames              0.502 beats per cycle, 46.25 Gb/s
+Ingress, 64-byte frames              0.502 beats per cycle, 46.27 Gb/s
 Ingress, 65-byte frames              0.751 beats per cycle, 46.84 Gb/s
-Ingress, random 64 to 9,600 bytes    0.997 beats per cycle, 91.48 Gb/s
+Ingress, 64- and 65-byte frames      0.626 beats per cycle, 46.63 Gb/s
+Ingress, 9,600-byte frames           1.000 beats per cycle, 92.16 Gb/s
+Ingress, random 64 to 9,600 bytes    0.996 beats per cycle, 91.38 Gb/s
 Egress, 64-byte frames               one decision per 4 cycles in steady
                                      state (0.249 per cycle over the whole
                                      drain), 46.08 Gb/s
 Egress, 1,500-byte frames            0.978 beats per cycle, 90.00 Gb/s
-Egress, random 64 to 9,600 bytes     0.994 beats per cycle, 91.30 Gb/s
-ONU shares, quanta 1:2:3:4           0.0997, 0.1990, 0.2997, 0.4016
+Egress, random 64 to 9,600 bytes     0.995 beats per cycle, 91.34 Gb/s
+ONU shares, quanta 1:2:3:4           0.0992, 0.1990, 0.2998, 0.4020
 ==================================== ==========================================
 
 The share test keeps every queue backlogged and checks each ONU's share within
 5 % and each port ID's share within its ONU within a quantum and a maximum
 frame at each end of the window.
+
+Ingress is bounded by the link step, one frame per round, so 64-byte frames
+arrive at 16 bytes per cycle (46.08 Gb/s) and every other legal length gets
+more.
+
+``make synth-unit UNIT=dsq`` synthesizes both builds at the slow corner
+against the 2,778 ps clock, with the RAM wrappers kept as boxes:
+
+========= ======= ====================== ==========================
+Build     Cells   Worst slack, estimate  Worst slack, ideal clock
+========= ======= ====================== ==========================
+8,192     28,239  97 ps                  620 ps
+1,024     27,804  99 ps                  504 ps
+========= ======= ====================== ==========================
+
+Synthesis spends spare time on area, so the estimate's worst path always
+ends close to zero. The layout estimate times RAM boxes as if their outputs came at 40 % of
+the period and their inputs were due at 60 %, while the constraints use the
+macro's 218 ps and 50 ps, so paths that touch a RAM pin look tighter there.
 
 The testbench
 -------------

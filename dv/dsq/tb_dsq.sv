@@ -687,7 +687,12 @@ module tb_dsq;
     start_cycle = cycle;
     start_beats = source.beats_taken;
     for (int i = 0; i < frames; i++) begin
-      dsq_frame frame = (length == 0) ? new_frame(ports, 0, 20) : fixed_frame(ports[i%64], length);
+      // length -1 mixes 64- and 65-byte frames at random
+      dsq_frame frame = (length == 0) ? new_frame(
+          ports, 0, 20
+      ) : fixed_frame(
+          ports[i%64], (length < 0) ? $urandom_range(64, 65) : length
+      );
       frame.fate = FATE_ACCEPT;
       bytes += frame.length;
       scoreboard.sent(frame);
@@ -756,6 +761,8 @@ module tb_dsq;
   task automatic test_rate();
     measure_ingress("64-byte frames", 64, 600);
     measure_ingress("65-byte frames", 65, 600);
+    measure_ingress("64- and 65-byte frames", -1, 600);
+    measure_ingress("9600-byte frames", 9600, 40);
     measure_ingress("random 64..9600", 0, 150);
     measure_egress("64-byte frames", 64, 600);
     measure_egress("1500-byte frames", 1500, 200);
