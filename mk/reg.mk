@@ -10,6 +10,7 @@ test-reg: test-reg-header
 	@mkdir -p $(REG_BUILD)
 	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 1 > sim.log 2>&1; status=$$?; tail -1 sim.log; exit $$status
 	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,7,cw_reg) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 2 > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
+	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg_all --seed 1 > sim_all.log 2>&1; status=$$?; tail -1 sim_all.log; exit $$status
 
 # the register header must compile as plain C99 without warnings
 test-reg-header:

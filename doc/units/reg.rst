@@ -53,27 +53,30 @@ after reset.
 Verification
 ------------
 
-``make test-reg`` runs ``tb_reg`` under the simulator: an APB master class, a
+The testbench ``tb_reg`` has an APB master class, a
 responder model behind each of the eleven configuration ports with random
 acknowledgment delays (0 to 12), errors and timeouts, and a register model
 that predicts PSLVERR, PRDATA, the PREADY cycle, the control outputs and
 ``irq`` for each transfer. It covers accesses during initialization, in the
 last cycle before ready and in the first cycle of ready, every global
 register, an alarm raised in the cycle of its clear, partial strobes, absent
-units, every present unit at every delay and with a timeout, 300
-back-to-back transfers, 800 random transfers, and a reset while a unit
+units, every present unit answering after a random delay and once with a
+timeout, 300 back-to-back transfers, 800 random transfers (delays drawn
+uniformly from 0 to 12, 10% errors, 5% timeouts), and a reset while a unit
 request is pending followed by an access in the first cycle of ready. The
 bound checker ``cw_reg_checker`` asserts the PREADY bound, one request at a
 time, stable requests, no request before ready, zero read data with PSLVERR
 and the ``irq`` equation. The same target also compiles the register header
 ``sw/cw_olt_regs.h`` as C99 with warnings as errors.
 
-``make test-reg`` runs the testbench twice: from reset with seed 1, and with
-every register of ``cw_reg`` starting from a random value (seed 2).
+``make test-reg`` runs ``tb_reg`` (units 1 to 7 present) from reset with seed
+1 and with every register of ``cw_reg`` starting from a random value (seed
+2), then ``tb_reg_all`` with units 1 to 11 present.
 
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``make test-reg``, seed 1          22,244 passed, 0 failed
-``make test-reg``, random start    22,211 passed, 0 failed
+``tb_reg``, seed 1                 20,854 passed, 0 failed
+``tb_reg``, random start, seed 2   21,100 passed, 0 failed
+``tb_reg_all``, seed 1             23,329 passed, 0 failed
 ================================== ========================================

@@ -30,7 +30,6 @@ endinterface
 package reg_tb_pkg;
 
   localparam int UNIT_LAST = 11;
-  localparam logic [15:0] UNITS_PRESENT = 16'h00fe;
   localparam logic [31:0] ID_VALUE = 32'h4357_0100;
   localparam int ACK_LIMIT = 12;
 
@@ -71,19 +70,25 @@ package reg_tb_pkg;
     constraint unit_mix {
       unit dist {
         0 := 25,
-        [1 : 7] := 60,
-        [8 : 15] := 10
+        [1 : 11] := 60,
+        [12 : 15] := 10
       };
     }
     constraint word_mix {
-      unit == 0 -> word dist {
-        [0 : 4] := 70,
-        [8 : 9] := 25,
+      unit == 0 ->
+      word dist {
+        [0 :   4] := 70,
+        [8 :   9] := 25,
         [5 : 300] := 5
       };
       unit != 0 -> word < 18'h400;
     }
-    constraint strb_mix {strb dist {4'hf := 90, [0 : 14] := 10};}
+    constraint strb_mix {
+      strb dist {
+        4'hf := 90,
+        [0 : 14] := 10
+      };
+    }
 
     function bit [23:0] address();
       return {unit, word, 2'b00};
@@ -127,9 +132,11 @@ package reg_tb_pkg;
         answer.write = vif.write;
         answer.addr = vif.addr;
         answer.wdata = vif.wdata;
-        answer.delay = ($urandom_range(99) < timeout_percent) ? ACK_LIMIT + 1 : $urandom_range(ACK_LIMIT);
+        answer.delay = ($urandom_range(99) < timeout_percent) ? ACK_LIMIT + 1 :
+            $urandom_range(ACK_LIMIT);
         answer.error = $urandom_range(99) < error_percent;
-        answer.rdata = memory.exists(answer.addr) ? memory[answer.addr] : {12'h0c0 + unit[11:0], answer.addr};
+        answer.rdata = memory.exists(answer.addr) ?
+            memory[answer.addr] : {12'h0c0 + unit[11:0], answer.addr};
         answers.push_back(answer);
         for (int k = 0; k < answer.delay && k <= ACK_LIMIT; k++) begin
           @(negedge vif.clk);
@@ -147,7 +154,8 @@ package reg_tb_pkg;
           vif.error <= 1'b0;
           vif.rdata <= '0;
         end else if (answer.delay > ACK_LIMIT) begin
-          check(vif.req === 1'b0, $sformatf("unit %0d: request not withdrawn after the timeout", unit));
+          check(vif.req === 1'b0, $sformatf(
+                "unit %0d: request not withdrawn after the timeout", unit));
         end
       end
     endtask
@@ -155,6 +163,7 @@ package reg_tb_pkg;
 
   // Global registers and outcome rules, written from the register map
   class reg_model;
+    bit [15:0] units_present;
     bit ready;
     bit [1:0] teqd;
     bit hard;
@@ -164,6 +173,10 @@ package reg_tb_pkg;
     bit [6:0] mask;
     // alarm raised in the access cycle of an ALARM write
     bit [6:0] set_in_write_cycle;
+
+    function new(bit [15:0] units_present);
+      this.units_present = units_present;
+    endfunction
 
     function void reset();
       set_in_write_cycle = 0;
@@ -221,7 +234,7 @@ package reg_tb_pkg;
         end
         return;
       end
-      if (!UNITS_PRESENT[t.unit]) begin
+      if (!units_present[t.unit]) begin
         error = 1;
         return;
       end
@@ -240,7 +253,9 @@ package reg_tb_pkg;
 
 endpackage
 
-module tb_reg;
+module tb_reg_env #(
+    parameter logic [15:0] UNITS_PRESENT = 16'h00fe
+);
   import reg_tb_pkg::*;
 
   logic clk = 1'b0;
@@ -252,6 +267,14 @@ module tb_reg;
   logic [50:0] dsf_sync_frame = '0;
   logic irq;
   logic [5:0] alarm_in = '0;
+
+  // the highest present unit is the last to finish initialization
+  function automatic int last_unit();
+    for (int n = UNIT_LAST; n >= 1; n--) if (UNITS_PRESENT[n]) return n;
+    return 1;
+  endfunction
+
+  localparam int LAST = last_unit();
 
   always #1 clk = ~clk;
 
@@ -290,94 +313,94 @@ module tb_reg;
       .dsq_overflow_alarm(alarm_in[3]),
       .usd_overflow_alarm(alarm_in[4]),
       .dec_overflow_alarm(alarm_in[5]),
-      .dsq_cfg_req  (cfg[1].req),
-      .dsq_cfg_write(cfg[1].write),
-      .dsq_cfg_addr (cfg[1].addr),
-      .dsq_cfg_wdata(cfg[1].wdata),
-      .dsq_cfg_ack  (cfg[1].ack),
-      .dsq_cfg_rdata(cfg[1].rdata),
-      .dsq_cfg_error(cfg[1].error),
-      .dsq_init_done(cfg[1].init_done),
-      .dsf_cfg_req  (cfg[2].req),
-      .dsf_cfg_write(cfg[2].write),
-      .dsf_cfg_addr (cfg[2].addr),
-      .dsf_cfg_wdata(cfg[2].wdata),
-      .dsf_cfg_ack  (cfg[2].ack),
-      .dsf_cfg_rdata(cfg[2].rdata),
-      .dsf_cfg_error(cfg[2].error),
-      .dsf_init_done(cfg[2].init_done),
-      .enc_cfg_req  (cfg[3].req),
-      .enc_cfg_write(cfg[3].write),
-      .enc_cfg_addr (cfg[3].addr),
-      .enc_cfg_wdata(cfg[3].wdata),
-      .enc_cfg_ack  (cfg[3].ack),
-      .enc_cfg_rdata(cfg[3].rdata),
-      .enc_cfg_error(cfg[3].error),
-      .enc_init_done(cfg[3].init_done),
-      .usa_cfg_req  (cfg[4].req),
-      .usa_cfg_write(cfg[4].write),
-      .usa_cfg_addr (cfg[4].addr),
-      .usa_cfg_wdata(cfg[4].wdata),
-      .usa_cfg_ack  (cfg[4].ack),
-      .usa_cfg_rdata(cfg[4].rdata),
-      .usa_cfg_error(cfg[4].error),
-      .usa_init_done(cfg[4].init_done),
-      .dec_cfg_req  (cfg[5].req),
-      .dec_cfg_write(cfg[5].write),
-      .dec_cfg_addr (cfg[5].addr),
-      .dec_cfg_wdata(cfg[5].wdata),
-      .dec_cfg_ack  (cfg[5].ack),
-      .dec_cfg_rdata(cfg[5].rdata),
-      .dec_cfg_error(cfg[5].error),
-      .dec_init_done(cfg[5].init_done),
-      .usd_cfg_req  (cfg[6].req),
-      .usd_cfg_write(cfg[6].write),
-      .usd_cfg_addr (cfg[6].addr),
-      .usd_cfg_wdata(cfg[6].wdata),
-      .usd_cfg_ack  (cfg[6].ack),
-      .usd_cfg_rdata(cfg[6].rdata),
-      .usd_cfg_error(cfg[6].error),
-      .usd_init_done(cfg[6].init_done),
-      .bwa_cfg_req  (cfg[7].req),
-      .bwa_cfg_write(cfg[7].write),
-      .bwa_cfg_addr (cfg[7].addr),
-      .bwa_cfg_wdata(cfg[7].wdata),
-      .bwa_cfg_ack  (cfg[7].ack),
-      .bwa_cfg_rdata(cfg[7].rdata),
-      .bwa_cfg_error(cfg[7].error),
-      .bwa_init_done(cfg[7].init_done),
-      .rng_cfg_req  (cfg[8].req),
-      .rng_cfg_write(cfg[8].write),
-      .rng_cfg_addr (cfg[8].addr),
-      .rng_cfg_wdata(cfg[8].wdata),
-      .rng_cfg_ack  (cfg[8].ack),
-      .rng_cfg_rdata(cfg[8].rdata),
-      .rng_cfg_error(cfg[8].error),
-      .rng_init_done(cfg[8].init_done),
-      .msg_cfg_req  (cfg[9].req),
-      .msg_cfg_write(cfg[9].write),
-      .msg_cfg_addr (cfg[9].addr),
-      .msg_cfg_wdata(cfg[9].wdata),
-      .msg_cfg_ack  (cfg[9].ack),
-      .msg_cfg_rdata(cfg[9].rdata),
-      .msg_cfg_error(cfg[9].error),
-      .msg_init_done(cfg[9].init_done),
-      .aes_cfg_req  (cfg[10].req),
-      .aes_cfg_write(cfg[10].write),
-      .aes_cfg_addr (cfg[10].addr),
-      .aes_cfg_wdata(cfg[10].wdata),
-      .aes_cfg_ack  (cfg[10].ack),
-      .aes_cfg_rdata(cfg[10].rdata),
-      .aes_cfg_error(cfg[10].error),
-      .aes_init_done(cfg[10].init_done),
-      .stat_cfg_req  (cfg[11].req),
-      .stat_cfg_write(cfg[11].write),
-      .stat_cfg_addr (cfg[11].addr),
-      .stat_cfg_wdata(cfg[11].wdata),
-      .stat_cfg_ack  (cfg[11].ack),
-      .stat_cfg_rdata(cfg[11].rdata),
-      .stat_cfg_error(cfg[11].error),
-      .stat_init_done(cfg[11].init_done)
+      .dsq_cfg_req       (cfg[1].req),
+      .dsq_cfg_write     (cfg[1].write),
+      .dsq_cfg_addr      (cfg[1].addr),
+      .dsq_cfg_wdata     (cfg[1].wdata),
+      .dsq_cfg_ack       (cfg[1].ack),
+      .dsq_cfg_rdata     (cfg[1].rdata),
+      .dsq_cfg_error     (cfg[1].error),
+      .dsq_init_done     (cfg[1].init_done),
+      .dsf_cfg_req       (cfg[2].req),
+      .dsf_cfg_write     (cfg[2].write),
+      .dsf_cfg_addr      (cfg[2].addr),
+      .dsf_cfg_wdata     (cfg[2].wdata),
+      .dsf_cfg_ack       (cfg[2].ack),
+      .dsf_cfg_rdata     (cfg[2].rdata),
+      .dsf_cfg_error     (cfg[2].error),
+      .dsf_init_done     (cfg[2].init_done),
+      .enc_cfg_req       (cfg[3].req),
+      .enc_cfg_write     (cfg[3].write),
+      .enc_cfg_addr      (cfg[3].addr),
+      .enc_cfg_wdata     (cfg[3].wdata),
+      .enc_cfg_ack       (cfg[3].ack),
+      .enc_cfg_rdata     (cfg[3].rdata),
+      .enc_cfg_error     (cfg[3].error),
+      .enc_init_done     (cfg[3].init_done),
+      .usa_cfg_req       (cfg[4].req),
+      .usa_cfg_write     (cfg[4].write),
+      .usa_cfg_addr      (cfg[4].addr),
+      .usa_cfg_wdata     (cfg[4].wdata),
+      .usa_cfg_ack       (cfg[4].ack),
+      .usa_cfg_rdata     (cfg[4].rdata),
+      .usa_cfg_error     (cfg[4].error),
+      .usa_init_done     (cfg[4].init_done),
+      .dec_cfg_req       (cfg[5].req),
+      .dec_cfg_write     (cfg[5].write),
+      .dec_cfg_addr      (cfg[5].addr),
+      .dec_cfg_wdata     (cfg[5].wdata),
+      .dec_cfg_ack       (cfg[5].ack),
+      .dec_cfg_rdata     (cfg[5].rdata),
+      .dec_cfg_error     (cfg[5].error),
+      .dec_init_done     (cfg[5].init_done),
+      .usd_cfg_req       (cfg[6].req),
+      .usd_cfg_write     (cfg[6].write),
+      .usd_cfg_addr      (cfg[6].addr),
+      .usd_cfg_wdata     (cfg[6].wdata),
+      .usd_cfg_ack       (cfg[6].ack),
+      .usd_cfg_rdata     (cfg[6].rdata),
+      .usd_cfg_error     (cfg[6].error),
+      .usd_init_done     (cfg[6].init_done),
+      .bwa_cfg_req       (cfg[7].req),
+      .bwa_cfg_write     (cfg[7].write),
+      .bwa_cfg_addr      (cfg[7].addr),
+      .bwa_cfg_wdata     (cfg[7].wdata),
+      .bwa_cfg_ack       (cfg[7].ack),
+      .bwa_cfg_rdata     (cfg[7].rdata),
+      .bwa_cfg_error     (cfg[7].error),
+      .bwa_init_done     (cfg[7].init_done),
+      .rng_cfg_req       (cfg[8].req),
+      .rng_cfg_write     (cfg[8].write),
+      .rng_cfg_addr      (cfg[8].addr),
+      .rng_cfg_wdata     (cfg[8].wdata),
+      .rng_cfg_ack       (cfg[8].ack),
+      .rng_cfg_rdata     (cfg[8].rdata),
+      .rng_cfg_error     (cfg[8].error),
+      .rng_init_done     (cfg[8].init_done),
+      .msg_cfg_req       (cfg[9].req),
+      .msg_cfg_write     (cfg[9].write),
+      .msg_cfg_addr      (cfg[9].addr),
+      .msg_cfg_wdata     (cfg[9].wdata),
+      .msg_cfg_ack       (cfg[9].ack),
+      .msg_cfg_rdata     (cfg[9].rdata),
+      .msg_cfg_error     (cfg[9].error),
+      .msg_init_done     (cfg[9].init_done),
+      .aes_cfg_req       (cfg[10].req),
+      .aes_cfg_write     (cfg[10].write),
+      .aes_cfg_addr      (cfg[10].addr),
+      .aes_cfg_wdata     (cfg[10].wdata),
+      .aes_cfg_ack       (cfg[10].ack),
+      .aes_cfg_rdata     (cfg[10].rdata),
+      .aes_cfg_error     (cfg[10].error),
+      .aes_init_done     (cfg[10].init_done),
+      .stat_cfg_req      (cfg[11].req),
+      .stat_cfg_write    (cfg[11].write),
+      .stat_cfg_addr     (cfg[11].addr),
+      .stat_cfg_wdata    (cfg[11].wdata),
+      .stat_cfg_ack      (cfg[11].ack),
+      .stat_cfg_rdata    (cfg[11].rdata),
+      .stat_cfg_error    (cfg[11].error),
+      .stat_init_done    (cfg[11].init_done)
   );
 
   virtual reg_cfg_if unit_vif[1:UNIT_LAST];
@@ -400,7 +423,7 @@ module tb_reg;
     @(negedge clk);
     apb.penable <= 1'b1;
     t.access_cycle = cycle;
-    t.wait_cycles = 0;
+    t.wait_cycles  = 0;
     do begin
       @(negedge clk);
       t.wait_cycles++;
@@ -431,30 +454,55 @@ module tb_reg;
     goes_to_unit = ready_at_access && strb_ok && t.unit != 0 && UNITS_PRESENT[t.unit];
     answer = null;
     if (goes_to_unit) begin
-      check(responders[t.unit].answers.size() == 1,
-            $sformatf("unit %0d saw %0d requests for one access", t.unit, responders[t.unit].answers.size()));
+      check(responders[t.unit].answers.size() == 1, $sformatf(
+            "unit %0d saw %0d requests for one access", t.unit, responders[t.unit].answers.size()));
       if (responders[t.unit].answers.size() > 0) answer = responders[t.unit].answers.pop_front();
       responders[t.unit].answers.delete();
       if (answer != null)
-        check(answer.addr == {t.word, 2'b00} && answer.write == t.write && (!t.write || answer.wdata == t.wdata),
-              $sformatf("unit %0d request %h/%0d differs from access %h/%0d", t.unit, answer.addr, answer.write,
-                        t.address(), t.write));
+        check(
+            answer.addr == {t.word, 2'b00} && answer.write == t.write && (!t.write || answer.wdata == t.wdata),
+            $sformatf(
+            "unit %0d request %h/%0d differs from access %h/%0d",
+            t.unit,
+            answer.addr,
+            answer.write,
+            t.address(),
+            t.write
+            ));
     end
     for (int n = 1; n <= UNIT_LAST; n++) begin
       if (n != t.unit || !goes_to_unit)
-        check(responders[n].answers.size() == 0, $sformatf("unit %0d saw a request not meant for it", n));
+        check(responders[n].answers.size() == 0, $sformatf(
+              "unit %0d saw a request not meant for it", n));
       responders[n].answers.delete();
     end
     if (goes_to_unit && answer == null) return;
     model.predict(t, answer, exp_error, exp_rdata, exp_wait);
-    check(t.error == exp_error && t.rdata == exp_rdata,
-          $sformatf("access %h write %0d strb %h: got err %0d data %h, expected err %0d data %h",
-                    t.address(), t.write, t.strb, t.error, t.rdata, exp_error, exp_rdata));
-    check(t.wait_cycles == exp_wait, $sformatf("access %h: pready after %0d cycles, expected %0d",
-                                                t.address(), t.wait_cycles, exp_wait));
-    check(cfg_teqd == model.teqd && cfg_hard == model.hard, "control outputs differ from the model");
-    check(irq == model.irq(), $sformatf("irq %0d, expected %0d (model alarm %h mask %h, access %h write %0d data %h)", irq,
-                                       model.irq(), model.alarm, model.mask, t.address(), t.write, t.wdata));
+    check(t.error == exp_error && t.rdata == exp_rdata, $sformatf(
+          "access %h write %0d strb %h: got err %0d data %h, expected err %0d data %h",
+          t.address(),
+          t.write,
+          t.strb,
+          t.error,
+          t.rdata,
+          exp_error,
+          exp_rdata
+          ));
+    check(t.wait_cycles == exp_wait, $sformatf(
+          "access %h: pready after %0d cycles, expected %0d", t.address(), t.wait_cycles, exp_wait
+          ));
+    check(cfg_teqd == model.teqd && cfg_hard == model.hard,
+          "control outputs differ from the model");
+    check(irq == model.irq(), $sformatf(
+          "irq %0d, expected %0d (model alarm %h mask %h, access %h write %0d data %h)",
+          irq,
+          model.irq(),
+          model.alarm,
+          model.mask,
+          t.address(),
+          t.write,
+          t.wdata
+          ));
   endtask
 
   function automatic apb_txn make_txn(bit [3:0] unit, bit [17:0] word, bit write, bit [31:0] wdata);
@@ -485,19 +533,9 @@ module tb_reg;
     model.frame = frame[31:0];
   endtask
 
-  // units finish initialization at random times after reset
-  task automatic init_units(int max_delay);
-    fork
-      for (int n = 1; n <= 7; n++) begin
-        automatic int unit = n;
-        fork
-          begin
-            repeat ($urandom_range(max_delay)) @(negedge clk);
-            unit_vif[unit].init_done <= 1'b1;
-          end
-        join_none
-      end
-    join
+  task automatic ready_all_but_last();
+    for (int n = 1; n <= UNIT_LAST; n++)
+      if (UNITS_PRESENT[n] && n != LAST) unit_vif[n].init_done <= 1'b1;
   endtask
 
   task automatic apply_reset();
@@ -511,7 +549,8 @@ module tb_reg;
       @(negedge clk);
       check(apb.pready === 1'b0 && irq === 1'b0 && cfg_teqd === 2'd0 && cfg_hard === 1'b0,
             "outputs not at reset values during reset");
-      for (int n = 1; n <= UNIT_LAST; n++) check(unit_vif[n].req === 1'b0, "unit request during reset");
+      for (int n = 1; n <= UNIT_LAST; n++)
+      check(unit_vif[n].req === 1'b0, "unit request during reset");
     end
     rst_n <= 1'b1;
     @(negedge clk);
@@ -524,19 +563,21 @@ module tb_reg;
   task automatic init_sequence();
     apb_txn t;
     for (int n = 0; n < 12; n++) begin
-      t = make_txn(4'($urandom_range(15)), 18'($urandom_range(9)), 1'($urandom_range(1)), $urandom());
+      t = make_txn(4'($urandom_range(15)), 18'($urandom_range(9)), 1'($urandom_range(1)),
+                   $urandom());
       if (n % 3 == 0) t = make_txn(0, G_STATUS, 0, 0);
       access_and_check(t);
     end
-    // all but unit 7 ready, then unit 7 in the access cycle of a CONTROL write
-    for (int n = 1; n <= 6; n++) unit_vif[n].init_done <= 1'b1;
+    // all but the last unit ready, then the last in the access cycle of a
+    // CONTROL write
+    ready_all_but_last();
     @(negedge clk);
     t = make_txn(0, G_CONTROL, 1, 32'h0000_0103);
     fork
       access_and_check(t);
       begin
         @(negedge clk);
-        unit_vif[7].init_done <= 1'b1;
+        unit_vif[LAST].init_done <= 1'b1;
       end
     join
     // that access was refused, the model turns ready now
@@ -550,7 +591,7 @@ module tb_reg;
     // setup phase in the cycle the last unit reports init_done
     fork
       begin
-        unit_vif[7].init_done <= 1'b1;
+        unit_vif[LAST].init_done <= 1'b1;
         model.ready = 1;
       end
       access_and_check(t);
@@ -613,11 +654,13 @@ module tb_reg;
 
   // every present unit answers at every delay, plus one timeout each
   task automatic unit_delays();
-    for (int unit = 1; unit <= 7; unit++) begin
-      responders[unit].error_percent = 0;
+    for (int unit = 1; unit <= UNIT_LAST; unit++) begin
+      if (!UNITS_PRESENT[unit]) continue;
+      responders[unit].error_percent   = 0;
       responders[unit].timeout_percent = 0;
     end
-    for (int unit = 1; unit <= 7; unit++) begin
+    for (int unit = 1; unit <= UNIT_LAST; unit++) begin
+      if (!UNITS_PRESENT[unit]) continue;
       access_and_check(make_txn(4'(unit), 18'h20, 1, 32'h1111_0000 + unit));
       access_and_check(make_txn(4'(unit), 18'h20, 0, 0));
       responders[unit].timeout_percent = 100;
@@ -625,8 +668,9 @@ module tb_reg;
       responders[unit].timeout_percent = 0;
     end
     access_and_check(make_txn(0, G_TIMEOUTS, 0, 0));
-    for (int unit = 1; unit <= 7; unit++) begin
-      responders[unit].error_percent = 10;
+    for (int unit = 1; unit <= UNIT_LAST; unit++) begin
+      if (!UNITS_PRESENT[unit]) continue;
+      responders[unit].error_percent   = 10;
       responders[unit].timeout_percent = 5;
     end
   endtask
@@ -661,12 +705,12 @@ module tb_reg;
     model.ready = 0;
     access_and_check(make_txn(0, G_STATUS, 0, 0));
     access_and_check(make_txn(5, 18'h33, 0, 0));
-    for (int n = 1; n <= 6; n++) unit_vif[n].init_done <= 1'b1;
+    ready_all_but_last();
     repeat (3) @(negedge clk);
   endtask
 
   initial begin
-    model = new();
+    model = new(UNITS_PRESENT);
     model.reset();
     apb.psel = 0;
     apb.penable = 0;
@@ -705,9 +749,9 @@ module tb_reg;
 
     // reset again, first access of ready to a unit
     apply_reset();
-    for (int n = 1; n <= 6; n++) unit_vif[n].init_done <= 1'b1;
+    ready_all_but_last();
     repeat (2) @(negedge clk);
-    first_cycle_after_ready(7, 18'h44, 0);
+    first_cycle_after_ready(4'(LAST), 18'h44, 0);
     back_to_back(100);
     random_phase(200);
 
@@ -716,4 +760,12 @@ module tb_reg;
     $finish;
   end
 
+endmodule
+
+module tb_reg;
+  tb_reg_env #(.UNITS_PRESENT(16'h00fe)) env ();
+endmodule
+
+module tb_reg_all;
+  tb_reg_env #(.UNITS_PRESENT(16'h0ffe)) env ();
 endmodule
