@@ -13,15 +13,17 @@ LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=16,ALLOC_COUNT=128
 .PHONY: test-usd target-usd usd-verilator
 
 define usd_run
-	mkdir -p $(USD_BUILD)/seed$(1)
-	cd $(USD_BUILD)/seed$(1) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/usd/usd.f --top tb_usd --seed $(1) > run.log 2>&1; \
+	mkdir -p $(USD_BUILD)/seed$(1)$(3)
+	cd $(USD_BUILD)/seed$(1)$(3) && $(SIM) $(SIM_FLAGS) $(2) -F $(CW_ROOT)/dv/usd/usd.f --top tb_usd --seed $(1) > run.log 2>&1; \
 	  status=$$?; tail -n 1 run.log; \
 	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log || { grep -m 20 -E 'ERROR|FATAL|Error' run.log; exit 1; }
 
 endef
 
+# the last run starts the design from a random state
 test-usd:
 	$(foreach seed,$(USD_SEEDS),$(call usd_run,$(seed)))
+	$(call usd_run,3,$(call SIM_RANDOM_INIT,3,cw_usd),_random_start)
 
 target-usd:
 	$(foreach seed,$(USD_TARGET_SEEDS),$(call usd_run,$(seed)))

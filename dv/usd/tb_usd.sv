@@ -200,7 +200,8 @@ module tb_usd;
     model.burst(b);
   endtask
 
-  // drivers
+  // drivers: the next word and record are loaded on the clock edge, so a
+  // value is never taken from a queue that changes in the same time step
   always @(posedge clk) begin
     if (!rst_n) begin
       dec_out_valid <= 1'b0;
@@ -214,27 +215,23 @@ module tb_usd;
         void'(records.pop_front());
         progress++;
       end
-      if (!(dec_out_valid && !dec_out_ready)) begin
-        dec_out_valid <= words.size() > (dec_out_valid && dec_out_ready ? 1 : 0) &&
-            $urandom_range(1, 100) <= valid_percent;
+      if (!dec_out_valid || dec_out_ready) begin
+        if (words.size() > 0 && $urandom_range(1, 100) <= valid_percent) begin
+          dec_out_valid <= 1'b1;
+          dec_out_data <= words[0].data;
+          dec_out_bytes <= words[0].bytes;
+          dec_out_sop <= words[0].sop;
+          dec_out_eop <= words[0].eop;
+          dec_out_tag <= words[0].tag;
+          dec_out_result <= words[0].result;
+        end else dec_out_valid <= 1'b0;
       end
-      bwa_rec_valid <= records.size() > (bwa_rec_valid && bwa_rec_ready ? 1 : 0);
+      if (!bwa_rec_valid || bwa_rec_ready) begin
+        bwa_rec_valid <= records.size() > 0;
+        if (records.size() > 0) bwa_rec_data <= records[0];
+      end
       m_us_tready <= $urandom_range(1, 100) <= ready_percent;
     end
-  end
-
-  always @(*) begin
-    word_t w;
-    if (words.size() > 0) begin
-      w = words[0];
-      dec_out_data = w.data;
-      dec_out_bytes = w.bytes;
-      dec_out_sop = w.sop;
-      dec_out_eop = w.eop;
-      dec_out_tag = w.tag;
-      dec_out_result = w.result;
-    end
-    if (records.size() > 0) bwa_rec_data = records[0];
   end
 
   // fabric monitor and scoreboard
