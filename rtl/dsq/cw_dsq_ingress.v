@@ -77,65 +77,66 @@ module cw_dsq_ingress #(
   localparam [DSQ_LEN_W-1:0] LEN_MIN = CW_FRAME_MIN_BYTES;
   localparam [DSQ_LEN_W-1:0] LEN_MAX = CW_FRAME_MAX_BYTES;
   localparam [FREE_W-1:0] RESERVE = DSQ_RESERVE_CELLS;
+  localparam [DSQ_CELL_COUNT_W-1:0] NO_CELLS = 0;
 
   // bus stage
-  reg                      in_frame;
-  reg                      in_runt_gap;
-  wire                     in_take_s0;
-  wire                     in_first_s0;
-  reg     [           5:0] in_bytes_s0;
-  reg     [         255:0] in_data_s0;
-  wire                     in_ready_s0;
-  wire                     in_alloc_ok;
-  wire    [           1:0] wq_count;
-  wire    [           2:0] enq_count;
-  integer                  lane;
+  reg                            in_frame;
+  reg                            in_runt_gap;
+  wire                           in_take_s0;
+  wire                           in_first_s0;
+  reg     [   CW_BYTE_CNT_W-1:0] in_bytes_s0;
+  reg     [       CW_WORD_W-1:0] in_data_s0;
+  wire                           in_ready_s0;
+  wire                           in_alloc_ok;
+  wire    [                 1:0] wq_count;
+  wire    [                 2:0] enq_count;
+  integer                        lane;
 
   // beat stage
-  reg                      in_valid_s1;
-  reg                      in_first_s1;
-  reg                      in_last_s1;
-  reg     [           5:0] in_bytes_s1;
-  reg     [         255:0] in_data_s1;
-  reg     [PORT_IDX_W-1:0] in_port_s1;
+  reg                            in_valid_s1;
+  reg                            in_first_s1;
+  reg                            in_last_s1;
+  reg     [   CW_BYTE_CNT_W-1:0] in_bytes_s1;
+  reg     [       CW_WORD_W-1:0] in_data_s1;
+  reg     [      PORT_IDX_W-1:0] in_port_s1;
 
   // frame state
-  reg                      fr_accept;
-  reg                      fr_over;
-  reg                      fr_half;
-  reg     [ DSQ_LEN_W-1:0] fr_len;
-  reg     [ DSQ_LEN_W-1:0] fr_room;
-  reg     [           7:0] fr_cells;
-  reg     [    CELL_W-1:0] fr_first;
-  reg     [    CELL_W-1:0] fr_prev;
-  reg     [PORT_IDX_W-1:0] fr_port;
-  reg     [ ONU_IDX_W-1:0] fr_onu;
-  reg     [           1:0] fr_class;
-  reg     [         255:0] fr_half_data;
+  reg                            fr_accept;
+  reg                            fr_over;
+  reg                            fr_half;
+  reg     [       DSQ_LEN_W-1:0] fr_len;
+  reg     [       DSQ_LEN_W-1:0] fr_room;
+  reg     [DSQ_CELL_COUNT_W-1:0] fr_cells;
+  reg     [          CELL_W-1:0] fr_first;
+  reg     [          CELL_W-1:0] fr_prev;
+  reg     [      PORT_IDX_W-1:0] fr_port;
+  reg     [       ONU_IDX_W-1:0] fr_onu;
+  reg     [                 1:0] fr_class;
+  reg     [       CW_WORD_W-1:0] fr_half_data;
 
-  wire                     in_admit_s1;
-  wire                     in_accept_s1;
-  wire    [ DSQ_LEN_W-1:0] in_len_prior_s1;
-  wire    [ DSQ_LEN_W-1:0] in_len_s1;
-  wire    [ DSQ_LEN_W-1:0] in_room_prior_s1;
-  wire    [           6:0] in_short_sum_s1;
-  wire                     in_over_s1;
-  wire                     in_store_s1;
-  wire                     in_half_s1;
-  wire                     in_runt_s1;
-  wire                     in_complete_s1;
-  wire                     in_hold_s1;
-  wire    [           7:0] in_cells_s1;
-  wire    [    CELL_W-1:0] in_first_cell_s1;
-  wire    [PORT_IDX_W-1:0] in_port_eff_s1;
-  wire    [ ONU_IDX_W-1:0] in_onu_s1;
-  wire    [           1:0] in_class_s1;
-  wire                     in_end_s1;
-  wire                     in_bad_len_s1;
+  wire                           in_admit_s1;
+  wire                           in_accept_s1;
+  wire    [       DSQ_LEN_W-1:0] in_len_prior_s1;
+  wire    [       DSQ_LEN_W-1:0] in_len_s1;
+  wire    [       DSQ_LEN_W-1:0] in_room_prior_s1;
+  wire    [                 6:0] in_short_sum_s1;
+  wire                           in_over_s1;
+  wire                           in_store_s1;
+  wire                           in_half_s1;
+  wire                           in_runt_s1;
+  wire                           in_complete_s1;
+  wire                           in_hold_s1;
+  wire    [DSQ_CELL_COUNT_W-1:0] in_cells_s1;
+  wire    [          CELL_W-1:0] in_first_cell_s1;
+  wire    [      PORT_IDX_W-1:0] in_port_eff_s1;
+  wire    [       ONU_IDX_W-1:0] in_onu_s1;
+  wire    [                 1:0] in_class_s1;
+  wire                           in_end_s1;
+  wire                           in_bad_len_s1;
   // the cell count never exceeds the depth, so the top bit is spare
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                     wq_ready;
-  wire                     enq_in_ready;
+  wire                           wq_ready;
+  wire                           enq_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // bus handshake
@@ -151,9 +152,9 @@ module cw_dsq_ingress #(
 
   // byte count and masked data
   always @* begin
-    in_bytes_s0 = 6'd0;
-    for (lane = 0; lane < 32; lane = lane + 1) begin
-      in_bytes_s0 = in_bytes_s0 + {5'd0, s_ds_tkeep[lane]};
+    in_bytes_s0 = {CW_BYTE_CNT_W{1'b0}};
+    for (lane = 0; lane < CW_WORD_BYTES; lane = lane + 1) begin
+      in_bytes_s0 = in_bytes_s0 + {{(CW_BYTE_CNT_W - 1) {1'b0}}, s_ds_tkeep[lane]};
       in_data_s0[8*lane+:8] = s_ds_tkeep[lane] ? s_ds_tdata[8*lane+:8] : 8'd0;
     end
   end
@@ -165,7 +166,7 @@ module cw_dsq_ingress #(
       in_valid_s1 <= 1'b0;
       in_first_s1 <= 1'b0;
       in_last_s1 <= 1'b0;
-      in_bytes_s1 <= 6'd0;
+      in_bytes_s1 <= {CW_BYTE_CNT_W{1'b0}};
       in_port_s1 <= {PORT_IDX_W{1'b0}};
     end else begin
       // a one-beat frame leaves a gap, so headers and counters see one frame per two cycles
@@ -202,10 +203,10 @@ module cw_dsq_ingress #(
   // Over-length and runt checks use the room left and the low length bits,
   // so neither waits for the full length sum.
   assign in_len_prior_s1 = in_first_s1 ? {DSQ_LEN_W{1'b0}} : fr_len;
-  assign in_len_s1 = in_len_prior_s1 + {{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1};
+  assign in_len_s1 = in_len_prior_s1 + {{(DSQ_LEN_W - CW_BYTE_CNT_W) {1'b0}}, in_bytes_s1};
   assign in_room_prior_s1 = in_first_s1 ? LEN_MAX : fr_room;
   assign in_over_s1 = !in_first_s1 &&
-      (fr_over || ({{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1} > fr_room));
+      (fr_over || ({{(DSQ_LEN_W - CW_BYTE_CNT_W) {1'b0}}, in_bytes_s1} > fr_room));
   assign in_short_sum_s1 = {1'b0, fr_len[5:0]} + {1'b0, in_bytes_s1};
   assign in_runt_s1 = in_last_s1 && (in_first_s1 ||
       ((fr_len < LEN_MIN) && (in_short_sum_s1 < LEN_MIN[6:0])));
@@ -215,11 +216,12 @@ module cw_dsq_ingress #(
   assign in_half_s1 = !in_first_s1 && fr_half;
   assign in_complete_s1 = in_store_s1 && (in_half_s1 || in_last_s1) && !in_runt_s1;
   assign in_hold_s1 = in_valid_s1 && !in_half_s1 && !in_last_s1;
-  assign in_cells_s1 = (in_first_s1 ? 8'd0 : fr_cells) + {7'd0, in_complete_s1};
-  assign in_first_cell_s1 = (in_first_s1 || fr_cells == 8'd0) ? fl_alloc_cell : fr_first;
+  assign in_cells_s1 = (in_first_s1 ? NO_CELLS : fr_cells) +
+      {{(DSQ_CELL_COUNT_W - 1) {1'b0}}, in_complete_s1};
+  assign in_first_cell_s1 = (in_first_s1 || fr_cells == NO_CELLS) ? fl_alloc_cell : fr_first;
 
   assign fl_alloc_take = in_complete_s1;
-  assign link_write = in_complete_s1 && (fr_cells != 8'd0);
+  assign link_write = in_complete_s1 && (fr_cells != NO_CELLS);
   assign link_cell = fr_prev;
   assign link_next = fl_alloc_cell;
 
@@ -230,7 +232,7 @@ module cw_dsq_ingress #(
       fr_half <= 1'b0;
       fr_len <= {DSQ_LEN_W{1'b0}};
       fr_room <= {DSQ_LEN_W{1'b0}};
-      fr_cells <= 8'd0;
+      fr_cells <= NO_CELLS;
       fr_first <= {CELL_W{1'b0}};
       fr_prev <= {CELL_W{1'b0}};
       fr_port <= {PORT_IDX_W{1'b0}};
@@ -241,7 +243,7 @@ module cw_dsq_ingress #(
       fr_over <= in_over_s1;
       fr_half <= in_hold_s1 || (in_half_s1 && !in_store_s1);
       fr_len <= in_over_s1 ? fr_len : in_len_s1;
-      fr_room <= in_room_prior_s1 - {{(DSQ_LEN_W - 6) {1'b0}}, in_bytes_s1};
+      fr_room <= in_room_prior_s1 - {{(DSQ_LEN_W - CW_BYTE_CNT_W) {1'b0}}, in_bytes_s1};
       fr_cells <= in_cells_s1;
       fr_port <= in_port_eff_s1;
       fr_onu <= in_onu_s1;
@@ -269,7 +271,7 @@ module cw_dsq_ingress #(
 
   // Over-long frames were kept up to their limit and give their cells back.
   // An over-long beat is never a first beat and completes no cell.
-  assign dis_valid = in_end_s1 && in_over_s1 && (fr_cells != 8'd0);
+  assign dis_valid = in_end_s1 && in_over_s1 && (fr_cells != NO_CELLS);
   assign dis_cell = fr_first;
   assign dis_count = fr_cells;
 
@@ -282,7 +284,9 @@ module cw_dsq_ingress #(
       .fifo_in_valid(in_complete_s1),
       .fifo_in_ready(wq_ready),
       .fifo_in_data({
-        fl_alloc_cell, in_half_s1 ? in_data_s1 : 256'd0, in_half_s1 ? fr_half_data : in_data_s1
+        fl_alloc_cell,
+        in_half_s1 ? in_data_s1 : {CW_WORD_W{1'b0}},
+        in_half_s1 ? fr_half_data : in_data_s1
       }),
       .fifo_out_valid(wq_valid),
       .fifo_out_ready(wq_pop),

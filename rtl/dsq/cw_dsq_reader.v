@@ -49,66 +49,70 @@ module cw_dsq_reader #(
     output wire         dsq_ds_crypt
 );
 
+  `include "cw_params.vh"
   `include "cw_dsq_defs.vh"
 
   localparam SIDE_W = 2 + PORT_IDX_W + DSQ_LEN_W + ONU_IDX_W + 1;
+  localparam [DSQ_CELL_COUNT_W-1:0] ONE_CELL = 1;
+  localparam [DSQ_CELL_OFFSET_W-1:0] CELL_START = 0;
+  localparam [DSQ_CELL_OFFSET_W-1:0] HALF_CELL = CW_WORD_BYTES[DSQ_CELL_OFFSET_W-1:0];
 
   // scheduled frames
-  wire                  cmd_valid;
-  wire                  cmd_pop;
-  wire [     CMD_W-1:0] cmd_head;
-  wire [    CELL_W-1:0] cmd_cell;
-  wire [ DSQ_LEN_W-1:0] cmd_len;
-  wire [PORT_IDX_W-1:0] cmd_port;
-  wire [ ONU_IDX_W-1:0] cmd_onu;
-  wire                  cmd_crypt;
-  wire [           2:0] out_count;
+  wire                        cmd_valid;
+  wire                        cmd_pop;
+  wire [           CMD_W-1:0] cmd_head;
+  wire [          CELL_W-1:0] cmd_cell;
+  wire [       DSQ_LEN_W-1:0] cmd_len;
+  wire [      PORT_IDX_W-1:0] cmd_port;
+  wire [       ONU_IDX_W-1:0] cmd_onu;
+  wire                        cmd_crypt;
+  wire [                 2:0] out_count;
   // The command queue is watched through cmd_room, and a cell read is issued
   // only while the cell FIFO has room, so neither signal below is needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           2:0] cmd_count;
-  wire                  out_cell_ready;
+  wire [                 2:0] cmd_count;
+  wire                        out_cell_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // frame being read
-  reg                   rd_busy;
-  reg                   rd_link_wait;
-  reg  [    CELL_W-1:0] rd_cell_q;
-  reg  [           7:0] rd_left;
-  reg  [ DSQ_LEN_W-1:0] rd_len;
-  reg  [PORT_IDX_W-1:0] rd_port;
-  reg  [ ONU_IDX_W-1:0] rd_onu;
-  reg                   rd_crypt;
-  wire                  rd_issue_s0;
-  wire                  rd_last_cell_s0;
-  wire                  rd_two_beats_s0;
-  reg                   rd_valid_s1;
-  reg  [    SIDE_W-1:0] rd_side_s1;
-  wire                  out_ready_for_cell;
+  reg                         rd_busy;
+  reg                         rd_link_wait;
+  reg  [          CELL_W-1:0] rd_cell_q;
+  reg  [DSQ_CELL_COUNT_W-1:0] rd_left;
+  reg  [       DSQ_LEN_W-1:0] rd_len;
+  reg  [      PORT_IDX_W-1:0] rd_port;
+  reg  [       ONU_IDX_W-1:0] rd_onu;
+  reg                         rd_crypt;
+  wire                        rd_issue_s0;
+  wire                        rd_last_cell_s0;
+  wire                        rd_two_beats_s0;
+  reg                         rd_valid_s1;
+  reg  [          SIDE_W-1:0] rd_side_s1;
+  wire                        out_ready_for_cell;
 
   // chain walker
-  reg                   wk_req;
-  reg  [    CELL_W-1:0] wk_req_cell;
-  reg  [           7:0] wk_req_count;
-  reg                   wk_busy;
-  reg                   wk_link_wait;
-  reg  [    CELL_W-1:0] wk_cell;
-  reg  [           7:0] wk_left;
-  wire                  wk_step;
+  reg                         wk_req;
+  reg  [          CELL_W-1:0] wk_req_cell;
+  reg  [DSQ_CELL_COUNT_W-1:0] wk_req_count;
+  reg                         wk_busy;
+  reg                         wk_link_wait;
+  reg  [          CELL_W-1:0] wk_cell;
+  reg  [DSQ_CELL_COUNT_W-1:0] wk_left;
+  wire                        wk_step;
 
   // beats out
-  wire                  out_valid;
-  wire                  out_pop;
-  wire [512+SIDE_W-1:0] out_head;
-  wire [         511:0] out_cell_data;
-  wire                  out_cell_last;
-  wire                  out_cell_two;
-  wire [PORT_IDX_W-1:0] out_port;
-  wire [ DSQ_LEN_W-1:0] out_len;
-  wire [ ONU_IDX_W-1:0] out_onu;
-  wire                  out_crypt;
-  reg                   out_half;
-  wire                  out_beat_done;
+  wire                        out_valid;
+  wire                        out_pop;
+  wire [      512+SIDE_W-1:0] out_head;
+  wire [               511:0] out_cell_data;
+  wire                        out_cell_last;
+  wire                        out_cell_two;
+  wire [      PORT_IDX_W-1:0] out_port;
+  wire [       DSQ_LEN_W-1:0] out_len;
+  wire [       ONU_IDX_W-1:0] out_onu;
+  wire                        out_crypt;
+  reg                         out_half;
+  wire                        out_beat_done;
 
   cw_fifo #(
       .WIDTH(CMD_W),
@@ -130,8 +134,9 @@ module cw_dsq_reader #(
 
   // cell reads in read slots
   assign rd_issue_s0 = read_slot && rd_busy && !rd_link_wait && out_ready_for_cell;
-  assign rd_last_cell_s0 = (rd_left == 8'd1);
-  assign rd_two_beats_s0 = !rd_last_cell_s0 || (rd_len[5:0] == 6'd0) || (rd_len[5:0] > 6'd32);
+  assign rd_last_cell_s0 = (rd_left == ONE_CELL);
+  assign rd_two_beats_s0 = !rd_last_cell_s0 || (rd_len[DSQ_CELL_OFFSET_W-1:0] == CELL_START) ||
+      (rd_len[DSQ_CELL_OFFSET_W-1:0] > HALF_CELL);
   assign rd_read = rd_issue_s0;
   assign rd_cell = rd_cell_q;
 
@@ -140,7 +145,7 @@ module cw_dsq_reader #(
       rd_busy <= 1'b0;
       rd_link_wait <= 1'b0;
       rd_cell_q <= {CELL_W{1'b0}};
-      rd_left <= 8'd0;
+      rd_left <= {DSQ_CELL_COUNT_W{1'b0}};
       rd_len <= {DSQ_LEN_W{1'b0}};
       rd_port <= {PORT_IDX_W{1'b0}};
       rd_onu <= {ONU_IDX_W{1'b0}};
@@ -152,13 +157,14 @@ module cw_dsq_reader #(
       if (cmd_pop) begin
         rd_busy <= 1'b1;
         rd_cell_q <= cmd_cell;
-        rd_left <= cmd_len[DSQ_LEN_W-1:6] + {7'd0, (cmd_len[5:0] != 6'd0)};
+        rd_left <= cmd_len[DSQ_LEN_W-1:DSQ_CELL_OFFSET_W] +
+            {{(DSQ_CELL_COUNT_W - 1) {1'b0}}, (cmd_len[DSQ_CELL_OFFSET_W-1:0] != CELL_START)};
         rd_len <= cmd_len;
         rd_port <= cmd_port;
         rd_onu <= cmd_onu;
         rd_crypt <= cmd_crypt;
       end else if (rd_issue_s0) begin
-        rd_left <= rd_left - 8'd1;
+        rd_left <= rd_left - ONE_CELL;
         rd_busy <= !rd_last_cell_s0;
         rd_link_wait <= !rd_last_cell_s0;
         rd_side_s1 <= {rd_last_cell_s0, rd_two_beats_s0, rd_port, rd_len, rd_onu, rd_crypt};
@@ -177,11 +183,11 @@ module cw_dsq_reader #(
     if (!rst_n) begin
       wk_req <= 1'b0;
       wk_req_cell <= {CELL_W{1'b0}};
-      wk_req_count <= 8'd0;
+      wk_req_count <= {DSQ_CELL_COUNT_W{1'b0}};
       wk_busy <= 1'b0;
       wk_link_wait <= 1'b0;
       wk_cell <= {CELL_W{1'b0}};
-      wk_left <= 8'd0;
+      wk_left <= {DSQ_CELL_COUNT_W{1'b0}};
     end else begin
       if (dis_valid) begin
         wk_req <= 1'b1;
@@ -195,9 +201,9 @@ module cw_dsq_reader #(
         wk_cell <= wk_req_cell;
         wk_left <= wk_req_count;
       end else if (wk_step) begin
-        wk_left <= wk_left - 8'd1;
-        wk_busy <= (wk_left != 8'd1);
-        wk_link_wait <= (wk_left != 8'd1);
+        wk_left <= wk_left - ONE_CELL;
+        wk_busy <= (wk_left != ONE_CELL);
+        wk_link_wait <= (wk_left != ONE_CELL);
       end else if (wk_link_wait) begin
         wk_cell <= link_rdata;
         wk_link_wait <= 1'b0;
