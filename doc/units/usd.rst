@@ -272,10 +272,13 @@ burst-header events and messages are checked in order, and at the end of each
 case the per-port-ID and per-allocation-ID counters are read through the
 configuration port and compared with the model. ``cw_usd_checker`` is bound
 to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
-the egress queue and free list never refuse, the output handshakes, the shape
-of TKEEP, and that the ports stay closed until initialization ends, within
-8,320 cycles. The per-port-ID order is checked by the scoreboard, not by the
-checker.
+frames of a port ID enter and leave the egress queue in the order in which
+they took their first cell, that the egress queue and free list never refuse,
+the output handshakes, the shape of TKEEP, and that the ports stay closed
+until initialization ends, within 8,320 cycles. Applied by hand to copies of
+the RTL, a free list that hands out the same cell twice made the ownership
+and order checks fire, and a missing second write-back register made the
+scoreboard fail the back-to-back case.
 
 ==================================== =========================================
 Case                                 What it does

@@ -1,7 +1,9 @@
-// Upstream deframer invariants: cell ownership, queue room, handshakes, reset
+// Upstream deframer invariants: cell ownership, per-port order, queue room,
+// handshakes, reset
 module cw_usd_checker #(
     parameter USR_CELLS = 1024,
-    parameter CELL_W = 10
+    parameter CELL_W = 10,
+    parameter EGQ_W = 40
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -22,6 +24,12 @@ module cw_usd_checker #(
     input logic [      72:0] usd_msg_data,
     input logic              cell_take,
     input logic [CELL_W-1:0] cell_taken,
+    input logic              cell_frame_start,
+    input logic [      11:0] cell_port,
+    input logic              egq_valid,
+    input logic              egq_ready,
+    input logic [EGQ_W-1:0] egq_in_data,
+    input logic [EGQ_W-1:0] egq_out_data,
     input logic              free_push,
     input logic [CELL_W-1:0] free_cell_in,
     input logic              egq_push,
@@ -46,6 +54,38 @@ module cw_usd_checker #(
       if (cell_take) begin
         if (cell_owned[cell_taken]) $error("cell %0d allocated twice", cell_taken);
         cell_owned[cell_taken] = 1'b1;
+      end
+    end
+  end
+
+  // per-port-ID order: each frame is numbered per port ID when it takes its
+  // first cell, and frames must enter and leave the egress queue in that order
+  int unsigned frame_number[USR_CELLS];
+  int unsigned next_number[4096];
+  int unsigned last_queued[4096];
+  int unsigned last_sent[4096];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (next_number[port]) begin
+        next_number[port] = 0;
+        last_queued[port] = 0;
+        last_sent[port] = 0;
+      end
+    end else begin
+      if (cell_take && cell_frame_start) begin
+        next_number[cell_port]++;
+        frame_number[cell_taken] = next_number[cell_port];
+      end
+      if (egq_push && !egq_in_data[EGQ_W-1]) begin
+        if (frame_number[egq_in_data[CELL_W-1:0]] <= last_queued[egq_in_data[EGQ_W-3-:12]])
+          $error("port %0d: frame queued out of order", egq_in_data[EGQ_W-3-:12]);
+        last_queued[egq_in_data[EGQ_W-3-:12]] = frame_number[egq_in_data[CELL_W-1:0]];
+      end
+      if (egq_valid && egq_ready && !egq_out_data[EGQ_W-1]) begin
+        if (frame_number[egq_out_data[CELL_W-1:0]] <= last_sent[egq_out_data[EGQ_W-3-:12]])
+          $error("port %0d: frame sent out of order", egq_out_data[EGQ_W-3-:12]);
+        last_sent[egq_out_data[EGQ_W-3-:12]] = frame_number[egq_out_data[CELL_W-1:0]];
       end
     end
   end
@@ -97,7 +137,8 @@ endmodule
 
 bind cw_usd cw_usd_checker #(
     .USR_CELLS(USR_CELLS),
-    .CELL_W   (CELL_W)
+    .CELL_W   (CELL_W),
+    .EGQ_W    (EGQ_W)
 ) u_usd_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -118,6 +159,12 @@ bind cw_usd cw_usd_checker #(
     .usd_msg_data ({usd_msg_onu, usd_msg_last, usd_msg_data}),
     .cell_take    (cell_take),
     .cell_taken   (cell_taken),
+    .cell_frame_start(cell_frame_start),
+    .cell_port    (cell_port),
+    .egq_valid    (egq_valid),
+    .egq_ready    (egq_ready),
+    .egq_in_data  (egq_in_data),
+    .egq_out_data (egq_out_data),
     .free_push    (free_push),
     .free_cell_in (free_cell_in),
     .egq_push     (egq_push),

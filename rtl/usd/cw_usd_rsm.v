@@ -42,6 +42,8 @@ module cw_usd_rsm #(
     free_mark,
     cell_take,
     cell_taken,
+    cell_frame_start,
+    cell_port,
     cellw_en,
     cellw_bank,
     cellw_addr,
@@ -93,6 +95,8 @@ module cw_usd_rsm #(
   output reg free_pop;
   output wire [CELL_W:0] free_mark;
   output wire cell_take;
+  output wire cell_frame_start;
+  output wire [CW_PORT_W-1:0] cell_port;
   output wire [CELL_W-1:0] cell_taken;
   // cell buffer and link writes
   output reg cellw_en;
@@ -209,9 +213,11 @@ module cw_usd_rsm #(
   wire [CW_ONU_W-1:0] st_onu = fwd_state[PS_ONU_LO+:CW_ONU_W];
   wire st_down = {24'd0, st_onu} < ONU_COUNT && onu_down[st_onu[ONU_AW-1:0]];
 
-  assign free_mark  = mark;
-  assign cell_take  = free_pop || take_mark;
+  assign free_mark = mark;
+  assign cell_take = free_pop || take_mark;
   assign cell_taken = new_cell;
+  assign cell_frame_start = work_state[PS_LEN_LO+:CW_FRAME_LEN_W] == {CW_FRAME_LEN_W{1'b0}};
+  assign cell_port = s2_port;
 
   // counter field update
   function [PS_W-1:0] bump;
