@@ -286,7 +286,8 @@ Case                                 What it does
 back-to-back fragments               The model's two stale-read cases on one
                                      port ID, then its counters
 clean traffic                        30 random bursts, 60% decoder valid, 70%
-                                     fabric ready
+                                     fabric ready, 30% report and message
+                                     ready
 header errors                        One-bit errors in burst, allocation and
                                      encapsulation headers (3 corrected); two-
                                      bit errors in an encapsulation and an

@@ -134,6 +134,7 @@ module tb_usd;
   int drops_seen = 0;
   int valid_percent = 100;
   int ready_percent = 100;
+  int side_ready_percent = 100;
   int progress = 0;
   int beats_seen = 0;
   int init_cycles = 0;
@@ -231,6 +232,8 @@ module tb_usd;
         if (records.size() > 0) bwa_rec_data <= records[0];
       end
       m_us_tready <= $urandom_range(1, 100) <= ready_percent;
+      usd_rpt_ready <= $urandom_range(1, 100) <= side_ready_percent;
+      usd_msg_ready <= $urandom_range(1, 100) <= side_ready_percent;
     end
   end
 
@@ -497,8 +500,10 @@ module tb_usd;
     reset_dut();
     valid_percent = 60;
     ready_percent = 70;
+    side_ready_percent = 30;
     random_bursts(gen, 30, 0);
     drain(300);
+    side_ready_percent = 100;
     sweep_all();
     final_checks("clean traffic with backpressure");
   endtask
