@@ -89,8 +89,10 @@ step's other writes land before the decision reads them. The outcome is that
 a decision always goes before a link in the same round. ``make test-dsq``
 counts both bypasses in its collide test.
 
-Every table word is registered before the logic that computes its new value,
-so no path runs from a RAM output to a RAM input.
+Every table word is registered before the logic that computes its new value.
+The only paths from a RAM output to a RAM input are the read addresses that
+come straight from another table (the head port ID and the head frame's
+first cell).
 
 The ONU ring, the ONU next pointers and the per-ONU class masks are flops. The
 class rings (``ONU_COUNT`` x 4 entries), port ring links and deficits are RAMs.
