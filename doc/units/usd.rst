@@ -186,8 +186,9 @@ slot has been free for 128 cycles it holds the parser for one cycle to make
 one. A full round over 4,096 port IDs therefore takes 32,768 cycles when the
 line is quiet and at most 524,288 cycles (about 11.7 frames) under
 continuous traffic. A visit closes an open frame when its age in frames
-(``dsf_sync`` pulses since its first fragment, modulo 16) is at least
-AGE_LIMIT, or when ``rng_onu_down`` is set for the ONU of its first fragment.
+(``dsf_sync`` pulses since its first fragment, counted modulo 256, far beyond
+the longest round) is at least AGE_LIMIT, or when ``rng_onu_down`` is set for
+the ONU of its first fragment.
 The frame leaves errored and its cells are freed after egress. The port ID
 whose fragment is in the working register is skipped until the next round.
 
@@ -298,7 +299,9 @@ random errors                        40 bursts, each with one of: missing,
                                      uncorrectable codeword, dropped codeword,
                                      one-bit or two-bit header error
 age and ONU-down sweep               An abandoned partial frame closed by ONU
-                                     down, another by age
+                                     down; with AGE_LIMIT 3 another stays open
+                                     after two frames and leaves after the
+                                     third
 buffer full                          Fabric stalled while 30 bursts arrive with
                                      a 1,024-cell buffer; drops counted and
                                      every other frame exact

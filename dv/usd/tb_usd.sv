@@ -665,9 +665,39 @@ module tb_usd;
     rng_onu_down[12] = 1'b0;
     drain(100);
     check(beats_seen > beats_before, "ONU down closed the open frame");
-    b = gen.burst(ids, sizes, 0);
-    send_burst(b);
+
+    // age limit 3: two frames later the partial frame is still open, at the
+    // third it leaves
+    cfg_write(20'h00000, 3);
+    begin
+      usd_item items[$];
+      b = new();
+      b.seq = gen.next_seq;
+      gen.next_seq++;
+      b.onu = 12;
+      items.push_back(make_item(150, 1, 0, 400));
+      b.allocs.push_back(make_alloc(71, items));
+      send_burst(b);
+    end
     drain(300);
+    beats_before = beats_seen;
+    repeat (2) begin
+      @(posedge clk);
+      dsf_sync <= 1'b1;
+      @(posedge clk);
+      dsf_sync <= 1'b0;
+    end
+    repeat (PORT_COUNT * 12) @(posedge clk);
+    check(beats_seen == beats_before, "partial frame closed before its age limit");
+    model.flush();
+    @(posedge clk);
+    dsf_sync <= 1'b1;
+    @(posedge clk);
+    dsf_sync <= 1'b0;
+    repeat (PORT_COUNT * 12) @(posedge clk);
+    drain(100);
+    check(beats_seen > beats_before, "partial frame closed at its age limit");
+    cfg_write(20'h00000, 8);
     sweep_all();
     final_checks("age and ONU-down sweep");
   endtask

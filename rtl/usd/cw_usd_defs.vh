@@ -35,6 +35,7 @@ localparam USD_LOSS_W = 16;
 localparam USD_SKIP_W = 32;
 localparam USD_LANE_CNT_W = 17;
 localparam USD_AGE_W = 4;
+localparam USD_FRAME_NUM_W = 8;
 localparam [USD_AGE_W-1:0] USD_AGE_DEFAULT = 4'd8;
 localparam USD_CNT_W = 32;
 localparam USD_PCNT_W = 16;

@@ -114,7 +114,7 @@ module cw_usd_rsm #(
   // port-ID state, packed
   localparam PS_CNT_LO = 0;
   localparam PS_START_LO = PS_CNT_LO + 4 * USD_PCNT_W;
-  localparam PS_ONU_LO = PS_START_LO + USD_AGE_W;
+  localparam PS_ONU_LO = PS_START_LO + USD_FRAME_NUM_W;
   localparam PS_ALLOC_LO = PS_ONU_LO + CW_ONU_W;
   localparam PS_SNAP_LO = PS_ALLOC_LO + CW_ALLOC_W;
   localparam PS_LEN_LO = PS_SNAP_LO + USD_LOSS_W;
@@ -203,13 +203,15 @@ module cw_usd_rsm #(
   reg read_done;
   reg take_mark;
   reg finish;
-  reg [USD_AGE_W-1:0] age_now;
+  reg [USD_FRAME_NUM_W-1:0] age_now;
   reg [CELL_W:0] mark;
   wire cell_avail = free_valid || mark != CELLS_TOTAL;
   wire [CELL_W-1:0] new_cell = free_valid ? free_cell : mark[CELL_W-1:0];
   wire work_hit = work_active && work_port == s2_port;
-  wire [USD_AGE_W-1:0] st_age = age_now - fwd_state[PS_START_LO+:USD_AGE_W];
-  wire st_aged = age_limit != {USD_AGE_W{1'b0}} && st_age >= age_limit;
+  // frame numbers wrap at 256, far beyond the longest sweep round
+  wire [USD_FRAME_NUM_W-1:0] st_age = age_now - fwd_state[PS_START_LO+:USD_FRAME_NUM_W];
+  wire st_aged = age_limit != {USD_AGE_W{1'b0}} &&
+      st_age >= {{(USD_FRAME_NUM_W - USD_AGE_W) {1'b0}}, age_limit};
   wire [CW_ONU_W-1:0] st_onu = fwd_state[PS_ONU_LO+:CW_ONU_W];
   wire st_down = {24'd0, st_onu} < ONU_COUNT && onu_down[st_onu[ONU_AW-1:0]];
 
@@ -293,7 +295,7 @@ module cw_usd_rsm #(
           st[PS_SNAP_LO+:USD_LOSS_W] = s2_loss;
           st[PS_ALLOC_LO+:CW_ALLOC_W] = s2_alloc;
           st[PS_ONU_LO+:CW_ONU_W] = s2_onu;
-          st[PS_START_LO+:USD_AGE_W] = age_now;
+          st[PS_START_LO+:USD_FRAME_NUM_W] = age_now;
           work_store_n = 1'b1;
         end else if (st[PS_OPEN] && st[PS_LEN_LO+:CW_FRAME_LEN_W] + s2_len > FRAME_MAX) begin
           // too long: close what we have and discard the fragment
@@ -535,7 +537,7 @@ module cw_usd_rsm #(
       sweep_wait <= 8'd0;
       read_pending <= 1'b0;
       ev_hold <= 1'b0;
-      age_now <= {USD_AGE_W{1'b0}};
+      age_now <= {USD_FRAME_NUM_W{1'b0}};
     end else begin
       if (frame_tick) begin
         age_now <= age_now + 1'b1;
