@@ -328,6 +328,10 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +14 ps, ideal clock
+default build (``make synth-unit``)                   +199 ps
+Setup slack, 1,024-cell layout build       >= 0 ps    +38 ps, ideal clock
+(``make synth-unit``)                                 +177 ps
 ========================================== ========== ========================
 
 Known limits
@@ -335,7 +339,9 @@ Known limits
 
 * The upstream AES pipeline is not built; payload is passed unchanged.
 * Discovery responses are dropped here; they reach ranging by no path yet.
-* The unit has not been synthesized for timing at 360 MHz. The parser's next
-  state logic compares and subtracts 17-bit lane counts in one stage and is
-  the first place to look.
+* Timing at 360 MHz is met with little to spare (see the results). The
+  tightest paths run from the parser's burst state through its next-state
+  logic, which compares and subtracts 17-bit lane counts in one stage, and
+  this is where to pipeline first. The synthesis run list has no deframer
+  line yet, so these runs used a one-line list naming ``cw_usd``.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
