@@ -257,6 +257,15 @@ register reads, and the age itself: a sweep visit that finds nothing to close
 is the same as an idle slot, so every modeled visit closes what is open.
 Egress takes a whole frame in one step.
 
+Writing the model fixed four choices that the RTL follows. The loss count
+travels with each event instead of being read by reassembly, so the port-ID
+state is the only table the pipeline reads and writes. Forwarding goes two
+writes deep, because that is the distance between a read at S0 and the write
+at S2. A sweep visit never touches the port ID in the working register, since
+closing a frame under a fragment in flight would strand its remaining lanes.
+A dropped frame hands its cells to egress as a discard entry, so cells are
+freed in one place only.
+
 A second run with one write-back register must fail; it does, on the case
 above (a fragment end, one idle cycle, then a header of the same port ID).
 With no write-back register it fails on back-to-back fragments of one port ID.
