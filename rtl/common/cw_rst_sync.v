@@ -7,7 +7,11 @@ module cw_rst_sync #(
     output wire rst_sync_n
 );
 
+  // The last stage is a flop's output and an asynchronous reset at once,
+  // which is what a reset synchronizer is for.
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) begin

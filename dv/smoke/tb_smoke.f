@@ -1,0 +1,2 @@
+-F ../../rtl/top/olt.f
+tb_smoke.sv
