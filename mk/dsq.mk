@@ -48,6 +48,8 @@ test-dsq:
 	$(call dsq_sim,random_onu256,random,14,-G ONU_COUNT=256)
 	$(call dsq_sim,exhaust_small,exhaust,15,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
 	$(call dsq_sim,random_small,random,16,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
+	$(call dsq_sim,remap_small,remap,26,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
+	$(call dsq_sim,edges_small,edges,27,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
 
 # longer runs and the Verilator build, outside CI
 target-dsq:

@@ -808,19 +808,20 @@ module tb_dsq;
   // order and ONU, then under traffic, where every frame must still leave
   // once and in order with an ONU that its port ID was mapped to.
   task automatic test_remap();
+    int unsigned base = ONU_COUNT / 8;
     dsq_sched_model model = new();
     int unsigned ports[$];
     int unsigned allowed[int][$];
     int unsigned cells_used = 0;
     bit stop = 0;
-    for (int onu = 20; onu < 24; onu++) begin
-      config_onu(onu, 4000 * (onu - 18));
-      model.onu_quantum[onu] = 4000 * (onu - 18);
+    for (int onu = base; onu < base + 4; onu++) begin
+      config_onu(onu, 4000 * (onu - base + 2));
+      model.onu_quantum[onu] = 4000 * (onu - base + 2);
     end
     for (int i = 0; i < 12; i++) begin
       int port = 600 + 11 * i;
-      config_port(port, 20 + i % 3, i % 4, 3000 + 1500 * (i % 5), 1'(i % 2));
-      model.port_onu[port] = 20 + i % 3;
+      config_port(port, base + i % 3, i % 4, 3000 + 1500 * (i % 5), 1'(i % 2));
+      model.port_onu[port] = base + i % 3;
       model.port_class[port] = i % 4;
       model.port_quantum[port] = 3000 + 1500 * (i % 5);
       ports.push_back(port);
@@ -835,7 +836,7 @@ module tb_dsq;
         dsq_frame frame;
         if (i % 10 == 9) begin
           int port = ports[$urandom_range(ports.size()-1)];
-          int onu = $urandom_range(20, 23);
+          int onu = $urandom_range(base, base + 3);
           int class_id = $urandom_range(3);
           int quantum = $urandom_range(0, 20000);
           config_port(port, onu, class_id, quantum, port_crypt[port]);
@@ -862,7 +863,7 @@ module tb_dsq;
         begin
           for (int i = 0; i < 10; i++) begin
             int port = ports[$urandom_range(ports.size()-1)];
-            int onu = $urandom_range(20, 23);
+            int onu = $urandom_range(base, base + 3);
             int class_id = $urandom_range(3);
             cfg.write(TAB_PORT_MAP + 20'(4 * port), 32'((class_id << 8) | onu));
             port_onu[port] = onu;
@@ -878,8 +879,8 @@ module tb_dsq;
 
     // traffic: remap under load
     foreach (ports[i]) begin
-      config_port(ports[i], 20 + i % 4, i % 4, 9600, port_crypt[ports[i]]);
-      allowed[ports[i]].push_back(20 + i % 4);
+      config_port(ports[i], base + i % 4, i % 4, 9600, port_crypt[ports[i]]);
+      allowed[ports[i]].push_back(base + i % 4);
     end
     source.idle_pct = 10;
     sink.ready_pct  = 60;
@@ -898,7 +899,7 @@ module tb_dsq;
       begin
         while (!stop) begin
           int port = ports[$urandom_range(ports.size()-1)];
-          int onu = $urandom_range(20, 23);
+          int onu = $urandom_range(base, base + 3);
           allowed[port].push_back(onu);
           config_port(port, onu, $urandom_range(3), $urandom_range(0, 20000), port_crypt[port]);
           config_onu(onu, $urandom_range(0, 30000));
@@ -920,29 +921,31 @@ module tb_dsq;
   // Exact threshold edges, and quanta of 0, 1 and the largest value, which
   // the model must still order exactly.
   task automatic test_edges();
+    int unsigned base = ONU_COUNT / 4;
     dsq_sched_model model = new();
     int unsigned edge_ports[$] = '{30, 31, 32, 33, 34};
     int unsigned limits[$] = '{1000, 1001, 1, 20'hfffff, 20'hfffff};
     int unsigned quantum_ports[$] = '{35, 36, 37, 38};
-    config_onu(40, 0);
-    config_onu(41, 20'hfffff);
-    config_onu(42, 1);
-    config_onu(43, 9600);
-    model.onu_quantum[40] = 0;
-    model.onu_quantum[41] = 20'hfffff;
-    model.onu_quantum[42] = 1;
-    model.onu_quantum[43] = 9600;
+    int unsigned cells_used = 0;
+    config_onu(base, 0);
+    config_onu(base + 1, 20'hfffff);
+    config_onu(base + 2, 1);
+    config_onu(base + 3, 9600);
+    model.onu_quantum[base]   = 0;
+    model.onu_quantum[base+1] = 20'hfffff;
+    model.onu_quantum[base+2] = 1;
+    model.onu_quantum[base+3] = 9600;
     foreach (edge_ports[i]) begin
-      config_port(edge_ports[i], 43, 0, 9600, 1'b0);
-      model.port_onu[edge_ports[i]] = 43;
+      config_port(edge_ports[i], base + 3, 0, 9600, 1'b0);
+      model.port_onu[edge_ports[i]] = base + 3;
       model.port_class[edge_ports[i]] = 0;
       model.port_quantum[edge_ports[i]] = 9600;
       cfg.set_limit(edge_ports[i], i != 4, limits[i]);
     end
-    config_port(35, 40, 0, 0, 1'b0);
-    config_port(36, 40, 0, 20'hfffff, 1'b1);
-    config_port(37, 41, 2, 20'hfffff, 1'b0);
-    config_port(38, 42, 3, 1, 1'b1);
+    config_port(35, base, 0, 0, 1'b0);
+    config_port(36, base, 0, 20'hfffff, 1'b1);
+    config_port(37, base + 1, 2, 20'hfffff, 1'b0);
+    config_port(38, base + 2, 3, 1, 1'b1);
     foreach (quantum_ports[i]) begin
       model.port_onu[quantum_ports[i]] = port_onu[quantum_ports[i]];
       model.port_class[quantum_ports[i]] = port_class[quantum_ports[i]];
@@ -969,13 +972,18 @@ module tb_dsq;
       foreach (rows[i]) begin
         dsq_frame frame = fixed_frame(rows[i][0], rows[i][1]);
         frame.fate = rows[i][2] ? FATE_ACCEPT : FATE_DROP;
-        if (rows[i][2]) model.enqueue(frame.serial, frame.port, frame.length);
+        if (rows[i][2]) begin
+          model.enqueue(frame.serial, frame.port, frame.length);
+          cells_used += frame.cells();
+        end
         send(frame);
         gap(12);
       end
     end
     for (int i = 0; i < 80; i++) begin
       dsq_frame frame = new_frame(quantum_ports, 0, 50);
+      if (cells_used + frame.cells() + RESERVE_CELLS + 8 > DSQ_CELLS) break;
+      cells_used += frame.cells();
       frame.fate = FATE_ACCEPT;
       model.enqueue(frame.serial, frame.port, frame.length);
       send(frame);
