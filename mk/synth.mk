@@ -1,0 +1,82 @@
+# Unit synthesis and timing at the slow corner, outside make test and CI
+
+include tools/synth.mk
+
+SYN_BUILD := $(BUILD)/syn
+SYN_UNITS := $(CW_ROOT)/syn/units.txt
+SYN_SDC := $(CW_ROOT)/syn/constraints.sdc
+SYN_THREADS ?= 2
+
+# balanced spends spare time on area; speed shows how much time the logic
+# could leave (SYN_GOAL=speed SYN_BUILD=build/syn/speed)
+SYN_GOAL ?= balanced
+
+# where the file lists are read, so that a run can take an exported commit
+SYN_SRC ?= $(CW_ROOT)
+
+# ASAP7 slow corner, RVT cells as the platform configures them by default
+SYN_PLATFORM = $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR = $(SYN_PLATFORM)/lib/NLDM
+SYN_LIBS = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_LEFS = $(SYN_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+	$(SYN_PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+# the platform's own list of cells that layout must not use
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# RAM wrappers stay boxes; the SDC times their pins
+SYN_BLACKBOXES := cw_ram_sp cw_ram_1r1w
+
+SYN_RUNS := $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk 'NF {print $$1}')
+syn_field = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" {print $$$(2)}')
+syn_params = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" {for (i = 5; i <= NF; i++) print $$i}')
+syn_runs_of = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" || $$2 == "$(1)" {print $$1}')
+
+.PHONY: synth-unit synth-units synth-check-platform synth-force
+
+synth-check-platform:
+	@mkdir -p $(SYN_BUILD)
+	@$(SYNTH_VERSION) > $(SYN_BUILD)/version.txt 2>&1 || { echo "synthesis tool not found"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for file in $(SYN_LIBS) $(SYN_LEFS); do test -f $$file || { echo "missing: $$file"; exit 1; }; done
+
+# one run by name, or every run of a unit (UNIT=dec runs dec_p8 and dec_p2)
+synth-unit: synth-check-platform
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<run or unit>"; exit 1; }
+	@test -n "$(call syn_runs_of,$(UNIT))" || { echo "no synthesis run named $(UNIT) in syn/units.txt"; exit 1; }
+	@$(MAKE) --no-print-directory $(addprefix $(SYN_BUILD)/,$(addsuffix /summary.txt,$(call syn_runs_of,$(UNIT))))
+	@$(MAKE) --no-print-directory SYN_TABLE_RUNS="$(call syn_runs_of,$(UNIT))" synth-table
+
+synth-units: synth-check-platform
+	@$(MAKE) --no-print-directory $(addprefix $(SYN_BUILD)/,$(addsuffix /summary.txt,$(SYN_RUNS)))
+	@$(MAKE) --no-print-directory SYN_TABLE_RUNS="$(SYN_RUNS)" synth-table
+
+# every run is redone when asked for, because other units' RTL moves under it
+$(SYN_BUILD)/%/summary.txt: synth-force
+	@rm -rf $(SYN_BUILD)/$*
+	@mkdir -p $(SYN_BUILD)/$*
+	@echo "synthesis: $* ($(call syn_field,$*,3) $(call syn_params,$*))"
+	@$(call SYNTH_RUN,$(call syn_field,$*,3),$(SYN_SRC)/$(call syn_field,$*,4),$(SYN_BUILD)/$*,$(call syn_params,$*)) \
+		> $(SYN_BUILD)/$*/synth.log 2>&1 || { tail -20 $(SYN_BUILD)/$*/synth.log; exit 1; }
+	@test -s $@ || { echo "synthesis of $* wrote no summary"; exit 1; }
+
+synth-force:
+
+# results as one line a run: cells, registers, slack by the layout estimate,
+# slack with ideal clock and wires by fan-out, worst RAM pin slack, then the
+# three tightest paths as slack, start, end and logic depth
+.PHONY: synth-table
+synth-table:
+	@rm -f $(SYN_BUILD)/table.txt
+	@for run in $(SYN_TABLE_RUNS); do \
+		file=$(SYN_BUILD)/$$run/summary.txt; \
+		test -s $$file || { echo "no results for $$run"; exit 1; }; \
+		awk -v run=$$run '$$1 == "path" {paths = paths sprintf("\n    %6s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5); next} \
+			{value[$$1] = $$2} \
+			END {printf "%-10s cells %7s  registers %6s  slack %5s ps (ideal clock %5s)  RAM pins %s%s\n", run, value["cells"], value["registers"], value["slack_estimate"], value["slack_ideal"], ("ram_slack" in value) ? value["ram_slack"] " ps" : "none", paths}' $$file >> $(SYN_BUILD)/table.txt || exit 1; \
+	done
+	@cat $(SYN_BUILD)/table.txt
