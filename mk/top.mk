@@ -3,7 +3,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
-TOP_TESTS := smoke traffic backpressure delimiter missing minburst uncorrectable reset
+TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 

@@ -99,6 +99,7 @@ class cw_env;
     foreach (setup.allocs[i]) onu.add_alloc(setup.allocs[i], setup.us_ports[i]);
     foreach (setup.ds_ports[i]) onu.own_port(setup.ds_ports[i]);
     onu.rx = rx;
+    onu.verbose = $test$plusargs("VERBOSE");
     onu.scoreboard = scoreboard;
     onu.dump = dump;
     if (onus.size() == 0) begin
@@ -333,6 +334,13 @@ class cw_env;
     check(apb.errors == 0, "APB accesses over 16 cycles");
     check(ds_monitor.errors == 0 && us_monitor.errors == 0, "fabric protocol errors");
     foreach (onus[i]) begin
+      foreach (onus[i].faults[f])
+      check(onus[i].faults[f].applied, $sformatf(
+            "%s: fault for burst %0d of granted frame %0d never applied",
+            onus[i].name,
+            onus[i].faults[f].burst_index,
+            onus[i].faults[f].frame
+            ));
       check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
       check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
       check(onus[i].parser.messages == 0, $sformatf(

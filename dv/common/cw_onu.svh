@@ -42,11 +42,13 @@ class cw_burst_fault;
   int delimiter_errors;
   int corrupt_codeword = -1;
   bit expect_loss;
+  bit applied;
   real corrupt_ber = 0.2;
 endclass
 
 class cw_alloc_queue;
   bit [11:0] alloc;
+  bit no_traffic;
   bit [11:0] ports[$];
   cw_eth_frame frames[$];
   int head_offset;
@@ -79,6 +81,10 @@ class cw_onu;
   bit port_owned[int];
   longint unsigned map_frames;
   int unsigned bursts_sent;
+  bit granted;
+  int shortest_burst;
+  bit verbose;
+  longint unsigned first_frame;
   int unsigned errors;
   int burst_in_frame;
   longint unsigned last_frame;
@@ -110,6 +116,7 @@ class cw_onu;
 
   function void reset();
     parser.reset();
+    granted = 0;
     foreach (allocs[a]) begin
       allocs[a].frames.delete();
       allocs[a].head_offset = 0;
@@ -142,6 +149,19 @@ class cw_onu;
     cw_map_entry group[$];
     int index = 0;
     map_frames++;
+    if (verbose && map_frames < 8) begin
+      $display("%s: map %0d with %0d structures", name, frame, map.size());
+      foreach (map[i])
+      $display(
+          "  alloc %0d burst %0d msg %0d quiet %0d start %0d size %0d",
+          map[i].alloc,
+          map[i].burst,
+          map[i].msg,
+          map[i].quiet,
+          map[i].start,
+          map[i].size
+      );
+    end
     for (int i = 0; i <= map.size(); i++) begin
       if (i == map.size() || map[i].burst || map[i].quiet) begin
         if (group.size() != 0 && allocs.exists(group[0].alloc)) begin
@@ -175,9 +195,17 @@ class cw_onu;
     end
   endfunction
 
+  // Fault frames count from the first frame in which this ONU was granted
   function cw_burst_fault find_fault(longint unsigned frame, int index);
+    if (!granted) begin
+      granted = 1;
+      first_frame = frame;
+    end
     foreach (faults[i])
-    if (faults[i].frame == frame && faults[i].burst_index == index) return faults[i];
+    if (faults[i].frame == frame - first_frame && faults[i].burst_index == index) begin
+      faults[i].applied = 1;
+      return faults[i];
+    end
     return null;
   endfunction
 
@@ -323,5 +351,6 @@ class cw_onu;
     burst.info_bytes  = info.size();
     if (rx != null) rx.place(this, burst, fault, cycle);
     bursts_sent++;
+    if (shortest_burst == 0 || length < shortest_burst) shortest_burst = length;
   endfunction
 endclass

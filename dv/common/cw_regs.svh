@@ -24,6 +24,17 @@ class cw_regs;
     apb.write(address(unit, offset), value, slverr);
   endtask
 
+  // Shadow-bank words read back as written until the commit
+  task write_checked(cw_env env, bit [3:0] unit, bit [19:0] offset, bit [31:0] value, string what);
+    bit slverr;
+    bit [31:0] back;
+    write(unit, offset, value, slverr);
+    env.check(!slverr, $sformatf("%s write refused", what));
+    read(unit, offset, back, slverr);
+    env.check(!slverr && back == value, $sformatf(
+              "%s reads 0x%08h, written 0x%08h", what, back, value));
+  endtask
+
   // A table whose registers are not yet specified cannot be programmed, and
   // the test that needs it fails.
   function void unspecified(cw_env env, string what);

@@ -130,8 +130,7 @@ module tb_usd;
   word_t words[$];
   logic [55:0] records[$];
   usd_ref model;
-  bit allow_drops = 1'b0;
-  int drops_seen = 0;
+  usd_scoreboard scoreboard = new();
   int valid_percent = 100;
   int ready_percent = 100;
   int side_ready_percent = 100;
@@ -242,28 +241,6 @@ module tb_usd;
   int rx_port = -1;
   bit rx_errored;
 
-  task automatic deliver(int port, bit is_errored, byte data[$]);
-    usd_frame frame;
-    if (model.pending(port) == 0) begin
-      check(0, $sformatf("unexpected frame on port %0d, %0d bytes", port, data.size()));
-      return;
-    end
-    frame = model.peek(port);
-    if (allow_drops && !is_errored) begin
-      while (model.pending(port) > 1 && (frame.errored || frame.data != data)) begin
-        void'(model.pop(port));
-        drops_seen++;
-        frame = model.peek(port);
-      end
-    end
-    void'(model.pop(port));
-    check(frame.errored == is_errored, $sformatf(
-          "port %0d: errored %0d, expected %0d", port, is_errored, frame.errored));
-    if (!is_errored && !frame.errored)
-      check(frame.data == data, $sformatf(
-            "port %0d: %0d bytes differ from the %0d expected", port, data.size(),
-            frame.data.size()));
-  endtask
 
   always @(posedge clk) begin
     if (rst_n && m_us_tvalid && m_us_tready) begin
@@ -276,7 +253,7 @@ module tb_usd;
       rx_errored = m_us_tuser[12];
       for (int i = 0; i < 32; i++) if (m_us_tkeep[i]) rx_data.push_back(m_us_tdata[8*i+:8]);
       if (m_us_tlast) begin
-        deliver(rx_port, rx_errored, rx_data);
+        scoreboard.frame(rx_port, rx_errored, rx_data);
         rx_data.delete();
         rx_port = -1;
       end
@@ -286,34 +263,13 @@ module tb_usd;
   // reports, burst-header events and messages
   byte msg_data[$];
   always @(posedge clk) begin
-    if (rst_n && usd_rpt_valid && usd_rpt_ready) begin
-      if (model.reports.size() == 0) check(0, "unexpected report");
-      else begin
-        check(usd_rpt_alloc == model.report_allocs[0] && usd_rpt_words == model.reports[0],
-              $sformatf("report %0d:%h, expected %0d:%h", usd_rpt_alloc, usd_rpt_words,
-                        model.report_allocs[0], model.reports[0]));
-        void'(model.reports.pop_front());
-        void'(model.report_allocs.pop_front());
-      end
-    end
-    if (rst_n && usd_bh_valid) begin
-      if (model.bh_events.size() == 0) check(0, "unexpected burst-header event");
-      else begin
-        check({usd_bh_onu, usd_bh_ack, usd_bh_ack_valid, usd_bh_pending, 6'd0} ==
-                  model.bh_events[0], "burst-header event differs");
-        void'(model.bh_events.pop_front());
-      end
-    end
+    if (rst_n && usd_rpt_valid && usd_rpt_ready) scoreboard.report(usd_rpt_alloc, usd_rpt_words);
+    if (rst_n && usd_bh_valid)
+      scoreboard.header({usd_bh_onu, usd_bh_ack, usd_bh_ack_valid, usd_bh_pending, 6'd0});
     if (rst_n && usd_msg_valid && usd_msg_ready) begin
       for (int i = 0; i < 8; i++) msg_data.push_back(usd_msg_data[8*i+:8]);
       if (usd_msg_last) begin
-        if (model.messages.size() == 0) check(0, "unexpected message");
-        else begin
-          check(msg_data == model.messages[0] && usd_msg_onu == model.message_onus[0],
-                "message differs");
-          void'(model.messages.pop_front());
-          void'(model.message_onus.pop_front());
-        end
+        scoreboard.message(msg_data, usd_msg_onu);
         msg_data.delete();
       end
     end
@@ -357,6 +313,7 @@ module tb_usd;
     msg_data.delete();
     rx_port = -1;
     model = new();
+    scoreboard.model = model;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     init_cycles = 0;
@@ -404,31 +361,23 @@ module tb_usd;
   task automatic final_checks(input string name);
     logic [31:0] value;
     int dropped_total = 0;
-    foreach (model.ports_seen[port]) begin
-      if (!allow_drops)
-        check(model.pending(port) == 0, $sformatf(
-              "%s: port %0d still expects %0d frames", name, port, model.pending(port)));
-    end
-    check(model.reports.size() == 0, $sformatf("%s: %0d reports missing", name,
-                                                model.reports.size()));
-    check(model.bh_events.size() == 0, $sformatf("%s: burst-header events missing", name));
-    check(model.messages.size() == 0, $sformatf("%s: messages missing", name));
+    scoreboard.finish(name);
     foreach (model.ports_seen[port]) begin
       cfg_read(20'h10000 + port * 16 + 0, value);
-      if (!allow_drops)
+      if (!scoreboard.allow_drops)
         check(value == model.count_ok[port], $sformatf(
               "%s: port %0d good frames %0d, expected %0d", name, port, value,
               model.count_ok[port]));
       cfg_read(20'h10000 + port * 16 + 4, value);
-      if (!allow_drops)
+      if (!scoreboard.allow_drops)
         check(value == model.count_errored[port], $sformatf(
               "%s: port %0d errored frames %0d, expected %0d", name, port, value,
               model.count_errored[port]));
       cfg_read(20'h10000 + port * 16 + 8, value);
       dropped_total += value;
-      if (!allow_drops) check(value == 0, $sformatf("%s: port %0d dropped %0d", name, port, value));
+      if (!scoreboard.allow_drops) check(value == 0, $sformatf("%s: port %0d dropped %0d", name, port, value));
       cfg_read(20'h10000 + port * 16 + 12, value);
-      if (!allow_drops)
+      if (!scoreboard.allow_drops)
         check(value == model.count_discarded[port], $sformatf(
               "%s: port %0d discarded %0d, expected %0d", name, port, value,
               model.count_discarded[port]));
@@ -442,12 +391,12 @@ module tb_usd;
             "%s: allocation %0d skipped %0d bytes, expected %0d", name, id, value,
             model.skipped[id]));
     end
-    if (allow_drops) begin
+    if (scoreboard.allow_drops) begin
       int left = 0;
       foreach (model.ports_seen[port]) left += model.pending(port);
       check(dropped_total > 0, $sformatf("%s: no frame was dropped", name));
-      check(dropped_total == drops_seen + left, $sformatf(
-            "%s: %0d drops counted, %0d frames missing", name, dropped_total, drops_seen + left));
+      check(dropped_total == scoreboard.drops_seen + left, $sformatf(
+            "%s: %0d drops counted, %0d frames missing", name, dropped_total, scoreboard.drops_seen + left));
     end
     cfg_read(20'h00004, value);
     check(value == USR_CELLS, $sformatf("%s: %0d cells free after drain", name, value));
@@ -631,8 +580,8 @@ module tb_usd;
   task automatic test_buffer_full();
     usd_gen gen = new(11, 900);
     reset_dut();
-    allow_drops = 1'b1;
-    drops_seen = 0;
+    scoreboard.allow_drops = 1'b1;
+    scoreboard.drops_seen = 0;
     ready_percent = 0;
     gen.max_frame = 3000;
     random_bursts(gen, 30, 0);
@@ -641,7 +590,7 @@ module tb_usd;
     drain(300);
     sweep_all();
     final_checks("buffer full");
-    allow_drops = 1'b0;
+    scoreboard.allow_drops = 1'b0;
   endtask
 
   // an abandoned partial frame is closed by the age sweep, another by ONU down
@@ -834,6 +783,7 @@ module tb_usd;
     rx_data.delete();
     rx_port = -1;
     model = new();
+    scoreboard.model = model;
     gen = new(14, 1800);
     random_bursts(gen, 6, 0);
     rst_n <= 1'b1;
@@ -863,6 +813,8 @@ module tb_usd;
     test_unmatched();
     test_reset();
     $display("initialization: %0d cycles", init_cycles);
+    passed += scoreboard.passed;
+    failed += scoreboard.failed;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "usd testbench failed");
     $finish;
@@ -871,7 +823,8 @@ module tb_usd;
   // overall watchdog
   initial begin
     repeat (6000000) @(posedge clk);
-    $display("%0d passed, %0d failed", passed, failed + 1);
+    $display("%0d passed, %0d failed", passed + scoreboard.passed,
+             failed + scoreboard.failed + 1);
     $fatal(1, "watchdog: test did not finish");
   end
 

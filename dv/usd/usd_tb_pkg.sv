@@ -443,4 +443,89 @@ package usd_tb_pkg;
     endfunction
   endclass
 
+  // compares what the deframer sends with the model, in order
+  class usd_scoreboard;
+    usd_ref model;
+    bit allow_drops;
+    int drops_seen;
+    int passed;
+    int failed;
+
+    function void check(bit condition, string what);
+      if (condition) passed++;
+      else begin
+        failed++;
+        $error("%s", what);
+      end
+    endfunction
+
+    // a whole fabric frame; with drops allowed, good frames missing ahead
+    // of it are taken as dropped
+    function void frame(int port, bit is_errored, byte data[$]);
+      usd_frame expected;
+      if (model.pending(port) == 0) begin
+        check(0, $sformatf("unexpected frame on port %0d, %0d bytes", port, data.size()));
+        return;
+      end
+      expected = model.peek(port);
+      if (allow_drops && !is_errored) begin
+        while (model.pending(port) > 1 && (expected.errored || expected.data != data)) begin
+          void'(model.pop(port));
+          drops_seen++;
+          expected = model.peek(port);
+        end
+      end
+      void'(model.pop(port));
+      check(expected.errored == is_errored, $sformatf(
+            "port %0d: errored %0d, expected %0d", port, is_errored, expected.errored));
+      if (!is_errored && !expected.errored)
+        check(expected.data == data, $sformatf(
+              "port %0d: %0d bytes differ from the %0d expected", port, data.size(),
+              expected.data.size()));
+    endfunction
+
+    function void report(int alloc_id, int words);
+      if (model.reports.size() == 0) begin
+        check(0, "unexpected report");
+        return;
+      end
+      check(alloc_id == model.report_allocs[0] && words == model.reports[0], $sformatf(
+            "report %0d:%h, expected %0d:%h", alloc_id, words, model.report_allocs[0],
+            model.reports[0]));
+      void'(model.reports.pop_front());
+      void'(model.report_allocs.pop_front());
+    endfunction
+
+    function void header(logic [23:0] fields);
+      if (model.bh_events.size() == 0) begin
+        check(0, "unexpected burst-header event");
+        return;
+      end
+      check(fields == model.bh_events[0], "burst-header event differs");
+      void'(model.bh_events.pop_front());
+    endfunction
+
+    function void message(byte data[$], int onu);
+      if (model.messages.size() == 0) begin
+        check(0, "unexpected message");
+        return;
+      end
+      check(data == model.messages[0] && onu == model.message_onus[0], "message differs");
+      void'(model.messages.pop_front());
+      void'(model.message_onus.pop_front());
+    endfunction
+
+    // everything the model expects has arrived
+    function void finish(string name);
+      foreach (model.ports_seen[port])
+        if (!allow_drops)
+          check(model.pending(port) == 0, $sformatf(
+                "%s: port %0d still expects %0d frames", name, port, model.pending(port)));
+      check(model.reports.size() == 0, $sformatf("%s: %0d reports missing", name,
+                                                  model.reports.size()));
+      check(model.bh_events.size() == 0, $sformatf("%s: burst-header events missing", name));
+      check(model.messages.size() == 0, $sformatf("%s: messages missing", name));
+    endfunction
+  endclass
+
 endpackage

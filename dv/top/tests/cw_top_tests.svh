@@ -6,6 +6,7 @@ typedef class cw_backpressure_test;
 typedef class cw_delimiter_test;
 typedef class cw_missing_test;
 typedef class cw_minburst_test;
+typedef class cw_guard_test;
 typedef class cw_uncorrectable_test;
 typedef class cw_reset_test;
 typedef class cw_ds_random_target;
@@ -53,6 +54,10 @@ class cw_top_test;
       end
       "minburst": begin
         cw_minburst_test t = new(test_env, test_name);
+        return t;
+      end
+      "guard": begin
+        cw_guard_test t = new(test_env, test_name);
         return t;
       end
       "uncorrectable": begin
@@ -118,6 +123,7 @@ class cw_top_test;
     foreach (env.onus[o])
     foreach (env.onus[o].allocs[a]) begin
       cw_alloc_queue queue = env.onus[o].allocs[a];
+      if (queue.no_traffic) continue;
       for (int i = 0; i < count; i++) begin
         cw_eth_frame frame = new;
         frame.id = 100000 * (o + 1) + 1000 * a + i;
@@ -294,8 +300,12 @@ class cw_missing_test extends cw_top_test;
   endfunction
 endclass
 
-// A 25 Gb/s ONU whose grant is one codeword of the minimum size with pad bytes
+// A 25 Gb/s ONU whose grant is one codeword of the minimum size with pad
+// bytes. Its guard is long enough for the aligner's margin and allowance.
 class cw_minburst_test extends cw_top_test;
+  int guard_units = 64;
+  cw_onu second_onu;
+
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
   endfunction
@@ -306,12 +316,34 @@ class cw_minburst_test extends cw_top_test;
     super.setup();
     onu.onu_id = 9;
     onu.rate = CW_RATE_25G;
+    onu.guard_units = guard_units;
     onu.allocs = '{12'h050};
     onu.us_ports = '{12'h350};
-    void'(env.add_onu(onu));
+    second_onu = env.add_onu(onu);
+    second_onu.allocs[12'h050].no_traffic = 1;
     grant.alloc = 12'h050;
-    grant.size  = 0;
+    grant.onu_id = onu.onu_id;
+    grant.size = 0;
     env.grants.push_back(grant);
+  endfunction
+
+  // 8 + 8 information bytes and 336 parity bytes, rounded up to 5-byte units
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(second_onu.bursts_sent > 0 && second_onu.shortest_burst == 355, $sformatf(
+              "%0d minimum bursts sent, shortest %0d bytes",
+              second_onu.bursts_sent,
+              second_onu.shortest_burst
+              ));
+  endfunction
+endclass
+
+// The same two ONUs with a 32-unit guard, which is shorter than the
+// aligner's margin, allowance and delimiter together
+class cw_guard_test extends cw_minburst_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    guard_units = 32;
   endfunction
 endclass
 
