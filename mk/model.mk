@@ -6,7 +6,7 @@ MODEL_BUILD := $(BUILD)/model
 
 MODEL_TARGETS += model-reassembly model-reassembly-bypass
 
-.PHONY: model model-reassembly model-reassembly-bypass model-tool
+.PHONY: model model-reassembly model-reassembly-bypass model-reassembly-wide model-tool
 
 model:
 	$(MAKE) --no-print-directory $(MODEL_TARGETS)
@@ -34,3 +34,14 @@ model-reassembly-bypass: model-tool
 	! $(MODEL_BUILD)/reassembly_bypass1 > $(MODEL_BUILD)/reassembly_bypass1.log 2>&1
 	grep -q 'invariant "cell ownership" failed' $(MODEL_BUILD)/reassembly_bypass1.log
 	@echo "stale read found with one write-back register, as expected"
+
+# three cells and no liveness property, about four minutes; not part of make model
+model-reassembly-wide: model-tool
+	mkdir -p $(MODEL_BUILD)
+	sed -e 's/^  CELLS: 2;/  CELLS: 3;/' -e '/^liveness "drains"/,$$d' model/reassembly.m > $(MODEL_BUILD)/reassembly_wide.m
+	grep -q '^  CELLS: 3;' $(MODEL_BUILD)/reassembly_wide.m
+	$(RUMUR) --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/reassembly_wide.c $(MODEL_BUILD)/reassembly_wide.m
+	$(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/reassembly_wide $(MODEL_BUILD)/reassembly_wide.c -lpthread
+	$(MODEL_BUILD)/reassembly_wide > $(MODEL_BUILD)/reassembly_wide.log 2>&1; status=$$?; \
+	  grep -A4 '^Status' $(MODEL_BUILD)/reassembly_wide.log; \
+	  test $$status -eq 0 && grep -q 'No error found' $(MODEL_BUILD)/reassembly_wide.log

@@ -251,7 +251,9 @@ The model runs at 2 port IDs, 2 cells, 2 frames per port ID of at most 2
 fragments, one cell per fragment and at most one loss per port ID. It found no
 error in 3,488,260 states (140 s on 8 threads, liveness included). Runs with 3
 cells or two cells per fragment did not finish in five minutes and were cut
-down to this size. The model leaves out the parser and its loss-count RAM
+down to this size. ``make model-reassembly-wide``, outside ``make model``,
+checks 3 cells without the liveness property: no error in 7,093,759 states
+(226 s on 8 threads). The model leaves out the parser and its loss-count RAM
 (events carry the loss value), byte lengths and the 9,600-byte limit, counters,
 register reads, and the age itself: a sweep visit that finds nothing to close
 is the same as an idle slot, so every modeled visit closes what is open.
