@@ -73,6 +73,7 @@ class cw_ds_parser;
   endfunction
 
   function void reset();
+    frames_seen = 0;
     hunted_bytes = 0;
     locked = 0;
     sync_window = '0;

@@ -8,6 +8,7 @@ class cw_eth_frame;
   int unsigned id;
   bit errored;
   bit at_risk;
+  bit doomed;
   longint unsigned sent_cycle;
   longint unsigned due_cycle;
   u8 data[];

@@ -7,6 +7,8 @@ typedef class cw_scoreboard;
 class cw_fragment_place;
   cw_eth_frame frame;
   int alloc_index;
+  int first_byte;
+  int end_byte;
 endclass
 
 class cw_line_burst;
@@ -179,7 +181,9 @@ class cw_onu;
   endfunction
 
   // Frames with a fragment in an allocation that a lost codeword touches
-  function void mark_risk(cw_line_burst burst, bit bad[]);
+  // A fragment inside a codeword that is sure to fail dooms its frame: it
+  // must arrive errored or not at all.
+  function void mark_risk(cw_line_burst burst, bit bad[], bit forced[]);
     bit all = burst.missing || burst.late || burst.lost || bad[0];
     foreach (burst.places[p]) begin
       int g = burst.places[p].alloc_index;
@@ -192,6 +196,13 @@ class cw_onu;
         if (bad[c] && cw_first < last && first < cw_last) hit = 1;
       end
       if (hit) burst.places[p].frame.at_risk = 1;
+      foreach (forced[c]) begin
+        int cw_first = c * CW_INFO_BYTES;
+        int cw_last = cw_first + burst.cw_info[c];
+        if (forced[c] && cw_first < burst.places[p].end_byte
+            && burst.places[p].first_byte < cw_last)
+          burst.places[p].frame.doomed = 1;
+      end
     end
   endfunction
 
@@ -226,6 +237,8 @@ class cw_onu;
       room -= 8 + cw_util::round_up8(take);
       place.frame = frame;
       place.alloc_index = alloc_index;
+      place.end_byte = info.size();
+      place.first_byte = place.end_byte - 8 - cw_util::round_up8(take);
       places.push_back(place);
       queue.head_offset += take;
       if (last) begin

@@ -169,6 +169,7 @@ class cw_rx_model;
                       longint unsigned cycle);
     int bpu = bits_per_unit(burst.rate);
     bit bad[] = new[burst.cw_info.size()];
+    bit doomed[] = new[burst.cw_info.size()];
     longint first_ps, end_ps;
     int fec_first = burst.bits - 8 * burst.length;
     longint unsigned arrival = unit_millicycle(burst.frame, burst.start) / 1000;
@@ -211,9 +212,10 @@ class cw_rx_model;
 
       // well inside what the decoder corrects: 1 percent of a codeword
       bad[c] = forced || flips * 100 > (last - first) * 2;
+      doomed[c] = forced;
       if (bad[c]) burst.uncorrectable = 1;
     end
-    onu.mark_risk(burst, bad);
+    onu.mark_risk(burst, bad, doomed);
     burst_arrival.push_back(arrival);
     burst_record.push_back(burst);
     burst_found.push_back(!burst.missing && !burst.late && !burst.lost);

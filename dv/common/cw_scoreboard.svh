@@ -32,6 +32,7 @@ class cw_scoreboard;
   int unsigned us_errored;
   int unsigned us_lost;
   int unsigned us_in_flight;
+  int unsigned us_doomed_errored;
 
   function void check(bit condition, string text);
     if (condition) passed++;
@@ -160,6 +161,7 @@ class cw_scoreboard;
     if (frame.errored) begin
       head = us_expected[frame.port].pop_front();
       us_errored++;
+      if (head.doomed) us_doomed_errored++;
       check(head.at_risk, $sformatf(
             "upstream port %0d: errored flag on %s, which lost nothing", frame.port, head.describe()
             ));
@@ -174,6 +176,10 @@ class cw_scoreboard;
     end
     head = us_expected[frame.port].pop_front();
     us_delivered++;
+    check(!head.doomed, $sformatf(
+          "upstream %s left without the errored flag, though part of it sat in an uncorrectable codeword",
+          head.describe()
+          ));
     check(head.same(frame), $sformatf(
           "upstream port %0d: got length %0d, expected %s",
           frame.port,

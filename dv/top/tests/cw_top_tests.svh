@@ -347,21 +347,37 @@ class cw_guard_test extends cw_minburst_test;
   endfunction
 endclass
 
-// Uncorrectable codewords inside frames that are fragmented across grants
+// Uncorrectable codewords inside frames that are fragmented across grants.
+// The first burst of a frame carries allocation 64 (8,000 bytes) and then
+// allocation 65, whose frames span several grants.
 class cw_uncorrectable_test extends cw_top_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
-    us_frames = 16;
+    us_frames = 8;
+    us_max_length = 9600;
+  endfunction
+
+  // Allocation 65 gets 3,200 bytes per burst, from codeword 4 to the end
+  virtual function void setup();
+    super.setup();
+    env.grants[1].size = 400;
   endfunction
 
   virtual function void add_faults();
+    int codeword[3] = '{1, 5, 6};
     for (int frame = 2; frame < 5; frame++) begin
       cw_burst_fault fault = new;
       fault.frame = frame;
       fault.burst_index = 0;
-      fault.corrupt_codeword = frame - 1;
+      fault.corrupt_codeword = codeword[frame-2];
       env.onus[0].faults.push_back(fault);
     end
+  endfunction
+
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(env.scoreboard.us_doomed_errored > 0,
+              "no frame in an uncorrectable codeword came out with the errored flag");
   endfunction
 endclass
 
