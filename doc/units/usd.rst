@@ -299,7 +299,8 @@ back-to-back fragments               The model's two stale-read cases on one
                                      port ID, then its counters
 clean traffic                        30 random bursts, 60% decoder valid, 70%
                                      fabric ready, 30% report and message
-                                     ready
+                                     ready, 400 counter reads during the
+                                     traffic
 header errors                        One-bit errors in burst, allocation and
                                      encapsulation headers (3 corrected); two-
                                      bit errors in an encapsulation and an

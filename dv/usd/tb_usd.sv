@@ -451,7 +451,17 @@ module tb_usd;
     ready_percent = 70;
     side_ready_percent = 30;
     random_bursts(gen, 30, 0);
-    drain(300);
+    // counter reads in mid-traffic take slots from the parser
+    fork
+      drain(300);
+      begin
+        logic [31:0] value;
+        for (int i = 0; i < 200; i++) begin
+          cfg_read(20'h10000 + (24 + i % 8) * 16 + 4 * (i % 4), value);
+          cfg_read(20'h20000 + (12 + i % 3) * 8 + 4 * (i % 2), value);
+        end
+      end
+    join
     side_ready_percent = 100;
     sweep_all();
     final_checks("clean traffic with backpressure");
