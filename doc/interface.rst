@@ -55,8 +55,10 @@ Fabric downstream (AXI4-Stream slave)
 Signal         Dir   Width Description
 ============== ===== ===== ====================================================
 s_ds_tvalid    in    1
-s_ds_tready    out   1     Low while not ready after reset and for buffer
-                           slot conflicts
+s_ds_tready    out   1     Low while not ready after reset, for one cycle
+                           after a one-beat frame, after an over-long frame
+                           and while the queue manager's internal queues
+                           are full
 s_ds_tdata     in    256   Frame bytes, first byte in byte 0 of the first beat
 s_ds_tkeep     in    32    Contiguous from byte 0; all ones except on the last
                            beat
@@ -144,6 +146,16 @@ its start. A quiet sub-window's command is the sub-window itself. Receiver
 words outside a commanded window, and an ``rx_start`` with no command
 pending, are ignored. After a reset the receiver must drop the commands it
 has queued.
+
+A receiver may deliver the first word of a window from the cycle after its
+command, and must deliver every commanded window, starting at once if its
+start unit has already passed. If the next window's ``rx_start`` comes
+before the current window has all its words, the aligner closes the current
+window there and counts it (CUT_SHORT). A data burst that was still being
+searched then becomes a missing token. A burst cut inside a codeword ends that
+codeword early with a word of zero samples and sends no more of the burst,
+and one cut at a codeword boundary ends with an empty token marked last and
+missing.
 
 Commands come in line-time order, at least 2,000 cycles before the window
 opens, with at most 64 commands outstanding (issued, and their window's first
@@ -475,6 +487,12 @@ Unit   Block
 ====== ==============================
 
 .. include:: regs/global.rst
+
+.. include:: regs/dsq.rst
+
+.. include:: regs/dsf.rst
+
+.. include:: regs/usa.rst
 
 Where requests meet
 -------------------
