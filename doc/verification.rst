@@ -110,10 +110,16 @@ Test              Stimulus and checks
 ``delimiter``     One burst with 6 delimiter errors (must be found) and one with
                   20 (lost, its frames at risk)
 ``missing``       One burst missing between two good ones
-``minburst``      Adds a 25 Gb/s ONU granted size 0: one 352-byte codeword
-                  rounded to 355 bytes with 3 pad bytes
-``uncorrectable`` One codeword per burst at 20% bit errors in three frames,
-                  inside frames fragmented across grants
+``minburst``      Adds a 25 Gb/s ONU whose fixed grant has size 0: one
+                  352-byte codeword rounded up to 355 bytes with 3 pad bytes.
+                  The ONU's guard is 64 units
+``guard``         As ``minburst`` with a 32-unit guard, so the allocator places
+                  the second burst closer than the aligner's margin, allowance
+                  and delimiter; checks that the windows still never overlap
+``uncorrectable`` One codeword at 20% bit errors in the first burst of three
+                  frames, under frames of up to 9,600 bytes fragmented across
+                  grants; every frame with bytes in such a codeword must come
+                  out errored or not at all, and at least one must come out
 ``reset``         ``rst_n`` in mid-traffic; during reset the fabric, the CPU
                   channel and APB all offer a transfer, so each is used in the
                   first cycle after ready
@@ -140,11 +146,23 @@ Cover points to add
 * Serializer gaps of 1, 32 and 64 cycles.
 * Window commands queued: 1, 32 and 64.
 
+Configuration and registers
+---------------------------
+
+Every test resets the block, polls STATUS and ID until ready, then writes
+CONTROL (Teqd of 1 frame), the framer's PON_ID and PROFILE, the queue
+manager's PORT_MAP for the test's port IDs, and the allocator's ONU profiles
+and fixed allocation entries, each read back before the commit. After the
+drain it reads the framer's STATUS and FRAMES, the queue manager's DROPS and
+LENGTH_ERRORS of every port ID used (which must equal the frames the model saw
+go missing and the out-of-range frames sent), the allocator's MAP_CYCLES,
+MISSES and REPORT entries (which must match a report the ONU sent in a burst
+that has arrived), and the aligner's FOUND, MISSING, LATE and SHORT_LEAD
+(which must match the bursts placed, with a band for bursts still arriving).
+
 Not yet covered
 ---------------
 
-The tests that need the allocation table, the ONU burst profile, the shadow
-commit or the port-ID table fail until those registers are specified, because
-the testbench cannot program them. Soft-decision channels, drift, discovery,
-messages, encryption and statistics counters are modelled in part or not at
-all.
+Soft-decision channels, drift, late bursts, discovery, messages, encryption
+and the statistics unit are modelled in part or not at all. Each test runs on
+one seed.

@@ -309,9 +309,12 @@ class cw_rx_model;
     end_units   = start_units + window.length;
     if (have_last_window && start_units < last_window_end_units)
       error($sformatf(
-            "window at frame %0d unit %0d overlaps or precedes the previous one",
+            "window at frame %0d unit %0d (length %0d, rate %0d) opens before the previous one ends at unit %0d",
             window.frame,
-            window.start
+            window.start,
+            window.length,
+            window.rate,
+            last_window_end_units - longint'(window.frame) * CW_US_UNITS_PER_FRAME
             ));
     have_last_window = 1;
     last_window_end_units = end_units;
