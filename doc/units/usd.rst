@@ -16,8 +16,9 @@ stream* and *Reports* in the architecture document, and the registers are in
 ================= ==============================================================
 Module            Job
 ================= ==============================================================
-``cw_usd``        Top: initialization, record prefetch, decryption point, free
-                  list, egress queue, cell and link RAMs, registers
+``cw_usd``        Top: initialization, record prefetch, lane register slice,
+                  decryption point, free list, egress queue, cell and link
+                  RAMs, registers
 ``cw_usd_split``  Words to 8-byte lanes, HEC check and correction per lane
 ``cw_usd_parse``  Record matching, burst walk, reports, messages, loss counts
 ``cw_usd_rsm``    Port-ID state pipeline, cell allocation, sweep
@@ -56,8 +57,9 @@ usd_init_done      out   1     High from the end of initialization
 Parsing
 -------
 
-The splitter hands the parser one lane per cycle. Every lane has been through
-``cw_hec_check`` on its way, so a lane that is a header arrives with its
+The splitter hands the parser one lane per cycle through a register slice,
+which keeps the parser's decision off the ``dec_out_ready`` path. Every lane
+has been through ``cw_hec_check`` on its way, so a lane that is a header arrives with its
 corrected value and a good or bad flag. A dropped codeword (result
 ``dropped``) becomes one LOST token standing for ceil(info_len / 8) lanes and
 its words are ignored. An empty token stays one EMPTY token standing for the
@@ -340,10 +342,10 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +14 ps, ideal clock
-default build (``make synth-unit``)                   +199 ps
-Setup slack, 1,024-cell layout build       >= 0 ps    +38 ps, ideal clock
-(``make synth-unit``)                                 +177 ps
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +18 ps, ideal clock
+default build (``make synth-unit``)                   +267 ps
+Setup slack, 1,024-cell layout build       >= 0 ps    +65 ps, ideal clock
+(``make synth-unit``)                                 +258 ps
 ========================================== ========== ========================
 
 Known limits
@@ -351,9 +353,9 @@ Known limits
 
 * The upstream AES pipeline is not built; payload is passed unchanged.
 * Discovery responses are dropped here; they reach ranging by no path yet.
-* Timing at 360 MHz is met with little to spare (see the results). The
-  tightest paths run from the parser's burst state through its next-state
-  logic, which compares and subtracts 17-bit lane counts in one stage, and
-  this is where to pipeline first. The synthesis run list has no deframer
+* Timing at 360 MHz is met with little to spare at the layout estimate (see
+  the results). The tightest paths run from the parser's burst state through
+  its next-state logic, which compares and subtracts 17-bit lane counts in
+  one stage, and this is where to pipeline first. The synthesis run list has no deframer
   line yet, so these runs used a one-line list naming ``cw_usd``.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.

@@ -144,6 +144,18 @@ module cw_usd #(
   end
 
   // splitter
+  wire                      split_valid;
+  wire                      split_ready;
+  wire [               1:0] split_kind;
+  wire [              63:0] split_data;
+  wire [              63:0] split_struct;
+  wire                      split_hec_good;
+  wire                      split_hec_fixed;
+  wire                      split_cw_bad;
+  wire                      split_sop;
+  wire                      split_eop;
+  wire [      CW_TAG_W-1:0] split_tag;
+  wire [USD_LANE_CNT_W-1:0] split_count;
   wire                      tok_valid;
   wire                      tok_ready;
   wire [               1:0] tok_kind;
@@ -170,20 +182,60 @@ module cw_usd #(
       .dec_out_eop    (dec_out_eop),
       .dec_out_tag    (dec_out_tag),
       .dec_out_result (dec_out_result),
-      .tok_valid      (tok_valid),
-      .tok_ready      (tok_ready),
-      .tok_kind       (tok_kind),
-      .tok_data       (tok_data),
-      .tok_struct     (tok_struct),
-      .tok_hec_good   (tok_hec_good),
-      .tok_hec_fixed  (tok_hec_fixed),
-      .tok_cw_bad     (tok_cw_bad),
-      .tok_sop        (tok_sop),
-      .tok_eop        (tok_eop),
-      .tok_tag        (tok_tag),
-      .tok_count      (tok_count),
+      .tok_valid      (split_valid),
+      .tok_ready      (split_ready),
+      .tok_kind       (split_kind),
+      .tok_data       (split_data),
+      .tok_struct     (split_struct),
+      .tok_hec_good   (split_hec_good),
+      .tok_hec_fixed  (split_hec_fixed),
+      .tok_cw_bad     (split_cw_bad),
+      .tok_sop        (split_sop),
+      .tok_eop        (split_eop),
+      .tok_tag        (split_tag),
+      .tok_count      (split_count),
       .split_discovery(split_discovery)
   );
+
+  // A register slice between splitter and parser keeps the parser's decision
+  // off the decoded-stream ready path.
+  localparam TOK_W = 2 + 64 + 64 + 5 + CW_TAG_W + USD_LANE_CNT_W;
+
+  cw_pipe #(
+      .WIDTH(TOK_W)
+  ) u_tok_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pipe_in_valid(split_valid),
+      .pipe_in_ready(split_ready),
+      .pipe_in_data({
+        split_kind,
+        split_data,
+        split_struct,
+        split_hec_good,
+        split_hec_fixed,
+        split_cw_bad,
+        split_sop,
+        split_eop,
+        split_tag,
+        split_count
+      }),
+      .pipe_out_valid(tok_valid),
+      .pipe_out_ready(tok_ready),
+      .pipe_out_data({
+        tok_kind,
+        tok_data,
+        tok_struct,
+        tok_hec_good,
+        tok_hec_fixed,
+        tok_cw_bad,
+        tok_sop,
+        tok_eop,
+        tok_tag,
+        tok_count
+      })
+  );
+
 
   // record prefetch, so that records are taken as soon as they come
   wire                rec_valid;

@@ -204,6 +204,7 @@ module cw_usd_parse #(
   reg alloc_hit;
   reg [USD_LOSS_W-1:0] alloc_loss;
   reg [USD_SKIP_W-1:0] alloc_skip;
+  reg [USD_LANE_CNT_W-1:0] skip_lanes;
   reg [1:0] enc;
   reg [FRAG_LANES_W-1:0] enc_left;
   reg [CW_PORT_W-1:0] frag_port;
@@ -233,7 +234,7 @@ module cw_usd_parse #(
   reg [CW_ALLOC_W-1:0] alloc_id_n;
   reg alloc_lost_n;
   reg alloc_hit_n;
-  reg [USD_SKIP_W-1:0] alloc_skip_n;
+  reg [USD_LANE_CNT_W-1:0] skip_lanes_n;
   reg [1:0] enc_n;
   reg [FRAG_LANES_W-1:0] enc_left_n;
   reg [CW_PORT_W-1:0] frag_port_n;
@@ -300,7 +301,7 @@ module cw_usd_parse #(
     alloc_id_n = alloc_id;
     alloc_lost_n = alloc_lost;
     alloc_hit_n = alloc_hit;
-    alloc_skip_n = skip_now;
+    skip_lanes_n = skip_lanes;
     enc_n = enc;
     enc_left_n = enc_left;
     frag_port_n = frag_port;
@@ -313,7 +314,11 @@ module cw_usd_parse #(
     ram_raddr = alloc_cfg_addr;
     ram_write = 1'b0;
     ram_waddr = alloc_id[ALLOC_AW-1:0];
-    ram_wdata = {loss_now + {{(USD_LOSS_W - 1) {1'b0}}, alloc_hit}, skip_now};
+    // skipped lanes are counted per allocation and added to the bytes at its end
+    ram_wdata = {
+      loss_now + {{(USD_LOSS_W - 1) {1'b0}}, alloc_hit},
+      skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, skip_lanes, 3'b000}
+    };
     ev_load = 1'b0;
     ev_kind_n = USD_EV_DATA;
     ev_first_n = 1'b0;
@@ -414,6 +419,7 @@ module cw_usd_parse #(
             ram_read = 1'b1;
             ram_raddr = rec_alloc[ALLOC_AW-1:0];
             alloc_active_n = 1'b1;
+            skip_lanes_n = {USD_LANE_CNT_W{1'b0}};
             alloc_id_n = rec_alloc;
             alloc_lost_n = 1'b1;
             alloc_hit_n = 1'b1;
@@ -434,7 +440,7 @@ module cw_usd_parse #(
             end
             alloc_lost_n = 1'b1;
             alloc_hit_n = 1'b1;
-            alloc_skip_n = skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, chunk, 3'b000};
+            skip_lanes_n = skip_lanes + chunk;
             item_left_n = item_left - chunk;
             enc_n = USD_ENC_HDR;
           end
@@ -558,6 +564,7 @@ module cw_usd_parse #(
             ram_read = 1'b1;
             ram_raddr = rec_alloc[ALLOC_AW-1:0];
             alloc_active_n = 1'b1;
+            skip_lanes_n = {USD_LANE_CNT_W{1'b0}};
             alloc_id_n = rec_alloc;
             alloc_lost_n = 1'b0;
             alloc_hit_n = tok_cw_bad;
@@ -580,12 +587,12 @@ module cw_usd_parse #(
             alloc_hit_n = 1'b1;
           end
           if (alloc_lost) begin
-            alloc_skip_n = skip_now + 32'd8;
+            skip_lanes_n = skip_lanes + 1'b1;
           end else if (enc == USD_ENC_HDR) begin
             if (!tok_hec_good || (eh_idle ? !idle_ok : !frag_ok)) begin
               alloc_lost_n = 1'b1;
               alloc_hit_n = 1'b1;
-              alloc_skip_n = skip_now + 32'd8;
+              skip_lanes_n = skip_lanes + 1'b1;
               c_eh_bad = 1'b1;
             end else if (eh_idle) begin
               enc_left_n = eh_lanes;
@@ -657,7 +664,7 @@ module cw_usd_parse #(
       alloc_id_n = alloc_id;
       alloc_lost_n = alloc_lost;
       alloc_hit_n = alloc_hit;
-      alloc_skip_n = skip_now;
+      skip_lanes_n = skip_lanes;
       enc_n = enc;
       enc_left_n = enc_left;
       frag_port_n = frag_port;
@@ -707,6 +714,7 @@ module cw_usd_parse #(
       alloc_hit <= 1'b0;
       alloc_loss <= {USD_LOSS_W{1'b0}};
       alloc_skip <= {USD_SKIP_W{1'b0}};
+      skip_lanes <= {USD_LANE_CNT_W{1'b0}};
       enc <= USD_ENC_HDR;
       enc_left <= {FRAG_LANES_W{1'b0}};
       frag_port <= {CW_PORT_W{1'b0}};
@@ -739,7 +747,8 @@ module cw_usd_parse #(
       alloc_lost <= alloc_lost_n;
       alloc_hit <= alloc_hit_n;
       alloc_loss <= loss_now;
-      alloc_skip <= alloc_skip_n;
+      alloc_skip <= skip_now;
+      skip_lanes <= skip_lanes_n;
       enc <= enc_n;
       enc_left <= enc_left_n;
       frag_port <= frag_port_n;
