@@ -30,10 +30,28 @@ test-dec:
 	$(call dec_run,p8_reset,8,25,1,80,--codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
 	$(call dec_run,p8_stall,8,25,1,15,--codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
 
-target-dec:
+# each run is its own target, so make -k target-dec reports all of them
+DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \
+  dec-p4-hard-200 dec-p8-burst-2000
+
+.PHONY: $(DEC_TARGET_RUNS)
+
+target-dec: $(DEC_TARGET_RUNS)
+
+dec-p8-hard-2000:
 	$(call dec_run,p8_hard_2000,8,25,1,100,--codewords 2000 --seed 21 --channel hard --ber 1e-2 --lengths full)
+
+dec-p8-soft-2000:
 	$(call dec_run,p8_soft_2000,8,25,0,100,--codewords 2000 --seed 22 --channel soft --ber 2.1e-2 --lengths full)
+
+dec-p2-hard-2000:
 	$(call dec_run,p2_hard_2000,2,10,1,100,--codewords 2000 --seed 23 --channel hard --ber 1e-2 --lengths full)
+
+dec-p2-soft-2000:
 	$(call dec_run,p2_soft_2000,2,10,0,100,--codewords 2000 --seed 24 --channel soft --ber 2.1e-2 --lengths full)
+
+dec-p4-hard-200:
 	$(call dec_run,p4_hard_200,4,10,1,100,--codewords 200 --seed 26 --channel hard --ber 1e-2 --lengths mixed)
+
+dec-p8-burst-2000:
 	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)

@@ -120,15 +120,17 @@ module cw_dec_layer #(
     end
   endfunction
 
-  // alpha 0.75 with rounding, on magnitudes clamped to 41
-  // The sum of 3 x 41 + 2 stays under 128, so the top bit and the two
+  // Alpha 0.75 on magnitudes clamped to 41. Adding 1 before the shift rounds
+  // 0.5 down; rounding it up made the fixed-point decoder take about half an
+  // iteration more than the reference on soft samples.
+  // The sum of 3 x 41 + 1 stays under 128, so the top bit and the two
   // rounding bits of the triple never reach the result.
   /* verilator lint_off UNUSEDSIGNAL */
   function [DEC_MSG_W-1:0] normalize;
     input [DEC_MAG_W-1:0] mag;
     reg [DEC_MAG_W+1:0] triple;
     begin
-      triple = {2'b00, mag} + {1'b0, mag, 1'b0} + 8'd2;
+      triple = {2'b00, mag} + {1'b0, mag, 1'b0} + 8'd1;
       normalize = triple[DEC_MAG_W:2];
     end
   endfunction

@@ -1,0 +1,33 @@
+LDPC decoder registers (unit 5)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======= ============== ==== ====================================================
+Offset  Name           Type Description
+======= ============== ==== ====================================================
+0x000   ID             RO   Bits 31:16 0xDEC0, bits 15:8 the parallelism P
+0x004   STATUS         RO   Bits 1:0 engine slots holding a codeword, bits
+                            10:8 codewords in the input buffer, bits 14:12
+                            output entries in use
+0x008   CONTROL        WO   Bit 0: write 1 to clear every counter below; reads
+                            return 0
+0x010   CODEWORDS      RO   Codewords sent on the output, without empty tokens
+                            and dropped placeholders
+0x014   CORRECTED      RO   Sum of ``corrected`` over those codewords
+0x018   UNCORRECTABLE  RO   Codewords sent with ``ok`` clear
+0x01C   FORCED         RO   Codewords ended by a forced stop
+0x020   LOST           RO   Forced stops with ``ok`` clear (lost to overflow)
+0x024   DROPPED        RO   Codewords dropped for want of an input slot
+0x028   ITERATIONS     RO   Sum of ``iterations`` over the codewords sent
+0x02C   BUSY           RO   Cycles in which the engine held a codeword
+0x030   STALLS         RO   Cycles in which a layer read waited for a column
+======= ============== ==== ====================================================
+
+Counters count at the first output word of each item, wrap at 2^32 and are
+cleared by reset and by CONTROL bit 0. A clear in the same cycle as a count
+wins. A write to any register other than CONTROL, and any access to an
+unmapped offset, answers with an error. ``cfg_hard`` (the global CONTROL
+register's hard-decision bit) is sampled when a codeword is loaded into the
+engine, so a change applies from the next codeword loaded.
+
+The decoder keeps no table in RAM that needs clearing, so ``dec_init_done``
+rises in the first cycle after reset.

@@ -1,0 +1,238 @@
+LDPC decoder
+============
+
+The decoder takes codewords from the aligner, decodes them with layered
+normalized min-sum over the code of the *LDPC code* document, and hands the
+information bytes to the deframer in arrival order. It holds up to four
+codewords in an input buffer, two in the engine and four in the output
+buffer. ``cw_dec`` contains five modules:
+
+============== ================================================================
+Module         Job
+============== ================================================================
+cw_dec_in      Input slots, packing of samples into 384-sample block columns,
+               arrival order entries, forced-stop and drop decisions
+cw_dec_core    Engine slots, layer issue, column scoreboard and forwarding,
+               posterior RAMs, codeword copy, write-back and stop rule
+cw_dec_layer   Read and write phases of a layer: rotation, min-sum fold,
+               normalization, Q fifo, new posteriors
+cw_dec_out     Output entries, corrected-bit count, arrival order queue and
+               the output stream
+cw_dec         Load control, counters and the register port
+============== ================================================================
+
+The parallelism ``DEC_P`` (2, 4 or 8 circulants per cycle) is the only
+parameter. What is seen at the ports is in the interface specification, and
+the registers are in its *LDPC decoder registers* section.
+
+Input buffer
+------------
+
+Every codeword that arrives with a free input slot takes the next slot of a
+ring of four. Its samples are packed into 384-sample block columns, one RAM
+per column with one word per slot. Information samples fill columns 0 upward.
+At the end of the information part a partly filled column is written with
+what it has, and the parity samples start again at column 38. The columns
+between are never written: the slot records where the information ended
+(column and position), and everything behind that point in columns 0 to 37 is
+a known zero. A word can finish one column and flush the next in the same
+cycle, which is fine because they are different RAMs.
+
+An empty token takes no slot. It only enters the arrival order queue, like
+every codeword, so it leaves between the codewords it arrived between.
+
+Engine
+------
+
+The engine holds two codewords in two slots and alternates layers between
+them. A layer is 32 circulants, read ``DEC_P`` per cycle in the order of the
+*LDPC code* document, so a layer takes 32 / ``DEC_P`` cycles (a *group* per
+cycle) and an iteration 224 / ``DEC_P``. Each block column has its own
+posterior RAM with one 3,840-bit word per engine slot, so any ``DEC_P``
+columns can be read and written in one cycle.
+
+A group goes through these stages:
+
+===== =========================================================================
+Stage Work
+===== =========================================================================
+R0    Scoreboard check, posterior, sign and (group 0) min RAM reads
+R1    Column select or forward, rotation into check order
+R2    Old message taken off, Q written to the Q fifo
+R3    min1, min2, index and parities over the group's lanes, folded into the
+      row accumulator
+R5    After the last group: normalization, row message stored, write phase
+      starts
+W1    New message on Q, new posterior, hard-decision change, rotation back to
+      column order
+W3    Posterior, message sign and decision write-back
+===== =========================================================================
+
+A column is pending in the scoreboard from its read until W1 has made its
+new value. A group waits while one of its columns is pending for the same
+slot. A column that W1 makes in the cycle of the read is forwarded from W1,
+and one that W3 writes in that cycle is forwarded from W3, because the RAM
+still returns the old word then. A group's columns come back L + 4 cycles
+after their read (L = 32 / ``DEC_P``, so 8 cycles at ``DEC_P`` = 8), and with
+two codewords alternating the same codeword reads the same group of its next
+layer 2L cycles after. The read order of the *LDPC code* document never puts a
+column in an earlier group of the next layer, so with both slots busy no group
+waits. A codeword that runs alone starts its next layer L cycles after the
+previous one and may wait for its columns.
+
+The compressed message of a check row is min1, min2 (5 bits each, already
+normalized), the index of min1 (5 bits) and one sign per circulant. The first
+three are stored per row and slot at R5 and read once per layer. The signs are
+stored per group at W3 and read with the group. In the first iteration the
+old message is taken as zero, so neither RAM needs clearing.
+
+Fixed point
+~~~~~~~~~~~
+
+One unit is half an LLR unit of the reference decoder. Posteriors are 10 bits
+signed and never saturate: a bit's channel value is at most 16 and at most six
+messages of at most 31 are added, and known zeros start at 256, which stays
+positive (256 - 6 x 31 > 0) and out of reach of normal bits.
+
+============================= ===============================================
+Quantity                      Value
+============================= ===============================================
+Channel LLR, soft samples     2 x (reliability + 1), that is 2 to 16
+Channel LLR, hard mode        8 (``cfg_hard`` set, reliability ignored)
+Known zero                    +256
+Input magnitude to the fold   \|Q\| clamped at 41
+Normalization                 (3 x m + 1) / 4, rounded down, giving 0 to 31
+============================= ===============================================
+
+Stop rule
+~~~~~~~~~
+
+Each layer reports two flags at W3: a check row read with odd hard-decision
+parity (from the sign parity folded at R4), and a hard decision changed by
+the write-back (from W1). A per-slot counter counts layers in a row with
+neither flag, up to 7. At the end of layer 6 a count of 7 means the whole
+iteration was clean, which is the reference decoder's rule at its check point,
+so the codeword stops with ``ok`` set. After layer 6 of iteration 12 it stops
+without ``ok``. Because the next layer of the same codeword may already be in
+the pipeline when the rule fires, a stopped slot's later write-backs are
+suppressed.
+
+Codeword load
+-------------
+
+A codeword moves from the input buffer to the engine when an engine slot is
+free, the oldest input slot holds a complete codeword and an output entry is
+free. All 45 input columns are read in one cycle and copied into the slot's
+posterior RAMs over the next cycles, each column in a cycle where the
+write-back does not use that RAM (usually all in one). The input slot is free
+as soon as it has been read. The channel hard decisions of the information
+columns go to the output entry at the same time, and so do the first hard
+decisions, so an entry is complete even if the codeword is stopped before its
+first layer.
+
+Forced stop and drops
+~~~~~~~~~~~~~~~~~~~~~
+
+The receiver cannot be stalled. When a codeword starts to arrive and takes the
+last free input slot, the older engine codeword is halted: it issues no new
+layer, finishes the layer it is in, and leaves. Its slot takes the oldest
+input codeword, which frees an input slot. Counting from the cycle of the
+first word of the arriving codeword, with L = 32 / ``DEC_P``, the slot is free
+again after at most 3L + 12 cycles: up to L + 4 cycles of waiting for the
+previous layer's columns, L cycles to finish issuing the layer, L + 5 to
+write it back and 3 to end the codeword and load the next one.
+
+===== ============== ============================== ========================
+P     Bound, cycles  Minimum tail codeword (344 B)  Longest seen in test-dec
+===== ============== ============================== ========================
+2     60             99 cycles at 10 Gb/s           38
+4     36             99 cycles at 10 Gb/s           not run
+8     24             40 cycles at 25 Gb/s           14
+===== ============== ============================== ========================
+
+So with the output draining, no codeword finds the input buffer full. This
+holds only while an output entry is free when the halted codeword leaves: with
+the output stalled, the engine finishes its two codewords and then waits, the
+input buffer fills, and later codewords are dropped. A dropped codeword is
+counted and leaves as a placeholder with its tag.
+
+A halted codeword reports ``forced`` and the iterations of its last finished
+layer. Its ``ok`` is set only if its last seven layers were clean, which
+proves a zero syndrome; otherwise it is counted as lost to overflow. This is
+conservative: a word that happens to satisfy every check in mid-iteration
+without seven clean layers is reported as lost.
+
+Output
+------
+
+Every codeword owns one of four output entries from its load until it has
+left, so the two engine codewords always have their entries and a finished
+younger codeword never blocks the older one. An entry holds the hard
+decisions and channel hard decisions of columns 0 to 37. The emitter follows
+the arrival order queue. For a codeword it waits until its entry is finished,
+counts the corrected bits over the columns that hold information (one column
+per cycle), then sends the information bytes in 32-byte words, the last word
+with the remaining bytes. Byte *j* carries code bits 8j to 8j + 7, the first
+in its top bit. Output words pass a four-word fifo, and with ``dec_out_ready``
+low the emitter stops reading, so nothing is lost.
+
+================ ==============================================================
+Item             Output
+================ ==============================================================
+Codeword         ceil(info_len / 32) words, ``dropped`` 0, ``iterations``,
+                 ``corrected``, ``ok`` and ``forced`` as decoded
+Empty token      One word, 0 bytes, its tag, result all zero
+Dropped codeword One word, 0 bytes, its tag, only ``dropped`` set
+================ ==============================================================
+
+``corrected`` counts information bits (pad included) whose decoded value
+differs from the received hard decision. Tag and result are constant over the
+words of a codeword.
+
+Results
+-------
+
+Figures from ``make target-dec`` (2,000 full codewords per run, receiver
+pacing without gaps, output always ready) and ``make test-dec``. Decoder
+failures are codewords whose information bytes differ from those sent; the
+limit is the specification's 1.5 x NumPy failures + 2.
+
+.. include:: dec_results.rst
+
+Cycles per iteration is engine busy cycles x 7 / layers finished, taken
+while at least one slot holds a codeword, so it includes the waits above and
+any time the engine runs one codeword alone.
+
+Verification
+------------
+
+``dv/dec`` holds the testbench. ``dec_vectors.py`` encodes random
+information with the NumPy model, sends it through a binary symmetric channel
+or the soft receiver quantizer, and writes receiver words. ``tb_dec`` streams
+them at 10 or 25 Gb/s pace, takes the output under random backpressure,
+checks order, framing and the counters against its own tally, and writes the
+decoded bytes. The scorer compares every codeword with what was sent and
+with the NumPy floating-point decoder on the same samples, checks
+``corrected`` of every good codeword against the channel, and applies the
+failure limit. ``cw_dec_checker`` is bound in every run: output handshake,
+arrival order, no silent drop at a full input buffer, order queue never
+full, exact codeword framing, Q fifo bounds and copies into idle slots only.
+
+========== ====== ============================================================
+Run        P      Stimulus
+========== ====== ============================================================
+p2_hard    2      60 codewords, hard 1e-2, mixed lengths down to 8 bytes,
+                  empty tokens, gaps, 70 % output ready, 10 Gb/s
+p8_soft    8      120 codewords, soft 2.1e-2, mixed lengths, empty tokens,
+                  80 % ready, 25 Gb/s, from a random initial state
+p8_cap     8      Full codewords at BER 5e-2 (iteration cap) alternating with
+                  minimum tail codewords, 25 Gb/s, no drop allowed
+p2_cap     2      The same at 10 Gb/s
+p8_reset   8      Reset in the middle of a codeword, a register read in the
+                  first cycle after it, then traffic again
+p8_stall   8      Heavy noise, empty tokens, output ready 15 %: order and
+                  progress only (drops allowed)
+========== ====== ============================================================
+
+Not covered yet: ``DEC_P`` = 4 in simulation (it is linted), the CONTROL
+counter clear, and a reset with the output stalled.
