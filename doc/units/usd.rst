@@ -59,8 +59,8 @@ Parsing
 
 The splitter hands the parser one lane per cycle through a register slice,
 which keeps the parser's decision off the ``dec_out_ready`` path. Every lane
-has been through ``cw_hec_check`` on its way, so a lane that is a header arrives with its
-corrected value and a good or bad flag. A dropped codeword (result
+has been through ``cw_hec_check`` on its way, so a lane that is a header
+arrives with its corrected value and a good or bad flag. A dropped codeword (result
 ``dropped``) becomes one LOST token standing for ceil(info_len / 8) lanes and
 its words are ignored. An empty token stays one EMPTY token standing for the
 whole burst. Codewords tagged as discovery responses have no records and are

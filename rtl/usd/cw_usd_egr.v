@@ -77,7 +77,7 @@ module cw_usd_egr #(
   reg errored;
   reg discard;
 
-  // beat in flight through the cur_cell buffer read
+  // beat in flight through the cell buffer read
   reg flight_valid;
   reg flight_last;
   reg [5:0] flight_bytes;
