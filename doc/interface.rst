@@ -87,7 +87,35 @@ m_us_tuser     out   13    Bits 11:0 port ID, bit 12 errored flag; constant
 ============== ===== ===== ====================================================
 
 Only whole frames are sent, and the beats of one frame are consecutive on the
-bus (valid may still drop between them).
+bus (valid may still drop between them). Frames leave in the order they are
+completed, which keeps the order of each port ID.
+
+A frame leaves with the errored flag set when any of these holds:
+
+* the loss count of its allocation ID changed between its first and last
+  fragment, or its fragments came from two allocation IDs;
+* one of its fragments came from an uncorrectable codeword;
+* a new first fragment arrived for its port ID while it was open (the open
+  frame leaves errored, and the new one starts);
+* a fragment would take it past 9,600 bytes (the open frame leaves errored and
+  the fragment is discarded);
+* the background sweep closed it, because it stayed open longer than the
+  age limit (a deframer register, in frames, 0 turning the check off) or its
+  ONU was marked lost or disabled.
+
+An allocation's loss count rises at the end of any allocation that lost or
+skipped payload, or touched an uncorrectable codeword, and for every
+allocation of a missing or late burst or of a dropped codeword. An
+encapsulation header is bad when its HEC cannot be corrected, its length is
+over 9,600, its padded fragment does not fit the rest of the allocation, or
+a fragment without ``last`` has a length that is not a multiple of 8. A bad
+header costs the rest of its allocation, counted as skipped bytes of that
+allocation ID.
+
+A frame is dropped only when it needs a cell and none is free. The cells it
+holds are then freed, its later fragments are discarded, and it is counted
+once for its port ID. A frame that closes with no payload is counted as
+discarded and not sent.
 
 Serializer (ready/valid master)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,6 +521,8 @@ Unit   Block
 .. include:: regs/dsf.rst
 
 .. include:: regs/usa.rst
+
+.. include:: regs/usd.rst
 
 Where requests meet
 -------------------
