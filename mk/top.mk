@@ -42,8 +42,8 @@ test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds:
-	$(call top_run,ds_random,+WATCHDOG=2000000)
-	$(call top_run,ds_rate,+WATCHDOG=2000000)
+	$(call top_run,ds_random,+WATCHDOG=3000000)
+	$(call top_run,ds_rate,+WATCHDOG=3000000)
 
 # The testbench must also build under Verilator, which measures coverage
 top-verilator:

@@ -22,6 +22,7 @@ class cw_ds_parser;
   localparam int FrameBytes = CW_PHY_FRAME_BYTES;
   bit [79:0] sync_window;
   bit locked;
+  int payload_offset;
   bit [31:0] pon_id;
   bit [7:0] profile;
   longint unsigned hunted_bytes;
@@ -153,6 +154,7 @@ class cw_ds_parser;
     cw_index = 0;
     tc_fill = 0;
     header_done = 0;
+    payload_offset = -1;
     map_done = 0;
     frame_start_cycle = cycle;
   endfunction
@@ -169,6 +171,7 @@ class cw_ds_parser;
     cw_fill = 0;
     cw_index++;
     parse_head(cycle);
+    parse_payload(cycle);
   endfunction
 
   // The map is handed over as soon as its codewords are in, as an ONU would.
@@ -212,16 +215,33 @@ class cw_ds_parser;
     end
   endfunction
 
+  // Items are parsed as soon as their bytes are in, so frames reach the
+  // scoreboard at about their line time.
+  function void parse_payload(longint unsigned cycle);
+    if (!map_done) return;
+    if (payload_offset < 0) begin
+      payload_offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;
+      payload_bytes_frame = 0;
+      idle_bytes_frame = 0;
+    end
+    while (payload_offset < CW_TC_FRAME_BYTES && payload_offset + 8 <= tc_fill) begin
+      bit [63:0] value = cw_util::get_u64(tc, payload_offset);
+      bit corrected;
+      int length;
+      if (cw_util::check_struct(value, corrected)) length = value[CW_EH_LEN_HI:CW_EH_LEN_LO];
+      else length = 0;
+      if (payload_offset + 8 + cw_util::round_up8(length) > tc_fill && tc_fill < CW_TC_FRAME_BYTES)
+        break;
+      payload_offset = parse_encapsulation(payload_offset, cycle);
+    end
+  endfunction
+
   function void end_frame(longint unsigned cycle);
-    int offset;
     if (cw_index != CW_TC_FULL_CWS + 1 || tc_fill != CW_TC_FRAME_BYTES)
       error($sformatf("frame %0d ended with %0d codewords", frame_counter, cw_index));
     frames_seen++;
     messages += msg_count;
-    payload_bytes_frame = 0;
-    idle_bytes_frame = 0;
-    offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;
-    while (offset < CW_TC_FRAME_BYTES) offset = parse_encapsulation(offset, cycle);
+    parse_payload(cycle);
     if (owner != null) owner.frame_done(this, frame_counter, cycle);
   endfunction
 

@@ -126,14 +126,14 @@ class cw_env;
     end
   endtask
 
-  // Offer downstream frames only while the model's buffer is half empty, so
+  // Offer downstream frames only while the model's buffer is a quarter empty, so
   // that no frame meets the admission limits unless a test wants it to
   bit throttle = 1;
 
   task throttle_source();
     forever begin
       @(posedge ds_vif.clk);
-      if (throttle) source.active = scoreboard.ds_cells_used < scoreboard.ds_buffer_cells / 2;
+      if (throttle) source.active = scoreboard.ds_cells_used < scoreboard.ds_buffer_cells * 3 / 4;
     end
   endtask
 

@@ -420,11 +420,14 @@ endclass
 // Downstream target: every port ID active with random frame sizes, no idle
 // filler while a queue holds a frame
 class cw_ds_random_target extends cw_top_test;
+  int ports_used[int];
+  bit all_ports = 1;
+
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
-    ds_frames  = 3000;
+    ds_frames  = 6000;
     us_frames  = 0;
-    run_frames = 8;
+    run_frames = 32;
   endfunction
 
   virtual function void setup();
@@ -434,21 +437,59 @@ class cw_ds_random_target extends cw_top_test;
     // every port ID stays on its reset ONU, and the model watches them all
     for (int port = 0; port < 4096; port++) onu.ds_ports.push_back(port);
     onu.map_ports = 0;
-    ds_ports = onu.ds_ports;
     void'(env.add_onu(onu));
     env.source.gap_percent = 0;
   endfunction
 
-  // The throttle keeps the queues well filled but under the admission limits
+  // Port IDs come round in a shuffled order, so all 4,096 carry frames
   virtual task body();
-    queue_ds_traffic(ds_frames);
-    wait_frames(run_frames);
+    bit [11:0] order[4096];
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    for (int i = 0; i < ds_frames; i++) begin
+      cw_eth_frame frame = new;
+      frame.id = ds_next_id++;
+      frame.min_length = ds_min_length;
+      frame.max_length = ds_max_length;
+      if (!frame.randomize() with {port == order[i%4096];}) $fatal(1, "randomize failed");
+      env.source.pending.push_back(frame);
+    end
+    for (int f = 0; f < run_frames; f++) begin
+      wait_frames(1);
+      foreach (env.scoreboard.ds_expected[port]) ports_used[port] = 1;
+    end
     env.source.pending.delete();
   endtask
 
+  // Frames from the first full one to the last before the source stopped
   virtual function void final_checks();
+    int full = 0;
     super.final_checks();
     env.check(env.scoreboard.ds_idle_violations == 0, "idle filler while a queue held a frame");
+    if (all_ports)
+      env.check(ports_used.num() == 4096, $sformatf("%0d port IDs carried frames", ports_used.num()
+                ));
+    foreach (env.scoreboard.ds_frame_payload[i]) begin
+      real rate = real'(env.scoreboard.ds_frame_payload[i]) * 8.0 / 125000.0;
+      $display(
+          "downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
+          i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
+          env.scoreboard.ds_frame_idle[i], rate);
+      if (i >= 1 && i < run_frames - 1) begin
+        check_frame(i, rate);
+        full++;
+      end
+    end
+    env.check(full >= run_frames - 2, $sformatf("only %0d downstream frames measured", full));
+  endfunction
+
+  // While the source still offers frames, a frame carries no idle filler
+  virtual function void check_frame(int index, real rate);
+    env.check(env.scoreboard.ds_frame_idle[index] == 0, $sformatf(
+              "frame %0d carried %0d idle bytes with frames queued",
+              index,
+              env.scoreboard.ds_frame_idle[index]
+              ));
   endfunction
 endclass
 
@@ -458,24 +499,13 @@ class cw_ds_rate_target extends cw_ds_random_target;
     super.new(test_env, test_name);
     ds_min_length = 1500;
     ds_max_length = 1500;
-    ds_frames = 3500;
+    ds_frames = 3900;
+    run_frames = 8;
+    all_ports = 0;
   endfunction
 
-  virtual function void final_checks();
-    real best = 0.0;
-    int  full = 0;
-    super.final_checks();
-    foreach (env.scoreboard.ds_frame_payload[i]) begin
-      real rate = real'(env.scoreboard.ds_frame_payload[i]) * 8.0 / 125000.0;
-      $display(
-          "downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
-          i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
-          env.scoreboard.ds_frame_idle[i], rate);
-      if (env.scoreboard.ds_frame_idle[i] == 0) begin
-        full++;
-        env.check(rate >= 40.0, $sformatf("frame %0d carried %.2f Gb/s of Ethernet", i, rate));
-      end
-    end
-    env.check(full >= 2, $sformatf("only %0d downstream frames without idle filler", full));
+  virtual function void check_frame(int index, real rate);
+    super.check_frame(index, rate);
+    env.check(rate >= 40.0, $sformatf("frame %0d carried %.2f Gb/s of Ethernet", index, rate));
   endfunction
 endclass
