@@ -113,7 +113,7 @@ foreach line [split [read $handle] "\n"] {
   } elseif {[regexp {/CLK -> } $line]} {
   } elseif {[regexp { -> \S+ \(\S+\)} $line]} {
     incr depth
-  } elseif {$end ne "" && [regexp {slack \((met|VIOLATED)\)} $line]} {
+  } elseif {$end ne "" && [regexp -nocase {slack \((met|violated)\)} $line]} {
     lappend paths [list $slack [bus_name $start] [bus_name $end] $depth]
     set end ""
   }
