@@ -20,7 +20,10 @@ Module            Job
                   decryption point, free list, egress queue, cell and link
                   RAMs, registers
 ``cw_usd_split``  Words to 8-byte lanes, HEC check and correction per lane
-``cw_usd_parse``  Record matching, burst walk, reports, messages, loss counts
+``cw_usd_parse``  Parser: the three modules below
+``cw_usd_walk``   Record matching and the burst walk
+``cw_usd_loss``   Loss and skipped-byte counts per allocation ID
+``cw_usd_emit``   Event registers, report and message queues, event counts
 ``cw_usd_rsm``    Port-ID state pipeline, cell allocation, sweep
 ``cw_usd_egr``    Egress: cell chains to fabric beats, cell freeing
 ================= ==============================================================

@@ -1,9 +1,5 @@
-// Burst parser of the upstream deframer. It matches each codeword to its
-// burst record, then walks the burst one lane per cycle: burst header,
-// message slot, and for each allocation record its header and encapsulated
-// fragments, which go to reassembly as events. Lost lanes (dropped codewords,
-// empty tokens, a short burst) are skipped a whole structure per cycle, and
-// every allocation they touch has its loss count raised when it ends.
+// Burst parser of the upstream deframer: the burst walk, the per-allocation
+// loss counts it keeps, and the registers and queues it drives
 module cw_usd_parse #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT)
@@ -82,7 +78,7 @@ module cw_usd_parse #(
   input wire parse_enable;
   // lane tokens
   input wire tok_valid;
-  output reg tok_ready;
+  output wire tok_ready;
   input wire [1:0] tok_kind;
   input wire [63:0] tok_data;
   input wire [63:0] tok_struct;
@@ -95,7 +91,7 @@ module cw_usd_parse #(
   input wire [USD_LANE_CNT_W-1:0] tok_count;
   // allocation records
   input wire bwa_rec_valid;
-  output reg bwa_rec_ready;
+  output wire bwa_rec_ready;
   input wire [CW_REC_W-1:0] bwa_rec_data;
   // queue-status reports
   output wire usd_rpt_valid;
@@ -103,11 +99,11 @@ module cw_usd_parse #(
   output wire [CW_ALLOC_W-1:0] usd_rpt_alloc;
   output wire [CW_REPORT_W-1:0] usd_rpt_words;
   // burst-header events
-  output reg usd_bh_valid;
-  output reg [CW_ONU_W-1:0] usd_bh_onu;
-  output reg [7:0] usd_bh_ack;
-  output reg usd_bh_ack_valid;
-  output reg usd_bh_pending;
+  output wire usd_bh_valid;
+  output wire [CW_ONU_W-1:0] usd_bh_onu;
+  output wire [7:0] usd_bh_ack;
+  output wire usd_bh_ack_valid;
+  output wire usd_bh_pending;
   // upstream messages
   output wire usd_msg_valid;
   input wire usd_msg_ready;
@@ -116,791 +112,227 @@ module cw_usd_parse #(
   output wire usd_msg_last;
   // reassembly events
   input wire ev_hold;
-  output reg ev_valid;
-  output reg [2:0] ev_kind;
-  output reg [CW_PORT_W-1:0] ev_port;
-  output reg ev_first;
-  output reg ev_last;
-  output reg ev_fin;
-  output reg ev_bad;
-  output reg [USD_LOSS_W-1:0] ev_loss;
-  output reg [CW_ALLOC_W-1:0] ev_alloc;
-  output reg [CW_FRAME_LEN_W-1:0] ev_len;
-  output reg [63:0] ev_data;
-  output reg [1:0] ev_key;
-  output reg [CW_ONU_W-1:0] ev_onu;
-  output reg [USD_LANE_CNT_W-2:0] ev_block;
+  output wire ev_valid;
+  output wire [2:0] ev_kind;
+  output wire [CW_PORT_W-1:0] ev_port;
+  output wire ev_first;
+  output wire ev_last;
+  output wire ev_fin;
+  output wire ev_bad;
+  output wire [USD_LOSS_W-1:0] ev_loss;
+  output wire [CW_ALLOC_W-1:0] ev_alloc;
+  output wire [CW_FRAME_LEN_W-1:0] ev_len;
+  output wire [63:0] ev_data;
+  output wire [1:0] ev_key;
+  output wire [CW_ONU_W-1:0] ev_onu;
+  output wire [USD_LANE_CNT_W-2:0] ev_block;
   // allocation counters: clearing and register reads
   input wire init_clear;
   input wire [ALLOC_AW-1:0] init_addr;
   input wire alloc_cfg_req;
   input wire [ALLOC_AW-1:0] alloc_cfg_addr;
-  output reg alloc_cfg_ack;
-  output reg [USD_LOSS_W-1:0] alloc_cfg_loss;
-  output reg [USD_SKIP_W-1:0] alloc_cfg_skip;
+  output wire alloc_cfg_ack;
+  output wire [USD_LOSS_W-1:0] alloc_cfg_loss;
+  output wire [USD_SKIP_W-1:0] alloc_cfg_skip;
   // event counts
-  output reg cnt_burst;
-  output reg cnt_bh_bad;
-  output reg cnt_hec_fixed;
-  output reg cnt_msg_sent;
-  output reg cnt_msg_discarded;
-  output reg cnt_unmatched;
-  output reg cnt_ah_bad;
-  output reg cnt_rpt_suppressed;
-  output reg cnt_eh_bad;
+  output wire cnt_burst;
+  output wire cnt_bh_bad;
+  output wire cnt_hec_fixed;
+  output wire cnt_msg_sent;
+  output wire cnt_msg_discarded;
+  output wire cnt_unmatched;
+  output wire cnt_ah_bad;
+  output wire cnt_rpt_suppressed;
+  output wire cnt_eh_bad;
 
 
-  localparam ALLOC_RAM_W = USD_LOSS_W + USD_SKIP_W;
-  localparam FRAG_LANES_W = 11;
-  localparam MSG_W = 64 + CW_ONU_W + 1;
-  localparam RPT_W = CW_ALLOC_W + CW_REPORT_W;
-
-  // record fields
-  wire [CW_SEQ_W-1:0] rec_seq = bwa_rec_data[CW_REC_SEQ_LO+:CW_SEQ_W];
-  wire [CW_AS_SIZE_W-1:0] rec_size = bwa_rec_data[CW_REC_SIZE_LO+:CW_AS_SIZE_W];
-  wire [CW_ALLOC_W-1:0] rec_alloc = bwa_rec_data[CW_REC_ALLOC_LO+:CW_ALLOC_W];
-  wire [CW_ONU_W-1:0] rec_onu = bwa_rec_data[CW_REC_ONU_LO+:CW_ONU_W];
-  wire rec_msg = bwa_rec_data[CW_REC_MSG];
-  wire rec_last = bwa_rec_data[CW_REC_LAST];
-  wire rec_is_alloc = bwa_rec_data[CW_REC_KIND] == CW_REC_KIND_ALLOC;
-
-  // token fields
-  wire [CW_SEQ_W-1:0] tok_seq = tok_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
-  wire tok_cw_last = tok_tag[CW_TAG_LAST];
-  wire [CW_SEQ_W-1:0] seq_diff = tok_seq - rec_seq;
-
-  // encapsulation header fields (corrected structure)
-  wire [CW_FRAME_LEN_W-1:0] eh_len = tok_struct[CW_EH_LEN_LO+:CW_FRAME_LEN_W];
-  wire [CW_PORT_W-1:0] eh_port = tok_struct[CW_EH_PORT_LO+:CW_PORT_W];
-  wire eh_first = tok_struct[CW_EH_FIRST];
-  wire eh_last = tok_struct[CW_EH_LAST];
-  wire [1:0] eh_key = tok_struct[CW_EH_KEY_LO+:2];
-  wire eh_idle = tok_struct[CW_EH_IDLE];
-  wire [FRAG_LANES_W-1:0] eh_lanes = eh_len[CW_FRAME_LEN_W-1:3] + {10'd0, |eh_len[2:0]};
-
-  // parser state
-  reg [1:0] mode;
-  reg drain_write;
-  reg [CW_ALLOC_W-1:0] drain_alloc;
-  reg [CW_AS_SIZE_W-1:0] drain_size;
-  reg drain_done;
-  reg bst_active;
-  reg bst_ending;
-  reg [CW_SEQ_W-1:0] bst_seq;
-  reg [CW_ONU_W-1:0] bst_onu;
-  reg bst_msg;
-  reg bst_recs_done;
-  reg [USD_LANE_CNT_W-1:0] bst_left;
-  reg [USD_LANE_CNT_W-1:0] bst_lane;
-  reg [2:0] item;
-  reg [USD_LANE_CNT_W-1:0] item_left;
-  reg msg_forward;
-  reg lost_busy;
-  reg [USD_LANE_CNT_W-1:0] lost_left;
-  reg alloc_active;
-  reg alloc_read_s1;
-  reg [CW_ALLOC_W-1:0] alloc_id;
-  reg alloc_lost;
-  reg alloc_hit;
-  reg [USD_LOSS_W-1:0] alloc_loss;
-  reg [USD_SKIP_W-1:0] alloc_skip;
-  reg [USD_LANE_CNT_W-1:0] skip_lanes;
-  reg [1:0] enc;
-  reg [FRAG_LANES_W-1:0] enc_left;
-  reg [CW_PORT_W-1:0] frag_port;
-  reg frag_last;
-  reg [1:0] frag_key;
-
-  // next state
-  reg [1:0] mode_n;
-  reg drain_write_n;
-  reg [CW_ALLOC_W-1:0] drain_alloc_n;
-  reg [CW_AS_SIZE_W-1:0] drain_size_n;
-  reg drain_done_n;
-  reg bst_active_n;
-  reg bst_ending_n;
-  reg [CW_SEQ_W-1:0] bst_seq_n;
-  reg [CW_ONU_W-1:0] bst_onu_n;
-  reg bst_msg_n;
-  reg bst_recs_done_n;
-  reg [USD_LANE_CNT_W-1:0] bst_left_n;
-  reg [USD_LANE_CNT_W-1:0] bst_lane_n;
-  reg [2:0] item_n;
-  reg [USD_LANE_CNT_W-1:0] item_left_n;
-  reg msg_forward_n;
-  reg lost_busy_n;
-  reg [USD_LANE_CNT_W-1:0] lost_left_n;
-  reg alloc_active_n;
-  reg [CW_ALLOC_W-1:0] alloc_id_n;
-  reg alloc_lost_n;
-  reg alloc_hit_n;
-  reg [USD_LANE_CNT_W-1:0] skip_lanes_n;
-  reg [1:0] enc_n;
-  reg [FRAG_LANES_W-1:0] enc_left_n;
-  reg [CW_PORT_W-1:0] frag_port_n;
-  reg frag_last_n;
-  reg [1:0] frag_key_n;
-
-  // actions
-  reg ram_read;
-  reg [ALLOC_AW-1:0] ram_raddr;
-  reg ram_write;
-  reg [ALLOC_AW-1:0] ram_waddr;
-  reg [ALLOC_RAM_W-1:0] ram_wdata;
-  wire [ALLOC_RAM_W-1:0] ram_rdata;
-  reg cfg_read_s1;
-  reg ev_load;
-  reg [2:0] ev_kind_n;
-  reg ev_first_n;
-  reg ev_last_n;
-  reg ev_fin_n;
-  reg [CW_FRAME_LEN_W-1:0] ev_len_n;
-  reg rpt_push;
+  // walk to counters and outputs
+  wire loss_read;
+  wire [ALLOC_AW-1:0] loss_raddr;
+  wire loss_write;
+  wire [ALLOC_AW-1:0] loss_waddr;
+  wire loss_inc;
+  wire [USD_LANE_CNT_W-1:0] loss_lanes;
+  wire [USD_LOSS_W-1:0] loss_now;
+  wire ev_load;
+  wire [2:0] ev_kind_n;
+  wire [CW_PORT_W-1:0] ev_port_n;
+  wire ev_first_n;
+  wire ev_last_n;
+  wire ev_fin_n;
+  wire ev_bad_n;
+  wire [CW_ALLOC_W-1:0] ev_alloc_n;
+  wire [CW_FRAME_LEN_W-1:0] ev_len_n;
+  wire [1:0] ev_key_n;
+  wire [CW_ONU_W-1:0] ev_onu_n;
+  wire [USD_LANE_CNT_W-2:0] ev_block_n;
+  wire bh_fire;
+  wire rpt_push;
   wire rpt_room;
-  reg msg_push;
+  wire [CW_ALLOC_W-1:0] rpt_alloc_n;
+  wire msg_push;
   wire msg_room;
-  reg bh_fire;
-  reg stall;
-  reg [USD_LANE_CNT_W-1:0] chunk;
-  reg [USD_LANE_CNT_W-1:0] avail;
-  reg c_burst;
-  reg c_bh_bad;
-  reg c_msg_sent;
-  reg c_msg_discarded;
-  reg c_unmatched;
-  reg c_ah_bad;
-  reg c_rpt_suppressed;
-  reg c_eh_bad;
+  wire msg_last_n;
+  wire c_burst;
+  wire c_bh_bad;
+  wire c_hec_fixed;
+  wire c_msg_sent;
+  wire c_msg_discarded;
+  wire c_unmatched;
+  wire c_ah_bad;
+  wire c_rpt_suppressed;
+  wire c_eh_bad;
 
-  wire [USD_LOSS_W-1:0] loss_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W+:USD_LOSS_W] : alloc_loss;
-  wire [USD_SKIP_W-1:0] skip_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W-1:0] : alloc_skip;
-  wire                        frag_ok = eh_len <= CW_FRAME_MAX_BYTES[CW_FRAME_LEN_W-1:0] &&
-      (eh_last || eh_len[2:0] == 3'd0) && {6'd0, eh_lanes} < item_left;
-  wire idle_ok = {6'd0, eh_lanes} < item_left;
-
-  always @(*) begin
-    mode_n = mode;
-    drain_write_n = drain_write;
-    drain_alloc_n = drain_alloc;
-    drain_size_n = drain_size;
-    drain_done_n = drain_done;
-    bst_active_n = bst_active;
-    bst_ending_n = bst_ending;
-    bst_seq_n = bst_seq;
-    bst_onu_n = bst_onu;
-    bst_msg_n = bst_msg;
-    bst_recs_done_n = bst_recs_done;
-    bst_left_n = bst_left;
-    bst_lane_n = bst_lane;
-    item_n = item;
-    item_left_n = item_left;
-    msg_forward_n = msg_forward;
-    lost_busy_n = lost_busy;
-    lost_left_n = lost_left;
-    alloc_active_n = alloc_active;
-    alloc_id_n = alloc_id;
-    alloc_lost_n = alloc_lost;
-    alloc_hit_n = alloc_hit;
-    skip_lanes_n = skip_lanes;
-    enc_n = enc;
-    enc_left_n = enc_left;
-    frag_port_n = frag_port;
-    frag_last_n = frag_last;
-    frag_key_n = frag_key;
-
-    tok_ready = 1'b0;
-    bwa_rec_ready = 1'b0;
-    ram_read = 1'b0;
-    ram_raddr = alloc_cfg_addr;
-    ram_write = 1'b0;
-    ram_waddr = alloc_id[ALLOC_AW-1:0];
-    // skipped lanes are counted per allocation and added to the bytes at its end
-    ram_wdata = {
-      loss_now + {{(USD_LOSS_W - 1) {1'b0}}, alloc_hit},
-      skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, skip_lanes, 3'b000}
-    };
-    ev_load = 1'b0;
-    ev_kind_n = USD_EV_DATA;
-    ev_first_n = 1'b0;
-    ev_last_n = frag_last;
-    ev_fin_n = 1'b0;
-    ev_len_n = eh_len;
-    rpt_push = 1'b0;
-    msg_push = 1'b0;
-    bh_fire = 1'b0;
-    stall = 1'b0;
-    chunk = {USD_LANE_CNT_W{1'b0}};
-    avail = bst_ending ? bst_left : lost_left;
-    c_burst = 1'b0;
-    c_bh_bad = 1'b0;
-    c_msg_sent = 1'b0;
-    c_msg_discarded = 1'b0;
-    c_unmatched = 1'b0;
-    c_ah_bad = 1'b0;
-    c_rpt_suppressed = 1'b0;
-    c_eh_bad = 1'b0;
-
-    if (!parse_enable) begin
-      stall = 1'b1;
-
-      // records of a burst that never arrived: raise each allocation's loss
-    end else if (mode == USD_MODE_DRAIN) begin
-      if (drain_write) begin
-        ram_write = 1'b1;
-        ram_waddr = drain_alloc[ALLOC_AW-1:0];
-        ram_wdata = {
-          ram_rdata[USD_SKIP_W+:USD_LOSS_W] + 1'b1,
-          ram_rdata[USD_SKIP_W-1:0] + {{(USD_SKIP_W - CW_AS_SIZE_W - 3) {1'b0}}, drain_size, 3'b000}
-        };
-        drain_write_n = 1'b0;
-        if (drain_done) begin
-          mode_n = USD_MODE_RUN;
-        end
-      end else if (bwa_rec_valid && rec_is_alloc) begin
-        bwa_rec_ready = 1'b1;
-        ram_read = 1'b1;
-        ram_raddr = rec_alloc[ALLOC_AW-1:0];
-        drain_write_n = 1'b1;
-        drain_alloc_n = rec_alloc;
-        drain_size_n = rec_size;
-        drain_done_n = rec_last;
-      end else if (bwa_rec_valid) begin
-        // a burst record: this burst had no more allocation records
-        mode_n = USD_MODE_RUN;
-      end
-
-      // codeword without a record
-    end else if (mode == USD_MODE_DISCARD) begin
-      if (tok_valid) begin
-        tok_ready = 1'b1;
-        if (tok_eop) begin
-          mode_n = USD_MODE_RUN;
-        end
-      end
-
-      // end of an allocation
-    end else if (alloc_active && item == USD_ITEM_PAY && item_left == {USD_LANE_CNT_W{1'b0}}) begin
-      ram_write = 1'b1;
-      alloc_active_n = 1'b0;
-      enc_n = USD_ENC_HDR;
-      item_n = (bst_left == {USD_LANE_CNT_W{1'b0}}) ? USD_ITEM_PAD : USD_ITEM_AH;
-
-      // an empty token of a burst with no lanes left
-    end else if (bst_active && !bst_ending && lost_busy && lost_left == {USD_LANE_CNT_W{1'b0}}) begin
-      lost_busy_n = 1'b0;
-      tok_ready = 1'b1;
-      bst_ending_n = tok_cw_last || tok_kind == USD_TOK_EMPTY;
-
-      // lost lanes: whole structures per cycle
-    end else if (bst_active && (bst_ending ? bst_left != {USD_LANE_CNT_W{1'b0}} : lost_busy)) begin
-      case (item)
-        USD_ITEM_BH: begin
-          chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
-          c_bh_bad = 1'b1;
-          item_n = bst_msg ? USD_ITEM_MSG : USD_ITEM_AH;
-          item_left_n = USD_MSG_BEATS;
-        end
-        USD_ITEM_MSG: begin
-          chunk = (avail < item_left) ? avail : item_left;
-          item_left_n = item_left - chunk;
-          if (item_left == chunk) begin
-            item_n = USD_ITEM_AH;
-          end
-        end
-        USD_ITEM_AH: begin
-          if (bst_recs_done) begin
-            item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid) begin
-            stall = 1'b1;
-          end else begin
-            chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
-            bwa_rec_ready = 1'b1;
-            bst_recs_done_n = rec_last;
-            ram_read = 1'b1;
-            ram_raddr = rec_alloc[ALLOC_AW-1:0];
-            alloc_active_n = 1'b1;
-            skip_lanes_n = {USD_LANE_CNT_W{1'b0}};
-            alloc_id_n = rec_alloc;
-            alloc_lost_n = 1'b1;
-            alloc_hit_n = 1'b1;
-            item_n = USD_ITEM_PAY;
-            item_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
-            enc_n = USD_ENC_HDR;
-          end
-        end
-        USD_ITEM_PAY: begin
-          if (enc == USD_ENC_FRAG && !alloc_lost && ev_hold) begin
-            stall = 1'b1;
-          end else begin
-            chunk = (avail < item_left) ? avail : item_left;
-            if (enc == USD_ENC_FRAG && !alloc_lost) begin
-              ev_load   = 1'b1;
-              ev_kind_n = USD_EV_CUT;
-              ev_fin_n  = 1'b1;
-            end
-            alloc_lost_n = 1'b1;
-            alloc_hit_n = 1'b1;
-            skip_lanes_n = skip_lanes + chunk;
-            item_left_n = item_left - chunk;
-            enc_n = USD_ENC_HDR;
-          end
-        end
-        default: begin
-          chunk = avail;
-        end
-      endcase
-      bst_left_n = (item == USD_ITEM_PAD) ? {USD_LANE_CNT_W{1'b0}} : bst_left - chunk;
-      bst_lane_n = bst_lane + chunk;
-      if (!bst_ending) begin
-        lost_left_n = lost_left - chunk;
-        if (lost_left == chunk && !stall) begin
-          lost_busy_n = 1'b0;
-          tok_ready   = 1'b1;
-          if (tok_cw_last || tok_kind == USD_TOK_EMPTY) begin
-            bst_ending_n = 1'b1;
-          end
-        end
-      end
-
-      // end of a burst: drain its remaining records
-    end else if (bst_active && bst_ending) begin
-      if (!alloc_active) begin
-        bst_active_n = 1'b0;
-        bst_ending_n = 1'b0;
-        if (!bst_recs_done) begin
-          mode_n = USD_MODE_DRAIN;
-          drain_done_n = 1'b0;
-        end
-      end
-
-    end else if (!tok_valid) begin
-      stall = 1'b1;
-
-      // codeword start outside a burst: find its record
-    end else if (!bst_active) begin
-      if (!tok_sop) begin
-        tok_ready = 1'b1;
-      end else if (!bwa_rec_valid) begin
-        stall = 1'b1;
-      end else if (rec_is_alloc) begin
-        mode_n = USD_MODE_DRAIN;
-        drain_done_n = 1'b0;
-      end else if (seq_diff == {CW_SEQ_W{1'b0}}) begin
-        bwa_rec_ready = 1'b1;
-        c_burst = 1'b1;
-        bst_active_n = 1'b1;
-        bst_seq_n = rec_seq;
-        bst_onu_n = rec_onu;
-        bst_msg_n = rec_msg;
-        bst_recs_done_n = rec_last;
-        bst_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
-        bst_lane_n = {USD_LANE_CNT_W{1'b0}};
-        item_n = USD_ITEM_BH;
-        alloc_active_n = 1'b0;
-        enc_n = USD_ENC_HDR;
-      end else if (!seq_diff[CW_SEQ_W-1]) begin
-        // the record is older than the codeword: its burst never came
-        bwa_rec_ready = 1'b1;
-        if (!rec_last) begin
-          mode_n = USD_MODE_DRAIN;
-          drain_done_n = 1'b0;
-        end
-      end else begin
-        tok_ready   = 1'b1;
-        c_unmatched = 1'b1;
-        if (!tok_eop) begin
-          mode_n = USD_MODE_DISCARD;
-        end
-      end
-
-      // a codeword of another burst: this one ended short
-    end else if (tok_sop && tok_seq != bst_seq && !lost_busy) begin
-      bst_ending_n = 1'b1;
-
-      // lost lanes begin
-    end else if (tok_kind != USD_TOK_DATA) begin
-      lost_busy_n = 1'b1;
-      lost_left_n = (tok_kind == USD_TOK_EMPTY) ? bst_left : tok_count;
-
-      // one lane
-    end else begin
-      case (item)
-        USD_ITEM_BH: begin
-          if (tok_hec_good && !tok_cw_bad && tok_struct[CW_BH_ONU_LO+:CW_ONU_W] == bst_onu) begin
-            bh_fire = 1'b1;
-          end else begin
-            c_bh_bad = 1'b1;
-          end
-          item_n = bst_msg ? USD_ITEM_MSG : USD_ITEM_AH;
-          item_left_n = USD_MSG_BEATS;
-          msg_forward_n = 1'b0;
-        end
-        USD_ITEM_MSG: begin
-          if (item_left == USD_MSG_BEATS) begin
-            msg_forward_n   = !tok_cw_bad && tok_data[15:8] != 8'd0;
-            c_msg_discarded = tok_cw_bad;
-          end
-          if ((item_left == USD_MSG_BEATS) ? (!tok_cw_bad && tok_data[15:8] != 8'd0) : msg_forward) begin
-            if (!msg_room) begin
-              stall = 1'b1;
-            end else begin
-              msg_push   = 1'b1;
-              c_msg_sent = (item_left == 1);
-            end
-          end
-          item_left_n = item_left - 1'b1;
-          if (item_left == 1) begin
-            item_n = USD_ITEM_AH;
-          end
-        end
-        USD_ITEM_AH: begin
-          if (bst_recs_done) begin
-            item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid || (!rpt_room && !tok_cw_bad)) begin
-            stall = 1'b1;
-          end else begin
-            bwa_rec_ready = 1'b1;
-            bst_recs_done_n = rec_last;
-            ram_read = 1'b1;
-            ram_raddr = rec_alloc[ALLOC_AW-1:0];
-            alloc_active_n = 1'b1;
-            skip_lanes_n = {USD_LANE_CNT_W{1'b0}};
-            alloc_id_n = rec_alloc;
-            alloc_lost_n = 1'b0;
-            alloc_hit_n = tok_cw_bad;
-            item_n = USD_ITEM_PAY;
-            item_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
-            enc_n = USD_ENC_HDR;
-            if (!tok_hec_good || tok_struct[CW_AH_ALLOC_LO+:CW_ALLOC_W] != rec_alloc) begin
-              alloc_lost_n = 1'b1;
-              alloc_hit_n = 1'b1;
-              c_ah_bad = 1'b1;
-            end else if (tok_cw_bad) begin
-              c_rpt_suppressed = 1'b1;
-            end else begin
-              rpt_push = 1'b1;
-            end
-          end
-        end
-        USD_ITEM_PAY: begin
-          if (tok_cw_bad) begin
-            alloc_hit_n = 1'b1;
-          end
-          if (alloc_lost) begin
-            skip_lanes_n = skip_lanes + 1'b1;
-          end else if (enc == USD_ENC_HDR) begin
-            if (!tok_hec_good || (eh_idle ? !idle_ok : !frag_ok)) begin
-              alloc_lost_n = 1'b1;
-              alloc_hit_n = 1'b1;
-              skip_lanes_n = skip_lanes + 1'b1;
-              c_eh_bad = 1'b1;
-            end else if (eh_idle) begin
-              enc_left_n = eh_lanes;
-              enc_n = (eh_lanes == {FRAG_LANES_W{1'b0}}) ? USD_ENC_HDR : USD_ENC_IDLE;
-            end else if (ev_hold) begin
-              stall = 1'b1;
-            end else begin
-              ev_load = 1'b1;
-              ev_kind_n = USD_EV_HDR;
-              ev_first_n = eh_first;
-              ev_last_n = eh_last;
-              ev_fin_n = (eh_lanes == {FRAG_LANES_W{1'b0}});
-              frag_port_n = eh_port;
-              frag_last_n = eh_last;
-              frag_key_n = eh_key;
-              enc_left_n = eh_lanes;
-              enc_n = (eh_lanes == {FRAG_LANES_W{1'b0}}) ? USD_ENC_HDR : USD_ENC_FRAG;
-            end
-          end else if (enc == USD_ENC_FRAG) begin
-            if (ev_hold) begin
-              stall = 1'b1;
-            end else begin
-              ev_load = 1'b1;
-              ev_kind_n = USD_EV_DATA;
-              ev_fin_n = (enc_left == 1);
-              enc_left_n = enc_left - 1'b1;
-              if (enc_left == 1) begin
-                enc_n = USD_ENC_HDR;
-              end
-            end
-          end else begin
-            enc_left_n = enc_left - 1'b1;
-            if (enc_left == 1) begin
-              enc_n = USD_ENC_HDR;
-            end
-          end
-          if (!stall) begin
-            item_left_n = item_left - 1'b1;
-          end
-        end
-        default: begin
-        end
-      endcase
-      if (!stall) begin
-        tok_ready  = 1'b1;
-        bst_left_n = (item == USD_ITEM_PAD) ? {USD_LANE_CNT_W{1'b0}} : bst_left - 1'b1;
-        bst_lane_n = bst_lane + 1'b1;
-        if (tok_eop && tok_cw_last) begin
-          bst_ending_n = 1'b1;
-        end
-      end
-    end
-
-    // a stalled cycle changes nothing
-    if (stall) begin
-      mode_n = mode;
-      drain_write_n = drain_write;
-      bst_active_n = bst_active;
-      bst_ending_n = bst_ending;
-      bst_recs_done_n = bst_recs_done;
-      bst_left_n = bst_left;
-      bst_lane_n = bst_lane;
-      item_n = item;
-      item_left_n = item_left;
-      msg_forward_n = msg_forward;
-      lost_busy_n = lost_busy;
-      lost_left_n = lost_left;
-      alloc_active_n = alloc_active;
-      alloc_id_n = alloc_id;
-      alloc_lost_n = alloc_lost;
-      alloc_hit_n = alloc_hit;
-      skip_lanes_n = skip_lanes;
-      enc_n = enc;
-      enc_left_n = enc_left;
-      frag_port_n = frag_port;
-      frag_last_n = frag_last;
-      frag_key_n = frag_key;
-      tok_ready = 1'b0;
-      bwa_rec_ready = 1'b0;
-      ram_read = 1'b0;
-      ram_write = 1'b0;
-      ev_load = 1'b0;
-      rpt_push = 1'b0;
-      msg_push = 1'b0;
-      bh_fire = 1'b0;
-      c_bh_bad = 1'b0;
-      c_msg_sent = 1'b0;
-      c_msg_discarded = 1'b0;
-      c_ah_bad = 1'b0;
-      c_rpt_suppressed = 1'b0;
-      c_eh_bad = 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode <= USD_MODE_RUN;
-      drain_write <= 1'b0;
-      drain_alloc <= {CW_ALLOC_W{1'b0}};
-      drain_size <= {CW_AS_SIZE_W{1'b0}};
-      drain_done <= 1'b0;
-      bst_active <= 1'b0;
-      bst_ending <= 1'b0;
-      bst_seq <= {CW_SEQ_W{1'b0}};
-      bst_onu <= {CW_ONU_W{1'b0}};
-      bst_msg <= 1'b0;
-      bst_recs_done <= 1'b0;
-      bst_left <= {USD_LANE_CNT_W{1'b0}};
-      bst_lane <= {USD_LANE_CNT_W{1'b0}};
-      item <= USD_ITEM_BH;
-      item_left <= {USD_LANE_CNT_W{1'b0}};
-      msg_forward <= 1'b0;
-      lost_busy <= 1'b0;
-      lost_left <= {USD_LANE_CNT_W{1'b0}};
-      alloc_active <= 1'b0;
-      alloc_read_s1 <= 1'b0;
-      alloc_id <= {CW_ALLOC_W{1'b0}};
-      alloc_lost <= 1'b0;
-      alloc_hit <= 1'b0;
-      alloc_loss <= {USD_LOSS_W{1'b0}};
-      alloc_skip <= {USD_SKIP_W{1'b0}};
-      skip_lanes <= {USD_LANE_CNT_W{1'b0}};
-      enc <= USD_ENC_HDR;
-      enc_left <= {FRAG_LANES_W{1'b0}};
-      frag_port <= {CW_PORT_W{1'b0}};
-      frag_last <= 1'b0;
-      frag_key <= 2'b00;
-      cfg_read_s1 <= 1'b0;
-      alloc_cfg_ack <= 1'b0;
-    end else begin
-      mode <= mode_n;
-      drain_write <= drain_write_n;
-      drain_alloc <= drain_alloc_n;
-      drain_size <= drain_size_n;
-      drain_done <= drain_done_n;
-      bst_active <= bst_active_n;
-      bst_ending <= bst_ending_n;
-      bst_seq <= bst_seq_n;
-      bst_onu <= bst_onu_n;
-      bst_msg <= bst_msg_n;
-      bst_recs_done <= bst_recs_done_n;
-      bst_left <= bst_left_n;
-      bst_lane <= bst_lane_n;
-      item <= item_n;
-      item_left <= item_left_n;
-      msg_forward <= msg_forward_n;
-      lost_busy <= lost_busy_n;
-      lost_left <= lost_left_n;
-      alloc_active <= alloc_active_n;
-      alloc_read_s1 <= ram_read;
-      alloc_id <= alloc_id_n;
-      alloc_lost <= alloc_lost_n;
-      alloc_hit <= alloc_hit_n;
-      alloc_loss <= loss_now;
-      alloc_skip <= skip_now;
-      skip_lanes <= skip_lanes_n;
-      enc <= enc_n;
-      enc_left <= enc_left_n;
-      frag_port <= frag_port_n;
-      frag_last <= frag_last_n;
-      frag_key <= frag_key_n;
-      // register reads use the read port in cycles the parser leaves free
-      cfg_read_s1 <= alloc_cfg_req && !ram_read && !cfg_read_s1 && !alloc_cfg_ack && !init_clear;
-      alloc_cfg_ack <= cfg_read_s1;
-    end
-  end
-
-  // allocation counters
-  cw_ram_1r1w #(
-      .WIDTH(ALLOC_RAM_W),
-      .DEPTH(ALLOC_COUNT)
-  ) u_alloc_ram (
-      .clk      (clk),
-      .ram_read (ram_read || (alloc_cfg_req && !cfg_read_s1 && !alloc_cfg_ack)),
-      .ram_raddr(ram_raddr),
-      .ram_rdata(ram_rdata),
-      .ram_write(ram_write || init_clear),
-      .ram_waddr(init_clear ? init_addr : ram_waddr),
-      .ram_wdata(init_clear ? {ALLOC_RAM_W{1'b0}} : ram_wdata)
+  cw_usd_walk #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .parse_enable    (parse_enable),
+      .tok_valid       (tok_valid),
+      .tok_ready       (tok_ready),
+      .tok_kind        (tok_kind),
+      .tok_type        (tok_data[15:8]),
+      .tok_struct      (tok_struct),
+      .tok_hec_good    (tok_hec_good),
+      .tok_hec_fixed   (tok_hec_fixed),
+      .tok_cw_bad      (tok_cw_bad),
+      .tok_sop         (tok_sop),
+      .tok_eop         (tok_eop),
+      .tok_tag         (tok_tag),
+      .tok_count       (tok_count),
+      .bwa_rec_valid   (bwa_rec_valid),
+      .bwa_rec_ready   (bwa_rec_ready),
+      .bwa_rec_data    (bwa_rec_data),
+      .loss_read       (loss_read),
+      .loss_raddr      (loss_raddr),
+      .loss_write      (loss_write),
+      .loss_waddr      (loss_waddr),
+      .loss_inc        (loss_inc),
+      .loss_lanes      (loss_lanes),
+      .ev_hold         (ev_hold),
+      .ev_load         (ev_load),
+      .ev_kind_n       (ev_kind_n),
+      .ev_port_n       (ev_port_n),
+      .ev_first_n      (ev_first_n),
+      .ev_last_n       (ev_last_n),
+      .ev_fin_n        (ev_fin_n),
+      .ev_bad_n        (ev_bad_n),
+      .ev_alloc_n      (ev_alloc_n),
+      .ev_len_n        (ev_len_n),
+      .ev_key_n        (ev_key_n),
+      .ev_onu_n        (ev_onu_n),
+      .ev_block_n      (ev_block_n),
+      .bh_fire         (bh_fire),
+      .rpt_push        (rpt_push),
+      .rpt_room        (rpt_room),
+      .rpt_alloc_n     (rpt_alloc_n),
+      .msg_push        (msg_push),
+      .msg_room        (msg_room),
+      .msg_last_n      (msg_last_n),
+      .c_burst         (c_burst),
+      .c_bh_bad        (c_bh_bad),
+      .c_hec_fixed     (c_hec_fixed),
+      .c_msg_sent      (c_msg_sent),
+      .c_msg_discarded (c_msg_discarded),
+      .c_unmatched     (c_unmatched),
+      .c_ah_bad        (c_ah_bad),
+      .c_rpt_suppressed(c_rpt_suppressed),
+      .c_eh_bad        (c_eh_bad)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_cfg_loss <= {USD_LOSS_W{1'b0}};
-      alloc_cfg_skip <= {USD_SKIP_W{1'b0}};
-    end else if (cfg_read_s1) begin
-      alloc_cfg_loss <= ram_rdata[USD_SKIP_W+:USD_LOSS_W];
-      alloc_cfg_skip <= ram_rdata[USD_SKIP_W-1:0];
-    end
-  end
-
-  // reassembly events
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_valid <= 1'b0;
-      ev_kind  <= USD_EV_NONE;
-      ev_port  <= {CW_PORT_W{1'b0}};
-      ev_first <= 1'b0;
-      ev_last  <= 1'b0;
-      ev_fin   <= 1'b0;
-      ev_bad   <= 1'b0;
-      ev_loss  <= {USD_LOSS_W{1'b0}};
-      ev_alloc <= {CW_ALLOC_W{1'b0}};
-      ev_len   <= {CW_FRAME_LEN_W{1'b0}};
-      ev_data  <= 64'd0;
-      ev_key   <= 2'b00;
-      ev_onu   <= {CW_ONU_W{1'b0}};
-      ev_block <= {(USD_LANE_CNT_W - 1) {1'b0}};
-    end else begin
-      ev_valid <= ev_load;
-      ev_kind  <= ev_load ? ev_kind_n : USD_EV_NONE;
-      if (ev_load) begin
-        ev_port  <= (ev_kind_n == USD_EV_HDR) ? eh_port : frag_port;
-        ev_first <= ev_first_n;
-        ev_last  <= ev_last_n;
-        ev_fin   <= ev_fin_n;
-        ev_bad   <= tok_cw_bad || ev_kind_n == USD_EV_CUT;
-        ev_loss  <= loss_now;
-        ev_alloc <= alloc_id;
-        ev_len   <= ev_len_n;
-        ev_data  <= tok_data;
-        ev_key   <= (ev_kind_n == USD_EV_HDR) ? eh_key : frag_key;
-        ev_onu   <= bst_onu;
-        ev_block <= bst_lane[USD_LANE_CNT_W-1:1];
-      end
-    end
-  end
-
-  // burst-header events
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      usd_bh_valid <= 1'b0;
-      usd_bh_onu <= {CW_ONU_W{1'b0}};
-      usd_bh_ack <= 8'd0;
-      usd_bh_ack_valid <= 1'b0;
-      usd_bh_pending <= 1'b0;
-    end else begin
-      usd_bh_valid <= bh_fire;
-      if (bh_fire) begin
-        usd_bh_onu <= tok_struct[CW_BH_ONU_LO+:CW_ONU_W];
-        usd_bh_ack <= tok_struct[CW_BH_ACK_LO+:8];
-        usd_bh_ack_valid <= tok_struct[CW_BH_ACK_VALID];
-        usd_bh_pending <= tok_struct[CW_BH_PENDING];
-      end
-    end
-  end
-
-  // event counts
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cnt_burst <= 1'b0;
-      cnt_bh_bad <= 1'b0;
-      cnt_hec_fixed <= 1'b0;
-      cnt_msg_sent <= 1'b0;
-      cnt_msg_discarded <= 1'b0;
-      cnt_unmatched <= 1'b0;
-      cnt_ah_bad <= 1'b0;
-      cnt_rpt_suppressed <= 1'b0;
-      cnt_eh_bad <= 1'b0;
-    end else begin
-      cnt_burst <= c_burst;
-      cnt_bh_bad <= c_bh_bad;
-      cnt_hec_fixed <= tok_valid && tok_ready && tok_kind == USD_TOK_DATA && tok_hec_fixed &&
-          bst_active && (item == USD_ITEM_BH || item == USD_ITEM_AH ||
-          (item == USD_ITEM_PAY && enc == USD_ENC_HDR && !alloc_lost));
-      cnt_msg_sent <= c_msg_sent;
-      cnt_msg_discarded <= c_msg_discarded;
-      cnt_unmatched <= c_unmatched;
-      cnt_ah_bad <= c_ah_bad;
-      cnt_rpt_suppressed <= c_rpt_suppressed;
-      cnt_eh_bad <= c_eh_bad;
-    end
-  end
-
-  // report and message queues
-  // the parser looks only at ready, not at the occupancy
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] rpt_count;
-  wire [3:0] msg_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  cw_fifo #(
-      .WIDTH(RPT_W),
-      .DEPTH(4)
-  ) u_rpt_fifo (
+  cw_usd_loss #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_loss (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (rpt_push),
-      .fifo_in_ready (rpt_room),
-      .fifo_in_data  ({rec_alloc, tok_struct[CW_AH_REPORT_LO+:CW_REPORT_W]}),
-      .fifo_out_valid(usd_rpt_valid),
-      .fifo_out_ready(usd_rpt_ready),
-      .fifo_out_data ({usd_rpt_alloc, usd_rpt_words}),
-      .fifo_count    (rpt_count)
+      .init_clear    (init_clear),
+      .init_addr     (init_addr),
+      .loss_read     (loss_read),
+      .loss_raddr    (loss_raddr),
+      .loss_write    (loss_write),
+      .loss_waddr    (loss_waddr),
+      .loss_inc      (loss_inc),
+      .loss_lanes    (loss_lanes),
+      .loss_now      (loss_now),
+      .alloc_cfg_req (alloc_cfg_req),
+      .alloc_cfg_addr(alloc_cfg_addr),
+      .alloc_cfg_ack (alloc_cfg_ack),
+      .alloc_cfg_loss(alloc_cfg_loss),
+      .alloc_cfg_skip(alloc_cfg_skip)
   );
 
-  cw_fifo #(
-      .WIDTH(MSG_W),
-      .DEPTH(8)
-  ) u_msg_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (msg_push),
-      .fifo_in_ready (msg_room),
-      .fifo_in_data  ({bst_onu, item_left == 1, tok_data}),
-      .fifo_out_valid(usd_msg_valid),
-      .fifo_out_ready(usd_msg_ready),
-      .fifo_out_data ({usd_msg_onu, usd_msg_last, usd_msg_data}),
-      .fifo_count    (msg_count)
+  cw_usd_emit u_emit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ev_load           (ev_load),
+      .ev_kind_n         (ev_kind_n),
+      .ev_port_n         (ev_port_n),
+      .ev_first_n        (ev_first_n),
+      .ev_last_n         (ev_last_n),
+      .ev_fin_n          (ev_fin_n),
+      .ev_bad_n          (ev_bad_n),
+      .ev_loss_n         (loss_now),
+      .ev_alloc_n        (ev_alloc_n),
+      .ev_len_n          (ev_len_n),
+      .ev_data_n         (tok_data),
+      .ev_key_n          (ev_key_n),
+      .ev_onu_n          (ev_onu_n),
+      .ev_block_n        (ev_block_n),
+      .lane_struct       (tok_struct),
+      .bh_fire           (bh_fire),
+      .rpt_push          (rpt_push),
+      .rpt_room          (rpt_room),
+      .rpt_alloc_n       (rpt_alloc_n),
+      .msg_push          (msg_push),
+      .msg_room          (msg_room),
+      .msg_last_n        (msg_last_n),
+      .c_burst           (c_burst),
+      .c_bh_bad          (c_bh_bad),
+      .c_hec_fixed       (c_hec_fixed),
+      .c_msg_sent        (c_msg_sent),
+      .c_msg_discarded   (c_msg_discarded),
+      .c_unmatched       (c_unmatched),
+      .c_ah_bad          (c_ah_bad),
+      .c_rpt_suppressed  (c_rpt_suppressed),
+      .c_eh_bad          (c_eh_bad),
+      .ev_valid          (ev_valid),
+      .ev_kind           (ev_kind),
+      .ev_port           (ev_port),
+      .ev_first          (ev_first),
+      .ev_last           (ev_last),
+      .ev_fin            (ev_fin),
+      .ev_bad            (ev_bad),
+      .ev_loss           (ev_loss),
+      .ev_alloc          (ev_alloc),
+      .ev_len            (ev_len),
+      .ev_data           (ev_data),
+      .ev_key            (ev_key),
+      .ev_onu            (ev_onu),
+      .ev_block          (ev_block),
+      .usd_bh_valid      (usd_bh_valid),
+      .usd_bh_onu        (usd_bh_onu),
+      .usd_bh_ack        (usd_bh_ack),
+      .usd_bh_ack_valid  (usd_bh_ack_valid),
+      .usd_bh_pending    (usd_bh_pending),
+      .usd_rpt_valid     (usd_rpt_valid),
+      .usd_rpt_ready     (usd_rpt_ready),
+      .usd_rpt_alloc     (usd_rpt_alloc),
+      .usd_rpt_words     (usd_rpt_words),
+      .usd_msg_valid     (usd_msg_valid),
+      .usd_msg_ready     (usd_msg_ready),
+      .usd_msg_data      (usd_msg_data),
+      .usd_msg_onu       (usd_msg_onu),
+      .usd_msg_last      (usd_msg_last),
+      .cnt_burst         (cnt_burst),
+      .cnt_bh_bad        (cnt_bh_bad),
+      .cnt_hec_fixed     (cnt_hec_fixed),
+      .cnt_msg_sent      (cnt_msg_sent),
+      .cnt_msg_discarded (cnt_msg_discarded),
+      .cnt_unmatched     (cnt_unmatched),
+      .cnt_ah_bad        (cnt_ah_bad),
+      .cnt_rpt_suppressed(cnt_rpt_suppressed),
+      .cnt_eh_bad        (cnt_eh_bad)
   );
 
 endmodule

@@ -1,6 +1,9 @@
 -F ../common/common.f
 +incdir+.
 cw_usd_split.v
+cw_usd_walk.v
+cw_usd_loss.v
+cw_usd_emit.v
 cw_usd_parse.v
 cw_usd_rsm.v
 cw_usd_egr.v

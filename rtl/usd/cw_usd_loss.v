@@ -1,0 +1,107 @@
+// Loss and skipped-byte counts per allocation ID for the deframer parser
+module cw_usd_loss #(
+    parameter ALLOC_COUNT = 1024,
+    parameter ALLOC_AW = $clog2(ALLOC_COUNT)
+) (
+    clk,
+    rst_n,
+    init_clear,
+    init_addr,
+    loss_read,
+    loss_raddr,
+    loss_write,
+    loss_waddr,
+    loss_inc,
+    loss_lanes,
+    loss_now,
+    alloc_cfg_req,
+    alloc_cfg_addr,
+    alloc_cfg_ack,
+    alloc_cfg_loss,
+    alloc_cfg_skip
+);
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_usd_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_clear;
+  input wire [ALLOC_AW-1:0] init_addr;
+  // parser side
+  input wire loss_read;
+  input wire [ALLOC_AW-1:0] loss_raddr;
+  input wire loss_write;
+  input wire [ALLOC_AW-1:0] loss_waddr;
+  input wire loss_inc;
+  input wire [USD_LANE_CNT_W-1:0] loss_lanes;
+  output wire [USD_LOSS_W-1:0] loss_now;
+  // register reads
+  input wire alloc_cfg_req;
+  input wire [ALLOC_AW-1:0] alloc_cfg_addr;
+  output reg alloc_cfg_ack;
+  output reg [USD_LOSS_W-1:0] alloc_cfg_loss;
+  output reg [USD_SKIP_W-1:0] alloc_cfg_skip;
+
+  localparam ALLOC_RAM_W = USD_LOSS_W + USD_SKIP_W;
+
+  reg alloc_read_s1;
+  reg [USD_LOSS_W-1:0] alloc_loss;
+  reg [USD_SKIP_W-1:0] alloc_skip;
+  reg cfg_read_s1;
+  wire [ALLOC_RAM_W-1:0] ram_rdata;
+  wire [USD_SKIP_W-1:0] skip_now;
+  wire [ALLOC_RAM_W-1:0] ram_wdata;
+
+  // the row read for the current allocation, held after its read cycle
+  assign loss_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W+:USD_LOSS_W] : alloc_loss;
+  assign skip_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W-1:0] : alloc_skip;
+
+  // skipped lanes are added as bytes when the allocation ends
+  assign ram_wdata = {
+    loss_now + {{(USD_LOSS_W - 1) {1'b0}}, loss_inc},
+    skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, loss_lanes, 3'b000}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_read_s1 <= 1'b0;
+      alloc_loss <= {USD_LOSS_W{1'b0}};
+      alloc_skip <= {USD_SKIP_W{1'b0}};
+      cfg_read_s1 <= 1'b0;
+      alloc_cfg_ack <= 1'b0;
+    end else begin
+      alloc_read_s1 <= loss_read;
+      alloc_loss <= loss_now;
+      alloc_skip <= skip_now;
+      // register reads use the read port in cycles the parser leaves free
+      cfg_read_s1 <= alloc_cfg_req && !loss_read && !cfg_read_s1 && !alloc_cfg_ack && !init_clear;
+      alloc_cfg_ack <= cfg_read_s1;
+    end
+  end
+
+  cw_ram_1r1w #(
+      .WIDTH(ALLOC_RAM_W),
+      .DEPTH(ALLOC_COUNT)
+  ) u_alloc_ram (
+      .clk      (clk),
+      .ram_read (loss_read || (alloc_cfg_req && !cfg_read_s1 && !alloc_cfg_ack)),
+      .ram_raddr(loss_read ? loss_raddr : alloc_cfg_addr),
+      .ram_rdata(ram_rdata),
+      .ram_write(loss_write || init_clear),
+      .ram_waddr(init_clear ? init_addr : loss_waddr),
+      .ram_wdata(init_clear ? {ALLOC_RAM_W{1'b0}} : ram_wdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_cfg_loss <= {USD_LOSS_W{1'b0}};
+      alloc_cfg_skip <= {USD_SKIP_W{1'b0}};
+    end else if (cfg_read_s1) begin
+      alloc_cfg_loss <= ram_rdata[USD_SKIP_W+:USD_LOSS_W];
+      alloc_cfg_skip <= ram_rdata[USD_SKIP_W-1:0];
+    end
+  end
+
+endmodule
