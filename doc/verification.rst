@@ -78,7 +78,7 @@ counted as errored                 of its queue. A frame that the model marked
 ================================== ============================================
 
 A frame is at risk upstream when one of its fragments sits in an allocation
-that touches a lost codeword (a forced uncorrectable codeword, or more than 2%
+that touches a lost codeword (a forced uncorrectable codeword, or more than 3%
 bit errors in it), or in a burst that is missing, late or has a delimiter past
 the tolerance. Downstream, a frame is at risk when its queue is over the
 threshold set in the model at its first beat. These frames are counted, and
@@ -145,6 +145,14 @@ Target                    Result (seed 1, 16 ONUs, P = 2)           Required
                           idle byte (about 42.1 Gb/s of Ethernet)    no idle
 ``ds_rate``               41.88 Gb/s of Ethernet in frames 1 to 6   40 Gb/s
 ========================= ========================================= =========
+
+``make target-top-noise`` runs the ``traffic`` set-up with channel errors on
+every burst: ``hard_noise`` at a hard-decision BER of 1e-2 with CONTROL's
+hard-decision bit set, and ``soft_noise`` with soft values at 2.1e-2. At
+these rates no codeword comes near 3% flipped bits, so every frame must
+arrive intact.
+The decoder's failure rate against the NumPy reference is measured by the
+decoder's own target, not here.
 
 Cover points to add
 -------------------

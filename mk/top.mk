@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 
 UNIT_TESTS += test-top test-top-guard
 
-.PHONY: test-top test-top-loop target-top-ds top-verilator
+.PHONY: test-top test-top-loop target-top-ds target-top-noise top-verilator
 
 # Each run dumps its codewords; the parity check of the dump is part of the test.
 define top_run
@@ -44,6 +44,11 @@ test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
 target-top-ds:
 	$(call top_run,ds_random,+WATCHDOG=3000000)
 	$(call top_run,ds_rate,+WATCHDOG=3000000)
+
+# Upstream at the code's design error rates, hard and soft
+target-top-noise:
+	$(call top_run,hard_noise)
+	$(call top_run,soft_noise)
 
 # The testbench must also build under Verilator, which measures coverage
 top-verilator:

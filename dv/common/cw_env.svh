@@ -45,6 +45,7 @@ class cw_env;
   cw_grant_setup grants[$];
 
   int teqd = 1;
+  bit hard_receiver;
   bit [31:0] pon_id;
   bit [7:0] profile;
   int unsigned passed;
@@ -224,10 +225,11 @@ class cw_env;
   task configure();
     bit slverr;
     bit [31:0] value;
-    regs.write(CW_UNIT_GLOBAL, 20'h008, teqd, slverr);
+    regs.write(CW_UNIT_GLOBAL, 20'h008, {hard_receiver, 6'd0, teqd[1:0]}, slverr);
     check(!slverr, "CONTROL write refused");
     regs.read(CW_UNIT_GLOBAL, 20'h008, value, slverr);
-    check(!slverr && value[1:0] == teqd, $sformatf("CONTROL reads 0x%08h", value));
+    check(!slverr && value == {hard_receiver, 6'd0, teqd[1:0]}, $sformatf(
+          "CONTROL reads 0x%08h", value));
     rx.teqd = teqd;
 
     // PSBd fields, checked on the line at the end

@@ -210,8 +210,9 @@ class cw_rx_model;
       burst.cw_errors.push_back(flips);
       bit_errors += flips;
 
-      // well inside what the decoder corrects: 1 percent of a codeword
-      bad[c] = forced || flips * 100 > (last - first) * 2;
+      // The code is meant for 2.1% with soft values, so a codeword with more
+      // than 3% of its bits flipped may be lost.
+      bad[c] = forced || flips * 100 > (last - first) * 3;
       doomed[c] = forced;
       if (bad[c]) burst.uncorrectable = 1;
     end

@@ -9,6 +9,7 @@ typedef class cw_minburst_test;
 typedef class cw_guard_test;
 typedef class cw_uncorrectable_test;
 typedef class cw_reset_test;
+typedef class cw_noise_target;
 typedef class cw_ds_random_target;
 typedef class cw_ds_rate_target;
 
@@ -66,6 +67,10 @@ class cw_top_test;
       end
       "reset": begin
         cw_reset_test t = new(test_env, test_name);
+        return t;
+      end
+      "hard_noise", "soft_noise": begin
+        cw_noise_target t = new(test_env, test_name);
         return t;
       end
       "ds_random": begin
@@ -415,6 +420,30 @@ class cw_reset_test extends cw_top_test;
     queue_us_traffic(us_frames / 2);
     wait_frames(run_frames);
   endtask
+endclass
+
+// Upstream at the input error rates the code is meant for: hard decisions
+// at 1e-2 with the decoder told to ignore reliability, or soft values at
+// 2.1e-2. Every codeword must still decode, since the model marks none lost.
+class cw_noise_target extends cw_top_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_max_length = 9600;
+  endfunction
+
+  virtual function void setup();
+    super.setup();
+    if (name == "hard_noise") begin
+      env.hard_receiver = 1;
+      env.rx.set_channel(1e-2, 0);
+    end else env.rx.set_channel(2.1e-2, 1);
+  endfunction
+
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(env.rx.bit_errors > 0, "no channel errors injected");
+    $display("channel: %0d bit errors injected", env.rx.bit_errors);
+  endfunction
 endclass
 
 // Downstream target: every port ID active with random frame sizes, no idle
