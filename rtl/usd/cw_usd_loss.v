@@ -14,6 +14,7 @@ module cw_usd_loss #(
     loss_inc,
     loss_lanes,
     loss_now,
+    loss_hold,
     alloc_cfg_req,
     alloc_cfg_addr,
     alloc_cfg_ack,
@@ -37,6 +38,7 @@ module cw_usd_loss #(
   input wire loss_inc;
   input wire [USD_LANE_CNT_W-1:0] loss_lanes;
   output wire [USD_LOSS_W-1:0] loss_now;
+  output reg loss_hold;
   // register reads
   input wire alloc_cfg_req;
   input wire [ALLOC_AW-1:0] alloc_cfg_addr;
@@ -50,19 +52,19 @@ module cw_usd_loss #(
   reg [USD_LOSS_W-1:0] alloc_loss;
   reg [USD_SKIP_W-1:0] alloc_skip;
   reg cfg_read_s1;
+  reg write_s1;
+  reg [ALLOC_AW-1:0] write_addr_s1;
+  reg [ALLOC_RAM_W-1:0] write_data_s1;
+  reg forward_s1;
+  reg [ALLOC_RAM_W-1:0] forward_data_s1;
   wire [ALLOC_RAM_W-1:0] ram_rdata;
+  wire [ALLOC_RAM_W-1:0] read_row;
   wire [USD_SKIP_W-1:0] skip_now;
-  wire [ALLOC_RAM_W-1:0] ram_wdata;
 
   // the row read for the current allocation, held after its read cycle
-  assign loss_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W+:USD_LOSS_W] : alloc_loss;
-  assign skip_now = alloc_read_s1 ? ram_rdata[USD_SKIP_W-1:0] : alloc_skip;
-
-  // skipped lanes are added as bytes when the allocation ends
-  assign ram_wdata = {
-    loss_now + {{(USD_LOSS_W - 1) {1'b0}}, loss_inc},
-    skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, loss_lanes, 3'b000}
-  };
+  assign read_row = forward_s1 ? forward_data_s1 : ram_rdata;
+  assign loss_now = alloc_read_s1 ? read_row[USD_SKIP_W+:USD_LOSS_W] : alloc_loss;
+  assign skip_now = alloc_read_s1 ? read_row[USD_SKIP_W-1:0] : alloc_skip;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,13 +73,36 @@ module cw_usd_loss #(
       alloc_skip <= {USD_SKIP_W{1'b0}};
       cfg_read_s1 <= 1'b0;
       alloc_cfg_ack <= 1'b0;
+      loss_hold <= 1'b0;
+      write_s1 <= 1'b0;
+      write_addr_s1 <= {ALLOC_AW{1'b0}};
+      write_data_s1 <= {ALLOC_RAM_W{1'b0}};
+      forward_s1 <= 1'b0;
+      forward_data_s1 <= {ALLOC_RAM_W{1'b0}};
     end else begin
       alloc_read_s1 <= loss_read;
       alloc_loss <= loss_now;
       alloc_skip <= skip_now;
-      // register reads use the read port in cycles the parser leaves free
-      cfg_read_s1 <= alloc_cfg_req && !loss_read && !cfg_read_s1 && !alloc_cfg_ack && !init_clear;
+      // A register read holds the parser's reads for one cycle and takes the
+      // read port then. The port is otherwise always reading the row of the
+      // record at the head, so that no parser decision reaches the RAM pins.
+      loss_hold <= alloc_cfg_req && !loss_hold && !cfg_read_s1 && !alloc_cfg_ack && !init_clear;
+      cfg_read_s1 <= loss_hold;
       alloc_cfg_ack <= cfg_read_s1;
+
+      // The row is written a cycle after the parser asks, so that the adders
+      // end in registers and not at the RAM pins. A read of that row in the
+      // write cycle gets the old word, so the new one is forwarded to it.
+      write_s1 <= loss_write;
+      if (loss_write) begin
+        write_addr_s1 <= loss_waddr;
+        write_data_s1 <= {
+          loss_now + {{(USD_LOSS_W - 1) {1'b0}}, loss_inc},
+          skip_now + {{(USD_SKIP_W - USD_LANE_CNT_W - 3) {1'b0}}, loss_lanes, 3'b000}
+        };
+      end
+      forward_s1 <= write_s1 && write_addr_s1 == loss_raddr;
+      forward_data_s1 <= write_data_s1;
     end
   end
 
@@ -86,12 +111,12 @@ module cw_usd_loss #(
       .DEPTH(ALLOC_COUNT)
   ) u_alloc_ram (
       .clk      (clk),
-      .ram_read (loss_read || (alloc_cfg_req && !cfg_read_s1 && !alloc_cfg_ack)),
-      .ram_raddr(loss_read ? loss_raddr : alloc_cfg_addr),
+      .ram_read (1'b1),
+      .ram_raddr(loss_hold ? alloc_cfg_addr : loss_raddr),
       .ram_rdata(ram_rdata),
-      .ram_write(loss_write || init_clear),
-      .ram_waddr(init_clear ? init_addr : loss_waddr),
-      .ram_wdata(init_clear ? {ALLOC_RAM_W{1'b0}} : ram_wdata)
+      .ram_write(write_s1 || init_clear),
+      .ram_waddr(init_clear ? init_addr : write_addr_s1),
+      .ram_wdata(init_clear ? {ALLOC_RAM_W{1'b0}} : write_data_s1)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -154,6 +154,7 @@ module cw_usd_parse #(
   wire loss_inc;
   wire [USD_LANE_CNT_W-1:0] loss_lanes;
   wire [USD_LOSS_W-1:0] loss_now;
+  wire loss_hold;
   wire ev_load;
   wire [2:0] ev_kind_n;
   wire [CW_PORT_W-1:0] ev_port_n;
@@ -210,6 +211,7 @@ module cw_usd_parse #(
       .loss_waddr      (loss_waddr),
       .loss_inc        (loss_inc),
       .loss_lanes      (loss_lanes),
+      .loss_hold       (loss_hold),
       .ev_hold         (ev_hold),
       .ev_load         (ev_load),
       .ev_kind_n       (ev_kind_n),
@@ -255,6 +257,7 @@ module cw_usd_parse #(
       .loss_inc      (loss_inc),
       .loss_lanes    (loss_lanes),
       .loss_now      (loss_now),
+      .loss_hold     (loss_hold),
       .alloc_cfg_req (alloc_cfg_req),
       .alloc_cfg_addr(alloc_cfg_addr),
       .alloc_cfg_ack (alloc_cfg_ack),

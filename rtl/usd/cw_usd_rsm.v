@@ -1,8 +1,9 @@
 // Reassembly of the upstream deframer. Parser events run through a three-stage
-// pipeline: S0 reads the port-ID state, S2 decides and writes it back, and the
-// state of the fragment in flight stays in the working register in between.
-// Reads at S0 miss the writes of the two events ahead, so S2 forwards from the
-// two write-back registers. Sweep visits and register reads take free S0 slots.
+// pipeline: S0 reads the port-ID state, S2 decides, and the RAM is written a
+// cycle later from the first write-back register. The state of the fragment in
+// flight stays in the working register in between. Reads at S0 miss the writes
+// of the three events ahead, so S2 forwards from three write-back registers.
+// Sweep visits and register reads take free S0 slots.
 module cw_usd_rsm #(
     parameter PORT_COUNT = 4096,
     parameter ONU_COUNT = 128,
@@ -170,6 +171,10 @@ module cw_usd_rsm #(
   reg [CW_ONU_W-1:0] s2_onu;
   wire [PS_W-1:0] ram_rdata;
   reg [PS_W-1:0] s2_rd;
+  reg s2_match_wb1;
+  reg s2_match_wb2;
+  reg s2_match_wb3;
+  reg s2_match_work;
 
   // write-back registers
   reg wb1_valid;
@@ -178,6 +183,8 @@ module cw_usd_rsm #(
   reg wb2_valid;
   reg [CW_PORT_W-1:0] wb2_port;
   reg [PS_W-1:0] wb2_state;
+  reg wb3_valid;
+  reg [PS_W-1:0] wb3_state;
 
   // working register
   reg work_active;
@@ -207,7 +214,7 @@ module cw_usd_rsm #(
   reg [CELL_W:0] mark;
   wire cell_avail = free_valid || mark != CELLS_TOTAL;
   wire [CELL_W-1:0] new_cell = free_valid ? free_cell : mark[CELL_W-1:0];
-  wire work_hit = work_active && work_port == s2_port;
+  wire work_hit = work_active && s2_match_work;
   // frame numbers wrap at 256, far beyond the longest sweep round
   wire [USD_FRAME_NUM_W-1:0] st_age = age_now - fwd_state[PS_START_LO+:USD_FRAME_NUM_W];
   wire st_aged = age_limit != {USD_AGE_W{1'b0}} &&
@@ -246,10 +253,13 @@ module cw_usd_rsm #(
   // forwarding: the newest write wins
   always @(*) begin
     fwd_state = s2_rd;
-    if (wb2_valid && wb2_port == s2_port) begin
+    if (wb3_valid && s2_match_wb3) begin
+      fwd_state = wb3_state;
+    end
+    if (wb2_valid && s2_match_wb2) begin
       fwd_state = wb2_state;
     end
-    if (wb1_valid && wb1_port == s2_port) begin
+    if (wb1_valid && s2_match_wb1) begin
       fwd_state = wb1_state;
     end
   end
@@ -439,6 +449,10 @@ module cw_usd_rsm #(
       s2_data <= 64'd0;
       s2_onu <= {CW_ONU_W{1'b0}};
       s2_rd <= {PS_W{1'b0}};
+      s2_match_wb1 <= 1'b0;
+      s2_match_wb2 <= 1'b0;
+      s2_match_wb3 <= 1'b0;
+      s2_match_work <= 1'b0;
     end else begin
       s1_kind <= s0_kind;
       s1_port <= s0_port;
@@ -463,6 +477,13 @@ module cw_usd_rsm #(
       s2_data <= s1_data;
       s2_onu <= s1_onu;
       s2_rd <= ram_rdata;
+      // Port matches for S2 are compared a cycle early, against the ports that
+      // the write-back and working registers will hold, to keep the compare off
+      // the decision path.
+      s2_match_wb1 <= s1_port == s2_port;
+      s2_match_wb2 <= s1_port == wb1_port;
+      s2_match_wb3 <= s1_port == wb2_port;
+      s2_match_work <= s1_port == ((s2_kind == USD_EV_HDR) ? s2_port : work_port);
     end
   end
 
@@ -475,6 +496,8 @@ module cw_usd_rsm #(
       wb2_valid <= 1'b0;
       wb2_port <= {CW_PORT_W{1'b0}};
       wb2_state <= {PS_W{1'b0}};
+      wb3_valid <= 1'b0;
+      wb3_state <= {PS_W{1'b0}};
       work_active <= 1'b0;
       work_port <= {CW_PORT_W{1'b0}};
       work_store <= 1'b0;
@@ -500,6 +523,8 @@ module cw_usd_rsm #(
       wb2_valid <= wb1_valid;
       wb2_port <= wb1_port;
       wb2_state <= wb1_state;
+      wb3_valid <= wb2_valid;
+      wb3_state <= wb2_state;
       work_active <= work_active_n;
       if (s2_kind == USD_EV_HDR) begin
         work_port <= s2_port;
@@ -560,7 +585,7 @@ module cw_usd_rsm #(
     end
   end
 
-  // port-ID state RAM
+  // port-ID state RAM, written from a register to keep the decision off its pins
   cw_ram_1r1w #(
       .WIDTH(PS_W),
       .DEPTH(PORT_COUNT)
@@ -569,9 +594,9 @@ module cw_usd_rsm #(
       .ram_read (s0_read),
       .ram_raddr(s0_port[PORT_AW-1:0]),
       .ram_rdata(ram_rdata),
-      .ram_write(wr_en || init_clear),
-      .ram_waddr(init_clear ? init_addr : s2_port[PORT_AW-1:0]),
-      .ram_wdata(init_clear ? {PS_W{1'b0}} : st)
+      .ram_write(wb1_valid || init_clear),
+      .ram_waddr(init_clear ? init_addr : wb1_port[PORT_AW-1:0]),
+      .ram_wdata(init_clear ? {PS_W{1'b0}} : wb1_state)
   );
 
 endmodule

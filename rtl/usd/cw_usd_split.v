@@ -116,8 +116,11 @@ module cw_usd_split (
       split_discovery <= 1'b0;
     end else begin
       split_discovery <= 1'b0;
+      // Lanes leave from the bottom of the held word, shifted down one per
+      // token, which keeps a lane mux off the HEC check.
       if (tok_load) begin
         hold_lane <= hold_lane + 2'd1;
+        hold_data <= {64'd0, hold_data[CW_WORD_W-1:64]};
       end
       if (hold_done) begin
         hold_valid <= 1'b0;
@@ -158,9 +161,9 @@ module cw_usd_split (
     end
   end
 
-  // lane select and HEC
+  // lane and HEC
   always @(*) begin
-    lane_bus = hold_data[hold_lane*64+:64];
+    lane_bus = hold_data[63:0];
   end
 
   generate

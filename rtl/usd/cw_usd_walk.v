@@ -32,6 +32,7 @@ module cw_usd_walk #(
     loss_waddr,
     loss_inc,
     loss_lanes,
+    loss_hold,
     ev_hold,
     ev_load,
     ev_kind_n,
@@ -94,6 +95,7 @@ module cw_usd_walk #(
   output reg [ALLOC_AW-1:0] loss_waddr;
   output reg loss_inc;
   output reg [USD_LANE_CNT_W-1:0] loss_lanes;
+  input wire loss_hold;
   // output side
   input wire ev_hold;
   output reg ev_load;
@@ -307,12 +309,14 @@ module cw_usd_walk #(
           mode_n = USD_MODE_RUN;
         end
       end else if (bwa_rec_valid && rec_is_alloc) begin
-        bwa_rec_ready = 1'b1;
-        loss_read = 1'b1;
-        drain_write_n = 1'b1;
-        drain_alloc_n = rec_alloc;
-        drain_size_n = rec_size;
-        drain_done_n = rec_last;
+        if (!loss_hold) begin
+          bwa_rec_ready = 1'b1;
+          loss_read = 1'b1;
+          drain_write_n = 1'b1;
+          drain_alloc_n = rec_alloc;
+          drain_size_n = rec_size;
+          drain_done_n = rec_last;
+        end
       end else if (bwa_rec_valid) begin
         // a burst record: this burst had no more allocation records
         mode_n = USD_MODE_RUN;
@@ -359,7 +363,7 @@ module cw_usd_walk #(
         USD_ITEM_AH: begin
           if (bst_recs_done) begin
             item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid) begin
+          end else if (!bwa_rec_valid || loss_hold) begin
             stall = 1'b1;
           end else begin
             chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
@@ -504,7 +508,7 @@ module cw_usd_walk #(
         USD_ITEM_AH: begin
           if (bst_recs_done) begin
             item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid || (!rpt_room && !tok_cw_bad)) begin
+          end else if (!bwa_rec_valid || loss_hold || (!rpt_room && !tok_cw_bad)) begin
             stall = 1'b1;
           end else begin
             bwa_rec_ready = 1'b1;
