@@ -329,6 +329,23 @@ unmatched                            A discovery response, a codeword older
 reset in mid-traffic                 Reset during traffic, then a word and a
                                      record taken in the first cycle after
                                      initialization
+frame limit                          Open frames of 8,000 bytes meet later
+                                     fragments of 8,400 bytes, one port after
+                                     a missing burst and one directly; both
+                                     frames leave errored and the fragments
+                                     are discarded
+bursts cut by the aligner            Three-codeword bursts cut inside codeword
+                                     1, inside codeword 2, at the edge after
+                                     codeword 0 (empty token with first clear
+                                     and last set) and before any codeword,
+                                     each followed by a whole burst
+allocations of size 0                Size-0 allocations in a good burst, a
+                                     missing burst and a dropped codeword
+burst-header errors                  A two-bit error (no event, BH_BAD) and a
+                                     one-bit error (corrected event)
+read after initialization            Per-allocation and per-port-ID counter
+                                     reads raised in the first cycle after
+                                     initialization
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and

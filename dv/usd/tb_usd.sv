@@ -172,6 +172,19 @@ module tb_usd;
       for (int c = 0; c < b.codewords(); c++) begin
         int length = (c == b.codewords() - 1) ? b.info.size() - offset : INFO_BYTES;
         logic [55:0] tag = make_tag(b.seq, b.onu, c == 0, c == b.codewords() - 1, 0, length, 0);
+        if (b.cut_at >= 0 && c > b.cut_at) break;
+        if (c == b.cut_at && !b.cut_inside) begin
+          word_t w;
+          w.data = '0;
+          w.bytes = 0;
+          w.sop = 1;
+          w.eop = 1;
+          w.tag = make_tag(b.seq, b.onu, 0, 1, 1, 0, 2);
+          w.result = '0;
+          words.push_back(w);
+          break;
+        end
+        if (c == b.cut_at) b.cw_status[c] = CW_UNCORRECTABLE;
         if (b.cw_status[c] == CW_DROPPED) begin
           word_t w;
           w.data = '0;
@@ -196,6 +209,11 @@ module tb_usd;
         end
         offset += length;
       end
+      // to the model, lanes the aligner never sent are lost like those of a
+      // dropped codeword
+      if (b.cut_at >= 0)
+        for (int c = b.cut_at + (b.cut_inside ? 1 : 0); c < b.codewords(); c++)
+          b.cw_status[c] = CW_DROPPED;
     end
     model.burst(b);
   endtask
@@ -809,6 +827,192 @@ module tb_usd;
     final_checks("reset in mid-traffic");
   endtask
 
+  // a later fragment that would take its open frame past 9,600 bytes, with
+  // the two lengths summing past 16,383: port 400 after a missing burst that
+  // held its last fragment and the next frame's first, port 402 directly
+  task automatic test_frame_limit();
+    usd_burst b;
+    usd_item items[$];
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int round = 0; round < 3; round++) begin
+      b = new();
+      b.seq = 4000 + round;
+      b.onu = 8;
+      items.delete();
+      case (round)
+        0: begin
+          items.push_back(make_item(400, 1, 0, 8000));
+          b.allocs.push_back(make_alloc(50, items));
+          items.delete();
+          items.push_back(make_item(402, 1, 0, 8000));
+          b.allocs.push_back(make_alloc(51, items));
+        end
+        1: begin
+          items.push_back(make_item(400, 0, 1, 1000));
+          items.push_back(make_item(400, 1, 0, 800));
+          b.allocs.push_back(make_alloc(50, items));
+          b.missing = 1'b1;
+        end
+        default: begin
+          items.push_back(make_item(400, 0, 1, 8400));
+          b.allocs.push_back(make_alloc(50, items));
+          items.delete();
+          items.push_back(make_item(402, 0, 1, 8400));
+          b.allocs.push_back(make_alloc(51, items));
+        end
+      endcase
+      send_burst(b);
+    end
+    check(model.count_errored[400] == 1 && model.count_errored[402] == 1 &&
+          model.count_discarded[400] == 1 && model.count_discarded[402] == 1,
+          "model outcome of the frame limit plan");
+    drain(300);
+    final_checks("fragment past the frame limit");
+  endtask
+
+  // the aligner closes a window early: inside a codeword (its tag without
+  // last, no later codeword), at a codeword edge (an empty token with first
+  // clear and last set), and before any codeword; each is followed by a burst
+  // that must parse normally
+  task automatic test_cut_bursts();
+    usd_gen gen = new(6, 5000);
+    int ids[$];
+    int sizes[$];
+    usd_burst b;
+    logic [31:0] value;
+    reset_dut();
+    valid_percent = 70;
+    ready_percent = 80;
+    gen.max_frame = 3000;
+    ids.push_back(24);
+    ids.push_back(25);
+    sizes.push_back(250);
+    sizes.push_back(350);
+    for (int variant = 0; variant < 4; variant++) begin
+      b = gen.burst(ids, sizes, 1);
+      b.build();
+      check(b.codewords() == 3, $sformatf("cut plan has %0d codewords", b.codewords()));
+      b.cut_at = (variant == 3) ? 0 : 1 + variant % 2;
+      b.cut_inside = (variant < 2);
+      send_burst(b);
+      b = gen.burst(ids, sizes, 0);
+      send_burst(b);
+    end
+    drain(300);
+    cfg_read(20'h00008, value);
+    check(value == 8, $sformatf("%0d bursts matched, expected 8", value));
+    sweep_all();
+    final_checks("bursts cut by the aligner");
+  endtask
+
+  // allocations of size 0: in a good burst, in a missing one and in a
+  // dropped codeword
+  task automatic test_empty_allocs();
+    usd_gen gen = new(4, 6000);
+    usd_burst b;
+    usd_item items[$];
+    usd_item none[$];
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int round = 0; round < 3; round++) begin
+      b = new();
+      b.seq = 6000 + round;
+      b.onu = 4;
+      items.delete();
+      items.push_back(make_item(500 + 2 * round, 1, 1, (round == 2) ? 2400 : 300));
+      if (round == 2) begin
+        b.allocs.push_back(make_alloc(33, items));
+        b.allocs.push_back(make_alloc(32, none));
+        b.allocs.push_back(make_alloc(34, none));
+      end else begin
+        b.allocs.push_back(make_alloc(32, none));
+        b.allocs.push_back(make_alloc(33, items));
+        b.allocs.push_back(make_alloc(34, none));
+      end
+      b.missing = (round == 1);
+      b.build();
+      if (round == 2) begin
+        check(b.codewords() == 2 && b.allocs[1].header_lane * 8 >= INFO_BYTES,
+              "size-0 allocations fall in the second codeword");
+        b.cw_status[1] = CW_DROPPED;
+      end
+      send_burst(b);
+    end
+    drain(300);
+    final_checks("allocations of size 0");
+  endtask
+
+  // a burst header with two bit errors, then one with a single error
+  task automatic test_burst_header_errors();
+    usd_gen gen = new(2, 7000);
+    int ids[$];
+    int sizes[$];
+    usd_burst b;
+    logic [31:0] value;
+    reset_dut();
+    ids.push_back(20);
+    sizes.push_back(100);
+    b = gen.burst(ids, sizes, 1);
+    b.build();
+    b.flips[0] = 2;
+    send_burst(b);
+    check(b.lane_bad(0), "planned burst-header double error is detectable");
+    b = gen.burst(ids, sizes, 0);
+    b.build();
+    b.flips[0] = 1;
+    send_burst(b);
+    drain(300);
+    cfg_read(20'h0000c, value);
+    check(value == 1, $sformatf("%0d bad burst headers, expected 1", value));
+    cfg_read(20'h00010, value);
+    check(value == 1, $sformatf("%0d headers corrected, expected 1", value));
+    sweep_all();
+    final_checks("burst-header errors");
+  endtask
+
+  // register reads issued in the first cycle after initialization
+  task automatic test_first_cycle_read();
+    int wait_cycles;
+    usd_gen gen = new(1, 8000);
+    int ids[$];
+    int sizes[$];
+    reset_dut();
+    ids.push_back(8);
+    sizes.push_back(60);
+    send_burst(gen.burst(ids, sizes, 0));
+    drain(300);
+    for (int window = 0; window < 2; window++) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      words.delete();
+      records.delete();
+      model = new();
+      scoreboard.model = model;
+      rst_n <= 1'b1;
+      @(negedge clk);
+      while (!usd_init_done) @(negedge clk);
+      usd_cfg_addr = (window == 0) ? 20'h20000 + 8 * 8 : 20'h10000 + 16 * 16;
+      usd_cfg_write = 1'b0;
+      usd_cfg_req = 1'b1;
+      wait_cycles = 0;
+      do begin
+        @(posedge clk);
+        wait_cycles++;
+      end while (!usd_cfg_ack && wait_cycles < 20);
+      check(usd_cfg_ack && !usd_cfg_error && usd_cfg_rdata == 0 && wait_cycles <= 12, $sformatf(
+            "read in the first cycle after initialization: ack %0d error %0d data %0d after %0d",
+            usd_cfg_ack, usd_cfg_error, usd_cfg_rdata, wait_cycles));
+      usd_cfg_req <= 1'b0;
+    end
+    send_burst(gen.burst(ids, sizes, 0));
+    drain(300);
+    sweep_all();
+    final_checks("register read in the first cycle after initialization");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -822,6 +1026,11 @@ module tb_usd;
     test_throughput();
     test_unmatched();
     test_reset();
+    test_frame_limit();
+    test_cut_bursts();
+    test_empty_allocs();
+    test_burst_header_errors();
+    test_first_cycle_read();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

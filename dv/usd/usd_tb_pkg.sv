@@ -74,6 +74,11 @@ package usd_tb_pkg;
     bit pending;
     usd_alloc allocs[$];
     bit missing;
+    // the aligner closed the window: no codeword after cut_at, and codeword
+    // cut_at ends inside (words with an uncorrectable result) or is replaced by
+    // an empty token
+    int cut_at = -1;
+    bit cut_inside;
     int cw_status[$];
     int flips[int];
     byte info[$];

@@ -307,8 +307,10 @@ module cw_usd_rsm #(
           st[PS_ONU_LO+:CW_ONU_W] = s2_onu;
           st[PS_START_LO+:USD_FRAME_NUM_W] = age_now;
           work_store_n = 1'b1;
-        end else if (st[PS_OPEN] && st[PS_LEN_LO+:CW_FRAME_LEN_W] + s2_len > FRAME_MAX) begin
-          // too long: close what we have and discard the fragment
+        end else if (st[PS_OPEN] && {1'b0, st[PS_LEN_LO+:CW_FRAME_LEN_W]} + {1'b0, s2_len} >
+                     {1'b0, FRAME_MAX}) begin
+          // Too long: close what we have and discard the fragment. The sum has a
+          // carry bit because two lengths of up to 9,600 can pass 16,383.
           if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
             push_n = 1'b1;
             push_data_n = egress_entry(1'b0, 1'b1, s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
