@@ -32,7 +32,7 @@ test-dec:
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \
-  dec-p4-hard-200 dec-p8-burst-2000
+  dec-p4-hard-200 dec-p8-burst-2000 dec-p8-hard-edge dec-p8-soft-edge
 
 .PHONY: $(DEC_TARGET_RUNS)
 
@@ -55,3 +55,11 @@ dec-p4-hard-200:
 
 dec-p8-burst-2000:
 	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)
+
+# past the specified error rates, where the reference decoder fails too; paced
+# at 10 Gb/s so that every codeword gets its twelve iterations
+dec-p8-hard-edge:
+	$(call dec_run,p8_hard_edge,8,10,1,100,--codewords 300 --seed 41 --channel hard --ber 1.3e-2 --lengths full)
+
+dec-p8-soft-edge:
+	$(call dec_run,p8_soft_edge,8,10,0,100,--codewords 300 --seed 42 --channel soft --ber 2.6e-2 --lengths full)

@@ -192,16 +192,34 @@ words of a codeword.
 Results
 -------
 
-Figures from ``make target-dec`` (2,000 full codewords per run, receiver
-pacing without gaps, output always ready) and ``make test-dec``. Decoder
-failures are codewords whose information bytes differ from those sent; the
-limit is the specification's 1.5 x NumPy failures + 2.
+Figures from ``make target-dec``. The 2,000-codeword runs send full codewords
+back to back at the line rate given, or, in the burst run, two full codewords
+and one of random length per burst (one codeword every 215 cycles on
+average), with the output always ready. Decoder failures are codewords whose
+information bytes differ from those sent. The limit is the specification's
+1.5 x NumPy failures + 2, and NumPy is the floating-point reference decoder on
+the same samples.
 
-.. include:: dec_results.rst
+=============== = ======= ======= ============ ====== ===== ============ =========
+Run             P Rate    Channel Codewords    Dec.   NumPy Mean iter.   Cycles /
+                  (Gb/s)          (failures)   fail.  fail. dec. / NumPy iteration
+=============== = ======= ======= ============ ====== ===== ============ =========
+p8_hard_2000    8 25      hard    2,000        0      0     5.23 / 5.20  32.9
+p8_soft_2000    8 25      soft    2,000        0      0     5.13 / 5.11  33.3
+p8_burst_2000   8 25      hard    2,000        0      0     4.70 / 4.67  30.9
+p2_hard_2000    2 10      hard    2,000        0      0     5.25 / 5.22  115.3
+p2_soft_2000    2 10      soft    2,000        0      0     5.14 / 5.13  116.4
+p4_hard_200     4 10      hard    200 (mixed)  0      0     4.37 / 4.29  59.2
+p8_hard_edge    8 10      hard    300          50     44    9.08 / 8.96
+p8_soft_edge    8 10      soft    300          108    88    10.25 / 10.03
+=============== = ======= ======= ============ ====== ===== ============ =========
 
-Cycles per iteration is engine busy cycles x 7 / layers finished, taken
-while at least one slot holds a codeword, so it includes the waits above and
-any time the engine runs one codeword alone.
+Hard runs use a binary symmetric channel at 1e-2 and soft runs the receiver
+quantizer at 2.1e-2, except the two edge runs at 1.3e-2 and 2.6e-2. None of
+the 2,000-codeword runs had a forced stop, a lost or a dropped codeword, and
+no run had an undetected error (``ok`` set on wrong bytes). Cycles per
+iteration is taken over the cycles in which both engine slots hold a codeword
+(busy cycles x 7 / layers finished then), against 224 / P without waits.
 
 Verification
 ------------
