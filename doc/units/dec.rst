@@ -108,7 +108,7 @@ Stop rule
 ~~~~~~~~~
 
 Each layer reports two flags at W3: a check row read with odd hard-decision
-parity (from the sign parity folded at R4), and a hard decision changed by
+parity (from the sign parity folded at R3), and a hard decision changed by
 the write-back (from W1). A per-slot counter counts layers in a row with
 neither flag, up to 7. At the end of layer 6 a count of 7 means the whole
 iteration was clean, which is the reference decoder's rule at its check point,
@@ -189,6 +189,11 @@ Dropped codeword One word, 0 bytes, its tag, only ``dropped`` set
 differs from the received hard decision. Tag and result are constant over the
 words of a codeword.
 
+The arrival order queue holds 32 items (codewords, empty tokens and
+placeholders) between arrival and output. Only an output stall long enough for
+that many items to arrive can fill it. An arrival that finds it full is lost
+without a placeholder, which the bound checker reports as an error.
+
 Results
 -------
 
@@ -200,19 +205,20 @@ information bytes differ from those sent. The limit is the specification's
 1.5 x NumPy failures + 2, and NumPy is the floating-point reference decoder on
 the same samples.
 
-=============== = ======= ======= ============ ====== ===== ============ =========
-Run             P Rate    Channel Codewords    Dec.   NumPy Mean iter.   Cycles /
-                  (Gb/s)          (failures)   fail.  fail. dec. / NumPy iteration
-=============== = ======= ======= ============ ====== ===== ============ =========
-p8_hard_2000    8 25      hard    2,000        0      0     5.23 / 5.20  32.9
-p8_soft_2000    8 25      soft    2,000        0      0     5.13 / 5.11  33.3
-p8_burst_2000   8 25      hard    2,000        0      0     4.70 / 4.67  30.9
-p2_hard_2000    2 10      hard    2,000        0      0     5.25 / 5.22  115.3
-p2_soft_2000    2 10      soft    2,000        0      0     5.14 / 5.13  116.4
-p4_hard_200     4 10      hard    200 (mixed)  0      0     4.37 / 4.29  59.2
-p8_hard_edge    8 10      hard    300          50     44    9.08 / 8.96
-p8_soft_edge    8 10      soft    300          108    88    10.25 / 10.03
-=============== = ======= ======= ============ ====== ===== ============ =========
+=============== = ==== ======= =========== ======== ======== ============= =========
+Run             P Rate Channel Codewords   Decoder  NumPy    Mean          Cycles
+                  Gb/s                     failures failures iterations    per
+                                                             (dec./NumPy)  iteration
+=============== = ==== ======= =========== ======== ======== ============= =========
+p8_hard_2000    8 25   hard    2,000       0        0        5.23 / 5.20   32.9
+p8_soft_2000    8 25   soft    2,000       0        0        5.13 / 5.11   33.3
+p8_burst_2000   8 25   hard    2,000       0        0        4.70 / 4.67   30.9
+p2_hard_2000    2 10   hard    2,000       0        0        5.25 / 5.22   115.3
+p2_soft_2000    2 10   soft    2,000       0        0        5.14 / 5.13   116.4
+p4_hard_200     4 10   hard    200, mixed  0        0        4.37 / 4.29   59.2
+p8_hard_edge    8 10   hard    300         50       44       9.08 / 8.96
+p8_soft_edge    8 10   soft    300         108      88       10.25 / 10.03
+=============== = ==== ======= =========== ======== ======== ============= =========
 
 Hard runs use a binary symmetric channel at 1e-2 and soft runs the receiver
 quantizer at 2.1e-2, except the two edge runs at 1.3e-2 and 2.6e-2. None of
