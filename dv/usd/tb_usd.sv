@@ -1013,6 +1013,41 @@ module tb_usd;
     final_checks("register read in the first cycle after initialization");
   endtask
 
+  // a fragment end and a header of the same port ID with 0 to 3 idle lanes
+  // between them, which covers each of the three write-back registers
+  task automatic test_write_gaps();
+    usd_burst b = new();
+    usd_alloc alloc = new();
+    int lanes = 0;
+    reset_dut();
+    b.seq = 1600;
+    b.onu = 13;
+    alloc.id = 81;
+    alloc.report = 6;
+    for (int pattern = 0; pattern < 8; pattern++) begin
+      usd_item first_part = make_item(210, 1, 0, 64);
+      usd_item last_part = make_item(210, 0, 1, 20 + pattern);
+      alloc.items.push_back(first_part);
+      lanes += 9;
+      if (pattern % 4 != 0) begin
+        usd_item idle = new();
+        idle.idle = 1;
+        idle.len = 8 * (pattern % 4 - 1);
+        alloc.items.push_back(idle);
+        lanes += pattern % 4;
+      end
+      alloc.items.push_back(last_part);
+      lanes += 1 + (last_part.len + 7) / 8;
+    end
+    alloc.size = lanes;
+    b.allocs.push_back(alloc);
+    valid_percent = 100;
+    ready_percent = 100;
+    send_burst(b);
+    drain(300);
+    final_checks("fragments of one port ID with idle lanes between");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1031,6 +1066,7 @@ module tb_usd;
     test_empty_allocs();
     test_burst_header_errors();
     test_first_cycle_read();
+    test_write_gaps();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;
