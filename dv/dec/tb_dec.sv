@@ -356,6 +356,31 @@ package tb_dec_pkg;
                   "ITERATIONS %0d, counted %0d", value, board.iterations));
       cfg_read(20'h0fc, value, error);
       board.check(error, "unmapped register answered without error");
+      cfg_read(20'h000, value, error);
+      board.check(!error && value[31:16] == 16'hdec0, $sformatf("ID %h", value));
+
+      // counters are read-only, and CONTROL bit 0 clears them
+      cfg_write(20'h010, 32'h1, error);
+      board.check(error, "write to CODEWORDS answered without error");
+      cfg_write(20'h008, 32'h1, error);
+      board.check(!error, "write to CONTROL answered with an error");
+      cfg_read(20'h010, value, error);
+      board.check(value == 0, $sformatf("CODEWORDS %0d after the clear", value));
+      cfg_read(20'h028, value, error);
+      board.check(value == 0, $sformatf("ITERATIONS %0d after the clear", value));
+    endtask
+
+    task automatic cfg_write(input logic [19:0] addr, input logic [31:0] data, output bit error);
+      @(negedge vif.clk);
+      vif.cfg_req   = 1;
+      vif.cfg_write = 1;
+      vif.cfg_addr  = addr;
+      vif.cfg_wdata = data;
+      do @(posedge vif.clk); while (!vif.cfg_ack);
+      error = vif.cfg_error;
+      @(negedge vif.clk);
+      vif.cfg_req   = 0;
+      vif.cfg_write = 0;
     endtask
   endclass
 
