@@ -258,5 +258,6 @@ p8_stall   8      Heavy noise, empty tokens, output ready 15 %: order and
                   progress only (drops allowed)
 ========== ====== ============================================================
 
-Not covered yet: ``DEC_P`` = 4 in simulation (it is linted), the CONTROL
-counter clear, and a reset with the output stalled.
+Every run ends with register reads against the testbench's own tally, the
+read-only and unmapped checks and the counter clear. ``DEC_P`` = 4 runs only
+in ``target-dec``. A reset with the output stalled is not run.
