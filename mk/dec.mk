@@ -23,12 +23,12 @@ define dec_run
 endef
 
 test-dec:
-	$(call dec_run,p2_hard,2,10,1,70,--codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300)
-	$(call dec_run,p8_soft,8,25,0,80,--codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100,$(call SIM_RANDOM_INIT,7,cw_dec))
-	$(call dec_run,p8_cap,8,25,1,100,--codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
-	$(call dec_run,p2_cap,2,10,1,100,--codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
-	$(call dec_run,p8_reset,8,25,1,80,--codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
-	$(call dec_run,p8_stall,8,25,1,15,--codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
+	$(call dec_run,p2_hard,2,10,1,70,--fixed --codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300)
+	$(call dec_run,p8_soft,8,25,0,80,--fixed --codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100,$(call SIM_RANDOM_INIT,7,cw_dec))
+	$(call dec_run,p8_cap,8,25,1,100,--fixed --codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
+	$(call dec_run,p2_cap,2,10,1,100,--fixed --codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
+	$(call dec_run,p8_reset,8,25,1,80,--fixed --codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
+	$(call dec_run,p8_stall,8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \
@@ -39,27 +39,27 @@ DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-sof
 target-dec: $(DEC_TARGET_RUNS)
 
 dec-p8-hard-2000:
-	$(call dec_run,p8_hard_2000,8,25,1,100,--codewords 2000 --seed 21 --channel hard --ber 1e-2 --lengths full)
+	$(call dec_run,p8_hard_2000,8,25,1,100,--codewords 2000 --fixed --seed 21 --channel hard --ber 1e-2 --lengths full)
 
 dec-p8-soft-2000:
-	$(call dec_run,p8_soft_2000,8,25,0,100,--codewords 2000 --seed 22 --channel soft --ber 2.1e-2 --lengths full)
+	$(call dec_run,p8_soft_2000,8,25,0,100,--codewords 2000 --fixed --seed 22 --channel soft --ber 2.1e-2 --lengths full)
 
 dec-p2-hard-2000:
-	$(call dec_run,p2_hard_2000,2,10,1,100,--codewords 2000 --seed 23 --channel hard --ber 1e-2 --lengths full)
+	$(call dec_run,p2_hard_2000,2,10,1,100,--codewords 2000 --fixed --seed 23 --channel hard --ber 1e-2 --lengths full)
 
 dec-p2-soft-2000:
-	$(call dec_run,p2_soft_2000,2,10,0,100,--codewords 2000 --seed 24 --channel soft --ber 2.1e-2 --lengths full)
+	$(call dec_run,p2_soft_2000,2,10,0,100,--codewords 2000 --fixed --seed 24 --channel soft --ber 2.1e-2 --lengths full)
 
 dec-p4-hard-200:
-	$(call dec_run,p4_hard_200,4,10,1,100,--codewords 200 --seed 26 --channel hard --ber 1e-2 --lengths mixed)
+	$(call dec_run,p4_hard_200,4,10,1,100,--codewords 200 --fixed --seed 26 --channel hard --ber 1e-2 --lengths mixed)
 
 dec-p8-burst-2000:
-	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)
+	$(call dec_run,p8_burst_2000,8,25,1,100,--codewords 2000 --fixed --seed 25 --channel hard --ber 1e-2 --lengths burst3 --no-lost)
 
 # past the specified error rates, where the reference decoder fails too; paced
 # at 10 Gb/s so that every codeword gets its twelve iterations
 dec-p8-hard-edge:
-	$(call dec_run,p8_hard_edge,8,10,1,100,--codewords 300 --seed 41 --channel hard --ber 1.3e-2 --lengths full)
+	$(call dec_run,p8_hard_edge,8,10,1,100,--codewords 300 --fixed --seed 41 --channel hard --ber 1.3e-2 --lengths full)
 
 dec-p8-soft-edge:
-	$(call dec_run,p8_soft_edge,8,10,0,100,--codewords 300 --seed 42 --channel soft --ber 2.6e-2 --lengths full)
+	$(call dec_run,p8_soft_edge,8,10,0,100,--codewords 300 --fixed --seed 42 --channel soft --ber 2.6e-2 --lengths full)

@@ -238,7 +238,9 @@ checks order, framing and the counters against its own tally, and writes the
 decoded bytes. The scorer compares every codeword with what was sent and
 with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
-failure limit. ``cw_dec_checker`` is bound in every run: output handshake,
+failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
+stop rule above, and every codeword that was not forced must match it exactly
+in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run: output handshake,
 arrival order, no silent drop at a full input buffer, order queue never
 full, exact codeword framing, Q fifo bounds and copies into idle slots only.
 

@@ -10,6 +10,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 import ldpc  # noqa: E402
 
+import dec_fixed  # noqa: E402
+
 MIN_INFO = 8
 TAIL_MIN_INFO = 8
 
@@ -126,6 +128,7 @@ def score(args):
     by_length = {}
     for r in codewords:
         by_length.setdefault(int(r[2]), []).append(r)
+    fixed = {}
     for k_bytes, group in by_length.items():
         samples = np.stack([g[4] for g in group])
         bits, iters, _ = ldpc.decode(samples, k_bytes, hard=hard)
@@ -133,6 +136,12 @@ def score(args):
             sent = ldpc.bytes_to_bits(g[3])
             ref_ok[int(g[1])] = bool((b[:8 * k_bytes] == sent).all())
             ref_iters[int(g[1])] = int(it)
+        if args.fixed:
+            for first in range(0, len(group), 200):
+                part = group[first:first + 200]
+                bits, iters, ok = dec_fixed.decode(samples[first:first + 200], k_bytes, hard=hard)
+                for g, b, it, good in zip(part, bits, iters, ok):
+                    fixed[int(g[1])] = (ldpc.bits_to_bytes(b[:8 * k_bytes]), int(it), bool(good))
 
     outputs = {it["seq"]: it for it in items}
     dec_fail = ref_fail = undetected = dropped = forced = lost = 0
@@ -149,6 +158,13 @@ def score(args):
             dropped += 1
             dec_fail += 1
             continue
+        if args.fixed and not out["forced"]:
+            data, f_iters, f_ok = fixed[seq]
+            check(out["iters"] == f_iters and bool(out["ok"]) == f_ok
+                  and len(out["data"]) == k_bytes and (out["data"] == data).all(),
+                  f"codeword {seq}: {out['iters']} iterations, ok {out['ok']}; "
+                  f"fixed-point model {f_iters}, ok {int(f_ok)}, bytes "
+                  f"{'equal' if len(out['data']) == k_bytes and (out['data'] == data).all() else 'differ'}")
         forced += out["forced"]
         lost += 1 if (out["forced"] and not out["ok"]) else 0
         iters.append(out["iters"])
@@ -198,6 +214,7 @@ def main():
     parser.add_argument("--empty", type=float, default=0.0)
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--no-lost", action="store_true")
+    parser.add_argument("--fixed", action="store_true", help="also compare with the fixed-point model")
     parser.add_argument("--expect", choices=["ber", "nodrop", "none"], default="ber")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)

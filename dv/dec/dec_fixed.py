@@ -1,0 +1,67 @@
+"""Fixed-point layered min-sum of the decoder unit, from its design description.
+
+Integers in half-LLR units: channel 2 x (reliability + 1) or 8 in hard mode,
+known zeros 256, fold input |Q| clamped at 41, messages (3m + 1) >> 2. The
+result should match the hardware codeword for codeword, iterations included.
+"""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import ldpc  # noqa: E402
+
+KNOWN = 256
+HARD = 8
+CLAMP = 41
+
+
+def decode(samples, k_bytes, hard, max_iter=12):
+    """Returns (bits, iterations, ok) for line samples (n, 8*k_bytes + 2688)."""
+    samples = np.asarray(samples, dtype=np.uint8)
+    count = samples.shape[0]
+    sign = np.where(samples & 8, -1, 1)
+    magnitude = np.full(samples.shape, HARD) if hard else 2 * ((samples & 7).astype(np.int64) + 1)
+    post = np.full((count, ldpc.N), KNOWN, dtype=np.int32)
+    post[:, ldpc.line_positions(k_bytes)] = sign * magnitude
+    msg = np.zeros((count, ldpc.ROWS, ldpc.ROW_WEIGHT, ldpc.Z), dtype=np.int32)
+    iterations = np.full(count, max_iter)
+    ok = np.zeros(count, dtype=bool)
+    result = np.zeros((count, ldpc.N), dtype=np.uint8)
+    active = np.arange(count)
+    slot = np.arange(ldpc.ROW_WEIGHT)[None, :, None]
+    for it in range(1, max_iter + 1):
+        holds = np.ones(len(active), dtype=bool)
+        steady = np.ones(len(active), dtype=bool)
+        for r in range(ldpc.ROWS):
+            index = ldpc.ROW_INDEX[r]
+            read = post[:, index]
+            hard_read = read < 0
+            holds &= ~np.bitwise_xor.reduce(hard_read, axis=1).any(axis=1)
+            q = read - msg[:, r]
+            negative = q < 0
+            mag = np.minimum(np.abs(q), CLAMP)
+            parity = np.bitwise_xor.reduce(negative, axis=1)
+            first = np.argmin(mag, axis=1)
+            min1 = np.take_along_axis(mag, first[:, None, :], axis=1)
+            min2 = np.where(slot == first[:, None, :], 1 << 20, mag).min(axis=1, keepdims=True)
+            size = np.where(slot == first[:, None, :], (3 * min2 + 1) >> 2, (3 * min1 + 1) >> 2)
+            new = np.where(negative ^ parity[:, None, :], -size, size)
+            msg[:, r] = new
+            written = q + new
+            post[:, index] = written
+            steady &= ~((written < 0) != hard_read).any(axis=(1, 2))
+        done = holds & steady
+        if done.any() or it == max_iter:
+            finish = done if it < max_iter else np.ones(len(active), dtype=bool)
+            which = active[finish]
+            result[which] = post[finish] < 0
+            iterations[which] = it
+            ok[which] = done[finish]
+            keep = ~finish
+            active, post, msg = active[keep], post[keep], msg[keep]
+            if len(active) == 0:
+                break
+    return result, iterations, ok
