@@ -31,31 +31,31 @@ Module            Job
 Ports
 -----
 
-================== ===== ===== ===============================================
-Signal             Dir   Width Description
-================== ===== ===== ===============================================
-dec_out_*          in          Decoded stream (ready/valid)
-bwa_rec_*          in    56    Allocation records (ready/valid)
-usd_rpt_*          out         Reports: ``alloc`` (12), ``words`` (24)
-usd_bh_valid       out   1     One-cycle pulse per good burst header
-usd_bh_onu         out   8     With ``usd_bh_valid``
-usd_bh_ack         out   8     Acknowledged message sequence number
-usd_bh_ack_valid   out   1
-usd_bh_pending     out   1     The ONU has a message waiting
-usd_msg_valid      out   1     Upstream message beat (ready/valid)
-usd_msg_ready      in    1
-usd_msg_data       out   64    Message bytes 8k to 8k+7 in beat k, byte 8k in
-                               bits 7:0
-usd_msg_onu        out   8     ONU of the burst, constant over a message
-usd_msg_last       out   1     On the sixth beat
-dsf_sync           in    1     Frame sync, counts frame age for the sweep
-rng_onu_down       in    128   ONUs marked lost or disabled (tied to 0 until
-                               ranging drives it)
-m_us_*             out         Fabric upstream, as in the interface
-                               specification
-usd_cfg_*          in/out      Configuration port, unit 6
-usd_init_done      out   1     High from the end of initialization
-================== ===== ===== ===============================================
+================== ====== ===== ===============================================
+Signal             Dir    Width Description
+================== ====== ===== ===============================================
+dec_out_*          in           Decoded stream (ready/valid)
+bwa_rec_*          in     56    Allocation records (ready/valid)
+usd_rpt_*          out          Reports: ``alloc`` (12), ``words`` (24)
+usd_bh_valid       out    1     One-cycle pulse per good burst header
+usd_bh_onu         out    8     With ``usd_bh_valid``
+usd_bh_ack         out    8     Acknowledged message sequence number
+usd_bh_ack_valid   out    1
+usd_bh_pending     out    1     The ONU has a message waiting
+usd_msg_valid      out    1     Upstream message beat (ready/valid)
+usd_msg_ready      in     1
+usd_msg_data       out    64    Message bytes 8k to 8k+7 in beat k, byte 8k in
+                                bits 7:0
+usd_msg_onu        out    8     ONU of the burst, constant over a message
+usd_msg_last       out    1     On the sixth beat
+dsf_sync           in     1     Frame sync, counts frame age for the sweep
+rng_onu_down       in     128   ONUs marked lost or disabled (tied to 0 until
+                                ranging drives it)
+m_us_*             out          Fabric upstream, as in the interface
+                                specification
+usd_cfg_*          in/out       Configuration port, unit 6
+usd_init_done      out    1     High from the end of initialization
+================== ====== ===== ===============================================
 
 Parsing
 -------
@@ -131,6 +131,13 @@ the end of the allocation, and the whole payload of a missing burst's
 allocations. Every fragment event carries the loss count as it was at the
 start of its allocation.
 
+The RAM's read port reads the row of the record at the head of the record
+queue in every cycle, and the parser takes the data in the cycle after it
+consumes that record. An updated row is written a cycle after the parser
+decides it, from registers, so neither a parser decision nor an adder reaches
+the RAM pins. A read of the same row in that write cycle would return the old
+word, so the new word is forwarded to it.
+
 Reassembly
 ----------
 
@@ -138,15 +145,19 @@ Each port ID has one state word in a two-port RAM: open and dropping flags,
 errored flag, head and tail cell, length, the loss count and allocation ID
 taken at the first fragment, the ONU, the frame number at the first fragment,
 and the four per-port-ID counters. Events run through three stages: S0 reads
-the state, S1 waits for the RAM, and S2 decides and writes it back. The state
-of the fragment in flight lives in the working register from its header to
-its last lane and is written back then.
+the state, S1 waits for the RAM, and S2 decides. The decided state goes into
+the first write-back register and is written to the RAM from there in the
+next cycle, which keeps the decision off the RAM pins. The state of the
+fragment in flight lives in the working register from its header to its last
+lane and is written back then.
 
-A read at S0 misses the writes made in the same cycle and the next one, so S2
-takes the state from two write-back registers when their port ID matches, the
-newer first. With only the newer register a fragment header that follows its
-own port's last write by one idle cycle reads stale state. The Murphi model
-below finds exactly that case, and the testbench repeats it.
+A read at S0 misses the writes of the three events ahead of it, so S2 takes
+the state from three write-back registers when their port ID matches, the
+newest first. The port matches are compared at S1. With only the newest
+register a fragment header that follows its own port's last write by one
+idle cycle reads stale state; the Murphi model below finds that case for the
+two-register pipeline that it models. The testbench repeats it and the cases
+with zero to three idle lanes, one for each register.
 
 ============================== ===============================================
 At S2                          Outcome
@@ -227,9 +238,10 @@ so the lanes pass unchanged and are never decrypted.
 Configuration port
 ------------------
 
-Direct registers answer in the cycle after the request. Counter window reads
-take an S0 slot or a free read cycle of the allocation RAM, and the testbench
-checks that every read answers within the port's 12 cycles.
+Direct registers answer in the cycle after the request. Per-port-ID reads
+take a free S0 slot. Per-allocation-ID reads hold the parser's record reads
+for one cycle and take the allocation RAM's read port then. The testbench checks that every read answers within the port's
+12 cycles.
 ``usd_cfg_req`` must be low in the cycle after ``usd_cfg_ack``.
 
 Murphi model
@@ -277,6 +289,12 @@ A second run with one write-back register must fail; it does, on the case
 above (a fragment end, one idle cycle, then a header of the same port ID).
 With no write-back register it fails on back-to-back fragments of one port ID.
 Both cases are repeated in the testbench.
+
+Note that the model writes the RAM at S2 and forwards two writes deep. The
+RTL now writes a cycle later and forwards three deep, and the model has not
+been changed or run again for that. The third register is covered by
+simulation only: with any one of the three forwarding steps removed in a
+copy of the RTL, the idle-lane test below fails.
 
 Testbench
 ---------
@@ -346,6 +364,8 @@ burst-header errors                  A two-bit error (no event, BH_BAD) and a
 read after initialization            Per-allocation and per-port-ID counter
                                      reads raised in the first cycle after
                                      initialization
+idle lanes between fragments         Fragment ends and headers of one port ID
+                                     with zero to three idle lanes between
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
@@ -362,10 +382,12 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +18 ps, ideal clock
-default build (``make synth-unit``)                   +267 ps
-Setup slack, 1,024-cell layout build       >= 0 ps    +65 ps, ideal clock
-(``make synth-unit``)                                 +258 ps
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +95 ps, ideal clock
+default build (``make synth-unit``)                   +87 ps
+Setup slack, 1,024-cell layout build       >= 0 ps    +91 ps, ideal clock
+(``make synth-unit``)                                 +116 ps
+Shortest period, default build             2,778 ps   1,043 ps
+(``make synth-unit SYN_GOAL=speed``)
 ========================================== ========== ========================
 
 Known limits
@@ -373,9 +395,14 @@ Known limits
 
 * The upstream AES pipeline is not built; payload is passed unchanged.
 * Discovery responses are dropped here; they reach ranging by no path yet.
-* Timing at 360 MHz is met with little to spare at the layout estimate (see
-  the results). The tightest paths run from the parser's burst state through
-  its next-state logic, which compares and subtracts 17-bit lane counts in
-  one stage, and this is where to pipeline first. The synthesis run list has no deframer
-  line yet, so these runs used a one-line list naming ``cw_usd``.
+* The setup slack above is small because synthesis spends spare time on
+  area, not because the logic is deep: built for speed, the same RTL reaches
+  a period of 1,043 ps. We drove the RAM inputs of the parser and of
+  reassembly from registers, which moved the worst path from a RAM pin
+  (+18 ps before) to register paths in the burst walk and the reassembly
+  decision. Two further changes to the reassembly decision (length sums
+  ahead of the forwarding select, and sums taken at S1) came out at +17 and
+  +14 ps in the same synthesis, because it used the freed time for smaller
+  cells, so they were not kept. The synthesis runs used a run list
+  with the lines ``usd`` and ``usd_64k`` (``USR_CELLS=1024``).
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
