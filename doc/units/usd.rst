@@ -366,6 +366,11 @@ read after initialization            Per-allocation and per-port-ID counter
                                      initialization
 idle lanes between fragments         Fragment ends and headers of one port ID
                                      with zero to three idle lanes between
+header rules and exact fills         Encapsulation headers refused for a
+                                     fragment over 9,600 bytes, a non-last
+                                     fragment that is not whole lanes and an
+                                     item past its allocation; fragments that
+                                     exactly fill their allocation
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and

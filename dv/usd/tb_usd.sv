@@ -1048,6 +1048,63 @@ module tb_usd;
     final_checks("fragments of one port ID with idle lanes between");
   endtask
 
+  // encapsulation headers refused by the length rules, and fragments that
+  // exactly fill their allocation
+  task automatic test_header_rules();
+    usd_burst b;
+    usd_item items[$];
+    usd_alloc alloc;
+    logic [31:0] value;
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int round = 0; round < 5; round++) begin
+      b = new();
+      b.seq = 9000 + round;
+      b.onu = 9;
+      items.delete();
+      case (round)
+        0: begin
+          items.push_back(make_item(700, 1, 1, 300));
+          b.allocs.push_back(make_alloc(90, items));
+          items.delete();
+          items.push_back(make_item(702, 1, 1, 9608));
+          b.allocs.push_back(make_alloc(91, items));
+        end
+        1: begin
+          items.push_back(make_item(704, 1, 0, 100));
+          b.allocs.push_back(make_alloc(92, items));
+        end
+        2: begin
+          // the item runs past its allocation, which is last in the burst
+          items.push_back(make_item(706, 1, 1, 200));
+          alloc = make_alloc(93, items);
+          alloc.size = 20;
+          b.allocs.push_back(alloc);
+        end
+        3: begin
+          items.push_back(make_item(708, 1, 1, 797));
+          b.allocs.push_back(make_alloc(94, items));
+          items.delete();
+          items.push_back(make_item(710, 1, 0, 800));
+          b.allocs.push_back(make_alloc(95, items));
+        end
+        default: begin
+          items.push_back(make_item(710, 0, 1, 5));
+          b.allocs.push_back(make_alloc(95, items));
+        end
+      endcase
+      send_burst(b);
+    end
+    check(model.count_ok[700] == 1 && model.count_ok[708] == 1 && model.count_ok[710] == 1 &&
+          model.loss[91] == 1 && model.loss[92] == 1 && model.loss[93] == 1,
+          "model outcome of the header rules plan");
+    drain(300);
+    cfg_read(20'h00028, value);
+    check(value == 3, $sformatf("%0d encapsulation headers refused, expected 3", value));
+    final_checks("encapsulation header rules and exact fills");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1067,6 +1124,7 @@ module tb_usd;
     test_burst_header_errors();
     test_first_cycle_read();
     test_write_gaps();
+    test_header_rules();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

@@ -372,8 +372,13 @@ package usd_tb_pkg;
           usd_item item = alloc.items[k];
           int lanes = (item.len + 7) / 8;
           bit keep;
+          // a header is refused when its padded item does not fit the rest of
+          // the allocation, or a fragment is over 9,600 bytes, or a fragment
+          // other than the last is not a whole number of lanes
+          bit refused = lanes >= end_lane - lane ||
+              (!item.idle && (item.len > FRAME_MAX || (!item.last && item.len % 8 != 0)));
           if (lost) break;
-          if (b.lane_status(lane) == CW_DROPPED || b.lane_bad(lane)) begin
+          if (b.lane_status(lane) == CW_DROPPED || b.lane_bad(lane) || refused) begin
             lost = 1'b1;
             break;
           end
