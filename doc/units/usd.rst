@@ -132,8 +132,9 @@ allocations. Every fragment event carries the loss count as it was at the
 start of its allocation.
 
 The RAM's read port reads the row of the record at the head of the record
-queue in every cycle, and the parser takes the data in the cycle after it
-consumes that record. An updated row is written a cycle after the parser
+queue in every cycle that has one, and the parser takes the data in the cycle
+after it consumes that record. A register read holds the parser's record
+reads for one cycle and takes the port then. An updated row is written a cycle after the parser
 decides it, from registers, so neither a parser decision nor an adder reaches
 the RAM pins. A read of the same row in that write cycle would return the old
 word, so the new word is forwarded to it.

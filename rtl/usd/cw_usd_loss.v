@@ -8,6 +8,7 @@ module cw_usd_loss #(
     init_clear,
     init_addr,
     loss_read,
+    loss_rvalid,
     loss_raddr,
     loss_write,
     loss_waddr,
@@ -32,6 +33,7 @@ module cw_usd_loss #(
   input wire [ALLOC_AW-1:0] init_addr;
   // parser side
   input wire loss_read;
+  input wire loss_rvalid;
   input wire [ALLOC_AW-1:0] loss_raddr;
   input wire loss_write;
   input wire [ALLOC_AW-1:0] loss_waddr;
@@ -84,8 +86,9 @@ module cw_usd_loss #(
       alloc_loss <= loss_now;
       alloc_skip <= skip_now;
       // A register read holds the parser's reads for one cycle and takes the
-      // read port then. The port is otherwise always reading the row of the
-      // record at the head, so that no parser decision reaches the RAM pins.
+      // read port then. Otherwise the port reads the row of the record at the
+      // head whenever there is one, so that no parser decision reaches the
+      // RAM pins.
       loss_hold <= alloc_cfg_req && !loss_hold && !cfg_read_s1 && !alloc_cfg_ack && !init_clear;
       cfg_read_s1 <= loss_hold;
       alloc_cfg_ack <= cfg_read_s1;
@@ -111,7 +114,7 @@ module cw_usd_loss #(
       .DEPTH(ALLOC_COUNT)
   ) u_alloc_ram (
       .clk      (clk),
-      .ram_read (1'b1),
+      .ram_read (loss_rvalid || loss_hold),
       .ram_raddr(loss_hold ? alloc_cfg_addr : loss_raddr),
       .ram_rdata(ram_rdata),
       .ram_write(write_s1 || init_clear),

@@ -251,6 +251,7 @@ module cw_usd_parse #(
       .init_clear    (init_clear),
       .init_addr     (init_addr),
       .loss_read     (loss_read),
+      .loss_rvalid   (bwa_rec_valid),
       .loss_raddr    (loss_raddr),
       .loss_write    (loss_write),
       .loss_waddr    (loss_waddr),
