@@ -311,7 +311,10 @@ to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
 frames of a port ID enter and leave the egress queue in the order in which
 they took their first cell, that the egress queue and free list never refuse,
 the output handshakes, the shape of TKEEP, and that the ports stay closed
-until initialization ends, within 8,320 cycles. Applied by hand to copies of
+until initialization ends, within 8,320 cycles. A second checker,
+``cw_usd_write_checker``, checks that an allocation row is never read in the
+cycle in which its update is decided or while a register read holds the
+port, and that the port matches taken at S1 equal the compare at S2. Applied by hand to copies of
 the RTL, a free list that hands out the same cell twice made the ownership
 and order checks fire, and a missing second write-back register made the
 scoreboard fail the back-to-back case.

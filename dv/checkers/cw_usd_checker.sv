@@ -171,3 +171,68 @@ bind cw_usd cw_usd_checker #(
     .egq_room     (egq_room),
     .free_room    (free_room)
 );
+
+// Registered RAM writes of the parser and reassembly: the forwarding they rely on
+module cw_usd_write_checker #(
+    parameter CW_PORT_W = 12
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 loss_read,
+    input logic                 loss_write,
+    input logic                 loss_hold,
+    input logic [CW_PORT_W-1:0] s2_port,
+    input logic [CW_PORT_W-1:0] wb1_port,
+    input logic [CW_PORT_W-1:0] wb2_port,
+    input logic                 wb1_valid,
+    input logic                 wb2_valid,
+    input logic                 wb3_valid,
+    input logic                 s2_match_wb1,
+    input logic                 s2_match_wb2,
+    input logic                 s2_match_wb3
+);
+
+  // a row is never read in the cycle its update is decided, since that read
+  // would miss both the RAM and the forwarding register
+  loss_read_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(loss_read && loss_write))
+  else $error("allocation row read and updated in one cycle");
+
+  loss_hold_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(loss_hold && loss_read))
+  else $error("parser read during a register read of the allocation RAM");
+
+  // the port matches taken at S1 equal the compare at S2 wherever they count
+  match_wb1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb1_valid |-> s2_match_wb1 == (wb1_port == s2_port))
+  else $error("write-back match 1 differs");
+
+  match_wb2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb2_valid |-> s2_match_wb2 == (wb2_port == s2_port))
+  else $error("write-back match 2 differs");
+
+  match_wb3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb3_valid |-> s2_match_wb3 == ($past(wb2_port) == s2_port))
+  else $error("write-back match 3 differs");
+
+endmodule
+
+bind cw_usd cw_usd_write_checker u_write_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .loss_read   (u_parse.loss_read),
+    .loss_write  (u_parse.loss_write),
+    .loss_hold   (u_parse.loss_hold),
+    .s2_port     (u_rsm.s2_port),
+    .wb1_port    (u_rsm.wb1_port),
+    .wb2_port    (u_rsm.wb2_port),
+    .wb1_valid   (u_rsm.wb1_valid),
+    .wb2_valid   (u_rsm.wb2_valid),
+    .wb3_valid   (u_rsm.wb3_valid),
+    .s2_match_wb1(u_rsm.s2_match_wb1),
+    .s2_match_wb2(u_rsm.s2_match_wb2),
+    .s2_match_wb3(u_rsm.s2_match_wb3)
+);
