@@ -101,6 +101,7 @@ class cw_env;
     foreach (setup.ds_ports[i]) onu.own_port(setup.ds_ports[i]);
     onu.rx = rx;
     onu.verbose = $test$plusargs("VERBOSE");
+    rx.verbose = onu.verbose;
     onu.scoreboard = scoreboard;
     onu.dump = dump;
     if (onus.size() == 0) begin

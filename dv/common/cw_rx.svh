@@ -21,6 +21,8 @@ class cw_rx_model;
   int guard_bits_10g = 0;
   int guard_bits_25g = 0;
 
+  bit verbose;
+
   // channel
   real ber = 0.0;
   bit soft_channel;
@@ -272,6 +274,7 @@ class cw_rx_model;
     if (cycle > t0_cycle) now = (cycle - t0_cycle) / CW_FRAME_CYCLES;
     candidate = {now[63:16], low};
     if (candidate + 32768 < now) candidate += 65536;
+    else if (candidate > now + 32768 && candidate >= 65536) candidate -= 65536;
     return candidate;
   endfunction
 
@@ -293,6 +296,18 @@ class cw_rx_model;
     window.rate = vif.win_rate;
     window.issue_cycle = cycle;
     windows_seen++;
+    if (verbose)
+      $display(
+          "receiver: cycle %0d window %0d frame %0d (sent %0d) unit %0d length %0d rate %0d quiet %0d",
+          cycle,
+          windows_seen,
+          window.frame,
+          vif.win_frame,
+          window.start,
+          window.length,
+          window.rate,
+          window.quiet
+      );
     if (!t0_known) begin
       error("window command before the first downstream word");
       return;

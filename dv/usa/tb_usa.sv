@@ -105,6 +105,8 @@ module tb_usa;
   longint t0 = 0;
   longint activity = 0;
   longint next_unit;
+  // end of the last burst's FEC data, or of the last quiet window
+  longint last_burst_end;
   int next_seq = 0;
   bit flushing = 1'b0;
 
@@ -152,7 +154,7 @@ module tb_usa;
         check(0, "window command without a descriptor");
       end else begin
         b = commanded.pop_front();
-        w = model.window(b);
+        w = model.command(b);
         check(
             {win_quiet, win_frame, win_start, win_length, win_rate} ==
                   {w.quiet, w.frame[15:0], w.start[16:0], w.length[17:0], w.rate},
@@ -354,12 +356,36 @@ module tb_usa;
       b.frame = settings.frame_base + int'(window_start / UNITS_PER_FRAME);
       b.start = int'(window_start % UNITS_PER_FRAME);
       next_unit = window_start + b.length;
+      last_burst_end = next_unit;
     end else begin
       head = settings.margin + delim_units(b.rate);
       start = window_start + head;
       b.frame = settings.frame_base + int'(start / UNITS_PER_FRAME);
       b.start = int'(start % UNITS_PER_FRAME);
       next_unit = window_start + head + ceil_div(b.length, b.rate ? 5 : 2) + settings.allowance;
+      last_burst_end = start + ceil_div(b.length, b.rate ? 5 : 2);
+    end
+    plan.push_back(b);
+  endfunction
+
+  // Place a burst (at its start unit) or a quiet window (at its first unit)
+  // a given number of units after the end of the previous one, as the
+  // allocator does with one ONU overhead between bursts. The windows of the
+  // two may then meet.
+  function automatic void schedule_after(usa_burst b, int gap_units);
+    longint start;
+    b.seq   = next_seq++;
+    start   = last_burst_end + gap_units;
+    b.frame = settings.frame_base + int'(start / UNITS_PER_FRAME);
+    b.start = int'(start % UNITS_PER_FRAME);
+    if (b.kind == KIND_QUIET) begin
+      b.onu = 8'hff;
+      last_burst_end = start + b.length;
+      if (next_unit < last_burst_end) next_unit = last_burst_end;
+    end else begin
+      last_burst_end = start + ceil_div(b.length, b.rate ? 5 : 2);
+      if (next_unit < last_burst_end + settings.allowance)
+        next_unit = last_burst_end + settings.allowance;
     end
     plan.push_back(b);
   endfunction
@@ -573,7 +599,10 @@ module tb_usa;
         if (roll < 12) b.present = 1'b0;
         // one window in twenty ends early, anywhere in it
         if (roll >= 95) b.cut_words = $urandom_range(1, model.window(b).line_bits / 160 - 1);
-        schedule(b, $urandom_range(0, 60));
+        // some bursts follow the previous one by a short ONU overhead, so
+        // that their windows are clipped
+        if (roll >= 20 && roll < 35) schedule_after(b, $urandom_range(20, 60));
+        else schedule(b, $urandom_range(0, 60));
       end
     end
   endtask
@@ -643,6 +672,79 @@ module tb_usa;
     w = model.window(b);
     return (w.expected + b.drift + 63) / 160;
   endfunction
+
+  // Bursts of different ONUs one overhead (guard, preamble and delimiter)
+  // apart, so each window would open inside the previous one's allowance.
+  localparam int OVERHEAD_UNITS = 37;
+
+  // the first bit of a delimiter at the start of a window clipped behind a
+  // burst one overhead earlier
+  function automatic int clipped_expected(bit rate);
+    return (OVERHEAD_UNITS - settings.allowance) * bits_per_unit(rate) - 64;
+  endfunction
+
+  task automatic guard_spacing();
+    usa_burst b;
+    int positions[$];
+
+    // pairs at each combination of rates
+    for (int pair = 0; pair < 4; pair++) begin
+      schedule(data_burst(pair[1], 600, 5, 200 + 2 * pair), 40);
+      schedule_after(data_burst(pair[0], 800, -7, 201 + 2 * pair), OVERHEAD_UNITS);
+    end
+
+    // ten back to back: the first at the late threshold, one early by the
+    // whole clipped margin, the last one bit past the late threshold
+    schedule(data_burst(1'b1, 400, settings.late_threshold, 210), 40);
+    for (int i = 1; i < 9; i++) begin
+      bit rate;
+      rate = (i % 3 != 1);
+      schedule_after(data_burst(
+                     rate,
+                     160 + 56 * i,
+                     (i == 4) ? -clipped_expected(
+                         rate
+                     ) : $urandom_range(
+                         0, 200
+                     ) - 140,
+                     210 + i
+                     ), OVERHEAD_UNITS);
+    end
+    schedule_after(data_burst(1'b0, 300, settings.late_threshold + 1, 219), OVERHEAD_UNITS);
+
+    // the delimiter one bit before the clipped window is missing, at both
+    // rates, though it is inside the window's own margin
+    schedule(data_burst(1'b0, 300, 0, 220), 40);
+    schedule_after(data_burst(1'b0, 300, -clipped_expected(1'b0) - 1, 221), OVERHEAD_UNITS);
+    schedule_after(data_burst(1'b1, 300, -clipped_expected(1'b1) - 1, 222), OVERHEAD_UNITS);
+
+    // a quiet sub-window restarting soon after a burst loses its front, and
+    // its responses keep their nominal positions
+    schedule(data_burst(1'b1, 900, 0, 223), 40);
+    positions = '{200, 1500};
+    schedule_after(quiet_window(1'b1, 500, positions), 5);
+    // a burst whose window would open 13 units before the quiet sub-window
+    // ends
+    schedule_after(data_burst(1'b0, 700, -30, 224), 23);
+
+    // a quiet sub-window wholly inside the previous window's allowance
+    schedule(data_burst(1'b1, 500, 0, 225), 40);
+    positions = {};
+    schedule_after(quiet_window(1'b1, 6, positions), 3);
+    schedule_after(data_burst(1'b1, 500, 0, 226), OVERHEAD_UNITS);
+  endtask
+
+  // a pair one overhead apart whose second window would open in the frame
+  // before its burst, behind a first window that ends in the burst's frame
+  task automatic guard_frame_edge();
+    usa_burst first;
+    longint   first_start;
+    first = data_burst(1'b1, 400, 0, 230);
+    first_start = ((next_unit + 400) / UNITS_PER_FRAME + 1) * UNITS_PER_FRAME - 10 -
+        ceil_div(first.length, 5);
+    schedule(first, int'(first_start - settings.margin - 2 - next_unit));
+    schedule_after(data_burst(1'b1, 600, -20, 231), OVERHEAD_UNITS);
+  endtask
 
   // windows that the receiver ends early, each followed by a whole one
   task automatic cut_short_cases();
@@ -724,6 +826,7 @@ module tb_usa;
     flushing = 1'b1;
     @(posedge clk);
     plan.delete();
+    model.forget();
     commanded.delete();
     line.delete();
     expected.delete();
@@ -828,6 +931,17 @@ module tb_usa;
     wait_idle("directed");
     check_counters("directed");
     check(adjacent_starts >= 7, $sformatf("%0d windows started right after another", adjacent_starts
+          ));
+    catch_up();
+    guard_spacing();
+    guard_frame_edge();
+    wait_idle("guard spacing");
+    check_counters("guard spacing");
+    check(model.clipped == 20 && model.clipped_across == 1 && model.enclosed == 1, $sformatf(
+          "%0d windows clipped, %0d into another frame, %0d enclosed, expected 20, 1 and 1",
+          model.clipped,
+          model.clipped_across,
+          model.enclosed
           ));
     catch_up();
     offset_sweep(1'b0);
@@ -955,6 +1069,7 @@ module tb_usa;
     settings.frame_base = 65535;
     start_time_base();
     schedule(data_burst(1'b1, 2000, 3, 140), 40);
+    guard_frame_edge();
     frame_edge();
     schedule(data_burst(1'b0, 1500, -2, 141), 40);
     begin
@@ -965,6 +1080,8 @@ module tb_usa;
     schedule(data_burst(1'b1, 3 * INFO_BYTES, 0, 142), 0);
     wait_idle("frame wrap");
     check_counters("frame wrap");
+    check(model.clipped_across == 2, $sformatf(
+          "%0d windows clipped into another frame, expected 2", model.clipped_across));
 
     check(close_words >= 3 && close_empties >= 2 && close_tokens >= 3 && held_tokens >= 2,
           $sformatf(

@@ -186,6 +186,8 @@ package usa_env_pkg;
     bit rate;
     longint open_cycle;
     int expected;
+    // bits cut from the front of the window by the previous window's end
+    int clip_bits;
     int line_bits;
     bit hard[];
     bit error[];
@@ -201,9 +203,21 @@ package usa_env_pkg;
     int discovery;
     int short_lead;
     int cut_short;
+    // end of the last commanded window, in units from upstream frame 0
+    bit have_end;
+    longint last_end;
+    // commands clipped, of them moved to another frame, and wholly inside one
+    int clipped;
+    int clipped_across;
+    int enclosed;
 
     function new(usa_settings settings);
       this.settings = settings;
+    endfunction
+
+    function void forget();
+      have_end = 0;
+      last_end = 0;
     endfunction
 
     function usa_window window(usa_burst burst);
@@ -229,6 +243,42 @@ package usa_env_pkg;
         w.length   = ceil_div(burst.length, burst.rate ? 5 : 2) + head + settings.allowance;
         w.expected = head * bits_per_unit(burst.rate) - 64;
       end
+      w.clip_bits = 0;
+      w.line_bits = ceil_div(longint'(w.length) * bits_per_unit(w.rate), WORD_SAMPLES) *
+          WORD_SAMPLES;
+      return w;
+    endfunction
+
+    // The window as commanded: it opens no earlier than the previous window
+    // ends and keeps its own end. One that would lie wholly inside the
+    // previous window gets a single unit at that window's end.
+    function usa_window command(usa_burst burst);
+      usa_window w;
+      longint nominal_start;
+      longint nominal_end;
+      longint start;
+      longint clip;
+      w = window(burst);
+      nominal_start = longint'(w.frame) * UNITS_PER_FRAME + w.start;
+      nominal_end = nominal_start + w.length;
+      start = nominal_start;
+      if (have_end && last_end > nominal_start) start = last_end;
+      clip = start - nominal_start;
+      if (clip > 0) clipped++;
+      if (clip > 0 && start / UNITS_PER_FRAME != w.frame) clipped_across++;
+      if (have_end && nominal_end <= last_end) begin
+        enclosed++;
+        w.length = 1;
+        last_end = last_end + 1;
+      end else begin
+        w.length = w.length - int'(clip);
+        last_end = nominal_end;
+      end
+      have_end = 1;
+      w.frame = int'(start / UNITS_PER_FRAME);
+      w.start = int'(start % UNITS_PER_FRAME);
+      w.clip_bits = int'(clip) * bits_per_unit(w.rate);
+      w.expected = w.expected - w.clip_bits;
       w.line_bits = ceil_div(longint'(w.length) * bits_per_unit(w.rate), WORD_SAMPLES) *
           WORD_SAMPLES;
       return w;
@@ -288,7 +338,7 @@ package usa_env_pkg;
       guard_hi = -1;
       if (w.quiet) begin
         foreach (b.responses[r]) begin
-          place(w, b.responses[r].position,
+          place(w, b.responses[r].position - w.clip_bits,
                 b.responses[r].data_delimiter ? DELIM_DATA : DELIM_DISCOVERY, b.responses[r].coded,
                 b.frame, b.start, b.responses[r].preamble_bytes);
         end
@@ -423,10 +473,13 @@ package usa_env_pkg;
         armed = 0;
         foreach (b.responses[r]) begin
           int position;
+          int nominal;
           int word_index;
           int index;
-          position = b.responses[r].position;
-          if (b.responses[r].data_delimiter) continue;
+          // positions count from the nominal start, the window from its own
+          nominal  = b.responses[r].position;
+          position = nominal - w.clip_bits;
+          if (b.responses[r].data_delimiter || position < 0) continue;
           word_index = (position + 63) / WORD_SAMPLES;
           index = position + 63 - word_index * WORD_SAMPLES;
           if (armed && (word_index < resume_word ||
@@ -434,8 +487,8 @@ package usa_env_pkg;
             continue;
           if (word_index >= words) break;
           if (!fits(w, position, DR_BYTES)) break;
-          cut(w, position, b.responses[r].coded, b.seq, 0, STATUS_DISCOVERY, position[15:0],
-              position[23:16], words, items);
+          cut(w, position, b.responses[r].coded, b.seq, 0, STATUS_DISCOVERY, nominal[15:0],
+              nominal[23:16], words, items);
           discovery++;
           armed = 1;
           resume_word = word_index + 19;
