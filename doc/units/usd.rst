@@ -391,12 +391,12 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +95 ps, ideal clock
-default build (``make synth-unit``)                   +87 ps
-Setup slack, 1,024-cell layout build       >= 0 ps    +91 ps, ideal clock
-(``make synth-unit``)                                 +116 ps
-Shortest period, default build             2,778 ps   1,043 ps
-(``make synth-unit SYN_GOAL=speed``)
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +146 ps, ideal clock
+default build (``make synth-unit``)                   +100 ps
+Setup slack, 1,024-cell layout build       >= 0 ps    +130 ps, ideal clock
+(``make synth-unit``)                                 +100 ps
+Shortest period, default build             2,778 ps   1,037 ps (1,080 ps for
+(``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
 
 Known limits
@@ -406,7 +406,7 @@ Known limits
 * Discovery responses are dropped here; they reach ranging by no path yet.
 * The setup slack above is small because synthesis spends spare time on
   area, not because the logic is deep: built for speed, the same RTL reaches
-  a period of 1,043 ps. We drove the RAM inputs of the parser and of
+  a period of 1,037 ps. We drove the RAM inputs of the parser and of
   reassembly from registers, which moved the worst path from a RAM pin
   (+18 ps before) to register paths in the burst walk and the reassembly
   decision. Two further changes to the reassembly decision (length sums
