@@ -41,6 +41,9 @@
 ../dec/cw_dec_out.v
 ../dec/cw_dec.v
 ../usd/cw_usd_split.v
+../usd/cw_usd_walk.v
+../usd/cw_usd_loss.v
+../usd/cw_usd_emit.v
 ../usd/cw_usd_parse.v
 ../usd/cw_usd_rsm.v
 ../usd/cw_usd_egr.v
