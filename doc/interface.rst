@@ -31,7 +31,10 @@ generator g(x) = x^13 + x^4 + x^3 + x + 1, register cleared, no final
 inversion, bit 63 first. The whole 64-bit structure is then a multiple of
 g(x). Since g(x) is primitive, each single-bit error gives its own nonzero
 syndrome, and receivers correct single-bit errors. Any other nonzero syndrome
-marks the structure as bad.
+marks the structure as bad. Note that the code has minimum distance 3 only, so
+a double-bit error whose syndrome equals that of a single-bit error (about
+0.8% of them) is miscorrected into a wrong structure; the LDPC decoder below
+makes such errors rare.
 
 Top-level ports
 ---------------
