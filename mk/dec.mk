@@ -63,3 +63,18 @@ dec-p8-hard-edge:
 
 dec-p8-soft-edge:
 	$(call dec_run,p8_soft_edge,8,10,0,100,--codewords 300 --fixed --seed 42 --channel soft --ber 2.6e-2 --lengths full)
+
+# the testbench under Verilator, which later measures coverage (P = 2, reset
+# in mid-traffic, scored like the other runs)
+dec-verilator:
+	mkdir -p $(DEC_BUILD)/verilator
+	rm -f $(DEC_BUILD)/vl_short.out
+	$(DEC_VECTORS) gen --out $(DEC_BUILD) --name vl_short --codewords 12 --seed 51 --channel hard --ber 1e-2 --lengths mixed --empty 0.3
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -F $(DEC_TB) --top-module tb_dec -GDEC_P=2 \
+	  -Mdir $(DEC_BUILD)/verilator/obj -o tb_dec > $(DEC_BUILD)/verilator/build.log 2>&1 || \
+	  { tail -n 30 $(DEC_BUILD)/verilator/build.log; exit 1; }
+	cd $(DEC_BUILD)/verilator && ./obj/tb_dec +stim=../vl_short.stim +out=../vl_short.out +rate=10 +hard=1 \
+	  +ready=70 +reset_item=8 > run.log 2>&1; status=$$?; grep '^tb_dec\|passed' run.log; exit $$status
+	$(DEC_VECTORS) score --out $(DEC_BUILD) --name vl_short --channel hard --fixed
+
+.PHONY: dec-verilator

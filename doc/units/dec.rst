@@ -260,6 +260,9 @@ p8_stall   8      Heavy noise, empty tokens, output ready 15 %: order and
                   progress only (drops allowed)
 ========== ====== ============================================================
 
+``make dec-verilator`` builds the same testbench under Verilator with
+assertions (P = 2, reset in mid-traffic) for the coverage runs.
+
 Every run ends with register reads against the testbench's own tally, the
 read-only and unmapped checks and the counter clear. ``DEC_P`` = 4 runs only
 in ``target-dec``. A reset with the output stalled is not run.
