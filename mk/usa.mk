@@ -19,7 +19,7 @@ test-usa:
 	  if [ $$status -ne 0 ] || ! grep -q "^[0-9]* passed, 0 failed" $(USA_BUILD)/test_$$seed.log; then exit 1; fi; \
 	done
 
-# forty seeds, about a minute and a half
+# forty seeds, about two minutes
 target-usa:
 	@$(MAKE) --no-print-directory test-usa USA_SEEDS="$$(seq -s ' ' 1 40)"
 

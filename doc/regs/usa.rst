@@ -29,9 +29,11 @@ reset. A write to a counter answers with an error and changes nothing.
 MARGIN and ALLOWANCE are taken when a descriptor enters the command pipeline,
 so a write changes the windows of descriptors accepted after it. MISMATCH and
 LATE_THRESHOLD act on the receiver words that reach the search after the write.
-Software changes all four only while no window is outstanding. The allocator
-must leave at least MARGIN + ALLOWANCE units plus the delimiter between the
-end of one burst and the start unit of the next, so that windows never
-overlap. ALLOWANCE x bits per unit must exceed LATE_THRESHOLD by at least 144
+Software changes all four only while no window is outstanding. A window that
+would open before the previous one ends is clipped, so windows never overlap
+(see *Windows at the guard spacing* in *Upstream burst aligner*). The
+allocator must leave at least ALLOWANCE units plus the delimiter between the
+coded end of one burst and the start unit of the next, or the next burst's
+delimiter falls before its clipped window. ALLOWANCE x bits per unit must exceed LATE_THRESHOLD by at least 144
 bits, or bursts at the late threshold can no longer be cut within their window
 and are reported late.

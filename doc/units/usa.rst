@@ -29,7 +29,7 @@ first cycle after reset is released.
 Window commands
 ---------------
 
-Descriptors go down a six-stage pipeline, one per cycle, and leave as a
+Descriptors go down a nine-stage pipeline, one per cycle, and leave as a
 window command and an entry in the pending window FIFO (64 entries). The FIFO
 count is the number of commands whose first word has not arrived yet. While
 it is 64 the pipeline holds, which also holds ``bwa_desc_ready`` low.
@@ -50,7 +50,61 @@ frame         The descriptor's frame, less one if the start fell below unit 0
 The unit counts use constant reciprocals, split over two stages, in place of
 a divider. For example, a 25 Gb/s burst at unit 10 of frame 5 with *L* = 345 and the
 reset values opens at unit 78,101 of frame 4 and lasts 32 + 2 + 69 + 16 = 119
-units. A quiet sub-window's command is the sub-window itself.
+units. A quiet sub-window's command is the sub-window itself. These are the
+nominal windows, which the next section may clip.
+
+Windows at the guard spacing
+----------------------------
+
+The allocator leaves one ONU overhead (guard, preamble and delimiter) between
+bursts, and that is usually less than ALLOWANCE + MARGIN + *d*. Nominal windows
+of neighbouring bursts then overlap, but the receiver can only serve one
+window at a time. So we keep the end of the last window we commanded, in line
+time, and never open a window before it:
+
+* A window whose nominal start is earlier than that end opens at that end
+  instead, and its length shrinks by the same number of units, so its own end
+  stays put. The command carries the frame of the clipped start, which may be
+  the frame after the nominal one.
+* A window that would lie wholly inside the previous one (in practice only a
+  short quiet sub-window inside a burst's allowance) is sent as one unit at
+  the previous end, and the stored end moves on by that unit.
+
+The rule is the same for data, ranging and quiet windows and for any mix of
+rates, because both rates count the same units.
+
+Clipping only takes the front of a window away. The expected delimiter
+position, the offset and the late decision are still measured from the
+nominal start, so a burst found in a clipped window reports the same offset
+as it would have in the full one. What the window loses is its early margin:
+a delimiter that begins before the clipped start is not searched, and the
+burst is missing. Response positions in a clipped quiet sub-window also count
+from its nominal start, and a response that begins before the clipped start
+is not found. The window that caused the clip keeps its length, so the late
+threshold and the fit rule apply to its own burst exactly as before.
+
+For example, take a 25 Gb/s burst whose coded data ends at unit *e*, and the
+next burst at start unit *s* = *e* + 37, with the reset values. The first
+window ends at *e* + 16. The second would open at *s* - 34 = *e* + 3, so it
+opens 13 units later, at *e* + 16, and is 13 units shorter. Its delimiter is
+expected 21 x 40 - 64 = 776 bits into the window, so a burst up to 776 bits
+early is still found. At 10 Gb/s the same spacing clips 15 units and leaves
+21 x 16 - 64 = 272 bits of early margin.
+
+In general a burst placed *g* units after the previous window's burst keeps
+(*g* - ALLOWANCE) x *b* - 64 bits of early margin. The allocator must leave *g*
+of at least ALLOWANCE + *d* units, or even an on-time delimiter falls before
+the clipped window.
+
+In the pipeline, d3 wraps the nominal end into its frame, dc compares the
+window with the stored end and updates it, de works out the clipped length
+and the clip in bits, and df subtracts the clip in bits from the expected
+delimiter position. That position is a signed 24-bit field of the window
+context, so the search subtracts it as before. A quiet window's expected
+position is minus its clip, which turns the position in the window into the
+position from the nominal start. Frame numbers are compared in 24 bits. The
+stored end is dropped once the line is 8 frames past it, so that after a long
+idle spell two frame numbers that far apart are never compared.
 
 Commands are issued as soon as they are ready and the count allows, and
 ``win_valid`` follows three cycles after issue. By then the command's entry is
@@ -89,8 +143,8 @@ MISMATCH. In s3 a two-level priority encoder (ten groups of 16) picks the
 first hit of the word, and s4 adds its position to the word's base.
 
 The offset of a data burst is the delimiter's first bit minus its expected
-place, (MARGIN + *d*) x *b* - 64 bits into the window, so a positive offset is
-late. It saturates to 16 bits in the tag and on the drift port.
+place, (MARGIN + *d*) x *b* - 64 bits after the window's nominal start, so a
+positive offset is late. It saturates to 16 bits in the tag and on the drift port.
 
 Decisions
 ---------
@@ -129,7 +183,7 @@ bits past its end (see *Limits*).
 
 The discovery tag has no ONU to name, and its position in a long window needs
 more than 16 bits. We put the position of the delimiter's first bit, counted
-from the window's first bit, in the tag as 24 bits: bits 15:0 in ``offset``
+from the window's nominal first unit, in the tag as 24 bits: bits 15:0 in ``offset``
 and bits 23:16 in ``onu``. Its status is discovery and ``info_len`` is 32.
 
 Empty tokens have ``sop``, ``eop``, count 0, zero data and ``first``,
@@ -198,6 +252,11 @@ Limits
   previous one can be missed. On the line, responses are at least a guard
   time apart, and each has its preamble.
 * A window closed early loses the rest of its burst, as described above.
+* With less than ALLOWANCE + *d* units between two bursts, the second one's
+  delimiter can fall before its clipped window, and the burst is missing. Such
+  a data window can also be shorter than 18 words, and its first word could
+  then decide the burst missing in the slot where the previous window is
+  closed early. That case is not tested.
 
 Verification
 ------------
@@ -210,7 +269,9 @@ receiver. It schedules bursts in line time, builds each window's line bits
 by its own bit-serial scrambler), adds hard-decision errors at 1e-2 including
 the delimiter, and random reliabilities. The receiver sends words at line pace
 or, for a third of the random windows, one per cycle, and it ends one random
-data window in twenty early. The model predicts every
+data window in twenty early. About one random burst in seven follows the
+previous burst or quiet window by only 20 to 60 units, so its window is
+clipped. The model predicts every
 window command and its lead, status, offset, drift report, tag and sample,
 and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
 asserts the descriptor handshake, window order without overlap (frame
@@ -258,6 +319,15 @@ Directed cases:
   a discovery response; the same with an ``rx_start`` that no command
   explains; and, with a margin of 0, a late token in the next window's first
   word meeting the close;
+* bursts one 37-unit overhead apart, so that each window is clipped: a pair
+  at each combination of rates, ten in a row from one at the late threshold to
+  one bit past it, with one early by the whole clipped margin, and delimiters
+  one bit before the clipped window at both rates (missing);
+* a quiet sub-window clipped behind a burst, with one response in the lost
+  front and one found at its nominal position, a burst clipped behind a quiet
+  sub-window, and a quiet sub-window wholly inside a burst's allowance;
+* a clipped pair whose second window would open in the frame before its
+  burst, also across the 16-bit frame wrap;
 * a second reset with an uncommanded ``rx_start`` in every cycle around the
   release, then a time base started at frame 65,535 with windows across the
   16-bit wrap, one of them opening in the frame before its burst.

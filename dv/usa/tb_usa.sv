@@ -342,6 +342,7 @@ module tb_usa;
     longint unit_now;
     unit_now = unit_at(cycle + 4000);
     if (next_unit < unit_now) next_unit = unit_now;
+    if (last_burst_end < unit_now) last_burst_end = unit_now;
   endfunction
 
   // schedule one burst or quiet window after the previous window

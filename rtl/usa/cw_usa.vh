@@ -74,18 +74,30 @@ localparam USA_PEND_DEPTH = 64;
 localparam USA_PEND_COUNT_W = 7;
 
 // window context, packed {seq, frame, start, length, onu, quiet, expected,
-// window bits, output bits}
+// window bits, output bits}; expected is signed, because a clipped window
+// can open after the nominal delimiter position
 localparam USA_CTX_OUT_LO = 0;
 localparam USA_CTX_WBITS_LO = 24;
 localparam USA_CTX_EXP_LO = 48;
-localparam USA_CTX_EXP_W = 16;
-localparam USA_CTX_QUIET = 64;
-localparam USA_CTX_ONU_LO = 65;
-localparam USA_CTX_LEN_LO = 73;
-localparam USA_CTX_START_LO = 93;
-localparam USA_CTX_FRAME_LO = 110;
+localparam USA_CTX_EXP_W = 24;
+localparam USA_CTX_QUIET = 72;
+localparam USA_CTX_ONU_LO = 73;
+localparam USA_CTX_LEN_LO = 81;
+localparam USA_CTX_START_LO = 101;
+localparam USA_CTX_FRAME_LO = 118;
 localparam USA_CTX_FRAME_W = 24;
-localparam USA_CTX_SEQ_LO = 134;
-localparam USA_CTX_W = 150;
+localparam USA_CTX_SEQ_LO = 142;
+localparam USA_CTX_W = 158;
+
+// window clipping: frames of line time between the previous window's end and
+// a window's nominal start (at most 4), as units and as bits at either rate,
+// the bit values taken modulo 2^24 like every window bit count
+localparam USA_CLIP_FRAME_W = 3;
+localparam USA_END_REL_W = 19;
+localparam [USA_END_REL_W-1:0] USA_UNITS_2_FRAMES = 19'd156250;
+localparam [USA_END_REL_W-1:0] USA_UNITS_3_FRAMES = 19'd234375;
+localparam [USA_END_REL_W-1:0] USA_UNITS_4_FRAMES = 19'd312500;
+// lines past the previous window's end after which it is forgotten
+localparam [USA_CTX_FRAME_W-1:0] USA_END_AGE_FRAMES = 24'd8;
 
 /* verilator lint_on UNUSEDPARAM */

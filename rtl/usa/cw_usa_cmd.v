@@ -26,7 +26,7 @@ module cw_usa_cmd (
     output reg          win_rate,
     output wire         usa_pend_valid,
     input  wire         usa_pend_pop,
-    output wire [149:0] usa_pend_ctx,
+    output wire [157:0] usa_pend_ctx,
     output reg          usa_short_lead
 );
 
@@ -76,6 +76,9 @@ module cw_usa_cmd (
   reg usa_d1_valid;
   reg usa_d2_valid;
   reg usa_d3_valid;
+  reg usa_dc_valid;
+  reg usa_de_valid;
+  reg usa_df_valid;
   reg usa_d4_valid;
   wire usa_room;
   wire [USA_PEND_COUNT_W-1:0] usa_pend_count;
@@ -91,6 +94,9 @@ module cw_usa_cmd (
       usa_d1_valid <= 1'b0;
       usa_d2_valid <= 1'b0;
       usa_d3_valid <= 1'b0;
+      usa_dc_valid <= 1'b0;
+      usa_de_valid <= 1'b0;
+      usa_df_valid <= 1'b0;
       usa_d4_valid <= 1'b0;
     end else if (!usa_stall) begin
       usa_d0_valid <= bwa_desc_valid && bwa_desc_ready;
@@ -98,7 +104,10 @@ module cw_usa_cmd (
       usa_d1_valid <= usa_dm_valid;
       usa_d2_valid <= usa_d1_valid;
       usa_d3_valid <= usa_d2_valid;
-      usa_d4_valid <= usa_d3_valid;
+      usa_dc_valid <= usa_d3_valid;
+      usa_de_valid <= usa_dc_valid;
+      usa_df_valid <= usa_de_valid;
+      usa_d4_valid <= usa_df_valid;
     end
   end
 
@@ -211,7 +220,8 @@ module cw_usa_cmd (
   reg  [               17:0] usa_win_start_d2;
   reg  [               19:0] usa_len_d2;
   reg  [   CW_WIN_LEN_W-1:0] usa_win_len_d2;
-  reg  [  USA_CTX_EXP_W-1:0] usa_exp_d2;
+  reg  [  USA_END_REL_W-1:0] usa_end_rel_d2;
+  reg  [               15:0] usa_exp_d2;
   reg  [     USA_BITS_W-1:0] usa_out_bits_d2;
   reg  [       CW_ONU_W-1:0] usa_onu_d2;
   reg                        usa_rate_d2;
@@ -233,12 +243,14 @@ module cw_usa_cmd (
         usa_len_d2 <= USA_DR_CODED_BYTES;
         usa_win_start_d2 <= {1'b0, usa_start_d1};
         usa_win_len_d2 <= usa_len_d1[CW_WIN_LEN_W-1:0];
-        usa_exp_d2 <= {USA_CTX_EXP_W{1'b0}};
+        usa_end_rel_d2 <= {2'd0, usa_start_d1} + {1'b0, usa_len_d1[CW_WIN_LEN_W-1:0]};
+        usa_exp_d2 <= 16'd0;
         usa_out_bits_d2 <= USA_DR_OUT_BITS;
       end else begin
         usa_len_d2 <= usa_len_d1;
         usa_win_start_d2 <= {1'b0, usa_start_d1} - {7'd0, usa_head_d1};
         usa_win_len_d2 <= usa_units_d1 + {7'd0, usa_head_d1} + {8'd0, usa_allowance};
+        usa_end_rel_d2 <= {2'd0, usa_start_d1} + {1'b0, usa_units_d1} + {9'd0, usa_allowance};
         usa_exp_d2 <= usa_rate_d1 ? {usa_head_d1, 5'd0} + {2'd0, usa_head_d1, 3'd0} - 16'd64 :
             {1'b0, usa_head_d1, 4'd0} - 16'd64;
         usa_out_bits_d2 <= {usa_words_d1, 7'd0} + {2'd0, usa_words_d1, 5'd0};
@@ -246,23 +258,32 @@ module cw_usa_cmd (
     end
   end
 
-  // d3: window start wrapped into its frame, window length in bits
+  // d3: window start and nominal end wrapped into their frames
   reg  [       CW_SEQ_W-1:0] usa_seq_d3;
   reg  [USA_CTX_FRAME_W-1:0] usa_frame_d3;
   reg  [      CW_UNIT_W-1:0] usa_start_d3;
-  reg  [     CW_FRAME_W-1:0] usa_win_frame_d3;
+  reg  [USA_CTX_FRAME_W-1:0] usa_win_frame_d3;
   reg  [      CW_UNIT_W-1:0] usa_win_start_d3;
+  reg  [USA_CTX_FRAME_W-1:0] usa_end_frame_d3;
+  reg  [      CW_UNIT_W-1:0] usa_end_unit_d3;
   reg  [               19:0] usa_len_d3;
   reg  [   CW_WIN_LEN_W-1:0] usa_win_len_d3;
-  reg  [  USA_CTX_EXP_W-1:0] usa_exp_d3;
+  reg  [               15:0] usa_exp_d3;
   reg  [     USA_BITS_W-1:0] usa_out_bits_d3;
-  reg  [     USA_BITS_W-1:0] usa_win_bits_d3;
   reg  [       CW_ONU_W-1:0] usa_onu_d3;
   reg                        usa_rate_d3;
   reg                        usa_quiet_d3;
-  wire [     USA_BITS_W-1:0] usa_win_len_ext_d2;
+  wire [  USA_END_REL_W-1:0] usa_frame_units;
+  wire                       usa_end_past1_d2;
+  wire                       usa_end_past2_d2;
+  wire                       usa_end_past3_d2;
+  wire                       usa_end_past4_d2;
 
-  assign usa_win_len_ext_d2 = {{(USA_BITS_W - CW_WIN_LEN_W) {1'b0}}, usa_win_len_d2};
+  assign usa_frame_units  = {2'd0, USA_UNITS_PER_FRAME};
+  assign usa_end_past1_d2 = usa_end_rel_d2 >= usa_frame_units;
+  assign usa_end_past2_d2 = usa_end_rel_d2 >= USA_UNITS_2_FRAMES;
+  assign usa_end_past3_d2 = usa_end_rel_d2 >= USA_UNITS_3_FRAMES;
+  assign usa_end_past4_d2 = usa_end_rel_d2 >= USA_UNITS_4_FRAMES;
 
   always @(posedge clk) begin
     if (!usa_stall) begin
@@ -276,16 +297,242 @@ module cw_usa_cmd (
       usa_onu_d3 <= usa_onu_d2;
       usa_rate_d3 <= usa_rate_d2;
       usa_quiet_d3 <= usa_quiet_d2;
-      usa_win_bits_d3 <= usa_rate_d2 ? (usa_win_len_ext_d2 << 5) + (usa_win_len_ext_d2 << 3) :
-          usa_win_len_ext_d2 << 4;
       // a window that opens before unit 0 belongs to the previous frame
       if (usa_win_start_d2[17]) begin
         usa_win_start_d3 <= usa_win_start_d2[CW_UNIT_W-1:0] + USA_UNITS_PER_FRAME;
-        usa_win_frame_d3 <= usa_frame_d2[CW_FRAME_W-1:0] - 1'b1;
+        usa_win_frame_d3 <= usa_frame_d2 - 1'b1;
       end else begin
         usa_win_start_d3 <= usa_win_start_d2[CW_UNIT_W-1:0];
-        usa_win_frame_d3 <= usa_frame_d2[CW_FRAME_W-1:0];
+        usa_win_frame_d3 <= usa_frame_d2;
       end
+      if (usa_end_past4_d2) begin
+        usa_end_unit_d3  <= usa_end_rel_d2[CW_UNIT_W-1:0] - USA_UNITS_4_FRAMES[CW_UNIT_W-1:0];
+        usa_end_frame_d3 <= usa_frame_d2 + {{(USA_CTX_FRAME_W - 3) {1'b0}}, 3'd4};
+      end else if (usa_end_past3_d2) begin
+        usa_end_unit_d3  <= usa_end_rel_d2[CW_UNIT_W-1:0] - USA_UNITS_3_FRAMES[CW_UNIT_W-1:0];
+        usa_end_frame_d3 <= usa_frame_d2 + {{(USA_CTX_FRAME_W - 3) {1'b0}}, 3'd3};
+      end else if (usa_end_past2_d2) begin
+        usa_end_unit_d3  <= usa_end_rel_d2[CW_UNIT_W-1:0] - USA_UNITS_2_FRAMES[CW_UNIT_W-1:0];
+        usa_end_frame_d3 <= usa_frame_d2 + {{(USA_CTX_FRAME_W - 3) {1'b0}}, 3'd2};
+      end else if (usa_end_past1_d2) begin
+        usa_end_unit_d3  <= usa_end_rel_d2[CW_UNIT_W-1:0] - USA_UNITS_PER_FRAME;
+        usa_end_frame_d3 <= usa_frame_d2 + {{(USA_CTX_FRAME_W - 3) {1'b0}}, 3'd1};
+      end else begin
+        usa_end_unit_d3  <= usa_end_rel_d2[CW_UNIT_W-1:0];
+        usa_end_frame_d3 <= usa_frame_d2;
+      end
+    end
+  end
+
+  // dc: no window opens before the previous one ends
+  reg                        usa_last_valid;
+  reg  [USA_CTX_FRAME_W-1:0] usa_last_frame;
+  reg  [      CW_UNIT_W-1:0] usa_last_unit;
+  reg  [USA_CTX_FRAME_W-1:0] usa_line_frame;
+  wire [USA_CTX_FRAME_W-1:0] usa_start_gap_d3;
+  wire [USA_CTX_FRAME_W-1:0] usa_end_gap_d3;
+  wire [USA_CTX_FRAME_W-1:0] usa_last_age;
+  wire                       usa_start_inside_d3;
+  wire                       usa_end_inside_d3;
+  wire                       usa_last_old;
+
+  assign usa_start_gap_d3 = usa_win_frame_d3 - usa_last_frame;
+  assign usa_end_gap_d3 = usa_end_frame_d3 - usa_last_frame;
+  assign usa_last_age = usa_line_frame - usa_last_frame;
+  assign usa_start_inside_d3 = usa_last_valid && (usa_start_gap_d3[USA_CTX_FRAME_W-1] ||
+      (usa_win_frame_d3 == usa_last_frame && usa_win_start_d3 < usa_last_unit));
+  assign usa_end_inside_d3 = usa_last_valid && (usa_end_gap_d3[USA_CTX_FRAME_W-1] ||
+      (usa_end_frame_d3 == usa_last_frame && usa_end_unit_d3 <= usa_last_unit));
+  assign usa_last_old = usa_tb_valid && !usa_last_age[USA_CTX_FRAME_W-1] &&
+      (usa_last_age >= USA_END_AGE_FRAMES);
+
+  // The end is forgotten once the line is well past it, so that frame
+  // numbers 2^23 apart after a long idle spell never compare the wrong way.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_last_valid <= 1'b0;
+      usa_last_frame <= {USA_CTX_FRAME_W{1'b0}};
+      usa_last_unit  <= {CW_UNIT_W{1'b0}};
+      usa_line_frame <= {USA_CTX_FRAME_W{1'b0}};
+    end else begin
+      usa_line_frame <= usa_tb_frame - {{(USA_CTX_FRAME_W - 2) {1'b0}}, cfg_teqd};
+      if (usa_d3_valid && !usa_stall) begin
+        usa_last_valid <= 1'b1;
+        if (!usa_end_inside_d3) begin
+          usa_last_frame <= usa_end_frame_d3;
+          usa_last_unit  <= usa_end_unit_d3;
+        end else if (usa_last_unit == USA_UNITS_PER_FRAME - 1'b1) begin
+          usa_last_frame <= usa_last_frame + 1'b1;
+          usa_last_unit  <= {CW_UNIT_W{1'b0}};
+        end else begin
+          usa_last_unit <= usa_last_unit + 1'b1;
+        end
+      end else if (usa_last_old) begin
+        usa_last_valid <= 1'b0;
+      end
+    end
+  end
+
+  reg [        CW_SEQ_W-1:0] usa_seq_dc;
+  reg [ USA_CTX_FRAME_W-1:0] usa_frame_dc;
+  reg [       CW_UNIT_W-1:0] usa_start_dc;
+  reg [      CW_FRAME_W-1:0] usa_win_frame_dc;
+  reg [       CW_UNIT_W-1:0] usa_win_start_dc;
+  reg                        usa_clip_dc;
+  reg                        usa_inside_dc;
+  reg [    CW_WIN_LEN_W-1:0] usa_clip_units_dc;
+  reg [USA_CLIP_FRAME_W-1:0] usa_clip_frames_dc;
+  reg [                19:0] usa_len_dc;
+  reg [    CW_WIN_LEN_W-1:0] usa_win_len_dc;
+  reg [                15:0] usa_exp_dc;
+  reg [      USA_BITS_W-1:0] usa_out_bits_dc;
+  reg [        CW_ONU_W-1:0] usa_onu_dc;
+  reg                        usa_rate_dc;
+  reg                        usa_quiet_dc;
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_dc <= usa_seq_d3;
+      usa_frame_dc <= usa_frame_d3;
+      usa_start_dc <= usa_start_d3;
+      usa_len_dc <= usa_len_d3;
+      usa_win_len_dc <= usa_win_len_d3;
+      usa_exp_dc <= usa_exp_d3;
+      usa_out_bits_dc <= usa_out_bits_d3;
+      usa_onu_dc <= usa_onu_d3;
+      usa_rate_dc <= usa_rate_d3;
+      usa_quiet_dc <= usa_quiet_d3;
+      usa_clip_dc <= usa_start_inside_d3 || usa_end_inside_d3;
+      usa_inside_dc <= usa_end_inside_d3;
+      // the clip in units is these frames plus this unit difference
+      usa_clip_units_dc <= {1'b0, usa_last_unit} - {1'b0, usa_win_start_d3};
+      usa_clip_frames_dc <= usa_last_frame[USA_CLIP_FRAME_W-1:0] -
+          usa_win_frame_d3[USA_CLIP_FRAME_W-1:0];
+      if (usa_start_inside_d3 || usa_end_inside_d3) begin
+        usa_win_frame_dc <= usa_last_frame[CW_FRAME_W-1:0];
+        usa_win_start_dc <= usa_last_unit;
+      end else begin
+        usa_win_frame_dc <= usa_win_frame_d3[CW_FRAME_W-1:0];
+        usa_win_start_dc <= usa_win_start_d3;
+      end
+    end
+  end
+
+  // de: clipped length, and the clip in bits
+  reg  [CW_WIN_LEN_W-1:0] usa_frames_units_dc;
+  reg  [  USA_BITS_W-1:0] usa_frames_bits_dc;
+  wire [  USA_BITS_W-1:0] usa_clip_units_ext_dc;
+
+  always @* begin
+    case (usa_clip_frames_dc)
+      3'd1: begin
+        usa_frames_units_dc = 18'd78125;
+        usa_frames_bits_dc  = usa_rate_dc ? 24'd3125000 : 24'd1250000;
+      end
+      3'd2: begin
+        usa_frames_units_dc = 18'd156250;
+        usa_frames_bits_dc  = usa_rate_dc ? 24'd6250000 : 24'd2500000;
+      end
+      3'd3: begin
+        usa_frames_units_dc = 18'd234375;
+        usa_frames_bits_dc  = usa_rate_dc ? 24'd9375000 : 24'd3750000;
+      end
+      // 312,500 units taken modulo 2^18 like every window length
+      3'd4: begin
+        usa_frames_units_dc = 18'd50356;
+        usa_frames_bits_dc  = usa_rate_dc ? 24'd12500000 : 24'd5000000;
+      end
+      default: begin
+        usa_frames_units_dc = 18'd0;
+        usa_frames_bits_dc  = 24'd0;
+      end
+    endcase
+  end
+
+  assign usa_clip_units_ext_dc = {
+    {(USA_BITS_W - CW_WIN_LEN_W) {usa_clip_units_dc[CW_WIN_LEN_W-1]}}, usa_clip_units_dc
+  };
+
+  reg [       CW_SEQ_W-1:0] usa_seq_de;
+  reg [USA_CTX_FRAME_W-1:0] usa_frame_de;
+  reg [      CW_UNIT_W-1:0] usa_start_de;
+  reg [     CW_FRAME_W-1:0] usa_win_frame_de;
+  reg [      CW_UNIT_W-1:0] usa_win_start_de;
+  reg [     USA_BITS_W-1:0] usa_clip_bits_de;
+  reg [               19:0] usa_len_de;
+  reg [   CW_WIN_LEN_W-1:0] usa_win_len_de;
+  reg [               15:0] usa_exp_de;
+  reg [     USA_BITS_W-1:0] usa_out_bits_de;
+  reg [       CW_ONU_W-1:0] usa_onu_de;
+  reg                       usa_rate_de;
+  reg                       usa_quiet_de;
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_de <= usa_seq_dc;
+      usa_frame_de <= usa_frame_dc;
+      usa_start_de <= usa_start_dc;
+      usa_win_frame_de <= usa_win_frame_dc;
+      usa_win_start_de <= usa_win_start_dc;
+      usa_len_de <= usa_len_dc;
+      usa_exp_de <= usa_exp_dc;
+      usa_out_bits_de <= usa_out_bits_dc;
+      usa_onu_de <= usa_onu_dc;
+      usa_rate_de <= usa_rate_dc;
+      usa_quiet_de <= usa_quiet_dc;
+      // a window wholly inside the previous one keeps a single unit
+      if (usa_inside_dc) begin
+        usa_win_len_de <= {{(CW_WIN_LEN_W - 1) {1'b0}}, 1'b1};
+      end else if (usa_clip_dc) begin
+        usa_win_len_de <= usa_win_len_dc - usa_clip_units_dc - usa_frames_units_dc;
+      end else begin
+        usa_win_len_de <= usa_win_len_dc;
+      end
+      if (!usa_clip_dc) begin
+        usa_clip_bits_de <= {USA_BITS_W{1'b0}};
+      end else if (usa_rate_dc) begin
+        usa_clip_bits_de <= (usa_clip_units_ext_dc << 5) + (usa_clip_units_ext_dc << 3) +
+            usa_frames_bits_dc;
+      end else begin
+        usa_clip_bits_de <= (usa_clip_units_ext_dc << 4) + usa_frames_bits_dc;
+      end
+    end
+  end
+
+  // df: expected delimiter and window length in bits of the clipped window
+  reg  [       CW_SEQ_W-1:0] usa_seq_df;
+  reg  [USA_CTX_FRAME_W-1:0] usa_frame_df;
+  reg  [      CW_UNIT_W-1:0] usa_start_df;
+  reg  [     CW_FRAME_W-1:0] usa_win_frame_df;
+  reg  [      CW_UNIT_W-1:0] usa_win_start_df;
+  reg  [               19:0] usa_len_df;
+  reg  [   CW_WIN_LEN_W-1:0] usa_win_len_df;
+  reg  [  USA_CTX_EXP_W-1:0] usa_exp_df;
+  reg  [     USA_BITS_W-1:0] usa_out_bits_df;
+  reg  [     USA_BITS_W-1:0] usa_win_bits_df;
+  reg  [       CW_ONU_W-1:0] usa_onu_df;
+  reg                        usa_rate_df;
+  reg                        usa_quiet_df;
+  wire [     USA_BITS_W-1:0] usa_win_len_ext_de;
+
+  assign usa_win_len_ext_de = {{(USA_BITS_W - CW_WIN_LEN_W) {1'b0}}, usa_win_len_de};
+
+  always @(posedge clk) begin
+    if (!usa_stall) begin
+      usa_seq_df <= usa_seq_de;
+      usa_frame_df <= usa_frame_de;
+      usa_start_df <= usa_start_de;
+      usa_win_frame_df <= usa_win_frame_de;
+      usa_win_start_df <= usa_win_start_de;
+      usa_len_df <= usa_len_de;
+      usa_win_len_df <= usa_win_len_de;
+      usa_exp_df <= {{(USA_CTX_EXP_W - 16) {1'b0}}, usa_exp_de} - usa_clip_bits_de;
+      usa_out_bits_df <= usa_out_bits_de;
+      usa_win_bits_df <= usa_rate_de ? (usa_win_len_ext_de << 5) + (usa_win_len_ext_de << 3) :
+          usa_win_len_ext_de << 4;
+      usa_onu_df <= usa_onu_de;
+      usa_rate_df <= usa_rate_de;
+      usa_quiet_df <= usa_quiet_de;
     end
   end
 
@@ -305,27 +552,27 @@ module cw_usa_cmd (
   reg  [       CW_ONU_W-1:0] usa_onu_d4;
   reg                        usa_rate_d4;
   reg                        usa_quiet_d4;
-  wire [               24:0] usa_win_start_ext_d3;
+  wire [               24:0] usa_win_start_ext_df;
 
-  assign usa_win_start_ext_d3 = {8'd0, usa_win_start_d3};
+  assign usa_win_start_ext_df = {8'd0, usa_win_start_df};
 
   always @(posedge clk) begin
     if (!usa_stall) begin
-      usa_seq_d4 <= usa_seq_d3;
-      usa_frame_d4 <= usa_frame_d3;
-      usa_start_d4 <= usa_start_d3;
-      usa_win_frame_d4 <= usa_win_frame_d3;
-      usa_open_frame_d4 <= usa_win_frame_d3 + {14'd0, cfg_teqd};
-      usa_win_start_d4 <= usa_win_start_d3;
-      usa_open_tick_d4 <= (usa_win_start_ext_d3 << 6) + (usa_win_start_ext_d3 << 3);
-      usa_len_d4 <= usa_len_d3;
-      usa_win_len_d4 <= usa_win_len_d3;
-      usa_exp_d4 <= usa_exp_d3;
-      usa_out_bits_d4 <= usa_out_bits_d3;
-      usa_win_bits_d4 <= usa_win_bits_d3;
-      usa_onu_d4 <= usa_onu_d3;
-      usa_rate_d4 <= usa_rate_d3;
-      usa_quiet_d4 <= usa_quiet_d3;
+      usa_seq_d4 <= usa_seq_df;
+      usa_frame_d4 <= usa_frame_df;
+      usa_start_d4 <= usa_start_df;
+      usa_win_frame_d4 <= usa_win_frame_df;
+      usa_open_frame_d4 <= usa_win_frame_df + {14'd0, cfg_teqd};
+      usa_win_start_d4 <= usa_win_start_df;
+      usa_open_tick_d4 <= (usa_win_start_ext_df << 6) + (usa_win_start_ext_df << 3);
+      usa_len_d4 <= usa_len_df;
+      usa_win_len_d4 <= usa_win_len_df;
+      usa_exp_d4 <= usa_exp_df;
+      usa_out_bits_d4 <= usa_out_bits_df;
+      usa_win_bits_d4 <= usa_win_bits_df;
+      usa_onu_d4 <= usa_onu_df;
+      usa_rate_d4 <= usa_rate_df;
+      usa_quiet_d4 <= usa_quiet_df;
     end
   end
 

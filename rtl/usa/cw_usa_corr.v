@@ -13,7 +13,7 @@ module cw_usa_corr (
     input  wire [639:0] rx_data,
     input  wire         usa_pend_valid,
     output wire         usa_pend_pop,
-    input  wire [149:0] usa_pend_ctx,
+    input  wire [157:0] usa_pend_ctx,
     input  wire [  6:0] usa_mismatch,
     input  wire         usa_resume_armed,
     input  wire [ 16:0] usa_resume_word,
@@ -27,7 +27,7 @@ module cw_usa_corr (
     output reg  [ 23:0] usa_bits_left_s2,
     output reg  [639:0] usa_data_s2,
     output reg  [159:0] usa_hit_s2,
-    output reg  [149:0] usa_ctx_s2
+    output reg  [157:0] usa_ctx_s2
 );
 
   `include "cw_params.vh"

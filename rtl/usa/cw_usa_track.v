@@ -18,7 +18,7 @@ module cw_usa_track (
     input  wire [ 23:0] usa_bits_left_s2,
     input  wire [639:0] usa_data_s2,
     input  wire [159:0] usa_hit_s2,
-    input  wire [149:0] usa_ctx_s2,
+    input  wire [157:0] usa_ctx_s2,
     output reg          usa_resume_armed,
     output reg  [ 16:0] usa_resume_word,
     output reg  [  7:0] usa_resume_index,
@@ -84,7 +84,6 @@ module cw_usa_track (
   reg                      usa_hit_s3;
   reg [   USA_SHIFT_W-1:0] usa_index_s3;
   reg [USA_WORD_IDX_W-1:0] usa_word_s3;
-  reg [    USA_BITS_W-1:0] usa_pos_base_s3;
   reg [    USA_BITS_W-1:0] usa_off_base_s3;
   reg                      usa_fit_s3;
   reg [       CW_RX_W-1:0] usa_data_s3;
@@ -109,9 +108,7 @@ module cw_usa_track (
   always @(posedge clk) begin
     usa_index_s3 <= {usa_first_group, usa_group_index[usa_first_group]};
     usa_word_s3 <= usa_word_s2;
-    usa_pos_base_s3 <= usa_pos_base_s2;
-    usa_off_base_s3 <= usa_pos_base_s2 -
-        {{(USA_BITS_W - USA_CTX_EXP_W) {1'b0}}, usa_ctx_s2[USA_CTX_EXP_LO+:USA_CTX_EXP_W]};
+    usa_off_base_s3 <= usa_pos_base_s2 - usa_ctx_s2[USA_CTX_EXP_LO+:USA_CTX_EXP_W];
     // the burst and one word more must still lie inside the window
     usa_fit_s3 <= usa_bits_left_s2 > usa_ctx_s2[USA_CTX_OUT_LO+:USA_BITS_W];
     usa_data_s3 <= usa_data_s2;
@@ -126,7 +123,6 @@ module cw_usa_track (
   reg                      usa_hit_s4;
   reg [   USA_SHIFT_W-1:0] usa_index_s4;
   reg [USA_WORD_IDX_W-1:0] usa_word_s4;
-  reg [    USA_BITS_W-1:0] usa_pos_s4;
   reg [    USA_BITS_W-1:0] usa_offset_s4;
   reg                      usa_fit_s4;
   reg [       CW_RX_W-1:0] usa_data_s4;
@@ -151,7 +147,6 @@ module cw_usa_track (
   always @(posedge clk) begin
     usa_index_s4 <= usa_index_s3;
     usa_word_s4 <= usa_word_s3;
-    usa_pos_s4 <= usa_pos_base_s3 + {{(USA_BITS_W - USA_SHIFT_W) {1'b0}}, usa_index_s3};
     usa_offset_s4 <= usa_off_base_s3 + {{(USA_BITS_W - USA_SHIFT_W) {1'b0}}, usa_index_s3};
     usa_fit_s4 <= usa_fit_s3;
     usa_data_s4 <= usa_data_s3;
@@ -235,7 +230,8 @@ module cw_usa_track (
       usa_close_s5 <= usa_close_s4;
       usa_close_token_s5 <= usa_close_token_s4;
       usa_count_cut_short <= usa_close_s4;
-      // A data window is at least 18 words long, so its first word never
+      // A data window is at least 18 words long while the allocator leaves
+      // ALLOWANCE and the delimiter between bursts, so its first word never
       // decides a missing burst in the slot where the previous one closes.
       usa_count_missing <= usa_close_token_s4;
       if (usa_close_s4) begin
@@ -294,9 +290,11 @@ module cw_usa_track (
     usa_tag_s5 <= {CW_TAG_W{1'b0}};
     usa_tag_s5[CW_TAG_SEQ_LO+:CW_SEQ_W] <= usa_seq_s4;
     if (usa_quiet_s4) begin
-      // a discovery position needs 24 bits, so the onu field carries its top
-      usa_tag_s5[CW_TAG_ONU_LO+:CW_ONU_W] <= usa_pos_s4[23:16];
-      usa_tag_s5[CW_TAG_OFFSET_LO+:CW_OFFSET_W] <= usa_pos_s4[15:0];
+      // A discovery position needs 24 bits, so the onu field carries its top.
+      // The expected field of a quiet window is minus its clip, so the offset
+      // is the position from the window's nominal start.
+      usa_tag_s5[CW_TAG_ONU_LO+:CW_ONU_W] <= usa_offset_s4[23:16];
+      usa_tag_s5[CW_TAG_OFFSET_LO+:CW_OFFSET_W] <= usa_offset_s4[15:0];
       usa_tag_s5[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_DISCOVERY;
     end else begin
       usa_tag_s5[CW_TAG_ONU_LO+:CW_ONU_W] <= usa_onu_s4;
