@@ -178,6 +178,22 @@ words outside a commanded window, and an ``rx_start`` with no command
 pending, are ignored. After a reset the receiver must drop the commands it
 has queued.
 
+The start and length above give each window's nominal extent. A window never
+opens before the end of the window commanded just before it. When its nominal
+start is earlier than that end, the command opens at that end instead (in the
+following upstream frame if that is where the end falls), and its length is
+reduced by the same number of units, so the window still ends where it
+nominally would. A window whose nominal end is not later than the previous
+window's end is commanded as a single unit starting at that end. The rule
+applies to data, ranging and quiet windows at either rate. Clipping changes no
+measurement: arrival offsets, the late threshold and discovery positions are
+still counted from the nominal start. A delimiter that begins before the
+clipped start is not found, so the allocator must leave at least ALLOWANCE +
+*d* units between the coded end of one burst and the start unit of the next.
+For example, with the reset values and bursts one 37-unit overhead apart, the
+second window opens 13 units late at 25 Gb/s and 15 units late at 10 Gb/s and
+keeps 776 and 272 bits of early margin.
+
 A receiver may deliver the first word of a window from the cycle after its
 command, and must deliver every commanded window, starting at once if its
 start unit has already passed. If the next window's ``rx_start`` comes
