@@ -10,6 +10,8 @@ class cw_scoreboard;
   longint unsigned ds_backlog_bytes[int];
   longint unsigned ds_total_backlog;
   longint unsigned ds_threshold_bytes = 20'hfffff;
+  longint unsigned ds_port_threshold[int];
+  bit idle_check = 1;
   int unsigned ds_length_errors[int];
   int unsigned ds_lost[int];
   longint unsigned ds_buffer_cells = 8192;
@@ -63,8 +65,11 @@ class cw_scoreboard;
     end
     if (!ds_backlog_bytes.exists(frame.port)) ds_backlog_bytes[frame.port] = 0;
     // The block decides at the first beat, against a reserve of one maximum
-    // frame; the model sees the last beat, so it allows two more.
-    if (ds_backlog_bytes[frame.port] >= ds_threshold_bytes || ds_cells_used + 3 * cells(
+    // frame, and its byte count may miss five frames not yet linked. The
+    // model sees the last beat, so it allows for both.
+    if (ds_backlog_bytes[frame.port] + 5 * CW_FRAME_MAX_BYTES >= threshold(
+            frame.port
+        ) || ds_cells_used + 3 * cells(
             CW_FRAME_MAX_BYTES
         ) >= ds_buffer_cells) begin
       frame.at_risk = 1;
@@ -75,6 +80,10 @@ class cw_scoreboard;
     ds_cells_used += cells(length);
     ds_expected[frame.port].push_back(frame);
     ds_accepted_frames++;
+  endfunction
+
+  function longint unsigned threshold(int port);
+    return ds_port_threshold.exists(port) ? ds_port_threshold[port] : ds_threshold_bytes;
   endfunction
 
   static function int cells(int bytes);
@@ -121,6 +130,7 @@ class cw_scoreboard;
   // ahead of the line, so only frames accepted two frames before count.
   function void ds_idle(longint unsigned frame_number, int offset, int length,
                         longint unsigned cycle);
+    if (!idle_check) return;
     foreach (ds_expected[port]) begin
       if (ds_expected[port].size() != 0 && !ds_expected[port][0].at_risk
           && ds_expected[port][0].sent_cycle + idle_margin_cycles < cycle) begin

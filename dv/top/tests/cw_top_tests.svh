@@ -9,6 +9,8 @@ typedef class cw_minburst_test;
 typedef class cw_guard_test;
 typedef class cw_uncorrectable_test;
 typedef class cw_reset_test;
+typedef class cw_threshold_test;
+typedef class cw_hold_test;
 typedef class cw_noise_target;
 typedef class cw_ds_random_target;
 typedef class cw_ds_rate_target;
@@ -67,6 +69,14 @@ class cw_top_test;
       end
       "reset": begin
         cw_reset_test t = new(test_env, test_name);
+        return t;
+      end
+      "threshold": begin
+        cw_threshold_test t = new(test_env, test_name);
+        return t;
+      end
+      "hold": begin
+        cw_hold_test t = new(test_env, test_name);
         return t;
       end
       "hard_noise", "soft_noise": begin
@@ -420,6 +430,66 @@ class cw_reset_test extends cw_top_test;
     queue_us_traffic(us_frames / 2);
     wait_frames(run_frames);
   endtask
+endclass
+
+// Tail drop: one port ID gets a 20,000-byte threshold and a back-to-back
+// run of 1,500-byte frames, faster than the line drains it, so later frames
+// are refused and counted. DROPS must equal the frames that never arrive.
+class cw_threshold_test extends cw_top_test;
+  bit hold;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 4;
+  endfunction
+
+  virtual task body();
+    bit slverr;
+    bit [11:0] port = ds_ports[0];
+    env.regs.write(CW_UNIT_DSQ, 20'h10000 + 4 * port, {1'b1, 11'd0, 20'd20000}, slverr);
+    env.check(!slverr, "PORT_LIMIT write refused");
+    env.scoreboard.ds_port_threshold[port] = 20000;
+    if (hold) begin
+      env.regs.write(CW_UNIT_DSQ, 20'h00000, 32'h1, slverr);
+      env.check(!slverr, "queue manager HOLD write refused");
+      env.scoreboard.idle_check = 0;
+    end
+    env.source.gap_percent = 0;
+    for (int i = 0; i < 40; i++) begin
+      cw_eth_frame frame = new;
+      frame.id = ds_next_id++;
+      frame.fill(1500, port);
+      env.source.pending.push_back(frame);
+    end
+    while (env.source.pending.size() != 0) @(posedge env.ds_vif.clk);
+    env.source.gap_percent = 20;
+    queue_ds_traffic(20);
+    wait_frames(1);
+    if (hold) begin
+      env.regs.write(CW_UNIT_DSQ, 20'h00000, 32'h0, slverr);
+      env.check(!slverr, "queue manager HOLD release refused");
+      wait_frames(2);
+      env.scoreboard.idle_check = 1;
+    end
+    queue_us_traffic(us_frames);
+    wait_frames(3);
+  endtask
+
+  virtual function void final_checks();
+    int port = ds_ports[0];
+    super.final_checks();
+    env.check(env.scoreboard.ds_lost.exists(port) && env.scoreboard.ds_lost[port] > 0, $sformatf(
+              "no frame of port %0d was refused", port));
+  endfunction
+endclass
+
+// As threshold, with the scheduler held for a frame while the queues fill.
+// The line must keep its words coming, with idle filler.
+class cw_hold_test extends cw_threshold_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    hold = 1;
+  endfunction
 endclass
 
 // Upstream at the input error rates the code is meant for: hard decisions
