@@ -324,12 +324,19 @@ module cw_dec_layer #(
     end
   end
 
+  // The lanes are merged as a tree, log2(P) levels deep. Ties keep the lower
+  // lane, so the index is the first circulant with the smallest magnitude.
   always @(posedge clk) begin : p_r3
     integer lane;
+    integer step;
     integer i;
+    reg [DEC_P*DEC_MAG_W-1:0] t1;
+    reg [DEC_P*DEC_MAG_W-1:0] t2;
+    reg [DEC_P*LANE_W-1:0] tix;
     reg [DEC_MAG_W-1:0] m1;
     reg [DEC_MAG_W-1:0] m2;
-    reg [DEC_MAG_W-1:0] mag;
+    reg [DEC_MAG_W-1:0] b1;
+    reg [DEC_MAG_W-1:0] b2;
     reg [DEC_IDX_W-1:0] idx;
     reg qpar;
     reg ppar;
@@ -337,25 +344,35 @@ module cw_dec_layer #(
     reg [DEC_MAG_W-1:0] a2;
     if (s3_valid) begin
       for (i = 0; i < Z; i = i + 1) begin
-        m1   = {DEC_MAG_W{1'b1}};
-        m2   = {DEC_MAG_W{1'b1}};
-        idx  = {DEC_IDX_W{1'b0}};
         qpar = 1'b0;
         ppar = 1'b0;
         for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-          mag = s3_mag[(lane*Z+i)*DEC_MAG_W+:DEC_MAG_W];
-          if (mag < m1) begin
-            m2  = m1;
-            m1  = mag;
-            idx = {s3_group, lane[LANE_W-1:0]};
-          end else if (mag < m2) begin
-            m2 = mag;
-          end
+          t1[lane*DEC_MAG_W+:DEC_MAG_W] = s3_mag[(lane*Z+i)*DEC_MAG_W+:DEC_MAG_W];
+          t2[lane*DEC_MAG_W+:DEC_MAG_W] = {DEC_MAG_W{1'b1}};
+          tix[lane*LANE_W+:LANE_W] = lane[LANE_W-1:0];
           qpar = qpar ^ s3_qsign[lane*Z+i];
           ppar = ppar ^ s3_psign[lane*Z+i];
         end
-        a1 = acc_min1[i*DEC_MAG_W+:DEC_MAG_W];
-        a2 = acc_min2[i*DEC_MAG_W+:DEC_MAG_W];
+        for (step = 1; step < DEC_P; step = step * 2) begin
+          for (lane = 0; lane + step < DEC_P; lane = lane + 2 * step) begin
+            m1 = t1[lane*DEC_MAG_W+:DEC_MAG_W];
+            m2 = t2[lane*DEC_MAG_W+:DEC_MAG_W];
+            b1 = t1[(lane+step)*DEC_MAG_W+:DEC_MAG_W];
+            b2 = t2[(lane+step)*DEC_MAG_W+:DEC_MAG_W];
+            if (b1 < m1) begin
+              t1[lane*DEC_MAG_W+:DEC_MAG_W] = b1;
+              t2[lane*DEC_MAG_W+:DEC_MAG_W] = (m1 < b2) ? m1 : b2;
+              tix[lane*LANE_W+:LANE_W] = tix[(lane+step)*LANE_W+:LANE_W];
+            end else begin
+              t2[lane*DEC_MAG_W+:DEC_MAG_W] = (b1 < m2) ? b1 : m2;
+            end
+          end
+        end
+        m1  = t1[DEC_MAG_W-1:0];
+        m2  = t2[DEC_MAG_W-1:0];
+        idx = {s3_group, tix[LANE_W-1:0]};
+        a1  = acc_min1[i*DEC_MAG_W+:DEC_MAG_W];
+        a2  = acc_min2[i*DEC_MAG_W+:DEC_MAG_W];
         if (s3_group == {GROUP_W{1'b0}}) begin
           acc_min1[i*DEC_MAG_W+:DEC_MAG_W] <= m1;
           acc_min2[i*DEC_MAG_W+:DEC_MAG_W] <= m2;

@@ -274,6 +274,19 @@ module cw_dec_out (
     end
   end
 
+  // column under count, selected by compare so no index passes column 37
+  reg [Z-1:0] count_diff;
+
+  always @(*) begin : p_count_col
+    integer col;
+    count_diff = {Z{1'b0}};
+    for (col = 0; col < ICOLS; col = col + 1) begin
+      if (count_col_v1 == col[5:0]) begin
+        count_diff = dec_rdata[col*Z+:Z] ^ chan_rdata[col*Z+:Z];
+      end
+    end
+  end
+
   always @(posedge clk) begin : p_count
     integer part;
     integer b;
@@ -283,8 +296,7 @@ module cw_dec_out (
       for (part = 0; part < PARTS; part = part + 1) begin
         sum = 6'd0;
         for (b = 0; b < PART_BITS; b = b + 1) begin
-          sum = sum + {5'd0, dec_rdata[count_col_v1*Z+part*PART_BITS+b]
-              ^ chan_rdata[count_col_v1*Z+part*PART_BITS+b]};
+          sum = sum + {5'd0, count_diff[part*PART_BITS+b]};
         end
         count_parts_v2[part*6+:6] <= sum;
       end
@@ -367,8 +379,14 @@ module cw_dec_out (
     reg [CW_WORD_W-1:0] data;
     reg [CW_BYTE_CNT_W-1:0] bytes;
     reg [CW_RES_W-1:0] result;
-    col_a = dec_rdata[{send_pair_v1, 1'b0}*Z+:Z];
-    col_b = dec_rdata[{send_pair_v1, 1'b1}*Z+:Z];
+    col_a = {Z{1'b0}};
+    col_b = {Z{1'b0}};
+    for (b = 0; b < ICOLS / 2; b = b + 1) begin
+      if (send_pair_v1 == b[4:0]) begin
+        col_a = dec_rdata[2*b*Z+:Z];
+        col_b = dec_rdata[(2*b+1)*Z+:Z];
+      end
+    end
     case (send_third_v1)
       2'd0: bits = col_a[255:0];
       2'd1: bits = {col_b[127:0], col_a[383:256]};
