@@ -59,9 +59,10 @@ floor(78,125 / *K*), or when two regions overlap once all bursts are sorted
 by time. It is refused for size when its fixed structures (the sum of *k*)
 exceed 2 x ALLOC_COUNT. This rule can refuse a table that some other
 arrangement would fit. Software must include in the overhead everything the
-line needs between bursts: guard, preamble, delimiter, and the aligner's
-window margin and allowance (52 units at 10 Gb/s with the aligner's reset
-values).
+line needs between bursts: guard, preamble and delimiter. The overhead must
+also be at least the aligner's ALLOWANCE plus the delimiter (20 units at
+10 Gb/s and 18 at 25 Gb/s with the aligner's reset values), so that each
+burst's delimiter falls inside its receiver window.
 
 The check links each ONU's allocations with one pass over the table (highest
 ID first, so the lists come out in ascending ID order), places the ONUs one
