@@ -174,7 +174,8 @@ dsq_ds_length  14    Frame length in bytes, constant over the frame
 dsq_ds_onu     8     ONU of the port ID
 dsq_ds_crypt   1     The port ID is marked for encryption
 dsq_backlog    1     Level, not qualified by valid: some queue holds a frame
-                     that has not been fully sent on this stream
+                     that has not been fully sent on this stream, and the
+                     scheduler is not held
 ============== ===== ==========================================================
 
 TC stream, framer to AES to encoder (``tc_*``)

@@ -138,7 +138,8 @@ module cw_dsq #(
   assign dsq_init_done = dsq_ready;
   assign read_slot = dsq_phase[0];
 
-  // frames accepted and not yet sent
+  // Frames accepted and not yet sent. A held scheduler reports no backlog,
+  // so the framer fills the line with idle rather than starving it.
   assign frame_sent = dsq_ds_valid && dsq_ds_ready && dsq_ds_last;
 
   always @(posedge clk or negedge rst_n) begin
@@ -151,7 +152,7 @@ module cw_dsq #(
     end
   end
 
-  assign dsq_backlog = (dsq_frames != {DSQ_BACKLOG_W{1'b0}});
+  assign dsq_backlog = (dsq_frames != {DSQ_BACKLOG_W{1'b0}}) && !hold;
 
   cw_dsq_ingress #(
       .PORT_COUNT(PORT_COUNT),
