@@ -88,7 +88,8 @@ cycles.
 
 ``dsq_ds_onu`` is the ONU whose ring the port ID is in. ``dsq_backlog`` is 1
 from the second cycle after the last beat of a kept frame is taken until the
-last beat of every kept frame has been sent. In the last beat of a frame the
+last beat of every kept frame has been sent, except while HOLD is set, so
+that the framer sends idle filler rather than starving the line. In the last beat of a frame the
 bytes past its end are 0.
 
 Where requests meet
