@@ -227,6 +227,14 @@ no run had an undetected error (``ok`` set on wrong bytes). Cycles per
 iteration is taken over the cycles in which both engine slots hold a codeword
 (busy cycles x 7 / layers finished then), against 224 / P without waits.
 
+Synthesis of ``DEC_P`` = 8 (``make synth-unit UNIT=dec_p8``) gave 3,441,216
+cells and 148,545 registers, meeting 360 MHz with 3 ps to spare by the layout
+estimate and 145 ps with ideal clocks. Most of the logic is the column
+crossbar: each of the ``DEC_P`` read lanes selects one of 45 posterior RAM
+words of 3,840 bits, and each RAM takes its write from one of the lanes.
+Banking the columns by read group would shrink it, at the cost of a read
+order that keeps every group on distinct banks.
+
 Verification
 ------------
 
