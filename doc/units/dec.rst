@@ -76,9 +76,9 @@ still returns the old word then. A group's columns come back L + 4 cycles
 after their read (L = 32 / ``DEC_P``, so 8 cycles at ``DEC_P`` = 8), and with
 two codewords alternating the same codeword reads the same group of its next
 layer 2L cycles after. The read order of the *LDPC code* document never puts a
-column in an earlier group of the next layer, so with both slots busy no group
-waits. A codeword that runs alone starts its next layer L cycles after the
-previous one and may wait for its columns.
+column in an earlier group of the next layer, so while the two slots alternate
+no group waits. A codeword that runs alone starts its next layer L cycles
+after the previous one and may wait for its columns.
 
 The compressed message of a check row is min1, min2 (5 bits each, already
 normalized), the index of min1 (5 bits) and one sign per circulant. The first
@@ -225,7 +225,9 @@ quantizer at 2.1e-2, except the two edge runs at 1.3e-2 and 2.6e-2. None of
 the 2,000-codeword runs had a forced stop, a lost or a dropped codeword, and
 no run had an undetected error (``ok`` set on wrong bytes). Cycles per
 iteration is taken over the cycles in which both engine slots hold a codeword
-(busy cycles x 7 / layers finished then), against 224 / P without waits.
+(busy cycles x 7 / layers finished then), against 224 / P without waits. The
+difference comes from the layer issued after a codeword has stopped, which is
+thrown away, and from the cycles around each codeword's end and load.
 
 Synthesis of ``DEC_P`` = 8 (``make synth-unit UNIT=dec_p8``) gave 3,441,216
 cells and 148,545 registers, meeting 360 MHz with 3 ps to spare by the layout
@@ -248,9 +250,10 @@ with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
 stop rule above, and every codeword that was not forced must match it exactly
-in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run: output handshake,
-arrival order, no silent drop at a full input buffer, order queue never
-full, exact codeword framing, Q fifo bounds and copies into idle slots only.
+in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run. It
+checks the output handshake, arrival order, no silent drop at a full input
+buffer, an order queue that never fills, exact codeword framing, the Q fifo
+bounds and copies into idle slots only.
 
 ========== ====== ============================================================
 Run        P      Stimulus
