@@ -541,6 +541,8 @@ Unit   Block
 
 .. include:: regs/usa.rst
 
+.. include:: regs/dec.rst
+
 .. include:: regs/usd.rst
 
 Where requests meet
