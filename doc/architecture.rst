@@ -181,7 +181,9 @@ dsq_backlog    1     Level, not qualified by valid: some queue holds a frame
 TC stream, framer to AES to encoder (``tc_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The TC frame, 20,612 words per frame, in order.
+The TC frame, 20,612 words per frame, in order. The encoder cuts a codeword
+after 57 words or at ``tc_last`` and needs at least 9 words per codeword; the
+real sizes are 57 and 35.
 
 ================ ===== ========================================================
 Signal           Width Meaning
@@ -239,6 +241,13 @@ bwa_map_data  64    One allocation structure, HEC included
 bwa_map_last  1     Last beat of the map
 bwa_map_empty 1     With last: the map is empty and this beat carries nothing
 ============= ===== ===========================================================
+
+Messages, message engine to framer (``msg_ds_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 48-byte message is two beats: bytes 0 to 31, then bytes 32 to 47 in bus
+bytes 0 to 15. ``msg_ds_count`` is sampled when the TC header is built, and
+exactly that many messages are taken into that frame.
 
 Frame sync (``dsf_sync``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -336,6 +345,12 @@ dec_out_tag      56    The input tag
 dec_out_result   22    ``iterations`` (4), ``corrected`` (15), ``ok``,
                        ``forced``, ``dropped``
 ================ ===== ========================================================
+
+The tag and result are constant over all words of a codeword. An empty token
+leaves as one word with 0 bytes and a zero result, and a dropped codeword as
+one word with 0 bytes and only ``dropped`` set. ``corrected`` counts the
+information bits, pad included, whose decoded value differs from the received
+hard decision.
 
 Reports, deframer to allocator (``usd_rpt_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
