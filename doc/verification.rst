@@ -67,8 +67,11 @@ receiver after equalization and    in line-time order and fails a burst that
 guard time                         comes closer than the guard time to its
                                    neighbours; it also fails window commands
                                    that overlap, come out of order, come less
-                                   than 2,000 cycles ahead or exceed 64
-                                   outstanding.
+                                   than 2,000 cycles ahead, exceed 64
+                                   outstanding, or differ from the windows
+                                   that the placed bursts call for (MARGIN,
+                                   delimiter, coded length and ALLOWANCE,
+                                   clipped behind the previous window).
 Every Ethernet frame leaves once   The scoreboard keeps a queue per port ID in
 and in order per port ID, or is    each direction. A frame must match the head
 counted as errored                 of its queue. A frame that the model marked
@@ -89,9 +92,7 @@ Tests
 -----
 
 ``make test-top`` runs the self-test and then each test below on seed 1 (seed
-``TOP_SEED``), from a random initial state, with assertions on. ``guard`` and
-``hold`` run as their own targets, ``test-top-guard`` and ``test-top-hold``,
-because they fail on the present design. The default build is P = 2, 16 ONUs
+``TOP_SEED``), from a random initial state, with assertions on. The default build is P = 2, 16 ONUs
 and 128 allocation IDs.
 
 ================= =============================================================
@@ -115,9 +116,10 @@ Test              Stimulus and checks
 ``minburst``      Adds a 25 Gb/s ONU whose fixed grant has size 0: one
                   352-byte codeword rounded up to 355 bytes with 3 pad bytes.
                   The ONU's guard is 64 units
-``guard``         As ``minburst`` with a 32-unit guard, so the allocator places
-                  the second burst closer than the aligner's margin, allowance
-                  and delimiter; checks that the windows still never overlap
+``guard``         As ``minburst`` with a 32-unit guard, so the second burst's
+                  nominal window starts before the first one ends and its
+                  command must be clipped behind it; the burst must still be
+                  found
 ``uncorrectable`` One codeword at 20% bit errors in the first burst of three
                   frames, under frames of up to 9,600 bytes fragmented across
                   grants; every frame with bytes in such a codeword must come
@@ -169,17 +171,6 @@ with no failed check and every dumped codeword passing the NumPy parity check.
 It took 2 minutes pinned to two cores. The traffic test also passed in the
 Verilator build (``make top-verilator``). ``make target-top-noise`` passed on
 seed 1 for both channels.
-
-=================== ============================================================
-Known failure       Seen
-=================== ============================================================
-``test-top-guard``  A 25 Gb/s burst placed 37 units (its ONU overhead) after a
-                    10 Gb/s burst gets a window at unit 5,379 while the
-                    previous window runs to unit 5,392, so two windows overlap
-``test-top-hold``   With HOLD set and frames queued, ``ser_valid`` is low in
-                    about 40,000 cycles in which ``ser_ready`` is high, and the
-                    framer's underrun flag is set
-=================== ============================================================
 
 Cover points to add
 -------------------

@@ -3,11 +3,12 @@
 TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
-TOP_TESTS := smoke traffic backpressure delimiter missing minburst uncorrectable reset threshold
+TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
+	threshold hold
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 
-UNIT_TESTS += test-top test-top-guard test-top-hold
+UNIT_TESTS += test-top
 
 .PHONY: test-top test-top-loop target-top-ds target-top-noise top-verilator
 

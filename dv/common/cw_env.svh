@@ -312,6 +312,13 @@ class cw_env;
             "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
     end
 
+    begin
+      int compared;
+      int mismatches = rx.check_windows(32, 16, compared);
+      check(mismatches == 0, $sformatf(
+            "%0d of %0d window commands differ from the bursts", mismatches, compared));
+    end
+
     at = cycle;
     rx.expected_counts(at, found_min, found_max, missing_min, missing_max);
     regs.read(CW_UNIT_USA, 20'h010, value, slverr);
@@ -326,9 +333,18 @@ class cw_env;
     check(!slverr && value == 0, $sformatf("aligner SHORT_LEAD %0d, expected 0", value));
   endtask
 
+  // What is still expected after the drain is settled before the counters
+  // are read, so that they can be compared
+  bit scoreboard_closed;
+
+  function void close_scoreboard(longint unsigned until_cycle);
+    scoreboard.final_check(until_cycle);
+    scoreboard_closed = 1;
+  endfunction
+
   function void final_report(longint unsigned until_cycle);
     dump.close();
-    scoreboard.final_check(until_cycle);
+    if (!scoreboard_closed) scoreboard.final_check(until_cycle);
     scoreboard.report();
     check(ser.underruns == 0, $sformatf(
           "serializer saw %0d cycles of ready without valid", ser.underruns));

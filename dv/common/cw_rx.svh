@@ -41,6 +41,7 @@ class cw_rx_model;
   bit have_last_window;
   longint last_window_end_units;
   int unsigned overlap_checks;
+  cw_window issued[$];
   longint unsigned burst_arrival[$];
   cw_line_burst burst_record[$];
   bit burst_found[$];
@@ -94,7 +95,89 @@ class cw_rx_model;
     end
   endfunction
 
+  // The window commands the bursts placed so far call for: the nominal
+  // window from MARGIN, the delimiter, the coded length and ALLOWANCE, then
+  // clipped behind the window before it. Returns the mismatches.
+  function int check_windows(int margin, int allowance, output int compared);
+    longint first_units[$];
+    longint length_units[$];
+    longint previous_end = -1;
+    longint last_frame = 0;
+    int mismatches = 0;
+    compared = 0;
+    foreach (burst_record[i]) begin
+      cw_line_burst burst = burst_record[i];
+      int unit_bytes = burst.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
+      int delimiter_units = burst.rate ? 2 : 4;
+      longint start = longint'(burst.frame) * CW_US_UNITS_PER_FRAME + burst.start
+          - margin - delimiter_units;
+      longint length = margin + delimiter_units + burst.length / unit_bytes + allowance;
+      int at = first_units.size();
+      while (at > 0 && first_units[at-1] > start) at--;
+      first_units.insert(at, start);
+      length_units.insert(at, length);
+      if (burst.frame > last_frame) last_frame = burst.frame;
+    end
+    foreach (first_units[i]) begin
+      longint start = first_units[i];
+      longint stop = start + length_units[i];
+      bit found = 0;
+      if (previous_end >= 0 && start < previous_end) begin
+        start = previous_end;
+        if (stop <= previous_end) stop = previous_end + 1;
+      end
+      previous_end = stop;
+      foreach (issued[w]) begin
+        longint issued_start = longint'(issued[w].frame) * CW_US_UNITS_PER_FRAME + issued[w].start;
+        if (issued_start == start && issued[w].length == stop - start) found = 1;
+      end
+      compared++;
+      if (!found) begin
+        mismatches++;
+        if (mismatches <= 5)
+          $error(
+              "receiver: no window command for units %0d to %0d (frame %0d unit %0d)",
+              start,
+              stop,
+              start / CW_US_UNITS_PER_FRAME,
+              start % CW_US_UNITS_PER_FRAME
+          );
+      end
+    end
+
+    // and no command that the bursts do not call for, up to the last map seen
+    foreach (issued[w]) begin
+      longint issued_start = longint'(issued[w].frame) * CW_US_UNITS_PER_FRAME + issued[w].start;
+      bit found = 0;
+      if (issued[w].quiet || issued[w].frame > last_frame || first_units.size() == 0) continue;
+      if (issued_start < first_units[0]) continue;
+      previous_end = -1;
+      foreach (first_units[i]) begin
+        longint start = first_units[i];
+        longint stop = start + length_units[i];
+        if (previous_end >= 0 && start < previous_end) begin
+          start = previous_end;
+          if (stop <= previous_end) stop = previous_end + 1;
+        end
+        previous_end = stop;
+        if (issued_start == start && issued[w].length == stop - start) found = 1;
+      end
+      if (!found) begin
+        mismatches++;
+        if (mismatches <= 5)
+          $error(
+              "receiver: window command at frame %0d unit %0d length %0d matches no burst",
+              issued[w].frame,
+              issued[w].start,
+              issued[w].length
+          );
+      end
+    end
+    return mismatches;
+  endfunction
+
   function void reset();
+    issued.delete();
     burst_arrival.delete();
     burst_record.delete();
     burst_found.delete();
@@ -335,6 +418,7 @@ class cw_rx_model;
     have_last_window = 1;
     last_window_end_units = end_units;
     windows.push_back(window);
+    issued.push_back(window);
     if (windows.size() > max_outstanding) max_outstanding = windows.size();
     if (windows.size() > 64) error("more than 64 window commands outstanding");
   endfunction

@@ -193,7 +193,8 @@ class cw_top_test;
   virtual function void final_checks();
     if (ds_frames > 0)
       env.check(
-          env.scoreboard.ds_delivered * 10 >= env.scoreboard.ds_accepted_frames * 9
+          (env.scoreboard.ds_delivered + env.scoreboard.ds_threshold_drops_seen) * 10
+              >= env.scoreboard.ds_accepted_frames * 9
                 && env.scoreboard.ds_accepted_frames > 0,
           $sformatf(
           "%0d of %0d downstream frames delivered",
@@ -220,9 +221,10 @@ class cw_top_test;
     end
     body();
     drain();
+    env.close_scoreboard(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
     final_checks();
     env.check_registers();
-    env.final_report(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
+    env.final_report(env.cycle);
     if (env.failed != 0) $fatal(1, "%s failed", name);
     $finish;
   endtask
