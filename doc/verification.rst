@@ -168,7 +168,7 @@ Results
 
 ``make test-top`` passed on seeds 1, 2 and 3 (``TOP_SEED``), every test ending
 with no failed check and every dumped codeword passing the NumPy parity check.
-It took 2 minutes pinned to two cores. The traffic test also passed in the
+It took 2 min 17 s pinned to two cores. The traffic test also passed in the
 Verilator build (``make top-verilator``). ``make target-top-noise`` passed on
 seed 1 for both channels.
 
