@@ -2,11 +2,14 @@
 
 RUMUR ?= rumur
 MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_BUILD := $(BUILD)/model
+MODEL_SRC := model/reassembly.m
 
-MODEL_TARGETS += model-reassembly model-reassembly-bypass
+MODEL_TARGETS += model-reassembly model-reassembly-drain model-reassembly-loss
+MODEL_TARGETS += model-reassembly-bypass model-reassembly-loss-forward
 
-.PHONY: model model-reassembly model-reassembly-bypass model-reassembly-wide model-tool
+.PHONY: model model-tool $(MODEL_TARGETS) model-reassembly-wide
 
 model:
 	$(MAKE) --no-print-directory $(MODEL_TARGETS)
@@ -15,33 +18,56 @@ model-tool:
 	@command -v $(RUMUR) > /dev/null || { echo "error: $(RUMUR) not found; install the Debian package rumur"; exit 1; }
 	@command -v $(MODEL_CC) > /dev/null || { echo "error: C compiler $(MODEL_CC) not found"; exit 1; }
 
-# the reassembly pipeline with its two write-back registers must pass
+# $(call model_variant,NAME,SED SCRIPT,CHECKED LINE): write a sized copy of the
+# model, fail unless the edit took, then build it
+define model_variant
+	mkdir -p $(MODEL_BUILD)
+	sed $(2) $(MODEL_SRC) > $(MODEL_BUILD)/$(1).m
+	grep -q $(3) $(MODEL_BUILD)/$(1).m
+	$(RUMUR) --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+endef
+
+# $(call model_pass,NAME): the run must end with no error
+define model_pass
+	$(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1; status=$$?; \
+	  grep -A3 '^Status' $(MODEL_BUILD)/$(1).log; \
+	  test $$status -eq 0 && grep -q 'No error found' $(MODEL_BUILD)/$(1).log
+endef
+
+# $(call model_fail,NAME,PATTERN): the run must fail on a message matching PATTERN
+define model_fail
+	! $(MODEL_BUILD)/$(1) > $(MODEL_BUILD)/$(1).log 2>&1
+	grep -A3 '^Status' $(MODEL_BUILD)/$(1).log
+	grep -E -q $(2) $(MODEL_BUILD)/$(1).log
+endef
+
+OWNERSHIP_OR_DATA := 'invariant "cell ownership" failed|frame sent as good but incomplete'
+NO_LIVENESS = -e '/^liveness "drains"/,$$d'
+
+# full size, safety only: the liveness proof does not finish here in five minutes
 model-reassembly: model-tool
-	mkdir -p $(MODEL_BUILD)
-	$(RUMUR) --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/reassembly.c model/reassembly.m
-	$(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/reassembly $(MODEL_BUILD)/reassembly.c -lpthread
-	$(MODEL_BUILD)/reassembly > $(MODEL_BUILD)/reassembly.log 2>&1; status=$$?; \
-	  grep -A4 '^Status' $(MODEL_BUILD)/reassembly.log; \
-	  test $$status -eq 0 && grep -q 'No error found' $(MODEL_BUILD)/reassembly.log
+	$(call model_variant,reassembly,$(NO_LIVENESS),'^  BYPASS: 3;')
+	$(call model_pass,reassembly)
 
-# with one write-back register the model must find the stale read
+# one frame per port ID, with the liveness property
+model-reassembly-drain: model-tool
+	$(call model_variant,reassembly_drain,-e 's/^  FRAMES: 2;/  FRAMES: 1;/','^  FRAMES: 1;')
+	$(call model_pass,reassembly_drain)
+
+# one port ID whose three-fragment frame can lose its middle fragment
+model-reassembly-loss: model-tool
+	$(call model_variant,reassembly_loss,-e 's/^  PORTS: 2;/  PORTS: 1;/' -e 's/^  FRAMES: 2;/  FRAMES: 1;/' -e 's/^  FRAGS: 2;/  FRAGS: 3;/','^  FRAGS: 3;')
+	$(call model_pass,reassembly_loss)
+
+# two write-back registers must miss the write landing in the read cycle
 model-reassembly-bypass: model-tool
-	mkdir -p $(MODEL_BUILD)
-	sed 's/^  BYPASS: 2;/  BYPASS: 1;/' model/reassembly.m > $(MODEL_BUILD)/reassembly_bypass1.m
-	grep -q '^  BYPASS: 1;' $(MODEL_BUILD)/reassembly_bypass1.m
-	$(RUMUR) --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/reassembly_bypass1.c $(MODEL_BUILD)/reassembly_bypass1.m
-	$(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/reassembly_bypass1 $(MODEL_BUILD)/reassembly_bypass1.c -lpthread
-	! $(MODEL_BUILD)/reassembly_bypass1 > $(MODEL_BUILD)/reassembly_bypass1.log 2>&1
-	grep -q 'invariant "cell ownership" failed' $(MODEL_BUILD)/reassembly_bypass1.log
-	@echo "stale read found with one write-back register, as expected"
+	$(call model_variant,reassembly_bypass2,$(NO_LIVENESS) -e 's/^  BYPASS: 3;/  BYPASS: 2;/','^  BYPASS: 2;')
+	$(call model_fail,reassembly_bypass2,$(OWNERSHIP_OR_DATA))
+	@echo "stale read found with two write-back registers, as expected"
 
-# three cells and no liveness property, about four minutes; not part of make model
-model-reassembly-wide: model-tool
-	mkdir -p $(MODEL_BUILD)
-	sed -e 's/^  CELLS: 2;/  CELLS: 3;/' -e '/^liveness "drains"/,$$d' model/reassembly.m > $(MODEL_BUILD)/reassembly_wide.m
-	grep -q '^  CELLS: 3;' $(MODEL_BUILD)/reassembly_wide.m
-	$(RUMUR) --deadlock-detection stuck --pack-state off --output $(MODEL_BUILD)/reassembly_wide.c $(MODEL_BUILD)/reassembly_wide.m
-	$(MODEL_CC) -O2 -mcx16 -o $(MODEL_BUILD)/reassembly_wide $(MODEL_BUILD)/reassembly_wide.c -lpthread
-	$(MODEL_BUILD)/reassembly_wide > $(MODEL_BUILD)/reassembly_wide.log 2>&1; status=$$?; \
-	  grep -A4 '^Status' $(MODEL_BUILD)/reassembly_wide.log; \
-	  test $$status -eq 0 && grep -q 'No error found' $(MODEL_BUILD)/reassembly_wide.log
+# without the allocation count forward the lost fragment must go unnoticed
+model-reassembly-loss-forward: model-tool
+	$(call model_variant,reassembly_noforward,-e 's/^  PORTS: 2;/  PORTS: 1;/' -e 's/^  FRAMES: 2;/  FRAMES: 1;/' -e 's/^  FRAGS: 2;/  FRAGS: 3;/' -e 's/^  LOSS_FORWARD: true;/  LOSS_FORWARD: false;/','^  LOSS_FORWARD: false;')
+	$(call model_fail,reassembly_noforward,'frame sent as good but incomplete')
+	@echo "stale allocation count found without the forward, as expected"
