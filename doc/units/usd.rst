@@ -248,54 +248,91 @@ for one cycle and take the allocation RAM's read port then. The testbench checks
 Murphi model
 ------------
 
-``model/reassembly.m`` models the port-ID state pipeline cycle by cycle: the
-state RAM read at S0 and written at S2, the two write-back registers, the
-working register, sweep visits in any slot, the free list, the egress queue
-and the drop rule. The environment sends fragments of two port IDs in order,
-can lose whole fragments (raising that port's loss count) and can mark lanes
-uncorrectable. ``make model`` checks:
+``model/reassembly.m`` follows the reassembly pipeline as built, one rule per
+clock edge. S0 reads the port-ID state RAM, S1 holds the read data, and S2
+decides with the same three forwarding steps as the RTL, the newest first.
+The decided state goes into the first write-back register and reaches the
+RAM in the next cycle, after that cycle's read. The working register, the
+cell links, cells taken from the freed-cell list or else from the watermark,
+the egress queue and the drop rule are all in it. So is the allocation count
+path: the row is read when an allocation starts, written a cycle after the
+allocation ends, and forwarded to a read in the write cycle. The loss count
+that a header or last cell carries is the one the parser sees in that cycle.
 
-* every cell has exactly one owner (free list, an open frame or a queued
-  frame);
-* a frame sent without the errored flag holds exactly the fragments of one
-  frame, from its first to its last, in order;
-* frames of a port ID leave in order, each fragment at most once;
-* once traffic stops and nothing is open, every frame sent went out or was
+The environment sends fragments of each port ID in order, one cell per
+fragment, in allocations of one allocation ID. A fragment that is not the
+last of its frame ends its allocation, and lost lanes (a whole fragment, or
+a fragment cut after its header) take the rest of the allocation with them,
+as the line format and the parser guarantee. Sweep visits go into any cycle
+without a parser event. The checks are:
+
+* every cell has exactly one owner (never used, freed, an open frame or a
+  queued frame);
+* a frame sent without the errored flag holds exactly the cells of one frame,
+  from its first fragment to its last, in order, all of its own port ID;
+* frames of a port ID leave in order and at most once;
+* once traffic stops and nothing is open, every frame went out or was
   counted;
 * from every state, a state with all cells free and the pipeline empty can be
-  reached (a Rumur liveness property), and no state is stuck.
+  reached (a Rumur liveness property).
 
-The model runs at 2 port IDs, 2 cells, 2 frames per port ID of at most 2
-fragments, one cell per fragment and at most one loss per port ID. It found no
-error in 3,488,260 states (140 s on 8 threads, liveness included). Runs with 3
-cells or two cells per fragment did not finish in five minutes and were cut
-down to this size. ``make model-reassembly-wide``, outside ``make model``,
-checks 3 cells without the liveness property: no error in 7,093,759 states
-(226 s on 8 threads). The model leaves out the parser and its loss-count RAM
-(events carry the loss value), byte lengths and the 9,600-byte limit, counters,
-register reads, and the age itself: a sweep visit that finds nothing to close
-is the same as an idle slot, so every modeled visit closes what is open.
-Egress takes a whole frame in one step.
+=================================== ============================= ============ ======= =========
+Target                              Size                          States       Time    Result
+=================================== ============================= ============ ======= =========
+``model-reassembly``                2 port IDs, 2 cells, 2 frames 5,563,179    94 s    no error
+                                    of up to 2 fragments, no
+                                    liveness
+``model-reassembly-drain``          as above, 1 frame each,       115,102      5 s     no error
+                                    liveness
+``model-reassembly-loss``           1 port ID, 1 frame of up to   5,648        < 1 s   no error
+                                    3 fragments, liveness
+``model-reassembly-bypass``         first row, 2 write-back       973          < 1 s   fails, as
+                                    registers                                          it must
+``model-reassembly-loss-forward``   third row, no allocation      7,347        < 1 s   fails, as
+                                    count forward                                      it must
+=================================== ============================= ============ ======= =========
 
-Writing the model fixed four choices that the RTL follows. The loss count
-travels with each event instead of being read by reassembly, so the port-ID
-state is the only table the pipeline reads and writes. Forwarding goes two
-writes deep, because that is the distance between a read at S0 and the write
-at S2. A sweep visit never touches the port ID in the working register, since
-closing a frame under a fragment in flight would strand its remaining lanes.
-A dropped frame hands its cells to egress as a discard entry, so cells are
-freed in one place only.
+All sizes allow one lost or cut fragment in the whole run. The states and
+times are from one ``make model`` on 8 threads, which took 2 minutes 14
+seconds with compilation. The two failing runs stop at their first error.
+At full size the liveness proof was stopped after a minute, proving about
+4,000 states a second with 5.5 million to go, so the full size is checked for
+safety only and the liveness property runs at one frame per port ID. A safety
+run with 3 cells had passed 11.5 million states when it was stopped at five
+minutes. A lost middle fragment needs a frame of three fragments, which is
+why the allocation count forward has its own smaller pair of runs.
 
-A second run with one write-back register must fail; it does, on the case
-above (a fragment end, one idle cycle, then a header of the same port ID).
-With no write-back register it fails on back-to-back fragments of one port ID.
-Both cases are repeated in the testbench.
+With two write-back registers the model fails on cell ownership. A first
+fragment of port ID 0 ends with its only cell, and a sweep visit of port ID 0
+in the next cycle closes the frame and sends it to egress. A second visit of
+the same port ID three cycles after the first reads the RAM in the cycle in
+which the first visit's write lands, finds the frame still open and queues
+its cell a second time. Without the forward on the allocation count RAM the
+model fails on data: a three-fragment frame whose middle fragment is lost
+ends an allocation with the loss count raised, the next allocation starts in
+the following cycle and reads the old count, and the frame leaves unmarked
+without its middle fragment. With the pipeline as built, no run finds an
+error.
 
-Note that the model writes the RAM at S2 and forwards two writes deep. The
-RTL now writes a cycle later and forwards three deep, and the model has not
-been changed or run again for that. The third register is covered by
-simulation only: with any one of the three forwarding steps removed in a
-copy of the RTL, the idle-lane test below fails.
+The model leaves out payload lanes that do not take a new cell, partial cells
+shared by two fragments, byte lengths and the 9,600-byte limit, fragments
+with no payload, lanes from uncorrectable codewords (a cut fragment stands
+for the errored path), a second allocation ID and the allocation ID check,
+the per-port-ID counters and register reads (a register read only fills a
+free S0 slot), and frame age (every modeled visit closes what is open).
+The freed-cell FIFO hands a cell back at once. Egress takes a whole frame in
+one step. The link and egress queue writes are made at S2, because the RTL
+registers both in the same cycle and egress reads a link only after it has
+taken the frame from the queue.
+
+Writing the model settled two points. A sweep visit never touches the port
+ID in the working register, since closing a frame under a fragment in flight
+would strand its remaining lanes. The loss count check relies on a lost
+middle fragment being in an earlier allocation than the frame's next
+fragment, which the rule that an ONU cuts frames only at allocation ends
+guarantees. A lost fragment followed by a later fragment of the same frame
+in the same allocation would go unnoticed, but the parser never delivers
+that sequence, because lost lanes skip the rest of their allocation.
 
 Testbench
 ---------
