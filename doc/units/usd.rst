@@ -311,8 +311,10 @@ its cell a second time. Without the forward on the allocation count RAM the
 model fails on data: a three-fragment frame whose middle fragment is lost
 ends an allocation with the loss count raised, the next allocation starts in
 the following cycle and reads the old count, and the frame leaves unmarked
-without its middle fragment. With the pipeline as built, no run finds an
-error.
+without its middle fragment. Copies of the full-size model with one or no
+write-back register, or with sweep visits allowed on the port ID in the
+working register, also fail on cell ownership (run by hand, not by a make
+target). With the pipeline as built, no run finds an error.
 
 The model leaves out payload lanes that do not take a new cell, partial cells
 shared by two fragments, byte lengths and the 9,600-byte limit, fragments
