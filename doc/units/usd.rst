@@ -154,11 +154,11 @@ lane and is written back then.
 
 A read at S0 misses the writes of the three events ahead of it, so S2 takes
 the state from three write-back registers when their port ID matches, the
-newest first. The port matches are compared at S1. With only the newest
-register a fragment header that follows its own port's last write by one
-idle cycle reads stale state; the Murphi model below finds that case for the
-two-register pipeline that it models. The testbench repeats it and the cases
-with zero to three idle lanes, one for each register.
+newest first. The port matches are compared at S1. With one register fewer
+the state read can be stale: the Murphi model below shows two sweeps of one
+port ID three cycles apart queueing the same cell twice. The testbench
+covers back-to-back events of one port with zero to three idle lanes between
+them, one case for each register.
 
 ============================== ===============================================
 At S2                          Outcome
