@@ -14,6 +14,9 @@ module cw_dec_checker (
     input logic         in_drop,
     input logic         order_push,
     input logic         order_full,
+    input logic         order_room,
+    input logic         ovf_valid,
+    input logic         asm_word,
     input logic         asm_end,
     input logic [  5:0] asm_end_col,
     input logic [  8:0] asm_end_pos,
@@ -29,6 +32,7 @@ module cw_dec_checker (
 
   localparam int TAG_EMPTY = 29;
   localparam int RES_DROPPED = 21;
+  localparam int RES_CORR_LO = 4;
 
   wire [319:0] out_bundle = {dec_out_data, dec_out_bytes, dec_out_sop, dec_out_eop, dec_out_tag};
 
@@ -75,14 +79,26 @@ module cw_dec_checker (
       && in_used == 3'd4 && !load_start |=> in_drop)
   else $error("codeword arrived at a full input buffer without a drop");
 
+  // an arrival without room in the order queue waits as an overflow placeholder
+  overflow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_enable && usa_cw_valid && usa_cw_sop && !order_room |=> ovf_valid)
+  else $error("arrival at a full order queue was not held as a placeholder");
+
   order_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full)
   else $error("arrival order queue overflowed");
 
-  // every codeword fills the seven parity columns exactly
+  // A codeword may end short, but never carries more samples than its
+  // info_len gives: only its last word can reach the end of column 44.
   codeword_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) asm_end |-> asm_end_col == 6'd45 && asm_end_pos == 9'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      asm_end |-> asm_end_col < 6'd45 || (asm_end_col == 6'd45 && asm_end_pos == 9'd0))
   else $error("codeword ended at column %0d position %0d", asm_end_col, asm_end_pos);
+
+  codeword_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) asm_word && !asm_end |-> asm_end_col < 6'd45)
+  else $error("codeword runs past its last parity column");
 
   // output order equals arrival order
   logic [55:0] order_tags[$];
@@ -92,6 +108,11 @@ module cw_dec_checker (
       order_tags.delete();
     end else begin
       if (dec_out_valid && dec_out_ready && dec_out_sop) begin
+        if (dec_out_result[RES_DROPPED]) begin
+          repeat (int'(dec_out_result[RES_CORR_LO+:15])) begin
+            if (order_tags.size() != 0) void'(order_tags.pop_front());
+          end
+        end
         order_in_sequence :
         assert (order_tags.size() != 0 && order_tags[0] == dec_out_tag)
         else $error("decoder output tag %h out of arrival order", dec_out_tag);
@@ -118,6 +139,9 @@ bind cw_dec cw_dec_checker u_dec_checker (
     .in_drop       (in_drop),
     .order_push    (order_push),
     .order_full    (order_full),
+    .order_room    (u_in.order_room),
+    .ovf_valid     (u_in.ovf_valid),
+    .asm_word      (u_in.a_valid),
     .asm_end       (u_in.a_valid && u_in.a_eop),
     .asm_end_col   (u_in.next_col),
     .asm_end_pos   (u_in.next_pos),

@@ -18,12 +18,19 @@ HARD = 8
 CLAMP = 41
 
 
-def decode(samples, k_bytes, hard, max_iter=12):
-    """Returns (bits, iterations, ok) for line samples (n, 8*k_bytes + 2688)."""
+def decode(samples, k_bytes, hard, max_iter=12, received=None):
+    """Returns (bits, iterations, ok) for line samples (n, 8*k_bytes + 2688).
+
+    received gives, per codeword, how many line samples arrived; the rest are
+    erasures with LLR 0.
+    """
     samples = np.asarray(samples, dtype=np.uint8)
     count = samples.shape[0]
     sign = np.where(samples & 8, -1, 1)
     magnitude = np.full(samples.shape, HARD) if hard else 2 * ((samples & 7).astype(np.int64) + 1)
+    if received is not None:
+        line_index = np.arange(samples.shape[1])[None, :]
+        magnitude = np.where(line_index < np.asarray(received)[:, None], magnitude, 0)
     post = np.full((count, ldpc.N), KNOWN, dtype=np.int32)
     post[:, ldpc.line_positions(k_bytes)] = sign * magnitude
     msg = np.zeros((count, ldpc.ROWS, ldpc.ROW_WEIGHT, ldpc.Z), dtype=np.int32)

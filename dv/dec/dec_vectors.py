@@ -66,16 +66,28 @@ def generate(args):
         else:
             samples = ldpc.soft_samples(bits, args.ber, rng)
         words = [samples[i:i + 160] for i in range(0, len(samples), 160)]
+        counts = [len(w) for w in words]
+        received = len(samples)
+        if args.short and rng.random() < args.short:
+            # cut as the aligner does: a closing word of zero samples replaces
+            # word c, with count 0 or the count that word would have had. In
+            # the last word only count 0 tells the decoder that it is short.
+            cut = int(rng.integers(1, len(words)))
+            received = 160 * cut
+            close_count = 0 if rng.random() < 0.5 or cut == len(words) - 1 else counts[cut]
+            words = words[:cut] + [np.zeros(0, dtype=np.uint8)]
+            counts = counts[:cut] + [close_count]
         lines.append(f"C {seq & 0xffff} {k_bytes} {len(words)}")
-        for w in words:
-            lines.append(f"{len(w)} {word_hex(w)}")
-        records.append(("C", seq, k_bytes, info[0], samples))
+        for w, c in zip(words, counts):
+            lines.append(f"{c} {word_hex(w)}")
+        records.append(("C", seq, k_bytes, info[0], samples, received))
         seq += 1
     with open(os.path.join(args.out, args.name + ".stim"), "w") as f:
         f.write("\n".join(lines) + "\n")
     np.save(os.path.join(args.out, args.name + ".npy"),
             np.array([(r[0], r[1], r[2] if r[0] == "C" else 0,
-                       r[3] if r[0] == "C" else None, r[4] if r[0] == "C" else None)
+                       r[3] if r[0] == "C" else None, r[4] if r[0] == "C" else None,
+                       r[5] if r[0] == "C" else 0)
                       for r in records], dtype=object), allow_pickle=True)
     print(f"{args.name}: {args.codewords} codewords, {len(records) - args.codewords} empty tokens, "
           f"{args.channel} channel at BER {args.ber}")
@@ -89,11 +101,13 @@ def read_output(path):
         parts = line.split()
         if parts and parts[0] == "L":
             lost.add(int(parts[1]))
-        if not parts or parts[0] != "O":
+        # M: an arrival merged into a later overflow placeholder
+        if not parts or parts[0] not in ("O", "M"):
             continue
         seq, empty, dropped, iters, corrected, ok, forced, nbytes = (int(v) for v in parts[1:9])
         data = bytes.fromhex(parts[9]) if nbytes else b""
-        items.append(dict(seq=seq, empty=empty, dropped=dropped, iters=iters, corrected=corrected,
+        items.append(dict(seq=seq, empty=empty, dropped=dropped, merged=parts[0] == "M",
+                          iters=iters, corrected=corrected,
                           ok=ok, forced=forced, data=np.frombuffer(data, dtype=np.uint8)))
     return items, lost
 
@@ -121,8 +135,35 @@ def score(args):
     check([it["seq"] for it in items] == [int(r[1]) & 0xffff for r in records[:len(items)]],
           "output order differs from input order")
 
+    # short codewords are compared with the fixed-point model only, because
+    # the reference decoder has no erasures
+    short = [r for r in records if r[0] == "C" and int(r[5]) < len(r[4])]
+    short_seqs = {int(r[1]) for r in short}
+    short_good = short_clean = short_compared = 0
+    outputs_by_seq = {it["seq"]: it for it in items}
+    for r in short:
+        seq = int(r[1])
+        k_bytes = int(r[2])
+        out = outputs_by_seq.get(seq & 0xffff)
+        if out is None or out["dropped"]:
+            continue
+        bits, f_iters, f_ok = dec_fixed.decode(r[4][None, :], k_bytes, hard=hard, received=[int(r[5])])
+        data = ldpc.bits_to_bytes(bits[0][:8 * k_bytes])
+        same = len(out["data"]) == k_bytes and (out["data"] == data).all()
+        if not out["forced"]:
+            short_compared += 1
+            check(out["iters"] == int(f_iters[0]) and same,
+                  f"short codeword {seq} ({int(r[5])} samples): {out['iters']} iterations, ok {out['ok']}; "
+                  f"fixed-point model {int(f_iters[0])}, ok {int(f_ok[0])}, bytes {'equal' if same else 'differ'}")
+        check(not out["ok"], f"short codeword {seq} left with ok set")
+        short_good += 1 if len(out["data"]) == k_bytes and (out["data"] == r[3]).all() else 0
+        short_clean += 1 if f_ok[0] else 0
+    if short:
+        print(f"{args.name}: {len(short)} short codewords, {short_compared} compared with the model, "
+              f"{short_good} with the bytes sent, {short_clean} ending with a zero syndrome in the model")
+
     # reference decoder on the same samples, grouped by length
-    codewords = [r for r in records if r[0] == "C"]
+    codewords = [r for r in records if r[0] == "C" and int(r[1]) not in short_seqs]
     ref_ok = {}
     ref_iters = {}
     by_length = {}
@@ -182,7 +223,7 @@ def score(args):
         check(1 <= out["iters"] <= 12 or out["forced"], f"codeword {seq}: {out['iters']} iterations")
     for it in items:
         if it["empty"]:
-            check(len(it["data"]) == 0 and not it["dropped"], f"empty token {it['seq']} carries data")
+            check(len(it["data"]) == 0, f"empty token {it['seq']} carries data")
 
     limit = 1.5 * ref_fail + 2
     mean_dec = float(np.mean(iters)) if iters else 0.0
@@ -195,6 +236,10 @@ def score(args):
         check(dropped == 0, f"{dropped} codewords dropped")
     if args.no_lost:
         check(lost == 0 and dropped == 0, f"{lost} codewords lost to overflow, {dropped} dropped")
+    if args.expect == "overflow":
+        merged = sum(1 for it in items if it["merged"])
+        print(f"{args.name}: {merged} arrivals merged into overflow placeholders")
+        check(merged > 0, "no arrival met a full order queue")
     if args.expect == "nodrop":
         check(dropped == 0, f"{dropped} codewords dropped")
     print(f"{passed} passed, {failed} failed")
@@ -213,9 +258,10 @@ def main():
     parser.add_argument("--lengths", choices=["full", "mixed", "tail", "captail", "burst3"], default="mixed")
     parser.add_argument("--empty", type=float, default=0.0)
     parser.add_argument("--gap", type=int, default=0)
+    parser.add_argument("--short", type=float, default=0.0, help="fraction of codewords cut short")
     parser.add_argument("--no-lost", action="store_true")
     parser.add_argument("--fixed", action="store_true", help="also compare with the fixed-point model")
-    parser.add_argument("--expect", choices=["ber", "nodrop", "none"], default="ber")
+    parser.add_argument("--expect", choices=["ber", "nodrop", "none", "overflow"], default="ber")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     return generate(args) if args.mode == "gen" else score(args)

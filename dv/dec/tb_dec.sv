@@ -113,8 +113,24 @@ package tb_dec_pkg;
       int seq;
       int len;
       bit empty;
+      int merged;
       string text;
       seq = tag[TAG_SEQ_LO+:16];
+
+      // arrivals merged into an overflow placeholder leave no item of their own
+      merged = result[RES_DROPPED] ? int'(result[RES_CORR_LO+:15]) : 0;
+      check(merged <= expected_seq.size(), $sformatf(
+            "placeholder %0d stands for %0d arrivals, %0d expected", seq, merged, expected_seq.size()));
+      repeat (merged) begin
+        if (expected_seq.size() == 0) break;
+        $fdisplay(fd, "M %0d %0d 1 0 0 0 0 0 ", expected_seq[0], expected_empty[0]);
+        void'(expected_seq.pop_front());
+        void'(expected_len.pop_front());
+        void'(expected_empty.pop_front());
+        dropped++;
+        outputs++;
+      end
+
       if (expected_seq.size() == 0) begin
         check(0, $sformatf("output %0d with nothing expected", seq));
         return;
@@ -125,12 +141,12 @@ package tb_dec_pkg;
       empty = expected_empty.pop_front();
       void'(expected_seq.pop_front());
       outputs++;
-      if (empty) begin
-        check(tag[TAG_EMPTY] && data.size() == 0 && !result[RES_DROPPED], $sformatf(
-              "empty token %0d came out wrong", seq));
-      end else if (result[RES_DROPPED]) begin
+      if (result[RES_DROPPED]) begin
         dropped++;
-        check(data.size() == 0, $sformatf("dropped placeholder %0d carries data", seq));
+        check(data.size() == 0 && tag[TAG_EMPTY] == empty, $sformatf(
+              "dropped placeholder %0d carries data or a wrong tag", seq));
+      end else if (empty) begin
+        check(tag[TAG_EMPTY] && data.size() == 0, $sformatf("empty token %0d came out wrong", seq));
       end else begin
         codewords++;
         check(data.size() == len, $sformatf(
@@ -164,6 +180,8 @@ package tb_dec_pkg;
     longint last_out;
     int reset_item;
     int lost_items;
+    int stall_items;
+    int driven;
 
     function new(virtual dec_if vif, string out_path);
       this.vif = vif;
@@ -226,6 +244,7 @@ package tb_dec_pkg;
           credit = 0.0;
         end
         board.expect_item(item);
+        driven++;
         if (item.empty) begin
           @(negedge vif.clk);
           vif.cw_valid = 1;
@@ -306,7 +325,8 @@ package tb_dec_pkg;
     task automatic backpressure();
       forever begin
         @(negedge vif.clk);
-        vif.out_ready = ($urandom_range(99) < ready_pct);
+        vif.out_ready = ($urandom_range(99) < ready_pct) && 
+            (driven >= (stall_items < 0 ? items.size() : stall_items));
       end
     endtask
 
@@ -434,6 +454,7 @@ module tb_dec;
     int hard;
     int ready;
     int reset_item;
+    int stall_items;
     longint busy;
     longint layers;
     longint stalls;
@@ -448,6 +469,7 @@ module tb_dec;
     if (!$value$plusargs("hard=%d", hard)) hard = 1;
     if (!$value$plusargs("ready=%d", ready)) ready = 100;
     if (!$value$plusargs("reset_item=%d", reset_item)) reset_item = -1;
+    if (!$value$plusargs("stall_items=%d", stall_items)) stall_items = 0;
 
     dif.rst_n = 0;
     dif.cfg_hard = hard[0];
@@ -467,6 +489,7 @@ module tb_dec;
     env.rate_bits = (rate == 10) ? 10.0e9 / 360.0e6 : 25.0e9 / 360.0e6;
     env.ready_pct = ready;
     env.reset_item = reset_item;
+    env.stall_items = stall_items;
     env.watchdog = 30000;
     env.first_in = -1;
     env.read_stim(stim);

@@ -78,11 +78,15 @@ module cw_dec #(
   wire [SAMPLES_W-1:0] load_samples;
   wire [LDPC_COL_W-1:0] load_bound_col;
   wire [DEC_POS_W-1:0] load_bound_fill;
+  wire [LDPC_COL_W-1:0] load_end_col;
+  wire [DEC_POS_W-1:0] load_end_pos;
   wire in_ready;
   wire [2:0] in_used;
   wire order_push;
   wire [DEC_KIND_W-1:0] order_kind;
   wire [CW_TAG_W-1:0] order_tag;
+  wire [CW_RES_CORR_W-1:0] order_merged;
+  wire [5:0] order_count;
   wire in_force;
   // the drop and order-full flags and the layer strobe are seen only by the
   // bound checker and the testbench
@@ -138,11 +142,15 @@ module cw_dec #(
       .load_samples   (load_samples),
       .load_bound_col (load_bound_col),
       .load_bound_fill(load_bound_fill),
+      .load_end_col   (load_end_col),
+      .load_end_pos   (load_end_pos),
       .in_ready       (in_ready),
       .in_used        (in_used),
       .order_push     (order_push),
       .order_kind     (order_kind),
       .order_tag      (order_tag),
+      .order_merged   (order_merged),
+      .order_count    (order_count),
       .in_force       (in_force),
       .in_drop        (in_drop)
   );
@@ -159,6 +167,8 @@ module cw_dec #(
       .load_samples    (load_samples),
       .load_bound_col  (load_bound_col),
       .load_bound_fill (load_bound_fill),
+      .load_end_col    (load_end_col),
+      .load_end_pos    (load_end_pos),
       .force_stop      (in_force),
       .core_copy_busy  (core_copy_busy),
       .core_slot_free  (core_slot_free),
@@ -184,7 +194,9 @@ module cw_dec #(
       .order_push     (order_push),
       .order_kind     (order_kind),
       .order_tag      (order_tag),
+      .order_merged   (order_merged),
       .order_full     (order_full),
+      .order_count    (order_count),
       .out_alloc      (load_start),
       .out_alloc_entry(out_alloc_entry),
       .out_room       (out_room),
@@ -195,6 +207,7 @@ module cw_dec #(
       .cw_en          (core_cw_en),
       .cw_entry       (core_cw_entry),
       .cw_data        (core_cw_data),
+      .cw_short       (load_end_col != LDPC_COLS[LDPC_COL_W-1:0]),
       .done_valid     (core_done_valid),
       .done_entry     (core_done_entry),
       .done_iter      (core_done_iter),
@@ -266,8 +279,10 @@ module cw_dec #(
           cnt_lost <= cnt_lost + 1'b1;
         end
       end
+      // a placeholder counts itself and the arrivals merged into it
       if (out_first && dec_out_result[CW_RES_DROPPED]) begin
-        cnt_dropped <= cnt_dropped + 1'b1;
+        cnt_dropped <= cnt_dropped + 1'b1
+            + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W]};
       end
       if (|core_slot_active) begin
         cnt_busy <= cnt_busy + 1'b1;

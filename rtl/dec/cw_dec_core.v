@@ -16,6 +16,8 @@ module cw_dec_core #(
     load_samples,
     load_bound_col,
     load_bound_fill,
+    load_end_col,
+    load_end_pos,
     force_stop,
     core_copy_busy,
     core_slot_free,
@@ -53,6 +55,8 @@ module cw_dec_core #(
   input wire [SAMPLES_W-1:0] load_samples;
   input wire [LDPC_COL_W-1:0] load_bound_col;
   input wire [DEC_POS_W-1:0] load_bound_fill;
+  input wire [LDPC_COL_W-1:0] load_end_col;
+  input wire [DEC_POS_W-1:0] load_end_pos;
   input wire force_stop;
   output wire core_copy_busy;
   output wire [1:0] core_slot_free;
@@ -292,6 +296,7 @@ module cw_dec_core #(
 
   wire [COLS-1:0] copy_write;
   reg [COLS*Z-1:0] copy_known;
+  reg [COLS*Z-1:0] copy_erased;
   reg [COLS*COLV_W-1:0] copy_llr;
 
   always @(*) begin : p_post_ports
@@ -343,6 +348,18 @@ module cw_dec_core #(
     end
   end
 
+  // samples a short codeword never received
+  always @(*) begin : p_erased
+    integer col;
+    integer i;
+    for (col = 0; col < COLS; col = col + 1) begin
+      for (i = 0; i < Z; i = i + 1) begin
+        copy_erased[col*Z+i] = (col[LDPC_COL_W-1:0] > load_end_col)
+            || ((col[LDPC_COL_W-1:0] == load_end_col) && (i[DEC_POS_W-1:0] >= load_end_pos));
+      end
+    end
+  end
+
   // channel LLRs, known zeros at the largest value
   always @(*) begin : p_copy_llr
     integer n;
@@ -353,6 +370,8 @@ module cw_dec_core #(
       mag = cfg_hard ? DEC_LLR_HARD : {{(PW - 5) {1'b0}}, {1'b0, sample[2:0]} + 4'd1, 1'b0};
       if (copy_known[n]) begin
         copy_llr[n*PW+:PW] = DEC_LLR_KNOWN;
+      end else if (copy_erased[n]) begin
+        copy_llr[n*PW+:PW] = {PW{1'b0}};
       end else begin
         copy_llr[n*PW+:PW] = sample[3] ? -mag : mag;
       end
@@ -399,7 +418,7 @@ module cw_dec_core #(
   always @(*) begin : p_channel
     integer n;
     for (n = 0; n < ICOLS * Z; n = n + 1) begin
-      channel_bits[n] = load_samples[n*CW_SAMPLE_W+3] && !copy_known[n];
+      channel_bits[n] = load_samples[n*CW_SAMPLE_W+3] && !copy_known[n] && !copy_erased[n];
     end
   end
 

@@ -2,7 +2,11 @@
 // codeword takes the next free slot and its samples are packed into 384-sample
 // block columns; information samples fill columns 0 upward, and the parity
 // samples start again at column 38, so the known zeros of a shortened codeword
-// are never written. A codeword that finds no free slot is dropped whole.
+// are never written. A codeword that finds no free slot is dropped whole. An
+// arrival that finds the arrival order queue full is held as an overflow
+// placeholder, and later arrivals merge into it until the queue has room. A
+// codeword that ends early records where its samples stopped, and everything
+// from there on is an erasure.
 module cw_dec_in (
     clk,
     rst_n,
@@ -17,11 +21,15 @@ module cw_dec_in (
     load_samples,
     load_bound_col,
     load_bound_fill,
+    load_end_col,
+    load_end_pos,
     in_ready,
     in_used,
     order_push,
     order_kind,
     order_tag,
+    order_merged,
+    order_count,
     in_force,
     in_drop
 );
@@ -52,11 +60,15 @@ module cw_dec_in (
   output wire [COLS*COL_BITS-1:0] load_samples;
   output reg [LDPC_COL_W-1:0] load_bound_col;
   output reg [DEC_POS_W-1:0] load_bound_fill;
+  output reg [LDPC_COL_W-1:0] load_end_col;
+  output reg [DEC_POS_W-1:0] load_end_pos;
   output wire in_ready;
   output reg [2:0] in_used;
   output reg order_push;
   output reg [DEC_KIND_W-1:0] order_kind;
   output reg [CW_TAG_W-1:0] order_tag;
+  output reg [CW_RES_CORR_W-1:0] order_merged;
+  input wire [5:0] order_count;
   output reg in_force;
   output reg in_drop;
 
@@ -66,7 +78,14 @@ module cw_dec_in (
   reg [DEC_IN_SLOTS-1:0] in_complete;
   reg [LDPC_COL_W-1:0] in_bound_col[0:DEC_IN_SLOTS-1];
   reg [DEC_POS_W-1:0] in_bound_fill[0:DEC_IN_SLOTS-1];
+  reg [LDPC_COL_W-1:0] in_end_col[0:DEC_IN_SLOTS-1];
+  reg [DEC_POS_W-1:0] in_end_pos[0:DEC_IN_SLOTS-1];
   reg in_dropping;
+
+  // overflow placeholder
+  reg ovf_valid;
+  reg [CW_TAG_W-1:0] ovf_tag;
+  reg [CW_RES_CORR_W-1:0] ovf_merged;
 
   // accepted word, one cycle later
   reg a_valid;
@@ -75,6 +94,7 @@ module cw_dec_in (
   reg [CW_RX_W-1:0] a_data;
   reg [7:0] a_count;
   reg [CW_INFO_LEN_W-1:0] a_info_len;
+  reg [LDPC_COL_W-1:0] a_info_col;
   reg [DEC_IN_PTR_W-1:0] a_slot;
 
   // packing state
@@ -110,13 +130,31 @@ module cw_dec_in (
   reg [LDPC_COL_W-1:0] next_col;
   reg [DEC_LEFT_W-1:0] next_left;
   reg next_parity;
+  reg asm_short;
+
+  // information end from info_len, for a codeword that stops before it:
+  // column info_len / 48 by a constant reciprocal, exact below 2,048. Only the
+  // top bits of the product and the low bits of the rest (under 48) are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CW_INFO_LEN_W+11:0] info_product = usa_cw_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] * 12'd2731;
+  wire [CW_INFO_LEN_W-1:0] info_col_bytes = {a_info_col, 5'd0} + {1'b0, a_info_col, 4'd0};
+  wire [CW_INFO_LEN_W-1:0] info_rest_bytes = a_info_len - info_col_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire word_in = in_enable && usa_cw_valid;
   wire word_empty = usa_cw_tag[CW_TAG_EMPTY];
   wire [2:0] used_now = in_used - (load_start ? 3'd1 : 3'd0);
   wire slot_free = (used_now != DEC_IN_SLOTS[2:0]);
-  wire accept_sop = word_in && usa_cw_sop && !word_empty && slot_free;
-  wire accept_word = word_in && !word_empty && (usa_cw_sop ? slot_free : !in_dropping);
+
+  // The order queue entry of an arrival is written two cycles later, so room
+  // counts the entry already on its way and ignores reads.
+  wire arrival = word_in && usa_cw_sop;
+  wire order_room = ({1'b0, order_count} + {6'd0, order_push}) < DEC_ORDER_DEPTH[6:0];
+  wire ovf_push = ovf_valid && order_room;
+  wire take_arrival = arrival && order_room && !ovf_valid;
+  wire accept_sop = take_arrival && !word_empty && slot_free;
+  wire accept_word = word_in && !word_empty && (usa_cw_sop ? accept_sop : !in_dropping);
+  wire [CW_RES_CORR_W-1:0] merged_next = (&ovf_merged) ? ovf_merged : ovf_merged + 1'b1;
 
   assign in_ready = in_complete[in_rd_ptr];
 
@@ -124,36 +162,64 @@ module cw_dec_in (
   always @(posedge clk or negedge rst_n) begin : p_arrive
     integer s;
     if (!rst_n) begin
-      in_wr_ptr   <= {DEC_IN_PTR_W{1'b0}};
-      in_rd_ptr   <= {DEC_IN_PTR_W{1'b0}};
-      in_used     <= 3'd0;
-      in_dropping <= 1'b0;
-      order_push  <= 1'b0;
-      order_kind  <= DEC_KIND_CODEWORD;
-      order_tag   <= {CW_TAG_W{1'b0}};
-      in_force    <= 1'b0;
-      in_drop     <= 1'b0;
+      in_wr_ptr    <= {DEC_IN_PTR_W{1'b0}};
+      in_rd_ptr    <= {DEC_IN_PTR_W{1'b0}};
+      in_used      <= 3'd0;
+      in_dropping  <= 1'b0;
+      order_push   <= 1'b0;
+      order_kind   <= DEC_KIND_CODEWORD;
+      order_tag    <= {CW_TAG_W{1'b0}};
+      order_merged <= {CW_RES_CORR_W{1'b0}};
+      ovf_valid    <= 1'b0;
+      ovf_tag      <= {CW_TAG_W{1'b0}};
+      ovf_merged   <= {CW_RES_CORR_W{1'b0}};
+      in_force     <= 1'b0;
+      in_drop      <= 1'b0;
       for (s = 0; s < DEC_IN_SLOTS; s = s + 1) begin
         in_bound_col[s]  <= {LDPC_COL_W{1'b0}};
         in_bound_fill[s] <= {DEC_POS_W{1'b0}};
+        in_end_col[s]    <= {LDPC_COL_W{1'b0}};
+        in_end_pos[s]    <= {DEC_POS_W{1'b0}};
       end
       load_bound_col  <= {LDPC_COL_W{1'b0}};
       load_bound_fill <= {DEC_POS_W{1'b0}};
+      load_end_col    <= {LDPC_COL_W{1'b0}};
+      load_end_pos    <= {DEC_POS_W{1'b0}};
     end else begin
-      order_push <= word_in && usa_cw_sop;
-      order_tag  <= usa_cw_tag;
+      order_push <= take_arrival || ovf_push;
       in_force   <= accept_sop && (in_used == DEC_IN_SLOTS[2:0] - 3'd1);
-      in_drop    <= word_in && usa_cw_sop && !word_empty && !slot_free;
-      if (word_empty) begin
-        order_kind <= DEC_KIND_EMPTY;
-      end else if (slot_free) begin
-        order_kind <= DEC_KIND_CODEWORD;
+      in_drop    <= arrival && !word_empty && !accept_sop;
+      if (ovf_push) begin
+        order_kind   <= DEC_KIND_DROPPED;
+        order_tag    <= ovf_tag;
+        order_merged <= ovf_merged;
       end else begin
-        order_kind <= DEC_KIND_DROPPED;
+        order_tag    <= usa_cw_tag;
+        order_merged <= {CW_RES_CORR_W{1'b0}};
+        if (word_empty) begin
+          order_kind <= DEC_KIND_EMPTY;
+        end else if (slot_free) begin
+          order_kind <= DEC_KIND_CODEWORD;
+        end else begin
+          order_kind <= DEC_KIND_DROPPED;
+        end
       end
 
-      if (word_in && usa_cw_sop && !word_empty) begin
-        in_dropping <= !slot_free && !usa_cw_eop;
+      // overflow: the newest arrival keeps its tag, older ones are counted
+      if (arrival && !take_arrival) begin
+        ovf_valid <= 1'b1;
+        ovf_tag   <= usa_cw_tag;
+        if (ovf_valid && !ovf_push) begin
+          ovf_merged <= merged_next;
+        end else begin
+          ovf_merged <= {CW_RES_CORR_W{1'b0}};
+        end
+      end else if (ovf_push) begin
+        ovf_valid <= 1'b0;
+      end
+
+      if (arrival && !word_empty) begin
+        in_dropping <= !accept_sop && !usa_cw_eop;
       end else if (word_in && usa_cw_eop) begin
         in_dropping <= 1'b0;
       end
@@ -166,10 +232,19 @@ module cw_dec_in (
         in_rd_ptr       <= in_rd_ptr + 1'b1;
         load_bound_col  <= in_bound_col[in_rd_ptr];
         load_bound_fill <= in_bound_fill[in_rd_ptr];
+        load_end_col    <= in_end_col[in_rd_ptr];
+        load_end_pos    <= in_end_pos[in_rd_ptr];
       end
-      if (asm_bound_valid) begin
+      if (asm_short) begin
+        in_bound_col[a_slot]  <= a_info_col;
+        in_bound_fill[a_slot] <= {info_rest_bytes[5:0], 3'b000};
+      end else if (asm_bound_valid) begin
         in_bound_col[a_slot]  <= asm_bound_col;
         in_bound_fill[a_slot] <= asm_bound_fill;
+      end
+      if (a_valid && a_eop) begin
+        in_end_col[a_slot] <= asm_short ? cur_col : COLS[LDPC_COL_W-1:0];
+        in_end_pos[a_slot] <= asm_short ? cur_pos : {DEC_POS_W{1'b0}};
       end
     end
   end
@@ -210,6 +285,7 @@ module cw_dec_in (
       a_data     <= usa_cw_data;
       a_count    <= usa_cw_count;
       a_info_len <= usa_cw_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W];
+      a_info_col <= info_product[17+:LDPC_COL_W];
     end
   end
 
@@ -263,6 +339,12 @@ module cw_dec_in (
       next_left = cur_left - {6'd0, take};
       next_parity = cur_parity;
     end
+
+    // A codeword that ends before its last parity sample is short. Its last
+    // word is the aligner's closing word, whose samples are not data, so the
+    // erasures start where the word before it ended.
+    asm_short = a_valid && a_eop
+        && !((next_col == COLS[LDPC_COL_W-1:0]) && (next_pos == {DEC_POS_W{1'b0}}));
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -291,6 +373,9 @@ module cw_dec_in (
     for (gc = 0; gc < COLS; gc = gc + 1) begin : g_col
       wire col_first = first_write && (cur_col == gc);
       wire col_second = second_write && (second_col == gc);
+      // a short codeword's partial column is written as held, before its
+      // closing word, and wins over the other writes to that column
+      wire col_flush = asm_short && (cur_pos != {DEC_POS_W{1'b0}}) && (cur_col == gc);
 
       cw_ram_1r1w #(
           .WIDTH(COL_BITS),
@@ -300,9 +385,9 @@ module cw_dec_in (
           .ram_read (load_start),
           .ram_raddr(in_rd_ptr),
           .ram_rdata(load_samples[gc*COL_BITS+:COL_BITS]),
-          .ram_write(col_first || col_second),
+          .ram_write(col_first || col_second || col_flush),
           .ram_waddr(a_slot),
-          .ram_wdata(col_first ? wide[COL_BITS-1:0] : rest)
+          .ram_wdata(col_flush ? cur_buf : col_first ? wide[COL_BITS-1:0] : rest)
       );
     end
   endgenerate

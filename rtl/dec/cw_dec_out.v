@@ -10,7 +10,9 @@ module cw_dec_out (
     order_push,
     order_kind,
     order_tag,
+    order_merged,
     order_full,
+    order_count,
     out_alloc,
     out_alloc_entry,
     out_room,
@@ -21,6 +23,7 @@ module cw_dec_out (
     cw_en,
     cw_entry,
     cw_data,
+    cw_short,
     done_valid,
     done_entry,
     done_iter,
@@ -43,7 +46,7 @@ module cw_dec_out (
 
   localparam Z = LDPC_Z;
   localparam ICOLS = LDPC_INFO_COLS;
-  localparam ORDER_W = DEC_KIND_W + CW_TAG_W;
+  localparam ORDER_W = CW_RES_CORR_W + DEC_KIND_W + CW_TAG_W;
   localparam OUT_W = CW_WORD_W + CW_BYTE_CNT_W + 2 + CW_TAG_W + CW_RES_W;
   localparam PART_BITS = 48;
   localparam PARTS = Z / PART_BITS;
@@ -58,7 +61,9 @@ module cw_dec_out (
   input wire order_push;
   input wire [DEC_KIND_W-1:0] order_kind;
   input wire [CW_TAG_W-1:0] order_tag;
+  input wire [CW_RES_CORR_W-1:0] order_merged;
   output wire order_full;
+  output wire [5:0] order_count;
   input wire out_alloc;
   output reg [DEC_OUT_PTR_W-1:0] out_alloc_entry;
   output wire out_room;
@@ -69,6 +74,7 @@ module cw_dec_out (
   input wire cw_en;
   input wire [DEC_OUT_PTR_W-1:0] cw_entry;
   input wire [ICOLS*Z-1:0] cw_data;
+  input wire cw_short;
   input wire done_valid;
   input wire [DEC_OUT_PTR_W-1:0] done_entry;
   input wire [DEC_ITER_W-1:0] done_iter;
@@ -100,14 +106,13 @@ module cw_dec_out (
   wire order_ready;
   wire order_in_ready;
   wire [ORDER_W-1:0] order_head;
-  // occupancy and input ready are not needed: the order queue is sized for
-  // every item in the unit, and the output fifo is never written without room
+  // the output fifo is never written without room
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] order_count;
   wire out_fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DEC_KIND_W-1:0] head_kind = order_head[CW_TAG_W+:DEC_KIND_W];
   wire [CW_TAG_W-1:0] head_tag = order_head[CW_TAG_W-1:0];
+  wire [CW_RES_CORR_W-1:0] head_merged = order_head[CW_TAG_W+DEC_KIND_W+:CW_RES_CORR_W];
 
   assign order_full = !order_in_ready;
 
@@ -119,7 +124,7 @@ module cw_dec_out (
       .rst_n         (rst_n),
       .fifo_in_valid (order_push),
       .fifo_in_ready (order_in_ready),
-      .fifo_in_data  ({order_kind, order_tag}),
+      .fifo_in_data  ({order_merged, order_kind, order_tag}),
       .fifo_out_valid(order_valid),
       .fifo_out_ready(order_ready),
       .fifo_out_data (order_head),
@@ -132,6 +137,7 @@ module cw_dec_out (
   reg [DEC_ITER_W-1:0] ent_iter[0:DEC_OUT_SLOTS-1];
   reg [DEC_OUT_SLOTS-1:0] ent_ok;
   reg [DEC_OUT_SLOTS-1:0] ent_forced;
+  reg [DEC_OUT_SLOTS-1:0] ent_short;
 
   // emitter
   reg [1:0] emit_state;
@@ -196,12 +202,16 @@ module cw_dec_out (
       ent_done <= {DEC_OUT_SLOTS{1'b0}};
       ent_ok <= {DEC_OUT_SLOTS{1'b0}};
       ent_forced <= {DEC_OUT_SLOTS{1'b0}};
+      ent_short <= {DEC_OUT_SLOTS{1'b0}};
       for (e = 0; e < DEC_OUT_SLOTS; e = e + 1) begin
         ent_iter[e] <= {DEC_ITER_W{1'b0}};
       end
     end else begin
       if (out_alloc) begin
         out_alloc_entry <= out_alloc_entry + 1'b1;
+      end
+      if (cw_en) begin
+        ent_short[cw_entry] <= cw_short;
       end
       if (done_valid) begin
         ent_done[done_entry] <= 1'b1;
@@ -405,13 +415,15 @@ module cw_dec_out (
     result = {CW_RES_W{1'b0}};
     result[CW_RES_ITER_LO+:CW_RES_ITER_W] = ent_iter[emit_entry_v1];
     result[CW_RES_CORR_LO+:CW_RES_CORR_W] = emit_corrected;
-    result[CW_RES_OK] = ent_ok[emit_entry_v1];
+    // a short codeword may decode, but it has too few checks to be trusted
+    result[CW_RES_OK] = ent_ok[emit_entry_v1] && !ent_short[emit_entry_v1];
     result[CW_RES_FORCED] = ent_forced[emit_entry_v1];
     if (send_v1) begin
       out_fifo_in_data = {data, bytes, send_first_v1, send_last_v1, emit_tag, result};
     end else begin
       result = {CW_RES_W{1'b0}};
       result[CW_RES_DROPPED] = (head_kind == DEC_KIND_DROPPED);
+      result[CW_RES_CORR_LO+:CW_RES_CORR_W] = head_merged;
       out_fifo_in_data = {{CW_WORD_W{1'b0}}, {CW_BYTE_CNT_W{1'b0}}, 1'b1, 1'b1, head_tag, result};
     end
   end
