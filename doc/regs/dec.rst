@@ -16,7 +16,9 @@ Offset  Name           Type Description
 0x018   UNCORRECTABLE  RO   Codewords sent with ``ok`` clear
 0x01C   FORCED         RO   Codewords ended by a forced stop
 0x020   LOST           RO   Forced stops with ``ok`` clear (lost to overflow)
-0x024   DROPPED        RO   Codewords dropped for want of an input slot
+0x024   DROPPED        RO   Arrivals dropped, for want of an input slot or of
+                            room in the order queue, including those merged
+                            into an overflow placeholder
 0x028   ITERATIONS     RO   Sum of ``iterations`` over the codewords sent
 0x02C   BUSY           RO   Cycles in which the engine held a codeword
 0x030   STALLS         RO   Cycles in which a layer read waited for a column

@@ -41,6 +41,34 @@ cycle, which is fine because they are different RAMs.
 An empty token takes no slot. It only enters the arrival order queue, like
 every codeword, so it leaves between the codewords it arrived between.
 
+Short codewords
+~~~~~~~~~~~~~~~
+
+When the receiver cuts a window short inside a codeword, the aligner ends
+that codeword with a closing word (eop, zero data) and the codeword carries
+fewer than 8 x ``info_len`` + 2,688 samples. We take a codeword as short when
+its eop word does not bring the packing to the end of column 44. The closing
+word's samples are ignored whatever its count, the partial column held so far
+is written, and the slot records where the received samples stopped (column
+and position). The information end is then taken from ``info_len`` instead of
+the packing, with the column found as ``info_len`` x 2,731 / 2^17 (exact for
+every length below 2,048 bytes).
+
+At load every sample from the recorded end onward, except the known zeros, is
+an erasure: its channel LLR is 0 and its channel hard decision is 0. The
+codeword is decoded normally and stops on the usual rule, so its bytes are the
+decoder's best guess, but it always leaves with ``ok`` clear and is counted as
+uncorrectable. We never set ``ok`` on a short codeword because a codeword cut
+early in its parity part has too few checks left, and the engine could then
+settle on a wrong codeword with a zero syndrome. For example, a 1,824-byte
+codeword cut after 40 words has samples 0 to 6,399 and 11,200 erasures (all
+the rest of its information and all 2,688 parity samples).
+
+A closing word in the slot of the codeword's last word must have count 0 to
+be seen. With the count that word would have had, the codeword looks
+complete and that word is decoded as samples of value 0 (hard decision 0,
+least reliable).
+
 Engine
 ------
 
@@ -158,9 +186,7 @@ counted and leaves as a placeholder with its tag.
 
 A halted codeword reports ``forced`` and the iterations of its last finished
 layer. Its ``ok`` is set only if its last seven layers were clean, which
-proves a zero syndrome; otherwise it is counted as lost to overflow. This is
-conservative: a word that happens to satisfy every check in mid-iteration
-without seven clean layers is reported as lost.
+proves a zero syndrome. Otherwise it is counted as lost to overflow.
 
 Output
 ------
@@ -182,17 +208,32 @@ Item             Output
 Codeword         ceil(info_len / 32) words, ``dropped`` 0, ``iterations``,
                  ``corrected``, ``ok`` and ``forced`` as decoded
 Empty token      One word, 0 bytes, its tag, result all zero
-Dropped codeword One word, 0 bytes, its tag, only ``dropped`` set
+Dropped codeword One word, 0 bytes, its tag, ``dropped`` set and ``corrected``
+                 the number of earlier arrivals merged into it (see below)
 ================ ==============================================================
 
 ``corrected`` counts information bits (pad included) whose decoded value
 differs from the received hard decision. Tag and result are constant over the
 words of a codeword.
 
+Order queue overflow
+~~~~~~~~~~~~~~~~~~~~
+
 The arrival order queue holds 32 items (codewords, empty tokens and
-placeholders) between arrival and output. Only an output stall long enough for
-that many items to arrive can fill it. An arrival that finds it full is lost
-without a placeholder, which the bound checker reports as an error.
+placeholders) between arrival and output. Codewords in the unit are bounded
+by the four input slots and four output entries, but empty tokens and dropped
+placeholders are not, so a long enough ``dec_out_ready`` stall fills the queue
+(``p8_overflow`` in ``make test-dec`` fills it with 61 arrivals and the output
+stalled). An arrival is taken only while the queue has room for it, counting
+the entry already on its way. Otherwise the arrival, codeword or empty token,
+is held in one overflow placeholder, and a codeword's samples are not stored.
+Later arrivals merge into the placeholder: it keeps the newest tag and counts
+the older ones. Once the queue has room, the placeholder enters it as a
+dropped item, and the arrival after it can be taken again. So items still
+leave in arrival order, every arrival is counted in DROPPED, and a merged
+arrival is seen downstream as a gap in the sequence numbers before a
+placeholder whose ``corrected`` field gives the size of the gap. The count
+saturates at 32,767.
 
 Results
 -------
@@ -237,6 +278,21 @@ words of 3,840 bits, and each RAM takes its write from one of the lanes.
 Banking the columns by read group would shrink it, at the cost of a read
 order that keeps every group on distinct banks.
 
+Limits
+------
+
+* The forced-stop ``ok`` rule is conservative. A halted codeword whose hard
+  decisions already satisfy every check, but without seven clean layers in a
+  row, leaves with ``ok`` clear and is counted as lost, although its bytes are
+  right. The syndrome is not computed separately, which would cost a full
+  check pass.
+* A short codeword never has ``ok`` set, even when its erasures are all
+  recovered.
+* A closing word with a nonzero count in the last word slot of a codeword is
+  not recognized (see Short codewords).
+* Arrivals merged into an overflow placeholder lose their own tags, including
+  the status of a merged empty token.
+
 Verification
 ------------
 
@@ -251,25 +307,35 @@ with the NumPy floating-point decoder on the same samples, checks
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
 stop rule above, and every codeword that was not forced must match it exactly
 in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run. It
-checks the output handshake, arrival order, no silent drop at a full input
-buffer, an order queue that never fills, exact codeword framing, the Q fifo
-bounds and copies into idle slots only.
+checks the output handshake, arrival order (with merged arrivals skipped), no
+silent drop at a full input buffer, an overflow placeholder for every arrival
+that finds the order queue full, an order queue that never overflows,
+codewords that never run past their last parity column, the Q fifo bounds and
+copies into idle slots only. Short codewords are compared with the fixed-point
+model given the same erasures, in bytes and iterations, and must leave with
+``ok`` clear.
 
-========== ====== ============================================================
-Run        P      Stimulus
-========== ====== ============================================================
-p2_hard    2      60 codewords, hard 1e-2, mixed lengths down to 8 bytes,
-                  empty tokens, gaps, 70 % output ready, 10 Gb/s
-p8_soft    8      120 codewords, soft 2.1e-2, mixed lengths, empty tokens,
-                  80 % ready, 25 Gb/s, from a random initial state
-p8_cap     8      Full codewords at BER 5e-2 (iteration cap) alternating with
-                  minimum tail codewords, 25 Gb/s, no drop allowed
-p2_cap     2      The same at 10 Gb/s
-p8_reset   8      Reset in the middle of a codeword, a register read in the
-                  first cycle after it, then traffic again
-p8_stall   8      Heavy noise, empty tokens, output ready 15 %: order and
-                  progress only (drops allowed)
-========== ====== ============================================================
+=========== ====== ===========================================================
+Run         P      Stimulus
+=========== ====== ===========================================================
+p2_hard     2      60 codewords, hard 1e-2, mixed lengths down to 8 bytes,
+                   empty tokens, gaps, 70 % output ready, 10 Gb/s
+p8_soft     8      120 codewords, soft 2.1e-2, mixed lengths, empty tokens,
+                   80 % ready, 25 Gb/s, from a random initial state
+p8_cap      8      Full codewords at BER 5e-2 (iteration cap) alternating with
+                   minimum tail codewords, 25 Gb/s, no drop allowed
+p2_cap      2      The same at 10 Gb/s
+p8_reset    8      Reset in the middle of a codeword, a register read in the
+                   first cycle after it, then traffic again
+p8_overflow 8      Output stalled until every item is sent: 40 codewords and
+                   21 empty tokens, so the order queue fills and arrivals
+                   merge into a placeholder (at least one merge required)
+p8_short    8      40 codewords, soft 2.1e-2, 40 % cut short at a random word
+                   with a closing word of count 0 or the full count, gaps of
+                   up to 400 cycles, 80 % ready
+p8_stall    8      Heavy noise, empty tokens, output ready 15 %: order and
+                   progress only (drops allowed)
+=========== ====== ===========================================================
 
 ``make dec-verilator`` builds the same testbench under Verilator with
 assertions (P = 2, reset in mid-traffic) for the coverage runs.
