@@ -28,8 +28,9 @@ Counters count at the first output word of each item, wrap at 2^32 and are
 cleared by reset and by CONTROL bit 0. A clear in the same cycle as a count
 wins. A write to any register other than CONTROL, and any access to an
 unmapped offset, answers with an error. ``cfg_hard`` (the global CONTROL
-register's hard-decision bit) is sampled when a codeword is loaded into the
-engine, so a change applies from the next codeword loaded.
+register's hard-decision bit) passes one register and is then sampled when a
+codeword is loaded into the engine, so a change applies to the codewords
+loaded from the second cycle after it.
 
 The decoder keeps no table in RAM that needs clearing, so ``dec_init_done``
 rises in the first cycle after reset.

@@ -272,7 +272,12 @@ thrown away, and from the cycles around each codeword's end and load.
 
 Synthesis of ``DEC_P`` = 8 (``make synth-unit UNIT=dec_p8``) gave 3,441,216
 cells and 148,545 registers, meeting 360 MHz with 3 ps to spare by the layout
-estimate and 145 ps with ideal clocks. Most of the logic is the column
+estimate and 145 ps with ideal clocks. The two tightest paths by that
+estimate were the Q fifo read through the new posterior into the R1 forward
+register (3 ps) and the ``cfg_hard`` input through the channel LLRs into the
+posterior RAM write data (6 ps). Since that run ``cfg_hard`` passes a
+register first, and short codewords add one select to the channel LLRs. The
+run has not been repeated since these changes. Most of the logic is the column
 crossbar: each of the ``DEC_P`` read lanes selects one of 45 posterior RAM
 words of 3,840 bits, and each RAM takes its write from one of the lanes.
 Banking the columns by read group would shrink it, at the cost of a read

@@ -124,6 +124,18 @@ module cw_dec #(
     end
   end
 
+  // The hard-decision bit fans out to every channel sample of the copy, so it
+  // is taken from a register here rather than straight from the port.
+  reg hard_mode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hard_mode <= 1'b0;
+    end else begin
+      hard_mode <= cfg_hard;
+    end
+  end
+
   // oldest complete codeword into a free engine slot
   assign load_start = dec_init_done && in_ready && out_room && !core_copy_busy && (|core_slot_free);
   assign load_slot = !core_slot_free[0];
@@ -160,7 +172,7 @@ module cw_dec #(
   ) u_core (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_hard        (cfg_hard),
+      .cfg_hard        (hard_mode),
       .load_start      (load_start),
       .load_slot       (load_slot),
       .load_entry      (out_alloc_entry),
