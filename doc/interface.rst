@@ -307,7 +307,8 @@ Offset Bytes Content
 ====== ===== ==================================================================
 
 The frame counter starts at 0 with the first frame after reset and increments
-by one per frame.
+by one per frame. The PSBd of frame 0 starts at byte 0 of the first word the
+serializer takes after reset.
 
 Scrambler
 ~~~~~~~~~
@@ -442,7 +443,7 @@ Information bytes of a burst, in order:
 
 #. the burst header (8 bytes);
 #. the message slot (48 bytes, an upstream message or an idle message of type
-   0), when the map set ``msg``;
+   0 with the ONU ID in byte 0 and zeros elsewhere), when the map set ``msg``;
 #. for each allocation of the burst, in map order, the allocation header (8
    bytes) and ``size`` x 8 bytes of encapsulated frames, filled with idle
    encapsulation;
@@ -460,6 +461,9 @@ Bits    Field        Meaning
 45:13   reserved     0
 12:0    hec
 ======= ============ ==========================================================
+
+An allocation of size 0 is legal: it carries its header alone, so a burst of
+one such allocation has 16 information bytes.
 
 Allocation header:
 
