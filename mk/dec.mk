@@ -34,7 +34,7 @@ test-dec:
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \
-  dec-p4-hard-200 dec-p8-burst-2000 dec-p8-hard-edge dec-p8-soft-edge
+  dec-p4-hard-200 dec-p8-burst-2000 dec-p8-hard-edge dec-p8-soft-edge dec-p2-short
 
 .PHONY: $(DEC_TARGET_RUNS)
 
@@ -65,6 +65,10 @@ dec-p8-hard-edge:
 
 dec-p8-soft-edge:
 	$(call dec_run,p8_soft_edge,8,10,0,100,--codewords 300 --fixed --seed 42 --channel soft --ber 2.6e-2 --lengths full)
+
+# short codewords with erasures at P = 2 and the hard-decision receiver
+dec-p2-short:
+	$(call dec_run,p2_short,2,10,1,100,--fixed --codewords 40 --seed 27 --channel hard --ber 1e-2 --lengths mixed --short 0.25 --empty 0.2 --gap 1500 --expect none)
 
 # the testbench under Verilator, which later measures coverage (P = 2, reset
 # in mid-traffic, scored like the other runs)

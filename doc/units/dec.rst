@@ -295,6 +295,13 @@ Limits
   recovered.
 * A closing word with a nonzero count in the last word slot of a codeword is
   not recognized (see Short codewords).
+* A short codeword with many erasures rarely settles and usually runs to the
+  iteration cap. A codeword cut after a few words also arrives in a few
+  cycles, shorter than the minimum tail codeword that the forced-stop bound
+  assumes. Several cut codewords close together can therefore cause forced
+  stops and drops, which are counted. With half of the codewords cut at
+  ``DEC_P`` = 2, the ``dec-p2-short`` run had 6 forced stops and 2 drops, so
+  that run now cuts a quarter of them.
 * Arrivals merged into an overflow placeholder lose their own tags, including
   the status of a merged empty token.
 
@@ -347,4 +354,5 @@ assertions (P = 2, reset in mid-traffic) for the coverage runs.
 
 Every run ends with register reads against the testbench's own tally, the
 read-only and unmapped checks and the counter clear. ``DEC_P`` = 4 runs only
-in ``target-dec``. A reset with the output stalled is not run.
+in ``target-dec``, which also runs short codewords at ``DEC_P`` = 2 with the
+hard-decision receiver (``dec-p2-short``, drops allowed). A reset with the output stalled is not run.
