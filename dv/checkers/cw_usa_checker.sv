@@ -131,7 +131,8 @@ module cw_usa_checker (
   eop_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       usa_cw_valid && usa_cw_eop |-> usa_cw_count <= 8'd160 &&
-      ((usa_cw_count == 8'd0) == (usa_cw_sop && usa_cw_tag[TAG_EMPTY])))
+      (!(usa_cw_sop && usa_cw_tag[TAG_EMPTY]) || usa_cw_count == 8'd0) &&
+      (usa_cw_count != 8'd0 || usa_cw_tag[TAG_EMPTY] || !usa_cw_sop))
   else $error("bad count %0d on the last word", usa_cw_count);
 
   // a codeword has the words of its coded length, unless a window closed

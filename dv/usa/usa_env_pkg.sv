@@ -414,9 +414,8 @@ package usa_env_pkg;
         kept = (receiver + cw_words > words) ? words - receiver : cw_words;
         item.tag = item.make_tag(seq, onu_field, first, left <= CW_BYTES, 1'b0, cw - PARITY_BYTES,
                                  status, offset);
-        item.samples = (kept < cw_words) ? WORD_SAMPLES * kept +
-            ((cw * 8 - WORD_SAMPLES * kept > WORD_SAMPLES) ? WORD_SAMPLES :
-             cw * 8 - WORD_SAMPLES * kept) : cw * 8;
+        // the closing word of a cut codeword carries no samples
+        item.samples = (kept < cw_words) ? WORD_SAMPLES * kept : cw * 8;
         item.hard = new[item.samples];
         item.rel = new[item.samples];
         for (int n = 0; n < item.samples; n++) begin

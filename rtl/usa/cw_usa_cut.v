@@ -229,7 +229,7 @@ module cw_usa_cut (
     usa_coarse_c1 <= usa_coarse;
     usa_fine_c1 <= usa_shift[3:0];
     usa_scr_c1 <= usa_step[CW_RX_SAMPLES-1:0];
-    usa_count_c1 <= usa_count_now;
+    usa_count_c1 <= usa_close_word ? 8'd0 : usa_count_now;
     usa_sop_c1 <= usa_cw_start && !usa_close_word;
     usa_eop_c1 <= usa_eop_now || usa_close_word;
     usa_tag_c1 <= usa_burst_tag;
