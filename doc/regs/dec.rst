@@ -25,8 +25,8 @@ Offset  Name           Type Description
 ======= ============== ==== ====================================================
 
 Counters count at the first output word of each item, wrap at 2^32 and are
-cleared by reset and by CONTROL bit 0. A clear in the same cycle as a count
-wins. A write to any register other than CONTROL, and any access to an
+cleared by reset and by CONTROL bit 0. The clear takes effect in the cycle
+after the write is acknowledged, and wins over a count in that cycle. A write to any register other than CONTROL, and any access to an
 unmapped offset, answers with an error. ``cfg_hard`` (the global CONTROL
 register's hard-decision bit) passes one register and is then sampled when a
 codeword is loaded into the engine, so a change applies to the codewords

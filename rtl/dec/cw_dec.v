@@ -253,6 +253,18 @@ module cw_dec #(
   wire                clear = dec_cfg_req && dec_cfg_write && !dec_cfg_ack && !cfg_seen
       && (dec_cfg_addr == DEC_REG_CONTROL) && dec_cfg_wdata[0];
 
+  // The clear is registered once before it fans out to every counter bit, to
+  // keep the address decode off that path. It lands one cycle after the ack.
+  reg clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_codewords     <= {CW_REG_W{1'b0}};
@@ -264,7 +276,7 @@ module cw_dec #(
       cnt_iterations    <= {CW_REG_W{1'b0}};
       cnt_busy          <= {CW_REG_W{1'b0}};
       cnt_stalls        <= {CW_REG_W{1'b0}};
-    end else if (clear) begin
+    end else if (clear_q) begin
       cnt_codewords     <= {CW_REG_W{1'b0}};
       cnt_corrected     <= {CW_REG_W{1'b0}};
       cnt_uncorrectable <= {CW_REG_W{1'b0}};
