@@ -181,7 +181,11 @@ module cw_bwa #(
   wire cmp_onu_en;
   wire [ONU_AW-1:0] cmp_onu_addr;
   wire cmp_sched_write;
+  // The schedule addresses are counts that can reach SCHED_DEPTH, so their top
+  // bit is never an address bit when SCHED_DEPTH is a power of two.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SCHED_AW-1:0] cmp_sched_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [56:0] cmp_sched_wdata;
   wire [56:0] sched_rdata[0:1];
 
@@ -192,7 +196,9 @@ module cw_bwa #(
   wire pub_done;
   wire pub_room;
   wire pub_sched_read;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SCHED_AW-1:0] pub_sched_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pub_map_valid;
   wire [65:0] pub_map_data;
   wire pub_desc_valid;

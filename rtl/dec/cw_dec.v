@@ -253,15 +253,34 @@ module cw_dec #(
   wire                clear = dec_cfg_req && dec_cfg_write && !dec_cfg_ack && !cfg_seen
       && (dec_cfg_addr == DEC_REG_CONTROL) && dec_cfg_wdata[0];
 
-  // The clear is registered once before it fans out to every counter bit, to
-  // keep the address decode off that path. It lands one cycle after the ack.
-  reg clear_q;
+  // The clear and the output events are registered once before they reach
+  // the counters, to keep the address decode and the output buffer's read
+  // select off the counters' adders. Counts land one cycle after the event.
+  reg                     clear_q;
+  reg                     ev_codeword_q;
+  reg                     ev_ok_q;
+  reg                     ev_forced_q;
+  reg                     ev_dropped_q;
+  reg [CW_RES_CORR_W-1:0] ev_corr_q;
+  reg [CW_RES_ITER_W-1:0] ev_iter_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_q <= 1'b0;
+      clear_q       <= 1'b0;
+      ev_codeword_q <= 1'b0;
+      ev_ok_q       <= 1'b0;
+      ev_forced_q   <= 1'b0;
+      ev_dropped_q  <= 1'b0;
+      ev_corr_q     <= {CW_RES_CORR_W{1'b0}};
+      ev_iter_q     <= {CW_RES_ITER_W{1'b0}};
     end else begin
-      clear_q <= clear;
+      clear_q       <= clear;
+      ev_codeword_q <= out_codeword;
+      ev_ok_q       <= out_ok;
+      ev_forced_q   <= out_forced;
+      ev_dropped_q  <= out_first && dec_out_result[CW_RES_DROPPED];
+      ev_corr_q     <= dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W];
+      ev_iter_q     <= dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W];
     end
   end
 
@@ -287,26 +306,23 @@ module cw_dec #(
       cnt_busy          <= {CW_REG_W{1'b0}};
       cnt_stalls        <= {CW_REG_W{1'b0}};
     end else begin
-      if (out_codeword) begin
+      if (ev_codeword_q) begin
         cnt_codewords <= cnt_codewords + 1'b1;
-        cnt_corrected <= cnt_corrected
-            + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W]};
-        cnt_iterations <= cnt_iterations
-            + {{(CW_REG_W - CW_RES_ITER_W) {1'b0}}, dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W]};
-        if (!out_ok) begin
+        cnt_corrected <= cnt_corrected + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, ev_corr_q};
+        cnt_iterations <= cnt_iterations + {{(CW_REG_W - CW_RES_ITER_W) {1'b0}}, ev_iter_q};
+        if (!ev_ok_q) begin
           cnt_uncorrectable <= cnt_uncorrectable + 1'b1;
         end
-        if (out_forced) begin
+        if (ev_forced_q) begin
           cnt_forced <= cnt_forced + 1'b1;
         end
-        if (out_forced && !out_ok) begin
+        if (ev_forced_q && !ev_ok_q) begin
           cnt_lost <= cnt_lost + 1'b1;
         end
       end
       // a placeholder counts itself and the arrivals merged into it
-      if (out_first && dec_out_result[CW_RES_DROPPED]) begin
-        cnt_dropped <= cnt_dropped + 1'b1
-            + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W]};
+      if (ev_dropped_q) begin
+        cnt_dropped <= cnt_dropped + 1'b1 + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, ev_corr_q};
       end
       if (|core_slot_active) begin
         cnt_busy <= cnt_busy + 1'b1;
