@@ -297,9 +297,11 @@ last       1     Last record of the burst
 kind       1     0 burst record, 1 allocation record
 ========== ===== ==============================================================
 
-Both FIFOs hold five maximum maps (``5 x 2 x ALLOC_COUNT`` entries) plus the
-records held during decoder latency, because with Teqd of three frames and
-maps at their cap about 4.6 maps can be live at once.
+Both FIFOs hold five maximum maps plus slack, because with Teqd of three
+frames and maps at their cap about 4.6 maps can be live at once. A map has at
+most eight bursts per ONU and 2 x ALLOC_COUNT structures, so the descriptor
+FIFO holds 5 x 8 x ONU_COUNT + 64 entries and the record FIFO 5 x (2 x
+ALLOC_COUNT + 8 x ONU_COUNT) + 64.
 
 Codeword stream, aligner to decoder (``usa_cw_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

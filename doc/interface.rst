@@ -549,6 +549,8 @@ Unit   Block
 
 .. include:: regs/usd.rst
 
+.. include:: regs/bwa.rst
+
 Where requests meet
 -------------------
 
