@@ -253,9 +253,9 @@ six data beats that carry the 48-byte message, bytes 0 to 7 in the first data
 beat. A transfer whose ``tlast`` is not on the seventh beat is discarded and
 counted.
 
-==== ======== ===================================================================
-Bits Field    Meaning
-==== ======== ===================================================================
+===== ======= =================================================================
+Bits  Field   Meaning
+===== ======= =================================================================
 63:56 type    0x01 send to ONU (CPU to block); 0x81 upstream message, 0x82
               discovery response, 0x83 refused (queue full), 0x84 failed
               (retry limit), 0x85 acknowledged (block to CPU)
@@ -263,7 +263,7 @@ Bits Field    Meaning
 47:40 seq     Message sequence number (block to CPU)
 39:32 status  Reserved, 0
 31:0  frame   Block to CPU: downstream frame counter, low 32 bits
-==== ======== ===================================================================
+===== ======= =================================================================
 
 Reset and initialization
 ------------------------
