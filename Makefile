@@ -6,8 +6,8 @@ PYTHON ?= python3
 
 include tools/tools.mk
 
-# Each unit's fragment adds its test targets to UNIT_TESTS, its lint tops to
-# LINT_TOPS (as top:filelist) and its mutant-eligible units to MUTANT_UNITS.
+# Each unit's fragment adds its test targets to UNIT_TESTS and its lint tops
+# to LINT_TOPS (as top:filelist[:PARAM=VALUE,...]).
 UNIT_TESTS :=
 LINT_TOPS :=
 ELAB_TOPS = $(LINT_TOPS)

@@ -5,6 +5,8 @@ import shlex
 import subprocess
 import sys
 
+from run_lint import parse
+
 
 def main(entries):
     command = shlex.split(os.environ.get("ELAB_CMD", ""))
@@ -17,9 +19,7 @@ def main(entries):
     passed = failed = 0
     seen = set()
     for entry in entries:
-        parts = entry.split(":")
-        top, filelist = parts[0], parts[1]
-        params = [p for p in parts[2].split(",") if p] if len(parts) > 2 else []
+        top, filelist, params = parse(entry)
         key = (top, filelist, tuple(params))
         if key in seen:
             continue

@@ -38,7 +38,7 @@ def main(entries):
         gopts = [f"-G{p}" for p in params]
         verilator = ["verilator", "--lint-only", "-Wall", WAIVERS, "-F", filelist,
                      "--top-module", top] + gopts
-        slang = ["slang", "-F", filelist, "--top", top, "-q"] + [f"-G{p}" for p in params]
+        slang = ["slang", "-F", filelist, "--top", top, "-q"] + gopts
         for label, command in ((f"verilator {tag}", verilator), (f"slang {tag}", slang)):
             if run(label, command):
                 passed += 1

@@ -83,7 +83,7 @@ def main():
                   f"({row['test']}): {status}", flush=True)
             if status == "killed":
                 killed += 1
-            elif row["id"] in waived:
+            elif row["id"] in waived and status.startswith("survived"):
                 print(f"  waived: {row['id']}")
             elif status.startswith("survived"):
                 survived += 1
