@@ -360,6 +360,68 @@ Reports, deframer to allocator (``usd_rpt_*``)
 ``usd_rpt_valid``, ``usd_rpt_ready``, ``usd_rpt_alloc`` (12) and
 ``usd_rpt_words`` (24). Reports from uncorrectable codewords are not sent.
 
+Control-plane interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ranging, the message engine, the allocator and the deframer meet on the
+signals below. A request held until its acknowledgment is a level that may
+only fall in the cycle after the acknowledgment pulse.
+
+========================= ===== ===============================================
+Signal                    Width Meaning
+========================= ===== ===============================================
+rng_quiet_req             1     Ranging asks for a quiet window, held until
+                                ``bwa_quiet_ack``
+rng_quiet_units           18    Window length in units, up to 156,250 (250 us)
+bwa_quiet_ack             1     Pulse: the window is placed, starting in the
+                                map being built
+bwa_quiet_frame           16    With ack: upstream frame of the window's first
+                                unit
+bwa_quiet_start           17    With ack: the window's first unit
+rng_range_req             1     Ranging asks for a ranging burst, held until
+                                ``bwa_range_ack``
+rng_range_onu             8     ONU of the ranging burst
+bwa_range_ack             1     Pulse: the ranging burst is placed
+rng_onu_active            ONUs  Level per ONU: the ONU is in operation and may
+                                be granted
+rng_onu_down              ONUs  Level per ONU: lost or disabled, so reassembly
+                                closes its open frames
+usd_disc_valid            1     Pulse, no ready: a discovery response decoded
+                                without error
+usd_disc_seq              16    Descriptor sequence number of its quiet
+                                sub-window
+usd_disc_position         24    Bits from the sub-window's nominal first unit
+                                to the delimiter's first bit
+usd_disc_serial           64    Serial number (response bytes 0 to 7)
+usd_disc_delay            32    Random delay in bits (response bytes 8 to 11)
+usd_disc_rate             1     Rate (response byte 12)
+rng_msg_valid             1     Ranging message to the message engine
+rng_msg_ready             1
+rng_msg_onu               8     Destination ONU, 0xFF for every ONU
+rng_msg_type              8     Message type (byte 1)
+rng_msg_payload           96    Message bytes 4 to 15, byte 4 in bits 7:0; the
+                                rest of the payload is zero
+usd_bh_*                        Burst-header events (see the deframer): the
+                                message engine takes ``ack``, the allocator
+                                ``pending``
+usd_msg_*                       Upstream message beats to the message engine
+========================= ===== ===============================================
+
+Multi-byte fields of the discovery response are taken most significant byte
+first. Ranging learns where each quiet sub-window lies by watching the
+descriptors that the aligner accepts (``bwa_desc_valid`` and
+``bwa_desc_ready``), so the deframer only passes the sequence number on.
+
+Statistics events
+~~~~~~~~~~~~~~~~~
+
+Per-port-ID and per-ONU counters are fed by event ports, each a valid pulse
+with a counter index (port ID or ONU ID), a counter select and an amount.
+The statistics unit defines the ports and the counter map in its registers.
+Events that are visible on an existing internal stream (the decoder's output,
+the aligner's tags, the upstream fabric port) are taken there by the
+statistics unit rather than from a new port.
+
 Configuration port (``<unit>_cfg_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
