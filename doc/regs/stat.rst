@@ -1,0 +1,137 @@
+Statistics registers (unit 11)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistics unit keeps 64-bit counters per port ID and per ONU, and
+detects loss of signal. Every counter is 8 bytes at its own address, low word
+first. Counters start at 0 after reset, count up, wrap at 2^64 and are never
+cleared by a read.
+
+============================= =============== ==== ===============================
+Offset                        Name            Type Description
+============================= =============== ==== ===============================
+0x00000                       STATUS          RO   Bit 0 ready: the counters have
+                                                   been cleared after reset
+0x00004                       LOS_FRAMES      RW   Bits 7:0 dark frame periods
+                                                   before loss of signal is
+                                                   declared; 0 turns detection
+                                                   off. Reset 4
+0x00008                       LOS_STATUS      RO   Bit 0 loss of signal; bits
+                                                   15:8 dark periods counted,
+                                                   saturating at 255
+0x0000C                       COUNTER_HIGH    RO   Bits 63:32 of the counter
+                                                   taken by the latest low-word
+                                                   read; 0 after reset
+0x00010 + 4 *b*               EVENTS_LOST     RO   Events that bank *b* (0 to 5)
+                                                   dropped because its queue was
+                                                   full, wrapping at 2^32
+0x40000 + 64 *p* + 8 *f*      PORT_COUNTER    RO   Counter *f* (0 to 5) of port ID
+                                                   *p*, low word; high word at +4
+0x80000 + 64 *o* + 8 *f*      ONU_COUNTER     RO   Counter *f* (0 to 7) of ONU
+                                                   *o*, low word; high word at +4
+============================= =============== ==== ===============================
+
+Port-ID counters (PORT_COUNTER, offset 8 *f* in the port ID's 64 bytes):
+
+=== =============== ==== ======================================================
+*f* Name            Bank Counts
+=== =============== ==== ======================================================
+0   US_FRAMES       0    Frames sent on ``m_us``, errored ones included
+1   US_BYTES        0    Bytes of those frames (the sum of their TKEEP bits)
+2   US_ERRORED      0    Frames sent on ``m_us`` with TUSER bit 12 set
+3   DS_FRAMES       1    Frames the queue manager sent to the framer
+4   DS_BYTES        1    Bytes of those frames
+5   DS_DROPS        2    Frames of legal length refused at their first beat
+                         (the queue manager's DROPS events)
+=== =============== ==== ======================================================
+
+ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
+
+=== =============== ==== ======================================================
+*f* Name            Bank Counts
+=== =============== ==== ======================================================
+0   BURSTS          3    Bursts found: first codewords of a burst leaving the
+                         aligner with status normal
+1   MISSING         3    Missing bursts: aligner tokens with ``first`` set and
+                         status missing
+2   LATE            3    Late bursts: aligner tokens with ``first`` set and
+                         status late
+3   CODEWORDS       4    Codewords leaving the decoder, dropped placeholders
+                         included and empty tokens excluded
+4   CORRECTED_BITS  4    Sum of the result's ``corrected`` field over those
+                         codewords
+5   UNCORRECTABLE   4    Those codewords with ``ok`` clear (dropped placeholders
+                         included)
+6   HEC_CORRECTED   5    Burst, allocation and encapsulation headers of the
+                         ONU's bursts whose HEC corrected one bit
+7   HEC_FAILED      5    Burst, allocation and encapsulation headers of the
+                         ONU's bursts whose HEC could not be corrected
+=== =============== ==== ======================================================
+
+The aligner's codewords are counted at their first word (``usa_cw_sop``) and
+the decoder's when their first word is taken (``dec_out_sop`` with valid and
+ready), by the ``onu`` field of the tag. Codewords and tokens with status
+discovery are never counted, because their tag holds no ONU. The upstream
+port-ID counters take a frame when its last beat is taken on ``m_us``, by the
+port ID in TUSER bits 11:0, and the downstream ones take a frame at its last
+beat to the framer, with the frame's length in bytes. Frames dropped by the
+reassembly buffer are counted by the deframer (*Upstream deframer registers*),
+not here.
+
+Reading a counter
+^^^^^^^^^^^^^^^^^
+
+Each 64-bit counter reads atomically in two accesses. A read of the low word
+(offset +0) returns bits 31:0 of the counter and, in the same step, copies
+bits 63:32 into COUNTER_HIGH. A read of the high word (offset +4) of any
+counter returns COUNTER_HIGH, so software reads the low word first and the
+high word next, with no other low-word read of this unit between them. For
+example, with US_BYTES of port ID 5 at 0x0000_0001_FFFF_FFF0, a read of
+0xB40148 returns 0xFFFF_FFF0, and a read of 0xB4014C returns 0x0000_0001 even
+if frames of port ID 5 have carried the counter past 2^33 in between.
+
+A low-word read returns a value that includes every event that completed on
+its stream at least 4 cycles before the unit's request rose, and no event that
+completed after the acknowledgment. An event inside that window is either
+included in full or not at all, and it is never lost: it shows in the next
+read. Two updates of one counter in consecutive cycles both count. Writes to
+a counter, to any read-only register or to an unmapped offset answer PSLVERR
+and change nothing, and so do accesses to a port ID of 4,096 or more, an ONU
+of ``ONU_COUNT`` or more, or a field *f* past the tables above.
+
+Banks and lost events
+^^^^^^^^^^^^^^^^^^^^^
+
+The counters of one bank share a RAM that takes one event or one software
+read per cycle, with software reads first. Events wait in a queue of 4 per
+bank, and an event that finds its bank's queue full is dropped and counted
+once in that bank's EVENTS_LOST, which also sets global alarm bit 7. The
+port-ID banks get at most one event every two cycles, because a frame is at
+least two beats, so they never drop. The ONU banks can only drop when empty
+tokens or dropped placeholders come in an unbroken run of more than 4 cycles
+while software reads the same bank.
+
+Loss of signal
+^^^^^^^^^^^^^^
+
+Loss of signal is judged per frame period, the time from one frame sync
+(``dsf_sync``) to the next. A period is dark when either holds:
+
+* the aligner reported at least one missing burst (a token with ``first`` set
+  and status missing) and found no burst (no first codeword or token with
+  status normal, late or discovery);
+* windows were commanded (``win_valid``) but the receiver delivered no word
+  (``rx_valid``) in the period.
+
+A period with a burst found and no dark condition is light. At each frame
+sync a dark period adds one to the dark count and a light one clears it; a
+period with neither leaves it unchanged. LOS_STATUS bit 0 rises when the dark
+count reaches LOS_FRAMES and falls at the frame sync that ends a light
+period. While it is high, global alarm bit 0 is set in every cycle.
+Changing LOS_FRAMES takes effect at the next frame sync.
+
+Initialization
+^^^^^^^^^^^^^^
+
+After reset the unit clears its six RAMs in parallel, one entry per cycle,
+and raises ``stat_init_done`` after 4,098 cycles. Events before that are not
+counted.
