@@ -1,0 +1,162 @@
+Ranging and activation
+======================
+
+Ranging finds new ONUs in quiet windows, gives each an ONU ID and an
+equalization delay, checks the delay with a ranging grant and then watches
+every burst of the ONU in operation. Its outputs are the per-ONU
+``rng_onu_active`` and ``rng_onu_down`` levels, the quiet window and ranging
+grant requests to the allocator, ranging messages to the message engine and
+the loss-of-burst alarm. The rules that an ONU and a testbench see are in
+*Ranging and activation* of the *Clearwater-OLT interface specification*, the
+signals in *Control-plane interfaces* of the architecture document, and the
+registers in *Ranging registers*.
+
+================== ============================================================
+Module             Job
+================== ============================================================
+``cw_rng``         Top: frame count, event inputs, output levels
+``cw_rng_disc``    Sub-window table, discovery queue, round-trip and delay
+                   pipeline
+``cw_rng_ctl``     ONU table, job sequencer, ranging context, quiet window
+                   requests, message queue
+``cw_rng_regs``    Registers, command and snapshot handshake, counters
+================== ============================================================
+
+Everything ranging does is rare next to the clock: a discovery response per
+quiet window and ONU, one offset report or missing burst per burst. So one
+sequencer carries out every change to the ONU table, one job at a time, and
+nothing in the table can be touched by two paths at once.
+
+ONU table
+---------
+
+Each ONU ID has an entry in a one-port RAM (``cw_ram_sp``, ONU_COUNT x 130
+bits) and a state in flops.
+
+=========== ===== =============================================================
+Field       Bits  Meaning
+=========== ===== =============================================================
+serial      64    Serial number from the discovery response
+eqd         32    Equalization delay in bits at the ONU's rate
+acc         20    Drift filter accumulator (signed)
+miss        4     Consecutive missing bursts, saturating at 15
+rate        1     Rate from the response
+hold        1     Offsets are being ignored after a corrected delay
+stamp       8     Low 8 bits of the frame count when the delay was corrected
+=========== ===== =============================================================
+
+The states (3 bits per ONU), the loss-of-burst alarms and the sweep's aged
+bits sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
+ID search need all of them every cycle. The two level vectors are registered
+from the states. While CONTROL.ENABLE is clear they are all ones and all
+zeros, and no job runs.
+
+A free ONU ID is found by a two-stage priority encoder over the states (16
+groups of 16 at the default size, first free group then first free ID in it),
+so its answer trails a state change by two cycles. Jobs are separated by one
+idle cycle, and the discovery job reads the answer in its fourth cycle, so it
+always sees the states left by the job before it.
+
+The RAM is not cleared after reset. Its entries are written when an ID is
+given out, and a snapshot of a free ONU shows zeros instead of the RAM word.
+
+Sequencer
+---------
+
+A job takes six cycles: read the entry, wait for the RAM, two compute stages,
+write the entry and the state with the first message, and a slot for the
+second message. A job starts only while the message queue (four entries) has
+room for two messages, so a job never waits half-way. The sources, highest
+priority first:
+
+============== ================================================================
+Job            Work
+============== ================================================================
+command        Disable or enable from ONU_COMMAND
+offset         An arrival offset from the aligner (``usa_drift_*``)
+missing        A missing burst from the aligner's empty tokens
+snapshot       Copy one entry for the ONU_* registers
+context        Ranging context steps: assign, time-out, failure
+discovery      Give a new ONU an ID from a computed response
+sweep          One ONU per frame: lost ONUs are aged, then freed
+quiet          Ranging parameters message before a quiet window request
+============== ================================================================
+
+Offsets and missing bursts each wait in a four-entry queue. The aligner sends
+at most one of each per receiver window, and a data window lasts at least 18
+words, so at seven cycles per job the queues only fill if the message engine
+holds ``rng_msg_ready`` low. An event that finds its queue full is counted in
+EVENT_OVERFLOW.
+
+The drift filter is the interface specification's: *a* = *a* - (*a* >>> 3) +
+*o* in the first compute stage, the drift *e* = *a* >>> 3 and its two
+threshold compares and the corrected delay in the second. The hold after a
+corrected delay is the hold bit and the stamp: an offset is ignored while
+hold is set and fewer than DRIFT_HOLD frames have passed since the stamp, and
+the first offset after that clears hold.
+
+Ranging context
+---------------
+
+One ONU is ranged at a time. Discovered ONUs wait in an eight-entry queue of
+ONU IDs, and a response that finds the queue full, or no free ID, is dropped
+and counted, since the ONU answers again later.
+
+When the context is idle it takes the next ONU from the queue (one that has
+meanwhile been disabled is skipped), sends assign ONU ID and equalization
+delay, and moves the ONU to ranging. It then waits RANGE_DELAY frame syncs,
+raises ``rng_range_req`` until ``bwa_range_ack``, and counts RANGE_TIMEOUT
+frame syncs. An offset report for the ONU in this wait ends it: within
+DRIFT_THRESHOLD1 the ONU goes into operation, otherwise the delay is corrected
+and sent and the grant is asked for again after RANGE_DELAY frames. A time-out
+asks again at once. Each new request counts one retry. When a retry is needed
+after RANGE_RETRIES of them, the ONU is sent deactivate and freed.
+
+A disable command, or clearing ENABLE, aborts the context. A request that is
+up stays up until its acknowledgment, as the interface requires, and the
+context goes idle after it.
+
+Quiet windows
+-------------
+
+With ENABLE and DISCOVERY set, a frame counter reloads from QUIET_PERIOD (at
+least 8). When it expires and no quiet request is up, a quiet job queues the
+ranging parameters message, and ``rng_quiet_req`` rises with QUIET_UNITS once
+the message has been handed over. At ``bwa_quiet_ack`` the window's frame and
+start become the reference for the following sub-windows. A period of at least
+8 frames keeps every sub-window descriptor of one window ahead of the next
+acknowledgment, so each sub-window is measured from its own window's start.
+
+Discovery pipeline
+------------------
+
+The descriptor tap writes, for every quiet sub-window the aligner accepts, its
+distance from the current window's first unit in units, (*f* - *F*) x 78,125 +
+*s* - *S*, into a 256-entry table indexed by the low 8 bits of its sequence
+number (``cw_ram_1r1w``, 29 bits: valid, sequence bits 15:8 and the signed
+20-bit distance). The table is cleared in the 256 cycles after reset, after
+which ``rng_init_done`` rises. Between a quiet descriptor's acceptance and its
+response leaving the deframer, fewer than 256 descriptors are accepted,
+because at most 64 windows are outstanding at the receiver and the decoder
+holds six codewords.
+
+Discovery responses (``usd_disc_*``) wait in a four-entry queue and go
+through a six-stage pipeline one at a time: table read, sequence check and the
+product with 16 or 40 bits per unit, the arrival position, the round-trip time
+and Teqd x 78,125 x *b* from a table of eight constants, the equalization
+delay and the range check, and the hand-off to the sequencer's discovery job.
+A sequence number that misses in the table, or a full queue, drops the
+response into DROPPED.
+
+Limits
+------
+
+* A discovery response is accepted without looking for its serial number in
+  the table, because that would mean searching it. An ONU that missed its
+  assign message answers again and gets a second ONU ID. The first one fails
+  its ranging and is freed. A disabled ONU that missed its disable message can
+  likewise come back under a new ID.
+* The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
+  correction can have up to DRIFT_HOLD frames of offsets ignored later.
+* Only one ONU is ranged at a time, so a burst of discoveries is ranged in
+  sequence, about RANGE_DELAY plus Teqd plus three frames each.
