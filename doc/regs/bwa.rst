@@ -18,11 +18,25 @@ Offset  Name           Type Description
                             schedule
 0x014   BURSTS         RO   Bursts per map in the active schedule
 0x018   CHECK_CYCLES   RO   Cycles taken by the most recent commit check
+0x020   QUANTUM        RW   Bits 15:0: credit words per unit of weight per map
+0x024   AGEING         RW   Bits 7:0 AGE_LIMIT, maps without a report after
+                            which demand is dropped (0: never); bits 15:8
+                            POLL_PERIOD, maps between polls of an idle
+                            allocation (0: no polls)
+0x028   QUIET          RW   Write with bit 31 set to ask for a quiet window of
+                            bits 17:0 units. Reads bit 31 as 1 while the
+                            request waits, bit 30 while a window is in
+                            progress, and bits 17:0 as the length last written
+0x02C   QUIET_START    RW   Bits 16:0: first unit of a quiet window in its
+                            first map (below 78,125); bit 24: rate of the
+                            quiet sub-windows, 0 for 10 Gb/s, 1 for 25 Gb/s
+0x030   DYNAMIC        RO   Bits 15:0 dynamic bursts placed, bits 31:16
+                            dynamic bursts deferred, in the most recent map
 0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
-0x40000 REPORT[n]      RO   Latest queue-status report of allocation ID *n*, in
-                            8-byte words (bits 23:0)
+0x40000 DEMAND[n]      RO   Demand of allocation ID *n* after the most recent
+                            map, in 8-byte words (bits 23:0)
 ======= ============== ==== ====================================================
 
 Allocation entry, at 0x10000 + 16 *n*:
@@ -65,7 +79,10 @@ shadow bank holds the table that was active before, so software rewrites the
 entries it changes before the next commit. A refused table leaves the active
 bank, and the shadow bank's contents, as they were.
 
-The assured rate, maximum rate and weight fields, the assured, non-assured
-and best-effort classes and the stored reports are kept for the classes that
-are not yet granted. Only enabled fixed entries of enabled ONUs below
-ONU_COUNT get grants.
+The assured rate and maximum rate are in words per map, and the assured rate
+is ignored for best effort. Only enabled entries of enabled ONUs below
+ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START and the quiet rate are
+read at the start of every map, reset to 0 and are not banked. A QUIET write
+while a request waits changes nothing. DEMAND reads are answered from a read
+slot that the demand and grant passes leave free every other cycle, so they
+do not wait for a map.

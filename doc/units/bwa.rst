@@ -4,20 +4,30 @@ Bandwidth allocator
 The allocator builds one bandwidth map per frame and hands it out three ways:
 as allocation structures to the framer (``bwa_map_*``), as burst descriptors
 to the aligner (``bwa_desc_*``) and as allocation records to the deframer
-(``bwa_rec_*``). This part grants the fixed class only. Fixed flows get
-their grant in every frame, in one to eight bursts spread evenly over the
-frame, and all fixed allocations of one ONU share its bursts, so the ONU pays
-its burst overhead once per burst. The streams are described in the
-architecture document and the registers in *Bandwidth allocator registers*.
+(``bwa_rec_*``). Fixed flows get their grant in every frame, in one to eight
+bursts spread evenly over the frame, at places that are worked out once, when
+a table is committed. Assured, non-assured and best-effort allocations are
+granted per frame from their queue-status reports, in one dynamic burst per
+ONU that is fitted into the free time between the fixed bursts. Every burst
+pays its ONU's overhead once. Quiet windows for discovery and ranging bursts
+for ONUs being ranged are placed in the same free time. The streams are
+described in the architecture document and the registers in *Bandwidth
+allocator registers*.
 
 =================== ===========================================================
 Module              Job
 =================== ===========================================================
-``cw_bwa``          Map sequencing, deadline, message pass, registers, output
-                    FIFOs, report table
+``cw_bwa``          Map sequencing, deadline, message pass, quiet and ranging
+                    requests, registers, output FIFOs
 ``cw_bwa_tables``   Double-banked allocation table and ONU profiles
-``cw_bwa_compile``  Commit check: placement and the line-time-ordered schedule
-``cw_bwa_publish``  Schedule to structures, descriptors and records
+``cw_bwa_compile``  Commit check: placement, the line-time-ordered fixed
+                    schedule and its gap list
+``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
+``cw_bwa_reports``  Report banks and the demand table
+``cw_bwa_class``    Demand pass and grant pass over the dynamic list
+``cw_bwa_place``    Free intervals, quiet sub-windows and first-fit placement
+``cw_bwa_merge``    Fixed and dynamic bursts merged in line-time order
+``cw_bwa_publish``  Bursts to structures, descriptors and records
 ``cw_bwa_len``      Burst length in units and bytes (seven-stage pipeline)
 ``cw_bwa_min8``     Earliest of the eight merge heads
 =================== ===========================================================
@@ -34,20 +44,25 @@ is published. Configuration requests are not answered before
 ``bwa_init_done``, and the outputs and ``usd_rpt_ready`` stay low.
 
 A commit is checked at the first frame sync after it is written. The check
-reads the shadow bank and compiles it into a schedule, the list of every
-burst of the frame in line-time order with the allocations it carries. If
-the table passes, the shadow schedule and the shadow tables become active in
-one step. If not, STATUS shows why and nothing changes. The table windows
-answer with an error from the commit write until the check ends, because the
-check reads the shadow bank.
+reads the shadow bank and compiles it into three lists: the fixed schedule
+(every fixed burst of the frame in line-time order with the allocations it
+carries), the gap list (the free time between the fixed bursts) and the
+dynamic list (the non-fixed allocations). If the table passes, these lists
+and the shadow tables become active in one step. If not, STATUS shows why and
+nothing changes. The table windows answer with an error from the commit write
+until the check ends, because the check reads the shadow bank.
 
-Placement
----------
+An allocation takes part in the map when its entry is enabled, its ONU ID is
+below ONU_COUNT and the ONU's profile is enabled. It is fixed when its class
+is 0 and non-fixed otherwise.
+
+Fixed placement
+---------------
 
 An ONU's burst count *K* is the largest *k* among its fixed allocations.
-Each ONU gets a reserved region, its overhead plus the units of its largest
-possible burst: the burst header, the message slot if its period is not 0,
-and the header and size of every fixed allocation it has. Regions are packed
+Each ONU with fixed allocations gets a reserved region, its overhead plus the
+units of its largest possible burst: the burst header, the message slot and
+the header and size of every fixed allocation it has. Regions are packed
 from unit 0 in ONU order, and burst *j* of the ONU starts *j* x
 floor(78,125 / *K*) units after its first. An allocation with *k* bursts is
 carried in burst *j* when (*j* x *k*) mod *K* is below *k*, so it appears in
@@ -64,6 +79,12 @@ also be at least the aligner's ALLOWANCE plus the delimiter (20 units at
 10 Gb/s and 18 at 25 Gb/s with the aligner's reset values), so that each
 burst's delimiter falls inside its receiver window.
 
+The gap list holds the free time between regions in line-time order: from
+unit 0 to the first region, between the end of each region and the start of
+the next, and from the end of the last region to unit 78,125. Empty gaps are
+left out, so a table without fixed allocations has the single gap [0,
+78,125).
+
 The check links each ONU's allocations with one pass over the table (highest
 ID first, so the lists come out in ascending ID order), places the ONUs one
 at a time, and then merges the eight groups of ONUs with 1 to 8 bursts. Each
@@ -73,15 +94,17 @@ and the included allocations are written to the schedule, followed by the
 burst entry with its information words in a slot kept for it. While the list
 is walked, the group's next head is loaded from the placement table and the
 next burst is picked, so a burst costs the ONU's list length plus two cycles.
+The dynamic list is sorted from the same pass over the table while the
+placement runs.
 
-Example. ONU 3 runs at 25 Gb/s with overhead 40 and message period 2. It has
-allocation 9 (*k* = 2, size 10) and allocation 12 (*k* = 1, size 4), so
-*K* = 2. Its largest burst has 1 + 11 + 5 + 6 = 23 words (184 bytes), one
-codeword of 520 coded bytes, 104 units, and its region is 144 units. Placed
-first, its bursts start at units 40 and 39,102. Burst 0 carries both
-allocations (17 words, or 23 with the message slot), burst 1 only
-allocation 9 (12 words: 96 + 336 = 432 coded bytes, 87 units, a 435-byte
-grant with 3 pad bytes).
+Example. ONU 3 runs at 25 Gb/s with overhead 40. It has allocation 9 (*k* =
+2, size 10) and allocation 12 (*k* = 1, size 4), so *K* = 2. Its largest
+burst has 1 + 6 + 11 + 5 = 23 words (184 bytes), one codeword of 520 coded
+bytes, 104 units, and its region is 144 units. Placed first, its bursts start
+at units 40 and 39,102. Burst 0 carries both allocations (17 words, or 23
+with the message slot), burst 1 only allocation 9 (12 words: 96 + 336 = 432
+coded bytes, 87 units, a 435-byte grant with 3 pad bytes). If it is the only
+ONU with fixed allocations, the gaps are [144, 39,062) and [39,206, 78,125).
 
 Burst length
 ------------
@@ -92,7 +115,8 @@ ceil(*C* / 2) at 10 Gb/s or floor((*C* + 4) x 838,861 / 2^22) at 25 Gb/s.
 Both reciprocals were checked over every input below 2^18 and 2^21. The
 grant *L* is the units times the bytes per unit. Because *W* is whole words,
 the last codeword always has at least 344 bytes, which the bound checker
-asserts for every burst together with *L* - *C* below one unit.
+asserts for every burst together with *L* - *C* below one unit. We write
+units(*W*) for the unit count below.
 
 Each map
 --------
@@ -101,47 +125,225 @@ The map of frame *N* + 1 starts at the frame sync of frame *N*. In order:
 
 #. the commit check, if a commit was written before this sync;
 #. the message pass, which reads every active ONU profile (ONU_COUNT cycles)
-   and marks the ONUs whose message-slot count is 0, then reloads the count
-   with period - 1 or counts it down;
-#. publication, one schedule entry per cycle while each output FIFO has
-   room for 16 more entries.
+   and marks the ONUs that get a message slot, while the free intervals of
+   the frame are worked out from the gap list and the quiet window;
+#. the demand pass over the dynamic list;
+#. the grant pass, ONU by ONU, which sizes and places the dynamic bursts;
+#. publication, which merges the fixed schedule with the dynamic bursts and
+   quiet sub-windows in line-time order, one entry per cycle while each
+   output FIFO has room for 16 more entries.
 
-The first burst of an ONU in the frame carries the message slot when the ONU
-is marked. Its descriptor and burst record have ``msg`` set, its first map
-structure has ``msg`` set, and 48 bytes are added to its length.
+ONU activity (``rng_onu_active``), the ranging request and the quiet-window
+request are sampled when the map starts. An ONU that is not active gets no
+burst of any kind in the map, fixed or dynamic, and no message slot.
 
-An allocation entry is the last of its burst when a burst entry or the end
-of the schedule follows it, so publication holds each entry until the next
-one is read. Publication turns a burst entry into a descriptor (``seq`` + 1 per
-descriptor from 0 after reset, ``frame`` the map's frame number, ``kind``
-data) and a burst record, and an allocation entry into a map structure and an
-allocation record. The first structure of a burst has ``burst`` set and the
-start unit, later ones start 0. Records follow the architecture document,
-with ``msg`` 0 in allocation records. An empty schedule gives one map beat
-with ``last`` and ``empty``. Maps are numbered locally, 0 after
-initialization and one more per sync, so they match the framer's frame
-numbers as long as its syncs start with frame 0.
+Reports and demand
+------------------
+
+``usd_rpt_ready`` is high from the end of initialization, and a report is
+taken in every cycle. Reports for IDs at or past ALLOC_COUNT are taken and
+dropped. Reports go into one of two banks. A report taken before the cycle in
+which a map starts counts in that map, and a report taken in that cycle or
+later counts in the next map. Of several reports for one allocation ID in
+that time, the last counts. In normal operation a map starts at its frame
+sync; it starts later only when the previous map's publication is still
+running.
+
+Each non-fixed allocation has a demand *D* (words of 8 bytes), a credit *C*,
+an age *A* (maps since its last report) and a poll count *P* (maps since its
+last grant), all 0 after reset. At reset and after a commit they are kept, so
+an allocation that moves to another class or ONU keeps its state. The demand
+pass updates them for every allocation of the dynamic list, in order:
+
+#. If a report counts in this map, *D* = its value and *A* = 0. Otherwise
+   *A* = min(*A* + 1, 255), and *D* = 0 when AGE_LIMIT is not 0 and *A* >=
+   AGE_LIMIT.
+#. *P* = min(*P* + 1, 255).
+#. The assured grant is *G_a* = min(*D*, assured rate) for classes 1 and 2
+   and 0 for class 3.
+#. The wanted share is *S_w* = min(*D* - *G_a*, maximum rate - *G_a*) for
+   classes 2 and 3, and 0 for class 1 or when the maximum rate is not above
+   *G_a*.
+#. When *S_w* > 0 and the ONU is active, *C* = min(*C* + weight x QUANTUM,
+   maximum rate); otherwise *C* = 0.
+#. The allocation is polled when *D* = 0, POLL_PERIOD is not 0 and *P* >=
+   POLL_PERIOD.
+
+The new *D*, *C*, *A* and *P* are written back in this pass. Demand falls
+only when a grant is published: then *D* = *D* - *G*, *C* = *C* - *G_s* and
+*P* = 0, where *G* = *G_a* + *G_s* is the allocation's grant in the map and
+*G_s* its share. Grants that are deferred change nothing, so they are asked
+for again in the next map. Note that a grant is not taken off a report that
+was sent before the ONU used it, so the allocator can grant the same backlog
+twice while reports and grants cross (for up to Teqd + 2 frames). Software
+sizes AGE_LIMIT above the longest report interval it expects.
+
+Fixed allocations have no demand. Their reports are taken and dropped.
+
+Classes and credits
+-------------------
+
+Within each map the classes are served in order. Fixed grants are in the
+fixed schedule and cannot be deferred. Assured grants are reserved next.
+For every active ONU with non-fixed allocations, the demand pass counts the
+words of the burst it would get without shares: *W_a* = 1 + 6 (with a
+message slot, see below) + the sum of 1 + *G_a* over its allocations with
+*G_a* > 0 or a poll, plus 1 if it has a slot and no such allocation. When
+that burst has any allocation, its region (overhead + units(*W_a*)) is
+charged. The share budget *B* is the free units of the frame (the total length
+of its free intervals) less these charges and less the region of a ranging
+burst, or 0 if the charges are larger. The grant pass then hands out shares for non-assured and
+best-effort allocations from *B*, charging each share word at 5 units at
+10 Gb/s and 2 units at 25 Gb/s (10 bytes per word, which covers a word and
+its parity). For each allocation, in the order of the grant pass:
+
+*G_s* = min(*S_w*, *C*, floor(*B* / charge)), and *B* = *B* - *G_s* x charge.
+
+Credits make the sharing follow the weights without a divide. Every map, an
+allocation with wanted share gains weight x QUANTUM words of credit, up to its
+maximum rate, and spends what it is granted. An allocation that the budget
+passes over keeps its credit and is served first in a later map, because the
+grant pass starts one ONU later every map. Software sets QUANTUM to about the
+spare words per map divided by the sum of the weights of the allocations it
+expects to be busy.
+
+For example, take QUANTUM = 10 and two best-effort allocations at 10 Gb/s
+with weights 1 and 3, maximum rate 1,000 and demand 5,000 each. After the
+first demand pass their credits are 10 and 30; with a budget of 1,000 units
+they are granted 10 and 30 words (200 units), and credits return to 0. With a
+budget of 100 units in a map where the weight-3 allocation comes first, it is
+granted 20 words and the other none; its credit of 10 is kept and it gains
+10 more in the next map.
+
+An allocation with no demand gets nothing beyond its fixed share, except the
+poll: a size-0 grant (its allocation header alone, which carries a report)
+every POLL_PERIOD maps.
+
+Dynamic bursts
+--------------
+
+The grant pass visits the ONUs starting at ONU *m* mod ONU_COUNT for map *m*
+and wrapping round, and skips the ONUs that are not active or have no
+non-fixed allocations. For each ONU it walks the ONU's allocations in
+ascending ID order and gives each its grant *G* = *G_a* + *G_s*. An
+allocation gets a structure in the burst when *G* > 0 or it is polled, and
+only while the map's allocation structures (fixed and dynamic) stay within
+2 x ALLOC_COUNT. Past that cap, its grant is deferred and its share goes back
+to *B*.
+
+An ONU without fixed allocations carries its message slot in its dynamic
+burst. If it is marked for a slot and none of its allocations got a
+structure, the first of them gets a size-0 grant so that the burst exists.
+The burst has *W* = 1 + 6 (with the slot) + the sum of 1 + *G* over its
+structures words, and its region is the ONU's overhead plus units(*W*).
+
+Placement is first fit forward in the free intervals of the frame, which are
+the gaps with the quiet window's part in this frame cut out. A cursor starts
+at unit 0. A burst is placed at the first position at or after the cursor
+where its whole region fits inside one free interval; its start unit is that
+position plus the overhead, and the cursor moves to the region's end. Free
+time that is skipped stays empty. A burst whose region is longer than every
+free interval left (counting the rest of the current one) is deferred whole:
+its allocations get no grant, the budget and structure count go back to
+their values before the ONU, and the cursor does not move. A map therefore
+never holds two bursts whose regions overlap.
+
+Example. Frame with the single gap [144, 39,062) and [39,206, 78,125), ONU 5
+at 10 Gb/s with overhead 30 and a burst of 500 units. The cursor is at 144, so
+the burst's region is [144, 674) and its start unit 174. A later burst of
+38,500 units no longer fits before 39,062 and takes [39,206, 77,706).
+
+Message slots
+-------------
+
+The message pass marks ONU *o* for a message slot when its message period is
+not 0 and its count is 0, or when a burst header from *o* had ``pending`` set
+(``usd_bh_valid`` with ``usd_bh_pending``) since the last map that gave *o* a
+slot. The pass then reloads the count with period - 1 or counts it down.
+Counts advance only with a map that is not a fallback map. The pending flag is
+cleared when a burst with the slot is published for *o*; a flag set in the
+same cycle stays set.
+
+The slot rides on the ONU's first fixed burst when it has fixed allocations
+and on its dynamic burst otherwise. Its descriptor and burst record have
+``msg`` set, its first map structure has ``msg`` set, and 48 bytes are added
+to its length. An ONU that is marked but gets no burst keeps its pending flag.
+
+Ranging bursts
+--------------
+
+While ``rng_range_req`` is high at a map's start, the grant pass places a
+ranging burst for ONU ``rng_range_onu`` before any dynamic burst. It has 1
+information word (the burst header), so it is 344 coded bytes: 172 units at
+10 Gb/s and 69 units at 25 Gb/s, with the ONU's overhead in front, taken from
+its profile whether or not the profile is enabled. ``bwa_range_ack`` pulses
+when the grant pass ends with the burst placed. The burst is one structure
+with ``alloc`` holding the ONU ID, ``burst`` and ``ranging`` set and ``size``
+0, a descriptor of kind 2 and a burst record of size 1 with ``last`` set and
+no allocation record. A request that finds no room waits for the next map.
+
+Quiet windows
+-------------
+
+A quiet window is asked for by ranging (``rng_quiet_req`` with
+``rng_quiet_units``) or by software (QUIET), ranging first when both wait. A
+request is taken at the start of a map when no window is in progress and
+acknowledged in that cycle: ``bwa_quiet_ack`` pulses with ``bwa_quiet_frame``
+the map's frame number and ``bwa_quiet_start`` the window's first unit,
+QUIET_START. Lengths above 156,250 units are taken as 156,250, and a length
+of 0 is acknowledged with no window.
+
+A window of *U* units covers [QUIET_START, min(78,125, QUIET_START + *U*))
+in the map that takes it and, while units remain, [0, min(78,125,
+remaining)) in the following maps, so a 250 us window touches up to three
+maps. Fixed bursts keep their places. Nothing else is placed inside the
+window. Each gap's part inside the window, [max(gap start, window start),
+min(gap end, window end)), is sent as a quiet sub-window when it is not
+empty. A sub-window therefore ends where a kept fixed burst's region starts,
+its overhead and guard before the burst, and starts again at that region's
+end.
+
+A sub-window is one structure with ``alloc`` 0xFFF, ``burst`` and ``quiet``
+set, ``start`` its first unit and ``size`` its length in units, and one
+descriptor of kind 1 with ONU 0xFF, ``msg`` 0, the length in units and the
+rate in QUIET_START bit 24. It has no allocation records. The window's part
+in a fallback map is lost, and its units still count as used.
+
+Example. QUIET_START = 60,000 and *U* = 156,250 give [60,000, 78,125) in map
+*m*, the whole of map *m* + 1 and [0, 60,000) in map *m* + 2. With ONU 3's
+regions at [0, 144) and [39,062, 39,206) only, map *m* + 1 has the
+sub-windows [144, 39,062) and [39,206, 78,125), and map *m* + 2 has [144,
+39,062) and [39,206, 60,000).
+
+Publication
+-----------
+
+Publication takes the fixed bursts and the dynamic list of bursts and
+sub-windows, each in line-time order, and always sends the one with the
+earlier start unit next. Fixed bursts of ONUs that are not active are left
+out. A data burst becomes a descriptor (``seq`` + 1 per descriptor from 0
+after reset, ``frame`` the map's frame number, ``kind`` data) and a burst
+record, and each of its allocations a map structure and an allocation
+record. The first structure of a burst has ``burst`` set and the start unit,
+later ones start 0. Records follow the architecture document, with ``msg`` 0
+in allocation records. An empty map gives one map beat with ``last`` and
+``empty``. Maps are numbered locally, 0 after initialization and one more per
+sync, so they match the framer's frame numbers as long as its syncs start
+with frame 0.
 
 Deadline and fallback
 ---------------------
 
-A map whose check or message pass is still running 36,000 cycles after its
-sync, or when the next sync arrives, is published at once as a fallback map.
-A fallback map is the active schedule without message slots. The check is
-abandoned (the commit stays pending and is checked at the next map), the
+A map whose check, message pass, demand pass or grant pass is still running
+36,000 cycles after its sync, or when the next sync arrives, is published at
+once as a fallback map. A fallback map is the active fixed schedule without
+message slots, dynamic bursts, ranging bursts or quiet sub-windows. The check
+is abandoned (the commit stays pending and is checked at the next map), the
 message-slot counts stay as they were, ``bwa_deadline_alarm`` pulses for one
 cycle, MISSES counts one and STATUS bit 5 is set until the next normal map.
-Publication itself always runs to the end. A sync that arrives while a map
-is being published waits, and the next map starts when publication ends (up
-to three syncs are held).
-
-Reports
--------
-
-``usd_rpt_ready`` is high from the end of initialization. Each report
-overwrites the entry of its allocation ID in a ``cw_ram_1r1w`` table, which
-software reads through REPORT. Reports for IDs at or past ALLOC_COUNT are
-taken and dropped.
+Demand-pass updates already written stay. Publication itself always runs to
+the end. A sync that arrives while a map is being published waits, and the
+next map starts when publication ends (up to three syncs are held).
 
 Output FIFOs
 ------------
@@ -150,83 +352,10 @@ Output FIFOs
 FIFO             Width   Depth
 ================ ======= ========================================================
 Map              66      256 (the framer keeps two maps itself)
-Descriptors      81      5 x 8 x ONU_COUNT + 64 (5,184 by default)
-Records          56      5 x (2 x ALLOC_COUNT + 8 x ONU_COUNT) + 64 (15,424)
+Descriptors      81      5 x (17 x ONU_COUNT + 2) + 64 (10,954 by default)
+Records          56      5 x (2 x ALLOC_COUNT + 9 x ONU_COUNT + 1) + 64 (16,069)
 ================ ======= ========================================================
 
-A map has at most 8 bursts per ONU and 2 x ALLOC_COUNT structures, so each
-FIFO holds five maximum maps plus slack.
-
-Verification
-------------
-
-``make test-bwa`` runs, under the simulator, ``tb_bwa`` (128 ONUs, 1,024
-IDs) twice, from reset with seed 1 and from a random two-state start of
-``cw_bwa`` with seed 2, then ``tb_bwa_small`` (16 ONUs, 128 IDs) with the same
-tests, and ``tb_bwa_2048`` (128 ONUs) and ``tb_bwa_256`` (256 ONUs) at 2,048
-IDs with the build-time tables only. The reference model in
-``bwa_tb_pkg`` computes the schedule, lengths, message slots, HECs and
-records from this document, and a monitor compares every map beat,
-descriptor and record in order, with random backpressure on all three
-outputs. ``tb_bwa`` writes eight random tables (1 to 24 ONUs, *k* from 1 to
-4, mixed rates, plus disabled, non-fixed, orphaned and disabled-ONU entries
-that must stay out of the map), reads entries back, and follows each for
-four frames. It also commits a table whose bursts overlap (refused, old bank
-kept, table accesses refused while pending) and one with more than 2 x
-ALLOC_COUNT structures (refused for size), writes a commit in the sync cycle
-(taken at the next sync), checks reports, unmapped accesses and STATUS, and
-forces the deadline twice by sending a second sync ONU_COUNT / 2 cycles after
-the first, which is before the message pass (ONU_COUNT cycles) can end: once
-plainly and once with a commit pending, which is then checked at the
-following map. It resets the unit while a map is being published and
-checks that the outputs stay low through reset and initialization, that an
-access in the first cycle of ``bwa_init_done`` is answered, and that map 0 and
-later tables come out as before. The bound checkers assert guard spacing between consecutive
-bursts (each burst's region starts after the previous burst ends), the
-bursts' fit in the frame, the last-codeword size, the grant rounding, the
-output streams' handshakes, FIFO room, the alarm pulse and that the bank
-changes only when a check passes.
-
-================================== ========================================
-Run                                Result
-================================== ========================================
-``tb_bwa``, seed 1                 40,047 passed, 0 failed
-``tb_bwa``, random start, seed 2   41,066 passed, 0 failed
-``tb_bwa_small``, seed 1           17,005 passed, 0 failed
-``tb_bwa_2048``, seed 1            32,178 passed, 0 failed
-``tb_bwa_256``, seed 1             33,714 passed, 0 failed
-================================== ========================================
-
-Map build time, from the sync to the last output entry, with the outputs
-ready 80% of the time, for two tables with every allocation ID fixed. The
-first spreads them over all ONUs at 25 Gb/s, half of them with two bursts.
-The second puts them on up to 64 ONUs with eight bursts each, one allocation in
-every burst and the rest in the first, which is the slowest case for the
-check because it walks each ONU's whole list once per burst.
-
-================ ====== ====== ====== ============== ======== ======== ======
-Run              ONUs   IDs    Bursts With the check Check    Without  Per ID
-================ ====== ====== ====== ============== ======== ======== ======
-``tb_bwa_small`` 16     128    24     874            674      199      6.8
-``tb_bwa_small`` 16     128    128    2,113          1,713    399      16.5
-``tb_bwa``       128    1,024  192    6,754          5,266    1,487    6.6
-``tb_bwa``       128    1,024  512    14,113         11,985   2,127    13.8
-``tb_bwa_2048``  128    2,048  192    11,433         8,850    2,626    5.6
-``tb_bwa_2048``  128    2,048  512    25,487         22,225   3,306    12.4
-``tb_bwa_256``   256    2,048  384    13,474         10,514   2,959    6.6
-``tb_bwa_256``   256    2,048  512    25,799         22,353   3,442    12.6
-================ ====== ====== ====== ============== ======== ======== ======
-
-Times are in cycles, all from ``make test-bwa``. The eight-burst table uses at
-most 64 ONUs, so its burst count stops at 512.
-All are inside the requirement of 36,000 cycles per map and the budget of 17
-cycles per allocation ID, counted on the map that includes the check.
-
-Not yet built
--------------
-
-Assured, non-assured and best-effort grants, grants from reports, message
-slots requested by the burst header's pending flag, quiet windows and
-ranging grants come with the later parts. The deadline by the 36,000-cycle
-timer is only reached through the next sync in the testbench, since no
-table makes the check that slow.
+A map has at most 8 fixed bursts and one dynamic burst per ONU, one ranging
+burst, one sub-window per gap (at most 8 x ONU_COUNT + 1) and 2 x ALLOC_COUNT
+allocation structures, so each FIFO holds five maximum maps plus slack.
