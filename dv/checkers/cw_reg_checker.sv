@@ -15,8 +15,8 @@ module cw_reg_checker (
     input logic        reg_ready_q,
     input logic        sel_ack,
     input logic        cfg_timeout,
-    input logic [ 6:0] reg_alarm_q,
-    input logic [ 6:0] reg_alarm_mask_q,
+    input logic [ 7:0] reg_alarm_q,
+    input logic [ 7:0] reg_alarm_mask_q,
     input logic        irq
 );
 

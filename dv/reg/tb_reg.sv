@@ -41,6 +41,7 @@ package reg_tb_pkg;
   localparam int G_TIMEOUTS = 4;
   localparam int G_ALARM = 8;
   localparam int G_ALARM_MASK = 9;
+  localparam int G_ALARM_STATUS = 10;
   localparam int ALARM_TIMEOUT_BIT = 6;
 
   int passed = 0;
@@ -78,7 +79,7 @@ package reg_tb_pkg;
       unit == 0 ->
       word dist {
         [0 :   4] := 70,
-        [8 :   9] := 25,
+        [8 :  10] := 25,
         [5 : 300] := 5
       };
       unit != 0 -> word < 18'h400;
@@ -169,10 +170,12 @@ package reg_tb_pkg;
     bit hard;
     bit [31:0] frame;
     bit [31:0] timeouts;
-    bit [6:0] alarm;
-    bit [6:0] mask;
+    bit [7:0] alarm;
+    bit [7:0] mask;
+    // alarm inputs held high through an access
+    bit [7:0] level;
     // alarm raised in the access cycle of an ALARM write
-    bit [6:0] set_in_write_cycle;
+    bit [7:0] set_in_write_cycle;
 
     function new(bit [15:0] units_present);
       this.units_present = units_present;
@@ -187,6 +190,7 @@ package reg_tb_pkg;
       timeouts = 0;
       alarm = 0;
       mask = 0;
+      level = 0;
     endfunction
 
     function bit irq();
@@ -215,11 +219,12 @@ package reg_tb_pkg;
           G_CONTROL: rdata = {23'd0, hard, 6'd0, teqd};
           G_FRAME: rdata = frame;
           G_TIMEOUTS: rdata = timeouts;
-          G_ALARM: rdata = {25'd0, alarm};
-          G_ALARM_MASK: rdata = {25'd0, mask};
+          G_ALARM: rdata = {24'd0, alarm};
+          G_ALARM_MASK: rdata = {24'd0, mask};
+          G_ALARM_STATUS: rdata = {24'd0, level};
           default: error = 1;
         endcase
-        if (t.write && t.word inside {G_ID, G_STATUS, G_FRAME, G_TIMEOUTS}) error = 1;
+        if (t.write && t.word inside {G_ID, G_STATUS, G_FRAME, G_TIMEOUTS, G_ALARM_STATUS}) error = 1;
         if (t.write || error) rdata = 0;
         if (t.write && !error) begin
           case (t.word)
@@ -227,8 +232,8 @@ package reg_tb_pkg;
               teqd = t.wdata[1:0];
               hard = t.wdata[8];
             end
-            G_ALARM: alarm = (alarm & ~t.wdata[6:0]) | set_in_write_cycle;
-            G_ALARM_MASK: mask = t.wdata[6:0];
+            G_ALARM: alarm = (alarm & ~t.wdata[7:0]) | set_in_write_cycle | level;
+            G_ALARM_MASK: mask = t.wdata[7:0];
             default: ;
           endcase
         end
@@ -266,7 +271,8 @@ module tb_reg_env #(
   logic dsf_sync = 1'b0;
   logic [50:0] dsf_sync_frame = '0;
   logic irq;
-  logic [5:0] alarm_in = '0;
+  // bit 6 is the register unit's own timeout alarm, so alarm_in[6] is unused
+  logic [7:0] alarm_in = '0;
 
   // the highest present unit is the last to finish initialization
   function automatic int last_unit();
@@ -307,12 +313,13 @@ module tb_reg_env #(
       .dsf_sync          (dsf_sync),
       .dsf_sync_frame    (dsf_sync_frame),
       .irq               (irq),
-      .usa_los_alarm     (alarm_in[0]),
+      .stat_los_alarm    (alarm_in[0]),
       .rng_lob_alarm     (alarm_in[1]),
       .bwa_deadline_alarm(alarm_in[2]),
       .dsq_overflow_alarm(alarm_in[3]),
       .usd_overflow_alarm(alarm_in[4]),
       .dec_overflow_alarm(alarm_in[5]),
+      .stat_lost_alarm   (alarm_in[7]),
       .dsq_cfg_req       (cfg[1].req),
       .dsq_cfg_write     (cfg[1].write),
       .dsq_cfg_addr      (cfg[1].addr),
@@ -516,11 +523,12 @@ module tb_reg_env #(
     return t;
   endfunction
 
-  task automatic pulse_alarms(bit [5:0] bits);
+  task automatic pulse_alarms(bit [7:0] bits);
+    bits[ALARM_TIMEOUT_BIT] = 1'b0;
     alarm_in <= bits;
     @(negedge clk);
     alarm_in <= '0;
-    model.alarm[5:0] |= bits;
+    model.alarm |= bits;
     @(negedge clk);
   endtask
 
@@ -602,7 +610,7 @@ module tb_reg_env #(
     apb_txn t = new();
     for (int n = 0; n < count; n++) begin
       if (!t.randomize()) $fatal(1, "randomize failed");
-      if ($urandom_range(9) == 0) pulse_alarms(6'($urandom()));
+      if ($urandom_range(9) == 0) pulse_alarms(8'($urandom()));
       if ($urandom_range(19) == 0) pulse_sync({19'($urandom()), 32'($urandom())});
       access_and_check(t);
     end
@@ -621,20 +629,20 @@ module tb_reg_env #(
     pulse_sync(51'h7_1234_5678_9abc);
     access_and_check(make_txn(0, G_FRAME, 0, 0));
     access_and_check(make_txn(0, G_ALARM_MASK, 1, 32'h0000_0005));
-    pulse_alarms(6'b000010);
+    pulse_alarms(8'b00000010);
     access_and_check(make_txn(0, G_ALARM, 0, 0));
-    pulse_alarms(6'b000100);
+    pulse_alarms(8'b10000100);
     access_and_check(make_txn(0, G_ALARM, 0, 0));
     access_and_check(make_txn(0, G_ALARM, 1, 32'h0000_0004));
     access_and_check(make_txn(0, G_ALARM, 0, 0));
     // a new alarm in the cycle of its W1C clear stays set
-    t = make_txn(0, G_ALARM, 1, 32'h0000_007f);
+    t = make_txn(0, G_ALARM, 1, 32'h0000_00ff);
     fork
       access_and_check(t);
       begin
         @(negedge clk);
-        alarm_in <= 6'b000001;
-        model.set_in_write_cycle = 7'b0000001;
+        alarm_in <= 8'b00000001;
+        model.set_in_write_cycle = 8'b00000001;
         @(negedge clk);
         alarm_in <= '0;
       end
@@ -642,6 +650,21 @@ module tb_reg_env #(
     model.set_in_write_cycle = 0;
     access_and_check(make_txn(0, G_ALARM, 0, 0));
     check(irq == 1'b1, "irq low with an unmasked alarm set");
+    // levels held through accesses show in ALARM_STATUS and stay sticky
+    alarm_in <= 8'b10100011;
+    model.level = 8'b10100011;
+    @(negedge clk);
+    model.alarm |= model.level;
+    access_and_check(make_txn(0, G_ALARM_STATUS, 0, 0));
+    access_and_check(make_txn(0, G_ALARM, 1, 32'h0000_00ff));
+    access_and_check(make_txn(0, G_ALARM, 0, 0));
+    access_and_check(make_txn(0, G_ALARM_STATUS, 1, 32'h0));
+    alarm_in <= '0;
+    model.level = 0;
+    @(negedge clk);
+    access_and_check(make_txn(0, G_ALARM_STATUS, 0, 0));
+    access_and_check(make_txn(0, G_ALARM, 1, 32'h0000_00ff));
+    access_and_check(make_txn(0, G_ALARM, 0, 0));
     // partial strobes and absent units
     t = make_txn(0, G_CONTROL, 1, 32'h1);
     t.strb = 4'h7;

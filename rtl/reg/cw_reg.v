@@ -30,12 +30,13 @@ module cw_reg #(
     output wire        irq,
 
     // alarm inputs, a pulse or level sets the sticky bit
-    input wire usa_los_alarm,
+    input wire stat_los_alarm,
     input wire rng_lob_alarm,
     input wire bwa_deadline_alarm,
     input wire dsq_overflow_alarm,
     input wire usd_overflow_alarm,
     input wire dec_overflow_alarm,
+    input wire stat_lost_alarm,
 
     // unit 1
     output wire        dsq_cfg_req,
@@ -148,9 +149,10 @@ module cw_reg #(
   localparam [17:0] REG_CFG_TIMEOUTS = 18'h00004;
   localparam [17:0] REG_ALARM = 18'h00008;
   localparam [17:0] REG_ALARM_MASK = 18'h00009;
+  localparam [17:0] REG_ALARM_STATUS = 18'h0000a;
 
   localparam [CW_REG_W-1:0] REG_ID_VALUE = 32'h4357_0100;
-  localparam ALARM_COUNT = 7;
+  localparam ALARM_COUNT = 8;
   localparam CONTROL_HARD_BIT = 8;
 
   // a unit must acknowledge within this many cycles after its request rises
@@ -182,6 +184,7 @@ module cw_reg #(
   reg [CW_REG_W-1:0] reg_timeouts_q;
   reg [ALARM_COUNT-1:0] reg_alarm_q;
   reg [ALARM_COUNT-1:0] reg_alarm_mask_q;
+  reg [ALARM_COUNT-1:0] reg_alarm_status_q;
 
   wire apb_access;
   wire [3:0] apb_unit;
@@ -358,6 +361,10 @@ module cw_reg #(
       end
       REG_ALARM: global_rdata[ALARM_COUNT-1:0] = reg_alarm_q;
       REG_ALARM_MASK: global_rdata[ALARM_COUNT-1:0] = reg_alarm_mask_q;
+      REG_ALARM_STATUS: begin
+        global_rdata[ALARM_COUNT-1:0] = reg_alarm_status_q;
+        global_error = pwrite;
+      end
       default: global_error = 1'b1;
     endcase
   end
@@ -443,13 +450,14 @@ module cw_reg #(
 
   // ready, control, frame and alarms
   assign alarm_set = {
+    stat_lost_alarm,
     cfg_timeout,
     dec_overflow_alarm,
     usd_overflow_alarm,
     dsq_overflow_alarm,
     bwa_deadline_alarm,
     rng_lob_alarm,
-    usa_los_alarm
+    stat_los_alarm
   };
   assign alarm_clear = (global_write && (apb_word == REG_ALARM)) ?
       pwdata[ALARM_COUNT-1:0] : {ALARM_COUNT{1'b0}};
@@ -462,6 +470,7 @@ module cw_reg #(
       reg_frame_q <= {CW_REG_W{1'b0}};
       reg_alarm_q <= {ALARM_COUNT{1'b0}};
       reg_alarm_mask_q <= {ALARM_COUNT{1'b0}};
+      reg_alarm_status_q <= {ALARM_COUNT{1'b0}};
     end else begin
       reg_ready_q <= &(unit_init | ~UNITS_PRESENT);
       if (dsf_sync) begin
@@ -476,6 +485,7 @@ module cw_reg #(
       end
       // a new alarm in the cycle of its clear stays set
       reg_alarm_q <= (reg_alarm_q & ~alarm_clear) | alarm_set;
+      reg_alarm_status_q <= alarm_set;
     end
   end
 

@@ -1,0 +1,2 @@
+-F ../../rtl/reg/reg.f
+tb_stat.sv

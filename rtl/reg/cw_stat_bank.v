@@ -1,0 +1,238 @@
+// One bank of 64-bit statistics counters, FIELDS counters to a RAM word,
+// updated by a read-modify-write pipeline that takes one event or software
+// read per cycle. The RAM is read in s0, its word registered in s1, summed in
+// s2 and written in s3. The three writes a read cannot see yet are forwarded
+// by hits decided in s1, so back-to-back updates of one word all count.
+// Events wait in a small queue; a software read goes after the queued events
+// unless it has waited READ_WAIT cycles, and an event that finds the queue
+// full is dropped and reported.
+module cw_stat_bank #(
+    parameter DEPTH    = 4096,
+    parameter FIELDS   = 3,
+    parameter AMOUNT_W = 16,
+    parameter INDEX_W  = $clog2(DEPTH)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // events
+    input  wire                       bank_event_valid,
+    input  wire [        INDEX_W-1:0] bank_event_index,
+    input  wire [FIELDS*AMOUNT_W-1:0] bank_event_amount,
+    output reg                        bank_lost,
+
+    // software read, one outstanding
+    input  wire                 bank_read_req,
+    input  wire [  INDEX_W-1:0] bank_read_index,
+    output reg                  bank_read_valid,
+    output reg  [FIELDS*64-1:0] bank_read_data,
+
+    output reg bank_init_done
+);
+
+  localparam COUNT_W = 64;
+  localparam WORD_W = FIELDS * COUNT_W;
+  localparam QUEUE_W = INDEX_W + FIELDS * AMOUNT_W;
+  localparam QUEUE_DEPTH = 4;
+  localparam READ_WAIT_W = 3;
+  localparam [READ_WAIT_W-1:0] READ_WAIT = 3'd4;
+  localparam [INDEX_W-1:0] LAST_INDEX = DEPTH[INDEX_W-1:0] - 1'b1;
+
+  // clearing
+  reg     [        INDEX_W-1:0] init_index;
+
+  // event queue
+  wire                          queue_in_ready;
+  wire                          queue_out_valid;
+  wire    [        QUEUE_W-1:0] queue_out_data;
+  wire                          queue_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [                2:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // read request
+  reg                           read_pending;
+  reg     [        INDEX_W-1:0] read_index;
+  reg     [    READ_WAIT_W-1:0] read_wait;
+  wire                          read_take;
+
+  // pipeline
+  wire                          op_valid_s0;
+  wire    [        INDEX_W-1:0] op_index_s0;
+  reg                           op_valid_s1;
+  reg                           op_read_s1;
+  reg     [        INDEX_W-1:0] op_index_s1;
+  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s1;
+  reg                           op_valid_s2;
+  reg                           op_read_s2;
+  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s2;
+  reg     [        INDEX_W-1:0] op_index_s2;
+  reg     [         WORD_W-1:0] ram_word_s2;
+  reg                           hit_near_s2;
+  reg                           hit_mid_s2;
+  reg                           hit_far_s2;
+  wire    [         WORD_W-1:0] value_s2;
+  reg     [         WORD_W-1:0] sum_s2;
+  reg                           write_s3;
+  reg     [        INDEX_W-1:0] index_s3;
+  reg     [         WORD_W-1:0] value_s3;
+  reg                           write_w1;
+  reg     [        INDEX_W-1:0] index_w1;
+  reg     [         WORD_W-1:0] value_w1;
+  reg     [         WORD_W-1:0] value_w2;
+
+  wire    [         WORD_W-1:0] ram_rdata;
+  wire                          ram_write;
+  wire    [        INDEX_W-1:0] ram_waddr;
+  wire    [         WORD_W-1:0] ram_wdata;
+
+  integer                       field;
+
+  // event queue
+  cw_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (bank_event_valid && bank_init_done),
+      .fifo_in_ready (queue_in_ready),
+      .fifo_in_data  ({bank_event_index, bank_event_amount}),
+      .fifo_out_valid(queue_out_valid),
+      .fifo_out_ready(queue_pop),
+      .fifo_out_data (queue_out_data),
+      .fifo_count    (queue_count)
+  );
+
+  // issue: queued events first, a read that has waited long enough goes ahead
+  assign read_take   = read_pending && (!queue_out_valid || (read_wait == READ_WAIT));
+  assign queue_pop   = queue_out_valid && !read_take;
+  assign op_valid_s0 = read_take || queue_pop;
+  assign op_index_s0 = read_take ? read_index : queue_out_data[QUEUE_W-1-:INDEX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_lost <= 1'b0;
+      read_pending <= 1'b0;
+      read_index <= {INDEX_W{1'b0}};
+      read_wait <= {READ_WAIT_W{1'b0}};
+    end else begin
+      bank_lost <= bank_event_valid && bank_init_done && !queue_in_ready;
+      if (bank_read_req) begin
+        read_pending <= 1'b1;
+        read_index <= bank_read_index;
+        read_wait <= {READ_WAIT_W{1'b0}};
+      end else if (read_take) begin
+        read_pending <= 1'b0;
+      end else if (read_pending) begin
+        read_wait <= read_wait + 1'b1;
+      end
+    end
+  end
+
+  // s1: RAM word on its way; hits against the ops ahead
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1  <= 1'b0;
+      op_read_s1   <= 1'b0;
+      op_index_s1  <= {INDEX_W{1'b0}};
+      op_amount_s1 <= {(FIELDS * AMOUNT_W) {1'b0}};
+    end else begin
+      op_valid_s1 <= op_valid_s0;
+      op_read_s1 <= read_take;
+      op_index_s1 <= op_index_s0;
+      op_amount_s1 <= read_take ? {(FIELDS * AMOUNT_W) {1'b0}} : queue_out_data[FIELDS*AMOUNT_W-1:0];
+    end
+  end
+
+  // s2: the op now in s2 writes in the next cycle (near), the one in s3 now
+  // (mid) and the one written now (far) land after this op read the RAM
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s2  <= 1'b0;
+      op_read_s2   <= 1'b0;
+      op_index_s2  <= {INDEX_W{1'b0}};
+      op_amount_s2 <= {(FIELDS * AMOUNT_W) {1'b0}};
+      ram_word_s2  <= {WORD_W{1'b0}};
+      hit_near_s2  <= 1'b0;
+      hit_mid_s2   <= 1'b0;
+      hit_far_s2   <= 1'b0;
+    end else begin
+      op_valid_s2  <= op_valid_s1;
+      op_read_s2   <= op_read_s1;
+      op_index_s2  <= op_index_s1;
+      op_amount_s2 <= op_amount_s1;
+      ram_word_s2  <= ram_rdata;
+      hit_near_s2  <= op_valid_s2 && !op_read_s2 && (op_index_s2 == op_index_s1);
+      hit_mid_s2   <= write_s3 && (index_s3 == op_index_s1);
+      hit_far_s2   <= write_w1 && (index_w1 == op_index_s1);
+    end
+  end
+
+  assign value_s2 = hit_near_s2 ? value_s3 : hit_mid_s2 ? value_w1 : hit_far_s2 ? value_w2 : ram_word_s2;
+
+  always @(*) begin
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      sum_s2[field*COUNT_W+:COUNT_W] = value_s2[field*COUNT_W+:COUNT_W] +
+          {{(COUNT_W - AMOUNT_W) {1'b0}}, op_amount_s2[field*AMOUNT_W+:AMOUNT_W]};
+    end
+  end
+
+  // s3 write and the two writes behind it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s3 <= 1'b0;
+      index_s3 <= {INDEX_W{1'b0}};
+      value_s3 <= {WORD_W{1'b0}};
+      write_w1 <= 1'b0;
+      index_w1 <= {INDEX_W{1'b0}};
+      value_w1 <= {WORD_W{1'b0}};
+      value_w2 <= {WORD_W{1'b0}};
+      bank_read_valid <= 1'b0;
+      bank_read_data <= {WORD_W{1'b0}};
+    end else begin
+      write_s3 <= op_valid_s2 && !op_read_s2;
+      index_s3 <= op_index_s2;
+      value_s3 <= sum_s2;
+      write_w1 <= write_s3;
+      index_w1 <= index_s3;
+      value_w1 <= value_s3;
+      value_w2 <= value_w1;
+      bank_read_valid <= op_valid_s2 && op_read_s2;
+      if (op_valid_s2 && op_read_s2) begin
+        bank_read_data <= value_s2;
+      end
+    end
+  end
+
+  // clearing after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_index <= {INDEX_W{1'b0}};
+      bank_init_done <= 1'b0;
+    end else if (!bank_init_done) begin
+      init_index <= init_index + 1'b1;
+      if (init_index == LAST_INDEX) begin
+        bank_init_done <= 1'b1;
+      end
+    end
+  end
+
+  assign ram_write = !bank_init_done || write_s3;
+  assign ram_waddr = bank_init_done ? index_s3 : init_index;
+  assign ram_wdata = bank_init_done ? value_s3 : {WORD_W{1'b0}};
+
+  cw_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk      (clk),
+      .ram_read (op_valid_s0),
+      .ram_raddr(op_index_s0),
+      .ram_rdata(ram_rdata),
+      .ram_write(ram_write),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata)
+  );
+
+endmodule
