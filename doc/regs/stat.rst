@@ -70,7 +70,8 @@ ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
 The aligner's codewords are counted at their first word (``usa_cw_sop``) and
 the decoder's when their first word is taken (``dec_out_sop`` with valid and
 ready), by the ``onu`` field of the tag. Codewords and tokens with status
-discovery are never counted, because their tag holds no ONU. The upstream
+discovery are never counted, because their tag holds no ONU, and neither
+are events of an ONU ID of ``ONU_COUNT`` or more. The upstream
 port-ID counters take a frame when its last beat is taken on ``m_us``, by the
 port ID in TUSER bits 11:0, and the downstream ones take a frame at its last
 beat to the framer, with the frame's length in bytes. Frames dropped by the
@@ -90,25 +91,31 @@ example, with US_BYTES of port ID 5 at 0x0000_0001_FFFF_FFF0, a read of
 if frames of port ID 5 have carried the counter past 2^33 in between.
 
 A low-word read returns a value that includes every event that completed on
-its stream at least 4 cycles before the unit's request rose, and no event that
-completed after the acknowledgment. An event inside that window is either
-included in full or not at all, and it is never lost: it shows in the next
-read. Two updates of one counter in consecutive cycles both count. Writes to
-a counter, to any read-only register or to an unmapped offset answer PSLVERR
-and change nothing, and so do accesses to a port ID of 4,096 or more, an ONU
-of ``ONU_COUNT`` or more, or a field *f* past the tables above.
+its stream up to the first cycle of the APB access phase, and no event that
+completed after the cycle in which PREADY is high. An event in between is
+either included in full (all counters of its bank) or not at all, and it is
+never lost: it shows in the next read. The one exception is a bank whose
+queue (below) has kept a read waiting for 4 cycles, where the read goes ahead
+of the waiting events, and they show in the next read. Two updates of one
+counter in consecutive cycles both count.
+
+Writes to a counter, to any read-only register or to an unmapped offset
+answer PSLVERR and change nothing, and so do accesses to an ONU of
+``ONU_COUNT`` or more, an ONU region offset of 0x84000 or more, or a field *f*
+past the tables above.
 
 Banks and lost events
 ^^^^^^^^^^^^^^^^^^^^^
 
-The counters of one bank share a RAM that takes one event or one software
-read per cycle, with software reads first. Events wait in a queue of 4 per
-bank, and an event that finds its bank's queue full is dropped and counted
-once in that bank's EVENTS_LOST, which also sets global alarm bit 7. The
-port-ID banks get at most one event every two cycles, because a frame is at
-least two beats, so they never drop. The ONU banks can only drop when empty
-tokens or dropped placeholders come in an unbroken run of more than 4 cycles
-while software reads the same bank.
+The counters of one bank share a RAM word per port ID or ONU and a
+read-modify-write pipeline that takes one event or one software read per
+cycle. Events wait in a queue of 4 per bank and go first. A software read
+waits behind them for at most 4 cycles and then takes the next slot. An
+event that finds its bank's queue full is dropped and counted once in that
+bank's EVENTS_LOST, which also sets global alarm bit 7. The port-ID banks get
+at most one event every two cycles, because a frame is at least two beats, so
+they never drop. The ONU banks can only drop when their events come in an
+unbroken run of many cycles while software keeps reading the same bank.
 
 Loss of signal
 ^^^^^^^^^^^^^^
@@ -122,7 +129,8 @@ Loss of signal is judged per frame period, the time from one frame sync
 * windows were commanded (``win_valid``) but the receiver delivered no word
   (``rx_valid``) in the period.
 
-A period with a burst found and no dark condition is light. At each frame
+An event in the cycle of a frame sync belongs to the period that the sync
+starts. A period with a burst found and no dark condition is light. At each frame
 sync a dark period adds one to the dark count and a light one clears it; a
 period with neither leaves it unchanged. LOS_STATUS bit 0 rises when the dark
 count reaches LOS_FRAMES and falls at the frame sync that ends a light
@@ -133,5 +141,5 @@ Initialization
 ^^^^^^^^^^^^^^
 
 After reset the unit clears its six RAMs in parallel, one entry per cycle,
-and raises ``stat_init_done`` after 4,098 cycles. Events before that are not
-counted.
+and raises ``stat_init_done`` 4,096 cycles after reset. Events before that
+are not counted.
