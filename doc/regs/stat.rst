@@ -61,10 +61,11 @@ ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
                          codewords
 5   UNCORRECTABLE   4    Those codewords with ``ok`` clear (dropped placeholders
                          included)
-6   HEC_CORRECTED   5    Burst, allocation and encapsulation headers of the
-                         ONU's bursts whose HEC corrected one bit
-7   HEC_FAILED      5    Burst, allocation and encapsulation headers of the
-                         ONU's bursts whose HEC could not be corrected
+6   HEC_CORRECTED   5    Headers of the ONU's bursts whose HEC corrected one
+                         bit (the deframer's HEC_CORRECTED events)
+7   HEC_FAILED      5    Headers of the ONU's bursts that the deframer counts
+                         in BH_BAD, AH_BAD or EH_BAD (a bad HEC, or a header
+                         lost with its codeword or otherwise refused)
 === =============== ==== ======================================================
 
 The aligner's codewords are counted at their first word (``usa_cw_sop``) and
