@@ -66,7 +66,14 @@ without a message. Snapshot fields read 0 until the snapshot is taken, which
 happens within a few hundred cycles of the write, and the snapshot is not
 updated afterwards.
 
-Clearing ENABLE stops every activity of the unit: pending requests are
-withdrawn only after their acknowledgment, and every ONU counts as active
-again. The ONU table keeps its contents. CONTROL, thresholds and time-outs may
+With ENABLE and DISCOVERY set, a quiet window is asked for at the first frame
+sync after they were set and then at every QUIET_PERIOD-th frame sync, unless
+the previous request is still waiting for its acknowledgment. The ranging
+context and the sweep count frame syncs too.
+
+Clearing ENABLE freezes the unit. Offsets, missing bursts and responses are
+no longer taken, no job runs except snapshots, the ranging timers stop, a
+request that is up stays up until its acknowledgment, and every ONU counts as
+active. The ONU table keeps its contents, and setting ENABLE again carries on
+from there. CONTROL, thresholds and time-outs may
 be written at any time; a new value applies to the next event that reads it.

@@ -1,6 +1,7 @@
 -F ../common/common.f
 +incdir+.
 cw_usd_split.v
+cw_usd_disc.v
 cw_usd_walk.v
 cw_usd_loss.v
 cw_usd_emit.v

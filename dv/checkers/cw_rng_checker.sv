@@ -1,0 +1,145 @@
+// Ranging rules: request handshakes, message stream, one job at a time, levels
+module cw_rng_checker #(
+    parameter int ONU_COUNT = 128
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rng_quiet_req,
+    input logic [         17:0] rng_quiet_units,
+    input logic                 bwa_quiet_ack,
+    input logic                 rng_range_req,
+    input logic [          7:0] rng_range_onu,
+    input logic                 bwa_range_ack,
+    input logic                 rng_msg_valid,
+    input logic                 rng_msg_ready,
+    input logic [        111:0] rng_msg_bits,
+    input logic [ONU_COUNT-1:0] rng_onu_active,
+    input logic [ONU_COUNT-1:0] rng_onu_down,
+    input logic                 rng_enable,
+    input logic                 rng_cfg_req,
+    input logic                 rng_cfg_ack,
+    input logic                 rng_mq_push,
+    input logic                 rng_mq_ready,
+    input logic                 rng_dq_push,
+    input logic                 rng_dq_ready,
+    input logic                 rng_job_active,
+    input logic [          2:0] rng_phase,
+    input logic                 rng_ram_en,
+    input logic                 rng_ram_write,
+    input logic                 rng_res_valid,
+    input logic                 rng_res_ready,
+    input logic [        130:0] rng_res_bits,
+    input logic                 rng_init_done
+);
+
+  // requests are held until their acknowledgment
+  quiet_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_quiet_req && !bwa_quiet_ack |=> rng_quiet_req)
+  else $error("quiet request dropped before its acknowledgment");
+
+  quiet_units_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_quiet_req && !bwa_quiet_ack |=> $stable(rng_quiet_units) || !rng_quiet_req)
+  else $error("quiet window length changed while requested");
+
+  quiet_falls_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(rng_quiet_req) |-> $past(bwa_quiet_ack))
+  else $error("quiet request fell without an acknowledgment");
+
+  range_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_range_req && !bwa_range_ack |=> rng_range_req && $stable(rng_range_onu))
+  else $error("ranging request dropped or changed before its acknowledgment");
+
+  range_falls_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(rng_range_req) |-> $past(bwa_range_ack))
+  else $error("ranging request fell without an acknowledgment");
+
+  // message stream
+  msg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_msg_valid && !rng_msg_ready |=> rng_msg_valid && $stable(rng_msg_bits))
+  else $error("message changed before it was taken");
+
+  msg_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_mq_push |-> rng_mq_ready)
+  else $error("message pushed into a full queue");
+
+  discovered_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_dq_push |-> rng_dq_ready)
+  else $error("discovered ONU pushed into a full queue");
+
+  result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_res_valid && !rng_res_ready |=> rng_res_valid && $stable(rng_res_bits))
+  else $error("discovery result changed before it was taken");
+
+  // one job at a time, table written only in the write phase
+  table_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_ram_en && rng_ram_write |-> rng_job_active &&
+      rng_phase == 3'd4)
+  else $error("ONU table written outside a job's write phase");
+
+  job_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rng_job_active) |-> rng_job_active [* 7] ##1
+      !rng_job_active)
+  else $error("a job did not take exactly seven cycles");
+
+  // levels
+  never_active_and_down :
+  assert property (@(posedge clk) disable iff (!rst_n) (rng_onu_active & rng_onu_down) == '0)
+  else $error("an ONU is both active and down");
+
+  off_means_active :
+  assert property (@(posedge clk) disable iff (!rst_n) !rng_enable |=> &rng_onu_active && rng_onu_down == '0)
+  else $error("activation off but an ONU is not active");
+
+  quiet_until_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !rng_init_done |-> !rng_msg_valid && !rng_quiet_req &&
+      !rng_range_req)
+  else $error("output before initialization");
+
+  cfg_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rng_cfg_req) |-> ##[1:12] rng_cfg_ack)
+  else $error("configuration access not answered within 12 cycles");
+
+  no_unknown :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rng_quiet_req, rng_range_req, rng_msg_valid, rng_onu_active, rng_onu_down, rng_cfg_ack}
+  ))
+  else $error("unknown control output");
+
+endmodule
+
+bind cw_rng cw_rng_checker #(
+    .ONU_COUNT(ONU_COUNT)
+) u_rng_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rng_quiet_req  (rng_quiet_req),
+    .rng_quiet_units(rng_quiet_units),
+    .bwa_quiet_ack  (bwa_quiet_ack),
+    .rng_range_req  (rng_range_req),
+    .rng_range_onu  (rng_range_onu),
+    .bwa_range_ack  (bwa_range_ack),
+    .rng_msg_valid  (rng_msg_valid),
+    .rng_msg_ready  (rng_msg_ready),
+    .rng_msg_bits   ({rng_msg_onu, rng_msg_type, rng_msg_payload}),
+    .rng_onu_active (rng_onu_active),
+    .rng_onu_down   (rng_onu_down),
+    .rng_enable     (rng_enable),
+    .rng_cfg_req    (rng_cfg_req),
+    .rng_cfg_ack    (rng_cfg_ack),
+    .rng_mq_push    (u_ctl.rng_mq_push),
+    .rng_mq_ready   (u_ctl.rng_mq_ready),
+    .rng_dq_push    (u_ctl.rng_dq_push),
+    .rng_dq_ready   (u_ctl.rng_dq_ready),
+    .rng_job_active (u_ctl.rng_job_active),
+    .rng_phase      (u_ctl.rng_phase),
+    .rng_ram_en     (u_ctl.u_table.ram_en),
+    .rng_ram_write  (u_ctl.u_table.ram_write),
+    .rng_res_valid  (rng_res_valid),
+    .rng_res_ready  (rng_res_ready),
+    .rng_res_bits   ({rng_res_serial, rng_res_rate, rng_res_eqd, 34'd0}),
+    .rng_init_done  (rng_init_done)
+);

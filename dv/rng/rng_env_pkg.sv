@@ -1,0 +1,368 @@
+// Ranging testbench classes: messages, ONU agents and the reference model
+package rng_env_pkg;
+
+  localparam int UNITS_PER_FRAME = 78125;
+  localparam int STATE_FREE = 0;
+  localparam int STATE_DISCOVERED = 1;
+  localparam int STATE_RANGING = 2;
+  localparam int STATE_OPERATION = 3;
+  localparam int STATE_LOST = 4;
+  localparam int STATE_DISABLED = 5;
+  localparam bit [7:0] MSG_PARAMS = 8'h40;
+  localparam bit [7:0] MSG_ASSIGN = 8'h41;
+  localparam bit [7:0] MSG_EQD = 8'h42;
+  localparam bit [7:0] MSG_DEACTIVATE = 8'h43;
+  localparam bit [7:0] MSG_DISABLE = 8'h44;
+
+  // register values the model works with
+  class rng_settings;
+    bit enable = 0;
+    bit discovery = 0;
+    int quiet_period = 16;
+    int quiet_units = 156250;
+    int threshold1 = 8;
+    int threshold2 = 48;
+    int hold = 4;
+    int range_timeout = 8;
+    int range_retries = 3;
+    int range_delay = 2;
+    int lob_count = 4;
+    int teqd = 1;
+  endclass
+
+  // one ranging message, payload bytes 4 to 15
+  class rng_message;
+    bit [7:0] onu;
+    bit [7:0] kind;
+    bit [7:0] bytes[12];
+
+    function new(bit [7:0] onu = 0, bit [7:0] kind = 0);
+      this.onu  = onu;
+      this.kind = kind;
+      foreach (bytes[i]) bytes[i] = 0;
+    endfunction
+
+    function void put(int first, int count, longint unsigned value);
+      for (int i = 0; i < count; i++) bytes[first+i] = value >> (8 * (count - 1 - i));
+    endfunction
+
+    function bit [95:0] payload();
+      bit [95:0] p;
+      foreach (bytes[i]) p[8*i+:8] = bytes[i];
+      return p;
+    endfunction
+
+    function string image();
+      return $sformatf("onu %02x type %02x payload %024x", onu, kind, payload());
+    endfunction
+  endclass
+
+  function automatic int bits_per_unit(bit rate);
+    return rate ? 40 : 16;
+  endfunction
+
+  // transaction-level model of activation, written from the specification
+  class rng_model;
+    rng_settings settings;
+    int onu_count;
+    int state[256];
+    longint unsigned serial[256];
+    longint eqd[256];
+    int acc[256];
+    int miss[256];
+    bit rate[256];
+    bit hold[256];
+    int stamp[256];
+    bit alarm[256];
+    bit aged[256];
+    int discovered[$];
+    int frame_count;
+    int sweep;
+    // ranging context: 0 idle, 1 delay, 2 request, 3 wait
+    int ctx;
+    int ctx_onu;
+    int ctx_timer;
+    int ctx_retries;
+    // quiet windows
+    bit quiet_req;
+    int quiet_count;
+    bit ref_valid;
+    int ref_frame;
+    int ref_start;
+    bit sub_valid[256];
+    int sub_tag[256];
+    int sub_rel[256];
+    rng_message expected[$];
+    int counters[string];
+
+    function new(rng_settings settings, int onu_count);
+      this.settings  = settings;
+      this.onu_count = onu_count;
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (state[i]) begin
+        state[i] = STATE_FREE;
+        alarm[i] = 0;
+        aged[i] = 0;
+        sub_valid[i] = 0;
+      end
+      discovered.delete();
+      expected.delete();
+      frame_count = 0;
+      sweep = 0;
+      ctx = 0;
+      quiet_req = 0;
+      quiet_count = 0;
+      ref_valid = 0;
+      counters.delete();
+      foreach (names[i]) counters[names[i]] = 0;
+    endfunction
+
+    static string names[11] = '{
+        "RESPONSES", "DROPPED", "RANGE_ERROR", "RANGED", "RANGE_RETRY", "RANGE_FAILED",
+        "CORRECTIONS", "STOPPED", "LOSS_OF_BURST", "QUIET_WINDOWS", "EVENT_OVERFLOW"};
+
+    function void send(bit [7:0] onu, bit [7:0] kind, int first = 0, int count = 0,
+                       longint unsigned value = 0, int extra_at = -1, bit [7:0] extra = 0);
+      rng_message m = new(onu, kind);
+      if (count > 0) m.put(first, count, value);
+      if (extra_at >= 0) m.bytes[extra_at] = extra;
+      expected.push_back(m);
+    endfunction
+
+    function bit active(int onu);
+      return !settings.enable || state[onu] == STATE_OPERATION;
+    endfunction
+
+    function bit down(int onu);
+      return settings.enable && (state[onu] == STATE_LOST || state[onu] == STATE_DISABLED);
+    endfunction
+
+    function bit lob_alarm();
+      foreach (alarm[i]) if (i < onu_count && alarm[i]) return 1;
+      return 0;
+    endfunction
+
+    function void stop(int onu);
+      state[onu] = STATE_LOST;
+      aged[onu]  = 0;
+      send(onu, MSG_DEACTIVATE);
+    endfunction
+
+    function void fail_ranging();
+      send(ctx_onu, MSG_DEACTIVATE);
+      state[ctx_onu] = STATE_FREE;
+      counters["RANGE_FAILED"]++;
+      ctx = 0;
+    endfunction
+
+    // assign and delay messages for the next discovered ONU
+    function void settle();
+      while (settings.enable && ctx == 0 && discovered.size() > 0) begin
+        int onu = discovered.pop_front();
+        if (state[onu] != STATE_DISCOVERED) continue;
+        state[onu] = STATE_RANGING;
+        send(8'hff, MSG_ASSIGN, 0, 8, serial[onu], 8, onu);
+        send(onu, MSG_EQD, 0, 4, eqd[onu]);
+        ctx = 1;
+        ctx_onu = onu;
+        ctx_timer = settings.range_delay;
+        ctx_retries = 0;
+        if (ctx_timer == 0) ctx = 2;
+      end
+    endfunction
+
+    // allocator side
+    function void quiet_ack(int frame, int start);
+      quiet_req = 0;
+      ref_valid = 1;
+      ref_frame = frame;
+      ref_start = start;
+      counters["QUIET_WINDOWS"]++;
+    endfunction
+
+    function void tap_quiet(int seq, int frame, int start);
+      int frames = (frame - ref_frame) & 16'hffff;
+      sub_valid[seq&255] = ref_valid && frames <= 3;
+      sub_tag[seq&255] = (seq >> 8) & 255;
+      sub_rel[seq&255] = frames * UNITS_PER_FRAME + start - ref_start;
+    endfunction
+
+    function void range_ack();
+      if (ctx == 4) begin
+        ctx = 0;
+        settle();
+        return;
+      end
+      ctx = 3;
+      ctx_timer = settings.range_timeout;
+      if (ctx_timer == 0) timeout();
+      settle();
+    endfunction
+
+    function void timeout();
+      if (ctx_retries < settings.range_retries) begin
+        ctx_retries++;
+        counters["RANGE_RETRY"]++;
+        ctx = 2;
+      end else begin
+        fail_ranging();
+      end
+    endfunction
+
+    // deframer side
+    function void discovery(int seq, int position, longint unsigned sn, longint unsigned delay, bit r);
+      longint arrival, rtt, target;
+      int b = bits_per_unit(r);
+      if (!settings.enable) return;
+      if (!sub_valid[seq&255] || sub_tag[seq&255] != ((seq >> 8) & 255)) begin
+        counters["DROPPED"]++;
+        return;
+      end
+      arrival = longint'(sub_rel[seq&255]) * b + position;
+      rtt = arrival - longint'(delay);
+      target = longint'(settings.teqd) * UNITS_PER_FRAME * b;
+      if (rtt < 0 || rtt > target) begin
+        counters["RANGE_ERROR"]++;
+        return;
+      end
+      for (int onu = 0; onu < onu_count; onu++) begin
+        if (state[onu] == STATE_FREE) begin
+          if (discovered.size() >= 8) break;
+          state[onu] = STATE_DISCOVERED;
+          serial[onu] = sn;
+          eqd[onu] = target - rtt;
+          rate[onu] = r;
+          acc[onu] = 0;
+          miss[onu] = 0;
+          hold[onu] = 0;
+          stamp[onu] = 0;
+          discovered.push_back(onu);
+          counters["RESPONSES"]++;
+          settle();
+          return;
+        end
+      end
+      counters["DROPPED"]++;
+    endfunction
+
+    // aligner side
+    function void offset(int onu, int o);
+      if (!settings.enable) return;
+      if (state[onu] == STATE_OPERATION) begin
+        miss[onu] = 0;
+        if (hold[onu] && ((frame_count - stamp[onu]) & 255) < settings.hold) return;
+        hold[onu] = 0;
+        begin
+          int a = acc[onu] - (acc[onu] >>> 3) + o;
+          int e = a >>> 3;
+          bit over1 = e > settings.threshold1 || e < -settings.threshold1;
+          bit over2 = e > settings.threshold2 || e < -settings.threshold2;
+          if (over2 || (over1 && eqd[onu] - e < 0)) begin
+            stop(onu);
+            counters["STOPPED"]++;
+          end else if (over1) begin
+            eqd[onu] -= e;
+            acc[onu] = 0;
+            hold[onu] = 1;
+            stamp[onu] = frame_count & 255;
+            send(onu, MSG_EQD, 0, 4, eqd[onu]);
+            counters["CORRECTIONS"]++;
+          end else begin
+            acc[onu] = a;
+          end
+        end
+      end else if (state[onu] == STATE_RANGING && ctx == 3 && ctx_onu == onu) begin
+        if (o <= settings.threshold1 && o >= -settings.threshold1) begin
+          state[onu] = STATE_OPERATION;
+          acc[onu] = 0;
+          miss[onu] = 0;
+          hold[onu] = 0;
+          counters["RANGED"]++;
+          ctx = 0;
+        end else if (eqd[onu] - o < 0 || ctx_retries >= settings.range_retries) begin
+          fail_ranging();
+        end else begin
+          eqd[onu] -= o;
+          send(onu, MSG_EQD, 0, 4, eqd[onu]);
+          ctx_retries++;
+          counters["RANGE_RETRY"]++;
+          ctx = 1;
+          ctx_timer = settings.range_delay;
+          if (ctx_timer == 0) ctx = 2;
+        end
+      end
+      settle();
+    endfunction
+
+    function void missing(int onu);
+      if (!settings.enable || state[onu] != STATE_OPERATION) return;
+      if (miss[onu] < 15) miss[onu]++;
+      if (miss[onu] >= (settings.lob_count == 0 ? 1 : settings.lob_count)) begin
+        alarm[onu] = 1;
+        stop(onu);
+        counters["LOSS_OF_BURST"]++;
+      end
+    endfunction
+
+    // register commands
+    function void command(int onu, int op);
+      if (!settings.enable) return;
+      if (op == 1 && state[onu] != STATE_FREE && state[onu] != STATE_DISABLED) begin
+        if (ctx != 0 && ctx_onu == onu && ctx != 2) ctx = 0;
+        if (ctx == 2 && ctx_onu == onu) ctx = 4;
+        state[onu] = STATE_DISABLED;
+        alarm[onu] = 0;
+        send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 1);
+      end else if (op == 2 && state[onu] == STATE_DISABLED) begin
+        state[onu] = STATE_FREE;
+        send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 0);
+      end
+      settle();
+    endfunction
+
+    // a frame sync: context timers, sweep, quiet window
+    function void tick();
+      if (!settings.enable) begin
+        frame_count++;
+        quiet_count = 0;
+        return;
+      end
+      frame_count++;
+      if (ctx == 1) begin
+        if (ctx_timer > 0) ctx_timer--;
+        if (ctx_timer == 0) ctx = 2;
+      end else if (ctx == 3) begin
+        if (ctx_timer > 0) ctx_timer--;
+        if (ctx_timer == 0) timeout();
+      end
+      settle();
+      if (state[sweep] == STATE_LOST) begin
+        if (aged[sweep]) begin
+          state[sweep] = STATE_FREE;
+          alarm[sweep] = 0;
+          aged[sweep] = 0;
+        end else begin
+          aged[sweep] = 1;
+        end
+      end
+      sweep = (sweep + 1) % onu_count;
+      if (settings.discovery) begin
+        if (quiet_count == 0) begin
+          quiet_count = (settings.quiet_period < 8 ? 8 : settings.quiet_period) - 1;
+          if (!quiet_req) begin
+            send(8'hff, MSG_PARAMS, 0, 1, settings.teqd);
+            quiet_req = 1;
+          end
+        end else begin
+          quiet_count--;
+        end
+      end else begin
+        quiet_count = 0;
+      end
+    endfunction
+  endclass
+
+endpackage
