@@ -21,6 +21,10 @@ Offset  Name           Type Description
                             before their window opened
 0x024   CUT_SHORT      RO   Windows closed by an ``rx_start`` before all their
                             words arrived
+0x028   WINDOW_TIMEOUT RW   Bits 9:0: cycles without a word after which an open
+                            window is closed; 0 turns the time-out off. Reset
+                            64
+0x02C   TIMED_OUT      RO   Windows closed by the time-out
 ======= ============== ==== ====================================================
 
 Unused bits read as 0. The counters wrap at 2^32 and are cleared only by

@@ -238,8 +238,16 @@ Quiet window                    As for a burst if a response is being cut,
 
 A codeword closed inside is shorter than its ``info_len`` says, and its tag
 (sent with sop) may not have ``last`` set. The next descriptor's sequence
-number is then the first sign of the burst's end. Words that stop early with
-no later ``rx_start`` leave the window open until the next one starts.
+number is then the first sign of the burst's end.
+
+Words can also just stop. The correlator counts the cycles without a word
+since the open window's last one, and when the count reaches WINDOW_TIMEOUT
+in a cycle without ``rx_valid``, it closes the window in that slot exactly as
+an ``rx_start`` would, with the outcomes of the table above. The close
+carries its own flag down to s4, so that it is counted in TIMED_OUT and not
+in CUT_SHORT. A word and the time-out never share a slot, so the close meets
+no new window there. With the reset value of 64 cycles a window delivered at
+line pace (a word every 2.3 or 5.8 cycles) is never closed early.
 
 With a margin below 6 units, the first word of a data window can already
 decide a late burst. If that happens in the slot where the previous window
@@ -251,7 +259,10 @@ Limits
 * A discovery response that starts less than 32 bits after the end of the
   previous one can be missed. On the line, responses are at least a guard
   time apart, and each has its preamble.
-* A window closed early loses the rest of its burst, as described above.
+* A window closed early, by an ``rx_start`` or by the time-out, loses the rest
+  of its burst, as described above. Its missing codewords are not sent one by
+  one: the closing word or token ends the burst, and the deframer learns the
+  rest from the next sequence number.
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
   delimiter can fall before its clipped window, and the burst is missing. Such
   a data window can also be shorter than 18 words, and its first word could
@@ -332,8 +343,15 @@ Directed cases:
   release, then a time base started at frame 65,535 with windows across the
   16-bit wrap, one of them opening in the frame before its burst.
 
-The testbench also counts, inside the cutter, each way of closing a window
-early and fails if one of them was never reached.
+The receiver model decides, for every window it ends early, whether the next
+word comes within WINDOW_TIMEOUT + 1 cycles of the last one (a cut short
+window) or not (a timed-out window), and the counters are checked against
+that. Early ends happen with the reset time-out of 64 cycles; the clipped
+bursts that meet a late token run with the time-out off so that their window
+is still open when the next one starts, and the settings phase runs windows
+at line pace with a time-out of 20 cycles. The testbench also counts, inside
+the cutter, each way of closing a window early and fails if one of them was
+never reached, and fails if no window was closed by the time-out.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.

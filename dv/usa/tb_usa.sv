@@ -187,6 +187,14 @@ module tb_usa;
   int word_index;
   int word_count;
   int stray_words = 0;
+  // cycle of the last word of a window that ends early, until it is closed
+  longint cut_last = -1;
+
+  // An early end is closed by the next word's rx_start, or by the time-out
+  // when WINDOW_TIMEOUT + 2 cycles pass without a word.
+  function automatic bit cut_expired();
+    return cut_last >= 0 && settings.window_timeout != 0 && cycle - cut_last >= settings.window_timeout + 2;
+  endfunction
 
   function automatic longint due(usa_window w, int index);
     if (w.burst.fast) return w.open_cycle + index;
@@ -203,14 +211,29 @@ module tb_usa;
       word_count = current.line_bits / 160;
       if (!current.burst.stray_start) word_count = model.delivered(current);
     end
+    if (cut_expired()) begin
+      model.timed_out++;
+      cut_last = -1;
+    end
     if (current != null && due(current, word_index) <= cycle + 1) begin
+      if (cut_last >= 0) begin
+        model.cut_short++;
+        cut_last = -1;
+      end
       rx_valid <= 1'b1;
       rx_start <= (word_index == 0) ||
           (current.burst.stray_start && word_index == current.burst.cut_words);
       rx_data <= model.word(current, word_index);
       word_index++;
-      if (word_index == word_count) current = null;
+      if (word_index == word_count) begin
+        if (!current.burst.stray_start && word_count < current.line_bits / 160 && !flushing) cut_last = cycle;
+        current = null;
+      end
     end else if (current == null && stray_words > 0) begin
+      if (cut_last >= 0) begin
+        model.cut_short++;
+        cut_last = -1;
+      end
       // words of windows that were never commanded, each with its own rx_start
       rx_valid <= 1'b1;
       rx_start <= 1'b1;
@@ -448,6 +471,7 @@ module tb_usa;
     check_register('h1c, model.discovery, {phase, " DISCOVERY"});
     check_register('h20, model.short_lead, {phase, " SHORT_LEAD"});
     check_register('h24, model.cut_short, {phase, " CUT_SHORT"});
+    check_register('h2c, model.timed_out, {phase, " TIMED_OUT"});
   endtask
 
   task automatic write_settings();
@@ -461,6 +485,9 @@ module tb_usa;
     check(!error, "MARGIN write refused");
     cfg_access(1'b1, 'h0c, settings.allowance, data, error);
     check(!error, "ALLOWANCE write refused");
+    cfg_access(1'b1, 'h28, settings.window_timeout, data, error);
+    check(!error, "WINDOW_TIMEOUT write refused");
+    check_register('h28, settings.window_timeout, "WINDOW_TIMEOUT");
     check_register('h00, settings.mismatch, "MISMATCH");
     check_register('h04, settings.late_threshold, "LATE_THRESHOLD");
     check_register('h08, settings.margin, "MARGIN");
@@ -839,6 +866,8 @@ module tb_usa;
     model.discovery = 0;
     model.short_lead = 0;
     model.cut_short = 0;
+    model.timed_out = 0;
+    cut_last = -1;
     offered = null;
     repeat (4) @(posedge clk);
     flushing = 1'b0;
@@ -850,6 +879,8 @@ module tb_usa;
     usa_burst b;
     settings.margin = 0;
     settings.late_threshold = 20;
+    // the early ends below must wait for the next window, not time out
+    settings.window_timeout = 0;
     write_settings();
     catch_up();
     b = data_burst(1'b1, 900, 100, 115);
@@ -871,6 +902,7 @@ module tb_usa;
     b.fast = 1'b1;
     schedule(b, 0);
     wait_idle("close meets late");
+    settings.window_timeout = 64;
   endtask
 
   // windows started in consecutive cycles
@@ -954,6 +986,8 @@ module tb_usa;
     stall_across_frame();
     wait_idle("stall across a frame");
     check_counters("sweep and cut short");
+    check(model.timed_out > 0 && model.cut_short > 0, $sformatf(
+          "%0d windows timed out and %0d cut short, expected some of each", model.timed_out, model.cut_short));
     catch_up();
     random_mix(80);
     frame_edge();
@@ -992,6 +1026,8 @@ module tb_usa;
     settings.allowance = 16;
     settings.late_threshold = 2000;
     settings.teqd = 1;
+    // a short time-out still lets windows at line pace run to their end
+    settings.window_timeout = 20;
     cfg_teqd <= 2'd1;
     write_settings();
     catch_up();

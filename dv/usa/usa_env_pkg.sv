@@ -25,6 +25,7 @@ package usa_env_pkg;
     int allowance = 16;
     int late_threshold = 64;
     int mismatch = 8;
+    int window_timeout = 64;
     int teqd = 0;
     int ber_per_10k = 100;
     // upstream frame number at the time base's first sync
@@ -203,6 +204,10 @@ package usa_env_pkg;
     int discovery;
     int short_lead;
     int cut_short;
+    // windows closed by the word time-out; the receiver model counts these
+    // and the cut short windows that it ends early, since only it knows
+    // when the next word comes
+    int timed_out;
     // end of the last commanded window, in units from upstream frame 0
     bit have_end;
     longint last_end;
@@ -464,7 +469,7 @@ package usa_env_pkg;
       int words;
       b = w.burst;
       words = delivered(w);
-      if (words < w.line_bits / WORD_SAMPLES) cut_short++;
+      if (words < w.line_bits / WORD_SAMPLES && w.burst.stray_start) cut_short++;
       if (w.quiet) begin
         int resume_word;
         int resume_index;

@@ -64,6 +64,9 @@ module cw_usa (
   wire [ USA_WORD_IDX_W-1:0] usa_resume_word;
   wire [    USA_SHIFT_W-1:0] usa_resume_index;
   wire                       usa_close_s2;
+  wire                       usa_expire_s2;
+  wire                       usa_count_timed_out;
+  wire [                9:0] usa_window_timeout;
   wire                       usa_valid_s2;
   wire                       usa_first_s2;
   wire                       usa_last_s2;
@@ -105,11 +108,13 @@ module cw_usa (
       .usa_count_missing  (usa_count_missing),
       .usa_count_discovery(usa_count_discovery),
       .usa_count_cut_short(usa_count_cut_short),
+      .usa_count_timed_out(usa_count_timed_out),
       .usa_short_lead     (usa_short_lead),
       .usa_mismatch       (usa_mismatch),
       .usa_late_threshold (usa_late_threshold),
       .usa_margin         (usa_margin),
-      .usa_allowance      (usa_allowance)
+      .usa_allowance      (usa_allowance),
+      .usa_window_timeout (usa_window_timeout)
   );
 
   cw_usa_cmd u_cmd (
@@ -137,29 +142,31 @@ module cw_usa (
   );
 
   cw_usa_corr u_corr (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .usa_enable      (usa_init_done),
-      .rx_valid        (rx_valid),
-      .rx_start        (rx_start),
-      .rx_data         (rx_data),
-      .usa_pend_valid  (usa_pend_valid),
-      .usa_pend_pop    (usa_pend_pop),
-      .usa_pend_ctx    (usa_pend_ctx),
-      .usa_mismatch    (usa_mismatch),
-      .usa_resume_armed(usa_resume_armed),
-      .usa_resume_word (usa_resume_word),
-      .usa_resume_index(usa_resume_index),
-      .usa_close_s2    (usa_close_s2),
-      .usa_valid_s2    (usa_valid_s2),
-      .usa_first_s2    (usa_first_s2),
-      .usa_last_s2     (usa_last_s2),
-      .usa_word_s2     (usa_word_s2),
-      .usa_pos_base_s2 (usa_pos_base_s2),
-      .usa_bits_left_s2(usa_bits_left_s2),
-      .usa_data_s2     (usa_data_s2),
-      .usa_hit_s2      (usa_hit_s2),
-      .usa_ctx_s2      (usa_ctx_s2)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .usa_enable        (usa_init_done),
+      .rx_valid          (rx_valid),
+      .rx_start          (rx_start),
+      .rx_data           (rx_data),
+      .usa_pend_valid    (usa_pend_valid),
+      .usa_pend_pop      (usa_pend_pop),
+      .usa_pend_ctx      (usa_pend_ctx),
+      .usa_mismatch      (usa_mismatch),
+      .usa_window_timeout(usa_window_timeout),
+      .usa_resume_armed  (usa_resume_armed),
+      .usa_resume_word   (usa_resume_word),
+      .usa_resume_index  (usa_resume_index),
+      .usa_close_s2      (usa_close_s2),
+      .usa_expire_s2     (usa_expire_s2),
+      .usa_valid_s2      (usa_valid_s2),
+      .usa_first_s2      (usa_first_s2),
+      .usa_last_s2       (usa_last_s2),
+      .usa_word_s2       (usa_word_s2),
+      .usa_pos_base_s2   (usa_pos_base_s2),
+      .usa_bits_left_s2  (usa_bits_left_s2),
+      .usa_data_s2       (usa_data_s2),
+      .usa_hit_s2        (usa_hit_s2),
+      .usa_ctx_s2        (usa_ctx_s2)
   );
 
   cw_usa_track u_track (
@@ -167,6 +174,7 @@ module cw_usa (
       .rst_n              (rst_n),
       .usa_late_threshold (usa_late_threshold),
       .usa_close_s2       (usa_close_s2),
+      .usa_expire_s2      (usa_expire_s2),
       .usa_valid_s2       (usa_valid_s2),
       .usa_first_s2       (usa_first_s2),
       .usa_last_s2        (usa_last_s2),
@@ -197,7 +205,8 @@ module cw_usa (
       .usa_count_late     (usa_count_late),
       .usa_count_missing  (usa_count_missing),
       .usa_count_discovery(usa_count_discovery),
-      .usa_count_cut_short(usa_count_cut_short)
+      .usa_count_cut_short(usa_count_cut_short),
+      .usa_count_timed_out(usa_count_timed_out)
   );
 
   cw_usa_cut u_cut (

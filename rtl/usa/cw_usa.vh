@@ -12,6 +12,8 @@ localparam [7:0] USA_REG_MISSING = 8'h18;
 localparam [7:0] USA_REG_DISCOVERY = 8'h1c;
 localparam [7:0] USA_REG_SHORT_LEAD = 8'h20;
 localparam [7:0] USA_REG_CUT_SHORT = 8'h24;
+localparam [7:0] USA_REG_WINDOW_TIMEOUT = 8'h28;
+localparam [7:0] USA_REG_TIMED_OUT = 8'h2c;
 
 // register widths and reset values
 localparam USA_MISMATCH_W = 7;
@@ -19,10 +21,12 @@ localparam USA_LATE_THR_W = 16;
 localparam USA_MARGIN_W = 10;
 localparam USA_ALLOWANCE_W = 10;
 localparam USA_COUNTER_W = 32;
+localparam USA_TIMEOUT_W = 10;
 localparam [USA_MISMATCH_W-1:0] USA_MISMATCH_RESET = 7'd8;
 localparam [USA_LATE_THR_W-1:0] USA_LATE_THR_RESET = 16'd64;
 localparam [USA_MARGIN_W-1:0] USA_MARGIN_RESET = 10'd32;
 localparam [USA_ALLOWANCE_W-1:0] USA_ALLOWANCE_RESET = 10'd16;
+localparam [USA_TIMEOUT_W-1:0] USA_TIMEOUT_RESET = 10'd64;
 
 // line and window arithmetic
 localparam USA_BITS_W = 24;

@@ -4,6 +4,8 @@
 // two stages (four 16-bit partial counts, then their sum) and every position
 // within the mismatch threshold becomes a hit. An rx_start inside a window
 // closes that window, and the close travels down with the slot it came in.
+// A window whose words stop for the time-out is closed the same way, in an
+// idle slot, with its own flag so that it is counted apart.
 module cw_usa_corr (
     input  wire         clk,
     input  wire         rst_n,
@@ -15,10 +17,12 @@ module cw_usa_corr (
     output wire         usa_pend_pop,
     input  wire [157:0] usa_pend_ctx,
     input  wire [  6:0] usa_mismatch,
+    input  wire [  9:0] usa_window_timeout,
     input  wire         usa_resume_armed,
     input  wire [ 16:0] usa_resume_word,
     input  wire [  7:0] usa_resume_index,
     output reg          usa_close_s2,
+    output reg          usa_expire_s2,
     output reg          usa_valid_s2,
     output reg          usa_first_s2,
     output reg          usa_last_s2,
@@ -47,10 +51,14 @@ module cw_usa_corr (
   wire [    USA_BITS_W-1:0] usa_pos_now;
   wire                      usa_last_now;
   wire [ CW_RX_SAMPLES-1:0] usa_hard_in;
+  reg  [ USA_TIMEOUT_W-1:0] usa_idle;
+  wire                      usa_expire;
 
   assign usa_open = usa_enable && rx_valid && rx_start && usa_pend_valid;
   assign usa_pend_pop = usa_open;
-  assign usa_close = usa_enable && rx_valid && rx_start && usa_active;
+  assign usa_expire = usa_enable && usa_active && !rx_valid && (usa_window_timeout != {USA_TIMEOUT_W{1'b0}}) &&
+      (usa_idle >= usa_window_timeout);
+  assign usa_close = (usa_enable && rx_valid && rx_start && usa_active) || usa_expire;
   assign usa_take = usa_enable && rx_valid && (usa_open || (usa_active && !rx_start));
   assign usa_bits_now = usa_open ? usa_pend_ctx[USA_CTX_WBITS_LO+:USA_BITS_W] : usa_bits_left;
   assign usa_word_now = usa_open ? {USA_WORD_IDX_W{1'b0}} : usa_word;
@@ -73,6 +81,8 @@ module cw_usa_corr (
     end else if (usa_enable && rx_valid && rx_start && !usa_pend_valid) begin
       // a window that was never commanded is ignored
       usa_active <= 1'b0;
+    end else if (usa_expire) begin
+      usa_active <= 1'b0;
     end else if (usa_take) begin
       usa_active <= !usa_last_now;
       usa_word <= usa_word_now + 1'b1;
@@ -87,8 +97,20 @@ module cw_usa_corr (
     end
   end
 
+  // cycles since the open window's last word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_idle <= {USA_TIMEOUT_W{1'b0}};
+    end else if (usa_take || !usa_active) begin
+      usa_idle <= {USA_TIMEOUT_W{1'b0}};
+    end else if (!rx_valid && usa_idle != {USA_TIMEOUT_W{1'b1}}) begin
+      usa_idle <= usa_idle + 1'b1;
+    end
+  end
+
   // s0: input word
   reg                      usa_close_s0;
+  reg                      usa_expire_s0;
   reg                      usa_valid_s0;
   reg                      usa_first_s0;
   reg                      usa_last_s0;
@@ -103,15 +125,17 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      usa_close_s0 <= 1'b0;
-      usa_valid_s0 <= 1'b0;
-      usa_first_s0 <= 1'b0;
-      usa_last_s0  <= 1'b0;
+      usa_close_s0  <= 1'b0;
+      usa_expire_s0 <= 1'b0;
+      usa_valid_s0  <= 1'b0;
+      usa_first_s0  <= 1'b0;
+      usa_last_s0   <= 1'b0;
     end else begin
-      usa_close_s0 <= usa_close;
-      usa_valid_s0 <= usa_take;
-      usa_first_s0 <= usa_open;
-      usa_last_s0  <= usa_take && usa_last_now;
+      usa_close_s0  <= usa_close;
+      usa_expire_s0 <= usa_expire;
+      usa_valid_s0  <= usa_take;
+      usa_first_s0  <= usa_open;
+      usa_last_s0   <= usa_take && usa_last_now;
     end
   end
 
@@ -133,6 +157,7 @@ module cw_usa_corr (
   wire [                     2*CW_RX_SAMPLES-1:0] usa_pair_s0;
   reg  [USA_SEARCH_SPAN*USA_PARTS*USA_PART_W-1:0] usa_part_s1;
   reg                                             usa_close_s1;
+  reg                                             usa_expire_s1;
   reg                                             usa_valid_s1;
   reg                                             usa_first_s1;
   reg                                             usa_last_s1;
@@ -175,15 +200,17 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      usa_close_s1 <= 1'b0;
-      usa_valid_s1 <= 1'b0;
-      usa_first_s1 <= 1'b0;
-      usa_last_s1  <= 1'b0;
+      usa_close_s1  <= 1'b0;
+      usa_expire_s1 <= 1'b0;
+      usa_valid_s1  <= 1'b0;
+      usa_first_s1  <= 1'b0;
+      usa_last_s1   <= 1'b0;
     end else begin
-      usa_close_s1 <= usa_close_s0;
-      usa_valid_s1 <= usa_valid_s0;
-      usa_first_s1 <= usa_first_s0;
-      usa_last_s1  <= usa_last_s0;
+      usa_close_s1  <= usa_close_s0;
+      usa_expire_s1 <= usa_expire_s0;
+      usa_valid_s1  <= usa_valid_s0;
+      usa_first_s1  <= usa_first_s0;
+      usa_last_s1   <= usa_last_s0;
     end
   end
 
@@ -224,15 +251,17 @@ module cw_usa_corr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      usa_close_s2 <= 1'b0;
-      usa_valid_s2 <= 1'b0;
-      usa_first_s2 <= 1'b0;
-      usa_last_s2  <= 1'b0;
+      usa_close_s2  <= 1'b0;
+      usa_expire_s2 <= 1'b0;
+      usa_valid_s2  <= 1'b0;
+      usa_first_s2  <= 1'b0;
+      usa_last_s2   <= 1'b0;
     end else begin
-      usa_close_s2 <= usa_close_s1;
-      usa_valid_s2 <= usa_valid_s1;
-      usa_first_s2 <= usa_first_s1;
-      usa_last_s2  <= usa_last_s1;
+      usa_close_s2  <= usa_close_s1;
+      usa_expire_s2 <= usa_expire_s1;
+      usa_valid_s2  <= usa_valid_s1;
+      usa_first_s2  <= usa_first_s1;
+      usa_last_s2   <= usa_last_s1;
     end
   end
 

@@ -17,11 +17,13 @@ module cw_usa_regs (
     input  wire        usa_count_missing,
     input  wire        usa_count_discovery,
     input  wire        usa_count_cut_short,
+    input  wire        usa_count_timed_out,
     input  wire        usa_short_lead,
     output reg  [ 6:0] usa_mismatch,
     output reg  [15:0] usa_late_threshold,
     output reg  [ 9:0] usa_margin,
-    output reg  [ 9:0] usa_allowance
+    output reg  [ 9:0] usa_allowance,
+    output reg  [ 9:0] usa_window_timeout
 );
 
   `include "cw_params.vh"
@@ -33,6 +35,7 @@ module cw_usa_regs (
   reg  [USA_COUNTER_W-1:0] usa_discovery;
   reg  [USA_COUNTER_W-1:0] usa_short;
   reg  [USA_COUNTER_W-1:0] usa_cut_short;
+  reg  [USA_COUNTER_W-1:0] usa_timed_out;
   wire                     usa_access;
   wire                     usa_high_zero;
   wire [              7:0] usa_offset;
@@ -72,6 +75,11 @@ module cw_usa_regs (
       USA_REG_DISCOVERY: usa_read = usa_discovery;
       USA_REG_SHORT_LEAD: usa_read = usa_short;
       USA_REG_CUT_SHORT: usa_read = usa_cut_short;
+      USA_REG_WINDOW_TIMEOUT: begin
+        usa_read[USA_TIMEOUT_W-1:0] = usa_window_timeout;
+        usa_writable = 1'b1;
+      end
+      USA_REG_TIMED_OUT: usa_read = usa_timed_out;
       default: usa_mapped = 1'b0;
     endcase
   end
@@ -86,6 +94,7 @@ module cw_usa_regs (
       usa_late_threshold <= USA_LATE_THR_RESET;
       usa_margin <= USA_MARGIN_RESET;
       usa_allowance <= USA_ALLOWANCE_RESET;
+      usa_window_timeout <= USA_TIMEOUT_RESET;
     end else begin
       usa_cfg_ack   <= usa_access;
       usa_cfg_rdata <= {CW_REG_W{1'b0}};
@@ -99,6 +108,7 @@ module cw_usa_regs (
             USA_REG_LATE_THRESHOLD: usa_late_threshold <= usa_cfg_wdata[USA_LATE_THR_W-1:0];
             USA_REG_MARGIN: usa_margin <= usa_cfg_wdata[USA_MARGIN_W-1:0];
             USA_REG_ALLOWANCE: usa_allowance <= usa_cfg_wdata[USA_ALLOWANCE_W-1:0];
+            USA_REG_WINDOW_TIMEOUT: usa_window_timeout <= usa_cfg_wdata[USA_TIMEOUT_W-1:0];
             default: ;
           endcase
         end else begin
@@ -117,6 +127,7 @@ module cw_usa_regs (
       usa_discovery <= {USA_COUNTER_W{1'b0}};
       usa_short <= {USA_COUNTER_W{1'b0}};
       usa_cut_short <= {USA_COUNTER_W{1'b0}};
+      usa_timed_out <= {USA_COUNTER_W{1'b0}};
     end else begin
       if (usa_count_found) begin
         usa_found <= usa_found + 1'b1;
@@ -135,6 +146,9 @@ module cw_usa_regs (
       end
       if (usa_count_cut_short) begin
         usa_cut_short <= usa_cut_short + 1'b1;
+      end
+      if (usa_count_timed_out) begin
+        usa_timed_out <= usa_timed_out + 1'b1;
       end
     end
   end

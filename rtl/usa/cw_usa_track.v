@@ -10,6 +10,7 @@ module cw_usa_track (
     input  wire         rst_n,
     input  wire [ 15:0] usa_late_threshold,
     input  wire         usa_close_s2,
+    input  wire         usa_expire_s2,
     input  wire         usa_valid_s2,
     input  wire         usa_first_s2,
     input  wire         usa_last_s2,
@@ -40,7 +41,8 @@ module cw_usa_track (
     output reg          usa_count_late,
     output reg          usa_count_missing,
     output reg          usa_count_discovery,
-    output reg          usa_count_cut_short
+    output reg          usa_count_cut_short,
+    output reg          usa_count_timed_out
 );
 
   `include "cw_params.vh"
@@ -78,6 +80,7 @@ module cw_usa_track (
   end
 
   reg                      usa_close_s3;
+  reg                      usa_expire_s3;
   reg                      usa_valid_s3;
   reg                      usa_first_s3;
   reg                      usa_last_s3;
@@ -92,16 +95,18 @@ module cw_usa_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_close_s3 <= 1'b0;
+      usa_expire_s3 <= 1'b0;
       usa_valid_s3 <= 1'b0;
       usa_first_s3 <= 1'b0;
-      usa_last_s3  <= 1'b0;
-      usa_hit_s3   <= 1'b0;
+      usa_last_s3 <= 1'b0;
+      usa_hit_s3 <= 1'b0;
     end else begin
       usa_close_s3 <= usa_close_s2;
+      usa_expire_s3 <= usa_expire_s2;
       usa_valid_s3 <= usa_valid_s2;
       usa_first_s3 <= usa_first_s2;
-      usa_last_s3  <= usa_last_s2;
-      usa_hit_s3   <= usa_valid_s2 && usa_any;
+      usa_last_s3 <= usa_last_s2;
+      usa_hit_s3 <= usa_valid_s2 && usa_any;
     end
   end
 
@@ -117,6 +122,7 @@ module cw_usa_track (
 
   // s4: position and offset of the hit
   reg                      usa_close_s4;
+  reg                      usa_expire_s4;
   reg                      usa_valid_s4;
   reg                      usa_first_s4;
   reg                      usa_last_s4;
@@ -131,16 +137,18 @@ module cw_usa_track (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_close_s4 <= 1'b0;
+      usa_expire_s4 <= 1'b0;
       usa_valid_s4 <= 1'b0;
       usa_first_s4 <= 1'b0;
-      usa_last_s4  <= 1'b0;
-      usa_hit_s4   <= 1'b0;
+      usa_last_s4 <= 1'b0;
+      usa_hit_s4 <= 1'b0;
     end else begin
       usa_close_s4 <= usa_close_s3;
+      usa_expire_s4 <= usa_expire_s3;
       usa_valid_s4 <= usa_valid_s3;
       usa_first_s4 <= usa_first_s3;
-      usa_last_s4  <= usa_last_s3;
-      usa_hit_s4   <= usa_hit_s3;
+      usa_last_s4 <= usa_last_s3;
+      usa_hit_s4 <= usa_hit_s3;
     end
   end
 
@@ -219,6 +227,7 @@ module cw_usa_track (
       usa_close_s5 <= 1'b0;
       usa_close_token_s5 <= 1'b0;
       usa_count_cut_short <= 1'b0;
+      usa_count_timed_out <= 1'b0;
     end else begin
       usa_valid_s5 <= usa_valid_s4;
       usa_burst_s5 <= 1'b0;
@@ -229,7 +238,8 @@ module cw_usa_track (
       usa_count_discovery <= 1'b0;
       usa_close_s5 <= usa_close_s4;
       usa_close_token_s5 <= usa_close_token_s4;
-      usa_count_cut_short <= usa_close_s4;
+      usa_count_cut_short <= usa_close_s4 && !usa_expire_s4;
+      usa_count_timed_out <= usa_expire_s4;
       // A data window is at least 18 words long while the allocator leaves
       // ALLOWANCE and the delimiter between bursts, so its first word never
       // decides a missing burst in the slot where the previous one closes.
