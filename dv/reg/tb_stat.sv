@@ -599,8 +599,8 @@ module tb_stat_env #(
     end
     m_us_tvalid <= 1'b0;
     m_us_tlast <= 1'b0;
-    // decoder codewords of one ONU in consecutive cycles
-    for (int k = 0; k < 3; k++) begin
+    // a long run of decoder codewords of one ONU in consecutive cycles
+    for (int k = 0; k < 20; k++) begin
       dec_out_valid <= 1'b1;
       dec_out_ready <= 1'b1;
       dec_out_sop <= 1'b1;

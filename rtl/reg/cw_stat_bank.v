@@ -1,8 +1,8 @@
 // One bank of 64-bit statistics counters, FIELDS counters to a RAM word,
 // updated by a read-modify-write pipeline that takes one event or software
-// read per cycle. The RAM is read in s0, its word registered in s1, summed in
-// s2 and written in s3. The three writes a read cannot see yet are forwarded
-// by hits decided in s1, so back-to-back updates of one word all count.
+// read per cycle. The RAM is read in s0, its word arrives in s1, is summed in
+// s2 and written in s3. The three writes a read cannot see yet are forwarded,
+// so back-to-back updates of one word all count.
 // Events wait in a small queue; a software read goes after the queued events
 // unless it has waited READ_WAIT cycles, and an event that finds the queue
 // full is dropped and reported.
@@ -32,6 +32,7 @@ module cw_stat_bank #(
 
   localparam COUNT_W = 64;
   localparam WORD_W = FIELDS * COUNT_W;
+  localparam TOTAL_W = AMOUNT_W + 1;
   localparam QUEUE_W = INDEX_W + FIELDS * AMOUNT_W;
   localparam QUEUE_DEPTH = 4;
   localparam READ_WAIT_W = 3;
@@ -65,13 +66,14 @@ module cw_stat_bank #(
   reg     [FIELDS*AMOUNT_W-1:0] op_amount_s1;
   reg                           op_valid_s2;
   reg                           op_read_s2;
-  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s2;
   reg     [        INDEX_W-1:0] op_index_s2;
-  reg     [         WORD_W-1:0] ram_word_s2;
-  reg                           hit_near_s2;
-  reg                           hit_mid_s2;
-  reg                           hit_far_s2;
-  wire    [         WORD_W-1:0] value_s2;
+  wire                          hit_near_s1;
+  wire                          hit_mid_s1;
+  wire                          hit_far_s1;
+  reg     [ FIELDS*TOTAL_W-1:0] total_next_s1;
+  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s2;
+  reg     [         WORD_W-1:0] base_s2;
+  reg     [ FIELDS*TOTAL_W-1:0] total_s2;
   reg     [         WORD_W-1:0] sum_s2;
   reg                           write_s3;
   reg     [        INDEX_W-1:0] index_s3;
@@ -79,7 +81,6 @@ module cw_stat_bank #(
   reg                           write_w1;
   reg     [        INDEX_W-1:0] index_w1;
   reg     [         WORD_W-1:0] value_w1;
-  reg     [         WORD_W-1:0] value_w2;
 
   wire    [         WORD_W-1:0] ram_rdata;
   wire                          ram_write;
@@ -145,40 +146,48 @@ module cw_stat_bank #(
     end
   end
 
-  // s2: the op now in s2 writes in the next cycle (near), the one in s3 now
-  // (mid) and the one written now (far) land after this op read the RAM
+  // The older two writes this op cannot see (the one in s3 now and the one
+  // written now) are picked in s1 together with the RAM word. The write one
+  // cycle ahead is still being summed, so an op that hits it takes that op's
+  // own base (or, when the op before that also hit, its finished sum) and adds
+  // both amounts. Base and amounts are registers, so the hit never reaches
+  // the 64-bit adder.
+  assign hit_near_s1 = op_valid_s2 && !op_read_s2 && (op_index_s2 == op_index_s1);
+  assign hit_mid_s1  = write_s3 && (index_s3 == op_index_s1);
+  assign hit_far_s1  = write_w1 && (index_w1 == op_index_s1);
+
+  always @(*) begin
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      total_next_s1[field*TOTAL_W+:TOTAL_W] = {1'b0, op_amount_s1[field*AMOUNT_W+:AMOUNT_W]} +
+          (hit_near_s1 ? {1'b0, op_amount_s2[field*AMOUNT_W+:AMOUNT_W]} : {TOTAL_W{1'b0}});
+      sum_s2[field*COUNT_W+:COUNT_W] = base_s2[field*COUNT_W+:COUNT_W] +
+          {{(COUNT_W - TOTAL_W) {1'b0}}, total_s2[field*TOTAL_W+:TOTAL_W]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_valid_s2  <= 1'b0;
       op_read_s2   <= 1'b0;
       op_index_s2  <= {INDEX_W{1'b0}};
       op_amount_s2 <= {(FIELDS * AMOUNT_W) {1'b0}};
-      ram_word_s2  <= {WORD_W{1'b0}};
-      hit_near_s2  <= 1'b0;
-      hit_mid_s2   <= 1'b0;
-      hit_far_s2   <= 1'b0;
+      base_s2      <= {WORD_W{1'b0}};
+      total_s2     <= {(FIELDS * TOTAL_W) {1'b0}};
     end else begin
       op_valid_s2  <= op_valid_s1;
       op_read_s2   <= op_read_s1;
       op_index_s2  <= op_index_s1;
       op_amount_s2 <= op_amount_s1;
-      ram_word_s2  <= ram_rdata;
-      hit_near_s2  <= op_valid_s2 && !op_read_s2 && (op_index_s2 == op_index_s1);
-      hit_mid_s2   <= write_s3 && (index_s3 == op_index_s1);
-      hit_far_s2   <= write_w1 && (index_w1 == op_index_s1);
+      total_s2     <= total_next_s1;
+      if (hit_mid_s1) begin
+        base_s2 <= value_s3;
+      end else if (!hit_near_s1) begin
+        base_s2 <= hit_far_s1 ? value_w1 : ram_rdata;
+      end
     end
   end
 
-  assign value_s2 = hit_near_s2 ? value_s3 : hit_mid_s2 ? value_w1 : hit_far_s2 ? value_w2 : ram_word_s2;
-
-  always @(*) begin
-    for (field = 0; field < FIELDS; field = field + 1) begin
-      sum_s2[field*COUNT_W+:COUNT_W] = value_s2[field*COUNT_W+:COUNT_W] +
-          {{(COUNT_W - AMOUNT_W) {1'b0}}, op_amount_s2[field*AMOUNT_W+:AMOUNT_W]};
-    end
-  end
-
-  // s3 write and the two writes behind it
+  // s3 write and the one behind it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_s3 <= 1'b0;
@@ -187,7 +196,6 @@ module cw_stat_bank #(
       write_w1 <= 1'b0;
       index_w1 <= {INDEX_W{1'b0}};
       value_w1 <= {WORD_W{1'b0}};
-      value_w2 <= {WORD_W{1'b0}};
       bank_read_valid <= 1'b0;
       bank_read_data <= {WORD_W{1'b0}};
     end else begin
@@ -197,10 +205,9 @@ module cw_stat_bank #(
       write_w1 <= write_s3;
       index_w1 <= index_s3;
       value_w1 <= value_s3;
-      value_w2 <= value_w1;
       bank_read_valid <= op_valid_s2 && op_read_s2;
       if (op_valid_s2 && op_read_s2) begin
-        bank_read_data <= value_s2;
+        bank_read_data <= sum_s2;
       end
     end
   end
