@@ -26,6 +26,7 @@
 #define CW_DEC_BASE CW_UNIT_BASE(CW_UNIT_DEC)
 #define CW_USD_BASE CW_UNIT_BASE(CW_UNIT_USD)
 #define CW_BWA_BASE CW_UNIT_BASE(CW_UNIT_BWA)
+#define CW_STAT_BASE CW_UNIT_BASE(CW_UNIT_STAT)
 
 /* Global registers (unit 0) */
 #define CW_GLOBAL_ID 0x000u
@@ -35,6 +36,7 @@
 #define CW_GLOBAL_CFG_TIMEOUTS 0x010u
 #define CW_GLOBAL_ALARM 0x020u
 #define CW_GLOBAL_ALARM_MASK 0x024u
+#define CW_GLOBAL_ALARM_STATUS 0x028u
 
 #define CW_GLOBAL_ID_VALUE 0x43570100u
 #define CW_GLOBAL_STATUS_READY 0x00000001u
@@ -49,7 +51,8 @@
 #define CW_ALARM_REASSEMBLY_OVERFLOW 0x00000010u
 #define CW_ALARM_DECODER_OVERFLOW 0x00000020u
 #define CW_ALARM_UNIT_TIMEOUT 0x00000040u
-#define CW_ALARM_ALL 0x0000007Fu
+#define CW_ALARM_STATS_LOST 0x00000080u
+#define CW_ALARM_ALL 0x000000FFu
 
 /* Downstream queue manager (unit 1): entry n of a table is at its base + 4n */
 #define CW_DSQ_CONTROL 0x00000u
@@ -204,5 +207,47 @@
 #define CW_BWA_ONU_OVERHEAD_MASK 0x00000FFFu
 #define CW_BWA_ONU_OVERHEAD_SHIFT 0u
 #define CW_BWA_REPORT_MASK 0x00FFFFFFu
+
+/* Statistics (unit 11): read a counter's low word first, then its high word */
+#define CW_STAT_STATUS 0x00000u
+#define CW_STAT_LOS_FRAMES 0x00004u
+#define CW_STAT_LOS_STATUS 0x00008u
+#define CW_STAT_COUNTER_HIGH 0x0000Cu
+#define CW_STAT_EVENTS_LOST(bank) (0x00010u + 4u * (unsigned)(bank))
+#define CW_STAT_PORT_COUNTER(port, field) (0x40000u + 64u * (unsigned)(port) + 8u * (unsigned)(field))
+#define CW_STAT_ONU_COUNTER(onu, field) (0x80000u + 64u * (unsigned)(onu) + 8u * (unsigned)(field))
+#define CW_STAT_HIGH_WORD 4u
+
+#define CW_STAT_STATUS_READY 0x00000001u
+#define CW_STAT_LOS_FRAMES_MASK 0x000000FFu
+#define CW_STAT_LOS_STATUS_ACTIVE 0x00000001u
+#define CW_STAT_LOS_STATUS_DARK_MASK 0x0000FF00u
+#define CW_STAT_LOS_STATUS_DARK_SHIFT 8u
+
+/* port-ID counter fields */
+#define CW_STAT_US_FRAMES 0u
+#define CW_STAT_US_BYTES 1u
+#define CW_STAT_US_ERRORED 2u
+#define CW_STAT_DS_FRAMES 3u
+#define CW_STAT_DS_BYTES 4u
+#define CW_STAT_DS_DROPS 5u
+
+/* ONU counter fields */
+#define CW_STAT_BURSTS 0u
+#define CW_STAT_MISSING 1u
+#define CW_STAT_LATE 2u
+#define CW_STAT_CODEWORDS 3u
+#define CW_STAT_CORRECTED_BITS 4u
+#define CW_STAT_UNCORRECTABLE 5u
+#define CW_STAT_HEC_CORRECTED 6u
+#define CW_STAT_HEC_FAILED 7u
+
+/* banks of EVENTS_LOST */
+#define CW_STAT_BANK_US 0u
+#define CW_STAT_BANK_DS 1u
+#define CW_STAT_BANK_DROPS 2u
+#define CW_STAT_BANK_BURSTS 3u
+#define CW_STAT_BANK_FEC 4u
+#define CW_STAT_BANK_HEC 5u
 
 #endif /* CW_OLT_REGS_H */

@@ -13,6 +13,11 @@ CW_CHECK(dec_stalls_address, CW_DEC_BASE + CW_DEC_STALLS == 0x500030ul);
 CW_CHECK(usd_port_address, CW_USD_BASE + CW_USD_PORT(2) + CW_USD_PORT_FRAMES_DROPPED == 0x610028ul);
 CW_CHECK(usd_alloc_address, CW_USD_BASE + CW_USD_ALLOC(3) + CW_USD_ALLOC_SKIPPED_BYTES == 0x62001Cul);
 CW_CHECK(alarm_bits, (CW_ALARM_ALL & CW_ALARM_UNIT_TIMEOUT) != 0u);
+CW_CHECK(stat_us_bytes_address, CW_STAT_BASE + CW_STAT_PORT_COUNTER(5, CW_STAT_US_BYTES) == 0xB40148ul);
+CW_CHECK(stat_us_bytes_high, CW_STAT_BASE + CW_STAT_PORT_COUNTER(5, CW_STAT_US_BYTES) + CW_STAT_HIGH_WORD == 0xB4014Cul);
+CW_CHECK(stat_hec_failed_address, CW_STAT_BASE + CW_STAT_ONU_COUNTER(255, CW_STAT_HEC_FAILED) == 0xB83FF8ul);
+CW_CHECK(stat_events_lost_address, CW_STAT_BASE + CW_STAT_EVENTS_LOST(CW_STAT_BANK_HEC) == 0xB00024ul);
+CW_CHECK(global_alarm_status_address, CW_GLOBAL_BASE + CW_GLOBAL_ALARM_STATUS == 0x000028ul);
 
 /* a fixed flow of 10 words in 2 bursts on ONU 5 */
 unsigned long cw_regs_header_example(void);
