@@ -365,6 +365,13 @@ module tb_aes;
   bit [256:0] us_counters[bit [256:0]];
   int us_counter_lanes;
   int us_multiburst;
+  bit us_full_rate;
+  int us_full_rate_holds;
+
+  // back to back, without reassembly holds, the parser must never be held
+  always @(negedge clk) begin
+    if (vif.rst_n && us_full_rate && vif.aes_dcr_hold) us_full_rate_holds++;
+  end
 
   always @(negedge clk) begin
     if (vif.rst_n && vif.aes_dcr_valid) begin
@@ -411,11 +418,19 @@ module tb_aes;
     bit [63:0] data, out_data, event_bits;
     int expected_unmatched = -1;
     bit last_was_desc = 0;
-    bit [31:0] rdata;
-    bit error;
+    int events_total = 0;
+    int events_sent = 0;
     if (fd == 0) $fatal(1, "no %s in %s", file, vector_dir);
+    while ($fgets(line, fd)) if (line.substr(0, 1) == "E ") events_total++;
+    $rewind(fd);
+    us_full_rate = 1;
+    us_hold_percent = 0;
     while ($fgets(line, fd)) begin
       void'($sscanf(line, "%s", kind));
+      if (us_full_rate && events_sent >= events_total * 2 / 5) begin
+        us_full_rate = 0;
+        us_hold_percent = 20;
+      end
       if (kind == "S") begin
         void'($sscanf(line, "%s %h", kind, sync_frame));
         vif.dsf_sync_frame = sync_frame;
@@ -443,7 +458,8 @@ module tb_aes;
         if (last_was_desc) idle(3);
         last_was_desc = 0;
         us_expected.push_back('{out_data, out_bad, event_bits});
-        while (us_hold_seen || $urandom_range(99) < 15) begin
+        events_sent++;
+        while (us_hold_seen || (!us_full_rate && $urandom_range(99) < 15)) begin
           vif.usd_dcr_valid = 0;
           @(negedge clk);
         end
@@ -470,6 +486,9 @@ module tb_aes;
     idle(4);
     scoreboard.check(expected_unmatched > 0, "upstream vectors hold no unmatched burst");
     scoreboard.check(us_multiburst > 0, "upstream vectors hold no second burst of an ONU in a frame");
+    scoreboard.check(us_full_rate_holds == 0, $sformatf(
+                     "parser held %0d times at full rate without reassembly holds",
+                     us_full_rate_holds));
     unmatched_seen = expected_unmatched;
     reg_read(REG_US_UNMATCHED);
   endtask

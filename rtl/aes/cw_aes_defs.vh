@@ -19,8 +19,8 @@ localparam AES_KEY_LATENCY = 2;
 // upstream descriptor table and lane FIFO
 localparam AES_DESC_DEPTH = 128;
 localparam AES_DESC_INDEX_W = 7;
-localparam AES_US_FIFO_DEPTH = 24;
-localparam AES_US_HOLD_LEVEL = 20;
+localparam AES_US_FIFO_DEPTH = 48;
+localparam AES_US_HOLD_LEVEL = 44;
 
 // downstream word FIFO
 localparam AES_DS_FIFO_DEPTH = 32;

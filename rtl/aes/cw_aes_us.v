@@ -54,7 +54,7 @@ module cw_aes_us #(
   localparam HIGH_W = CW_FRAME_CNT_W - CW_FRAME_W;
   localparam ENTRY_W = SEQ_HIGH_W + CW_FRAME_CNT_W + AES_CTR_START_W;
   localparam SIDE_W = EVENT_W + 64 + 4;
-  localparam HELD_W = $clog2(AES_US_FIFO_DEPTH + 1);
+  localparam HELD_W = $clog2(AES_US_FIFO_DEPTH + 5);
   localparam [HELD_W-1:0] HOLD_LEVEL = AES_US_HOLD_LEVEL[HELD_W-1:0];
 
   // descriptor fields
@@ -242,7 +242,7 @@ module cw_aes_us #(
   wire [HELD_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cw_fifo #(
+  cw_fifo_ram #(
       .WIDTH(EVENT_W + 65),
       .DEPTH(AES_US_FIFO_DEPTH)
   ) u_fifo (
