@@ -40,8 +40,8 @@ module cw_stat_checker (
   else $error("two bank reads requested at once");
 
   read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) |bank_read_req |-> ##[4:8] |bank_read_valid)
-  else $error("bank read not answered within 8 cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) |bank_read_req |-> ##[5:9] |bank_read_valid)
+  else $error("bank read not answered within 9 cycles");
 
 endmodule
 

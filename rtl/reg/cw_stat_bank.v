@@ -33,6 +33,7 @@ module cw_stat_bank #(
   localparam COUNT_W = 64;
   localparam WORD_W = FIELDS * COUNT_W;
   localparam TOTAL_W = AMOUNT_W + 1;
+  localparam HIGH_W = COUNT_W - TOTAL_W;
   localparam QUEUE_W = INDEX_W + FIELDS * AMOUNT_W;
   localparam QUEUE_DEPTH = 4;
   localparam READ_WAIT_W = 3;
@@ -40,54 +41,58 @@ module cw_stat_bank #(
   localparam [INDEX_W-1:0] LAST_INDEX = DEPTH[INDEX_W-1:0] - 1'b1;
 
   // clearing
-  reg     [        INDEX_W-1:0] init_index;
+  reg     [           INDEX_W-1:0] init_index;
 
   // event queue
-  wire                          queue_in_ready;
-  wire                          queue_out_valid;
-  wire    [        QUEUE_W-1:0] queue_out_data;
-  wire                          queue_pop;
+  wire                             queue_in_ready;
+  wire                             queue_out_valid;
+  wire    [           QUEUE_W-1:0] queue_out_data;
+  wire                             queue_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [                2:0] queue_count;
+  wire    [                   2:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // read request
-  reg                           read_pending;
-  reg     [        INDEX_W-1:0] read_index;
-  reg     [    READ_WAIT_W-1:0] read_wait;
-  wire                          read_take;
+  reg                              read_pending;
+  reg     [           INDEX_W-1:0] read_index;
+  reg     [       READ_WAIT_W-1:0] read_wait;
+  wire                             read_take;
 
   // pipeline
-  wire                          op_valid_s0;
-  wire    [        INDEX_W-1:0] op_index_s0;
-  reg                           op_valid_s1;
-  reg                           op_read_s1;
-  reg     [        INDEX_W-1:0] op_index_s1;
-  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s1;
-  reg                           op_valid_s2;
-  reg                           op_read_s2;
-  reg     [        INDEX_W-1:0] op_index_s2;
-  wire                          hit_near_s1;
-  wire                          hit_mid_s1;
-  wire                          hit_far_s1;
-  reg     [ FIELDS*TOTAL_W-1:0] total_next_s1;
-  reg     [FIELDS*AMOUNT_W-1:0] op_amount_s2;
-  reg     [         WORD_W-1:0] base_s2;
-  reg     [ FIELDS*TOTAL_W-1:0] total_s2;
-  reg     [         WORD_W-1:0] sum_s2;
-  reg                           write_s3;
-  reg     [        INDEX_W-1:0] index_s3;
-  reg     [         WORD_W-1:0] value_s3;
-  reg                           write_w1;
-  reg     [        INDEX_W-1:0] index_w1;
-  reg     [         WORD_W-1:0] value_w1;
+  wire                             op_valid_s0;
+  wire    [           INDEX_W-1:0] op_index_s0;
+  reg                              op_valid_s1;
+  reg                              op_read_s1;
+  reg     [           INDEX_W-1:0] op_index_s1;
+  reg     [   FIELDS*AMOUNT_W-1:0] op_amount_s1;
+  reg                              op_valid_s2;
+  reg                              op_read_s2;
+  reg     [           INDEX_W-1:0] op_index_s2;
+  wire                             hit_near_s1;
+  wire                             hit_mid_s1;
+  wire                             hit_far_s1;
+  reg     [    FIELDS*TOTAL_W-1:0] total_next_s1;
+  reg     [   FIELDS*AMOUNT_W-1:0] op_amount_s2;
+  reg     [            WORD_W-1:0] base_next_s1;
+  reg     [            WORD_W-1:0] base_s2;
+  reg     [FIELDS*(TOTAL_W+1)-1:0] low_sum_s2;
+  reg     [            WORD_W-1:0] partial_s3;
+  reg     [            FIELDS-1:0] carry_s3;
+  reg                              read_s3;
+  reg     [    FIELDS*TOTAL_W-1:0] total_s2;
+  reg                              write_s3;
+  reg     [           INDEX_W-1:0] index_s3;
+  reg     [            WORD_W-1:0] value_s3;
+  reg                              write_w1;
+  reg     [           INDEX_W-1:0] index_w1;
+  reg     [            WORD_W-1:0] value_w1;
 
-  wire    [         WORD_W-1:0] ram_rdata;
-  wire                          ram_write;
-  wire    [        INDEX_W-1:0] ram_waddr;
-  wire    [         WORD_W-1:0] ram_wdata;
+  wire    [            WORD_W-1:0] ram_rdata;
+  wire                             ram_write;
+  wire    [           INDEX_W-1:0] ram_waddr;
+  wire    [            WORD_W-1:0] ram_wdata;
 
-  integer                       field;
+  integer                          field;
 
   // event queue
   cw_fifo #(
@@ -151,17 +156,35 @@ module cw_stat_bank #(
   // cycle ahead is still being summed, so an op that hits it takes that op's
   // own base (or, when the op before that also hit, its finished sum) and adds
   // both amounts. Base and amounts are registers, so the hit never reaches
-  // the 64-bit adder.
+  // the sum.
   assign hit_near_s1 = op_valid_s2 && !op_read_s2 && (op_index_s2 == op_index_s1);
   assign hit_mid_s1  = write_s3 && (index_s3 == op_index_s1);
   assign hit_far_s1  = write_w1 && (index_w1 == op_index_s1);
 
   always @(*) begin
+    base_next_s1 = hit_mid_s1 ? value_s3 : hit_far_s1 ? value_w1 : ram_rdata;
     for (field = 0; field < FIELDS; field = field + 1) begin
       total_next_s1[field*TOTAL_W+:TOTAL_W] = {1'b0, op_amount_s1[field*AMOUNT_W+:AMOUNT_W]} +
           (hit_near_s1 ? {1'b0, op_amount_s2[field*AMOUNT_W+:AMOUNT_W]} : {TOTAL_W{1'b0}});
-      sum_s2[field*COUNT_W+:COUNT_W] = base_s2[field*COUNT_W+:COUNT_W] +
-          {{(COUNT_W - TOTAL_W) {1'b0}}, total_s2[field*TOTAL_W+:TOTAL_W]};
+    end
+  end
+
+  // The total is at most TOTAL_W bits wide, so s2 adds only the low part and
+  // keeps the carry. The high part takes the carry in s3, from registers,
+  // because the carry chain through all 64 bits does not fit one cycle after
+  // the forwarding select.
+  always @(*) begin
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      low_sum_s2[field*(TOTAL_W+1)+:TOTAL_W+1] = {1'b0, base_s2[field*COUNT_W+:TOTAL_W]} +
+          {1'b0, total_s2[field*TOTAL_W+:TOTAL_W]};
+    end
+  end
+
+  always @(*) begin
+    for (field = 0; field < FIELDS; field = field + 1) begin
+      value_s3[field*COUNT_W+:TOTAL_W] = partial_s3[field*COUNT_W+:TOTAL_W];
+      value_s3[field*COUNT_W+TOTAL_W+:HIGH_W] = partial_s3[field*COUNT_W+TOTAL_W+:HIGH_W] +
+          {{(HIGH_W - 1) {1'b0}}, carry_s3[field]};
     end
   end
 
@@ -179,20 +202,20 @@ module cw_stat_bank #(
       op_index_s2  <= op_index_s1;
       op_amount_s2 <= op_amount_s1;
       total_s2     <= total_next_s1;
-      if (hit_mid_s1) begin
-        base_s2 <= value_s3;
-      end else if (!hit_near_s1) begin
-        base_s2 <= hit_far_s1 ? value_w1 : ram_rdata;
+      if (hit_mid_s1 || !hit_near_s1) begin
+        base_s2 <= base_next_s1;
       end
     end
   end
 
-  // s3 write and the one behind it
+  // s3 write, the one behind it, and read results
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_s3 <= 1'b0;
       index_s3 <= {INDEX_W{1'b0}};
-      value_s3 <= {WORD_W{1'b0}};
+      partial_s3 <= {WORD_W{1'b0}};
+      carry_s3 <= {FIELDS{1'b0}};
+      read_s3 <= 1'b0;
       write_w1 <= 1'b0;
       index_w1 <= {INDEX_W{1'b0}};
       value_w1 <= {WORD_W{1'b0}};
@@ -201,13 +224,18 @@ module cw_stat_bank #(
     end else begin
       write_s3 <= op_valid_s2 && !op_read_s2;
       index_s3 <= op_index_s2;
-      value_s3 <= sum_s2;
+      for (field = 0; field < FIELDS; field = field + 1) begin
+        partial_s3[field*COUNT_W+:TOTAL_W] <= low_sum_s2[field*(TOTAL_W+1)+:TOTAL_W];
+        partial_s3[field*COUNT_W+TOTAL_W+:HIGH_W] <= base_s2[field*COUNT_W+TOTAL_W+:HIGH_W];
+        carry_s3[field] <= low_sum_s2[field*(TOTAL_W+1)+TOTAL_W];
+      end
+      read_s3 <= op_valid_s2 && op_read_s2;
       write_w1 <= write_s3;
       index_w1 <= index_s3;
       value_w1 <= value_s3;
-      bank_read_valid <= op_valid_s2 && op_read_s2;
-      if (op_valid_s2 && op_read_s2) begin
-        bank_read_data <= sum_s2;
+      bank_read_valid <= read_s3;
+      if (read_s3) begin
+        bank_read_data <= value_s3;
       end
     end
   end
