@@ -23,3 +23,13 @@ test-rng:
 # twenty seeds at the default size
 target-rng:
 	@$(MAKE) --no-print-directory test-rng RNG_RUNS="$$(for s in $$(seq 1 20); do printf '128:%s ' $$s; done)"
+
+# the same testbench under Verilator, which later measures coverage
+.PHONY: verilate-rng
+verilate-rng:
+	@mkdir -p $(RNG_BUILD)/verilator
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -F dv/rng/tb_rng.f --top-module tb_rng \
+	  -GONU_COUNT=16 -Mdir $(RNG_BUILD)/verilator -o tb_rng > $(RNG_BUILD)/verilator/build.log 2>&1
+	$(RNG_BUILD)/verilator/tb_rng +seed=1 > $(RNG_BUILD)/verilator/test.log 2>&1; \
+	  status=$$?; tail -1 $(RNG_BUILD)/verilator/test.log; \
+	  grep -q "^[0-9]* passed, 0 failed" $(RNG_BUILD)/verilator/test.log && exit $$status || exit 1

@@ -63,9 +63,10 @@ given out, and a snapshot of a free ONU shows zeros instead of the RAM word.
 Sequencer
 ---------
 
-A job takes six cycles: read the entry, wait for the RAM, two compute stages,
-write the entry and the state with the first message, and a slot for the
-second message. A job starts only while the message queue (four entries) has
+A job takes six cycles and an idle one: read the entry, wait for the RAM,
+two compute stages, write the entry and the state with the first message, a
+slot for the second message, and the gap that lets the free ID search catch
+up. A job starts only while the message queue (four entries) has
 room for two messages, so a job never waits half-way. The sources, highest
 priority first:
 
@@ -160,3 +161,65 @@ Limits
   correction can have up to DRIFT_HOLD frames of offsets ignored later.
 * Only one ONU is ranged at a time, so a burst of discoveries is ranged in
   sequence, about RANGE_DELAY plus Teqd plus three frames each.
+
+Verification
+------------
+
+``make test-rng`` runs the unit testbench (``dv/rng``) four times: 16 ONUs on
+seed 1, 128 ONUs on seeds 2 and 4 from a random two-state start of
+``cw_rng``, and 256 ONUs on seed 3. Each run takes about a second.
+``make target-rng`` runs 20 seeds at 128 ONUs, and ``make verilate-rng``
+builds the testbench with Verilator and runs seed 1.
+
+The testbench plays the allocator (quiet and ranging acknowledgments, quiet
+sub-window descriptors on the tap), the aligner (offsets and empty tokens),
+the deframer (decoded discovery codewords, which go through the deframer's
+``cw_usd_disc`` into ``cw_rng`` as in the top) and the message engine with
+random ``ready``. Its reference model in ``rng_env_pkg`` is written from the
+interface specification. After every stimulus the testbench waits until the
+unit is idle and compares every message in order, the active and down level
+of every ONU, the loss-of-burst alarm and both requests; snapshots and all
+counters are read through the registers and compared with the model. The
+model also reproduces the specification's example delay of 2,924,660 bits.
+
+Directed cases:
+
+* reset values, refused writes, unmapped addresses and command errors, and a
+  command that waits while activation is off;
+* responses in three sub-windows over two frames at both rates, an unknown
+  sequence number, round-trip times below zero and beyond Teqd, and a failed
+  decode;
+* ranging on time, after a correction, after every retry has timed out, with a
+  correction below zero, and with a disable while the grant request is up;
+* drift below the first threshold, a steady drift that is corrected, offsets
+  ignored during the hold, and a step beyond the second threshold;
+* missing bursts with one found in between, tokens that must not count (not
+  first, late), loss of burst, and the lost ONU freed by the sweep within one
+  to two passes;
+* disable and enable of an ONU in operation;
+* 24 back-to-back events that overflow the event queues (the count is checked
+  against the bound given by the queue depth and job length);
+* activation frozen with events, responses and frame syncs arriving;
+* the discovered queue full, then the whole ONU table full;
+* reset with a response in flight and a register read in the first cycle
+  after initialization.
+
+A random phase of 600 steps follows, with ONU agents that have their own
+round-trip time and drift, random register settings, stale and failed
+responses, commands and backpressure. The bound checker
+(``dv/checkers/cw_rng_checker.sv``) asserts the request and message
+handshakes, room in both internal queues, one job at a time with table writes
+only in the write phase, the level rules and the configuration answer within
+12 cycles.
+
+Results
+-------
+
+=============================== ============================================
+Run                             Result
+=============================== ============================================
+``make test-rng``               4 runs, 6,000 to 12,700 checks each, 0 failed
+``make verilate-rng``           seed 1 passes
+``make synth-unit UNIT=rng``    14,391 cells, 3,933 registers, slack 213 ps
+                                at 360 MHz at the slow corner
+=============================== ============================================
