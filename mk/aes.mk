@@ -36,4 +36,5 @@ aes-verilator:
 	  --timescale 1ns/1ps -F $(AES_TB) --top-module tb_aes -Mdir obj -o tb_aes > build.log 2>&1 || \
 	  { tail -n 30 build.log; exit 1; }
 	cd $(AES_BUILD)/verilator && ./obj/tb_aes +vectors=vectors > run.log 2>&1; status=$$?; \
-	  tail -n 1 run.log; test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log
+	  grep -E '^tb_aes|^[0-9]+ passed' run.log; \
+	  test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed$$' run.log

@@ -202,7 +202,8 @@ module tb_aes;
 
   // key load through the switch: new keys into slot 1, switch, wait out the
   // lock, then slot 0
-  bit [127:0] vector_keys[int][2];
+  bit [127:0] vector_key0[int];
+  bit [127:0] vector_key1[int];
   int vector_onus[$];
 
   task automatic load_keys();
@@ -214,12 +215,13 @@ module tb_aes;
     if (fd == 0) $fatal(1, "no keys.txt in %s", vector_dir);
     while ($fgets(line, fd)) begin
       if ($sscanf(line, "%h %d %h", onu, slot, key) != 3) $fatal(1, "bad key line: %s", line);
-      vector_keys[onu][slot] = key;
+      if (slot == 0) vector_key0[onu] = key;
+      else vector_key1[onu] = key;
       if (slot == 0) vector_onus.push_back(onu);
     end
     $fclose(fd);
 
-    foreach (vector_onus[i]) write_key(vector_onus[i], 1, vector_keys[vector_onus[i]][1]);
+    foreach (vector_onus[i]) write_key(vector_onus[i], 1, vector_key1[vector_onus[i]]);
     reg_write(REG_SWITCH_FRAME, vif.dsf_build_frame[31:0] + 1);
     foreach (vector_onus[i]) reg_write(REG_SWITCH_ARM, vector_onus[i]);
     reg_read(REG_STATUS);
@@ -228,19 +230,19 @@ module tb_aes;
     reg_read(REG_ONU_STATE + 4 * vector_onus[0]);
     frame_start();
     reg_read(REG_ONU_STATE + 4 * vector_onus[0]);
-    write_key(vector_onus[0], 0, vector_keys[vector_onus[0]][0]);
+    write_key(vector_onus[0], 0, vector_key0[vector_onus[0]]);
     for (int sync = 0; sync < teqd + LOCK_EXTRA; sync++) begin
       reg_read(REG_ONU_STATE + 4 * vector_onus[0]);
-      write_key(vector_onus[0], 0, vector_keys[vector_onus[0]][0]);
+      write_key(vector_onus[0], 0, vector_key0[vector_onus[0]]);
       frame_sync();
     end
     foreach (vector_onus[i]) begin
       reg_read(REG_ONU_STATE + 4 * vector_onus[i]);
-      write_key(vector_onus[i], 0, vector_keys[vector_onus[i]][0]);
+      write_key(vector_onus[i], 0, vector_key0[vector_onus[i]]);
     end
     foreach (vector_onus[i]) begin
-      scoreboard.check(model.keys[vector_onus[i]][0] == vector_keys[vector_onus[i]][0] &&
-                       model.keys[vector_onus[i]][1] == vector_keys[vector_onus[i]][1],
+      scoreboard.check(model.keys[vector_onus[i]][0] == vector_key0[vector_onus[i]] &&
+                       model.keys[vector_onus[i]][1] == vector_key1[vector_onus[i]],
                        $sformatf("keys of ONU %0d not loaded", vector_onus[i]));
     end
   endtask
