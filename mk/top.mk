@@ -4,27 +4,43 @@ TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
-	threshold hold
+	threshold hold itercap mapcap timeout
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 
-UNIT_TESTS += test-top
+# Builds beside the default (P = 2, 16 ONUs, 128 allocation IDs, 10 Gb/s)
+TOP_P8 := -GDEC_P=8 +US_RATE=25
+TOP_P4 := -GDEC_P=4
+TOP_P8_TESTS := smoke traffic uncorrectable reset itercap
+TOP_P4_TESTS := smoke traffic itercap
+TOP_ONU256 := -GONU_COUNT=256
+TOP_ALLOC2048 := -GALLOC_COUNT=2048
+TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-.PHONY: test-top test-top-loop target-top-ds target-top-noise top-verilator
+UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
 
-# Each run dumps its codewords; the parity check of the dump is part of the test.
+.PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
+	test-top-backlog target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	target-top-noise top-verilator
+
+# A run is named apart from its test, so that builds of one test never share
+# a log or a dump and make -j can run them side by side. Each run dumps its
+# codewords, and the parity check of the dump is part of the test.
+# Arguments: run name, test, simulator arguments, fewest downstream codewords.
 define top_run
 	@mkdir -p $(TOP_BUILD)
 	@test -f $(TOP_RTL) || { echo "$(TOP_RTL) is missing: the top cannot be built"; exit 1; }
 	@rm -f $(TOP_BUILD)/$(1)_cw.txt
-	@echo "top test $(1), seed $(TOP_SEED)"
-	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(TOP_SEED) \
-		$(call SIM_RANDOM_INIT,$(TOP_SEED),cw_olt) +TEST=$(1) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
-		$(2) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
-		grep -E "^(downstream|upstream|line):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
+	@echo "top run $(1) (test $(2)), seed $(TOP_SEED)"
+	@start=$$(date +%s); \
+		$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(TOP_SEED) \
+		$(call SIM_RANDOM_INIT,$(TOP_SEED),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
+		$(3) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
+		echo "run $(1): $$(( $$(date +%s) - start )) s" >> $(TOP_BUILD)/$(1).log; \
+		grep -E "^(downstream|upstream|line|decoder|map|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(TOP_BUILD)/$(1).log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|error" $(TOP_BUILD)/$(1).log; exit 1; }
-	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/$(1)_cw.txt --min-ds 362
+	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/$(1)_cw.txt --min-ds $(if $(4),$(4),362)
 endef
 
 test-top-loop:
@@ -37,19 +53,52 @@ test-top-loop:
 	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/loop_cw.txt --min-ds 1800 --min-us 10
 
 test-top-%:
-	$(call top_run,$*)
+	$(call top_run,$*,$*,)
+
+test-top-p8-%:
+	$(call top_run,p8_$*,$*,$(TOP_P8))
+
+test-top-p4-%:
+	$(call top_run,p4_$*,$*,$(TOP_P4))
+
+test-top-onu256-%:
+	$(call top_run,onu256_$*,$*,$(TOP_ONU256))
+
+test-top-alloc2048-%:
+	$(call top_run,alloc2048_$*,$*,$(TOP_ALLOC2048))
 
 test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
+test-top-p8: $(addprefix test-top-p8-,$(TOP_P8_TESTS))
+test-top-p4: $(addprefix test-top-p4-,$(TOP_P4_TESTS))
+test-top-builds: test-top-onu256-traffic test-top-alloc2048-traffic
+
+# Classes other than fixed, in the default build and at the largest IDs
+test-top-mixed: test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-mixed
+
+test-top-mixed-default:
+	$(call top_run,mixed,mixed,)
+
+# Design review S5 on the small reassembly buffer of the layout build
+test-top-backlog:
+	$(call top_run,backlog,backlog,-GUSR_CELLS=1024)
 
 # Downstream targets run longer and are kept out of the unit's test
-target-top-ds:
-	$(call top_run,ds_random,+WATCHDOG=3000000)
-	$(call top_run,ds_rate,+WATCHDOG=3000000)
+target-top-ds: target-top-ds-random target-top-ds-rate
+
+target-top-ds-random:
+	$(call top_run,ds_random,ds_random,$(TOP_DEFAULT_BUILD) +WATCHDOG=3000000)
+
+target-top-ds-rate:
+	$(call top_run,ds_rate,ds_rate,$(TOP_DEFAULT_BUILD) +WATCHDOG=3000000)
+
+# Upstream target in the default build: 64 ONUs at 25 Gb/s, back to back
+target-top-us:
+	$(call top_run,us_target,us_target,$(TOP_DEFAULT_BUILD) +WATCHDOG=3000000)
 
 # Upstream at the code's design error rates, hard and soft
 target-top-noise:
-	$(call top_run,hard_noise)
-	$(call top_run,soft_noise)
+	$(call top_run,hard_noise,hard_noise,)
+	$(call top_run,soft_noise,soft_noise,)
 
 # The testbench must also build under Verilator, which measures coverage
 top-verilator:

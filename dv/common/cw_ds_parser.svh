@@ -17,6 +17,8 @@ class cw_ds_parser;
   cw_onu owner;
   cw_cw_dump dump;
   bit local_check = 1;
+  cw_map_check map_check;
+  cw_onu map_listeners[$];
 
   // line state
   localparam int FrameBytes = CW_PHY_FRAME_BYTES;
@@ -211,7 +213,9 @@ class cw_ds_parser;
         map.push_back(entry);
       end
       map_done = 1;
+      if (map_check != null) map_check.take(frame_counter, map);
       if (owner != null) owner.take_map(frame_counter, map, cycle);
+      foreach (map_listeners[i]) map_listeners[i].take_map(frame_counter, map, cycle);
     end
   endfunction
 
@@ -309,6 +313,7 @@ class cw_ds_parser;
       partial.delete(port);
       frames_delivered++;
       if (owner != null) owner.ds_frame(frame, cycle);
+      foreach (map_listeners[i]) map_listeners[i].ds_frame(frame, cycle);
     end
   endfunction
 endclass

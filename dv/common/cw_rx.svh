@@ -10,6 +10,13 @@ class cw_window;
   longint unsigned open_millicycle;
 endclass
 
+// Faults of the receiver itself: more codewords past correction, and words
+// that stop inside a codeword
+class cw_rx_fault extends cw_burst_fault;
+  int corrupt_more[$];
+  int stop_codeword = -1;
+endclass
+
 class cw_rx_model;
   virtual cw_rx_if vif;
   cw_window windows[$];
@@ -41,11 +48,17 @@ class cw_rx_model;
   bit have_last_window;
   longint last_window_end_units;
   int unsigned overlap_checks;
+  longint unsigned collided_bits;
   cw_window issued[$];
   longint unsigned burst_arrival[$];
   cw_line_burst burst_record[$];
   bit burst_found[$];
   bit burst_missing[$];
+  int burst_forced[$];
+  int burst_risky[$];
+  int burst_cut[$];
+  longint stop_ps[$];
+  int unsigned windows_stopped;
 
   function new(virtual cw_rx_if rx_vif);
     vif = rx_vif;
@@ -78,6 +91,41 @@ class cw_rx_model;
     end
   endfunction
 
+  // Decoder output counts a cycle must show: codewords of found bursts, and
+  // among them the forced uncorrectable ones, with a band for bursts still in
+  // flight and for codewords the channel made doubtful
+  function void expected_decoder(longint unsigned at_cycle, output int codewords_min,
+                                 output int codewords_max, output int failed_min,
+                                 output int failed_max);
+    codewords_min = 0;
+    codewords_max = 0;
+    failed_min = 0;
+    failed_max = 0;
+    foreach (burst_arrival[i]) begin
+      cw_line_burst burst = burst_record[i];
+      bit done = burst_arrival[i] + burst.bits / 16 + 8000 < at_cycle;
+      bit maybe = burst_arrival[i] < at_cycle;
+      if (!burst_found[i]) begin
+        if (burst.late && maybe) codewords_max += burst.cw_info.size();
+        continue;
+      end
+      if (burst_cut[i] >= 0) begin
+        codewords_min += done ? burst_cut[i] : 0;
+        codewords_max += maybe ? burst_cut[i] + 1 : 0;
+        failed_max += maybe ? burst_forced[i] + burst_risky[i] + 1 : 0;
+        continue;
+      end
+      if (done) begin
+        codewords_min += burst.cw_info.size();
+        failed_min += burst_forced[i];
+      end
+      if (maybe) begin
+        codewords_max += burst.cw_info.size();
+        failed_max += burst_forced[i] + burst_risky[i];
+      end
+    end
+  endfunction
+
   // Reports the allocator may hold for an allocation ID at a cycle: from the
   // last burst surely received, and any burst still arriving
   function void expected_reports(bit [11:0] alloc, longint unsigned at_cycle,
@@ -104,15 +152,20 @@ class cw_rx_model;
     longint previous_end = -1;
     longint last_frame = 0;
     int mismatches = 0;
+    // windows are due 2,000 cycles ahead, so later ones may not be out yet
+    longint horizon = (longint'(cycle) + 2000 - longint'(t0_cycle)) * 1000 / 576
+        - longint'(teqd) * CW_US_UNITS_PER_FRAME;
     compared = 0;
     foreach (burst_record[i]) begin
       cw_line_burst burst = burst_record[i];
       int unit_bytes = burst.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
+      if (burst.discovery) continue;
       int delimiter_units = burst.rate ? 2 : 4;
       longint start = longint'(burst.frame) * CW_US_UNITS_PER_FRAME + burst.start
           - margin - delimiter_units;
       longint length = margin + delimiter_units + burst.length / unit_bytes + allowance;
       int at = first_units.size();
+      if (start > horizon) continue;
       while (at > 0 && first_units[at-1] > start) at--;
       first_units.insert(at, start);
       length_units.insert(at, length);
@@ -150,6 +203,7 @@ class cw_rx_model;
       longint issued_start = longint'(issued[w].frame) * CW_US_UNITS_PER_FRAME + issued[w].start;
       bit found = 0;
       if (issued[w].quiet || issued[w].frame > last_frame || first_units.size() == 0) continue;
+      if (issued_start > horizon) continue;
       if (issued_start < first_units[0]) continue;
       previous_end = -1;
       foreach (first_units[i]) begin
@@ -182,6 +236,10 @@ class cw_rx_model;
     burst_record.delete();
     burst_found.delete();
     burst_missing.delete();
+    burst_forced.delete();
+    burst_risky.delete();
+    burst_cut.delete();
+    stop_ps.delete();
     windows.delete();
     bursts.delete();
     t0_known = 0;
@@ -258,7 +316,12 @@ class cw_rx_model;
     longint first_ps, end_ps;
     int fec_first = burst.bits - 8 * burst.length;
     longint unsigned arrival = unit_millicycle(burst.frame, burst.start) / 1000;
+    int forced_count = 0;
+    int risky_count = 0;
+    int cut = -1;
+    cw_rx_fault rx_fault;
 
+    if (fault != null) void'($cast(rx_fault, fault));
     if (cycle + onu.distance_cycles + onu.response_cycles > arrival) begin
       late_placements++;
       error($sformatf(
@@ -273,7 +336,7 @@ class cw_rx_model;
     // guard and overlap, in picoseconds of line time
     first_ps = burst.abs_first_bit * (burst.rate ? 40 : 100);
     end_ps   = (burst.abs_first_bit + burst.bits) * (burst.rate ? 40 : 100);
-    if (!burst.missing) check_overlap(burst, first_ps, end_ps);
+    if (!burst.missing && !burst.discovery) check_overlap(burst, first_ps, end_ps);
 
     // channel errors and soft_channel values, codeword by codeword
     foreach (burst.cw_info[c]) begin
@@ -281,7 +344,8 @@ class cw_rx_model;
       int  last = first + 8 * (burst.cw_info[c] + CW_PARITY_BYTES);
       int  flips = 0;
       real cw_ber = ber;
-      bit  forced = fault != null && fault.corrupt_codeword == c;
+      bit  forced = fault != null && (fault.corrupt_codeword == c
+          || (rx_fault != null && c inside {rx_fault.corrupt_more}));
       if (forced) cw_ber = fault.corrupt_ber;
       if (soft_channel && !forced) begin
         for (int i = first; i < last; i++) burst.samples[i] = channel(burst.samples[i], flips);
@@ -300,11 +364,28 @@ class cw_rx_model;
       bad[c] = forced || flips * 100 > (last - first) * 3;
       doomed[c] = forced;
       if (bad[c]) burst.uncorrectable = 1;
+      forced_count += forced;
+      risky_count += bad[c] && !forced;
     end
+    burst_forced.push_back(forced_count);
+    burst_risky.push_back(risky_count);
+
+    // The receiver goes quiet halfway through a codeword, so that and every
+    // later codeword of the burst never arrive
+    if (rx_fault != null && rx_fault.stop_codeword >= 0
+        && rx_fault.stop_codeword < burst.cw_info.size() && !burst.missing) begin
+      int c = rx_fault.stop_codeword;
+      int stop_bit = fec_first + 8 * (burst.cw_first[c] + (burst.cw_info[c] + CW_PARITY_BYTES) / 2);
+      cut = c;
+      stop_ps.push_back((burst.abs_first_bit + stop_bit) * (burst.rate ? 40 : 100));
+      for (int k = c; k < bad.size(); k++) bad[k] = 1;
+      burst.uncorrectable = 1;
+    end
+    burst_cut.push_back(cut);
     onu.mark_risk(burst, bad, doomed);
     burst_arrival.push_back(arrival);
     burst_record.push_back(burst);
-    burst_found.push_back(!burst.missing && !burst.late && !burst.lost);
+    burst_found.push_back(!burst.missing && !burst.late && !burst.lost && !burst.discovery);
     burst_missing.push_back(burst.missing || burst.lost);
     foreach (burst.places[p]) burst.places[p].frame.due_cycle = arrival + burst.bits / 16 + 1000;
     if (!burst.missing) begin
@@ -423,14 +504,32 @@ class cw_rx_model;
     if (windows.size() > 64) error("more than 64 window commands outstanding");
   endfunction
 
+  // Bursts are kept in line-time order and a window reads forward, so the
+  // search starts at the first burst that has not ended yet
+  int sample_cursor;
+
   function u8 sample_at(longint abs_bit, bit rate);
-    foreach (bursts[i]) begin
+    longint at_ps = abs_bit * (rate ? 40 : 100);
+    while (sample_cursor < bursts.size()
+           && (bursts[sample_cursor].abs_first_bit + bursts[sample_cursor].bits)
+           * (bursts[sample_cursor].rate ? 40 : 100) <= at_ps)
+      sample_cursor++;
+    for (int i = sample_cursor; i < bursts.size(); i++) begin
       cw_line_burst burst = bursts[i];
-      if (abs_bit >= burst.abs_first_bit && abs_bit < burst.abs_first_bit + burst.bits) begin
+      int scale = burst.rate ? 40 : 100;
+      if (burst.abs_first_bit * scale > at_ps) break;
+      if (at_ps < (burst.abs_first_bit + burst.bits) * scale) begin
         if (burst.rate != rate) begin
           error("window rate differs from the burst rate");
           return 0;
         end
+        if (burst.discovery)
+          for (int j = i + 1; j < bursts.size(); j++)
+          if (bursts[j].discovery && abs_bit >= bursts[j].abs_first_bit
+              && abs_bit < bursts[j].abs_first_bit + bursts[j].bits) begin
+            collided_bits++;
+            return u8'($urandom_range(15, 0));
+          end
         return burst.samples[abs_bit-burst.abs_first_bit];
       end
     end
@@ -455,9 +554,11 @@ class cw_rx_model;
         longint base_bit = (longint'(window.frame) * CW_US_UNITS_PER_FRAME + window.start) * bpu;
         windows_delivered++;
         drop_old_bursts(base_bit, window.rate);
+        sample_cursor = 0;
         for (int k = 0; k < words; k++) begin
           bit [639:0] data;
           longint unsigned due = window.open_millicycle + (k + 1) * word_millicycles;
+          if (stopped_before(base_bit, k, window.rate)) break;
           while ((cycle + 1) * 1000 < due) begin
             @(posedge vif.clk);
             vif.rx_valid <= 0;
@@ -478,6 +579,18 @@ class cw_rx_model;
       end
     end
   endtask
+
+  // A stop point inside word k of the window ends the window's words there
+  function bit stopped_before(longint base_bit, int k, bit rate);
+    int scale = rate ? 40 : 100;
+    foreach (stop_ps[i])
+    if (stop_ps[i] >= base_bit * scale && stop_ps[i] < (base_bit + 160 * (k + 1)) * scale) begin
+      stop_ps.delete(i);
+      windows_stopped++;
+      return 1;
+    end
+    return 0;
+  endfunction
 
   function void drop_old_bursts(longint base_bit, bit rate);
     int scale = rate ? 40 : 100;

@@ -35,6 +35,12 @@ class cw_scoreboard;
   int unsigned us_lost;
   int unsigned us_in_flight;
   int unsigned us_doomed_errored;
+  int unsigned us_port_sent[int];
+  int unsigned us_port_good[int];
+  int unsigned us_port_errored[int];
+  bit us_all_at_risk;
+  bit us_early_close;
+  int unsigned us_closed_early;
 
   function void check(bit condition, string text);
     if (condition) passed++;
@@ -155,12 +161,22 @@ class cw_scoreboard;
 
   // upstream: a frame is expected once its last fragment is on the line
   function void us_sent(cw_eth_frame frame);
+    if (us_all_at_risk) frame.at_risk = 1;
     us_expected[frame.port].push_back(frame);
     us_sent_frames++;
+    us_port_sent[frame.port]++;
   endfunction
 
   function void us_received(cw_eth_frame frame, longint unsigned cycle);
     cw_eth_frame head;
+    // The age sweep may close a frame, errored, while its ONU is still sending it
+    if (us_early_close && frame.errored
+        && (!us_expected.exists(frame.port) || us_expected[frame.port].size() == 0)) begin
+      us_closed_early++;
+      us_errored++;
+      us_port_errored[frame.port]++;
+      return;
+    end
     if (!us_expected.exists(frame.port) || us_expected[frame.port].size() == 0) begin
       check(
           0, $sformatf(
@@ -171,6 +187,7 @@ class cw_scoreboard;
     if (frame.errored) begin
       head = us_expected[frame.port].pop_front();
       us_errored++;
+      us_port_errored[frame.port]++;
       if (head.doomed) us_doomed_errored++;
       check(head.at_risk, $sformatf(
             "upstream port %0d: errored flag on %s, which lost nothing", frame.port, head.describe()
@@ -186,6 +203,7 @@ class cw_scoreboard;
     end
     head = us_expected[frame.port].pop_front();
     us_delivered++;
+    us_port_good[frame.port]++;
     check(!head.doomed, $sformatf(
           "upstream %s left without the errored flag, though part of it sat in an uncorrectable codeword",
           head.describe()

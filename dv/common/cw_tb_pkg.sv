@@ -10,6 +10,7 @@ package cw_tb_pkg;
   `include "cw_ser.svh"
   `include "cw_scoreboard.svh"
   `include "cw_ds_parser.svh"
+  `include "cw_map_check.svh"
   `include "cw_onu.svh"
   `include "cw_rx.svh"
   `include "cw_axis.svh"

@@ -11,6 +11,12 @@ typedef class cw_uncorrectable_test;
 typedef class cw_reset_test;
 typedef class cw_threshold_test;
 typedef class cw_hold_test;
+typedef class cw_itercap_test;
+typedef class cw_mapcap_test;
+typedef class cw_backlog_test;
+typedef class cw_mixed_test;
+typedef class cw_us_target;
+typedef class cw_timeout_test;
 typedef class cw_noise_target;
 typedef class cw_ds_random_target;
 typedef class cw_ds_rate_target;
@@ -27,10 +33,16 @@ class cw_top_test;
   int drain_frames = 3;
   bit [11:0] ds_ports[$];
   int ds_next_id;
+  bit us_rate = CW_RATE_10G;
+  int onu_count = ONU_COUNT;
+  int alloc_count = ALLOC_COUNT;
 
+  // +US_RATE=25 runs the test's first ONU at 25 Gb/s
   function new(cw_env test_env, string test_name);
+    int rate;
     env  = test_env;
     name = test_name;
+    if ($value$plusargs("US_RATE=%d", rate)) us_rate = rate == 25 ? CW_RATE_25G : CW_RATE_10G;
   endfunction
 
   static function cw_top_test create(string test_name, cw_env test_env);
@@ -79,6 +91,30 @@ class cw_top_test;
         cw_hold_test t = new(test_env, test_name);
         return t;
       end
+      "itercap": begin
+        cw_itercap_test t = new(test_env, test_name);
+        return t;
+      end
+      "mapcap": begin
+        cw_mapcap_test t = new(test_env, test_name);
+        return t;
+      end
+      "backlog": begin
+        cw_backlog_test t = new(test_env, test_name);
+        return t;
+      end
+      "mixed": begin
+        cw_mixed_test t = new(test_env, test_name);
+        return t;
+      end
+      "timeout": begin
+        cw_timeout_test t = new(test_env, test_name);
+        return t;
+      end
+      "us_target": begin
+        cw_us_target t = new(test_env, test_name);
+        return t;
+      end
       "hard_noise", "soft_noise": begin
         cw_noise_target t = new(test_env, test_name);
         return t;
@@ -101,7 +137,7 @@ class cw_top_test;
     cw_onu_setup   onu = new;
     cw_grant_setup grant;
     onu.onu_id = 5;
-    onu.rate = CW_RATE_10G;
+    onu.rate = us_rate;
     onu.allocs = '{12'h040, 12'h041};
     onu.us_ports = '{12'h300, 12'h301};
     onu.ds_ports = '{12'h010, 12'h011, 12'h012, 12'h013};
@@ -122,6 +158,13 @@ class cw_top_test;
 
   virtual function void add_faults();
   endfunction
+
+  // Registers a test sets beyond the common configuration, and reads at the end
+  virtual task configure_more();
+  endtask
+
+  virtual task check_more();
+  endtask
 
   function void queue_ds_traffic(int count);
     for (int i = 0; i < count; i++) begin
@@ -204,10 +247,77 @@ class cw_top_test;
     if (us_frames > 0) env.check(env.scoreboard.us_delivered > 0, "no upstream frame delivered");
   endfunction
 
-  task run();
+  // Decoder counters against the codewords the ONUs put on the line. No test
+  // overloads the decoder, so nothing may be dropped, and every codeword the
+  // receiver model forced past correction must be counted uncorrectable.
+  int decoder_codewords;
+  int decoder_uncorrectable;
+  int decoder_forced;
+  int decoder_lost;
+  real mean_iterations;
+
+  virtual task check_decoder();
+    bit [31:0] value[9];
+    bit slverr[9];
+    int codewords_min, codewords_max, failed_min, failed_max;
+    env.rx.expected_decoder(env.cycle, codewords_min, codewords_max, failed_min, failed_max);
+    for (int i = 0; i < 9; i++) env.regs.read(CW_UNIT_DEC, 20'h010 + 4 * i, value[i], slverr[i]);
+    foreach (slverr[i]) env.check(!slverr[i], $sformatf("decoder register 0x%03h refused", 16 + 4 * i));
+    decoder_codewords = value[0];
+    decoder_uncorrectable = value[2];
+    decoder_forced = value[3];
+    decoder_lost = value[4];
+    mean_iterations = value[0] != 0 ? real'(value[6]) / real'(value[0]) : 0.0;
+    $display(
+        "decoder: %0d codewords, %0d corrected bits, %0d uncorrectable, %0d forced, %0d lost, %0d dropped, %.3f mean iterations",
+        value[0], value[1], value[2], value[3], value[4], value[5], mean_iterations);
+    env.check(value[0] >= codewords_min && value[0] <= codewords_max, $sformatf(
+              "decoder CODEWORDS %0d, expected %0d to %0d", value[0], codewords_min, codewords_max));
+    env.check(value[2] >= failed_min && value[2] <= failed_max, $sformatf(
+              "decoder UNCORRECTABLE %0d, expected %0d to %0d", value[2], failed_min, failed_max));
+    env.check(value[5] == 0, $sformatf("decoder DROPPED %0d", value[5]));
+    env.check(value[4] <= failed_max, $sformatf(
+              "decoder LOST %0d, more than the %0d codewords that could fail", value[4], failed_max));
+  endtask
+
+  // The map model learns the ONU profiles and fixed entries as they are
+  // written, and the first ONU's parser hands it every map
+  cw_map_check map_check = new;
+
+  function void model_table();
+    foreach (env.onu_setups[i]) begin
+      cw_onu_setup onu = env.onu_setups[i];
+      int unit_bytes = onu.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
+      int overhead = onu.guard_units + (onu.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes;
+      map_check.add_onu(onu.onu_id, onu.rate, overhead, 0);
+    end
+    if (env.grants.size() != 0) map_check.commit(env.grants);
+  endfunction
+
+  // Many ONUs share the first one's parser, which hands them maps and frames,
+  // since every ONU sees the same broadcast line
+  function cw_onu add_quiet_onu(cw_onu_setup setup);
+    cw_onu onu = env.add_onu(setup);
+    if (env.onus.size() > 1) begin
+      void'(env.ser.listeners.pop_back());
+      env.onus[0].parser.map_listeners.push_back(onu);
+    end
+    return onu;
+  endfunction
+
+  function void finish_maps();
+    map_check.final_check();
+    env.passed += map_check.passed;
+    env.failed += map_check.failed;
+  endfunction
+
+  virtual task run();
     bit ready;
     setup();
     add_faults();
+    if (env.onus.size() != 0) env.onus[0].parser.map_check = map_check;
+    map_check.structure_cap = 2 * alloc_count;
+    model_table();
     env.start_agents();
     env.reset_and_wait(ready);
     if (!ready) begin
@@ -215,6 +325,7 @@ class cw_top_test;
       $fatal(1, "%s failed: the block never became ready", name);
     end
     env.configure();
+    configure_more();
     if (env.failed != 0) begin
       env.final_report(env.cycle);
       $fatal(1, "%s failed: the block could not be configured", name);
@@ -224,6 +335,9 @@ class cw_top_test;
     env.close_scoreboard(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
     final_checks();
     env.check_registers();
+    check_decoder();
+    check_more();
+    finish_maps();
     env.final_report(env.cycle);
     if (env.failed != 0) $fatal(1, "%s failed", name);
     $finish;
@@ -239,7 +353,7 @@ class cw_smoke_test extends cw_top_test;
   virtual function void setup();
     cw_onu_setup onu = new;
     onu.onu_id = 5;
-    onu.rate   = CW_RATE_10G;
+    onu.rate   = us_rate;
     void'(env.add_onu(onu));
   endfunction
 
@@ -418,6 +532,7 @@ class cw_reset_test extends cw_top_test;
     while (env.source.busy) @(posedge env.ds_vif.clk);
     env.source.pending.delete();
     env.assert_reset($urandom_range(40, 2));
+    map_check.reset();
 
     // Offer on every input during reset, so the first ready cycle is used
     queue_ds_traffic(ds_frames / 2);
@@ -429,6 +544,7 @@ class cw_reset_test extends cw_top_test;
     env.cpu_vif.s_tvalid <= 0;
     if (!ready) return;
     env.configure();
+    model_table();
     queue_us_traffic(us_frames / 2);
     wait_frames(run_frames);
   endtask
@@ -531,14 +647,35 @@ class cw_ds_random_target extends cw_top_test;
     run_frames = 32;
   endfunction
 
+  // A realistic map beside the traffic: 128 ONUs at 25 Gb/s with four
+  // allocations each in 1, 1, 2 and 4 bursts of 8 words, so 1,024 structures
+  // in 512 bursts per map. Each ONU's region is 148 units, and 128 of them fit
+  // the 19,531 units between an ONU's four bursts.
+  int map_onus = 128;
+
   virtual function void setup();
-    cw_onu_setup onu = new;
-    onu.onu_id = 5;
-    onu.rate   = CW_RATE_10G;
-    // every port ID stays on its reset ONU, and the model watches them all
-    for (int port = 0; port < 4096; port++) onu.ds_ports.push_back(port);
-    onu.map_ports = 0;
-    void'(env.add_onu(onu));
+    int bursts[4] = '{4, 2, 1, 1};
+    for (int o = 0; o < (map_onus > 0 ? map_onus : 1); o++) begin
+      cw_onu_setup onu = new;
+      onu.onu_id = map_onus > 0 ? o : 5;
+      onu.rate = map_onus > 0 ? CW_RATE_25G : CW_RATE_10G;
+      onu.guard_units = 16;
+      // every port ID stays on its reset ONU, and the model watches them all
+      if (o == 0) for (int port = 0; port < 4096; port++) onu.ds_ports.push_back(port);
+      onu.map_ports = 0;
+      if (map_onus > 0)
+        for (int a = 0; a < 4; a++) begin
+          cw_grant_setup grant = new;
+          onu.allocs.push_back(4 * o + a);
+          onu.us_ports.push_back(12'hC00 + 4 * o + a);
+          grant.alloc = 4 * o + a;
+          grant.onu_id = o;
+          grant.size = 8;
+          grant.bursts = bursts[a];
+          env.grants.push_back(grant);
+        end
+      void'(add_quiet_onu(onu));
+    end
     env.source.gap_percent = 0;
   endfunction
 
@@ -582,6 +719,10 @@ class cw_ds_random_target extends cw_top_test;
       end
     end
     env.check(full >= run_frames - 2, $sformatf("only %0d downstream frames measured", full));
+    if (map_onus > 0)
+      env.check(map_check.max_structures == 1024 && map_check.maps_matched > run_frames - 4,
+                $sformatf("%0d maps matched the model, largest %0d structures",
+                          map_check.maps_matched, map_check.max_structures));
   endfunction
 
   // While the source still offers frames, a frame carries no idle filler
@@ -609,4 +750,441 @@ class cw_ds_rate_target extends cw_ds_random_target;
     super.check_frame(index, rate);
     env.check(rate >= 40.0, $sformatf("frame %0d carried %.2f Gb/s of Ethernet", index, rate));
   endfunction
+endclass
+
+// Iteration cap on consecutive codewords across back-to-back bursts. Two ONUs
+// get one allocation of 911 words each, so a burst holds 913 words: four full
+// codewords and a minimum tail of one word (344 coded bytes). Their regions
+// are packed next to each other, so ONU 9's burst follows ONU 5's at the
+// guard spacing. In two frames the receiver model turns ONU 5's last two
+// codewords and ONU 9's first two into random bits, four codewords in a row
+// that can only run to the cap. Everything after them must still decode.
+class cw_itercap_test extends cw_top_test;
+  int corrupted_per_event = 4;
+  int events = 2;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 8;
+    us_max_length = 9600;
+    ds_frames = 40;
+  endfunction
+
+  virtual function void setup();
+    int ids[2] = '{5, 9};
+    for (int i = 0; i < 2; i++) begin
+      cw_onu_setup   onu = new;
+      cw_grant_setup grant = new;
+      onu.onu_id = ids[i];
+      onu.rate = us_rate;
+      onu.allocs = '{12'h040 + 16 * i};
+      onu.us_ports = '{12'h300 + 16 * i};
+      if (i == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011};
+        ds_ports = onu.ds_ports;
+      end
+      void'(env.add_onu(onu));
+      grant.alloc = onu.allocs[0];
+      grant.onu_id = onu.onu_id;
+      grant.size = 911;
+      env.grants.push_back(grant);
+    end
+  endfunction
+
+  virtual function void add_faults();
+    for (int e = 0; e < events; e++) begin
+      cw_rx_fault fault = new;
+      fault.frame = 2 + 2 * e;
+      fault.corrupt_codeword = 3;
+      fault.corrupt_more = '{4};
+      fault.corrupt_ber = 0.5;
+      env.onus[0].faults.push_back(fault);
+      fault = new;
+      fault.frame = 2 + 2 * e;
+      fault.corrupt_codeword = 0;
+      fault.corrupt_more = '{1};
+      fault.corrupt_ber = 0.5;
+      env.onus[1].faults.push_back(fault);
+    end
+  endfunction
+
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(env.scoreboard.us_doomed_errored > 0,
+              "no frame in a corrupted codeword came out with the errored flag");
+    foreach (env.onus[i])
+      env.check(env.onus[i].bursts_sent > 0 && env.onus[i].shortest_burst > 0, $sformatf(
+                "%s sent %0d bursts", env.onus[i].name, env.onus[i].bursts_sent));
+  endfunction
+
+  // Exactly the corrupted codewords fail; any other failure is a good
+  // codeword lost behind the cap
+  task check_decoder();
+    super.check_decoder();
+    env.check(decoder_uncorrectable == corrupted_per_event * events, $sformatf(
+              "decoder UNCORRECTABLE %0d, %0d codewords corrupted",
+              decoder_uncorrectable,
+              corrupted_per_event * events
+              ));
+  endtask
+endclass
+
+// Design review S4: Teqd of three frames and every map at its caps, 8 bursts
+// for each of the build's ONUs and 2 x ALLOC_COUNT structures. Each ONU has
+// ALLOC_COUNT / ONU_COUNT allocations: one in all 8 bursts, one in 2 and the
+// rest in 1, which gives 16 structures per ONU with the default 8. Sizes are
+// kept small so that 8 regions of every ONU fit the frame.
+class cw_mapcap_test extends cw_top_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 1;
+    us_max_length = 200;
+    ds_frames = 40;
+    run_frames = 5;
+  endfunction
+
+  virtual function void setup();
+    int per_onu = alloc_count / onu_count;
+    int structures = 0;
+    env.teqd = 3;
+    for (int o = 0; o < onu_count; o++) begin
+      cw_onu_setup onu = new;
+      onu.onu_id = o;
+      onu.rate = us_rate;
+      onu.guard_units = 16;
+      for (int a = 0; a < per_onu; a++) begin
+        onu.allocs.push_back(o * per_onu + a);
+        onu.us_ports.push_back(12'h800 + o * per_onu + a);
+      end
+      if (o == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011};
+        ds_ports = onu.ds_ports;
+      end
+      void'(add_quiet_onu(onu));
+      for (int a = 0; a < per_onu; a++) begin
+        cw_grant_setup grant = new;
+        grant.alloc = onu.allocs[a];
+        grant.onu_id = o;
+        grant.size = 11;
+        grant.bursts = a == 0 ? 8 : (a == 1 ? per_onu - 6 : 1);
+        structures += grant.bursts;
+        env.grants.push_back(grant);
+      end
+    end
+    if (structures != 2 * alloc_count) $fatal(1, "mapcap table has %0d structures", structures);
+  endfunction
+
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(map_check.max_structures == 2 * alloc_count && map_check.max_bursts == 8 * onu_count,
+              $sformatf("largest map %0d structures and %0d bursts, caps %0d and %0d",
+                        map_check.max_structures, map_check.max_bursts, 2 * alloc_count,
+                        8 * onu_count));
+    env.check(us_idle(), "upstream frames still queued in the ONUs");
+  endfunction
+endclass
+
+// Design review S5: every allocation ID backlogged with maximum frames that
+// span many bursts, so that open frames fill the reassembly buffer. Every
+// frame is at risk, and per port ID the frames that never arrive must equal
+// FRAMES_DROPPED, errored ones FRAMES_ERRORED and good ones FRAMES_GOOD.
+class cw_backlog_test extends cw_top_test;
+  int total_dropped;
+  int total_errored;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 1;
+    us_max_length = 9600;
+    ds_frames = 20;
+    run_frames = 4;
+    drain_frames = 4;
+  endfunction
+
+  virtual function void setup();
+    int per_onu = alloc_count / onu_count;
+    env.scoreboard.us_all_at_risk = 1;
+    env.scoreboard.us_early_close = 1;
+    for (int o = 0; o < onu_count; o++) begin
+      cw_onu_setup onu = new;
+      onu.onu_id = o;
+      onu.rate = us_rate;
+      onu.guard_units = 16;
+      for (int a = 0; a < per_onu; a++) begin
+        onu.allocs.push_back(o * per_onu + a);
+        onu.us_ports.push_back(12'h800 + o * per_onu + a);
+      end
+      if (o == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011};
+        ds_ports = onu.ds_ports;
+      end
+      void'(add_quiet_onu(onu));
+      for (int a = 0; a < per_onu; a++) begin
+        cw_grant_setup grant = new;
+        grant.alloc = onu.allocs[a];
+        grant.onu_id = o;
+        grant.size = 96;
+        env.grants.push_back(grant);
+      end
+    end
+  endfunction
+
+  // Open frames age out after two frames rather than eight, so the run
+  // sees the buffer fill, drain by the sweep and fill again
+  virtual task configure_more();
+    bit slverr;
+    env.regs.write(CW_UNIT_USD, 20'h000, 32'd2, slverr);
+    env.check(!slverr, "deframer AGE_LIMIT write refused");
+  endtask
+
+  // Stop the ONUs' queues, so that the drain sees every frame closed
+  virtual task body();
+    queue_ds_traffic(ds_frames);
+    queue_us_traffic(us_frames);
+    wait_frames(run_frames);
+    foreach (env.onus[o])
+      foreach (env.onus[o].allocs[a]) begin
+        cw_alloc_queue queue = env.onus[o].allocs[a];
+        while (queue.frames.size() > (queue.head_offset != 0)) void'(queue.frames.pop_back());
+      end
+  endtask
+
+  virtual task check_more();
+    bit [31:0] value[4];
+    bit slverr;
+    foreach (env.scoreboard.us_port_sent[port]) begin
+      int sent = env.scoreboard.us_port_sent[port];
+      int good = env.scoreboard.us_port_good.exists(port) ? env.scoreboard.us_port_good[port] : 0;
+      int errored = env.scoreboard.us_port_errored.exists(
+          port
+      ) ? env.scoreboard.us_port_errored[port] : 0;
+      for (int i = 0; i < 4; i++) begin
+        env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
+        env.check(!slverr, $sformatf("port %0d counter %0d refused", port, i));
+      end
+      env.check(value[0] == good && value[1] == errored && value[2] == sent - good - errored,
+                $sformatf(
+                "port %0d: %0d sent, %0d good, %0d errored; FRAMES_GOOD %0d, FRAMES_ERRORED %0d, FRAMES_DROPPED %0d",
+                port,
+                sent,
+                good,
+                errored,
+                value[0],
+                value[1],
+                value[2]
+                ));
+      total_dropped += value[2];
+      total_errored += value[1];
+    end
+    $display("upstream: reassembly buffer limit reached, %0d frames dropped and %0d errored",
+             total_dropped, total_errored);
+    env.check(total_dropped > 0, "no frame dropped: the buffer limit was never reached");
+  endtask
+endclass
+
+// Fixed, assured, non-assured and best-effort allocations side by side, on
+// the highest ONU and allocation IDs the build has. Frames queued on every
+// allocation must all be granted from the ONUs' reports and arrive. The
+// grant rules of the non-fixed classes are not in the map model, so their
+// maps are checked for spacing only.
+class cw_mixed_test extends cw_top_test;
+  int onus[2];
+  bit [11:0] allocs[2][4];
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 6;
+    us_max_length = 3000;
+    ds_frames = 60;
+  endfunction
+
+  virtual function void setup();
+    onus = '{3, onu_count - 1};
+    for (int o = 0; o < 2; o++) begin
+      cw_onu_setup   onu = new;
+      cw_grant_setup grant = new;
+      onu.onu_id = onus[o];
+      onu.rate = o == 0 ? CW_RATE_10G : CW_RATE_25G;
+      for (int c = 0; c < 4; c++) begin
+        allocs[o][c] = o == 0 ? 12'h010 + c : alloc_count - 4 + c;
+        map_check.alloc_onu[allocs[o][c]] = onus[o];
+        onu.allocs.push_back(allocs[o][c]);
+        onu.us_ports.push_back(12'h400 + 16 * o + c);
+      end
+      if (o == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011, 12'h012};
+        ds_ports = onu.ds_ports;
+      end
+      void'(env.add_onu(onu));
+      grant.alloc = allocs[o][0];
+      grant.onu_id = onus[o];
+      grant.size = 100;
+      grant.bursts = 2;
+      env.grants.push_back(grant);
+    end
+    map_check.fixed_only = 0;
+  endfunction
+
+  // Class 1 assured 300 words per frame up to 600, class 2 up to 400 with
+  // weight 4, class 3 up to 400 with weight 2. QUANTUM is 100 words, demand
+  // never ages out, and idle allocations are polled every second map.
+  virtual task configure_more();
+    bit slverr;
+    int assured[4] = '{0, 300, 0, 0};
+    int maximum[4] = '{0, 600, 400, 400};
+    int weight[4] = '{0, 1, 4, 2};
+    for (int o = 0; o < 2; o++)
+      for (int c = 1; c < 4; c++) begin
+        bit [19:0] base = 20'h10000 + 16 * allocs[o][c];
+        env.regs.write(CW_UNIT_BWA, base + 8, {maximum[c][15:0], assured[c][15:0]}, slverr);
+        env.check(!slverr, $sformatf("rate write for allocation %0d refused", allocs[o][c]));
+        env.regs.write(CW_UNIT_BWA, base + 12, weight[c], slverr);
+        env.check(!slverr, $sformatf("weight write for allocation %0d refused", allocs[o][c]));
+        env.regs.write(CW_UNIT_BWA, base, {1'b1, 1'b0, c[1:0], 20'd0, onus[o][7:0]}, slverr);
+        env.check(!slverr, $sformatf("allocation %0d write refused", allocs[o][c]));
+      end
+    env.regs.write(CW_UNIT_BWA, 20'h020, 32'd100, slverr);
+    env.check(!slverr, "QUANTUM write refused");
+    env.regs.write(CW_UNIT_BWA, 20'h024, {16'd0, 8'd2, 8'd0}, slverr);
+    env.check(!slverr, "AGEING write refused");
+    env.regs.commit(env);
+  endtask
+
+  virtual function void final_checks();
+    super.final_checks();
+    for (int o = 0; o < 2; o++)
+      for (int c = 0; c < 4; c++)
+        env.check(env.onus[o].allocs[allocs[o][c]].frames.size() == 0, $sformatf(
+                  "ONU %0d allocation %0d (class %0d) still holds %0d frames",
+                  onus[o],
+                  allocs[o][c],
+                  c,
+                  env.onus[o].allocs[allocs[o][c]].frames.size()
+                  ));
+  endfunction
+endclass
+
+// Upstream target: 64 ONUs at 25 Gb/s with back-to-back bursts of three
+// codewords, a hard-decision input BER of 1e-2, until 2,000 codewords have
+// crossed the line. One fixed allocation of 621 words per ONU gives 623
+// words, 5,992 coded bytes and 1,199 units, and with an overhead of 21 units
+// the 64 regions take 78,080 of the frame's 78,125 units. No codeword may be
+// lost to overflow or dropped.
+class cw_us_target extends cw_top_test;
+  int onu_total = 64;
+  int codeword_goal = 2000;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 14;
+    us_max_length = 9600;
+    ds_frames = 20;
+    drain_frames = 2;
+  endfunction
+
+  virtual function void setup();
+    env.hard_receiver = 1;
+    env.rx.set_channel(1e-2, 0);
+    for (int o = 0; o < onu_total; o++) begin
+      cw_onu_setup   onu = new;
+      cw_grant_setup grant = new;
+      onu.onu_id = o;
+      onu.rate = CW_RATE_25G;
+      onu.guard_units = 16;
+      onu.allocs = '{12'h100 + o};
+      onu.us_ports = '{12'h900 + o};
+      if (o == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011};
+        ds_ports = onu.ds_ports;
+      end
+      void'(add_quiet_onu(onu));
+      grant.alloc = onu.allocs[0];
+      grant.onu_id = o;
+      grant.size = 621;
+      env.grants.push_back(grant);
+    end
+  endfunction
+
+  function int codewords_placed();
+    int count = 0;
+    foreach (env.rx.burst_record[i]) count += env.rx.burst_record[i].cw_info.size();
+    return count;
+  endfunction
+
+  // Run until the ONUs have put the goal on the line, then stop their queues
+  virtual task body();
+    int frames = 0;
+    queue_ds_traffic(ds_frames);
+    queue_us_traffic(us_frames);
+    while (codewords_placed() < codeword_goal && frames < 30) begin
+      wait_frames(1);
+      frames++;
+    end
+    foreach (env.onus[o])
+      foreach (env.onus[o].allocs[a]) begin
+        cw_alloc_queue queue = env.onus[o].allocs[a];
+        while (queue.frames.size() > (queue.head_offset != 0)) void'(queue.frames.pop_back());
+      end
+  endtask
+
+  virtual task check_more();
+    int bursts = 0;
+    int codewords = 0;
+    longint unsigned first_arrival = 0, last_arrival = 0;
+    foreach (env.rx.burst_record[i]) begin
+      if (env.rx.burst_record[i].frame != env.rx.burst_record[0].frame + 2) continue;
+      bursts++;
+      codewords += env.rx.burst_record[i].cw_info.size();
+    end
+    env.check(bursts == onu_total && codewords == 3 * onu_total, $sformatf(
+              "a full frame carries %0d bursts and %0d codewords", bursts, codewords));
+    $display("upstream target: %0d ONUs at 25 Gb/s, %0d codewords per frame, %.1f cycles per codeword, %0d bit errors",
+             onu_total, codewords, real'(CW_FRAME_CYCLES) / real'(codewords), env.rx.bit_errors);
+    env.check(decoder_codewords >= codeword_goal, $sformatf(
+              "only %0d codewords decoded", decoder_codewords));
+    env.check(decoder_lost == 0 && decoder_forced == 0, $sformatf(
+              "%0d codewords forced, %0d lost to overflow", decoder_forced, decoder_lost));
+    env.check(env.rx.bit_errors > 0, "no channel errors injected");
+  endtask
+endclass
+
+// The receiver's words stop halfway through the third codeword of one burst
+// and do not come back before the next window. The aligner must close the
+// window after WINDOW_TIMEOUT cycles (64 from reset), count it in TIMED_OUT
+// and not in CUT_SHORT, and end the burst on the codeword stream, so that
+// the deframer loses only that burst's rest and counts it against the
+// allocation. Every later burst and frame must come through.
+class cw_timeout_test extends cw_top_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_max_length = 4000;
+  endfunction
+
+  virtual function void add_faults();
+    cw_rx_fault fault = new;
+    fault.frame = 3;
+    fault.burst_index = 0;
+    fault.stop_codeword = 2;
+    env.onus[0].faults.push_back(fault);
+  endfunction
+
+  virtual task check_more();
+    bit [31:0] value;
+    bit slverr;
+    env.regs.read(CW_UNIT_USA, 20'h028, value, slverr);
+    env.check(!slverr && value == 64, $sformatf("aligner WINDOW_TIMEOUT reads %0d, reset value 64",
+                                                value));
+    env.regs.read(CW_UNIT_USA, 20'h02C, value, slverr);
+    env.check(!slverr && value == env.rx.windows_stopped && value == 1, $sformatf(
+              "aligner TIMED_OUT %0d, %0d windows stopped", value, env.rx.windows_stopped));
+    env.regs.read(CW_UNIT_USA, 20'h024, value, slverr);
+    env.check(!slverr && value == 0, $sformatf("aligner CUT_SHORT %0d, expected 0", value));
+    env.regs.read(CW_UNIT_USD, 20'h20000 + 8 * 12'h040, value, slverr);
+    env.check(!slverr && value[15:0] != 0, $sformatf(
+              "deframer LOSS of allocation 64 is %0d after a cut burst", value[15:0]));
+    env.regs.read(CW_UNIT_USD, 20'h20004 + 8 * 12'h040, value, slverr);
+    env.check(!slverr && value != 0, $sformatf(
+              "deframer SKIPPED_BYTES of allocation 64 is %0d after a cut burst", value));
+    $display("upstream: %0d window stopped, TIMED_OUT read back", env.rx.windows_stopped);
+  endtask
 endclass
