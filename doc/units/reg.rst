@@ -11,7 +11,8 @@ interface specification*.
 The parameter ``UNITS_PRESENT`` has one bit per unit number. Bit 0 is
 ignored because the global registers are always there. The default,
 0x00FE, has units 1 to 7. An access to a unit without its bit set answers
-PSLVERR, and that unit's ``init_done`` is not waited for.
+PSLVERR, and that unit's ``init_done`` is not waited for. The top level sets
+bit 11 for the statistics unit ``cw_stat`` described below.
 
 Access timing
 -------------
@@ -50,6 +51,69 @@ unit sees a request. ``rst_n`` clears every register, drops a pending unit
 request and abandons the APB transfer in progress, so the master starts over
 after reset.
 
+Alarms
+------
+
+Each alarm input sets its sticky bit in ALARM, which software clears by
+writing ones, and ALARM_STATUS shows the inputs one cycle late. Loss of
+signal, statistics events lost and the decoder overflow come from
+``cw_stat``. Queue drops are the queue manager's ``dsq_drop_valid`` and the
+reassembly overflow is the deframer's ``usd_overflow``, a pulse for each
+frame that found no free cell. Loss of burst is ranging's OR of its per-ONU
+alarms; its per-ONU status lives in the ranging registers.
+
+Statistics unit
+---------------
+
+``cw_stat`` keeps the counters of *Statistics registers* in six banks, one
+per event source, so events that come in the same cycle never share a RAM
+port:
+
+====== ============ ======= ===== ============== ==============================
+Bank   Counters     Depth   Width Source         Event
+====== ============ ======= ===== ============== ==============================
+0      US_FRAMES,   4,096   192   ``m_us_*``     Last beat taken, bytes summed
+       US_BYTES,                                 from TKEEP over the frame
+       US_ERRORED
+1      DS_FRAMES,   4,096   128   ``dsq_ds_*``   Last beat taken, with
+       DS_BYTES                                  ``dsq_ds_length``
+2      DS_DROPS     4,096   64    ``dsq_drop_*`` Queue manager refusal
+3      BURSTS,      ONUs    192   ``usa_cw_*``   First word with ``first`` set
+       MISSING,
+       LATE
+4      CODEWORDS,   ONUs    192   ``dec_out_*``  First word taken, not an empty
+       CORRECTED,                                token
+       UNCORRECTABLE
+5      HEC counts   ONUs    128   ``usd_hec_*``  Header check of the walker
+====== ============ ======= ===== ============== ==============================
+
+Each event is registered once at the tap and enters its bank's queue of
+four. A bank is a ``cw_ram_1r1w`` with one word per port ID or ONU and a
+pipeline of four stages: s0 reads the RAM, s1 takes the word, s2 adds the
+event's amounts and s3 writes it back. An event in s1 cannot see the three
+writes ahead of it, so it takes the newest of them from the pipeline instead
+of the RAM word. The two older ones are finished values and are picked in s1
+along with the RAM word. The one directly ahead is still being summed in s2,
+so the event takes that op's base and adds both amounts, which keeps the
+forwarding select off the adder. Amounts are at most 16 bits, so s2 adds
+only the low 17 bits and keeps the carry, and s3 adds the carry into the
+high 47 bits from registers, just before the RAM write. For example, three
+MISSING tokens of ONU 4 in consecutive cycles read the RAM in cycles 0, 1
+and 2. The second finds the first in s2 and adds its own 1 to the first's
+base and amount. The third finds the second in s2 and the first in s3, and
+takes the first's finished sum (one) plus both amounts, giving three.
+
+A software read uses the same pipeline with amounts of zero, so it sees
+every event that entered the bank before it. Queued events go first, and a
+read that has waited four cycles takes the next slot, which bounds the
+unit's answer to 9 cycles after the request. The low-word read latches the
+high word in COUNTER_HIGH for the high-word read that follows.
+
+After reset each bank writes zeros to all its words, one per cycle, and
+``stat_init_done`` rises when the last bank (4,096 words) is done. Loss of
+signal is judged by ``cw_stat_los`` at every frame sync from flags that the
+period has collected.
+
 Verification
 ------------
 
@@ -69,9 +133,33 @@ time, stable requests, no request before ready, zero read data with PSLVERR
 and the ``irq`` equation. The same target also compiles the register header
 ``sw/cw_olt_regs.h`` as C99 with warnings as errors.
 
+``tb_stat`` drives every event stream of ``cw_stat`` with random traffic
+(hot port IDs and ONUs, out-of-range ONUs, discovery tags, empty tokens and
+dropped placeholders) and keeps, for each counter, the running totals and the
+cycle of each event, written from the register map. A 64-bit read (low word,
+then high word) must return one of the totals between the cycle in which its
+request rose and its acknowledgment, and must be exact once traffic stops.
+Directed parts cover clearing and a read in the first cycle of ready, every
+register and address error, back-to-back updates of one counter (three
+aligner tokens, four two-beat frames, twenty decoder codewords in
+consecutive cycles), a read whose request rises from three cycles before to
+four cycles after an update of the same counter, counters preloaded through
+the RAM model near 2^33 and 2^64 to check the carry, the wrap and the high
+word latched by the low-word read, forty frame periods of loss of signal
+against a model of the rule, an overload of 300 back-to-back events on two
+ONU banks under reads (counted plus EVENTS_LOST must equal sent, with one
+alarm pulse per lost event), the decoder overflow pulses, and a reset in
+mid-traffic. The bound checker ``cw_stat_checker`` asserts the configuration
+handshake, one bank read at a time, the read latency, the four-cycle bound
+on a waiting read and the lost-event report. Each forwarding path was
+removed in turn, on a copy, to see that the test fails (it did, in 104 to
+202 checks).
+
 ``make test-reg`` runs ``tb_reg`` (units 1 to 7 present) from reset with seed
 1 and with every register of ``cw_reg`` starting from a random value (seed
-2), then ``tb_reg_all`` with units 1 to 11 present.
+2), then ``tb_reg_all`` with units 1 to 11 present, and ``make test-stat``
+(part of it) runs ``tb_stat`` with 128 ONUs, with 16 ONUs and with a random
+start state of ``cw_stat``.
 
 ================================== ========================================
 Run                                Result

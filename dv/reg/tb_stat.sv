@@ -889,6 +889,9 @@ module tb_stat_env #(
     onu_run_limit = 3;
     random_phase(100);
 
+    $display("events since the last reset, by bank: %0d %0d %0d %0d %0d %0d", model.events_sent[0],
+             model.events_sent[1], model.events_sent[2], model.events_sent[3], model.events_sent[4],
+             model.events_sent[5]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "statistics unit test failed");
     $finish;
