@@ -1,5 +1,7 @@
 // APB4 master and CPU-channel watcher
 
+`include "cw_cpu.svh"
+
 class cw_apb_agent;
   virtual cw_apb_if vif;
   int unsigned errors;

@@ -1,5 +1,7 @@
 // ONU model: downstream reception and upstream burst building
 
+`include "cw_aes.svh"
+
 typedef class cw_rx_model;
 typedef class cw_scoreboard;
 
@@ -33,6 +35,49 @@ class cw_line_burst;
   bit late;
   bit lost;
   bit uncorrectable;
+  bit ranging;
+  int offset_bits;
+  int cw_info_errors[$];
+endclass
+
+// A downstream message as an ONU takes it from the message partition
+class cw_ds_message;
+  longint unsigned frame;
+  longint unsigned cycle;
+  u8 body[CW_MSG_BYTES];
+
+  function bit [7:0] onu();
+    return body[CW_MSG_ONU_BYTE];
+  endfunction
+
+  function bit [7:0] kind();
+    return body[CW_MSG_TYPE_BYTE];
+  endfunction
+
+  function bit [7:0] seq();
+    return body[CW_MSG_SEQ_BYTE];
+  endfunction
+
+  function bit [63:0] field64(int first);
+    bit [63:0] value = '0;
+    for (int i = 0; i < 8; i++) value = {value[55:0], body[first+i]};
+    return value;
+  endfunction
+
+  function bit [31:0] field32(int first);
+    bit [31:0] value = '0;
+    for (int i = 0; i < 4; i++) value = {value[23:0], body[first+i]};
+    return value;
+  endfunction
+endclass
+
+// An upstream message the ONU put in a message slot
+class cw_up_message;
+  u8 body[CW_MSG_BYTES];
+  longint unsigned frame;
+  int onu;
+  bit lost;
+  bit sent;
 endclass
 
 // Faults that a test asks for on one burst of one ONU
@@ -92,6 +137,66 @@ class cw_onu;
   longint unsigned last_frame;
   bit started;
 
+  // messages
+  cw_ds_message messages[$];
+  int drop_messages;
+  int drop_acks;
+  int unsigned messages_dropped;
+  int unsigned duplicates;
+  int unsigned ignored;
+  int unsigned acks_dropped;
+  bit [7:0] ack_seq;
+  bit ack_valid;
+  cw_up_message up_queue[$];
+  cw_up_message up_sent[$];
+
+  // activation: an ONU without an ONU ID answers quiet windows
+  localparam int Unassigned = 255;
+  localparam bit [7:0] MsgParameters = 8'h40;
+  localparam bit [7:0] MsgAssign = 8'h41;
+  localparam bit [7:0] MsgEqd = 8'h42;
+  localparam bit [7:0] MsgDeactivate = 8'h43;
+  localparam bit [7:0] MsgDisable = 8'h44;
+  bit activation;
+  bit [63:0] serial;
+  longint rtt_bits;
+  int teqd = -1;
+  bit disabled;
+  longint unsigned quiet_ignore_until;
+  bit quiet_seen;
+  int forced_delay = -1;
+  int max_delay_bits = 20000;
+  int unsigned responses_sent;
+  int unsigned ranging_bursts;
+  longint eqd_bits[$];
+  longint unsigned eqd_from[$];
+  int unsigned eqd_messages;
+  int unsigned deactivations;
+  int unsigned assignments;
+
+  // a step of the round trip from an upstream frame on, applied after its map
+  longint step_bits;
+  longint unsigned step_frame = '1;
+
+  // encryption
+  cw_keystream keystream;
+  cw_aes::block_t keys[2];
+  bit key_set[2];
+  bit crypt_port[int];
+  bit us_slot;
+  longint unsigned us_switch_frame = '1;
+  int unsigned ds_decrypted;
+  int unsigned us_encrypted;
+  bit [1:0] ds_key_seen[longint unsigned];
+  bit [1:0] us_key_used[longint unsigned];
+  int crypt_first[$];
+  int crypt_last[$];
+  longint unsigned burst_frame;
+  bit [1:0] ds_continued[longint unsigned];
+  int unsigned us_continued_at_switch;
+  int unsigned ds_port_frames[int];
+  longint unsigned ds_port_bytes[int];
+
   function new(string onu_name, int id, bit onu_rate);
     name   = onu_name;
     onu_id = id;
@@ -124,6 +229,15 @@ class cw_onu;
       allocs[a].head_offset = 0;
     end
     started = 0;
+    messages.delete();
+    up_queue.delete();
+    ack_valid = 0;
+    if (activation) begin
+      onu_id = Unassigned;
+      teqd = -1;
+      eqd_bits.delete();
+      eqd_from.delete();
+    end
   endfunction
 
   function int bytes_per_unit();
@@ -133,6 +247,10 @@ class cw_onu;
   // downstream side
   function void ds_frame(cw_eth_frame frame, longint unsigned cycle);
     if (scoreboard != null && port_owned.exists(frame.port)) scoreboard.ds_received(frame, cycle);
+    if (port_owned.exists(frame.port)) begin
+      ds_port_frames[frame.port]++;
+      ds_port_bytes[frame.port] += frame.data.size();
+    end
   endfunction
 
   function void idle_seen(longint unsigned frame, int offset, int length, longint unsigned cycle);
@@ -164,20 +282,217 @@ class cw_onu;
           map[i].size
       );
     end
+    quiet_seen = 0;
     for (int i = 0; i <= map.size(); i++) begin
       if (i == map.size() || map[i].burst || map[i].quiet) begin
-        if (group.size() != 0 && allocs.exists(group[0].alloc)) begin
+        if (group.size() != 0 && granted_to_us(group[0])) begin
           build_burst(frame, group, index, cycle);
           index++;
         end
         group.delete();
       end
+      if (i < map.size() && map[i].quiet) take_quiet(frame, map[i], cycle);
       if (i < map.size() && !map[i].quiet) begin
         if (!map[i].burst && group.size() == 0)
           error($sformatf("map %0d entry %0d: allocation without a burst start", frame, i));
         group.push_back(map[i]);
       end
     end
+  endfunction
+
+  // A ranging grant names the ONU in its allocation field
+  function bit granted_to_us(cw_map_entry entry);
+    if (activation && (onu_id == Unassigned || disabled)) return 0;
+    if (entry.ranging) return activation && entry.alloc == onu_id;
+    return allocs.exists(entry.alloc);
+  endfunction
+
+  function int bits_per_unit();
+    return 8 * bytes_per_unit();
+  endfunction
+
+  // Equalization delay in force for an upstream frame
+  function longint eqd_at(longint unsigned frame);
+    longint value = -1;
+    foreach (eqd_from[i]) if (eqd_from[i] <= frame) value = eqd_bits[i];
+    return value;
+  endfunction
+
+  // Where a burst of this upstream frame lands, in bits after its nominal
+  // place. An activated ONU lands by its own round trip and delay.
+  function int arrival_offset(longint unsigned frame);
+    longint offset = $rtoi(drift_bits_per_frame * real'(frame));
+    if (activation) begin
+      longint eqd = eqd_at(frame);
+      if (eqd < 0) eqd = longint'(teqd) * CW_US_UNITS_PER_FRAME * bits_per_unit();
+      offset += rtt_bits + eqd - longint'(teqd) * CW_US_UNITS_PER_FRAME * bits_per_unit();
+    end
+    if (frame >= step_frame) offset += step_bits;
+    return int'(offset);
+  endfunction
+
+  // downstream messages for us or for all ONUs
+  function void take_messages(longint unsigned frame, const ref u8 tc[], input int offset,
+                              input int count, input longint unsigned cycle);
+    for (int m = 0; m < count; m++) begin
+      cw_ds_message message = new;
+      message.frame = frame;
+      message.cycle = cycle;
+      for (int i = 0; i < CW_MSG_BYTES; i++) message.body[i] = tc[offset+CW_MSG_BYTES*m+i];
+      if (message.kind() == 0) error($sformatf("idle message sent downstream in frame %0d", frame));
+      if (message.onu() != 8'hff && (message.onu() != onu_id || onu_id == Unassigned)) continue;
+      if (disabled && message.kind() != MsgDisable) continue;
+      if (drop_messages > 0 && message.onu() != 8'hff) begin
+        drop_messages--;
+        messages_dropped++;
+        continue;
+      end
+      if (message.onu() != 8'hff && !take_sequence(message)) continue;
+      messages.push_back(message);
+      if (activation) take_ranging(message);
+    end
+  endfunction
+
+  // Sequence rules of a unicast message; returns 1 when it is delivered
+  function bit take_sequence(cw_ds_message message);
+    bit restart = message.body[CW_MSG_FLAGS_BYTE][0];
+    bit [7:0] seq = message.seq();
+    if (message.body[CW_MSG_FLAGS_BYTE][7:1] != 0)
+      error($sformatf("message flags 0x%02h", message.body[CW_MSG_FLAGS_BYTE]));
+    if (restart && !ack_valid || restart && seq != ack_seq) begin
+      ack_seq = seq;
+      ack_valid = 1;
+      return 1;
+    end
+    if (!ack_valid) begin
+      ignored++;
+      return 0;
+    end
+    if (seq == ack_seq) begin
+      duplicates++;
+      return 0;
+    end
+    if (seq == ack_seq + 8'd1) begin
+      ack_seq = seq;
+      return 1;
+    end
+    error($sformatf("message sequence %0d after %0d", seq, ack_seq));
+    return 0;
+  endfunction
+
+  function void take_ranging(cw_ds_message message);
+    case (message.kind())
+      MsgParameters: teqd = message.body[4];
+      MsgAssign:
+      if (message.field64(4) == serial && onu_id == Unassigned) begin
+        onu_id = message.body[12];
+        assignments++;
+        ack_valid = 0;
+        if (verbose) $display("%s: assigned ONU ID %0d in frame %0d", name, onu_id, message.frame);
+      end
+      MsgEqd: begin
+        eqd_bits.push_back(message.field32(4));
+        eqd_from.push_back(message.frame + 1);
+        eqd_messages++;
+      end
+      MsgDeactivate: begin
+        onu_id = Unassigned;
+        ack_valid = 0;
+        eqd_bits.delete();
+        eqd_from.delete();
+        deactivations++;
+      end
+      MsgDisable:
+      if (message.field64(4) == serial) begin
+        disabled = message.body[12] == 1;
+        if (disabled) begin
+          onu_id = Unassigned;
+          eqd_bits.delete();
+          eqd_from.delete();
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The first quiet structure of a map opens a window; we answer once and
+  // then leave the next three maps alone.
+  function void take_quiet(longint unsigned frame, cw_map_entry entry, longint unsigned cycle);
+    bit first = !quiet_seen;
+    quiet_seen = 1;
+    if (!first || !activation || onu_id != Unassigned || disabled || teqd < 0) return;
+    if (responses_sent != 0 && frame <= quiet_ignore_until) return;
+    quiet_ignore_until = frame + 3;
+    send_response(frame, entry.start, cycle);
+  endfunction
+
+  // One shortened codeword of 32 information bytes with the discovery
+  // delimiter, its first bit D + RTT bits after the window's first unit
+  function void send_response(longint unsigned frame, int unsigned start, longint unsigned cycle);
+    cw_line_burst burst = new;
+    u8 info[] = new[32];
+    u8 parity[];
+    u8 line[];
+    bit [57:0] scrambler = {frame[23:0], start[16:0], CW_SCR_US_FILL};
+    int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
+    int coded = 32 + CW_PARITY_BYTES;
+    foreach (info[i]) info[i] = 0;
+    for (int i = 0; i < 8; i++) info[i] = serial[63-8*i-:8];
+    for (int i = 0; i < 4; i++) info[8+i] = delay[31-8*i-:8];
+    info[12] = rate;
+    cw_ldpc::parity(info, 0, 32, parity);
+    line = new[preamble_bytes + 8 + coded];
+    for (int i = 0; i < preamble_bytes; i++) line[i] = CW_PREAMBLE_BYTE;
+    for (int i = 0; i < 8; i++) line[preamble_bytes+i] = CW_DELIM_DISCOVERY[63-8*i-:8];
+    begin
+      u8 fec[] = new[coded];
+      for (int i = 0; i < 32; i++) fec[i] = info[i];
+      for (int i = 0; i < CW_PARITY_BYTES; i++) fec[32+i] = parity[i];
+      if (dump != null) dump.write(fec, 0, 32, "us");
+      foreach (fec[i]) line[preamble_bytes+8+i] = fec[i] ^ cw_util::scramble_byte(scrambler);
+    end
+    burst.onu = onu_id;
+    burst.frame = frame;
+    burst.start = start;
+    burst.rate = rate;
+    burst.discovery = 1;
+    burst.length = coded;
+    burst.bits = 8 * line.size();
+    burst.samples = new[burst.bits];
+    for (int i = 0; i < burst.bits; i++) burst.samples[i] = line[i/8][7-i%8] ? 8'h0f : 8'h07;
+    burst.cw_first.push_back(0);
+    burst.cw_info.push_back(32);
+    burst.offset_bits = delay + int'(rtt_bits);
+    burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + start) * bits_per_unit()
+        + delay + rtt_bits - 8 * (preamble_bytes + 8);
+    burst.info_bytes = 32;
+    responses_sent++;
+    if (verbose)
+      $display("%s: response to the quiet window at frame %0d unit %0d, delay %0d bits", name,
+               frame, start, delay);
+    if (rx != null) rx.place(this, burst, null, cycle);
+  endfunction
+
+  // Payload of our own port IDs under a key: the ONU holds the same slots
+  // as the block
+  function int ds_decrypt(longint unsigned frame, bit [1:0] key, bit [11:0] port, ref u8 tc[],
+                          input int first, input int last);
+    bit [63:0] header = cw_util::get_u64(tc, first - 8);
+    if (!port_owned.exists(port)) return 2;
+    ds_key_seen[frame] = key;
+    if (first == 16 + 8 * parser.map_count + CW_MSG_BYTES * parser.msg_count
+        && !header[CW_EH_FIRST])
+      ds_continued[frame] = key;
+    if (!key_set[key[0]] || keystream == null) return 0;
+    keystream.apply("ds", keys[key[0]], 0, frame, 0, tc, first, last, 0, $sformatf("ds/%0d", frame
+                    ));
+    ds_decrypted++;
+    return 1;
+  endfunction
+
+  function bit [1:0] us_key(longint unsigned frame);
+    bit slot = frame >= us_switch_frame ? !us_slot : us_slot;
+    return slot ? CW_KEY_SLOT1 : CW_KEY_SLOT0;
   endfunction
 
   // Frames with a fragment in an allocation that a lost codeword touches
@@ -230,8 +545,20 @@ class cw_onu;
       bit first = queue.head_offset == 0;
       bit last = take == left;
       cw_fragment_place place = new;
-      bit [50:0] fields = {take[13:0], frame.port, first, last, CW_KEY_CLEAR, 1'b0, 20'd0};
+      bit [1:0] key = CW_KEY_CLEAR;
+      bit [50:0] fields;
+      if (crypt_port.exists(frame.port)) begin
+        key = us_key(burst_frame);
+        if (!key_set[key[0]]) key = CW_KEY_CLEAR;
+      end
+      fields = {take[13:0], frame.port, first, last, key, 1'b0, 20'd0};
       cw_util::push_u64(info, cw_util::make_struct(fields));
+      if (key != CW_KEY_CLEAR) begin
+        if (!first && burst_frame == us_switch_frame) us_continued_at_switch++;
+        crypt_first.push_back(info.size());
+        crypt_last.push_back(info.size() + cw_util::round_up8(take));
+        us_key_used[burst_frame] = key;
+      end
       for (int i = 0; i < take; i++) info.push_back(frame.data[queue.head_offset+i]);
       for (int i = take; i < cw_util::round_up8(take); i++) info.push_back(0);
       room -= 8 + cw_util::round_up8(take);
@@ -268,16 +595,40 @@ class cw_onu;
     bit [57:0] scrambler;
     bit [50:0] fields;
 
+    cw_up_message up_message;
+    bit send_ack = ack_valid;
+
     // burst header and message slot
-    fields = {onu_id[7:0], 8'd0, 1'b0, 1'b0, 33'd0};
+    if (send_ack && drop_acks > 0) begin
+      drop_acks--;
+      acks_dropped++;
+      send_ack = 0;
+    end
+    fields = {onu_id[7:0], ack_seq, send_ack, up_queue.size() != 0, 33'd0};
     cw_util::push_u64(info, cw_util::make_struct(fields));
     if (group[0].msg) begin
-      info.push_back(onu_id[7:0]);
-      repeat (CW_MSG_BYTES - 1) info.push_back(0);
+      if (up_queue.size() != 0) begin
+        up_message = up_queue.pop_front();
+        up_message.body[CW_MSG_ONU_BYTE] = onu_id[7:0];
+        up_message.frame = frame;
+        up_message.onu = onu_id;
+        up_message.sent = 1;
+        foreach (up_message.body[i]) info.push_back(up_message.body[i]);
+        up_sent.push_back(up_message);
+      end else begin
+        info.push_back(onu_id[7:0]);
+        repeat (CW_MSG_BYTES - 1) info.push_back(0);
+      end
     end
+    burst.ranging = group[0].ranging;
+    if (burst.ranging) ranging_bursts++;
+    burst_frame = frame;
+    crypt_first.delete();
+    crypt_last.delete();
 
     // allocations in map order
     foreach (group[g]) begin
+      if (burst.ranging) break;
       cw_alloc_queue queue;
       int header_at = info.size();
       longint report;
@@ -313,6 +664,12 @@ class cw_onu;
     // codewords, scrambled
     info_da = new[info.size()];
     foreach (info[i]) info_da[i] = info[i];
+    foreach (crypt_first[i]) begin
+      keystream.apply("us", keys[us_key(frame) == CW_KEY_SLOT1], 1, frame, group[0].start, info_da,
+                      crypt_first[i], crypt_last[i], 0, $sformatf(
+                      "us/%0d/%0d/%0d", onu_id, frame, group[0].start));
+      us_encrypted++;
+    end
     fec = new[length];
     at = 0;
     scrambler = {frame[23:0], group[0].start[16:0], CW_SCR_US_FILL};
@@ -351,7 +708,8 @@ class cw_onu;
       end
     end
 
-    offset_bits = $rtoi(drift_bits_per_frame * real'(frame));
+    offset_bits = arrival_offset(frame);
+    burst.offset_bits = offset_bits;
     burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + group[0].start)
         * 8 * unit_bytes - 8 * (preamble_bytes + 8) + offset_bits;
     if (fault != null) begin
@@ -363,6 +721,8 @@ class cw_onu;
     burst.alloc_start = alloc_start;
     burst.info_bytes  = info.size();
     if (rx != null) rx.place(this, burst, fault, cycle);
+    if (up_message != null)
+      up_message.lost = burst.missing || burst.late || burst.lost || burst.uncorrectable;
     bursts_sent++;
     if (shortest_burst == 0 || length < shortest_burst) shortest_burst = length;
   endfunction

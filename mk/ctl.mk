@@ -1,0 +1,41 @@
+# Control-plane top-level tests: statistics, alarms, shadow commit,
+# encryption, messages, activation and ranging
+
+CTL_BUILD := $(BUILD)/ctl
+CTL_SEED ?= 1
+CTL_TESTS := counters alarms shadow crypt messages activation_small collide drift reset
+
+UNIT_TESTS += test-ctl
+
+.PHONY: test-ctl target-ctl-activation
+
+# Each run dumps its codewords and keystream blocks; the parity check of the
+# one and the AES check of the other are part of the test.
+define ctl_run
+	@mkdir -p $(CTL_BUILD)
+	@rm -f $(CTL_BUILD)/$(1)_cw.txt $(CTL_BUILD)/$(1)_keys.txt
+	@echo "control test $(1), seed $(CTL_SEED)"
+	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) \
+		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=ctl_$(1) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
+		+KEYS=$(CTL_BUILD)/$(1)_keys.txt $(2) > $(CTL_BUILD)/$(1).log 2>&1; status=$$?; \
+		grep -E "^(downstream|upstream|line|crypt|activation|alarms):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
+		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/$(1).log && test $$status -eq 0 || \
+		{ grep -m 20 -E "ERROR|FATAL|error" $(CTL_BUILD)/$(1).log; exit 1; }
+	@$(PYTHON) dv/top/check_codewords.py $(CTL_BUILD)/$(1)_cw.txt --min-ds 362
+	$(3)
+endef
+
+test-ctl-crypt:
+	$(call ctl_run,crypt,,@$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/crypt_keys.txt --min-ds 1000 --min-us 100)
+
+test-ctl-activation_small test-ctl-collide test-ctl-drift:
+	$(call ctl_run,$(patsubst test-ctl-%,%,$@),+WATCHDOG=4000000)
+
+test-ctl-%:
+	$(call ctl_run,$*)
+
+test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
+
+# Sixteen ONUs at their own distances, found and ranged by the block
+target-ctl-activation:
+	$(call ctl_run,activation,+WATCHDOG=6000000)
