@@ -121,8 +121,8 @@ unbroken run of many cycles while software keeps reading the same bank.
 Loss of signal
 ^^^^^^^^^^^^^^
 
-Loss of signal is judged per frame period, the time from one frame sync
-(``dsf_sync``) to the next. A period is dark when either holds:
+Loss of signal is judged per frame period, the time from one frame sync (as
+defined in *Shadow tables*) to the next. A period is dark when either holds:
 
 * the aligner reported at least one missing burst (a token with ``first`` set
   and status missing) and found no burst (no first codeword or token with
@@ -130,13 +130,20 @@ Loss of signal is judged per frame period, the time from one frame sync
 * windows were commanded (``win_valid``) but the receiver delivered no word
   (``rx_valid``) in the period.
 
-An event in the cycle of a frame sync belongs to the period that the sync
-starts. A period with a burst found and no dark condition is light. At each frame
-sync a dark period adds one to the dark count and a light one clears it; a
-period with neither leaves it unchanged. LOS_STATUS bit 0 rises when the dark
-count reaches LOS_FRAMES and falls at the frame sync that ends a light
-period. While it is high, global alarm bit 0 is set in every cycle.
-Changing LOS_FRAMES takes effect at the next frame sync.
+A window command or receiver word in the cycle of a frame sync belongs to
+the period that the sync starts. The aligner's results reach the unit a few
+cycles after the receiver words they come from, so a burst that ends just
+before a frame sync can count in the following period. A period with a burst
+found and no dark condition is light.
+
+At each frame sync a dark period adds one to the dark count (saturating at
+255), a light one clears it, and a period with neither leaves it unchanged.
+Then LOS_STATUS bit 0 is set if LOS_FRAMES is not 0 and the dark count is at
+least LOS_FRAMES, and cleared otherwise, so a change of LOS_FRAMES shows at
+the next frame sync. For example, with LOS_FRAMES at 4 and every burst
+missing from frame 10 on, bit 0 rises at the sync that ends frame 13 and
+falls at the sync that ends the first frame with a burst found. While bit 0
+is high, global alarm bit 0 is set in every cycle.
 
 Initialization
 ^^^^^^^^^^^^^^
