@@ -174,6 +174,11 @@ class cw_onu;
   int unsigned deactivations;
   int unsigned assignments;
 
+  // what an ONU ID brings with it: allocation and port IDs at these bases
+  int id_alloc_base = -1;
+  int id_us_port_base;
+  int id_ds_port_base;
+
   // a step of the round trip from an upstream frame on, applied after its map
   longint step_bits;
   longint unsigned step_frame = '1;
@@ -388,6 +393,10 @@ class cw_onu;
         onu_id = message.body[12];
         assignments++;
         ack_valid = 0;
+        if (id_alloc_base >= 0) begin
+          add_alloc(id_alloc_base + onu_id, id_us_port_base + onu_id);
+          own_port(id_ds_port_base + onu_id);
+        end
         if (verbose) $display("%s: assigned ONU ID %0d in frame %0d", name, onu_id, message.frame);
       end
       MsgEqd: begin

@@ -166,6 +166,12 @@ class cw_ctl_counters_test extends cw_ctl_test;
     super.new(test_env, test_name);
   endfunction
 
+  virtual function void setup();
+    super.setup();
+    env.hard_receiver = 1;
+    env.rx.set_channel(1e-3, 0);
+  endfunction
+
   virtual function void add_faults();
     cw_burst_fault fault = new;
     fault.frame = 3;
@@ -257,13 +263,14 @@ class cw_ctl_counters_test extends cw_ctl_test;
 
     // per ONU, from the bursts placed on the line
     begin
-      longint unsigned found = 0, missing = 0, codewords = 0;
+      longint unsigned found = 0, missing = 0, codewords = 0, corrected = 0;
       foreach (env.rx.burst_record[i]) begin
         cw_line_burst burst = env.rx.burst_record[i];
         if (burst.onu != onu.onu_id || burst.discovery) continue;
         if (env.rx.burst_found[i]) begin
           found++;
           codewords += burst.cw_info.size();
+          foreach (burst.cw_info_errors[c]) corrected += burst.cw_info_errors[c];
         end
         if (env.rx.burst_missing[i]) missing++;
       end
@@ -282,10 +289,19 @@ class cw_ctl_counters_test extends cw_ctl_test;
                 value,
                 codewords
                 ));
-      for (int field = OnuCorrected; field <= OnuHecFailed; field++) begin
+      read_counter(onu_counter(onu.onu_id, OnuCorrected), value, slverr);
+      env.check(!slverr && value == corrected && corrected > 0, $sformatf(
+                "CORRECTED_BITS of ONU %0d is %0d, the channel flipped %0d information bits",
+                onu.onu_id,
+                value,
+                corrected
+                ));
+
+      // at 1e-3 the decoder clears every error before a header is read
+      for (int field = OnuUncorrectable; field <= OnuHecFailed; field++) begin
         read_counter(onu_counter(onu.onu_id, field), value, slverr);
         env.check(!slverr && value == 0, $sformatf(
-                  "ONU %0d counter %0d is %0d on a clean line", onu.onu_id, field, value));
+                  "ONU %0d counter %0d is %0d, expected 0", onu.onu_id, field, value));
       end
     end
 
@@ -505,7 +521,8 @@ class cw_ctl_shadow_test extends cw_ctl_test;
       longint unsigned sync;
       bit [31:0] status;
       bit slverr;
-      bit expect_now = deltas[t] < 0;
+      // the write counts in the cycle after its access phase begins
+      bit expect_now = deltas[t] + 1 < 0;
 
       // After a swap the shadow bank holds the table from before, so the
       // whole table is written again and the commit changes nothing.
@@ -903,7 +920,8 @@ class cw_ctl_activation_test extends cw_ctl_test;
   int onu_count = 16;
   bit collide;
   int activation_frames = 48;
-  int quiet_units = 40000;
+  int quiet_units = 30000;
+  int quiet_start = 40000;
   int onu_ids[$];
 
   function new(cw_env test_env, string test_name);
@@ -935,7 +953,10 @@ class cw_ctl_activation_test extends cw_ctl_test;
       onu.rtt_bits = collide ? 5000 : 2000 + 3700 * i;
       onu.distance_cycles = onu.rtt_bits / 55;
       onu.drift_bits_per_frame = collide ? 0.0 : real'($urandom_range(10, 0)) / 10.0 - 0.5;
-      onu.max_delay_bits = quiet_units * 16 - 60000;
+      onu.max_delay_bits = quiet_units * 16 - onu.rtt_bits - 4000;
+      onu.id_alloc_base = 12'h060;
+      onu.id_us_port_base = 12'h200;
+      onu.id_ds_port_base = 12'h400;
       if (collide) onu.forced_delay = 30000;
     end
   endfunction
@@ -948,7 +969,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
       cw_grant_setup grant = new;
       env.regs.write(CW_UNIT_DSQ, 20'h20000 + 4 * (12'h400 + id), id, slverr);
       env.check(!slverr, "PORT_MAP write refused");
-      env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, CW_RATE_10G, 8'd0, 4'd0, 12'd35},
+      env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, CW_RATE_10G, 8'd0, 4'd0, 12'd44},
                      slverr);
       env.check(!slverr, "ONU profile write refused");
       grant.alloc = 12'h060 + id;
@@ -962,6 +983,8 @@ class cw_ctl_activation_test extends cw_ctl_test;
   // Returns 0 when the ranging unit refuses to start, which ends the test
   task enable_ranging(output bit started);
     bit slverr;
+    env.regs.write(CW_UNIT_BWA, 20'h02C, quiet_start, slverr);
+    env.check(!slverr, "allocator QUIET_START write refused");
     env.regs.write(CW_UNIT_RNG, RngQuietUnits, quiet_units, slverr);
     env.check(!slverr, "QUIET_UNITS write refused");
     env.regs.write(CW_UNIT_RNG, RngQuietPeriod, 8, slverr);
@@ -976,12 +999,10 @@ class cw_ctl_activation_test extends cw_ctl_test;
     return 1;
   endfunction
 
-  // An ONU with its ID takes its allocation and port IDs
+  // An ONU with its ID has taken its allocation and port IDs
   function void adopt(cw_onu onu);
     int id = onu.onu_id;
-    if (onu.allocs.exists(12'h060 + id)) return;
-    onu.add_alloc(12'h060 + id, 12'h200 + id);
-    onu.own_port(12'h400 + id);
+    foreach (onu_ids[i]) if (onu_ids[i] == id) return;
     ds_ports.push_back(12'h400 + id);
     onu_ids.push_back(id);
   endfunction
