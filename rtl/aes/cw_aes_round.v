@@ -83,7 +83,10 @@ module cw_aes_round #(
 
   // MixColumns
   integer column;
-  reg [7:0] a0, a1, a2, a3;
+  reg [7:0] a0;
+  reg [7:0] a1;
+  reg [7:0] a2;
+  reg [7:0] a3;
   always @(*) begin
     mix_state = shift_state;
     for (column = 0; column < 4; column = column + 1) begin
