@@ -6,7 +6,8 @@ module cw_usd #(
     parameter ONU_COUNT   = 128,
     parameter ALLOC_COUNT = 1024,
     parameter PORT_COUNT  = 4096,
-    parameter USR_CELLS   = 65536
+    parameter USR_CELLS   = 65536,
+    parameter AES_HOOK    = 0
 ) (
     clk,
     rst_n,
@@ -30,11 +31,37 @@ module cw_usd #(
     usd_bh_ack,
     usd_bh_ack_valid,
     usd_bh_pending,
+    usd_hec_valid,
+    usd_hec_onu,
+    usd_hec_fixed,
+    usd_hec_failed,
+    usd_overflow,
     usd_msg_valid,
     usd_msg_ready,
     usd_msg_data,
     usd_msg_onu,
     usd_msg_last,
+    usd_disc_valid,
+    usd_disc_seq,
+    usd_disc_position,
+    usd_disc_serial,
+    usd_disc_delay,
+    usd_disc_rate,
+    usd_dcr_valid,
+    usd_dcr_payload,
+    usd_dcr_key,
+    usd_dcr_onu,
+    usd_dcr_lane,
+    usd_dcr_seq,
+    usd_dcr_data,
+    usd_dcr_bad,
+    usd_dcr_event,
+    aes_dcr_hold,
+    usd_ev_hold,
+    aes_dcr_valid,
+    aes_dcr_data,
+    aes_dcr_bad,
+    aes_dcr_event,
     dsf_sync,
     rng_onu_down,
     m_us_tvalid,
@@ -56,6 +83,8 @@ module cw_usd #(
   `include "cw_params.vh"
   `include "cw_formats.vh"
   `include "cw_usd_defs.vh"
+
+  localparam USD_DCR_EVENT_W = 6 + CW_PORT_W + USD_LOSS_W + CW_ALLOC_W + CW_FRAME_LEN_W + CW_ONU_W;
 
   input wire clk;
   input wire rst_n;
@@ -83,12 +112,43 @@ module cw_usd #(
   output wire [7:0] usd_bh_ack;
   output wire usd_bh_ack_valid;
   output wire usd_bh_pending;
+  // header checks per ONU and reassembly drops, to the statistics unit
+  output wire usd_hec_valid;
+  output wire [CW_ONU_W-1:0] usd_hec_onu;
+  output wire usd_hec_fixed;
+  output wire usd_hec_failed;
+  output wire usd_overflow;
   // upstream messages
   output wire usd_msg_valid;
   input wire usd_msg_ready;
   output wire [63:0] usd_msg_data;
   output wire [CW_ONU_W-1:0] usd_msg_onu;
   output wire usd_msg_last;
+  // discovery responses to ranging
+  output wire usd_disc_valid;
+  output wire [CW_SEQ_W-1:0] usd_disc_seq;
+  output wire [23:0] usd_disc_position;
+  output wire [63:0] usd_disc_serial;
+  output wire [31:0] usd_disc_delay;
+  output wire usd_disc_rate;
+  // decryption point, to and from the AES unit when AES_HOOK is set
+  output wire usd_dcr_valid;
+  output wire usd_dcr_payload;
+  output wire [1:0] usd_dcr_key;
+  output wire [CW_ONU_W-1:0] usd_dcr_onu;
+  output wire [USD_LANE_CNT_W-1:0] usd_dcr_lane;
+  output wire [CW_SEQ_W-1:0] usd_dcr_seq;
+  output wire [63:0] usd_dcr_data;
+  output wire usd_dcr_bad;
+  output wire [USD_DCR_EVENT_W-1:0] usd_dcr_event;
+  output wire usd_ev_hold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire aes_dcr_hold;
+  input wire aes_dcr_valid;
+  input wire [63:0] aes_dcr_data;
+  input wire aes_dcr_bad;
+  input wire [USD_DCR_EVENT_W-1:0] aes_dcr_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   // frame sync and ONU state
   input wire dsf_sync;
   input wire [ONU_COUNT-1:0] rng_onu_down;
@@ -197,6 +257,23 @@ module cw_usd #(
       .split_discovery(split_discovery)
   );
 
+  cw_usd_disc u_disc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dec_out_valid    (dec_out_valid),
+      .dec_out_ready    (dec_out_ready),
+      .dec_out_data     (dec_out_data),
+      .dec_out_tag      (dec_out_tag),
+      .dec_out_result   (dec_out_result),
+      .dec_out_sop      (dec_out_sop),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_seq     (usd_disc_seq),
+      .usd_disc_position(usd_disc_position),
+      .usd_disc_serial  (usd_disc_serial),
+      .usd_disc_delay   (usd_disc_delay),
+      .usd_disc_rate    (usd_disc_rate)
+  );
+
   // A register slice between splitter and parser keeps the parser's decision
   // off the decoded-stream ready path.
   localparam TOK_W = 2 + 64 + 64 + 5 + CW_TAG_W + USD_LANE_CNT_W;
@@ -277,12 +354,9 @@ module cw_usd #(
   wire [    CW_ALLOC_W-1:0] dcr_in_alloc;
   wire [CW_FRAME_LEN_W-1:0] dcr_in_len;
   wire [              63:0] dcr_in_data;
-  // key index and block index are for the AES pipeline, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [               1:0] dcr_in_key;
   wire [      CW_ONU_W-1:0] dcr_in_onu;
   wire [USD_LANE_CNT_W-2:0] dcr_in_block;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg                       alloc_cfg_req;
   wire                      alloc_cfg_ack;
   wire [    USD_LOSS_W-1:0] alloc_cfg_loss;
@@ -296,6 +370,8 @@ module cw_usd #(
   wire                      cnt_ah_bad;
   wire                      cnt_rpt_suppressed;
   wire                      cnt_eh_bad;
+  wire [      CW_ONU_W-1:0] cnt_onu;
+  wire                      rsm_drop;
 
   cw_usd_parse #(
       .ALLOC_COUNT(ALLOC_COUNT)
@@ -362,15 +438,84 @@ module cw_usd #(
       .cnt_unmatched     (cnt_unmatched),
       .cnt_ah_bad        (cnt_ah_bad),
       .cnt_rpt_suppressed(cnt_rpt_suppressed),
-      .cnt_eh_bad        (cnt_eh_bad)
+      .cnt_eh_bad        (cnt_eh_bad),
+      .cnt_onu           (cnt_onu)
   );
 
-  // Decryption point. The upstream AES pipeline goes here and takes each
-  // payload lane with its key index, ONU and block index; until it exists the
-  // lanes pass unchanged and the key index and block index end here.
-  wire [63:0] dcr_out_data;
+  // Decryption point. With AES_HOOK set, every parser event goes through the
+  // AES unit, which decrypts payload lanes and hands the events back in order,
+  // and reassembly's hold reaches the parser through it. A full codeword has
+  // 228 lanes, an even number, so a lane's parity in the burst is its parity
+  // in its codeword, which we count on the token stream.
+  reg                        tok_lane_odd;
+  reg                        dcr_lane_odd;
+  reg  [       CW_SEQ_W-1:0] dcr_seq;
+  wire                       tok_odd_now = !tok_sop && tok_lane_odd;
+  wire                       rsm_ev_hold;
+  wire                       dcr_out_valid;
+  wire [                2:0] dcr_out_kind;
+  wire [      CW_PORT_W-1:0] dcr_out_port;
+  wire                       dcr_out_first;
+  wire                       dcr_out_last;
+  wire                       dcr_out_fin;
+  wire                       dcr_out_bad;
+  wire [     USD_LOSS_W-1:0] dcr_out_loss;
+  wire [     CW_ALLOC_W-1:0] dcr_out_alloc;
+  wire [ CW_FRAME_LEN_W-1:0] dcr_out_len;
+  wire [               63:0] dcr_out_data;
+  wire [       CW_ONU_W-1:0] dcr_out_onu;
+  wire [USD_DCR_EVENT_W-1:0] dcr_in_event;
+  wire [USD_DCR_EVENT_W-1:0] dcr_out_event;
 
-  assign dcr_out_data = dcr_in_data;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_lane_odd <= 1'b0;
+      dcr_lane_odd <= 1'b0;
+      dcr_seq <= {CW_SEQ_W{1'b0}};
+    end else if (tok_valid && tok_ready) begin
+      tok_lane_odd <= !tok_odd_now;
+      dcr_lane_odd <= tok_odd_now;
+      dcr_seq <= tok_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
+    end
+  end
+
+  assign dcr_in_event = {
+    dcr_in_kind,
+    dcr_in_port,
+    dcr_in_first,
+    dcr_in_last,
+    dcr_in_fin,
+    dcr_in_loss,
+    dcr_in_alloc,
+    dcr_in_len,
+    dcr_in_onu
+  };
+  assign usd_dcr_valid = dcr_in_valid;
+  assign usd_dcr_payload = dcr_in_kind == USD_EV_DATA;
+  assign usd_dcr_key = dcr_in_key;
+  assign usd_dcr_onu = dcr_in_onu;
+  assign usd_dcr_lane = {dcr_in_block, dcr_lane_odd};
+  assign usd_dcr_seq = dcr_seq;
+  assign usd_dcr_data = dcr_in_data;
+  assign usd_dcr_bad = dcr_in_bad;
+  assign usd_dcr_event = dcr_in_event;
+  assign usd_ev_hold = rsm_ev_hold;
+  assign ev_hold = (AES_HOOK != 0) ? aes_dcr_hold : rsm_ev_hold;
+  assign dcr_out_valid = (AES_HOOK != 0) ? aes_dcr_valid : dcr_in_valid;
+  assign dcr_out_data = (AES_HOOK != 0) ? aes_dcr_data : dcr_in_data;
+  assign dcr_out_bad = (AES_HOOK != 0) ? aes_dcr_bad : dcr_in_bad;
+  assign dcr_out_event = (AES_HOOK != 0) ? aes_dcr_event : dcr_in_event;
+  assign {
+    dcr_out_kind,
+    dcr_out_port,
+    dcr_out_first,
+    dcr_out_last,
+    dcr_out_fin,
+    dcr_out_loss,
+    dcr_out_alloc,
+    dcr_out_len,
+    dcr_out_onu
+  } = dcr_out_event;
 
   // reassembly
   reg  [   USD_AGE_W-1:0] age_limit;
@@ -408,19 +553,19 @@ module cw_usd #(
       .init_clear      (init_clear),
       .init_addr       (init_addr[PORT_AW-1:0]),
       .rsm_enable      (usd_init_done),
-      .ev_hold         (ev_hold),
-      .ev_valid        (dcr_in_valid),
-      .ev_kind         (dcr_in_kind),
-      .ev_port         (dcr_in_port),
-      .ev_first        (dcr_in_first),
-      .ev_last         (dcr_in_last),
-      .ev_fin          (dcr_in_fin),
-      .ev_bad          (dcr_in_bad),
-      .ev_loss         (dcr_in_loss),
-      .ev_alloc        (dcr_in_alloc),
-      .ev_len          (dcr_in_len),
+      .ev_hold         (rsm_ev_hold),
+      .ev_valid        (dcr_out_valid),
+      .ev_kind         (dcr_out_kind),
+      .ev_port         (dcr_out_port),
+      .ev_first        (dcr_out_first),
+      .ev_last         (dcr_out_last),
+      .ev_fin          (dcr_out_fin),
+      .ev_bad          (dcr_out_bad),
+      .ev_loss         (dcr_out_loss),
+      .ev_alloc        (dcr_out_alloc),
+      .ev_len          (dcr_out_len),
       .ev_data         (dcr_out_data),
-      .ev_onu          (dcr_in_onu),
+      .ev_onu          (dcr_out_onu),
       .frame_tick      (dsf_sync),
       .age_limit       (age_limit),
       .onu_down        (rng_onu_down),
@@ -444,6 +589,7 @@ module cw_usd #(
       .linkw_addr      (linkw_addr),
       .linkw_data      (linkw_data),
       .egq_push        (egq_push),
+      .rsm_drop        (rsm_drop),
       .egq_data        (egq_in_data)
   );
 
@@ -560,6 +706,13 @@ module cw_usd #(
       .m_us_tlast (m_us_tlast),
       .m_us_tuser (m_us_tuser)
   );
+
+  // statistics events
+  assign usd_hec_valid = cnt_hec_fixed || usd_hec_failed;
+  assign usd_hec_onu = cnt_onu;
+  assign usd_hec_fixed = cnt_hec_fixed;
+  assign usd_hec_failed = cnt_bh_bad || cnt_ah_bad || cnt_eh_bad;
+  assign usd_overflow = rsm_drop;
 
   // global counters
   reg [USD_CNT_W-1:0] count_burst;
