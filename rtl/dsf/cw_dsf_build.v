@@ -30,6 +30,7 @@ module cw_dsf_build #(
     input  wire [          7:0] msg_ds_count,
     input  wire [ONU_COUNT-1:0] aes_key_slot,
     input  wire                 dsf_crypt_enable,
+    output wire [         50:0] dsf_build_frame,
     output wire                 dsf_tc_valid,
     input  wire                 dsf_tc_ready,
     output wire [        255:0] dsf_tc_data,
@@ -274,6 +275,9 @@ module cw_dsf_build #(
 
   wire dsf_tc_end_s0;
   wire dsf_next_has_msg_s0;
+
+  // frame counter of the next TC frame to start, for the AES key switch
+  assign dsf_build_frame = dsf_frame_count;
 
   assign dsf_tc_end_s0 = dsf_lanes_left == {{(DSF_TC_LANE_CNT_W - DSF_CHUNK_CNT_W) {1'b0}}, dsf_count_s0};
   assign dsf_map_read_s0 = dsf_issue_s0 && (dsf_state == DSF_ST_MAP);
