@@ -70,7 +70,8 @@ module cw_usd_emit (
     cnt_unmatched,
     cnt_ah_bad,
     cnt_rpt_suppressed,
-    cnt_eh_bad
+    cnt_eh_bad,
+    cnt_onu
 );
 
   `include "cw_params.vh"
@@ -153,6 +154,7 @@ module cw_usd_emit (
   output reg cnt_ah_bad;
   output reg cnt_rpt_suppressed;
   output reg cnt_eh_bad;
+  output reg [CW_ONU_W-1:0] cnt_onu;
 
   localparam MSG_W = 64 + CW_ONU_W + 1;
   localparam RPT_W = CW_ALLOC_W + CW_REPORT_W;
@@ -225,6 +227,7 @@ module cw_usd_emit (
       cnt_ah_bad <= 1'b0;
       cnt_rpt_suppressed <= 1'b0;
       cnt_eh_bad <= 1'b0;
+      cnt_onu <= {CW_ONU_W{1'b0}};
     end else begin
       cnt_burst <= c_burst;
       cnt_bh_bad <= c_bh_bad;
@@ -235,6 +238,7 @@ module cw_usd_emit (
       cnt_ah_bad <= c_ah_bad;
       cnt_rpt_suppressed <= c_rpt_suppressed;
       cnt_eh_bad <= c_eh_bad;
+      cnt_onu <= ev_onu_n;
     end
   end
 

@@ -66,7 +66,8 @@ module cw_usd_parse #(
     cnt_unmatched,
     cnt_ah_bad,
     cnt_rpt_suppressed,
-    cnt_eh_bad
+    cnt_eh_bad,
+    cnt_onu
 );
 
   `include "cw_params.vh"
@@ -144,6 +145,7 @@ module cw_usd_parse #(
   output wire cnt_ah_bad;
   output wire cnt_rpt_suppressed;
   output wire cnt_eh_bad;
+  output wire [CW_ONU_W-1:0] cnt_onu;
 
 
   // walk to counters and outputs
@@ -336,7 +338,8 @@ module cw_usd_parse #(
       .cnt_unmatched     (cnt_unmatched),
       .cnt_ah_bad        (cnt_ah_bad),
       .cnt_rpt_suppressed(cnt_rpt_suppressed),
-      .cnt_eh_bad        (cnt_eh_bad)
+      .cnt_eh_bad        (cnt_eh_bad),
+      .cnt_onu           (cnt_onu)
   );
 
 endmodule

@@ -53,6 +53,7 @@ module cw_usd_rsm #(
     linkw_addr,
     linkw_data,
     egq_push,
+    rsm_drop,
     egq_data
 );
 
@@ -109,6 +110,8 @@ module cw_usd_rsm #(
   output reg [CELL_W-1:0] linkw_data;
   // egress queue
   output reg egq_push;
+  // pulse per frame dropped because the cell buffer is full
+  output reg rsm_drop;
   output reg [EGQ_W-1:0] egq_data;
 
 
@@ -203,6 +206,7 @@ module cw_usd_rsm #(
   reg [CW_FRAME_LEN_W-1:0] work_end_n;
   reg wr_en;
   reg push_n;
+  reg drop_n;
   reg [EGQ_W-1:0] push_data_n;
   reg cellw_en_n;
   reg [CELL_W-1:0] cell_n;
@@ -272,6 +276,7 @@ module cw_usd_rsm #(
     work_end_n = work_end;
     wr_en = 1'b0;
     push_n = 1'b0;
+    drop_n = 1'b0;
     push_data_n = {EGQ_W{1'b0}};
     cellw_en_n = 1'b0;
     cell_n = new_cell;
@@ -344,6 +349,7 @@ module cw_usd_rsm #(
                                          st[PS_HEAD_LO+:CELL_W]);
             end
             st = bump(st, CNT_DROPPED);
+            drop_n = 1'b1;
             st[PS_OPEN] = 1'b0;
             st[PS_DROPPING] = 1'b1;
             work_store_n = 1'b0;
@@ -515,6 +521,7 @@ module cw_usd_rsm #(
       linkw_addr <= {CELL_W{1'b0}};
       linkw_data <= {CELL_W{1'b0}};
       egq_push <= 1'b0;
+      rsm_drop <= 1'b0;
       egq_data <= {EGQ_W{1'b0}};
       port_cfg_ack <= 1'b0;
       port_cfg_data <= {(4 * USD_PCNT_W) {1'b0}};
@@ -548,6 +555,7 @@ module cw_usd_rsm #(
       linkw_addr <= work_state[PS_TAIL_LO+:CELL_W];
       linkw_data <= new_cell;
       egq_push <= push_n;
+      rsm_drop <= drop_n;
       egq_data <= push_data_n;
       port_cfg_ack <= read_done;
       if (read_done) begin
