@@ -142,12 +142,13 @@ Reports and demand
 
 ``usd_rpt_ready`` is high from the end of initialization, and a report is
 taken in every cycle. Reports for IDs at or past ALLOC_COUNT are taken and
-dropped. Reports go into one of two banks. A report taken before the cycle in
-which a map starts counts in that map, and a report taken in that cycle or
-later counts in the next map. Of several reports for one allocation ID in
-that time, the last counts. In normal operation a map starts at its frame
-sync; it starts later only when the previous map's publication is still
-running.
+dropped. Reports go into one of two banks. A map starts in the cycle after
+its frame sync, or in the cycle after the previous map's publication ends if
+that is later. A report taken before the cycle in which a map starts counts
+in that map, and a report taken in that cycle or later counts in the next
+map. Of several reports for one allocation ID in that time, the last counts.
+The reports that count in a fallback map whose demand pass did not run are
+lost, and the allocations keep their demand.
 
 Each non-fixed allocation has a demand *D* (words of 8 bytes), a credit *C*,
 an age *A* (maps since its last report) and a poll count *P* (maps since its
@@ -359,3 +360,54 @@ Records          56      5 x (2 x ALLOC_COUNT + 9 x ONU_COUNT + 1) + 64 (16,069)
 A map has at most 8 fixed bursts and one dynamic burst per ONU, one ranging
 burst, one sub-window per gap (at most 8 x ONU_COUNT + 1) and 2 x ALLOC_COUNT
 allocation structures, so each FIFO holds five maximum maps plus slack.
+
+Verification
+------------
+
+``make test-bwa`` runs, under the simulator, ``tb_bwa`` (128 ONUs, 1,024
+IDs) twice, from reset with seed 1 and from a random two-state start of
+``cw_bwa`` with seed 2, then ``tb_bwa_small`` (16 ONUs, 128 IDs) with the same
+tests, and ``tb_bwa_2048`` (128 ONUs) and ``tb_bwa_256`` (256 ONUs) at 2,048
+IDs with the build-time tables only. The reference model in ``bwa_tb_pkg`` is
+written from this document: it compiles each table into its fixed schedule,
+gaps and dynamic list, runs the demand pass, the grant pass and first-fit
+placement, and computes every structure, descriptor and record with its HEC.
+A monitor compares every map beat, descriptor and record in order, with
+random backpressure on all three outputs, and demand is read back through
+DEMAND after the maps.
+
+The full tests are:
+
+* eight random fixed tables (1 to 24 ONUs, *k* from 1 to 4, mixed rates, with
+  disabled, orphaned and disabled-ONU entries that must stay out of the map),
+  each followed for four frames;
+* eight random tables of all four classes, with random QUANTUM, AGEING and
+  reports for most non-fixed allocations before every map, pending flags from
+  burst headers and reports for IDs past the table;
+* a backlog that is granted away: four allocations (assured, non-assured and
+  two best-effort ones with weights 3 and 1) report 5,000, 3,000, 4,000 and
+  4,000 words once, the grants on the record stream add up to exactly the
+  reports, the demand ends at 0, and in the first three maps the two
+  best-effort allocations get 3,600 and 1,200 words;
+* ageing with AGE_LIMIT 3 and polls every second map;
+* message slots asked for by burst headers, and ONUs taken out of operation;
+* a software quiet window of 156,250 units from unit 60,000, which touches
+  three maps, and a ranging request for 40,000 units from unit 1,000;
+* a ranging burst;
+* a refused table, a table with too many structures, a commit in the sync
+  cycle, two forced deadlines and a reset while a map is published.
+
+The bound checkers assert guard spacing between consecutive bursts and
+sub-windows (each region starts after the previous one ends), the bursts' fit
+in the frame, the last-codeword size, the grant rounding, the output streams'
+handshakes, FIFO room, the alarm pulse and that the bank changes only when a
+check passes.
+
+Map build time is counted from the sync to the last output entry, with the
+outputs ready 80% of the time. Two fixed-only tables are as before: every
+allocation ID fixed over all ONUs at 25 Gb/s, half with two bursts, and up to
+64 ONUs with eight bursts each, which is the slowest case for the check. The
+all-classes table puts eight allocations on every ONU (per 8 IDs: a fixed flow
+with four bursts, or two on 256 ONUs, a fixed flow with one burst, two
+assured, two non-assured and two best-effort flows) while a report arrives in
+every cycle, sweeping all allocation IDs.

@@ -50,6 +50,41 @@ package bwa_tb_pkg;
     grant_t grants[$];
   } burst_t;
 
+  typedef struct {
+    int first;
+    int last;
+  } gap_t;
+
+  // demand state of a non-fixed allocation
+  typedef struct {
+    int demand;
+    int credit;
+    int age;
+    int poll;
+  } demand_t;
+
+  // a dynamic grant and what it leaves behind once published
+  typedef struct {
+    int alloc;
+    int size;
+    int demand;
+    int credit;
+    int age;
+  } dyn_grant_t;
+
+  // dynamic list entry: kind 0 data burst, 1 quiet sub-window, 2 ranging burst
+  typedef struct {
+    int kind;
+    int start;
+    int length;
+    int overhead;
+    int onu;
+    bit rate;
+    bit msg;
+    int words;
+    dyn_grant_t grants[$];
+  } dyn_burst_t;
+
   // HEC of the 51 field bits, CRC-13 with g(x) = x^13 + x^4 + x^3 + x + 1
   function automatic bit [63:0] with_hec(bit [50:0] fields);
     bit [12:0] crc = 0;
@@ -98,6 +133,7 @@ package bwa_tb_pkg;
     rand int unsigned max_bursts;
     rand int unsigned max_size;
     rand bit mixed_rates;
+    rand int unsigned dynamic_flows;
     int alloc_count;
     int onu_count;
     bwa_table table_out;
@@ -106,6 +142,7 @@ package bwa_tb_pkg;
       onu_used inside {[1 : 24]};
       max_bursts inside {[1 : 4]};
       max_size inside {[0 : 40]};
+      dynamic_flows inside {[0 : 3]};
     }
 
     function new(int alloc_count, int onu_count);
@@ -133,12 +170,27 @@ package bwa_tb_pkg;
                                    weight: 8'($urandom())};
         end
       end
+      // non-fixed flows on the same ONUs and on ONUs of their own
+      for (int n = 0; n < onu_used + 4 && n < onu_count; n++) begin
+        int onu = onu_ids[n];
+        if (!table_out.onus[onu].en)
+          table_out.onus[onu] = '{en: 1, rate: 1'($urandom_range(1)), period: $urandom_range(0, 2),
+                                  overhead: $urandom_range(20, 60)};
+        for (int f = 0; f < dynamic_flows && next_alloc.size() > 8; f++) begin
+          int id = next_alloc.pop_front();
+          bit [15:0] assured = 16'($urandom_range(0, 60));
+          bit [15:0] maximum = 16'($urandom_range(0, 400));
+          table_out.allocs[id] = '{en: 1, cls: 2'($urandom_range(1, 3)), k: 1, onu: onu,
+                                   size: $urandom_range(0, 9), rates: {maximum, assured},
+                                   weight: 8'($urandom_range(1, 8))};
+        end
+      end
       // entries the map must leave out
       for (int n = 0; n < 6 && next_alloc.size() > 0; n++) begin
         int id = next_alloc.pop_front();
         case (n % 4)
           0: table_out.allocs[id] = '{en: 0, cls: 0, k: 2, onu: onu_ids[0], size: 5, rates: 0, weight: 0};
-          1: table_out.allocs[id] = '{en: 1, cls: 2'($urandom_range(1, 3)), k: 1, onu: onu_ids[0], size: 7,
+          1: table_out.allocs[id] = '{en: 0, cls: 2'($urandom_range(1, 3)), k: 1, onu: onu_ids[0], size: 7,
                                       rates: $urandom(), weight: 8'($urandom())};
           2: table_out.allocs[id] = '{en: 1, cls: 0, k: 1, onu: 255, size: 3, rates: 0, weight: 0};
           default: begin
@@ -159,6 +211,9 @@ package bwa_tb_pkg;
     bwa_table banks[2];
     int active;
     burst_t schedule[2][$];
+    gap_t gaps[2][$];
+    int dyn_list[2][][$];
+    bit has_fixed[2][];
     int structures[2];
     bit commit_pending;
     bit commit_armed;
@@ -170,18 +225,45 @@ package bwa_tb_pkg;
     int frame;
     int seq;
     int msg_count[];
+    bit msg_pending[];
 
-    // expected output items
+    // settings and requests
+    int quantum;
+    int age_limit;
+    int poll_period;
+    int quiet_start;
+    bit quiet_rate;
+    bit quiet_sw_request;
+    int quiet_sw_units;
+    bit rng_quiet_req;
+    int rng_quiet_units;
+    bit rng_range_req;
+    int rng_range_onu;
+    bit onu_active[];
+
+    // demand, reports and the quiet window in progress
+    demand_t state[];
+    int reports[int];
+    bit quiet_running;
+    int quiet_left;
+    int placed_count;
+    int deferred_count;
+
+    // expected output items and events
     bit [65:0] map_items[$];
     bit [80:0] desc_items[$];
     bit [55:0] rec_items[$];
+    int quiet_acks[$];
+    int range_acks;
+    int granted[int];
 
     function new(int alloc_count, int onu_count);
       this.alloc_count = alloc_count;
       this.onu_count = onu_count;
-      banks[0] = new(alloc_count, onu_count);
-      banks[1] = new(alloc_count, onu_count);
       msg_count = new[onu_count];
+      msg_pending = new[onu_count];
+      onu_active = new[onu_count];
+      state = new[alloc_count];
       reset();
     endfunction
 
@@ -189,8 +271,13 @@ package bwa_tb_pkg;
       banks[0] = new(alloc_count, onu_count);
       banks[1] = new(alloc_count, onu_count);
       active = 0;
-      schedule[0].delete();
-      schedule[1].delete();
+      for (int b = 0; b < 2; b++) begin
+        schedule[b].delete();
+        gaps[b].delete();
+        gaps[b].push_back('{first: 0, last: UNITS_PER_FRAME});
+        dyn_list[b] = new[onu_count];
+        has_fixed[b] = new[onu_count];
+      end
       structures = '{0, 0};
       commit_pending = 0;
       commit_armed = 0;
@@ -202,9 +289,26 @@ package bwa_tb_pkg;
       frame = 0;
       seq = 0;
       foreach (msg_count[i]) msg_count[i] = 0;
+      foreach (msg_pending[i]) msg_pending[i] = 0;
+      foreach (onu_active[i]) onu_active[i] = 1;
+      rng_quiet_req = 0;
+      rng_range_req = 0;
+      foreach (state[i]) state[i] = '{default: 0};
+      quantum = 0;
+      age_limit = 0;
+      poll_period = 0;
+      quiet_start = 0;
+      quiet_rate = 0;
+      quiet_sw_request = 0;
+      quiet_sw_units = 0;
+      quiet_running = 0;
+      quiet_left = 0;
+      reports.delete();
       map_items.delete();
       desc_items.delete();
       rec_items.delete();
+      quiet_acks.delete();
+      range_acks = 0;
     endfunction
 
     function bwa_table shadow();
@@ -215,15 +319,26 @@ package bwa_tb_pkg;
       return UNITS_PER_FRAME / bursts;
     endfunction
 
-    // schedule of a table, or a refusal
-    function bit compile(bwa_table t, output burst_t result[$], output bit placement_error,
-                         output bit count_error, output int structure_count);
+    static function int min2(int a, int b);
+      return (a < b) ? a : b;
+    endfunction
+
+    static function int max2(int a, int b);
+      return (a > b) ? a : b;
+    endfunction
+
+    // schedule, gaps and dynamic list of a table, or a refusal
+    function bit compile(bwa_table t, output burst_t result[$], output gap_t free[$],
+                         output bit placement_error, output bit count_error,
+                         output int structure_count);
       int cursor = 0;
       int base[];
       int region[];
       int bursts_of[];
+      int last_end = 0;
       grant_t owned[][$];
       result.delete();
+      free.delete();
       placement_error = 0;
       count_error = 0;
       structure_count = 0;
@@ -242,7 +357,7 @@ package bwa_tb_pkg;
         count_error = 1;
         return 0;
       end
-      // reserved regions packed from unit 0 in ONU order
+      // reserved regions packed from unit 0 in ONU order, message slot included
       for (int o = 0; o < onu_count; o++) begin
         int words = 0;
         int units, bytes;
@@ -253,7 +368,7 @@ package bwa_tb_pkg;
           if (words > WORDS_MAX) words = WORDS_MAX;
           if (t.allocs[owned[o][i].alloc].k > bursts_of[o]) bursts_of[o] = t.allocs[owned[o][i].alloc].k;
         end
-        words += 1 + (t.onus[o].period != 0 ? MSG_WORDS : 0);
+        words += 1 + MSG_WORDS;
         if (words > WORDS_MAX) words = WORDS_MAX;
         burst_size(words, t.onus[o].rate, units, bytes);
         region[o] = units + t.onus[o].overhead;
@@ -295,6 +410,11 @@ package bwa_tb_pkg;
           return 0;
         end
       end
+      foreach (result[i]) begin
+        if (result[i].region > last_end) free.push_back('{first: last_end, last: result[i].region});
+        last_end = result[i].region + result[i].length;
+      end
+      if (last_end < UNITS_PER_FRAME) free.push_back('{first: last_end, last: UNITS_PER_FRAME});
       return 1;
     endfunction
 
@@ -314,12 +434,25 @@ package bwa_tb_pkg;
     // the check of an armed commit, at the start of a map
     function void run_check();
       burst_t result[$];
+      gap_t free[$];
       bit placement_error, count_error;
       int structure_count;
-      if (compile(shadow(), result, placement_error, count_error, structure_count)) begin
-        schedule[1-active] = result;
-        structures[1-active] = structure_count;
-        active = 1 - active;
+      if (compile(shadow(), result, free, placement_error, count_error, structure_count)) begin
+        bwa_table t = shadow();
+        int b = 1 - active;
+        schedule[b] = result;
+        gaps[b] = free;
+        structures[b] = structure_count;
+        dyn_list[b] = new[onu_count];
+        has_fixed[b] = new[onu_count];
+        foreach (t.allocs[a]) begin
+          alloc_t e = t.allocs[a];
+          if (!e.en || e.onu >= onu_count) continue;
+          if (!t.onus[e.onu].en) continue;
+          if (e.cls == 0) has_fixed[b][e.onu] = 1;
+          else dyn_list[b][e.onu].push_back(a);
+        end
+        active = b;
       end else begin
         refused = 1;
         refused_placement = placement_error;
@@ -329,50 +462,355 @@ package bwa_tb_pkg;
       commit_armed = 0;
     endfunction
 
-    // Expected outputs of one map. A fallback map has no message slots and
-    // leaves the slot counts as they were.
-    function void publish(bit fallback);
-      bit flags[];
-      int next[];
+    // a report taken while no map is being built counts in the next map
+    function void report(int alloc, int words);
+      if (alloc < alloc_count) reports[alloc] = words;
+    endfunction
+
+    // free intervals of a map: each gap with the window's part cut out
+    function void map_gaps(bit window, int window_first, int window_last, output int quiet_first[],
+                           output int quiet_last[], output int longest_after[], output int free);
+      gap_t g[$] = gaps[active];
+      int longest = 0;
+      quiet_first = new[g.size()];
+      quiet_last = new[g.size()];
+      longest_after = new[g.size()];
+      free = 0;
+      for (int i = g.size() - 1; i >= 0; i--) begin
+        if (window && window_first < g[i].last && window_last > g[i].first) begin
+          quiet_first[i] = max2(g[i].first, window_first);
+          quiet_last[i] = min2(g[i].last, window_last);
+        end else begin
+          quiet_first[i] = g[i].last;
+          quiet_last[i] = g[i].last;
+        end
+        longest_after[i] = longest;
+        longest = max2(longest, max2(quiet_first[i] - g[i].first, g[i].last - quiet_last[i]));
+        free += (quiet_first[i] - g[i].first) + (g[i].last - quiet_last[i]);
+      end
+    endfunction
+
+    // first fit forward from the cursor
+    int cursor;
+    int gap_index;
+    bit second_half;
+    bit quiet_done;
+
+    function void emit_quiet(int quiet_first[], int quiet_last[], ref dyn_burst_t list[$]);
+      if (quiet_first[gap_index] != quiet_last[gap_index] && !quiet_done) begin
+        dyn_burst_t q;
+        q.kind = 1;
+        q.start = quiet_first[gap_index];
+        q.length = quiet_last[gap_index] - quiet_first[gap_index];
+        q.rate = quiet_rate;
+        q.onu = 255;
+        list.push_back(q);
+      end
+      quiet_done = 1;
+    endfunction
+
+    function bit place(int region, int quiet_first[], int quiet_last[], int longest_after[],
+                       ref dyn_burst_t list[$], output int position);
+      gap_t g[$] = gaps[active];
+      forever begin
+        int room_before, room_after, longest;
+        int pos_before, pos_after;
+        if (gap_index >= g.size()) return 0;
+        pos_before = max2(cursor, g[gap_index].first);
+        pos_after = max2(cursor, quiet_last[gap_index]);
+        room_before = (cursor > g[gap_index].first) ?
+            max2(quiet_first[gap_index] - cursor, 0) : quiet_first[gap_index] - g[gap_index].first;
+        room_after = (cursor > quiet_last[gap_index]) ?
+            max2(g[gap_index].last - cursor, 0) : g[gap_index].last - quiet_last[gap_index];
+        longest = max2(second_half ? room_after : max2(room_before, room_after),
+                       longest_after[gap_index]);
+        if (region > longest) return 0;
+        if (!second_half && room_before >= region) begin
+          position = pos_before;
+          cursor = pos_before + region;
+          return 1;
+        end
+        if (room_after >= region) begin
+          second_half = 1;
+          emit_quiet(quiet_first, quiet_last, list);
+          position = pos_after;
+          cursor = pos_after + region;
+          return 1;
+        end
+        emit_quiet(quiet_first, quiet_last, list);
+        gap_index++;
+        second_half = 0;
+        quiet_done = 0;
+      end
+    endfunction
+
+    function int region_of(int words, bit rate, int overhead);
+      int units, bytes;
+      burst_size(words, rate, units, bytes);
+      return overhead + units;
+    endfunction
+
+    // demand pass, grant pass and placement of one map
+    function void grant(bit flags[], bit window, int window_first, int window_last,
+                        output dyn_burst_t list[$]);
       bwa_table t = banks[active];
-      flags = new[onu_count];
-      next = new[onu_count];
-      foreach (flags[o]) begin
-        int period = t.onus[o].period;
-        flags[o] = (period != 0) && (msg_count[o] == 0);
-        next[o] = (period == 0) ? 0 : ((msg_count[o] == 0) ? period - 1 : msg_count[o] - 1);
+      int quiet_first[], quiet_last[], longest_after[];
+      int free, charge, budget, room, used;
+      int poll_new[];
+      bit polled[];
+      list.delete();
+      polled = new[alloc_count];
+
+      // demand pass
+      charge = 0;
+      for (int o = 0; o < onu_count; o++) begin
+        int words = 0;
+        bit any = 0;
+        bit slot = flags[o] && !has_fixed[active][o];
+        if (dyn_list[active][o].size() == 0) continue;
+        foreach (dyn_list[active][o][i]) begin
+          int a = dyn_list[active][o][i];
+          alloc_t e = t.allocs[a];
+          int assured, want, max_rate = int'(e.rates[31:16]);
+          demand_t d = state[a];
+          if (reports.exists(a)) begin
+            d.demand = reports[a];
+            d.age = 0;
+          end else begin
+            d.age = min2(d.age + 1, 255);
+            if (age_limit != 0 && d.age >= age_limit) d.demand = 0;
+          end
+          d.poll = min2(d.poll + 1, 255);
+          assured = (e.cls == 3) ? 0 : min2(d.demand, int'(e.rates[15:0]));
+          want = (e.cls == 1 || max_rate <= assured) ? 0 : min2(d.demand - assured, max_rate - assured);
+          d.credit = (want > 0 && onu_active[o]) ? min2(d.credit + int'(e.weight) * quantum, max_rate) : 0;
+          polled[a] = (d.demand == 0) && (poll_period != 0) && (d.poll >= poll_period);
+          state[a] = d;
+          if (assured > 0 || polled[a]) begin
+            any = 1;
+            words = min2(words + assured + 1, WORDS_MAX);
+          end
+        end
+        if (onu_active[o] && (any || slot)) begin
+          int total = min2(words + (slot ? (any ? 7 : 8) : 1), WORDS_MAX);
+          charge += region_of(total, t.onus[o].rate, t.onus[o].overhead);
+        end
       end
-      if (schedule[active].size() == 0) begin
-        map_items.push_back({1'b1, 1'b1, 64'd0});
+      reports.delete();
+
+      map_gaps(window, window_first, window_last, quiet_first, quiet_last, longest_after, free);
+      budget = (free > charge) ? free - charge : 0;
+      cursor = 0;
+      gap_index = 0;
+      second_half = 0;
+      quiet_done = 0;
+
+      // ranging burst first
+      if (rng_range_req) begin
+        profile_t p = t.onus[rng_range_onu];
+        int region = p.overhead + (p.rate ? 69 : 172);
+        int position;
+        budget = (budget > region) ? budget - region : 0;
+        if (place(region, quiet_first, quiet_last, longest_after, list, position)) begin
+          dyn_burst_t r;
+          r.kind = 2;
+          r.start = position + p.overhead;
+          r.overhead = p.overhead;
+          r.onu = rng_range_onu;
+          r.rate = p.rate;
+          r.words = 1;
+          list.push_back(r);
+          range_acks++;
+        end
       end
+
+      // grant pass from the rotating start
+      room = 2 * alloc_count - structures[active];
+      used = 0;
+      placed_count = 0;
+      deferred_count = 0;
+      for (int k = 0; k < onu_count; k++) begin
+        int o = (frame + k) % onu_count;
+        profile_t p = t.onus[o];
+        bit slot = flags[o] && !has_fixed[active][o];
+        int budget_saved = budget;
+        int used_saved = used;
+        int words = 0;
+        int position;
+        dyn_burst_t b;
+        if (!onu_active[o] || dyn_list[active][o].size() == 0) continue;
+        foreach (dyn_list[active][o][i]) begin
+          int a = dyn_list[active][o][i];
+          alloc_t e = t.allocs[a];
+          demand_t d = state[a];
+          int max_rate = int'(e.rates[31:16]);
+          int assured = (e.cls == 3) ? 0 : min2(d.demand, int'(e.rates[15:0]));
+          int want = (e.cls == 1 || max_rate <= assured) ? 0 : min2(d.demand - assured, max_rate - assured);
+          int budget_words = min2(p.rate ? budget / 2 : budget / 5, 65535);
+          int share = min2(want, min2(d.credit, budget_words));
+          int size = assured + share;
+          if ((size > 0 || polled[a]) && used < room) begin
+            b.grants.push_back('{alloc: a, size: size, demand: d.demand - size,
+                                 credit: d.credit - share, age: d.age});
+            used++;
+            words = min2(words + size + 1, WORDS_MAX);
+            budget -= share * (p.rate ? 2 : 5);
+          end
+        end
+        if (b.grants.size() == 0 && slot && used < room) begin
+          int a = dyn_list[active][o][0];
+          b.grants.push_back('{alloc: a, size: 0, demand: state[a].demand, credit: state[a].credit,
+                               age: state[a].age});
+          used++;
+          words += 1;
+        end
+        if (b.grants.size() == 0) continue;
+        b.kind = 0;
+        b.words = min2(words + (slot ? 7 : 1), WORDS_MAX);
+        b.overhead = p.overhead;
+        b.onu = o;
+        b.rate = p.rate;
+        b.msg = slot;
+        if (place(region_of(b.words, p.rate, p.overhead), quiet_first, quiet_last, longest_after, list,
+                  position)) begin
+          b.start = position + p.overhead;
+          list.push_back(b);
+          placed_count++;
+        end else begin
+          budget = budget_saved;
+          used = used_saved;
+          deferred_count++;
+        end
+      end
+
+      // quiet sub-windows after the last burst
+      if (window) begin
+        gap_t g[$] = gaps[active];
+        while (gap_index < g.size()) begin
+          emit_quiet(quiet_first, quiet_last, list);
+          gap_index++;
+          quiet_done = 0;
+        end
+      end
+    endfunction
+
+    // Expected outputs of one map. A fallback map has the fixed schedule
+    // alone and leaves the slot counts as they were.
+    function void publish(bit fallback, bit flags[], dyn_burst_t dyn[$]);
+      bwa_table t = banks[active];
+      dyn_burst_t merged[$];
+      int map_total = 0;
+      int map_index = 0;
       foreach (schedule[active][i]) begin
         burst_t b = schedule[active][i];
-        bit msg = !fallback && b.first && flags[b.onu];
-        int words = b.words + (msg ? MSG_WORDS : 0);
+        dyn_burst_t m;
+        if (!onu_active[b.onu]) continue;
+        m.kind = 3;
+        m.start = b.start;
+        m.onu = b.onu;
+        m.rate = b.rate;
+        m.msg = !fallback && b.first && flags[b.onu];
+        m.words = b.words + (m.msg ? MSG_WORDS : 0);
+        foreach (b.grants[g])
+          m.grants.push_back('{alloc: b.grants[g].alloc, size: b.grants[g].size, demand: -1,
+                               credit: 0, age: 0});
+        merged.push_back(m);
+      end
+      if (!fallback) foreach (dyn[i]) merged.push_back(dyn[i]);
+      merged.sort(x) with (x.start);
+      foreach (merged[i]) map_total += (merged[i].kind == 0 || merged[i].kind == 3) ?
+          merged[i].grants.size() : 1;
+      if (map_total == 0) map_items.push_back({1'b1, 1'b1, 64'd0});
+      foreach (merged[i]) begin
+        dyn_burst_t b = merged[i];
         int units, bytes;
-        burst_size(words, b.rate, units, bytes);
-        desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(bytes), 8'(b.onu), b.rate, msg, 2'd0});
-        rec_items.push_back({16'(seq), 17'(words), 12'd0, 8'(b.onu), msg, 1'b0, 1'b0});
+        burst_size(b.words, b.rate, units, bytes);
+        if (b.kind == 1) begin
+          map_index++;
+          map_items.push_back({1'b0, map_index == map_total, with_hec(
+              {12'hfff, 1'b1, 1'b0, 1'b1, 1'b0, 17'(b.start), 17'(b.length), 1'b0})});
+          desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(b.length), 8'hff, b.rate, 1'b0,
+                                2'd1});
+          seq++;
+          continue;
+        end
+        if (b.kind == 2) begin
+          map_index++;
+          map_items.push_back({1'b0, map_index == map_total, with_hec(
+              {12'(b.onu), 1'b1, 1'b0, 1'b0, 1'b1, 17'(b.start), 17'd0, 1'b0})});
+          desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(bytes), 8'(b.onu), b.rate, 1'b0,
+                                2'd2});
+          rec_items.push_back({16'(seq), 17'd1, 12'd0, 8'(b.onu), 1'b0, 1'b1, 1'b0});
+          seq++;
+          continue;
+        end
+        desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(bytes), 8'(b.onu), b.rate, b.msg,
+                              2'd0});
+        rec_items.push_back({16'(seq), 17'(b.words), 12'd0, 8'(b.onu), b.msg, 1'b0, 1'b0});
+        if (b.msg) msg_pending[b.onu] = 0;
         foreach (b.grants[g]) begin
           bit first = (g == 0);
-          bit last_entry = (i == schedule[active].size() - 1) && (g == b.grants.size() - 1);
-          bit [50:0] fields = {12'(b.grants[g].alloc), first, first && msg, 2'b00, first ? 17'(b.start) : 17'd0,
-                               17'(b.grants[g].size), 1'b0};
-          map_items.push_back({1'b0, last_entry, with_hec(fields)});
+          bit [50:0] fields = {12'(b.grants[g].alloc), first, first && b.msg, 2'b00,
+                               first ? 17'(b.start) : 17'd0, 17'(b.grants[g].size), 1'b0};
+          map_index++;
+          map_items.push_back({1'b0, map_index == map_total, with_hec(fields)});
           rec_items.push_back({16'(seq), 17'(b.grants[g].size), 12'(b.grants[g].alloc), 8'(b.onu), 1'b0,
                                g == b.grants.size() - 1, 1'b1});
+          if (b.kind == 0) begin
+            state[b.grants[g].alloc] = '{demand: b.grants[g].demand, credit: b.grants[g].credit,
+                                         age: b.grants[g].age, poll: 0};
+          end
+          if (granted.exists(b.grants[g].alloc)) granted[b.grants[g].alloc] += b.grants[g].size;
+          else granted[b.grants[g].alloc] = b.grants[g].size;
         end
         seq++;
       end
-      if (!fallback) msg_count = next;
       last_fallback = fallback;
       if (fallback) misses++;
     endfunction
 
-    // map of the next frame: check if armed, then publish
-    function void build(bit fallback);
+    // map of the next frame
+    function void build(bit fallback, bit demand_ran = 0);
+      bwa_table t;
+      bit flags[];
+      int next[];
+      bit window = 0;
+      int window_first = 0, window_last = 0;
+      dyn_burst_t dyn[$];
       if (commit_armed && !fallback) run_check();
-      publish(fallback);
+      t = banks[active];
+
+      // quiet window of this map
+      if (quiet_running) begin
+        window = 1;
+        window_first = 0;
+        window_last = min2(quiet_left, UNITS_PER_FRAME);
+        quiet_running = quiet_left > UNITS_PER_FRAME;
+        quiet_left = max2(quiet_left - UNITS_PER_FRAME, 0);
+      end else if (rng_quiet_req || quiet_sw_request) begin
+        int units = min2(rng_quiet_req ? rng_quiet_units : quiet_sw_units, 156250);
+        window = (units != 0);
+        window_first = quiet_start;
+        window_last = min2(quiet_start + units, UNITS_PER_FRAME);
+        quiet_left = units - (window_last - window_first);
+        quiet_running = quiet_left > 0;
+        quiet_acks.push_back(frame);
+        if (!rng_quiet_req) quiet_sw_request = 0;
+      end
+
+      // message pass
+      flags = new[onu_count];
+      next = new[onu_count];
+      foreach (flags[o]) begin
+        int period = t.onus[o].period;
+        flags[o] = ((period != 0) && (msg_count[o] == 0)) || msg_pending[o];
+        next[o] = (period == 0) ? 0 : ((msg_count[o] == 0) ? period - 1 : msg_count[o] - 1);
+      end
+
+      if (!fallback) grant(flags, window, window_first, window_last, dyn);
+      else if (!demand_ran) reports.delete();
+      publish(fallback, flags, dyn);
+      if (!fallback) msg_count = next;
       frame++;
     endfunction
   endclass

@@ -1,5 +1,6 @@
-// Allocator testbench: random fixed tables against the reference model,
-// refusal, commit in the sync cycle, forced deadline and map build time
+// Allocator testbench: random tables of all four classes against the
+// reference model, reports and demand, message slots, quiet windows, ranging
+// bursts, refusal, forced deadline and map build time
 module tb_bwa_env #(
     parameter int ONU_COUNT = 128,
     parameter int ALLOC_COUNT = 1024,
@@ -14,6 +15,12 @@ module tb_bwa_env #(
   localparam bit [19:0] REG_STRUCTURES = 20'h00010;
   localparam bit [19:0] REG_BURSTS = 20'h00014;
   localparam bit [19:0] REG_CHECK_CYCLES = 20'h00018;
+  localparam bit [19:0] REG_QUANTUM = 20'h00020;
+  localparam bit [19:0] REG_AGEING = 20'h00024;
+  localparam bit [19:0] REG_QUIET = 20'h00028;
+  localparam bit [19:0] REG_QUIET_START = 20'h0002c;
+  localparam bit [19:0] REG_DYNAMIC = 20'h00030;
+  localparam bit [19:0] WIN_DEMAND = 20'h40000;
   localparam int DEADLINE = 36000;
   localparam longint WATCHDOG = 3_000_000;
 
@@ -47,11 +54,25 @@ module tb_bwa_env #(
   logic [11:0] rpt_alloc = '0;
   logic [23:0] rpt_words = '0;
   logic deadline_alarm;
+  logic bh_valid = 1'b0;
+  logic [7:0] bh_onu = '0;
+  logic bh_pending = 1'b0;
+  logic quiet_req = 1'b0;
+  logic [17:0] quiet_units = '0;
+  logic quiet_ack;
+  logic [15:0] quiet_frame;
+  logic [16:0] quiet_start;
+  logic range_req = 1'b0;
+  logic [7:0] range_onu = '0;
+  logic range_ack;
+  logic [ONU_COUNT-1:0] onu_active = '1;
+  int range_acks = 0;
   int alarms = 0;
   int ready_percent = 80;
   int map_seen = 0;
   int desc_seen = 0;
   int rec_seen = 0;
+  int rec_granted[int];
 
   bwa_model model;
   table_gen generator;
@@ -62,6 +83,17 @@ module tb_bwa_env #(
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: test stalled at cycle %0d", cycle);
     if (deadline_alarm) alarms++;
+    if (range_ack) range_acks++;
+    if (quiet_ack) begin
+      if (model.quiet_acks.size() == 0) check(0, "unexpected quiet-window acknowledgment");
+      else begin
+        int expected;
+        expected = model.quiet_acks.pop_front();
+        check(quiet_frame == 16'(expected) && quiet_start == 17'(model.quiet_start), $sformatf(
+              "quiet window acknowledged for frame %0d unit %0d, expected %0d unit %0d",
+              quiet_frame, quiet_start, expected, model.quiet_start));
+      end
+    end
   end
 
   cw_bwa #(
@@ -95,8 +127,45 @@ module tb_bwa_env #(
       .usd_rpt_ready     (rpt_ready),
       .usd_rpt_alloc     (rpt_alloc),
       .usd_rpt_words     (rpt_words),
+      .usd_bh_valid      (bh_valid),
+      .usd_bh_onu        (bh_onu),
+      .usd_bh_pending    (bh_pending),
+      .rng_quiet_req     (quiet_req),
+      .rng_quiet_units   (quiet_units),
+      .bwa_quiet_ack     (quiet_ack),
+      .bwa_quiet_frame   (quiet_frame),
+      .bwa_quiet_start   (quiet_start),
+      .rng_range_req     (range_req),
+      .rng_range_onu     (range_onu),
+      .bwa_range_ack     (range_ack),
+      .rng_onu_active    (onu_active),
       .bwa_deadline_alarm(deadline_alarm)
   );
+
+  // background reports, one per cycle over every allocation ID, held off
+  // around each frame sync so that each counts in a known map
+  bit report_stream = 0;
+  bit report_hold = 0;
+  int report_next = 0;
+  int reports_sent = 0;
+
+  always @(negedge clk) begin
+    if (report_stream && !report_hold) begin
+      rpt_valid <= 1'b1;
+      rpt_alloc <= 12'(report_next);
+      rpt_words <= 24'($urandom_range(600));
+      report_next <= (report_next + 1) % ALLOC_COUNT;
+    end else if (report_stream) begin
+      rpt_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report_stream && rpt_valid && rpt_ready) begin
+      model.report(int'(rpt_alloc), int'(rpt_words));
+      reports_sent++;
+    end
+  end
 
   // output consumers with random backpressure, compared item by item
   always @(negedge clk) begin
@@ -133,6 +202,11 @@ module tb_bwa_env #(
         bit [55:0] expected;
         expected = model.rec_items.pop_front();
         check(rec_data == expected, $sformatf("record %h, expected %h", rec_data, expected));
+        if (rec_data[0]) begin
+          int a;
+          a = int'(rec_data[22:11]);
+          rec_granted[a] = (rec_granted.exists(a) ? rec_granted[a] : 0) + int'(rec_data[39:23]);
+        end
       end
     end
   end
@@ -230,12 +304,18 @@ module tb_bwa_env #(
 
   // one frame sync; the map of the next frame is expected
   task automatic sync(bit fallback = 0);
+    if (report_stream) begin
+      report_hold = 1;
+      @(negedge clk);
+      @(negedge clk);
+    end
     dsf_sync <= 1'b1;
     dsf_sync_frame <= 51'(model.frame - 1);
     model.sync_seen();
     model.build(fallback);
     @(negedge clk);
     dsf_sync <= 1'b0;
+    report_hold = 0;
   endtask
 
   // wait until every expected item has come out and the allocator is idle
@@ -244,7 +324,7 @@ module tb_bwa_env #(
     do
       @(negedge clk);
     while ((model.map_items.size() != 0 || model.desc_items.size() != 0 ||
-            model.rec_items.size() != 0 || dut.map_state != 3'd1) && cycle - start < 200000);
+            model.rec_items.size() != 0 || dut.map_state != 4'd1) && cycle - start < 200000);
     check(
         model.map_items.size() == 0 && model.desc_items.size() == 0 && model.rec_items.size() == 0,
         $sformatf(
@@ -429,6 +509,59 @@ module tb_bwa_env #(
           "map build %0d cycles over 17 per allocation ID", commit_cycles));
   endtask
 
+  // All four classes with multiburst while reports arrive for every
+  // allocation ID: fixed flows with four bursts (two on 256 ONUs) and one
+  // burst, assured, non-assured and best-effort flows on every ONU.
+  task automatic class_build_time();
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int per_onu = ALLOC_COUNT / ONU_COUNT;
+    int bursts = (ONU_COUNT > 128) ? 2 : 4;
+    bit [31:0] commit_cycles, check_cycles, cycles_now, worst;
+    int cycles;
+    foreach (t.onus[o]) t.onus[o] = '{en: 1, rate: 1, period: 1 + (o % 3), overhead: 20};
+    foreach (t.allocs[a]) begin
+      int r = (a % per_onu) % 8;
+      int o = a / per_onu;
+      case (r)
+        0: t.allocs[a] = '{en: 1, cls: 0, k: bursts, onu: o, size: 2, rates: 0, weight: 0};
+        1: t.allocs[a] = '{en: 1, cls: 0, k: 1, onu: o, size: 4, rates: 0, weight: 0};
+        2, 3: t.allocs[a] = '{en: 1, cls: 1, k: 1, onu: o, size: 0, rates: {16'd40, 16'd20}, weight: 1};
+        4, 5: t.allocs[a] = '{en: 1, cls: 2, k: 1, onu: o, size: 0, rates: {16'd100, 16'd5}, weight: 2};
+        default: t.allocs[a] = '{en: 1, cls: 3, k: 1, onu: o, size: 0, rates: {16'd100, 16'd0}, weight: 1};
+      endcase
+    end
+    write_table(t);
+    settings(8, 8, 2);
+    commit();
+    report_stream = 1;
+    sync();
+    drain(cycles);
+    cfg_read(REG_MAP_CYCLES, commit_cycles);
+    cfg_read(REG_CHECK_CYCLES, check_cycles);
+    check_status();
+    worst = 0;
+    for (int f = 0; f < 4; f++) begin
+      sync();
+      drain(cycles);
+      cfg_read(REG_MAP_CYCLES, cycles_now);
+      if (cycles_now > worst) worst = cycles_now;
+    end
+    report_stream = 0;
+    rpt_valid <= 1'b0;
+    @(negedge clk);
+    $display(
+        "map build all classes: %0d allocation IDs, %0d fixed bursts, %0d dynamic bursts, %0d reports: %0d cycles with the commit check (check %0d), at most %0d without; %0.1f cycles per ID",
+        ALLOC_COUNT, model.schedule[model.active].size(), model.placed_count, reports_sent,
+        commit_cycles, check_cycles, worst, real'(commit_cycles) / ALLOC_COUNT);
+    check(!model.refused, "build-time table refused");
+    check(model.placed_count > 0, "no dynamic bursts in the build-time maps");
+    check(commit_cycles <= DEADLINE && worst <= DEADLINE, $sformatf(
+          "map build %0d / %0d cycles over the deadline", commit_cycles, worst));
+    check(commit_cycles <= 17 * ALLOC_COUNT && worst <= 17 * ALLOC_COUNT, $sformatf(
+          "map build %0d / %0d cycles over 17 per allocation ID", commit_cycles, worst));
+    check_demand(4);
+  endtask
+
   // every allocation ID fixed, on ONUs with one or two bursts
   function automatic bwa_table full_table();
     bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
@@ -470,8 +603,9 @@ module tb_bwa_env #(
     bit error;
     int cycles;
     sync();
-    repeat (150) @(negedge clk);
-    check(dut.map_state == 3'd5, "reset test: map not in publication");
+    for (int n = 0; n < 20000 && dut.map_state != 4'd5; n++) @(negedge clk);
+    repeat (20) @(negedge clk);
+    check(dut.map_state == 4'd5, "reset test: map not in publication");
     rst_n <= 1'b0;
     repeat (5) begin
       @(negedge clk);
@@ -479,6 +613,7 @@ module tb_bwa_env #(
             "outputs active during reset");
     end
     model.reset();
+    range_acks = 0;
     rst_n   <= 1'b1;
     cfg_req <= 1'b0;
     while (init_done !== 1'b1) begin
@@ -501,25 +636,226 @@ module tb_bwa_env #(
     frames(1);
   endtask
 
-  // the latest report per allocation ID is kept and readable
-  task automatic reports();
-    int latest[int];
-    bit [31:0] rdata;
-    for (int n = 0; n < 40; n++) begin
-      int a = $urandom_range(15);
+  // reports for the next map, each taken while no map is being built
+  task automatic send_reports(int alloc[$], int words[$]);
+    foreach (alloc[n]) begin
       rpt_valid <= 1'b1;
-      rpt_alloc <= 12'(a);
-      rpt_words <= 24'($urandom());
+      rpt_alloc <= 12'(alloc[n]);
+      rpt_words <= 24'(words[n]);
       @(negedge clk);
-      if (rpt_ready) latest[a] = rpt_words;
+      check(rpt_ready, "report not taken");
+      model.report(alloc[n], words[n]);
     end
     rpt_valid <= 1'b0;
+  endtask
+
+  // a burst header with the message-pending flag
+  task automatic pending_flag(int onu);
+    bh_valid <= 1'b1;
+    bh_onu <= 8'(onu);
+    bh_pending <= 1'b1;
     @(negedge clk);
-    foreach (latest[a]) begin
-      cfg_read(20'h40000 + 20'(a * 4), rdata);
-      check(rdata == 32'(latest[a]), $sformatf(
-            "report of %0d reads %h, expected %h", a, rdata, latest[a]));
+    bh_valid <= 1'b0;
+    if (onu < ONU_COUNT) model.msg_pending[onu] = 1;
+  endtask
+
+  // demand after the last map, read back for some allocation IDs
+  task automatic check_demand(int count);
+    bit [31:0] rdata;
+    for (int n = 0; n < count; n++) begin
+      int a = $urandom_range(ALLOC_COUNT - 1);
+      cfg_read(WIN_DEMAND + 20'(a * 4), rdata);
+      check(rdata == 32'(model.state[a].demand), $sformatf(
+            "demand of %0d reads %0d, expected %0d", a, rdata, model.state[a].demand));
     end
+  endtask
+
+  task automatic settings(int quantum, int age_limit, int poll_period);
+    cfg_write_ok(REG_QUANTUM, 32'(quantum));
+    cfg_write_ok(REG_AGEING, {16'd0, 8'(poll_period), 8'(age_limit)});
+    model.quantum = quantum;
+    model.age_limit = age_limit;
+    model.poll_period = poll_period;
+  endtask
+
+  // random reports for the non-fixed allocations of the active table
+  task automatic random_reports(int percent, int max_words);
+    int alloc[$], words[$];
+    bwa_table t = model.banks[model.active];
+    foreach (t.allocs[a]) begin
+      if (t.allocs[a].en && t.allocs[a].cls != 0 && $urandom_range(99) < percent) begin
+        alloc.push_back(a);
+        words.push_back($urandom_range(max_words));
+      end
+    end
+    alloc.push_back(ALLOC_COUNT + $urandom_range(3));
+    words.push_back(5);
+    send_reports(alloc, words);
+  endtask
+
+  // random tables of all four classes, followed with random reports
+  task automatic class_tables(int count, int follow);
+    int cycles;
+    bit [31:0] dynamic;
+    for (int n = 0; n < count; n++) begin
+      if (!generator.randomize() with {dynamic_flows > 0;}) $fatal(1, "randomize failed");
+      write_table(generator.table_out);
+      commit();
+      settings($urandom_range(0, 40), $urandom_range(0, 4), $urandom_range(0, 3));
+      for (int f = 0; f < follow; f++) begin
+        if ($urandom_range(3) == 0) pending_flag($urandom_range(ONU_COUNT - 1));
+        random_reports(60, (f % 2) ? 300 : 4000);
+        sync();
+        drain(cycles);
+        check_demand(4);
+      end
+      cfg_read(REG_DYNAMIC, dynamic);
+      check(dynamic == {16'(model.deferred_count), 16'(model.placed_count)}, $sformatf(
+            "DYNAMIC reads %h, expected %0d placed and %0d deferred", dynamic, model.placed_count,
+            model.deferred_count));
+      check_status();
+      $display("class table %0d: %s, %0d fixed bursts, last map %0d dynamic bursts, %0d deferred", n,
+               model.refused ? "refused" : "accepted", model.schedule[model.active].size(),
+               model.placed_count, model.deferred_count);
+    end
+  endtask
+
+  // A reported backlog is granted over the following maps and no more: the
+  // grants seen on the record stream add up to the report.
+  task automatic backlog_followed();
+    bwa_table t = model.banks[model.active].copy();
+    int alloc[$], words[$];
+    int granted[int];
+    int cycles;
+    foreach (t.allocs[a]) t.allocs[a].en = 0;
+    foreach (t.onus[o]) t.onus[o].en = 0;
+    t.onus[1] = '{en: 1, rate: 0, period: 0, overhead: 30};
+    t.onus[2] = '{en: 1, rate: 1, period: 0, overhead: 30};
+    t.allocs[3] = '{en: 1, cls: 1, k: 1, onu: 1, size: 0, rates: {16'd2000, 16'd700}, weight: 1};
+    t.allocs[4] = '{en: 1, cls: 2, k: 1, onu: 1, size: 0, rates: {16'd900, 16'd100}, weight: 2};
+    t.allocs[5] = '{en: 1, cls: 3, k: 1, onu: 2, size: 0, rates: {16'd1200, 16'd0}, weight: 3};
+    t.allocs[6] = '{en: 1, cls: 3, k: 1, onu: 2, size: 0, rates: {16'd1200, 16'd0}, weight: 1};
+    write_table(t);
+    commit();
+    // an age limit of one map clears what earlier tests left behind
+    settings(400, 1, 0);
+    sync();
+    drain(cycles);
+    settings(400, 0, 0);
+    alloc = '{3, 4, 5, 6};
+    words = '{5000, 3000, 4000, 4000};
+    send_reports(alloc, words);
+    model.granted.delete();
+    rec_granted.delete();
+    for (int f = 0; f < 12; f++) begin
+      sync();
+      drain(cycles);
+      // credits of 1,200 and 400 words a map share by weight 3 to 1
+      if (f == 2)
+        check(rec_granted[5] == 3600 && rec_granted[6] == 1200, $sformatf(
+              "weights 3 and 1 gave %0d and %0d words in three maps", rec_granted[5], rec_granted[6]));
+    end
+    foreach (alloc[n]) begin
+      int total = model.granted.exists(alloc[n]) ? model.granted[alloc[n]] : 0;
+      check(total == words[n], $sformatf("allocation %0d granted %0d words of a %0d-word backlog",
+                                          alloc[n], total, words[n]));
+      check(model.state[alloc[n]].demand == 0, $sformatf(
+            "allocation %0d still has demand %0d", alloc[n], model.state[alloc[n]].demand));
+    end
+    check_demand(2);
+  endtask
+
+  // ageing drops an old demand; an idle allocation is polled
+  task automatic ageing_and_polls();
+    int alloc[$], words[$];
+    int cycles;
+    settings(5, 3, 2);
+    alloc = '{3, 4};
+    words = '{50000, 60000};
+    send_reports(alloc, words);
+    for (int f = 0; f < 6; f++) begin
+      sync();
+      drain(cycles);
+      check_demand(1);
+    end
+    check(model.state[3].demand == 0 && model.state[4].demand == 0, "demand did not age out");
+  endtask
+
+  // message slot asked for by a burst header, on an ONU without fixed bursts
+  task automatic message_requests();
+    int cycles;
+    pending_flag(2);
+    pending_flag(ONU_COUNT + 1);
+    sync();
+    drain(cycles);
+    check(!model.msg_pending[2], "pending flag of ONU 2 not served");
+    frames(1);
+  endtask
+
+  // inactive ONUs get nothing
+  task automatic inactive_onus();
+    int cycles;
+    onu_active = '1;
+    onu_active[1] = 1'b0;
+    onu_active[$urandom_range(ONU_COUNT - 1)] = 1'b0;
+    foreach (model.onu_active[o]) model.onu_active[o] = onu_active[o];
+    random_reports(100, 500);
+    sync();
+    drain(cycles);
+    frames(1);
+    onu_active = '1;
+    foreach (model.onu_active[o]) model.onu_active[o] = 1;
+  endtask
+
+  // quiet windows from software and from ranging, over up to three maps
+  task automatic quiet_windows(int start, int units, bit from_ranging);
+    int cycles;
+    cfg_write_ok(REG_QUIET_START, {7'd0, 1'b1, 7'd0, 17'(start)});
+    model.quiet_start = start;
+    model.quiet_rate = 1;
+    if (from_ranging) begin
+      quiet_req <= 1'b1;
+      quiet_units <= 18'(units);
+      model.rng_quiet_req = 1;
+      model.rng_quiet_units = units;
+    end else begin
+      cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'(units)});
+      model.quiet_sw_request = 1;
+      model.quiet_sw_units = units;
+    end
+    random_reports(80, 2000);
+    sync();
+    if (from_ranging) begin
+      while (quiet_ack !== 1'b1) @(negedge clk);
+      quiet_req <= 1'b0;
+      model.rng_quiet_req = 0;
+    end
+    drain(cycles);
+    for (int f = 0; f < 3; f++) begin
+      random_reports(50, 2000);
+      sync();
+      drain(cycles);
+    end
+    check(model.quiet_acks.size() == 0, "quiet window not acknowledged");
+  endtask
+
+  // a ranging burst for an ONU, asked for until it is placed
+  task automatic ranging_burst(int onu);
+    int cycles;
+    int acks_before = range_acks;
+    range_req <= 1'b1;
+    range_onu <= 8'(onu);
+    model.rng_range_req = 1;
+    model.rng_range_onu = onu;
+    for (int f = 0; f < 3 && range_acks == acks_before; f++) begin
+      sync();
+      drain(cycles);
+    end
+    range_req <= 1'b0;
+    model.rng_range_req = 0;
+    check(range_acks == model.range_acks, $sformatf("%0d ranging acknowledgments, expected %0d",
+                                                    range_acks, model.range_acks));
+    frames(1);
   endtask
 
   task automatic unmapped_accesses();
@@ -533,8 +869,10 @@ module tb_bwa_env #(
     check(error, "read past the allocation table accepted");
     cfg_access(0, 20'h30000 + 20'(ONU_COUNT * 4), 0, rdata, error);
     check(error, "read past the ONU profiles accepted");
-    cfg_access(1, 20'h40000, 0, rdata, error);
-    check(error, "write to the report table accepted");
+    cfg_access(1, WIN_DEMAND, 0, rdata, error);
+    check(error, "write to the demand table accepted");
+    cfg_access(1, REG_DYNAMIC, 0, rdata, error);
+    check(error, "write to DYNAMIC accepted");
   endtask
 
   initial begin
@@ -550,8 +888,16 @@ module tb_bwa_env #(
 
     if (FULL) begin
       unmapped_accesses();
-      reports();
       random_tables(6);
+      class_tables(6, 4);
+      backlog_followed();
+      ageing_and_polls();
+      message_requests();
+      inactive_onus();
+      quiet_windows(60000, 156250, 0);
+      quiet_windows(1000, 40000, 1);
+      ranging_burst(2);
+      class_tables(2, 3);
       refused_table();
       too_many_structures();
       commit_in_sync_cycle();
@@ -561,6 +907,7 @@ module tb_bwa_env #(
     end
     build_time("full table", full_table());
     build_time("eight bursts per ONU", eight_burst_table());
+    class_build_time();
     if (FULL) begin
       reset_mid_map();
       random_tables(2);

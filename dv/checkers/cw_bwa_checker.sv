@@ -6,7 +6,7 @@ module cw_bwa_publish_checker (
     input logic        pub_start,
     input logic        len_valid_s7,
     input logic        burst_s7,
-    input logic [56:0] entry_s7,
+    input logic [109:0] entry_s7,
     input logic [20:0] len_units_s7,
     input logic [20:0] len_bytes_s7,
     input logic [20:0] len_coded_s7,
@@ -18,38 +18,49 @@ module cw_bwa_publish_checker (
   logic [31:0] region_start;
   logic [31:0] burst_start;
   logic [31:0] last_codeword;
+  logic        quiet;
+  logic        data_burst;
 
   assign burst_start = 32'(entry_s7[16:0]);
   assign region_start = burst_start - 32'(entry_s7[55:44]);
   assign last_codeword = 32'(len_bytes_s7) - 32'd2160 * (32'(len_codewords_s7) - 32'd1);
+  assign quiet = burst_s7 && entry_s7[58];
+  assign data_burst = burst_s7 && !entry_s7[58];
 
   // end of the previous burst of the map being published
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) previous_end <= 0;
     else if (pub_start) previous_end <= 0;
-    else if (len_valid_s7 && burst_s7) previous_end <= burst_start + 32'(len_units_s7);
+    else if (len_valid_s7 && data_burst) previous_end <= burst_start + 32'(len_units_s7);
+    else if (len_valid_s7 && quiet) previous_end <= burst_start + 32'(entry_s7[42:26]);
   end
 
   guard_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_valid_s7 && burst_s7 |-> (burst_start >= 32'(entry_s7[55:44])) && (region_start >= previous_end))
+      len_valid_s7 && data_burst |-> (burst_start >= 32'(entry_s7[55:44])) && (region_start >= previous_end))
   else $error("burst at unit %0d with overhead %0d starts inside the previous burst, which ends at %0d",
               burst_start, entry_s7[55:44], previous_end);
 
+  quiet_after_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      len_valid_s7 && quiet |-> (burst_start >= previous_end) && (burst_start + 32'(entry_s7[42:26]) <= 32'd78125))
+  else $error("quiet sub-window at unit %0d overlaps the burst before it, which ends at %0d",
+              burst_start, previous_end);
+
   burst_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_valid_s7 && burst_s7 |-> burst_start + 32'(len_units_s7) <= 32'd78125)
+      len_valid_s7 && data_burst |-> burst_start + 32'(len_units_s7) <= 32'd78125)
   else $error("burst at unit %0d of %0d units runs past the frame", burst_start, len_units_s7);
 
   last_codeword_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_valid_s7 && burst_s7 |-> (len_codewords_s7 != 0) && (last_codeword >= 32'd344)
+      len_valid_s7 && data_burst |-> (len_codewords_s7 != 0) && (last_codeword >= 32'd344)
           && (last_codeword <= 32'd2160))
   else $error("last codeword of %0d bytes in a grant of %0d bytes", last_codeword, len_bytes_s7);
 
   grant_covers_codewords :
   assert property (@(posedge clk) disable iff (!rst_n)
-      len_valid_s7 && burst_s7 |-> (len_bytes_s7 >= len_coded_s7)
+      len_valid_s7 && data_burst |-> (len_bytes_s7 >= len_coded_s7)
           && (len_bytes_s7 - len_coded_s7 < (len_rate_s7 ? 21'd5 : 21'd2))
           && (len_bytes_s7 == len_units_s7 * (len_rate_s7 ? 21'd5 : 21'd2)))
   else $error("grant %0d bytes does not round %0d coded bytes up to a unit", len_bytes_s7, len_coded_s7);
@@ -75,7 +86,7 @@ module cw_bwa_checker (
     input logic        pub_rec_valid,
     input logic        rec_in_ready,
     input logic        bwa_deadline_alarm,
-    input logic        cmp_done,
+    input logic        check_done,
     input logic        cmp_placement_error,
     input logic        cmp_count_error,
     input logic        bank,
@@ -84,12 +95,12 @@ module cw_bwa_checker (
     input logic        usd_rpt_ready,
     input logic        dsf_sync,
     input logic [50:0] dsf_sync_frame,
-    input logic [ 2:0] map_state,
+    input logic [ 3:0] map_state,
     input logic [ 1:0] sync_pending,
     input logic [15:0] map_frame
 );
 
-  localparam logic [2:0] MAP_IDLE = 3'd1;
+  localparam logic [3:0] MAP_IDLE = 4'd1;
 
   cw_stream_checker #(
       .WIDTH(66),
@@ -135,11 +146,11 @@ module cw_bwa_checker (
 
   refused_keeps_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_done && (cmp_placement_error || cmp_count_error) |=> $stable(bank))
+      check_done && (cmp_placement_error || cmp_count_error) |=> $stable(bank))
   else $error("a refused table changed the active bank");
 
   bank_changes_on_check :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(bank) |-> $past(cmp_done))
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(bank) |-> $past(check_done))
   else $error("bank swapped without a finished check");
 
   quiet_before_init :
@@ -188,7 +199,7 @@ bind cw_bwa cw_bwa_checker u_bwa_checker (
     .pub_rec_valid      (pub_rec_valid),
     .rec_in_ready       (rec_in_ready),
     .bwa_deadline_alarm (bwa_deadline_alarm),
-    .cmp_done           (cmp_done),
+    .check_done         ((map_state == 4'd3) && check_finished),
     .cmp_placement_error(cmp_placement_error),
     .cmp_count_error    (cmp_count_error),
     .bank               (bank),

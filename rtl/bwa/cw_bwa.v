@@ -1,9 +1,10 @@
-// Bandwidth allocator, fixed-grant path. A commit written before a frame
-// sync is checked after that sync, and a table whose fixed bursts fit becomes
-// the active schedule, every burst of the frame in line-time order. Each sync
-// then publishes the next frame's map, descriptors and records from that
-// schedule, with message slots added. A map that is not ready by its
-// deadline goes out without message slots and raises the deadline alarm.
+// Bandwidth allocator. A commit written before a frame sync is checked after
+// that sync, and a table whose fixed bursts fit becomes active with its fixed
+// schedule, gap list and dynamic list. Each sync then builds the next map:
+// message slots, the demand pass, the grant pass that places one dynamic
+// burst per ONU in the gaps, and publication of fixed and dynamic bursts in
+// line-time order. A map that is not ready by its deadline goes out with the
+// fixed schedule alone and raises the deadline alarm.
 module cw_bwa #(
     parameter ONU_COUNT   = 128,
     parameter ALLOC_COUNT = 1024
@@ -16,9 +17,9 @@ module cw_bwa #(
     input  wire        bwa_cfg_write,
     input  wire [19:0] bwa_cfg_addr,
     input  wire [31:0] bwa_cfg_wdata,
-    output reg         bwa_cfg_ack,
-    output reg  [31:0] bwa_cfg_rdata,
-    output reg         bwa_cfg_error,
+    output wire        bwa_cfg_ack,
+    output wire [31:0] bwa_cfg_rdata,
+    output wire        bwa_cfg_error,
     output wire        bwa_init_done,
 
     // frame sync
@@ -48,6 +49,22 @@ module cw_bwa #(
     input  wire [11:0] usd_rpt_alloc,
     input  wire [23:0] usd_rpt_words,
 
+    // message-pending flags from burst headers
+    input wire       usd_bh_valid,
+    input wire [7:0] usd_bh_onu,
+    input wire       usd_bh_pending,
+
+    // ranging: quiet windows, ranging bursts and ONU activity
+    input  wire                 rng_quiet_req,
+    input  wire [         17:0] rng_quiet_units,
+    output reg                  bwa_quiet_ack,
+    output reg  [         15:0] bwa_quiet_frame,
+    output reg  [         16:0] bwa_quiet_start,
+    input  wire                 rng_range_req,
+    input  wire [          7:0] rng_range_onu,
+    output reg                  bwa_range_ack,
+    input  wire [ONU_COUNT-1:0] rng_onu_active,
+
     output reg bwa_deadline_alarm
 );
 
@@ -62,11 +79,17 @@ module cw_bwa #(
   localparam SCHED_DEPTH = 2 * ALLOC_COUNT + BWA_MAX_BURSTS * ONU_COUNT;
   localparam SCHED_AW = $clog2(SCHED_DEPTH + 1);
   localparam SCHED_RAM_AW = $clog2(SCHED_DEPTH);
+  localparam GAP_DEPTH = 8 * ONU_COUNT + 2;
+  localparam GAP_AW = $clog2(GAP_DEPTH);
+  localparam DYN_DEPTH = 17 * ONU_COUNT + 4;
+  localparam DYN_AW = $clog2(DYN_DEPTH);
+  localparam SLOT_W = 2 * ALLOC_AW + 2;
+  localparam LIST_W = ALLOC_AW + ONU_AW;
 
   // five maximum maps plus slack
   localparam MAP_DEPTH = 256;
-  localparam DESC_ENTRIES = 5 * BWA_MAX_BURSTS * ONU_COUNT + 64;
-  localparam REC_ENTRIES = 5 * SCHED_DEPTH + 64;
+  localparam DESC_ENTRIES = 5 * (17 * ONU_COUNT + 2) + 64;
+  localparam REC_ENTRIES = 5 * (2 * ALLOC_COUNT + 9 * ONU_COUNT + 1) + 64;
   localparam MAP_COUNT_W = $clog2(MAP_DEPTH + 4);
   localparam DESC_COUNT_W = $clog2(DESC_ENTRIES + 4);
   localparam REC_COUNT_W = $clog2(REC_ENTRIES + 4);
@@ -83,23 +106,25 @@ module cw_bwa #(
   localparam [REC_COUNT_W-1:0] REC_ROOM = REC_ENTRIES - PUB_SLACK;
   localparam [INIT_AW:0] INIT_END = INIT_COUNT;
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
-  localparam [14:0] ALLOC_LIMIT = ALLOC_COUNT;
   localparam [14:0] ONU_LIMIT = ONU_COUNT;
   localparam [INIT_AW:0] REPORT_LIMIT = ALLOC_COUNT;
+  localparam [INIT_AW:0] INIT_ONU_END = ONU_COUNT;
+  localparam [ALLOC_AW+1:0] STRUCTURE_CAP = 2 * ALLOC_COUNT;
+  localparam [ONU_AW-1:0] ONU_LAST = ONU_COUNT - 1;
   /* verilator lint_on WIDTHTRUNC */
 
-  localparam [2:0] MAP_INIT = 3'd0;
-  localparam [2:0] MAP_IDLE = 3'd1;
-  localparam [2:0] MAP_START = 3'd2;
-  localparam [2:0] MAP_CHECK = 3'd3;
-  localparam [2:0] MAP_MSG = 3'd4;
-  localparam [2:0] MAP_PUBLISH = 3'd5;
+  localparam [3:0] MAP_INIT = 4'd0;
+  localparam [3:0] MAP_IDLE = 4'd1;
+  localparam [3:0] MAP_START = 4'd2;
+  localparam [3:0] MAP_CHECK = 4'd3;
+  localparam [3:0] MAP_MSG = 4'd4;
+  localparam [3:0] MAP_PUBLISH = 4'd5;
+  localparam [3:0] MAP_DEMAND = 4'd6;
+  localparam [3:0] MAP_GRANT = 4'd7;
 
-  localparam [1:0] CFG_IDLE = 2'd0;
-  localparam [1:0] CFG_DATA = 2'd1;
 
   // map sequencing
-  reg [2:0] map_state;
+  reg [3:0] map_state;
   reg [INIT_AW:0] init_addr;
   reg init_done;
   reg bank;
@@ -117,36 +142,70 @@ module cw_bwa #(
   reg [31:0] reg_map_cycles;
   reg [31:0] reg_misses;
   reg [31:0] reg_check_cycles;
+  reg [31:0] reg_dynamic;
   reg [SCHED_AW-1:0] sched_length[0:1];
   reg [15:0] sched_bursts[0:1];
   reg [ALLOC_AW+3:0] sched_structures[0:1];
+  reg [GAP_AW-1:0] gap_count[0:1];
+  reg [ALLOC_AW:0] list_length[0:1];
+  reg [ONU_COUNT-1:0] has_fixed[0:1];
+  reg check_seen;
+  reg order_seen;
+  reg check_refused;
+  reg check_placement;
+  reg check_count;
+  wire check_finished;
+  wire init_gap;
+  wire init_slots;
   wire deadline_hit;
   wire map_begin;
+  wire building;
+
+  // settings and requests sampled at the map start
+  wire [15:0] reg_quantum;
+  wire [7:0] reg_age_limit;
+  wire [7:0] reg_poll_period;
+  wire [16:0] reg_quiet_start;
+  wire reg_quiet_rate;
+  wire [17:0] reg_quiet_units;
+  wire quiet_sw_request;
+  reg [ONU_COUNT-1:0] onu_active;
+  reg [ONU_AW-1:0] first_onu;
+  reg range_request;
+  reg [7:0] range_onu;
+  reg quiet_running;
+  reg [17:0] quiet_left;
+  reg window_valid;
+  reg [16:0] window_start;
+  reg [17:0] window_end;
+  wire [17:0] quiet_request_units;
+  reg [17:0] quiet_units;
+  reg quiet_taking;
+  reg prepare_started;
+  wire [18:0] quiet_end_sum;
 
   // message pass
   reg [ONU_AW:0] msg_index;
   reg msg_valid_s1;
   reg [ONU_AW-1:0] msg_onu_s1;
   reg [ONU_COUNT-1:0] msg_flags;
+  reg [ONU_COUNT-1:0] msg_pending;
   reg [7:0] msg_count[0:ONU_COUNT-1];
   reg [7:0] msg_next[0:ONU_COUNT-1];
+  reg prepared;
+  reg demand_seen;
+  wire demand_finished;
   wire msg_issue;
+  wire msg_done;
   wire [7:0] msg_period_s1;
 
   // configuration access
-  reg [1:0] cfg_state;
-  reg [3:0] cfg_window_q;
-  reg [1:0] cfg_word_q;
-  wire cfg_start;
-  wire [3:0] cfg_window;
   wire [11:0] cfg_alloc_id;
   wire [13:0] cfg_index;
-  wire cfg_alloc_ok;
-  wire cfg_onu_ok;
-  wire cfg_report_ok;
-  reg sw_alloc_en;
-  reg sw_onu_en;
-  reg sw_report_read;
+  wire cfg_demand_read;
+  wire cfg_commit;
+  wire sw_alloc_en;
+  wire sw_onu_en;
 
   // tables
   wire tbl_alloc_en;
@@ -161,12 +220,21 @@ module cw_bwa #(
   wire [ONU_AW-1:0] tbl_onu_addr;
   wire [21:0] tbl_onu_rdata;
   wire [21:0] tbl_act_rdata;
-  wire [23:0] report_rdata;
-  wire report_write;
-  wire [ALLOC_AW-1:0] report_waddr;
-  wire [23:0] report_wdata;
+  wire [13:0] tbl_aact_a0;
+  wire [31:0] tbl_aact_rates;
+  wire [7:0] tbl_aact_weight;
 
-  // check and schedule
+  // reports and demand
+  wire rep_read;
+  wire [ALLOC_AW-1:0] rep_read_alloc;
+  wire [63:0] rep_demand;
+  wire [23:0] rep_report;
+  wire rep_fresh;
+  wire rep_write;
+  wire [ALLOC_AW-1:0] rep_write_alloc;
+  wire [63:0] rep_write_data;
+
+  // check, dynamic list and schedule
   wire cmp_start;
   wire cmp_abort;
   wire cmp_busy;
@@ -188,17 +256,93 @@ module cw_bwa #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [56:0] cmp_sched_wdata;
   wire [56:0] sched_rdata[0:1];
+  wire cmp_gap_write;
+  wire [GAP_AW-1:0] cmp_gap_addr;
+  wire [33:0] cmp_gap_wdata;
+  wire [GAP_AW-1:0] cmp_gaps;
+  wire [33:0] gap_rdata[0:1];
+  wire cmp_gather_valid;
+  wire [ALLOC_AW-1:0] cmp_gather_alloc;
+  wire [ONU_AW-1:0] cmp_gather_onu;
+  wire cmp_gather_fixed;
+  wire cmp_gather_end;
+  wire ord_done;
+  wire ord_list_write;
+  wire [ALLOC_AW-1:0] ord_list_addr;
+  wire [LIST_W-1:0] ord_list_wdata;
+  wire ord_onu_write;
+  wire [ONU_AW-1:0] ord_onu_addr;
+  wire [SLOT_W-1:0] ord_onu_wdata;
+  wire [ONU_COUNT-1:0] ord_has_fixed;
+  wire [ALLOC_AW:0] ord_length;
+  wire [LIST_W-1:0] list_rdata[0:1];
+  wire [SLOT_W-1:0] slot_rdata[0:1];
 
-  // publication and output FIFOs
+  // class engine and placement
+  wire cls_demand_done;
+  wire cls_grant_done;
+  wire cls_range_placed;
+  wire [15:0] cls_placed_count;
+  wire [15:0] cls_deferred_count;
+  wire [ALLOC_AW:0] cls_grants;
+  wire cls_list_read;
+  wire [ALLOC_AW-1:0] cls_list_addr;
+  wire cls_slot_read;
+  wire [ONU_AW-1:0] cls_slot_addr;
+  wire cls_profile_read;
+  wire [ONU_AW-1:0] cls_profile_addr;
+  wire cls_entry_read;
+  wire [ALLOC_AW-1:0] cls_entry_addr;
+  wire cls_rep_read;
+  wire [ALLOC_AW-1:0] cls_rep_alloc;
+  wire cls_rep_write;
+  wire [ALLOC_AW-1:0] cls_rep_write_alloc;
+  wire [63:0] cls_rep_write_data;
+  wire cls_grant_write;
+  wire [ALLOC_AW-1:0] cls_grant_addr;
+  wire [76:0] cls_grant_wdata;
+  wire cls_place_request;
+  wire [17:0] cls_place_region;
+  wire [11:0] cls_place_overhead;
+  wire [69:0] cls_place_entry;
+  wire cls_place_flush;
+  wire cls_abort;
+  wire pl_prepared;
+  wire [17:0] pl_free;
+  wire pl_gap_read;
+  wire [GAP_AW-1:0] pl_gap_addr;
+  wire pl_answer;
+  wire pl_placed;
+  wire pl_flushed;
+  wire pl_dyn_write;
+  wire [DYN_AW-1:0] pl_dyn_addr;
+  wire [69:0] pl_dyn_wdata;
+  wire [DYN_AW:0] pl_dyn_count;
+  reg demand_go;
+  reg grant_go;
+
+  // merge, publication and output FIFOs
   reg pub_go;
   wire pub_start;
   wire pub_busy;
   wire pub_done;
   wire pub_room;
-  wire pub_sched_read;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SCHED_AW-1:0] pub_sched_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire mg_sched_read;
+  wire [SCHED_AW-1:0] mg_sched_addr;
+  wire mg_dyn_read;
+  wire [DYN_AW-1:0] mg_dyn_addr;
+  wire [69:0] dyn_rdata;
+  wire mg_grant_read;
+  wire [ALLOC_AW-1:0] mg_grant_addr;
+  wire [76:0] grant_rdata;
+  wire mg_valid;
+  wire mg_ready;
+  wire [BWA_E_W-1:0] mg_entry;
+  wire pub_msg_sent;
+  wire [7:0] pub_msg_onu;
+  wire pub_wb_valid;
+  wire [ALLOC_AW-1:0] pub_wb_alloc;
+  wire [63:0] pub_wb_data;
   wire pub_map_valid;
   wire [65:0] pub_map_data;
   wire pub_desc_valid;
@@ -219,9 +363,12 @@ module cw_bwa #(
   // Maps are numbered locally in frame order from map 0. The bound checker
   // compares the numbers with the framer's.
   wire unused_frame = ^dsf_sync_frame;
-  // The message pass reads only the period of the active profiles, and
-  // the publisher's busy flag is watched by the bound checker.
-  wire unused_profile = ^{tbl_act_rdata[21:20], tbl_act_rdata[11:0], pub_busy};
+  // The message pass reads only the period of the active profiles, and the
+  // publisher's busy flag is watched by the bound checker.
+  wire unused_profile = ^{tbl_act_rdata[21:20], tbl_act_rdata[11:0], pub_busy, cmp_busy};
+  wire unused_count = ^{pl_dyn_count[DYN_AW], cls_grants, cmp_alloc_en, pub_msg_onu};
+  // the windows' indices are wider than the smaller builds' tables
+  wire unused_index = ^{cfg_alloc_id, cfg_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   integer onu;
@@ -230,6 +377,20 @@ module cw_bwa #(
   assign usd_rpt_ready = init_done;
   assign deadline_hit = (map_timer == BWA_DEADLINE) || dsf_sync || (sync_pending != 2'd0);
   assign map_begin = (map_state == MAP_START);
+  assign building = (map_state == MAP_CHECK) || (map_state == MAP_MSG) ||
+      (map_state == MAP_DEMAND) || (map_state == MAP_GRANT);
+  assign check_finished = (check_seen || cmp_done) && (order_seen || ord_done || check_refused ||
+      (cmp_done && (cmp_placement_error || cmp_count_error)));
+  assign msg_done = (msg_index == ONU_END) && !msg_valid_s1;
+  assign demand_finished = demand_seen || cls_demand_done;
+
+  // before the first commit the frame is one gap and no ONU has a list
+  assign init_gap = !init_done && (init_addr == {(INIT_AW + 1) {1'b0}});
+  assign init_slots = !init_done && (init_addr < INIT_ONU_END);
+
+  // quiet window of the map being started
+  assign quiet_request_units = rng_quiet_req ? rng_quiet_units : reg_quiet_units;
+  assign quiet_end_sum = {2'b00, reg_quiet_start} + {1'b0, quiet_units};
 
   // map sequencing
   always @(posedge clk or negedge rst_n) begin
@@ -252,18 +413,59 @@ module cw_bwa #(
       reg_map_cycles <= 32'd0;
       reg_misses <= 32'd0;
       reg_check_cycles <= 32'd0;
-      sched_length[0] <= {SCHED_AW{1'b0}};
-      sched_length[1] <= {SCHED_AW{1'b0}};
-      sched_bursts[0] <= 16'd0;
-      sched_bursts[1] <= 16'd0;
-      sched_structures[0] <= {(ALLOC_AW + 4) {1'b0}};
-      sched_structures[1] <= {(ALLOC_AW + 4) {1'b0}};
+      reg_dynamic <= 32'd0;
+      for (onu = 0; onu < 2; onu = onu + 1) begin
+        sched_length[onu] <= {SCHED_AW{1'b0}};
+        sched_bursts[onu] <= 16'd0;
+        sched_structures[onu] <= {(ALLOC_AW + 4) {1'b0}};
+        gap_count[onu] <= {{(GAP_AW - 1) {1'b0}}, 1'b1};
+        list_length[onu] <= {(ALLOC_AW + 1) {1'b0}};
+        has_fixed[onu] <= {ONU_COUNT{1'b0}};
+      end
+      check_seen <= 1'b0;
+      order_seen <= 1'b0;
+      check_refused <= 1'b0;
+      check_placement <= 1'b0;
+      check_count <= 1'b0;
+      demand_go <= 1'b0;
+      grant_go <= 1'b0;
+      onu_active <= {ONU_COUNT{1'b0}};
+      first_onu <= {ONU_AW{1'b0}};
+      range_request <= 1'b0;
+      range_onu <= 8'd0;
+      quiet_running <= 1'b0;
+      quiet_left <= 18'd0;
+      window_valid <= 1'b0;
+      window_start <= 17'd0;
+      window_end <= 18'd0;
+      quiet_units <= 18'd0;
+      quiet_taking <= 1'b0;
+      bwa_quiet_ack <= 1'b0;
+      bwa_quiet_frame <= 16'd0;
+      bwa_quiet_start <= 17'd0;
+      bwa_range_ack <= 1'b0;
       bwa_deadline_alarm <= 1'b0;
     end else begin
       bwa_deadline_alarm <= 1'b0;
+      bwa_quiet_ack <= 1'b0;
+      bwa_range_ack <= 1'b0;
+      demand_go <= 1'b0;
+      grant_go <= 1'b0;
       map_cycles <= map_cycles + 1'b1;
       if (map_timer != BWA_DEADLINE) begin
         map_timer <= map_timer + 1'b1;
+      end
+
+      // A window taken at the map start is worked out in the next cycle,
+      // away from the request ports; the prepare pass waits for it.
+      if (quiet_taking) begin
+        quiet_taking <= 1'b0;
+        window_valid <= (quiet_units != 18'd0);
+        window_end <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS} ? BWA_FRAME_UNITS :
+            quiet_end_sum[17:0];
+        quiet_left <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS} ?
+            quiet_end_sum[17:0] - BWA_FRAME_UNITS : 18'd0;
+        quiet_running <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS};
       end
 
       // syncs wait here while a map is in progress
@@ -280,103 +482,155 @@ module cw_bwa #(
       end
 
       // a commit written now is seen by the next map start
-      if ((cfg_start && bwa_cfg_write && (cfg_window == BWA_WIN_REGS) &&
-           (bwa_cfg_addr == BWA_REG_COMMIT) && bwa_cfg_wdata[0]) && !commit_pending) begin
+      if (cfg_commit && !commit_pending) begin
         commit_pending <= 1'b1;
         status_refused <= 1'b0;
         status_placement <= 1'b0;
         status_count <= 1'b0;
       end
 
-      case (map_state)
-        MAP_INIT: begin
-          if (init_addr == INIT_END) begin
-            init_done <= 1'b1;
-            map_state <= MAP_START;
-          end else begin
-            init_addr <= init_addr + 1'b1;
-          end
-        end
+      // the check and the list sort finish in either order
+      if (cmp_done) begin
+        check_seen <= 1'b1;
+        check_refused <= cmp_placement_error || cmp_count_error;
+        check_placement <= cmp_placement_error;
+        check_count <= cmp_count_error;
+      end
+      if (ord_done) begin
+        order_seen <= 1'b1;
+      end
 
-        MAP_IDLE: begin
-          if (dsf_sync || (sync_pending != 2'd0)) begin
-            map_frame <= map_frame + 1'b1;
-            map_state <= MAP_START;
-          end
-        end
-
-        MAP_START: begin
-          map_timer <= 16'd0;
-          map_cycles <= 32'd1;
-          map_fallback <= 1'b0;
-          check_timer <= 32'd0;
-          map_state <= commit_armed ? MAP_CHECK : MAP_MSG;
-        end
-
-        MAP_CHECK: begin
-          check_timer <= check_timer + 1'b1;
-          if (deadline_hit) begin
-            map_fallback <= 1'b1;
-            bwa_deadline_alarm <= 1'b1;
-            reg_misses <= reg_misses + 1'b1;
-            map_state <= MAP_PUBLISH;
-          end else if (cmp_done) begin
-            commit_pending   <= 1'b0;
-            commit_armed     <= 1'b0;
-            reg_check_cycles <= check_timer;
-            if (cmp_placement_error || cmp_count_error) begin
-              status_refused <= 1'b1;
-              status_placement <= cmp_placement_error;
-              status_count <= cmp_count_error;
+      if (building && deadline_hit) begin
+        map_fallback <= 1'b1;
+        bwa_deadline_alarm <= 1'b1;
+        reg_misses <= reg_misses + 1'b1;
+        map_state <= MAP_PUBLISH;
+      end else begin
+        case (map_state)
+          MAP_INIT: begin
+            if (init_addr == INIT_END) begin
+              init_done <= 1'b1;
+              map_state <= MAP_START;
             end else begin
-              bank <= !bank;
-              sched_length[!bank] <= cmp_length;
-              sched_bursts[!bank] <= cmp_bursts;
-              sched_structures[!bank] <= cmp_structures;
+              init_addr <= init_addr + 1'b1;
             end
-            map_state <= MAP_MSG;
           end
-        end
 
-        MAP_MSG: begin
-          if (deadline_hit) begin
-            map_fallback <= 1'b1;
-            bwa_deadline_alarm <= 1'b1;
-            reg_misses <= reg_misses + 1'b1;
-            map_state <= MAP_PUBLISH;
-          end else if ((msg_index == ONU_END) && !msg_valid_s1) begin
-            map_state <= MAP_PUBLISH;
+          MAP_IDLE: begin
+            if (dsf_sync || (sync_pending != 2'd0)) begin
+              map_frame <= map_frame + 1'b1;
+              first_onu <= (first_onu == ONU_LAST) ? {ONU_AW{1'b0}} : first_onu + 1'b1;
+              map_state <= MAP_START;
+            end
           end
-        end
 
-        MAP_PUBLISH: begin
-          if (pub_done) begin
-            reg_map_cycles <= map_cycles;
-            map_state <= MAP_IDLE;
+          // sample activity and requests, take a quiet window
+          MAP_START: begin
+            map_timer <= 16'd0;
+            map_cycles <= 32'd1;
+            map_fallback <= 1'b0;
+            check_timer <= 32'd0;
+            check_seen <= 1'b0;
+            order_seen <= 1'b0;
+            check_refused <= 1'b0;
+            onu_active <= rng_onu_active;
+            range_request <= rng_range_req;
+            range_onu <= rng_range_onu;
+            if (quiet_running) begin
+              window_valid <= 1'b1;
+              window_start <= 17'd0;
+              window_end <= (quiet_left > BWA_FRAME_UNITS) ? BWA_FRAME_UNITS : quiet_left;
+              quiet_left <= (quiet_left > BWA_FRAME_UNITS) ? quiet_left - BWA_FRAME_UNITS : 18'd0;
+              quiet_running <= (quiet_left > BWA_FRAME_UNITS);
+            end else if (rng_quiet_req || quiet_sw_request) begin
+              bwa_quiet_ack <= 1'b1;
+              bwa_quiet_frame <= map_frame;
+              bwa_quiet_start <= reg_quiet_start;
+              quiet_taking <= 1'b1;
+              quiet_units <= (quiet_request_units > BWA_QUIET_MAX) ? BWA_QUIET_MAX : quiet_request_units;
+              window_valid <= 1'b0;
+              window_start <= reg_quiet_start;
+            end else begin
+              window_valid <= 1'b0;
+            end
+            map_state <= commit_armed ? MAP_CHECK : MAP_MSG;
           end
-        end
 
-        default: map_state <= MAP_IDLE;
-      endcase
+          MAP_CHECK: begin
+            check_timer <= check_timer + 1'b1;
+            if (check_finished) begin
+              commit_pending   <= 1'b0;
+              commit_armed     <= 1'b0;
+              reg_check_cycles <= check_timer;
+              if (check_refused || (cmp_done && (cmp_placement_error || cmp_count_error))) begin
+                status_refused <= 1'b1;
+                status_placement <= cmp_done ? cmp_placement_error : check_placement;
+                status_count <= cmp_done ? cmp_count_error : check_count;
+              end else begin
+                bank <= !bank;
+                sched_length[!bank] <= cmp_length;
+                sched_bursts[!bank] <= cmp_bursts;
+                sched_structures[!bank] <= cmp_structures;
+                gap_count[!bank] <= cmp_gaps;
+                list_length[!bank] <= ord_length;
+                has_fixed[!bank] <= ord_has_fixed;
+              end
+              map_state <= MAP_MSG;
+            end
+          end
+
+          MAP_MSG: begin
+            if (msg_done) begin
+              demand_go <= 1'b1;
+              map_state <= MAP_DEMAND;
+            end
+          end
+
+          // the free intervals are worked out alongside
+          MAP_DEMAND: begin
+            if (demand_finished && (prepared || pl_prepared)) begin
+              grant_go  <= 1'b1;
+              map_state <= MAP_GRANT;
+            end
+          end
+
+          MAP_GRANT: begin
+            if (cls_grant_done) begin
+              bwa_range_ack <= range_request && cls_range_placed;
+              reg_dynamic <= {cls_deferred_count, cls_placed_count};
+              map_state <= MAP_PUBLISH;
+            end
+          end
+
+          MAP_PUBLISH: begin
+            if (pub_done) begin
+              reg_map_cycles <= map_cycles;
+              map_state <= MAP_IDLE;
+            end
+          end
+
+          default: map_state <= MAP_IDLE;
+        endcase
+      end
     end
   end
 
   assign cmp_start = (map_state == MAP_START) && commit_armed;
   assign cmp_abort = (map_state == MAP_CHECK) && deadline_hit;
+  assign cls_abort = building && deadline_hit;
 
-  // the publisher starts in the cycle the state enters MAP_PUBLISH
+  // the publisher and the merger start as the state enters MAP_PUBLISH
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pub_go <= 1'b0;
     end else begin
-      pub_go <= ((map_state == MAP_CHECK) || (map_state == MAP_MSG)) &&
-          (deadline_hit || ((map_state == MAP_MSG) && (msg_index == ONU_END) && !msg_valid_s1));
+      pub_go <= (building && deadline_hit) || ((map_state == MAP_GRANT) && cls_grant_done);
     end
   end
   assign pub_start = pub_go;
 
   // message pass: which ONUs get a message slot in this map
-  assign msg_issue = (map_state == MAP_MSG) && (msg_index != ONU_END) && !deadline_hit;
+  assign msg_issue = (map_state == MAP_MSG) && (msg_index != ONU_END);
   assign msg_period_s1 = tbl_act_rdata[BWA_P_PERIOD_LO+:8];
 
   always @(posedge clk or negedge rst_n) begin
@@ -385,20 +639,38 @@ module cw_bwa #(
       msg_valid_s1 <= 1'b0;
       msg_onu_s1 <= {ONU_AW{1'b0}};
       msg_flags <= {ONU_COUNT{1'b0}};
+      msg_pending <= {ONU_COUNT{1'b0}};
+      prepared <= 1'b0;
+      prepare_started <= 1'b0;
+      demand_seen <= 1'b0;
       for (onu = 0; onu < ONU_COUNT; onu = onu + 1) begin
         msg_count[onu] <= 8'd0;
         msg_next[onu]  <= 8'd0;
       end
     end else begin
-      msg_valid_s1 <= msg_issue;
+      msg_valid_s1 <= msg_issue && !deadline_hit;
       msg_onu_s1   <= msg_index[ONU_AW-1:0];
+      if ((map_state == MAP_MSG) && !quiet_taking) begin
+        prepare_started <= 1'b1;
+      end
       if (map_state == MAP_START) begin
         msg_index <= {(ONU_AW + 1) {1'b0}};
+        prepared <= 1'b0;
+        prepare_started <= 1'b0;
       end else if (msg_issue) begin
         msg_index <= msg_index + 1'b1;
       end
+      if (pl_prepared) begin
+        prepared <= 1'b1;
+      end
+      if (map_state == MAP_START) begin
+        demand_seen <= 1'b0;
+      end else if (cls_demand_done) begin
+        demand_seen <= 1'b1;
+      end
       if (msg_valid_s1) begin
-        msg_flags[msg_onu_s1] <= (msg_period_s1 != 8'd0) && (msg_count[msg_onu_s1] == 8'd0);
+        msg_flags[msg_onu_s1] <= ((msg_period_s1 != 8'd0) && (msg_count[msg_onu_s1] == 8'd0)) ||
+            msg_pending[msg_onu_s1];
         if (msg_period_s1 == 8'd0) begin
           msg_next[msg_onu_s1] <= 8'd0;
         end else if (msg_count[msg_onu_s1] == 8'd0) begin
@@ -413,133 +685,65 @@ module cw_bwa #(
           msg_count[onu] <= msg_next[onu];
         end
       end
+
+      // a slot sent clears the flag, unless a header sets it again now
+      if (pub_msg_sent) begin
+        msg_pending[pub_msg_onu[ONU_AW-1:0]] <= 1'b0;
+      end
+      if (usd_bh_valid && usd_bh_pending && ({7'd0, usd_bh_onu} < ONU_LIMIT)) begin
+        msg_pending[usd_bh_onu[ONU_AW-1:0]] <= 1'b1;
+      end
     end
   end
 
-  // configuration decode
-  assign cfg_start = bwa_cfg_req && !bwa_cfg_ack && (cfg_state == CFG_IDLE) && init_done;
-  assign cfg_window = bwa_cfg_addr[19:16];
-  assign cfg_alloc_id = bwa_cfg_addr[15:4];
-  assign cfg_index = bwa_cfg_addr[15:2];
-  assign cfg_alloc_ok = (cfg_window == BWA_WIN_ALLOC) && ({3'd0, cfg_alloc_id} < ALLOC_LIMIT) &&
-      !commit_pending;
-  assign cfg_onu_ok = (cfg_window == BWA_WIN_ONU) && ({1'b0, cfg_index} < ONU_LIMIT) && !commit_pending;
-  assign cfg_report_ok = (cfg_window == BWA_WIN_REPORT) && ({1'b0, cfg_index} < ALLOC_LIMIT) &&
-      !bwa_cfg_write;
-
-  always @(*) begin
-    sw_alloc_en = cfg_start && cfg_alloc_ok;
-    sw_onu_en = cfg_start && cfg_onu_ok;
-    sw_report_read = cfg_start && cfg_report_ok;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_state <= CFG_IDLE;
-      cfg_window_q <= 4'd0;
-      cfg_word_q <= 2'd0;
-      bwa_cfg_ack <= 1'b0;
-      bwa_cfg_rdata <= 32'd0;
-      bwa_cfg_error <= 1'b0;
-    end else begin
-      bwa_cfg_ack   <= 1'b0;
-      bwa_cfg_error <= 1'b0;
-      bwa_cfg_rdata <= 32'd0;
-      case (cfg_state)
-        CFG_IDLE: begin
-          if (cfg_start) begin
-            cfg_window_q <= cfg_window;
-            cfg_word_q   <= bwa_cfg_addr[3:2];
-            if ((cfg_alloc_ok || cfg_onu_ok) && bwa_cfg_write) begin
-              bwa_cfg_ack <= 1'b1;
-            end else if (cfg_alloc_ok || cfg_onu_ok || cfg_report_ok) begin
-              cfg_state <= CFG_DATA;
-            end else if (cfg_window == BWA_WIN_REGS) begin
-              bwa_cfg_ack <= 1'b1;
-              case (bwa_cfg_addr)
-                BWA_REG_COMMIT: begin
-                  bwa_cfg_rdata <= {31'd0, commit_pending};
-                end
-                BWA_REG_STATUS: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= {
-                    26'd0,
-                    map_fallback,
-                    status_count,
-                    status_placement,
-                    status_refused,
-                    commit_pending,
-                    bank
-                  };
-                end
-                BWA_REG_MAP_CYCLES: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= reg_map_cycles;
-                end
-                BWA_REG_MISSES: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= reg_misses;
-                end
-                BWA_REG_STRUCTURES: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= {{(28 - ALLOC_AW) {1'b0}}, sched_structures[bank]};
-                end
-                BWA_REG_BURSTS: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= {16'd0, sched_bursts[bank]};
-                end
-                BWA_REG_CHECK_CYCLES: begin
-                  bwa_cfg_error <= bwa_cfg_write;
-                  bwa_cfg_rdata <= reg_check_cycles;
-                end
-                default: bwa_cfg_error <= 1'b1;
-              endcase
-              if (bwa_cfg_write && (bwa_cfg_addr != BWA_REG_COMMIT)) begin
-                bwa_cfg_rdata <= 32'd0;
-              end
-            end else begin
-              bwa_cfg_ack   <= 1'b1;
-              bwa_cfg_error <= 1'b1;
-            end
-          end
-        end
-
-        default: begin
-          bwa_cfg_ack <= 1'b1;
-          cfg_state   <= CFG_IDLE;
-          if (cfg_window_q == BWA_WIN_ALLOC) begin
-            case (cfg_word_q)
-              2'd0: begin
-                bwa_cfg_rdata <= {
-                  tbl_alloc_a0[BWA_A0_EN],
-                  1'b0,
-                  tbl_alloc_a0[BWA_A0_CLASS_LO+:2],
-                  1'b0,
-                  tbl_alloc_a0[BWA_A0_KM1_LO+:3],
-                  16'd0,
-                  tbl_alloc_a0[BWA_A0_ONU_LO+:8]
-                };
-              end
-              2'd1: bwa_cfg_rdata <= {15'd0, tbl_alloc_size};
-              2'd2: bwa_cfg_rdata <= tbl_alloc_rates;
-              default: bwa_cfg_rdata <= {24'd0, tbl_alloc_weight};
-            endcase
-          end else if (cfg_window_q == BWA_WIN_ONU) begin
-            bwa_cfg_rdata <= {
-              tbl_onu_rdata[BWA_P_EN],
-              6'd0,
-              tbl_onu_rdata[BWA_P_RATE],
-              tbl_onu_rdata[BWA_P_PERIOD_LO+:8],
-              4'd0,
-              tbl_onu_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W]
-            };
-          end else begin
-            bwa_cfg_rdata <= {8'd0, report_rdata};
-          end
-        end
-      endcase
-    end
-  end
+  // configuration port
+  cw_bwa_regs #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bwa_cfg_req(bwa_cfg_req),
+      .bwa_cfg_write(bwa_cfg_write),
+      .bwa_cfg_addr(bwa_cfg_addr),
+      .bwa_cfg_wdata(bwa_cfg_wdata),
+      .bwa_cfg_ack(bwa_cfg_ack),
+      .bwa_cfg_rdata(bwa_cfg_rdata),
+      .bwa_cfg_error(bwa_cfg_error),
+      .reg_init_done(init_done),
+      .reg_commit_pending(commit_pending),
+      .reg_status({
+        map_fallback, status_count, status_placement, status_refused, commit_pending, bank
+      }),
+      .reg_map_cycles(reg_map_cycles),
+      .reg_misses(reg_misses),
+      .reg_structures(sched_structures[bank]),
+      .reg_bursts(sched_bursts[bank]),
+      .reg_check_cycles(reg_check_cycles),
+      .reg_dynamic(reg_dynamic),
+      .reg_quiet_busy(quiet_running || window_valid),
+      .reg_quiet_taken((map_state == MAP_START) && !quiet_running && !rng_quiet_req),
+      .reg_quantum(reg_quantum),
+      .reg_age_limit(reg_age_limit),
+      .reg_poll_period(reg_poll_period),
+      .reg_quiet_start(reg_quiet_start),
+      .reg_quiet_rate(reg_quiet_rate),
+      .reg_quiet_units(reg_quiet_units),
+      .quiet_sw_request(quiet_sw_request),
+      .cfg_commit(cfg_commit),
+      .cfg_alloc_id(cfg_alloc_id),
+      .cfg_index(cfg_index),
+      .sw_alloc_en(sw_alloc_en),
+      .sw_onu_en(sw_onu_en),
+      .tbl_alloc_a0(tbl_alloc_a0),
+      .tbl_alloc_size(tbl_alloc_size),
+      .tbl_alloc_rates(tbl_alloc_rates),
+      .tbl_alloc_weight(tbl_alloc_weight),
+      .tbl_onu_rdata(tbl_onu_rdata),
+      .reg_demand_busy(cls_rep_read),
+      .cfg_demand_read(cfg_demand_read),
+      .reg_demand(rep_demand[BWA_M_DEMAND_LO+:24])
+  );
 
   // tables: the check owns the shadow bank while a commit is pending
   assign tbl_alloc_en = cmp_busy ? cmp_alloc_en : sw_alloc_en;
@@ -574,35 +778,51 @@ module cw_bwa #(
         bwa_cfg_wdata[31], bwa_cfg_wdata[24], bwa_cfg_wdata[23:16], bwa_cfg_wdata[BWA_P_OVH_W-1:0]
       }),
       .tbl_onu_rdata(tbl_onu_rdata),
-      .tbl_act_en(msg_issue),
-      .tbl_act_addr(msg_index[ONU_AW-1:0]),
-      .tbl_act_rdata(tbl_act_rdata)
+      .tbl_act_en(msg_issue || cls_profile_read),
+      .tbl_act_addr(msg_issue ? msg_index[ONU_AW-1:0] : cls_profile_addr),
+      .tbl_act_rdata(tbl_act_rdata),
+      .tbl_aact_en(cls_entry_read),
+      .tbl_aact_addr(cls_entry_addr),
+      .tbl_aact_a0(tbl_aact_a0),
+      .tbl_aact_rates(tbl_aact_rates),
+      .tbl_aact_weight(tbl_aact_weight)
   );
 
-  // latest report per allocation ID, kept for the later classes
-  assign report_write = !init_done || (usd_rpt_valid && ({3'd0, usd_rpt_alloc} < ALLOC_LIMIT));
-  assign report_waddr = !init_done ? init_addr[ALLOC_AW-1:0] : usd_rpt_alloc[ALLOC_AW-1:0];
-  assign report_wdata = !init_done ? 24'd0 : usd_rpt_words;
+  // report banks and demand table
+  assign rep_read = cls_rep_read || cfg_demand_read;
+  assign rep_read_alloc = cls_rep_read ? cls_rep_alloc : cfg_index[ALLOC_AW-1:0];
+  assign rep_write = cls_rep_write || pub_wb_valid;
+  assign rep_write_alloc = cls_rep_write ? cls_rep_write_alloc : pub_wb_alloc;
+  assign rep_write_data = cls_rep_write ? cls_rep_write_data : pub_wb_data;
 
-  cw_ram_1r1w #(
-      .WIDTH(CW_REPORT_W),
-      .DEPTH(ALLOC_COUNT)
+  cw_bwa_reports #(
+      .ALLOC_COUNT(ALLOC_COUNT)
   ) u_reports (
-      .clk      (clk),
-      .ram_read (sw_report_read),
-      .ram_raddr(cfg_index[ALLOC_AW-1:0]),
-      .ram_rdata(report_rdata),
-      .ram_write(report_write && ((init_addr < REPORT_LIMIT) || init_done)),
-      .ram_waddr(report_waddr),
-      .ram_wdata(report_wdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rep_init_valid (!init_done && (init_addr < REPORT_LIMIT)),
+      .rep_init_addr  (init_addr[ALLOC_AW-1:0]),
+      .rep_epoch_flip (map_begin),
+      .rep_valid      (usd_rpt_valid && init_done),
+      .rep_alloc      (usd_rpt_alloc),
+      .rep_words      (usd_rpt_words),
+      .rep_read       (rep_read),
+      .rep_read_alloc (rep_read_alloc),
+      .rep_demand     (rep_demand),
+      .rep_report     (rep_report),
+      .rep_fresh      (rep_fresh),
+      .rep_write      (rep_write),
+      .rep_write_alloc(rep_write_alloc),
+      .rep_write_data (rep_write_data)
   );
 
-  // commit check into the shadow schedule
+  // commit check into the shadow schedule, gap list and dynamic list
   cw_bwa_compile #(
       .ONU_COUNT  (ONU_COUNT),
       .ALLOC_COUNT(ALLOC_COUNT),
       .SCHED_DEPTH(SCHED_DEPTH),
-      .SCHED_AW   (SCHED_AW)
+      .SCHED_AW   (SCHED_AW),
+      .GAP_AW     (GAP_AW)
   ) u_compile (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -624,54 +844,280 @@ module cw_bwa #(
       .cmp_onu_rdata      (tbl_onu_rdata),
       .cmp_sched_write    (cmp_sched_write),
       .cmp_sched_addr     (cmp_sched_addr),
-      .cmp_sched_wdata    (cmp_sched_wdata)
+      .cmp_sched_wdata    (cmp_sched_wdata),
+      .cmp_gap_write      (cmp_gap_write),
+      .cmp_gap_addr       (cmp_gap_addr),
+      .cmp_gap_wdata      (cmp_gap_wdata),
+      .cmp_gaps           (cmp_gaps),
+      .cmp_gather_valid   (cmp_gather_valid),
+      .cmp_gather_alloc   (cmp_gather_alloc),
+      .cmp_gather_onu     (cmp_gather_onu),
+      .cmp_gather_fixed   (cmp_gather_fixed),
+      .cmp_gather_end     (cmp_gather_end)
   );
 
-  // schedule banks: the check writes the shadow one, publication reads the active one
-  genvar sched_bank;
+  cw_bwa_order #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_order (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ord_start       (cmp_start),
+      .ord_abort       (cmp_abort),
+      .ord_done        (ord_done),
+      .ord_gather_valid(cmp_gather_valid),
+      .ord_gather_alloc(cmp_gather_alloc),
+      .ord_gather_onu  (cmp_gather_onu),
+      .ord_gather_fixed(cmp_gather_fixed),
+      .ord_gather_end  (cmp_gather_end),
+      .ord_list_write  (ord_list_write),
+      .ord_list_addr   (ord_list_addr),
+      .ord_list_wdata  (ord_list_wdata),
+      .ord_onu_write   (ord_onu_write),
+      .ord_onu_addr    (ord_onu_addr),
+      .ord_onu_wdata   (ord_onu_wdata),
+      .ord_has_fixed   (ord_has_fixed),
+      .ord_length      (ord_length)
+  );
+
+  // banked lists: the check writes the shadow bank, the map reads the active one
+  genvar list_bank;
   generate
-    for (sched_bank = 0; sched_bank < 2; sched_bank = sched_bank + 1) begin : g_sched
+    for (list_bank = 0; list_bank < 2; list_bank = list_bank + 1) begin : g_bank
       cw_ram_1r1w #(
           .WIDTH(BWA_S_W),
           .DEPTH(SCHED_DEPTH)
       ) u_sched (
           .clk      (clk),
-          .ram_read (pub_sched_read && (bank == sched_bank)),
-          .ram_raddr(pub_sched_addr[SCHED_RAM_AW-1:0]),
-          .ram_rdata(sched_rdata[sched_bank]),
-          .ram_write(cmp_sched_write && (bank != sched_bank)),
+          .ram_read (mg_sched_read && (bank == list_bank)),
+          .ram_raddr(mg_sched_addr[SCHED_RAM_AW-1:0]),
+          .ram_rdata(sched_rdata[list_bank]),
+          .ram_write(cmp_sched_write && (bank != list_bank)),
           .ram_waddr(cmp_sched_addr[SCHED_RAM_AW-1:0]),
           .ram_wdata(cmp_sched_wdata)
+      );
+
+      cw_ram_1r1w #(
+          .WIDTH(34),
+          .DEPTH(GAP_DEPTH)
+      ) u_gaps (
+          .clk      (clk),
+          .ram_read (pl_gap_read && (bank == list_bank)),
+          .ram_raddr(pl_gap_addr),
+          .ram_rdata(gap_rdata[list_bank]),
+          .ram_write(init_gap || (cmp_gap_write && (bank != list_bank))),
+          .ram_waddr(init_gap ? {GAP_AW{1'b0}} : cmp_gap_addr),
+          .ram_wdata(init_gap ? {17'd0, BWA_FRAME_UNITS[16:0]} : cmp_gap_wdata)
+      );
+
+      cw_ram_1r1w #(
+          .WIDTH(LIST_W),
+          .DEPTH(ALLOC_COUNT)
+      ) u_list (
+          .clk      (clk),
+          .ram_read (cls_list_read && (bank == list_bank)),
+          .ram_raddr(cls_list_addr),
+          .ram_rdata(list_rdata[list_bank]),
+          .ram_write(ord_list_write && (bank != list_bank)),
+          .ram_waddr(ord_list_addr),
+          .ram_wdata(ord_list_wdata)
+      );
+
+      cw_ram_1r1w #(
+          .WIDTH(SLOT_W),
+          .DEPTH(ONU_COUNT)
+      ) u_slots (
+          .clk      (clk),
+          .ram_read (cls_slot_read && (bank == list_bank)),
+          .ram_raddr(cls_slot_addr),
+          .ram_rdata(slot_rdata[list_bank]),
+          .ram_write(init_slots || (ord_onu_write && (bank != list_bank))),
+          .ram_waddr(init_slots ? init_addr[ONU_AW-1:0] : ord_onu_addr),
+          .ram_wdata(init_slots ? {SLOT_W{1'b0}} : ord_onu_wdata)
       );
     end
   endgenerate
 
-  // publication
-  assign pub_room = (map_count <= MAP_ROOM) && (desc_count <= DESC_ROOM) && (rec_count <= REC_ROOM);
-
-  cw_bwa_publish #(
+  // free time and placement
+  cw_bwa_place #(
       .ONU_COUNT(ONU_COUNT),
-      .SCHED_AW (SCHED_AW)
-  ) u_publish (
+      .GAP_AW   (GAP_AW),
+      .DYN_AW   (DYN_AW)
+  ) u_place (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pub_start      (pub_start),
-      .pub_fallback   (map_fallback),
-      .pub_frame      (map_frame),
-      .pub_length     (sched_length[bank]),
-      .pub_msg_flags  (msg_flags),
-      .pub_room       (pub_room),
-      .pub_busy       (pub_busy),
-      .pub_done       (pub_done),
-      .pub_sched_read (pub_sched_read),
-      .pub_sched_addr (pub_sched_addr),
-      .pub_sched_rdata(sched_rdata[bank]),
-      .pub_map_valid  (pub_map_valid),
-      .pub_map_data   (pub_map_data),
-      .pub_desc_valid (pub_desc_valid),
-      .pub_desc_data  (pub_desc_data),
-      .pub_rec_valid  (pub_rec_valid),
-      .pub_rec_data   (pub_rec_data)
+      .pl_prepare     ((map_state == MAP_MSG) && !prepare_started && !quiet_taking),
+      .pl_gaps        (gap_count[bank]),
+      .pl_window_valid(window_valid),
+      .pl_window_start(window_start),
+      .pl_window_end  (window_end),
+      .pl_window_rate (reg_quiet_rate),
+      .pl_prepared    (pl_prepared),
+      .pl_free        (pl_free),
+      .pl_gap_read    (pl_gap_read),
+      .pl_gap_addr    (pl_gap_addr),
+      .pl_gap_rdata   (gap_rdata[bank]),
+      .pl_begin       (grant_go),
+      .pl_request     (cls_place_request),
+      .pl_region      (cls_place_region),
+      .pl_overhead    (cls_place_overhead),
+      .pl_entry       (cls_place_entry),
+      .pl_answer      (pl_answer),
+      .pl_placed      (pl_placed),
+      .pl_flush       (cls_place_flush),
+      .pl_flushed     (pl_flushed),
+      .pl_abort       (cls_abort),
+      .pl_dyn_write   (pl_dyn_write),
+      .pl_dyn_addr    (pl_dyn_addr),
+      .pl_dyn_wdata   (pl_dyn_wdata),
+      .pl_dyn_count   (pl_dyn_count)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(BWA_D_W),
+      .DEPTH(DYN_DEPTH)
+  ) u_dyn (
+      .clk      (clk),
+      .ram_read (mg_dyn_read),
+      .ram_raddr(mg_dyn_addr),
+      .ram_rdata(dyn_rdata),
+      .ram_write(pl_dyn_write),
+      .ram_waddr(pl_dyn_addr),
+      .ram_wdata(pl_dyn_wdata)
+  );
+
+  // demand and grant passes
+  cw_bwa_class #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_class (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cls_demand_start   (demand_go),
+      .cls_demand_done    (cls_demand_done),
+      .cls_grant_start    (grant_go),
+      .cls_grant_done     (cls_grant_done),
+      .cls_abort          (cls_abort),
+      .cls_quantum        (reg_quantum),
+      .cls_age_limit      (reg_age_limit),
+      .cls_poll_period    (reg_poll_period),
+      .cls_first_onu      (first_onu),
+      .cls_active         (onu_active),
+      .cls_msg_flags      (msg_flags),
+      .cls_has_fixed      (has_fixed[bank]),
+      .cls_length         (list_length[bank]),
+      .cls_structure_room (STRUCTURE_CAP - {1'b0, sched_structures[bank][ALLOC_AW:0]}),
+      .cls_free           (pl_free),
+      .cls_range_request  (range_request),
+      .cls_range_onu      (range_onu),
+      .cls_range_placed   (cls_range_placed),
+      .cls_placed_count   (cls_placed_count),
+      .cls_deferred_count (cls_deferred_count),
+      .cls_grants         (cls_grants),
+      .cls_list_read      (cls_list_read),
+      .cls_list_addr      (cls_list_addr),
+      .cls_list_rdata     (list_rdata[bank]),
+      .cls_slot_read      (cls_slot_read),
+      .cls_slot_addr      (cls_slot_addr),
+      .cls_slot_rdata     (slot_rdata[bank]),
+      .cls_profile_read   (cls_profile_read),
+      .cls_profile_addr   (cls_profile_addr),
+      .cls_profile_rdata  (tbl_act_rdata),
+      .cls_entry_read     (cls_entry_read),
+      .cls_entry_addr     (cls_entry_addr),
+      .cls_entry_a0       (tbl_aact_a0),
+      .cls_entry_rates    (tbl_aact_rates),
+      .cls_entry_weight   (tbl_aact_weight),
+      .cls_rep_read       (cls_rep_read),
+      .cls_rep_alloc      (cls_rep_alloc),
+      .cls_rep_demand     (rep_demand),
+      .cls_rep_report     (rep_report),
+      .cls_rep_fresh      (rep_fresh),
+      .cls_rep_write      (cls_rep_write),
+      .cls_rep_write_alloc(cls_rep_write_alloc),
+      .cls_rep_write_data (cls_rep_write_data),
+      .cls_grant_write    (cls_grant_write),
+      .cls_grant_addr     (cls_grant_addr),
+      .cls_grant_wdata    (cls_grant_wdata),
+      .cls_place_request  (cls_place_request),
+      .cls_place_region   (cls_place_region),
+      .cls_place_overhead (cls_place_overhead),
+      .cls_place_entry    (cls_place_entry),
+      .cls_place_answer   (pl_answer),
+      .cls_place_placed   (pl_placed),
+      .cls_place_flush    (cls_place_flush),
+      .cls_place_flushed  (pl_flushed)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(BWA_G_W),
+      .DEPTH(ALLOC_COUNT)
+  ) u_grants (
+      .clk      (clk),
+      .ram_read (mg_grant_read),
+      .ram_raddr(mg_grant_addr),
+      .ram_rdata(grant_rdata),
+      .ram_write(cls_grant_write),
+      .ram_waddr(cls_grant_addr),
+      .ram_wdata(cls_grant_wdata)
+  );
+
+  // merge and publication
+  assign pub_room = (map_count <= MAP_ROOM) && (desc_count <= DESC_ROOM) && (rec_count <= REC_ROOM);
+
+  cw_bwa_merge #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .SCHED_AW   (SCHED_AW),
+      .DYN_AW     (DYN_AW)
+  ) u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mg_start       (pub_start),
+      .mg_fixed_length(sched_length[bank]),
+      .mg_dyn_length  (map_fallback ? {(DYN_AW + 1) {1'b0}} : pl_dyn_count),
+      .mg_active      (onu_active),
+      .mg_sched_read  (mg_sched_read),
+      .mg_sched_addr  (mg_sched_addr),
+      .mg_sched_rdata (sched_rdata[bank]),
+      .mg_dyn_read    (mg_dyn_read),
+      .mg_dyn_addr    (mg_dyn_addr),
+      .mg_dyn_rdata   (dyn_rdata),
+      .mg_grant_read  (mg_grant_read),
+      .mg_grant_addr  (mg_grant_addr),
+      .mg_grant_rdata (grant_rdata),
+      .mg_valid       (mg_valid),
+      .mg_ready       (mg_ready),
+      .mg_entry       (mg_entry)
+  );
+
+  cw_bwa_publish #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_publish (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pub_start     (pub_start),
+      .pub_fallback  (map_fallback),
+      .pub_frame     (map_frame),
+      .pub_msg_flags (msg_flags),
+      .pub_room      (pub_room),
+      .pub_busy      (pub_busy),
+      .pub_done      (pub_done),
+      .pub_in_valid  (mg_valid),
+      .pub_in_ready  (mg_ready),
+      .pub_in_entry  (mg_entry),
+      .pub_map_valid (pub_map_valid),
+      .pub_map_data  (pub_map_data),
+      .pub_desc_valid(pub_desc_valid),
+      .pub_desc_data (pub_desc_data),
+      .pub_rec_valid (pub_rec_valid),
+      .pub_rec_data  (pub_rec_data),
+      .pub_msg_sent  (pub_msg_sent),
+      .pub_msg_onu   (pub_msg_onu),
+      .pub_wb_valid  (pub_wb_valid),
+      .pub_wb_alloc  (pub_wb_alloc),
+      .pub_wb_data   (pub_wb_data)
   );
 
   cw_fifo_ram #(

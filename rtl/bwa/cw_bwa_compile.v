@@ -5,14 +5,15 @@
 // its k-th burst one k-th of the frame later. The bursts come out of an
 // eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
 // burst's region must start after the previous one ends, or the table is
-// refused.
+// refused. The free time between regions is written out as the gap list.
 module cw_bwa_compile #(
     parameter ONU_COUNT = 128,
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT),
     parameter ONU_AW = $clog2(ONU_COUNT),
     parameter SCHED_DEPTH = 2 * ALLOC_COUNT + 8 * ONU_COUNT,
-    parameter SCHED_AW = $clog2(SCHED_DEPTH + 1)
+    parameter SCHED_AW = $clog2(SCHED_DEPTH + 1),
+    parameter GAP_AW = $clog2(8 * ONU_COUNT + 2)
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,7 +41,20 @@ module cw_bwa_compile #(
     // schedule writes into the shadow schedule
     output reg                cmp_sched_write,
     output reg [SCHED_AW-1:0] cmp_sched_addr,
-    output reg [        56:0] cmp_sched_wdata
+    output reg [        56:0] cmp_sched_wdata,
+
+    // gap list of the shadow schedule, {first unit, end unit}
+    output reg              cmp_gap_write,
+    output reg [GAP_AW-1:0] cmp_gap_addr,
+    output reg [      33:0] cmp_gap_wdata,
+    output reg [GAP_AW-1:0] cmp_gaps,
+
+    // every allocation that takes part in the map, as the table is gathered
+    output wire                cmp_gather_valid,
+    output wire [ALLOC_AW-1:0] cmp_gather_alloc,
+    output wire [  ONU_AW-1:0] cmp_gather_onu,
+    output wire                cmp_gather_fixed,
+    output wire                cmp_gather_end
 );
 
   `include "cw_params.vh"
@@ -75,6 +89,7 @@ module cw_bwa_compile #(
   localparam [ALLOC_AW+3:0] STRUCTURE_LIMIT = 2 * ALLOC_COUNT;
   /* verilator lint_on WIDTHTRUNC */
   localparam [16:0] UNIT_LIMIT = 17'h1ffff;
+  localparam [17:0] FRAME_UNITS = 18'd78125;
 
   // burst j of a flow with k of its ONU's K bursts: (j * k) mod K < k
   function [511:0] incl_table;
@@ -129,6 +144,10 @@ module cw_bwa_compile #(
   reg     [          2:0] gather_km1_s2;
   reg     [   ONU_AW-1:0] gather_onu_s2;
   reg                     gather_ok_s2;
+  reg                     gather_any_s2;
+  reg                     gather_fixed_s2;
+  reg     [   GAP_AW-1:0] gap_ptr;
+  wire                    gather_any_s1;
   reg     [ONU_COUNT-1:0] onu_has;
   reg     [ ALLOC_AW-1:0] onu_head             [0:ONU_COUNT-1];
   wire    [          7:0] gather_onu_s1;
@@ -277,6 +296,14 @@ module cw_bwa_compile #(
   assign gather_ok_s1 = cmp_alloc_a0[BWA_A0_EN] &&
       (cmp_alloc_a0[BWA_A0_CLASS_LO+:2] == BWA_CLASS_FIXED) && ({1'b0, gather_onu_s1} < ONU_LIMIT);
   assign gather_take = gather_v2 && gather_ok_s2 && cmp_onu_rdata[BWA_P_EN];
+  assign gather_any_s1 = cmp_alloc_a0[BWA_A0_EN] && ({1'b0, gather_onu_s1} < ONU_LIMIT);
+  assign cmp_gather_valid = gather_v2 && gather_any_s2 && cmp_onu_rdata[BWA_P_EN] &&
+      (cmp_state == CMP_GATHER);
+  assign cmp_gather_alloc = gather_a2;
+  assign cmp_gather_onu = gather_onu_s2;
+  assign cmp_gather_fixed = gather_fixed_s2;
+  assign cmp_gather_end = (cmp_state == CMP_GATHER) && !gather_issue && !gather_v1 && !gather_v2 &&
+      !cmp_abort;
 
   // The link write is registered once more, which keeps the profile RAM's
   // output off the list RAM's write pins. The placement reads the lists two
@@ -387,6 +414,13 @@ module cw_bwa_compile #(
       gather_km1_s2 <= 3'd0;
       gather_onu_s2 <= {ONU_AW{1'b0}};
       gather_ok_s2 <= 1'b0;
+      gather_any_s2 <= 1'b0;
+      gather_fixed_s2 <= 1'b0;
+      gap_ptr <= {GAP_AW{1'b0}};
+      cmp_gaps <= {GAP_AW{1'b0}};
+      cmp_gap_write <= 1'b0;
+      cmp_gap_addr <= {GAP_AW{1'b0}};
+      cmp_gap_wdata <= 34'd0;
       onu_has <= {ONU_COUNT{1'b0}};
       place_onu <= {(ONU_AW + 1) {1'b0}};
       place_words <= 18'd0;
@@ -432,6 +466,7 @@ module cw_bwa_compile #(
     end else begin
       cmp_done <= 1'b0;
       cmp_sched_write <= 1'b0;
+      cmp_gap_write <= 1'b0;
       place_write <= 1'b0;
       len_valid <= 1'b0;
 
@@ -443,6 +478,8 @@ module cw_bwa_compile #(
       gather_km1_s2 <= cmp_alloc_a0[BWA_A0_KM1_LO+:3];
       gather_onu_s2 <= gather_onu_s1[ONU_AW-1:0];
       gather_ok_s2 <= gather_ok_s1;
+      gather_any_s2 <= gather_any_s1;
+      gather_fixed_s2 <= (cmp_alloc_a0[BWA_A0_CLASS_LO+:2] == BWA_CLASS_FIXED);
       if (gather_take) begin
         onu_has[gather_onu_s2] <= 1'b1;
         cmp_structures <= cmp_structures + {{(ALLOC_AW + 1) {1'b0}}, gather_km1_s2} + 1'b1;
@@ -490,6 +527,7 @@ module cw_bwa_compile #(
               place_onu <= {(ONU_AW + 1) {1'b0}};
               place_cursor <= 17'd0;
               sched_ptr <= {SCHED_AW{1'b0}};
+              gap_ptr <= {GAP_AW{1'b0}};
               merge_end <= 18'd0;
             end
           end
@@ -543,10 +581,8 @@ module cw_bwa_compile #(
             place_overhead <= cmp_onu_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
             if (place_words + 18'd7 > {1'b0, BWA_WORDS_MAX}) begin
               len_words <= BWA_WORDS_MAX;
-            end else if (cmp_onu_rdata[BWA_P_PERIOD_LO+:8] != 8'd0) begin
-              len_words <= place_words[16:0] + 17'd1 + BWA_MSG_WORDS;
             end else begin
-              len_words <= place_words[16:0] + 17'd1;
+              len_words <= place_words[16:0] + 17'd1 + BWA_MSG_WORDS;
             end
             cmp_state <= CMP_PLACE;
           end
@@ -616,6 +652,12 @@ module cw_bwa_compile #(
           // take the burst and start advancing its group's head
           CMP_BURST: begin
             merge_end <= {1'b0, head_region[pick_index]} + {1'b0, head_length[pick_index]};
+            if ({1'b0, head_region[pick_index]} > merge_end) begin
+              cmp_gap_write <= 1'b1;
+              cmp_gap_addr <= gap_ptr;
+              cmp_gap_wdata <= {merge_end[16:0], head_region[pick_index]};
+              gap_ptr <= gap_ptr + 1'b1;
+            end
             burst_addr <= sched_ptr;
             sched_ptr <= sched_ptr + 1'b1;
             burst_start <= head_region[pick_index] + {5'd0, head_overhead[pick_index]};
@@ -688,10 +730,18 @@ module cw_bwa_compile #(
             end
           end
 
+          // the last gap runs to the end of the frame
           default: begin
             cmp_done   <= 1'b1;
             cmp_length <= sched_ptr;
             cmp_state  <= CMP_IDLE;
+            cmp_gaps   <= gap_ptr;
+            if (merge_end < FRAME_UNITS) begin
+              cmp_gap_write <= 1'b1;
+              cmp_gap_addr <= gap_ptr;
+              cmp_gap_wdata <= {merge_end[16:0], FRAME_UNITS[16:0]};
+              cmp_gaps <= gap_ptr + 1'b1;
+            end
           end
         endcase
       end

@@ -62,6 +62,62 @@ localparam BWA_S_OVH_LO = 44;
 localparam BWA_S_ALLOC_LO = 0;
 localparam BWA_S_SIZE_LO = 12;
 
+// entries of the merged stream to the publisher: a schedule entry in bits
+// 56:0, flags above it, and the demand write-back of a dynamic allocation
+localparam BWA_E_W = 110;
+localparam BWA_E_DYN = 57;
+localparam BWA_E_QUIET = 58;
+localparam BWA_E_RANGING = 59;
+localparam BWA_E_MSG = 60;
+localparam BWA_E_DEMAND_LO = 61;
+localparam BWA_E_CREDIT_LO = 85;
+localparam BWA_E_END = 101;
+localparam BWA_E_AGE_LO = 102;
+
+// dynamic burst list: {overhead, quiet, ranging, msg, count, words, rate, onu, start}
+localparam BWA_D_W = 70;
+localparam BWA_D_START_LO = 0;
+localparam BWA_D_ONU_LO = 17;
+localparam BWA_D_RATE = 25;
+localparam BWA_D_WORDS_LO = 26;
+localparam BWA_D_COUNT_LO = 43;
+localparam BWA_D_COUNT_W = 12;
+localparam BWA_D_MSG = 55;
+localparam BWA_D_RANGING = 56;
+localparam BWA_D_QUIET = 57;
+localparam BWA_D_OVH_LO = 58;
+
+// dynamic grant list: {age, credit, demand, size, alloc}
+localparam BWA_G_W = 77;
+localparam BWA_G_ALLOC_LO = 0;
+localparam BWA_G_SIZE_LO = 12;
+localparam BWA_G_DEMAND_LO = 29;
+localparam BWA_G_CREDIT_LO = 53;
+localparam BWA_G_AGE_LO = 69;
+
+// demand table entry: {poll count, age, credit, demand}
+localparam BWA_M_W = 64;
+localparam BWA_M_DEMAND_LO = 0;
+localparam BWA_M_CREDIT_LO = 24;
+localparam BWA_M_AGE_LO = 40;
+localparam BWA_M_POLL_LO = 48;
+localparam BWA_M_SPARE_LO = 56;
+
+// registers of the non-fixed classes
+localparam [19:0] BWA_REG_QUANTUM = 20'h00020;
+localparam [19:0] BWA_REG_AGEING = 20'h00024;
+localparam [19:0] BWA_REG_QUIET = 20'h00028;
+localparam [19:0] BWA_REG_QUIET_START = 20'h0002c;
+localparam [19:0] BWA_REG_DYNAMIC = 20'h00030;
+
+// quiet windows and ranging bursts
+localparam [17:0] BWA_QUIET_MAX = 18'd156250;
+localparam [17:0] BWA_FRAME_UNITS = 18'd78125;
+localparam [11:0] BWA_QUIET_ALLOC = 12'hfff;
+localparam [7:0] BWA_QUIET_ONU = 8'hff;
+localparam [17:0] BWA_RANGING_UNITS_10G = 18'd172;
+localparam [17:0] BWA_RANGING_UNITS_25G = 18'd69;
+
 // burst sizing
 localparam BWA_WORDS_W = 17;
 localparam [BWA_WORDS_W-1:0] BWA_WORDS_MAX = 17'h1ffff;

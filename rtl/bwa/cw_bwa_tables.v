@@ -1,6 +1,6 @@
 // Double-banked allocation table and ONU burst profiles. The shadow bank
 // (not the active one) is reached by software and by the commit check; the
-// active bank's profiles are read by the per-frame message pass.
+// active bank is read by the per-frame message, demand and grant passes.
 module cw_bwa_tables #(
     parameter ONU_COUNT = 128,
     parameter ALLOC_COUNT = 1024,
@@ -37,7 +37,14 @@ module cw_bwa_tables #(
     // active ONU profiles
     input  wire              tbl_act_en,
     input  wire [ONU_AW-1:0] tbl_act_addr,
-    output wire [      21:0] tbl_act_rdata
+    output wire [      21:0] tbl_act_rdata,
+
+    // active allocation entries
+    input  wire                tbl_aact_en,
+    input  wire [ALLOC_AW-1:0] tbl_aact_addr,
+    output wire [        13:0] tbl_aact_a0,
+    output wire [        31:0] tbl_aact_rates,
+    output wire [         7:0] tbl_aact_weight
 );
 
   `include "cw_bwa_defs.vh"
@@ -66,9 +73,10 @@ module cw_bwa_tables #(
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire shadow = (tbl_bank != bank);
-      wire alloc_en = tbl_init_valid || (shadow && tbl_alloc_en);
-      wire alloc_write = tbl_init_valid || tbl_alloc_write;
-      wire [ALLOC_AW-1:0] alloc_addr = tbl_init_valid ? tbl_init_addr[ALLOC_AW-1:0] : tbl_alloc_addr;
+      wire alloc_en = tbl_init_valid || (shadow ? tbl_alloc_en : tbl_aact_en);
+      wire alloc_write = tbl_init_valid || (shadow && tbl_alloc_write);
+      wire [ALLOC_AW-1:0] alloc_addr = tbl_init_valid ? tbl_init_addr[ALLOC_AW-1:0] :
+          (shadow ? tbl_alloc_addr : tbl_aact_addr);
       wire [31:0] alloc_wdata = tbl_init_valid ? 32'd0 : tbl_alloc_wdata;
       wire onu_init = tbl_init_valid && ({1'b0, tbl_init_addr} < ONU_LIMIT);
       wire onu_en = onu_init || (shadow ? tbl_onu_en : tbl_act_en);
@@ -146,5 +154,8 @@ module cw_bwa_tables #(
   assign tbl_alloc_weight = bank_weight[tbl_shadow_s1];
   assign tbl_onu_rdata = bank_onu[tbl_shadow_s1];
   assign tbl_act_rdata = bank_onu[!tbl_shadow_s1];
+  assign tbl_aact_a0 = bank_a0[!tbl_shadow_s1];
+  assign tbl_aact_rates = bank_rates[!tbl_shadow_s1];
+  assign tbl_aact_weight = bank_weight[!tbl_shadow_s1];
 
 endmodule

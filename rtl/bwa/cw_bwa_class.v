@@ -1,0 +1,724 @@
+// Class engine: the demand pass and the grant pass over the dynamic list.
+// The demand pass takes in the reports of the last epoch, ages demand, adds
+// credit and charges every ONU's assured-only burst to the budget. The grant
+// pass visits the ONUs from a rotating start, sizes each ONU's dynamic burst
+// from its assured grants and its shares of the budget, and hands the burst
+// to placement; a deferred burst rolls back its grants, budget and count.
+// Both passes take one allocation every two cycles, which leaves every other
+// read of the demand table to software.
+module cw_bwa_class #(
+    parameter ONU_COUNT = 128,
+    parameter ALLOC_COUNT = 1024,
+    parameter ALLOC_AW = $clog2(ALLOC_COUNT),
+    parameter ONU_AW = $clog2(ONU_COUNT)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // control
+    input  wire cls_demand_start,
+    output reg  cls_demand_done,
+    input  wire cls_grant_start,
+    output reg  cls_grant_done,
+    input  wire cls_abort,
+
+    // settings of the map
+    input  wire [         15:0] cls_quantum,
+    input  wire [          7:0] cls_age_limit,
+    input  wire [          7:0] cls_poll_period,
+    input  wire [   ONU_AW-1:0] cls_first_onu,
+    input  wire [ONU_COUNT-1:0] cls_active,
+    input  wire [ONU_COUNT-1:0] cls_msg_flags,
+    input  wire [ONU_COUNT-1:0] cls_has_fixed,
+    input  wire [   ALLOC_AW:0] cls_length,
+    input  wire [ ALLOC_AW+1:0] cls_structure_room,
+    input  wire [         17:0] cls_free,
+    input  wire                 cls_range_request,
+    input  wire [          7:0] cls_range_onu,
+    output reg                  cls_range_placed,
+    output reg  [         15:0] cls_placed_count,
+    output reg  [         15:0] cls_deferred_count,
+    output reg  [   ALLOC_AW:0] cls_grants,
+
+    // dynamic list and ONU slots of the active bank, data in the next cycle
+    output reg                        cls_list_read,
+    output reg  [       ALLOC_AW-1:0] cls_list_addr,
+    input  wire [ALLOC_AW+ONU_AW-1:0] cls_list_rdata,
+    output reg                        cls_slot_read,
+    output reg  [         ONU_AW-1:0] cls_slot_addr,
+    input  wire [     2*ALLOC_AW+1:0] cls_slot_rdata,
+
+    // active profiles and allocation entries
+    output reg                 cls_profile_read,
+    output reg  [  ONU_AW-1:0] cls_profile_addr,
+    input  wire [        21:0] cls_profile_rdata,
+    output reg                 cls_entry_read,
+    output wire [ALLOC_AW-1:0] cls_entry_addr,
+    input  wire [        13:0] cls_entry_a0,
+    input  wire [        31:0] cls_entry_rates,
+    input  wire [         7:0] cls_entry_weight,
+
+    // demand table and reports
+    output wire                cls_rep_read,
+    output wire [ALLOC_AW-1:0] cls_rep_alloc,
+    input  wire [        63:0] cls_rep_demand,
+    input  wire [        23:0] cls_rep_report,
+    input  wire                cls_rep_fresh,
+    output reg                 cls_rep_write,
+    output reg  [ALLOC_AW-1:0] cls_rep_write_alloc,
+    output reg  [        63:0] cls_rep_write_data,
+
+    // grant list
+    output reg                cls_grant_write,
+    output reg [ALLOC_AW-1:0] cls_grant_addr,
+    output reg [        76:0] cls_grant_wdata,
+
+    // placement
+    output reg         cls_place_request,
+    output reg  [17:0] cls_place_region,
+    output reg  [11:0] cls_place_overhead,
+    output reg  [69:0] cls_place_entry,
+    input  wire        cls_place_answer,
+    input  wire        cls_place_placed,
+    output reg         cls_place_flush,
+    input  wire        cls_place_flushed
+);
+
+  `include "cw_bwa_defs.vh"
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_DEMAND = 4'd1;
+  localparam [3:0] ST_DEMAND_DRAIN = 4'd2;
+  localparam [3:0] ST_RANGE_READ = 4'd3;
+  localparam [3:0] ST_RANGE_PLACE = 4'd4;
+  localparam [3:0] ST_ONU_READ = 4'd5;
+  localparam [3:0] ST_ONU_CHECK = 4'd6;
+  localparam [3:0] ST_WALK = 4'd7;
+  localparam [3:0] ST_CLOSE = 4'd8;
+  localparam [3:0] ST_LENGTH = 4'd9;
+  localparam [3:0] ST_PLACE = 4'd10;
+  localparam [3:0] ST_FLUSH = 4'd11;
+  localparam [3:0] ST_RANGE_WAIT = 4'd12;
+
+  // floor(x / 5) = (x * 838861) >> 22 for x < 2^21
+  localparam [19:0] RECIP_5 = 20'd838861;
+  // the ONU count fits the counter, so the narrowing loses nothing
+  /* verilator lint_off WIDTHTRUNC */
+  localparam [ONU_AW:0] ONU_END = ONU_COUNT;
+  /* verilator lint_on WIDTHTRUNC */
+
+  reg  [          3:0] cls_state;
+  reg                  grant_mode;
+
+  // issue and the two pipeline stages behind it
+  reg  [   ALLOC_AW:0] walk_index;
+  reg  [   ALLOC_AW:0] walk_end;
+  reg                  walk_slot;
+  reg                  issue_s1;
+  reg                  issue_s2;
+  reg                  issue_s3;
+  wire [ ALLOC_AW-1:0] alloc_s1;
+  wire [   ONU_AW-1:0] onu_s1;
+  reg  [ ALLOC_AW-1:0] alloc_s2;
+  reg  [   ONU_AW-1:0] onu_s2;
+  reg                  new_onu_s2;
+  reg  [ ALLOC_AW-1:0] alloc_s3;
+  reg  [   ONU_AW-1:0] onu_s3;
+  reg                  new_onu_s3;
+  wire                 walk_issue;
+
+  // demand-pass values
+  reg  [         23:0] demand_s3;
+  reg  [         15:0] credit_s3;
+  reg  [          7:0] age_s3;
+  reg  [          7:0] poll_s3;
+  reg  [         15:0] assured_s3;
+  reg  [         15:0] want_s3;
+  reg                  polled_s3;
+  reg  [         15:0] max_rate_s3;
+  reg  [         23:0] credit_gain_s3;
+  reg                  rate_s3;
+  reg  [         11:0] overhead_s3;
+  wire [          1:0] class_s2;
+  wire [         15:0] assured_rate_s2;
+  wire [         15:0] max_rate_s2;
+  wire                 refresh_s2;
+  wire [          7:0] age_next_s2;
+  wire [         23:0] demand_next_s2;
+  wire [         23:0] demand_held_s2;
+  wire [         15:0] credit_held_s2;
+  wire [          7:0] poll_held_s2;
+  wire [          7:0] age_held_s2;
+  wire [          7:0] poll_next_s2;
+  wire [         23:0] demand_used_s2;
+  wire [         15:0] assured_s2;
+  wire [         23:0] rest_s2;
+  wire [         15:0] headroom_s2;
+  wire [         15:0] want_s2;
+  wire                 polled_s2;
+  wire [         24:0] credit_sum_s3;
+  wire [         15:0] credit_new_s3;
+
+  // grant-pass values
+  reg  [         15:0] share_wish_s3;
+  reg  [         15:0] share_cap;
+  wire [         16:0] budget_words;
+  wire [         15:0] share_wish_s2;
+  wire [         15:0] share_s3;
+  wire [         16:0] grant_s3;
+  wire                 structure_s3;
+
+  // ONU being summed or sized
+  reg  [   ONU_AW-1:0] onu_cur;
+  reg                  onu_cur_valid;
+  reg                  onu_rate;
+  reg  [         11:0] onu_overhead;
+  reg                  onu_slot;
+  reg  [         17:0] onu_words;
+  reg  [   ALLOC_AW:0] onu_structures;
+  reg  [ ALLOC_AW-1:0] onu_first_alloc;
+  reg  [         23:0] onu_first_demand;
+  reg  [         15:0] onu_first_credit;
+  reg  [          7:0] onu_first_age;
+  reg                  onu_first_taken;
+  reg  [     ONU_AW:0] onu_visited;
+  reg  [   ONU_AW-1:0] onu_next;
+
+  // budget, structure count and roll-back points
+  reg  [         17:0] budget;
+  reg  [         17:0] budget_saved;
+  reg  [   ALLOC_AW:0] grant_ptr;
+  reg  [   ALLOC_AW:0] grant_saved;
+  reg  [ ALLOC_AW+1:0] structures;
+  reg  [ ALLOC_AW+1:0] structures_saved;
+  reg  [         23:0] charge;
+
+  // burst length
+  reg                  len_valid;
+  reg  [         16:0] len_words;
+  reg                  len_rate;
+  reg  [         11:0] len_overhead;
+  wire                 len_done;
+  wire [         20:0] len_units;
+  wire [         11:0] len_tag_overhead;
+  // only the unit count is needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         16:0] len_unused_words;
+  wire [         20:0] len_unused_bytes;
+  wire [         20:0] len_unused_coded;
+  wire [          9:0] len_unused_codewords;
+  wire                 len_unused_rate;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [          3:0] len_flight;
+  wire [         17:0] region_sum;
+  wire [         17:0] range_region;
+  wire [         24:0] charge_sum;
+  wire [ALLOC_AW+12:0] structures_wide;
+
+  // assured-only burst of the ONU being summed in the demand pass
+  reg                  sum_valid;
+  reg  [   ONU_AW-1:0] sum_onu;
+  reg                  sum_rate;
+  reg  [         11:0] sum_overhead;
+  reg                  sum_any;
+  reg  [         17:0] sum_words;
+  wire                 sum_slot;
+  wire [         17:0] sum_total;
+  wire [         16:0] sum_length;
+  wire                 assured_taken_s3;
+
+  assign walk_issue = ((cls_state == ST_DEMAND) || (cls_state == ST_WALK)) &&
+      (walk_index != walk_end) && !walk_slot && !cls_abort;
+  assign alloc_s1 = cls_list_rdata[ALLOC_AW-1:0];
+  assign onu_s1 = cls_list_rdata[ALLOC_AW+:ONU_AW];
+
+  // table, profile, demand and report reads of stage 1
+  assign cls_entry_addr = alloc_s1;
+  assign cls_rep_read = issue_s1;
+  assign cls_rep_alloc = alloc_s1;
+
+  always @(*) begin
+    cls_list_read = walk_issue;
+    cls_list_addr = walk_index[ALLOC_AW-1:0];
+    cls_entry_read = issue_s1;
+    cls_slot_read = (cls_state == ST_ONU_READ);
+    cls_slot_addr = onu_next;
+    cls_profile_read = 1'b0;
+    cls_profile_addr = onu_s1;
+    if (cls_state == ST_ONU_READ) begin
+      cls_profile_read = 1'b1;
+      cls_profile_addr = onu_next;
+    end else if (cls_state == ST_RANGE_READ) begin
+      cls_profile_read = 1'b1;
+      cls_profile_addr = cls_range_onu[ONU_AW-1:0];
+    end else if (issue_s1 && !grant_mode && (!onu_cur_valid || (onu_s1 != onu_cur))) begin
+      cls_profile_read = 1'b1;
+    end
+  end
+
+  // stage 2: demand refresh, assured grant and wanted share
+  assign class_s2 = cls_entry_a0[BWA_A0_CLASS_LO+:2];
+  assign assured_rate_s2 = (class_s2 == BWA_CLASS_BEST_EFFORT) ? 16'd0 : cls_entry_rates[15:0];
+  assign max_rate_s2 = cls_entry_rates[31:16];
+  assign demand_held_s2 = cls_rep_demand[BWA_M_DEMAND_LO+:24];
+  assign credit_held_s2 = cls_rep_demand[BWA_M_CREDIT_LO+:16];
+  assign age_held_s2 = cls_rep_demand[BWA_M_AGE_LO+:8];
+  assign poll_held_s2 = cls_rep_demand[BWA_M_POLL_LO+:8];
+  assign refresh_s2 = !grant_mode && cls_rep_fresh;
+  assign age_next_s2 = refresh_s2 ? 8'd0 : grant_mode ? age_held_s2 :
+      (age_held_s2 == 8'hff) ? 8'hff : age_held_s2 + 1'b1;
+  assign demand_next_s2 = refresh_s2 ? cls_rep_report :
+      ((cls_age_limit != 8'd0) && (age_next_s2 >= cls_age_limit)) ? 24'd0 : demand_held_s2;
+  assign demand_used_s2 = grant_mode ? demand_held_s2 : demand_next_s2;
+  assign poll_next_s2 = (grant_mode || (poll_held_s2 == 8'hff)) ? poll_held_s2 : poll_held_s2 + 1'b1;
+  assign assured_s2 = (demand_used_s2 < {8'd0, assured_rate_s2}) ? demand_used_s2[15:0] :
+      assured_rate_s2;
+  assign rest_s2 = demand_used_s2 - {8'd0, assured_s2};
+  assign headroom_s2 = (max_rate_s2 > assured_s2) ? max_rate_s2 - assured_s2 : 16'd0;
+  assign want_s2 = (class_s2 == BWA_CLASS_ASSURED) ? 16'd0 :
+      (rest_s2 < {8'd0, headroom_s2}) ? rest_s2[15:0] : headroom_s2;
+  assign polled_s2 = (demand_used_s2 == 24'd0) && (cls_poll_period != 8'd0) &&
+      (poll_next_s2 >= cls_poll_period);
+
+  // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [38:0] budget_fifth = {21'd0, budget} * {19'd0, RECIP_5};
+  // the demand pass reads only the class of the entry, and the demand
+  // table's spare byte is written as 0
+  wire unused_entry = ^{cls_entry_a0[13], cls_entry_a0[10:0], cls_rep_demand[63:56], structures_wide};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
+  assign share_wish_s2 = (want_s2 < credit_held_s2) ? want_s2 : credit_held_s2;
+
+  // The budget cap in words is registered; an allocation reaches stage 3
+  // two cycles after the previous one spent from the budget, so the cap is
+  // always up to date when it is used.
+  assign share_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
+
+  // stage 3: credit and the grant's fate
+  assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
+  assign credit_new_s3 = ((want_s3 == 16'd0) || !cls_active[onu_s3]) ? 16'd0 :
+      (credit_sum_s3 > {9'd0, max_rate_s3}) ? max_rate_s3 : credit_sum_s3[15:0];
+  assign grant_s3 = {1'b0, assured_s3} + {1'b0, share_s3};
+  assign structure_s3 = ((grant_s3 != 17'd0) || polled_s3) && (structures < cls_structure_room);
+  assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
+  assign structures_wide = {12'd0, onu_structures};
+  assign range_region = {6'd0, cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W]} +
+      (cls_profile_rdata[BWA_P_RATE] ? BWA_RANGING_UNITS_25G : BWA_RANGING_UNITS_10G);
+  assign assured_taken_s3 = (assured_s3 != 16'd0) || polled_s3;
+  assign sum_slot = cls_msg_flags[sum_onu] && !cls_has_fixed[sum_onu];
+  assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
+  assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
+  assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
+      {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
+
+  cw_bwa_len #(
+      .TAG_W(12)
+  ) u_len (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .len_in_valid     (len_valid),
+      .len_in_words     (len_words),
+      .len_in_rate      (len_rate),
+      .len_in_tag       (len_overhead),
+      .len_out_valid    (len_done),
+      .len_out_words    (len_unused_words),
+      .len_out_units    (len_units),
+      .len_out_bytes    (len_unused_bytes),
+      .len_out_coded    (len_unused_coded),
+      .len_out_codewords(len_unused_codewords),
+      .len_out_rate     (len_unused_rate),
+      .len_out_tag      (len_tag_overhead)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_state <= ST_IDLE;
+      grant_mode <= 1'b0;
+      cls_demand_done <= 1'b0;
+      cls_grant_done <= 1'b0;
+      cls_range_placed <= 1'b0;
+      cls_placed_count <= 16'd0;
+      cls_deferred_count <= 16'd0;
+      cls_grants <= {(ALLOC_AW + 1) {1'b0}};
+      cls_rep_write <= 1'b0;
+      cls_rep_write_alloc <= {ALLOC_AW{1'b0}};
+      cls_rep_write_data <= 64'd0;
+      cls_grant_write <= 1'b0;
+      cls_grant_addr <= {ALLOC_AW{1'b0}};
+      cls_grant_wdata <= 77'd0;
+      cls_place_request <= 1'b0;
+      cls_place_region <= 18'd0;
+      cls_place_overhead <= 12'd0;
+      cls_place_entry <= 70'd0;
+      cls_place_flush <= 1'b0;
+      walk_index <= {(ALLOC_AW + 1) {1'b0}};
+      walk_end <= {(ALLOC_AW + 1) {1'b0}};
+      walk_slot <= 1'b0;
+      issue_s1 <= 1'b0;
+      issue_s2 <= 1'b0;
+      issue_s3 <= 1'b0;
+      alloc_s2 <= {ALLOC_AW{1'b0}};
+      onu_s2 <= {ONU_AW{1'b0}};
+      new_onu_s2 <= 1'b0;
+      alloc_s3 <= {ALLOC_AW{1'b0}};
+      onu_s3 <= {ONU_AW{1'b0}};
+      new_onu_s3 <= 1'b0;
+      demand_s3 <= 24'd0;
+      credit_s3 <= 16'd0;
+      age_s3 <= 8'd0;
+      poll_s3 <= 8'd0;
+      assured_s3 <= 16'd0;
+      want_s3 <= 16'd0;
+      polled_s3 <= 1'b0;
+      max_rate_s3 <= 16'd0;
+      credit_gain_s3 <= 24'd0;
+      rate_s3 <= 1'b0;
+      overhead_s3 <= 12'd0;
+      share_wish_s3 <= 16'd0;
+      share_cap <= 16'd0;
+      onu_cur <= {ONU_AW{1'b0}};
+      onu_cur_valid <= 1'b0;
+      onu_rate <= 1'b0;
+      onu_overhead <= 12'd0;
+      onu_slot <= 1'b0;
+      onu_words <= 18'd0;
+      onu_structures <= {(ALLOC_AW + 1) {1'b0}};
+      onu_first_alloc <= {ALLOC_AW{1'b0}};
+      onu_first_demand <= 24'd0;
+      onu_first_credit <= 16'd0;
+      onu_first_age <= 8'd0;
+      onu_first_taken <= 1'b0;
+      onu_visited <= {(ONU_AW + 1) {1'b0}};
+      onu_next <= {ONU_AW{1'b0}};
+      budget <= 18'd0;
+      budget_saved <= 18'd0;
+      grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
+      grant_saved <= {(ALLOC_AW + 1) {1'b0}};
+      structures <= {(ALLOC_AW + 2) {1'b0}};
+      structures_saved <= {(ALLOC_AW + 2) {1'b0}};
+      charge <= 24'd0;
+      len_valid <= 1'b0;
+      len_words <= 17'd0;
+      len_rate <= 1'b0;
+      len_overhead <= 12'd0;
+      len_flight <= 4'd0;
+      sum_valid <= 1'b0;
+      sum_onu <= {ONU_AW{1'b0}};
+      sum_rate <= 1'b0;
+      sum_overhead <= 12'd0;
+      sum_any <= 1'b0;
+      sum_words <= 18'd0;
+    end else begin
+      cls_demand_done <= 1'b0;
+      cls_grant_done <= 1'b0;
+      cls_rep_write <= 1'b0;
+      cls_grant_write <= 1'b0;
+      cls_place_request <= 1'b0;
+      cls_place_flush <= 1'b0;
+      len_valid <= 1'b0;
+      len_flight <= len_flight + {3'd0, len_valid} - {3'd0, len_done};
+      share_cap <= (budget_words[16] != 1'b0) ? 16'hffff : budget_words[15:0];
+
+      // issue every other cycle
+      issue_s1 <= walk_issue;
+      issue_s2 <= issue_s1 && !cls_abort;
+      issue_s3 <= issue_s2 && !cls_abort;
+      walk_slot <= walk_issue;
+      if (walk_issue) begin
+        walk_index <= walk_index + 1'b1;
+      end
+      if (issue_s1) begin
+        alloc_s2      <= alloc_s1;
+        onu_s2        <= onu_s1;
+        new_onu_s2    <= !onu_cur_valid || (onu_s1 != onu_cur);
+        onu_cur       <= onu_s1;
+        onu_cur_valid <= 1'b1;
+      end
+      // stage 2 to stage 3
+      if (issue_s2) begin
+        alloc_s3 <= alloc_s2;
+        onu_s3 <= onu_s2;
+        new_onu_s3 <= new_onu_s2;
+        demand_s3 <= demand_used_s2;
+        credit_s3 <= credit_held_s2;
+        age_s3 <= age_next_s2;
+        poll_s3 <= poll_next_s2;
+        assured_s3 <= assured_s2;
+        want_s3 <= want_s2;
+        polled_s3 <= polled_s2;
+        max_rate_s3 <= max_rate_s2;
+        credit_gain_s3 <= {16'd0, cls_entry_weight} * {8'd0, cls_quantum};
+        share_wish_s3 <= grant_mode ? share_wish_s2 : 16'd0;
+        if (!grant_mode && new_onu_s2) begin
+          rate_s3 <= cls_profile_rdata[BWA_P_RATE];
+          overhead_s3 <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+        end
+      end
+
+      if (cls_abort) begin
+        cls_state <= ST_IDLE;
+        issue_s1  <= 1'b0;
+        issue_s2  <= 1'b0;
+        issue_s3  <= 1'b0;
+      end else begin
+        case (cls_state)
+          ST_IDLE: begin
+            if (cls_demand_start) begin
+              grant_mode <= 1'b0;
+              walk_index <= {(ALLOC_AW + 1) {1'b0}};
+              walk_end <= cls_length;
+              onu_cur_valid <= 1'b0;
+              onu_words <= 18'd0;
+              onu_structures <= {(ALLOC_AW + 1) {1'b0}};
+              charge <= 24'd0;
+              cls_state <= ST_DEMAND;
+            end else if (cls_grant_start) begin
+              grant_mode <= 1'b1;
+              grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
+              structures <= {(ALLOC_AW + 2) {1'b0}};
+              cls_placed_count <= 16'd0;
+              cls_deferred_count <= 16'd0;
+              cls_range_placed <= 1'b0;
+              onu_visited <= {(ONU_AW + 1) {1'b0}};
+              onu_next <= cls_first_onu;
+              budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
+              cls_state <= cls_range_request ? ST_RANGE_READ : ST_ONU_READ;
+            end
+          end
+
+          // demand pass
+          ST_DEMAND: begin
+            if ((walk_index == walk_end) && !walk_slot) begin
+              cls_state <= ST_DEMAND_DRAIN;
+            end
+          end
+
+          ST_DEMAND_DRAIN: begin
+            if (!issue_s1 && !issue_s2 && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
+                !len_valid) begin
+              cls_demand_done <= 1'b1;
+              cls_state <= ST_IDLE;
+            end
+          end
+
+          // ranging burst first
+          ST_RANGE_READ: cls_state <= ST_RANGE_PLACE;
+
+          ST_RANGE_PLACE: begin
+            cls_place_request <= 1'b1;
+            cls_place_region <= range_region;
+            cls_place_overhead <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+            cls_place_entry <= {
+              cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W],
+              1'b0,
+              1'b1,
+              1'b0,
+              {BWA_D_COUNT_W{1'b0}},
+              17'd1,
+              cls_profile_rdata[BWA_P_RATE],
+              cls_range_onu,
+              17'd0
+            };
+            budget <= (budget > range_region) ? budget - range_region : 18'd0;
+            cls_state <= ST_RANGE_WAIT;
+          end
+
+          ST_RANGE_WAIT: begin
+            if (cls_place_answer) begin
+              cls_range_placed <= cls_place_placed;
+              cls_state <= ST_ONU_READ;
+            end
+          end
+
+          // grant pass, one ONU at a time from the rotating start
+          ST_ONU_READ: begin
+            if (onu_visited == ONU_END) begin
+              cls_place_flush <= 1'b1;
+              cls_state <= ST_FLUSH;
+            end else begin
+              cls_state <= ST_ONU_CHECK;
+            end
+          end
+
+          ST_ONU_CHECK: begin
+            onu_visited <= onu_visited + 1'b1;
+            onu_next <= ({1'b0, onu_next} == ONU_END - 1'b1) ? {ONU_AW{1'b0}} : onu_next + 1'b1;
+            onu_cur <= onu_next;
+            onu_cur_valid <= 1'b1;
+            onu_rate <= cls_profile_rdata[BWA_P_RATE];
+            onu_overhead <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+            onu_slot <= cls_msg_flags[onu_next] && !cls_has_fixed[onu_next];
+            onu_words <= 18'd0;
+            onu_structures <= {(ALLOC_AW + 1) {1'b0}};
+            onu_first_taken <= 1'b0;
+            budget_saved <= budget;
+            grant_saved <= grant_ptr;
+            structures_saved <= structures;
+            walk_index <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1];
+            walk_end <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1] + cls_slot_rdata[ALLOC_AW:0];
+            if (!cls_active[onu_next] || (cls_slot_rdata[ALLOC_AW:0] == {(ALLOC_AW + 1) {1'b0}})) begin
+              cls_state <= ST_ONU_READ;
+            end else begin
+              cls_state <= ST_WALK;
+            end
+          end
+
+          ST_WALK: begin
+            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_s2 && !issue_s3) begin
+              cls_state <= ST_CLOSE;
+            end
+          end
+
+          // a slot with nothing granted still needs a burst
+          ST_CLOSE: begin
+            if ((onu_structures == {(ALLOC_AW + 1) {1'b0}}) && onu_slot &&
+                (structures < cls_structure_room)) begin
+              cls_grant_write <= 1'b1;
+              cls_grant_addr <= grant_ptr[ALLOC_AW-1:0];
+              cls_grant_wdata <= {
+                onu_first_age,
+                onu_first_credit,
+                onu_first_demand,
+                17'd0,
+                {(12 - ALLOC_AW) {1'b0}},
+                onu_first_alloc
+              };
+              grant_ptr <= grant_ptr + 1'b1;
+              structures <= structures + 1'b1;
+              onu_structures <= {{ALLOC_AW{1'b0}}, 1'b1};
+              onu_words <= onu_words + 18'd1;
+              cls_state <= ST_LENGTH;
+            end else if (onu_structures == {(ALLOC_AW + 1) {1'b0}}) begin
+              cls_state <= ST_ONU_READ;
+            end else begin
+              cls_state <= ST_LENGTH;
+            end
+          end
+
+          ST_LENGTH: begin
+            if (len_done) begin
+              cls_place_request <= 1'b1;
+              cls_place_region <= region_sum;
+              cls_place_overhead <= onu_overhead;
+              cls_place_entry <= {
+                onu_overhead,
+                1'b0,
+                1'b0,
+                onu_slot,
+                structures_wide[BWA_D_COUNT_W-1:0],
+                len_words,
+                onu_rate,
+                {(8 - ONU_AW) {1'b0}},
+                onu_cur,
+                17'd0
+              };
+              cls_state <= ST_PLACE;
+            end else if (!len_valid && (len_flight == 4'd0)) begin
+              len_valid <= 1'b1;
+              len_rate <= onu_rate;
+              len_overhead <= onu_overhead;
+              len_words <= (onu_words + (onu_slot ? 18'd7 : 18'd1) > {1'b0, BWA_WORDS_MAX}) ?
+                  BWA_WORDS_MAX : onu_words[16:0] + (onu_slot ? 17'd7 : 17'd1);
+            end
+          end
+
+          ST_PLACE: begin
+            if (cls_place_answer) begin
+              if (cls_place_placed) begin
+                cls_placed_count <= cls_placed_count + 1'b1;
+              end else begin
+                cls_deferred_count <= cls_deferred_count + 1'b1;
+                budget <= budget_saved;
+                grant_ptr <= grant_saved;
+                structures <= structures_saved;
+              end
+              cls_state <= ST_ONU_READ;
+            end
+          end
+
+          ST_FLUSH: begin
+            if (cls_place_flushed) begin
+              cls_grants <= grant_ptr;
+              cls_grant_done <= 1'b1;
+              cls_state <= ST_IDLE;
+            end
+          end
+
+          default: cls_state <= ST_IDLE;
+        endcase
+      end
+
+      // stage 3, demand pass: write back and sum the assured-only burst
+      if (issue_s3 && !grant_mode) begin
+        cls_rep_write <= 1'b1;
+        cls_rep_write_alloc <= alloc_s3;
+        cls_rep_write_data <= {8'd0, poll_s3, age_s3, credit_new_s3, demand_s3};
+        if (new_onu_s3) begin
+          sum_valid <= 1'b1;
+          sum_onu <= onu_s3;
+          sum_rate <= rate_s3;
+          sum_overhead <= overhead_s3;
+          sum_any <= assured_taken_s3;
+          sum_words <= assured_taken_s3 ? {2'd0, assured_s3} + 18'd1 : 18'd0;
+        end else if (assured_taken_s3) begin
+          sum_any <= 1'b1;
+          sum_words <= (sum_words + {2'd0, assured_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
+              {1'b0, BWA_WORDS_MAX} : sum_words + {2'd0, assured_s3} + 18'd1;
+        end
+      end
+
+      // The previous ONU's burst is charged when the next ONU starts, or
+      // once the pass has drained.
+      if (sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
+          ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_s2 && !issue_s3))) begin
+        if (!(issue_s3 && new_onu_s3)) begin
+          sum_valid <= 1'b0;
+        end
+        if (cls_active[sum_onu] && (sum_any || sum_slot)) begin
+          len_valid <= 1'b1;
+          len_rate <= sum_rate;
+          len_overhead <= sum_overhead;
+          len_words <= sum_length;
+        end
+      end
+      if (cls_demand_start) begin
+        sum_valid <= 1'b0;
+      end
+      if (len_done && !grant_mode) begin
+        charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
+      end
+
+      // stage 3, grant pass: keep the grant and spend the budget
+      if (issue_s3 && grant_mode) begin
+        if (!onu_first_taken) begin
+          onu_first_taken <= 1'b1;
+          onu_first_alloc <= alloc_s3;
+          onu_first_demand <= demand_s3;
+          onu_first_credit <= credit_s3;
+          onu_first_age <= age_s3;
+        end
+        if (structure_s3) begin
+          cls_grant_write <= 1'b1;
+          cls_grant_addr <= grant_ptr[ALLOC_AW-1:0];
+          cls_grant_wdata <= {
+            age_s3,
+            credit_s3 - share_s3,
+            demand_s3 - {7'd0, grant_s3},
+            grant_s3,
+            {(12 - ALLOC_AW) {1'b0}},
+            alloc_s3
+          };
+          grant_ptr <= grant_ptr + 1'b1;
+          structures <= structures + 1'b1;
+          onu_structures <= onu_structures + 1'b1;
+          onu_words <= (onu_words + {1'b0, grant_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
+              {1'b0, BWA_WORDS_MAX} : onu_words + {1'b0, grant_s3} + 18'd1;
+          budget <= budget - (onu_rate ? {1'b0, share_s3, 1'b0} :
+              {share_s3, 2'b00} + {2'd0, share_s3});
+        end
+      end
+    end
+  end
+
+endmodule
