@@ -31,6 +31,10 @@ module cw_dsq #(
     output wire         dsq_ds_crypt,
     output wire         dsq_backlog,
 
+    // drop events to the statistics unit
+    output wire         dsq_drop_valid,
+    output wire [ 11:0] dsq_drop_port,
+
     // configuration
     input  wire        dsq_cfg_req,
     input  wire        dsq_cfg_write,
@@ -198,6 +202,9 @@ module cw_dsq #(
       .ev_port         (ev_port),
       .ev_accept       (ev_accept)
   );
+
+  assign dsq_drop_valid = ev_drop;
+  assign dsq_drop_port  = ev_port;
 
   cw_dsq_freelist #(
       .CELLS(DSQ_CELLS)
