@@ -363,7 +363,7 @@ package bwa_tb_pkg;
         int units, bytes;
         if (owned[o].size() == 0) continue;
         bursts_of[o] = 1;
-        foreach (owned[o][i]) begin
+        for (int i = 0; i < owned[o].size(); i++) begin
           words += 1 + owned[o][i].size;
           if (words > WORDS_MAX) words = WORDS_MAX;
           if (t.allocs[owned[o][i].alloc].k > bursts_of[o]) bursts_of[o] = t.allocs[owned[o][i].alloc].k;
@@ -392,7 +392,7 @@ package bwa_tb_pkg;
           b.rate = t.onus[o].rate;
           b.first = (j == 0);
           b.words = 1;
-          foreach (owned[o][i]) begin
+          for (int i = 0; i < owned[o].size(); i++) begin
             int k = t.allocs[owned[o][i].alloc].k;
             if (((j * k) % bursts_of[o]) < k) begin
               b.grants.push_back(owned[o][i]);
@@ -568,7 +568,7 @@ package bwa_tb_pkg;
         bit any = 0;
         bit slot = flags[o] && !has_fixed[active][o];
         if (dyn_list[active][o].size() == 0) continue;
-        foreach (dyn_list[active][o][i]) begin
+        for (int i = 0; i < dyn_list[active][o].size(); i++) begin
           int a = dyn_list[active][o][i];
           alloc_t e = t.allocs[a];
           int assured, want, max_rate = int'(e.rates[31:16]);
@@ -639,7 +639,7 @@ package bwa_tb_pkg;
         int position;
         dyn_burst_t b;
         if (!onu_active[o] || dyn_list[active][o].size() == 0) continue;
-        foreach (dyn_list[active][o][i]) begin
+        for (int i = 0; i < dyn_list[active][o].size(); i++) begin
           int a = dyn_list[active][o][i];
           alloc_t e = t.allocs[a];
           demand_t d = state[a];
@@ -701,7 +701,7 @@ package bwa_tb_pkg;
       dyn_burst_t merged[$];
       int map_total = 0;
       int map_index = 0;
-      foreach (schedule[active][i]) begin
+      for (int i = 0; i < schedule[active].size(); i++) begin
         burst_t b = schedule[active][i];
         dyn_burst_t m;
         if (!onu_active[b.onu]) continue;

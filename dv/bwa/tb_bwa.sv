@@ -82,9 +82,9 @@ module tb_bwa_env #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: test stalled at cycle %0d", cycle);
-    if (deadline_alarm) alarms++;
-    if (range_ack) range_acks++;
-    if (quiet_ack) begin
+    if (rst_n && deadline_alarm) alarms++;
+    if (rst_n && range_ack) range_acks++;
+    if (rst_n && quiet_ack) begin
       if (model.quiet_acks.size() == 0) check(0, "unexpected quiet-window acknowledgment");
       else begin
         int expected;
