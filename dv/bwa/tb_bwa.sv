@@ -72,6 +72,8 @@ module tb_bwa_env #(
   int map_seen = 0;
   int desc_seen = 0;
   int rec_seen = 0;
+  int quiet_seen = 0;
+  int ranging_seen = 0;
   int rec_granted[int];
 
   bwa_model model;
@@ -188,6 +190,8 @@ module tb_bwa_env #(
     end
     if (rst_n && desc_valid && desc_ready) begin
       desc_seen++;
+      if (desc_data[1:0] == 2'd1) quiet_seen++;
+      if (desc_data[1:0] == 2'd2) ranging_seen++;
       if (model.desc_items.size() == 0) check(0, $sformatf("unexpected descriptor %h", desc_data));
       else begin
         bit [80:0] expected;
@@ -807,6 +811,32 @@ module tb_bwa_env #(
     foreach (model.onu_active[o]) model.onu_active[o] = 1;
   endtask
 
+  // a table with four-burst fixed flows, whose bursts the windows must keep
+  task automatic fixed_bursts_kept();
+    int cycles;
+    burst_t bursts[$];
+    gap_t free[$];
+    bit placement_error, count_error;
+    int structures;
+    // draw until the model places the table
+    do begin
+      if (!generator.randomize() with {
+            max_bursts == 4;
+            dynamic_flows > 0;
+            onu_used > 4;
+          })
+        $fatal(1, "randomize failed");
+    end while (!model.compile(
+        generator.table_out, bursts, free, placement_error, count_error, structures
+    ));
+    write_table(generator.table_out);
+    commit();
+    settings(20, 0, 2);
+    sync();
+    drain(cycles);
+    check(!model.refused, "table for the quiet windows refused");
+  endtask
+
   // quiet windows from software and from ranging, over up to three maps
   task automatic quiet_windows(int start, int units, bit from_ranging);
     int cycles;
@@ -894,6 +924,7 @@ module tb_bwa_env #(
       ageing_and_polls();
       message_requests();
       inactive_onus();
+      fixed_bursts_kept();
       quiet_windows(60000, 156250, 0);
       quiet_windows(1000, 40000, 1);
       ranging_burst(2);
@@ -915,6 +946,8 @@ module tb_bwa_env #(
 
     $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
              rec_seen);
+    $display("%0d quiet sub-windows and %0d ranging bursts among the descriptors", quiet_seen,
+             ranging_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "allocator test failed");
     $finish;
