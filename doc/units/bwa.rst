@@ -147,8 +147,9 @@ its frame sync, or in the cycle after the previous map's publication ends if
 that is later. A report taken before the cycle in which a map starts counts
 in that map, and a report taken in that cycle or later counts in the next
 map. Of several reports for one allocation ID in that time, the last counts.
-The reports that count in a fallback map whose demand pass did not run are
-lost, and the allocations keep their demand.
+When a map falls back before its demand pass has reached an allocation, the
+reports for that allocation that count in the map are lost, and it keeps its
+demand.
 
 Each non-fixed allocation has a demand *D* (words of 8 bytes), a credit *C*,
 an age *A* (maps since its last report) and a poll count *P* (maps since its

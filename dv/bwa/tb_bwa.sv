@@ -811,6 +811,44 @@ module tb_bwa_env #(
     foreach (model.onu_active[o]) model.onu_active[o] = 1;
   endtask
 
+  // Fixed structures short of the cap by room: of the dynamic grants asked
+  // for, only room get a structure and the rest wait.
+  task automatic structure_cap(int room);
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int target = 2 * ALLOC_COUNT - room;
+    int fixed = (target + 7) / 8;
+    int alloc[$], words[$];
+    int cycles;
+    bit [31:0] dynamic;
+    for (int o = 0; o < 8; o++) t.onus[o] = '{en: 1, rate: 1, period: 0, overhead: 8};
+    for (int a = 0; a < fixed; a++) begin
+      int k = (a == fixed - 1 && target % 8 != 0) ? target % 8 : 8;
+      t.allocs[a] = '{en: 1, cls: 0, k: k, onu: a % 4, size: 0, rates: 0, weight: 0};
+    end
+    for (int n = 0; n < 6; n++) begin
+      int a = fixed + n;
+      t.allocs[a] = '{en: 1, cls: 1, k: 1, onu: 4 + n % 4, size: 0, rates: {16'd50, 16'd20}, weight: 1};
+      alloc.push_back(a);
+      words.push_back(100);
+    end
+    write_table(t);
+    commit();
+    settings(0, 0, 0);
+    sync();
+    drain(cycles);
+    check(!model.refused && model.structures[model.active] == target, $sformatf(
+          "cap table: refused %0d, %0d fixed structures", model.refused, model.structures[model.active]));
+    send_reports(alloc, words);
+    for (int f = 0; f < 4; f++) begin
+      sync();
+      drain(cycles);
+    end
+    cfg_read(REG_DYNAMIC, dynamic);
+    check(dynamic[15:0] == 16'(model.placed_count) && model.placed_count <= room, $sformatf(
+          "DYNAMIC reads %h at the structure cap, model %0d placed", dynamic, model.placed_count));
+    check_demand(2);
+  endtask
+
   // a table with four-burst fixed flows, whose bursts the windows must keep
   task automatic fixed_bursts_kept();
     int cycles;
@@ -924,6 +962,8 @@ module tb_bwa_env #(
       ageing_and_polls();
       message_requests();
       inactive_onus();
+      structure_cap(2);
+      structure_cap(0);
       fixed_bursts_kept();
       quiet_windows(60000, 156250, 0);
       quiet_windows(1000, 40000, 1);

@@ -1006,7 +1006,7 @@ module cw_bwa #(
       .cls_msg_flags      (msg_flags),
       .cls_has_fixed      (has_fixed[bank]),
       .cls_length         (list_length[bank]),
-      .cls_structure_room (STRUCTURE_CAP - {1'b0, sched_structures[bank][ALLOC_AW:0]}),
+      .cls_structure_room (STRUCTURE_CAP - sched_structures[bank][ALLOC_AW+1:0]),
       .cls_free           (pl_free),
       .cls_range_request  (range_request),
       .cls_range_onu      (range_onu),
