@@ -155,7 +155,9 @@ module tb_bwa_env #(
     if (report_stream && !report_hold) begin
       rpt_valid <= 1'b1;
       rpt_alloc <= 12'(report_next);
-      rpt_words <= 24'($urandom_range(600));
+      // a fixed pseudo-random sequence, so the build times do not move with
+      // the random draws of the tests before
+      rpt_words <= 24'(((longint'(report_next) * 2654435761 + longint'(reports_sent) * 40503) >> 9) % 601);
       report_next <= (report_next + 1) % ALLOC_COUNT;
     end else if (report_stream) begin
       rpt_valid <= 1'b0;
@@ -537,6 +539,8 @@ module tb_bwa_env #(
     write_table(t);
     settings(8, 8, 2);
     commit();
+    report_next = 0;
+    reports_sent = 0;
     report_stream = 1;
     sync();
     drain(cycles);
