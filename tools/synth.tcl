@@ -1,6 +1,6 @@
 # Unit synthesis and timing at the slow corner
 # Words: top=T filelist=F out=DIR sdc=FILE libs="..." lefs="..." dont_use="..."
-#        params="N=V .." blackboxes="..." goal=balanced|speed threads=N
+#        params="N=V .." blackboxes="..." keep="modules" goal=balanced|speed threads=N
 
 foreach word $argv {
   set eq [string first = $word]
@@ -11,7 +11,7 @@ foreach key {top filelist out sdc libs} {
     error "synth.tcl: missing $key="
   }
 }
-foreach {key default} {lefs "" dont_use "" params "" blackboxes "" goal balanced threads 2} {
+foreach {key default} {lefs "" dont_use "" params "" blackboxes "" keep "" goal balanced threads 2} {
   if {![info exists arg($key)]} {
     set arg($key) $default
   }
@@ -68,6 +68,10 @@ foreach box $arg(blackboxes) {
   lappend options -blackbox $box
 }
 read_rtl {*}$options {*}$sources
+# modules kept apart are reported on their own in cells.rpt
+if {$arg(keep) ne ""} {
+  set_keep_hierarchy {*}$arg(keep)
+}
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 read_sdc $arg(sdc)
