@@ -135,7 +135,8 @@ The map of frame *N* + 1 starts at the frame sync of frame *N*. In order:
 
 ONU activity (``rng_onu_active``), the ranging request and the quiet-window
 request are sampled when the map starts. An ONU that is not active gets no
-burst of any kind in the map, fixed or dynamic, and no message slot.
+fixed or dynamic burst in the map and no message slot; only a ranging burst
+can be placed for it.
 
 Reports and demand
 ------------------
@@ -235,7 +236,8 @@ to *B*.
 
 An ONU without fixed allocations carries its message slot in its dynamic
 burst. If it is marked for a slot and none of its allocations got a
-structure, the first of them gets a size-0 grant so that the burst exists.
+structure, the first of them gets a size-0 grant so that the burst exists,
+if the structure cap allows it.
 The burst has *W* = 1 + 6 (with the slot) + the sum of 1 + *G* over its
 structures words, and its region is the ONU's overhead plus units(*W*).
 
