@@ -1,8 +1,8 @@
 // One AES round and the key-schedule step that makes its round key, over two
 // stages: SubBytes and SubWord, then ShiftRows, MixColumns and the key XORs.
-// Keys travel with the data, so no expanded key is stored. One stage per
-// round misses 360 MHz at the slow corner by about 30 ps, mostly in the
-// table S-box, so the round is split.
+// Keys travel with the data, so no expanded key is stored. We split the
+// round because one stage per round left no margin at 360 MHz at the slow
+// corner, most of the delay being in the table S-box.
 module cw_aes_round #(
     parameter [7:0] RCON = 8'h01,
     parameter FINAL = 0,
