@@ -1,4 +1,4 @@
-# Bandwidth allocator, fixed-grant path
+# Bandwidth allocator
 BWA_BUILD := $(BUILD)/bwa
 
 UNIT_TESTS += test-bwa
@@ -6,12 +6,12 @@ LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=
 
 .PHONY: test-bwa
 
-# random tables against the model at 1,024 IDs, again from a random start
-# state and at 128 IDs on 16 ONUs, then map build time at 2,048 IDs on 128
-# and 256 ONUs
+# random tables of all four classes against the model at 1,024 IDs, again
+# from a random start state and at 128 IDs on 16 ONUs, then map build time
+# at 2,048 IDs on 128 and 256 ONUs
 test-bwa:
 	@mkdir -p $(BWA_BUILD)
-	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 > sim.log 2>&1; status=$$?; grep "map build\|compared" sim.log; tail -1 sim.log; exit $$status
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 > sim.log 2>&1; status=$$?; grep "map build\|compared\|by class\|sub-windows" sim.log; tail -1 sim.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,7,cw_bwa) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 2 > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_small --seed 1 > sim_small.log 2>&1; status=$$?; grep "map build\|compared" sim_small.log; tail -1 sim_small.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_2048 --seed 1 > sim_2048.log 2>&1; status=$$?; grep "map build\|compared" sim_2048.log; tail -1 sim_2048.log; exit $$status

@@ -253,9 +253,11 @@ package bwa_tb_pkg;
     bit [65:0] map_items[$];
     bit [80:0] desc_items[$];
     bit [55:0] rec_items[$];
+    int rec_class[$];
     int quiet_acks[$];
     int range_acks;
     int granted[int];
+    longint class_words[4];
 
     function new(int alloc_count, int onu_count);
       this.alloc_count = alloc_count;
@@ -307,8 +309,10 @@ package bwa_tb_pkg;
       map_items.delete();
       desc_items.delete();
       rec_items.delete();
+      rec_class.delete();
       quiet_acks.delete();
       range_acks = 0;
+      class_words = '{0, 0, 0, 0};
     endfunction
 
     function bwa_table shadow();
@@ -741,12 +745,14 @@ package bwa_tb_pkg;
           desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(bytes), 8'(b.onu), b.rate, 1'b0,
                                 2'd2});
           rec_items.push_back({16'(seq), 17'd1, 12'd0, 8'(b.onu), 1'b0, 1'b1, 1'b0});
+          rec_class.push_back(-1);
           seq++;
           continue;
         end
         desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(bytes), 8'(b.onu), b.rate, b.msg,
                               2'd0});
         rec_items.push_back({16'(seq), 17'(b.words), 12'd0, 8'(b.onu), b.msg, 1'b0, 1'b0});
+        rec_class.push_back(-1);
         if (b.msg) msg_pending[b.onu] = 0;
         foreach (b.grants[g]) begin
           bit first = (g == 0);
@@ -760,6 +766,8 @@ package bwa_tb_pkg;
             state[b.grants[g].alloc] = '{demand: b.grants[g].demand, credit: b.grants[g].credit,
                                          age: b.grants[g].age, poll: 0};
           end
+          class_words[t.allocs[b.grants[g].alloc].cls] += b.grants[g].size;
+          rec_class.push_back(t.allocs[b.grants[g].alloc].cls);
           if (granted.exists(b.grants[g].alloc)) granted[b.grants[g].alloc] += b.grants[g].size;
           else granted[b.grants[g].alloc] = b.grants[g].size;
         end

@@ -75,6 +75,8 @@ module tb_bwa_env #(
   int quiet_seen = 0;
   int ranging_seen = 0;
   int rec_granted[int];
+  longint seen_class_words[4];
+  longint shown_class_words[4];
 
   bwa_model model;
   table_gen generator;
@@ -206,11 +208,14 @@ module tb_bwa_env #(
       if (model.rec_items.size() == 0) check(0, $sformatf("unexpected record %h", rec_data));
       else begin
         bit [55:0] expected;
+        int record_class;
         expected = model.rec_items.pop_front();
+        record_class = model.rec_class.pop_front();
         check(rec_data == expected, $sformatf("record %h, expected %h", rec_data, expected));
         if (rec_data[0]) begin
           int a;
           a = int'(rec_data[22:11]);
+          if (record_class >= 0) seen_class_words[record_class] += longint'(rec_data[39:23]);
           rec_granted[a] = (rec_granted.exists(a) ? rec_granted[a] : 0) + int'(rec_data[39:23]);
         end
       end
@@ -341,6 +346,10 @@ module tb_bwa_env #(
         model.rec_items.size()
         ));
     cycles = int'(cycle - start);
+    // grants class by class against the model's
+    for (int c = 0; c < 4; c++)
+      check(seen_class_words[c] == model.class_words[c], $sformatf(
+            "class %0d granted %0d words, model %0d", c, seen_class_words[c], model.class_words[c]));
     repeat (4) @(negedge clk);
   endtask
 
@@ -622,6 +631,8 @@ module tb_bwa_env #(
     end
     model.reset();
     range_acks = 0;
+    foreach (seen_class_words[c]) shown_class_words[c] += seen_class_words[c];
+    seen_class_words = '{0, 0, 0, 0};
     rst_n   <= 1'b1;
     cfg_req <= 1'b0;
     while (init_done !== 1'b1) begin
@@ -992,6 +1003,9 @@ module tb_bwa_env #(
              rec_seen);
     $display("%0d quiet sub-windows and %0d ranging bursts among the descriptors", quiet_seen,
              ranging_seen);
+    foreach (seen_class_words[c]) shown_class_words[c] += seen_class_words[c];
+    $display("words granted by class, each equal to the model's: fixed %0d, assured %0d, non-assured %0d, best effort %0d",
+             shown_class_words[0], shown_class_words[1], shown_class_words[2], shown_class_words[3]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "allocator test failed");
     $finish;
