@@ -376,7 +376,8 @@ written from this document: it compiles each table into its fixed schedule,
 gaps and dynamic list, runs the demand pass, the grant pass and first-fit
 placement, and computes every structure, descriptor and record with its HEC.
 A monitor compares every map beat, descriptor and record in order, with
-random backpressure on all three outputs, and demand is read back through
+random backpressure on all three outputs, checks the words granted in each
+class against the model's after every map, and demand is read back through
 DEMAND after the maps.
 
 The full tests are:
@@ -420,11 +421,11 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 125,125 passed, 0 failed
-``tb_bwa``, random start, seed 2   146,697 passed, 0 failed
-``tb_bwa_small``, seed 1           45,303 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,846 passed, 0 failed
-``tb_bwa_256``, seed 1             64,074 passed, 0 failed
+``tb_bwa``, seed 1                 125,677 passed, 0 failed
+``tb_bwa``, random start, seed 2   147,249 passed, 0 failed
+``tb_bwa_small``, seed 1           45,855 passed, 0 failed
+``tb_bwa_2048``, seed 1            66,886 passed, 0 failed
+``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
