@@ -1,8 +1,12 @@
 // Signals of the AES unit testbench
+`ifndef AES_ONUS
+`define AES_ONUS 128
+`endif
+
 interface aes_tb_if (
     input logic clk
 );
-  localparam int ONU_COUNT = 128;
+  localparam int ONU_COUNT = `AES_ONUS;
   localparam int EVENT_W = 64;
 
   logic                 rst_n;

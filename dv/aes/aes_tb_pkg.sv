@@ -1,7 +1,11 @@
 // AES unit testbench: configuration agent, register model, stream agents
+`ifndef AES_ONUS
+`define AES_ONUS 128
+`endif
+
 package aes_tb_pkg;
 
-  localparam int ONU_COUNT = 128;
+  localparam int ONU_COUNT = `AES_ONUS;
   localparam int LOCK_EXTRA = 3;
 
   // register offsets

@@ -533,6 +533,7 @@ module tb_aes;
 
   initial begin
     if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "+vectors=DIR missing");
+    $display("tb_aes: %0d ONUs, key table of %0d entries", ONU_COUNT, $size(dut.u_regs.slot_active) * 2);
     cfg = new(vif);
     teqd = 3;
     vif.rst_n = 0;
