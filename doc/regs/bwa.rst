@@ -69,12 +69,15 @@ Unused bits read as 0 and writes to them are ignored. Every table word
 resets to 0. Reads and writes of ALLOC and ONU reach the shadow bank. While a
 commit is pending they answer with an error and change nothing, and so does
 an ALLOC or ONU index past the table, any write to a read-only register or to
-REPORT, and any unmapped address. A second commit written while one is
+DEMAND, and any unmapped address. A second commit written while one is
 pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4.
 
-A commit written before a frame sync is checked right after that sync, and a
-table that passes becomes active for the map built after that sync. One
-written in the sync cycle or later waits for the next sync. After a swap the
+A COMMIT write counts in the cycle its request reaches the allocator, as
+*Shadow tables* states: one whose APB access phase begins two or more cycles
+before a frame sync is checked right after that sync, and a table that
+passes becomes active for the map built after that sync. One whose access
+phase begins one cycle before the sync, in it or later waits for the next
+sync. After a swap the
 shadow bank holds the table that was active before, so software rewrites the
 entries it changes before the next commit. A refused table leaves the active
 bank, and the shadow bank's contents, as they were.
