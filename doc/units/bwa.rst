@@ -401,7 +401,8 @@ The full tests are:
 * fixed structures two short of the cap and at the cap, with dynamic grants
   asked for;
 * a refused table, a table with too many structures, a commit in the sync
-  cycle, two forced deadlines and a reset while a map is published.
+  cycle, forced deadlines in the message pass and in the grant pass, and a
+  reset while a map is published.
 
 The bound checkers assert guard spacing between consecutive bursts and
 sub-windows (each region starts after the previous one ends), the bursts' fit
@@ -421,9 +422,9 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 125,677 passed, 0 failed
-``tb_bwa``, random start, seed 2   147,249 passed, 0 failed
-``tb_bwa_small``, seed 1           45,855 passed, 0 failed
+``tb_bwa``, seed 1                 125,640 passed, 0 failed
+``tb_bwa``, random start, seed 2   149,905 passed, 0 failed
+``tb_bwa_small``, seed 1           47,908 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,886 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================

@@ -556,7 +556,7 @@ package bwa_tb_pkg;
 
     // demand pass, grant pass and placement of one map
     function void grant(bit flags[], bit window, int window_first, int window_last,
-                        output dyn_burst_t list[$]);
+                        output dyn_burst_t list[$], input bit demand_only = 0);
       bwa_table t = banks[active];
       int quiet_first[], quiet_last[], longest_after[];
       int free, charge, budget, room, used;
@@ -601,6 +601,7 @@ package bwa_tb_pkg;
         end
       end
       reports.delete();
+      if (demand_only) return;
 
       map_gaps(window, window_first, window_last, quiet_first, quiet_last, longest_after, free);
       budget = (free > charge) ? free - charge : 0;
@@ -815,8 +816,8 @@ package bwa_tb_pkg;
         next[o] = (period == 0) ? 0 : ((msg_count[o] == 0) ? period - 1 : msg_count[o] - 1);
       end
 
-      if (!fallback) grant(flags, window, window_first, window_last, dyn);
-      else if (!demand_ran) reports.delete();
+      if (!fallback || demand_ran) grant(flags, window, window_first, window_last, dyn, fallback);
+      else reports.delete();
       publish(fallback, flags, dyn);
       if (!fallback) msg_count = next;
       frame++;

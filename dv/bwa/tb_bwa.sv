@@ -498,6 +498,30 @@ module tb_bwa_env #(
     frames(1);
   endtask
 
+  // A sync that arrives during the grant pass: the demand pass has run, the
+  // map falls back to the fixed schedule and nothing is taken off demand.
+  task automatic deadline_in_grant_pass();
+    int cycles;
+    int alarms_before = alarms;
+    random_reports(100, 3000);
+    dsf_sync <= 1'b1;
+    dsf_sync_frame <= 51'(model.frame - 1);
+    model.sync_seen();
+    model.build(1, 1);
+    @(negedge clk);
+    dsf_sync <= 1'b0;
+    for (int n = 0; n < 20000 && dut.map_state != 4'd7; n++) @(negedge clk);
+    repeat (2) @(negedge clk);
+    check(dut.map_state == 4'd7, "deadline test: grant pass not reached");
+    sync(0);
+    drain(cycles);
+    check(alarms == alarms_before + 1, $sformatf(
+          "%0d deadline alarms, expected 1", alarms - alarms_before));
+    check_status();
+    check_demand(4);
+    frames(1);
+  endtask
+
   // map build cycles from the sync, with and without the commit check
   task automatic build_time(string label, bwa_table t);
     bit [31:0] commit_cycles, check_cycles, steady_cycles, bursts;
@@ -983,6 +1007,7 @@ module tb_bwa_env #(
       quiet_windows(60000, 156250, 0);
       quiet_windows(1000, 40000, 1);
       ranging_burst(2);
+      deadline_in_grant_pass();
       class_tables(2, 3);
       refused_table();
       too_many_structures();
