@@ -174,10 +174,26 @@ module tb_bwa_env #(
   end
 
   // output consumers with random backpressure, compared item by item
+  // Readiness comes from a generator of its own, restarted before the build
+  // time runs, so their figures stay put when other tests change.
+  bit [31:0] ready_state = 32'h1234_5678;
+
+  function automatic bit [31:0] ready_step(bit [31:0] x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
+
   always @(negedge clk) begin
-    map_ready  <= ($urandom_range(99) < ready_percent);
-    desc_ready <= ($urandom_range(99) < ready_percent);
-    rec_ready  <= ($urandom_range(99) < ready_percent);
+    bit [31:0] a, b, c;
+    a = ready_step(ready_state);
+    b = ready_step(a);
+    c = ready_step(b);
+    ready_state <= c;
+    map_ready  <= ((a % 100) < ready_percent);
+    desc_ready <= ((b % 100) < ready_percent);
+    rec_ready  <= ((c % 100) < ready_percent);
   end
 
   always @(posedge clk) begin
@@ -526,6 +542,7 @@ module tb_bwa_env #(
   task automatic build_time(string label, bwa_table t);
     bit [31:0] commit_cycles, check_cycles, steady_cycles, bursts;
     int cycles;
+    ready_state = 32'h1234_5678;
     write_table(t);
     commit();
     sync();
@@ -574,6 +591,7 @@ module tb_bwa_env #(
     commit();
     report_next = 0;
     reports_sent = 0;
+    ready_state = 32'h1234_5678;
     report_stream = 1;
     sync();
     drain(cycles);
