@@ -71,3 +71,47 @@ model-reassembly-loss-forward: model-tool
 	$(call model_variant,reassembly_noforward,-e 's/^  PORTS: 2;/  PORTS: 1;/' -e 's/^  FRAMES: 2;/  FRAMES: 1;/' -e 's/^  FRAGS: 2;/  FRAGS: 3;/' -e 's/^  LOSS_FORWARD: true;/  LOSS_FORWARD: false;/','^  LOSS_FORWARD: false;')
 	$(call model_fail,reassembly_noforward,'frame sent as good but incomplete')
 	@echo "stale allocation count found without the forward, as expected"
+
+# message protocol of the message engine
+MSG_MODEL_SRC := model/msg.m
+MODEL_TARGETS += model-msg model-msg-late model-msg-pair model-msg-zero model-msg-noflag
+.PHONY: model-msg model-msg-late model-msg-pair model-msg-zero model-msg-noflag
+
+# $(call msg_variant,NAME,SED SCRIPT,CHECKED LINE)
+define msg_variant
+	mkdir -p $(MODEL_BUILD)
+	sed $(2) $(MSG_MODEL_SRC) > $(MODEL_BUILD)/$(1).m
+	grep -q $(3) $(MODEL_BUILD)/$(1).m
+	$(RUMUR) --threads 2 --deadlock-detection stuck --output $(MODEL_BUILD)/$(1).c $(MODEL_BUILD)/$(1).m
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$(1) $(MODEL_BUILD)/$(1).c -lpthread
+endef
+
+MSG_ONE := -e 's/^  ONUS: 2;/  ONUS: 1;/'
+MSG_LATE := -e 's/^  EARLY_TIMEOUT: true;/  EARLY_TIMEOUT: false;/'
+
+# one ONU with every feature, time-outs at any moment
+model-msg: model-tool
+	$(call msg_variant,msg_one,$(MSG_ONE),'^  ONUS: 1;')
+	$(call model_pass,msg_one)
+
+# time-outs above the round trip: a message fails only after a loss or a restart
+model-msg-late: model-tool
+	$(call msg_variant,msg_late,$(MSG_ONE) $(MSG_LATE),'^  EARLY_TIMEOUT: false;')
+	$(call model_pass,msg_late)
+
+# two ONUs sharing a pool of three slots, fewer messages and one loss
+model-msg-pair: model-tool
+	$(call msg_variant,msg_pair,-e 's/^  MSGS: 3;/  MSGS: 2;/' -e 's/^  LOSSES: 4;/  LOSSES: 1;/' -e 's/^  RESTARTS: 1;/  RESTARTS: 0;/','^  RESTARTS: 0;')
+	$(call model_pass,msg_pair)
+
+# an ONU reset that sets the sequence number back to 0 must be caught
+model-msg-zero: model-tool
+	$(call msg_variant,msg_zero,$(MSG_ONE) -e 's/^  RESET_TO_ZERO: false;/  RESET_TO_ZERO: true;/','^  RESET_TO_ZERO: true;')
+	$(call model_fail,msg_zero,'message acknowledged but never delivered')
+	@echo "false acknowledgment found with the sequence set back to 0, as expected"
+
+# without the restart flag a fresh ONU never takes a message
+model-msg-noflag: model-tool
+	$(call msg_variant,msg_noflag,$(MSG_ONE) $(MSG_LATE) -e 's/^  RESTART_FLAG: true;/  RESTART_FLAG: false;/','^  RESTART_FLAG: false;')
+	$(call model_fail,msg_noflag,'no failure without a loss')
+	@echo "failure without a loss found without the restart flag, as expected"
