@@ -208,17 +208,110 @@ class cw_ctl_counters_test extends cw_ctl_test;
     end
   endtask
 
+  // The last beat of an upstream frame is held at m_us until the cycle
+  // that puts it at a chosen distance from the request of a US_FRAMES read
+  // (the cycle after the access phase begins). Inside the window of the
+  // specification the read may or may not include the frame, and the next
+  // read must.
+  int unsigned aimed_reads;
+
+  task read_at_update(int distance);
+    bit [11:0] port;
+    bit [31:0] value, again;
+    bit slverr;
+    longint unsigned before_count;
+    longint taken, request, answered;
+    int waited = 0;
+    bit must_include, must_exclude;
+    bit read_done = 0;
+
+    // hold the bus until a last beat waits
+    @(negedge env.us_vif.clk);
+    while (!(env.us_vif.tvalid === 1'b1 && env.us_vif.tlast === 1'b1)
+           && waited < 3 * CW_FRAME_CYCLES) begin
+      env.us_vif.tready = env.us_vif.tvalid === 1'b1;
+      @(negedge env.us_vif.clk);
+      waited++;
+    end
+    if (waited >= 3 * CW_FRAME_CYCLES) begin
+      env.check(0, "no upstream frame came to aim a counter read at");
+      return;
+    end
+    env.us_vif.tready = 0;
+    port = env.us_vif.tuser[11:0];
+    before_count = us_watch.frames.exists(port) ? us_watch.frames[port] : 0;
+
+    // A read started at the falling edge of cycle t has its request in
+    // cycle t + 3. The beat is taken in cycle taken.
+    taken   = longint'(us_watch.cycle) + 12;
+    request = taken - distance;
+    fork
+      begin
+        while (longint'(us_watch.cycle) + 3 < request) @(negedge env.us_vif.clk);
+        env.regs.read(CW_UNIT_STAT, port_counter(port, PortUsFrames), value, slverr);
+        @(negedge env.us_vif.clk);
+        answered  = longint'(us_watch.cycle);
+        read_done = 1;
+      end
+      begin
+        env.us_vif.tready = 0;
+        while (longint'(us_watch.cycle) + 1 < taken) begin
+          @(negedge env.us_vif.clk);
+          env.us_vif.tready = 0;
+        end
+        env.us_vif.tready = 1;
+        @(negedge env.us_vif.clk);
+        while (!read_done) begin
+          env.us_vif.tready = 0;
+          @(negedge env.us_vif.clk);
+        end
+        env.us_vif.tready = 0;
+      end
+    join
+
+    // included when done 4 cycles before the request, excluded when done
+    // after the acknowledgment (the cycle before PREADY)
+    must_include = distance <= -4;
+    must_exclude = taken > answered - 1;
+    env.check(!slverr && (value == before_count + 1 && !must_exclude
+                          || value == before_count && !must_include), $sformatf(
+              "US_FRAMES of port %0d read %0d with its frame taken %0d cycles from the request (PREADY %0d cycles after it), %0d before",
+              port,
+              value,
+              distance,
+              answered - request,
+              before_count
+              ));
+    // no other frame may complete before the second read
+    fork
+      begin
+        repeat (20) @(posedge env.us_vif.clk);
+        env.regs.read(CW_UNIT_STAT, port_counter(port, PortUsFrames), again, slverr);
+      end
+      repeat (80) begin
+        @(negedge env.us_vif.clk);
+        env.us_vif.tready = 0;
+      end
+    join
+    env.check(!slverr && again == before_count + 1, $sformatf(
+              "US_FRAMES of port %0d is %0d after a read at its update, %0d frames left", port,
+              again, before_count + 1));
+    aimed_reads++;
+  endtask
+
   virtual task body();
     queue_ds_traffic(ds_frames / 2);
     queue_bad_lengths();
     queue_ds_traffic(ds_frames / 2);
     queue_us_traffic(us_frames);
     read_during_traffic();
+    queue_us_traffic(12);
+    for (int distance = -6; distance <= 3; distance++) read_at_update(distance);
   endtask
 
   virtual function void final_checks();
     super.final_checks();
-    env.check(reads_in_traffic > 0, "no counter read met a frame in flight");
+    env.check(aimed_reads == 10, $sformatf("%0d of 10 reads aimed at a counter update", aimed_reads));
   endfunction
 
   task check_counters();
@@ -261,40 +354,55 @@ class cw_ctl_counters_test extends cw_ctl_test;
                 "DS_DROPS of port %0d is %0d, %0d frames refused", port, value, drops));
     end
 
-    // per ONU, from the bursts placed on the line
+    // Per ONU, from the bursts placed on the line. Maps run ahead of the
+    // line, so bursts still to arrive give each count a band.
     begin
-      longint unsigned found = 0, missing = 0, codewords = 0, corrected = 0;
+      longint unsigned found[2], missing[2], codewords[2], corrected[2];
+      longint unsigned now = env.rx.cycle;
+      found = '{0, 0};
+      missing = '{0, 0};
+      codewords = '{0, 0};
+      corrected = '{0, 0};
       foreach (env.rx.burst_record[i]) begin
         cw_line_burst burst = env.rx.burst_record[i];
-        if (burst.onu != onu.onu_id || burst.discovery) continue;
-        if (env.rx.burst_found[i]) begin
-          found++;
-          codewords += burst.cw_info.size();
-          foreach (burst.cw_info_errors[c]) corrected += burst.cw_info_errors[c];
+        longint unsigned arrival = env.rx.burst_arrival[i];
+        if (burst.onu != onu.onu_id || burst.discovery || arrival >= now) continue;
+        for (int bound = 0; bound < 2; bound++) begin
+          if (bound == 0 && arrival + burst.bits / 16 + 8000 >= now) continue;
+          if (env.rx.burst_found[i]) begin
+            found[bound]++;
+            codewords[bound] += burst.cw_info.size();
+            foreach (burst.cw_info_errors[c]) corrected[bound] += burst.cw_info_errors[c];
+          end
+          if (env.rx.burst_missing[i]) missing[bound]++;
         end
-        if (env.rx.burst_missing[i]) missing++;
       end
       read_counter(onu_counter(onu.onu_id, OnuBursts), value, slverr);
-      env.check(!slverr && value == found, $sformatf(
-                "BURSTS of ONU %0d is %0d, %0d bursts found", onu.onu_id, value, found));
+      env.check(!slverr && value >= found[0] && value <= found[1], $sformatf(
+                "BURSTS of ONU %0d is %0d, %0d to %0d bursts found", onu.onu_id, value, found[0],
+                found[1]));
       read_counter(onu_counter(onu.onu_id, OnuMissing), value, slverr);
-      env.check(!slverr && value == missing, $sformatf(
-                "MISSING of ONU %0d is %0d, %0d bursts missing", onu.onu_id, value, missing));
+      env.check(!slverr && value >= missing[0] && value <= missing[1], $sformatf(
+                "MISSING of ONU %0d is %0d, %0d to %0d bursts missing", onu.onu_id, value,
+                missing[0], missing[1]));
       read_counter(onu_counter(onu.onu_id, OnuLate), value, slverr);
       env.check(!slverr && value == 0, $sformatf("LATE of ONU %0d is %0d", onu.onu_id, value));
       read_counter(onu_counter(onu.onu_id, OnuCodewords), value, slverr);
-      env.check(!slverr && value == codewords, $sformatf(
-                "CODEWORDS of ONU %0d is %0d, %0d codewords sent in bursts found",
+      env.check(!slverr && value >= codewords[0] && value <= codewords[1], $sformatf(
+                "CODEWORDS of ONU %0d is %0d, %0d to %0d codewords sent in bursts found",
                 onu.onu_id,
                 value,
-                codewords
+                codewords[0],
+                codewords[1]
                 ));
       read_counter(onu_counter(onu.onu_id, OnuCorrected), value, slverr);
-      env.check(!slverr && value == corrected && corrected > 0, $sformatf(
-                "CORRECTED_BITS of ONU %0d is %0d, the channel flipped %0d information bits",
+      env.check(!slverr && value >= corrected[0] && value <= corrected[1] && corrected[0] > 0,
+                $sformatf(
+                "CORRECTED_BITS of ONU %0d is %0d, the channel flipped %0d to %0d information bits",
                 onu.onu_id,
                 value,
-                corrected
+                corrected[0],
+                corrected[1]
                 ));
 
       // at 1e-3 the decoder clears every error before a header is read
@@ -303,6 +411,20 @@ class cw_ctl_counters_test extends cw_ctl_test;
         env.check(!slverr && value == 0, $sformatf(
                   "ONU %0d counter %0d is %0d, expected 0", onu.onu_id, field, value));
       end
+    end
+
+    // no bank dropped an event
+    for (int bank = 0; bank < 6; bank++)
+      check_register(CW_UNIT_STAT, 20'h00010 + 4 * bank, 0, $sformatf("EVENTS_LOST of bank %0d",
+                                                                       bank));
+
+    // where the bursts went, for the log
+    for (int other = 0; other < 16; other++) begin
+      longint unsigned bursts, codewords;
+      read_counter(onu_counter(other, OnuBursts), bursts, slverr);
+      read_counter(onu_counter(other, OnuCodewords), codewords, slverr);
+      if (bursts != 0 || codewords != 0)
+        $display("counters: ONU %0d BURSTS %0d CODEWORDS %0d", other, bursts, codewords);
     end
 
     // the high word comes from the latest low-word read
