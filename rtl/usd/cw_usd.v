@@ -371,6 +371,7 @@ module cw_usd #(
   wire                      cnt_rpt_suppressed;
   wire                      cnt_eh_bad;
   wire [      CW_ONU_W-1:0] cnt_onu;
+  wire                      cnt_hec_failed;
   wire                      rsm_drop;
 
   cw_usd_parse #(
@@ -439,7 +440,8 @@ module cw_usd #(
       .cnt_ah_bad        (cnt_ah_bad),
       .cnt_rpt_suppressed(cnt_rpt_suppressed),
       .cnt_eh_bad        (cnt_eh_bad),
-      .cnt_onu           (cnt_onu)
+      .cnt_onu           (cnt_onu),
+      .cnt_hec_failed    (cnt_hec_failed)
   );
 
   // Decryption point. With AES_HOOK set, every parser event goes through the
@@ -708,10 +710,10 @@ module cw_usd #(
   );
 
   // statistics events
-  assign usd_hec_valid = cnt_hec_fixed || usd_hec_failed;
+  assign usd_hec_valid = cnt_hec_fixed || cnt_hec_failed;
   assign usd_hec_onu = cnt_onu;
   assign usd_hec_fixed = cnt_hec_fixed;
-  assign usd_hec_failed = cnt_bh_bad || cnt_ah_bad || cnt_eh_bad;
+  assign usd_hec_failed = cnt_hec_failed;
   assign usd_overflow = rsm_drop;
 
   // global counters

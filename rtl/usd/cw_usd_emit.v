@@ -28,6 +28,7 @@ module cw_usd_emit (
     c_burst,
     c_bh_bad,
     c_hec_fixed,
+    c_hec_failed,
     c_msg_sent,
     c_msg_discarded,
     c_unmatched,
@@ -71,7 +72,8 @@ module cw_usd_emit (
     cnt_ah_bad,
     cnt_rpt_suppressed,
     cnt_eh_bad,
-    cnt_onu
+    cnt_onu,
+    cnt_hec_failed
 );
 
   `include "cw_params.vh"
@@ -106,6 +108,7 @@ module cw_usd_emit (
   input wire c_burst;
   input wire c_bh_bad;
   input wire c_hec_fixed;
+  input wire c_hec_failed;
   input wire c_msg_sent;
   input wire c_msg_discarded;
   input wire c_unmatched;
@@ -155,6 +158,7 @@ module cw_usd_emit (
   output reg cnt_rpt_suppressed;
   output reg cnt_eh_bad;
   output reg [CW_ONU_W-1:0] cnt_onu;
+  output reg cnt_hec_failed;
 
   localparam MSG_W = 64 + CW_ONU_W + 1;
   localparam RPT_W = CW_ALLOC_W + CW_REPORT_W;
@@ -228,6 +232,7 @@ module cw_usd_emit (
       cnt_rpt_suppressed <= 1'b0;
       cnt_eh_bad <= 1'b0;
       cnt_onu <= {CW_ONU_W{1'b0}};
+      cnt_hec_failed <= 1'b0;
     end else begin
       cnt_burst <= c_burst;
       cnt_bh_bad <= c_bh_bad;
@@ -239,6 +244,7 @@ module cw_usd_emit (
       cnt_rpt_suppressed <= c_rpt_suppressed;
       cnt_eh_bad <= c_eh_bad;
       cnt_onu <= ev_onu_n;
+      cnt_hec_failed <= c_hec_failed;
     end
   end
 

@@ -67,7 +67,8 @@ module cw_usd_parse #(
     cnt_ah_bad,
     cnt_rpt_suppressed,
     cnt_eh_bad,
-    cnt_onu
+    cnt_onu,
+    cnt_hec_failed
 );
 
   `include "cw_params.vh"
@@ -146,6 +147,7 @@ module cw_usd_parse #(
   output wire cnt_rpt_suppressed;
   output wire cnt_eh_bad;
   output wire [CW_ONU_W-1:0] cnt_onu;
+  output wire cnt_hec_failed;
 
 
   // walk to counters and outputs
@@ -179,6 +181,7 @@ module cw_usd_parse #(
   wire c_burst;
   wire c_bh_bad;
   wire c_hec_fixed;
+  wire c_hec_failed;
   wire c_msg_sent;
   wire c_msg_discarded;
   wire c_unmatched;
@@ -237,6 +240,7 @@ module cw_usd_parse #(
       .c_burst         (c_burst),
       .c_bh_bad        (c_bh_bad),
       .c_hec_fixed     (c_hec_fixed),
+      .c_hec_failed    (c_hec_failed),
       .c_msg_sent      (c_msg_sent),
       .c_msg_discarded (c_msg_discarded),
       .c_unmatched     (c_unmatched),
@@ -296,6 +300,7 @@ module cw_usd_parse #(
       .c_burst           (c_burst),
       .c_bh_bad          (c_bh_bad),
       .c_hec_fixed       (c_hec_fixed),
+      .c_hec_failed      (c_hec_failed),
       .c_msg_sent        (c_msg_sent),
       .c_msg_discarded   (c_msg_discarded),
       .c_unmatched       (c_unmatched),
@@ -339,7 +344,8 @@ module cw_usd_parse #(
       .cnt_ah_bad        (cnt_ah_bad),
       .cnt_rpt_suppressed(cnt_rpt_suppressed),
       .cnt_eh_bad        (cnt_eh_bad),
-      .cnt_onu           (cnt_onu)
+      .cnt_onu           (cnt_onu),
+      .cnt_hec_failed    (cnt_hec_failed)
   );
 
 endmodule

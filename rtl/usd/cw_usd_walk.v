@@ -56,6 +56,7 @@ module cw_usd_walk #(
     c_burst,
     c_bh_bad,
     c_hec_fixed,
+    c_hec_failed,
     c_msg_sent,
     c_msg_discarded,
     c_unmatched,
@@ -121,6 +122,7 @@ module cw_usd_walk #(
   output reg c_burst;
   output reg c_bh_bad;
   output wire c_hec_fixed;
+  output wire c_hec_failed;
   output reg c_msg_sent;
   output reg c_msg_discarded;
   output reg c_unmatched;
@@ -232,6 +234,9 @@ module cw_usd_walk #(
   assign rpt_alloc_n = rec_alloc;
   assign msg_last_n = item_left == 1;
   assign c_hec_fixed = tok_valid && tok_ready && tok_kind == USD_TOK_DATA && tok_hec_fixed &&
+      bst_active && (item == USD_ITEM_BH || item == USD_ITEM_AH ||
+      (item == USD_ITEM_PAY && enc == USD_ENC_HDR && !alloc_lost));
+  assign c_hec_failed = tok_valid && tok_ready && tok_kind == USD_TOK_DATA && !tok_hec_good &&
       bst_active && (item == USD_ITEM_BH || item == USD_ITEM_AH ||
       (item == USD_ITEM_PAY && enc == USD_ENC_HDR && !alloc_lost));
 
