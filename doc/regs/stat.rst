@@ -61,11 +61,12 @@ ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
                          codewords
 5   UNCORRECTABLE   4    Those codewords with ``ok`` clear (dropped placeholders
                          included)
-6   HEC_CORRECTED   5    Headers of the ONU's bursts whose HEC corrected one
-                         bit (the deframer's HEC_CORRECTED events)
-7   HEC_FAILED      5    Headers of the ONU's bursts that the deframer counts
-                         in BH_BAD, AH_BAD or EH_BAD (a bad HEC, or a header
-                         lost with its codeword or otherwise refused)
+6   HEC_CORRECTED   5    Burst, allocation and encapsulation headers of the
+                         ONU's bursts whose HEC corrected one bit (the
+                         deframer's HEC_CORRECTED events)
+7   HEC_FAILED      5    The same headers whose HEC could not be corrected.
+                         Headers lost with a missing burst or a dropped
+                         codeword are not checked, so they are not counted
 === =============== ==== ======================================================
 
 The aligner's codewords are counted at their first word (``usa_cw_sop``) and
