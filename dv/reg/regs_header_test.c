@@ -18,6 +18,9 @@ CW_CHECK(stat_us_bytes_high, CW_STAT_BASE + CW_STAT_PORT_COUNTER(5, CW_STAT_US_B
 CW_CHECK(stat_hec_failed_address, CW_STAT_BASE + CW_STAT_ONU_COUNTER(255, CW_STAT_HEC_FAILED) == 0xB83FF8ul);
 CW_CHECK(stat_events_lost_address, CW_STAT_BASE + CW_STAT_EVENTS_LOST(CW_STAT_BANK_HEC) == 0xB00024ul);
 CW_CHECK(global_alarm_status_address, CW_GLOBAL_BASE + CW_GLOBAL_ALARM_STATUS == 0x000028ul);
+CW_CHECK(msg_free_slots_address, CW_MSG_BASE + CW_MSG_FREE_SLOTS == 0x90002Cul);
+CW_CHECK(rng_onu_eqd_address, CW_RNG_BASE + CW_RNG_ONU_EQD == 0x800038ul);
+CW_CHECK(aes_onu_state_address, CW_AES_BASE + CW_AES_ONU_STATE(3) == 0xA0100Cul);
 
 /* a fixed flow of 10 words in 2 bursts on ONU 5 */
 unsigned long cw_regs_header_example(void);
