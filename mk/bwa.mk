@@ -4,7 +4,7 @@ BWA_BUILD := $(BUILD)/bwa
 UNIT_TESTS += test-bwa
 LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048
 
-.PHONY: test-bwa
+.PHONY: test-bwa bwa-verilator
 
 # random tables of all four classes against the model at 1,024 IDs, again
 # from a random start state and at 128 IDs on 16 ONUs, then map build time
@@ -16,3 +16,13 @@ test-bwa:
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_small --seed 1 > sim_small.log 2>&1; status=$$?; grep "map build\|compared" sim_small.log; tail -1 sim_small.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_2048 --seed 1 > sim_2048.log 2>&1; status=$$?; grep "map build\|compared" sim_2048.log; tail -1 sim_2048.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_256 --seed 1 > sim_256.log 2>&1; status=$$?; grep "map build\|compared" sim_256.log; tail -1 sim_256.log; exit $$status
+
+# the small testbench under Verilator, for line and branch coverage later
+bwa-verilator:
+	rm -rf $(BWA_BUILD)/verilator && mkdir -p $(BWA_BUILD)/verilator
+	cd $(BWA_BUILD)/verilator && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --timescale 1ns/1ps -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top-module tb_bwa_small -Mdir obj -o tb_bwa_small \
+	  > build.log 2>&1 || { tail -n 30 build.log; exit 1; }
+	cd $(BWA_BUILD)/verilator && ./obj/tb_bwa_small > run.log 2>&1; status=$$?; \
+	  grep -E '^[0-9]+ passed' run.log; \
+	  test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed$$' run.log

@@ -429,6 +429,10 @@ Run                                Result
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================
 
+``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
+branch coverage later; its run gave 51,777 passed, 0 failed (the count
+differs from the simulator's because the random draws differ).
+
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
 (for the fixed-only tables, the one map after it). Output readiness comes
