@@ -18,7 +18,8 @@ allocator registers*.
 Module              Job
 =================== ===========================================================
 ``cw_bwa``          Map sequencing, deadline, message pass, quiet and ranging
-                    requests, registers, output FIFOs
+                    requests, banked lists, output FIFOs
+``cw_bwa_regs``     Configuration port: registers and table windows
 ``cw_bwa_tables``   Double-banked allocation table and ONU profiles
 ``cw_bwa_compile``  Commit check: placement, the line-time-ordered fixed
                     schedule and its gap list
