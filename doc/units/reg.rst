@@ -164,7 +164,13 @@ start state of ``cw_stat``.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_reg``, seed 1                 20,854 passed, 0 failed
-``tb_reg``, random start, seed 2   21,100 passed, 0 failed
-``tb_reg_all``, seed 1             23,329 passed, 0 failed
+``tb_reg``, seed 1                 21,077 passed, 0 failed
+``tb_reg``, random start, seed 2   20,994 passed, 0 failed
+``tb_reg_all``, seed 1             23,299 passed, 0 failed
+``tb_stat``, seed 1                3,501 passed, 0 failed
+``tb_stat_16``, seed 3             3,501 passed, 0 failed
+``tb_stat``, random start, seed 2  3,501 passed, 0 failed
 ================================== ========================================
+
+``make synth-unit UNIT=reg`` gives the timing of ``cw_reg`` and ``cw_stat``;
+the figures are in the unit synthesis document.
