@@ -292,11 +292,16 @@ Quiet windows
 
 A quiet window is asked for by ranging (``rng_quiet_req`` with
 ``rng_quiet_units``) or by software (QUIET), ranging first when both wait. A
-request is taken at the start of a map when no window is in progress and
-acknowledged in that cycle: ``bwa_quiet_ack`` pulses with ``bwa_quiet_frame``
-the map's frame number and ``bwa_quiet_start`` the window's first unit,
-QUIET_START. Lengths above 156,250 units are taken as 156,250, and a length
-of 0 is acknowledged with no window.
+request is taken at the start of a map when no window is in progress.
+Lengths above 156,250 units are taken as 156,250, and a length of 0 gives no
+window. The window is acknowledged when the grant pass ends in the first map
+that holds one of its sub-windows: ``bwa_quiet_ack`` pulses with
+``bwa_quiet_frame`` that map's frame number and ``bwa_quiet_start`` that
+sub-window's first unit, which is where the ONUs take the window to start.
+A window that ends without a sub-window in a normal map (for example one
+that lies wholly under fixed bursts, or whose maps fall back) is not
+acknowledged, so a request that ranging still holds is taken again as a new
+window at the next map start.
 
 A window of *U* units covers [QUIET_START, min(78,125, QUIET_START + *U*))
 in the map that takes it and, while units remain, [0, min(78,125,

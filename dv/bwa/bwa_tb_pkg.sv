@@ -255,6 +255,7 @@ package bwa_tb_pkg;
     bit [55:0] rec_items[$];
     int rec_class[$];
     int quiet_acks[$];
+    bit quiet_ack_pending;
     int range_acks;
     int granted[int];
     longint class_words[4];
@@ -311,6 +312,7 @@ package bwa_tb_pkg;
       rec_items.delete();
       rec_class.delete();
       quiet_acks.delete();
+      quiet_ack_pending = 0;
       range_acks = 0;
       class_words = '{0, 0, 0, 0};
     endfunction
@@ -803,7 +805,7 @@ package bwa_tb_pkg;
         window_last = min2(quiet_start + units, UNITS_PER_FRAME);
         quiet_left = units - (window_last - window_first);
         quiet_running = quiet_left > 0;
-        quiet_acks.push_back(frame);
+        quiet_ack_pending = 1;
         if (!rng_quiet_req) quiet_sw_request = 0;
       end
 
@@ -818,6 +820,17 @@ package bwa_tb_pkg;
 
       if (!fallback || demand_ran) grant(flags, window, window_first, window_last, dyn, fallback);
       else reports.delete();
+
+      // the window is acknowledged with its first sub-window
+      if (!fallback && quiet_ack_pending) begin
+        foreach (dyn[i]) begin
+          if (dyn[i].kind == 1) begin
+            quiet_acks.push_back((frame << 17) | dyn[i].start);
+            quiet_ack_pending = 0;
+            break;
+          end
+        end
+      end
       publish(fallback, flags, dyn);
       if (!fallback) msg_count = next;
       frame++;

@@ -93,9 +93,9 @@ module tb_bwa_env #(
       else begin
         int expected;
         expected = model.quiet_acks.pop_front();
-        check(quiet_frame == 16'(expected) && quiet_start == 17'(model.quiet_start), $sformatf(
+        check(quiet_frame == 16'(expected >> 17) && quiet_start == 17'(expected), $sformatf(
               "quiet window acknowledged for frame %0d unit %0d, expected %0d unit %0d",
-              quiet_frame, quiet_start, expected, model.quiet_start));
+              quiet_frame, quiet_start, expected >> 17, expected & 32'h1ffff));
       end
     end
   end
@@ -949,16 +949,16 @@ module tb_bwa_env #(
       model.quiet_sw_units = units;
     end
     random_reports(80, 2000);
-    sync();
-    if (from_ranging) begin
-      while (quiet_ack !== 1'b1) @(negedge clk);
-      quiet_req <= 1'b0;
-      model.rng_quiet_req = 0;
-    end
-    drain(cycles);
-    for (int f = 0; f < 3; f++) begin
-      random_reports(50, 2000);
+    // ranging's request is held until the first sub-window is acknowledged
+    for (int f = 0; f < 4; f++) begin
+      int acks_before = model.quiet_acks.size();
+      if (f != 0) random_reports(50, 2000);
       sync();
+      if (from_ranging && quiet_req && model.quiet_acks.size() > acks_before) begin
+        while (quiet_ack !== 1'b1) @(negedge clk);
+        quiet_req <= 1'b0;
+        model.rng_quiet_req = 0;
+      end
       drain(cycles);
     end
     check(model.quiet_acks.size() == 0, "quiet window not acknowledged");

@@ -181,6 +181,7 @@ module cw_bwa #(
   wire [17:0] quiet_request_units;
   reg [17:0] quiet_units;
   reg quiet_taking;
+  reg quiet_ack_pending;
   reg prepare_started;
   wire [18:0] quiet_end_sum;
 
@@ -318,6 +319,8 @@ module cw_bwa #(
   wire [DYN_AW-1:0] pl_dyn_addr;
   wire [69:0] pl_dyn_wdata;
   wire [DYN_AW:0] pl_dyn_count;
+  wire pl_quiet_seen;
+  wire [16:0] pl_quiet_first;
   reg demand_go;
   reg grant_go;
 
@@ -440,6 +443,7 @@ module cw_bwa #(
       window_end <= 18'd0;
       quiet_units <= 18'd0;
       quiet_taking <= 1'b0;
+      quiet_ack_pending <= 1'b0;
       bwa_quiet_ack <= 1'b0;
       bwa_quiet_frame <= 16'd0;
       bwa_quiet_start <= 17'd0;
@@ -543,9 +547,7 @@ module cw_bwa #(
               quiet_left <= (quiet_left > BWA_FRAME_UNITS) ? quiet_left - BWA_FRAME_UNITS : 18'd0;
               quiet_running <= (quiet_left > BWA_FRAME_UNITS);
             end else if (rng_quiet_req || quiet_sw_request) begin
-              bwa_quiet_ack <= 1'b1;
-              bwa_quiet_frame <= map_frame;
-              bwa_quiet_start <= reg_quiet_start;
+              quiet_ack_pending <= 1'b1;
               quiet_taking <= 1'b1;
               quiet_units <= (quiet_request_units > BWA_QUIET_MAX) ? BWA_QUIET_MAX : quiet_request_units;
               window_valid <= 1'b0;
@@ -594,11 +596,19 @@ module cw_bwa #(
             end
           end
 
+          // The window is acknowledged with its first sub-window, which is
+          // where the ONUs take it to start.
           MAP_GRANT: begin
             if (cls_grant_done) begin
               bwa_range_ack <= range_request && cls_range_placed;
+              if (quiet_ack_pending && pl_quiet_seen) begin
+                quiet_ack_pending <= 1'b0;
+                bwa_quiet_ack <= 1'b1;
+                bwa_quiet_frame <= map_frame;
+                bwa_quiet_start <= pl_quiet_first;
+              end
               reg_dynamic <= {cls_deferred_count, cls_placed_count};
-              map_state <= MAP_PUBLISH;
+              map_state   <= MAP_PUBLISH;
             end
           end
 
@@ -970,7 +980,9 @@ module cw_bwa #(
       .pl_dyn_write   (pl_dyn_write),
       .pl_dyn_addr    (pl_dyn_addr),
       .pl_dyn_wdata   (pl_dyn_wdata),
-      .pl_dyn_count   (pl_dyn_count)
+      .pl_dyn_count   (pl_dyn_count),
+      .pl_quiet_seen  (pl_quiet_seen),
+      .pl_quiet_first (pl_quiet_first)
   );
 
   cw_ram_1r1w #(

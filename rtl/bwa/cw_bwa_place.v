@@ -43,7 +43,11 @@ module cw_bwa_place #(
     output reg              pl_dyn_write,
     output reg [DYN_AW-1:0] pl_dyn_addr,
     output reg [      69:0] pl_dyn_wdata,
-    output reg [  DYN_AW:0] pl_dyn_count
+    output reg [  DYN_AW:0] pl_dyn_count,
+
+    // first quiet sub-window of the map
+    output reg        pl_quiet_seen,
+    output reg [16:0] pl_quiet_first
 );
 
   `include "cw_bwa_defs.vh"
@@ -241,6 +245,8 @@ module cw_bwa_place #(
       pl_dyn_addr <= {DYN_AW{1'b0}};
       pl_dyn_wdata <= 70'd0;
       pl_dyn_count <= {(DYN_AW + 1) {1'b0}};
+      pl_quiet_seen <= 1'b0;
+      pl_quiet_first <= 17'd0;
     end else begin
       pl_answer <= 1'b0;
       pl_flushed <= 1'b0;
@@ -254,6 +260,7 @@ module cw_bwa_place #(
         cursor <= 17'd0;
         flushing <= 1'b0;
         pl_dyn_count <= {(DYN_AW + 1) {1'b0}};
+        pl_quiet_seen <= 1'b0;
         pl_state <= (gaps_q == {GAP_AW{1'b0}}) ? PL_READY : PL_LOAD;
       end else begin
         case (pl_state)
@@ -328,6 +335,10 @@ module cw_bwa_place #(
               cur_quiet_start
             };
             quiet_done <= 1'b1;
+            pl_quiet_seen <= 1'b1;
+            if (!pl_quiet_seen) begin
+              pl_quiet_first <= cur_quiet_start;
+            end
             pl_state <= PL_PLACE;
           end
 
@@ -366,6 +377,10 @@ module cw_bwa_place #(
                 cur_quiet_start
               };
               quiet_done <= 1'b1;
+              pl_quiet_seen <= 1'b1;
+              if (!pl_quiet_seen) begin
+                pl_quiet_first <= cur_quiet_start;
+              end
             end else begin
               gap_index <= gap_index + 1'b1;
               pl_state  <= ((gap_index + 1'b1) == gaps_q) ? (flushing ? PL_ADVANCE : PL_DECIDE) :
