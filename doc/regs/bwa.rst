@@ -31,7 +31,8 @@ Offset  Name           Type Description
                             first map (below 78,125); bit 24: rate of the
                             quiet sub-windows, 0 for 10 Gb/s, 1 for 25 Gb/s
 0x030   DYNAMIC        RO   Bits 15:0 dynamic bursts placed, bits 31:16
-                            dynamic bursts deferred, in the most recent map
+                            dynamic bursts that found no room, in the most
+                            recent map that was not a fallback map
 0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
