@@ -1,0 +1,186 @@
+// Message engine invariants: handshakes, buffer room, one operation at a
+// time, slot ownership and the framer count
+module cw_msg_checker #(
+    parameter ONU_COUNT = 128
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         msg_init_done,
+    input logic         s_cpu_tvalid,
+    input logic         s_cpu_tready,
+    input logic [ 64:0] s_cpu_beat,
+    input logic         m_cpu_tvalid,
+    input logic         m_cpu_tready,
+    input logic [ 64:0] m_cpu_beat,
+    input logic         msg_ds_valid,
+    input logic         msg_ds_ready,
+    input logic [255:0] msg_ds_data,
+    input logic [  7:0] msg_ds_count,
+    input logic         usd_msg_valid,
+    input logic         usd_msg_ready,
+    input logic         usd_msg_last,
+    input logic         rng_msg_valid,
+    input logic         rng_msg_ready,
+    input logic         ev_push,
+    input logic         ev_room,
+    input logic         ack_push,
+    input logic         ack_room,
+    input logic         tx_push,
+    input logic         tx_room,
+    input logic         stage_push,
+    input logic         stage_room,
+    input logic         free_pop,
+    input logic [  7:0] free_slot,
+    input logic         free_push,
+    input logic [  7:0] free_push_slot,
+    input logic         op_s1,
+    input logic         op_s2,
+    input logic         op_s3,
+    input logic [  8:0] flight_total
+);
+
+  cw_stream_checker #(
+      .WIDTH(65),
+      .NAME ("s_cpu")
+  ) u_s_cpu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(s_cpu_tvalid),
+      .ready(s_cpu_tready),
+      .data (s_cpu_beat)
+  );
+
+  cw_stream_checker #(
+      .WIDTH(65),
+      .NAME ("m_cpu")
+  ) u_m_cpu (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_cpu_tvalid),
+      .ready(m_cpu_tready),
+      .data (m_cpu_beat)
+  );
+
+  cw_stream_checker #(
+      .WIDTH(256),
+      .NAME ("msg_ds")
+  ) u_msg_ds (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(msg_ds_valid),
+      .ready(msg_ds_ready),
+      .data (msg_ds_data)
+  );
+
+  // ports closed until ready
+  closed_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !msg_init_done |-> !s_cpu_tready && !m_cpu_tvalid && !usd_msg_ready && !rng_msg_ready)
+  else $error("msg: a port is open before initialization ends");
+
+  // the deframer is never stalled
+  upstream_never_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_init_done |-> usd_msg_ready)
+  else $error("msg: usd_msg_ready low after initialization");
+
+  // buffers with reserved room
+  event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_push |-> ev_room)
+  else $error("msg: event pushed into a full event buffer");
+
+  ack_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_push |-> ack_room)
+  else $error("msg: acknowledgment lost, ack buffer full");
+
+  tx_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_push |-> tx_room)
+  else $error("msg: transmit request into a full request buffer");
+
+  stage_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_push |-> stage_room)
+  else $error("msg: staged beat into a full stage buffer");
+
+  // one queue operation at a time
+  one_operation :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({op_s1, op_s2, op_s3}))
+  else $error("msg: queue operations overlap");
+
+  flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_total <= ONU_COUNT)
+  else $error("msg: more messages in flight than ONUs");
+
+  framer_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_ds_count <= 16)
+  else $error("msg: framer count over the stage size");
+
+  // seven-beat transfers to the CPU
+  int m_beats;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_beats = 0;
+    end else if (m_cpu_tvalid && m_cpu_tready) begin
+      m_beats++;
+      if (m_cpu_beat[64] != (m_beats == 7)) begin
+        $error("msg: m_cpu tlast on beat %0d", m_beats);
+      end
+      if (m_cpu_beat[64]) m_beats = 0;
+    end
+  end
+
+  // slot ownership: a slot leaves the free list once and comes back once
+  bit slot_free[256];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (slot_free[index]) slot_free[index] = 1'b0;
+    end else begin
+      if (free_pop) begin
+        if (!slot_free[free_slot]) $error("msg: slot %0d taken while not free", free_slot);
+        slot_free[free_slot] = 1'b0;
+      end
+      if (free_push) begin
+        if (slot_free[free_push_slot]) $error("msg: slot %0d freed twice", free_push_slot);
+        slot_free[free_push_slot] = 1'b1;
+      end
+    end
+  end
+
+endmodule
+
+bind cw_msg cw_msg_checker #(
+    .ONU_COUNT(ONU_COUNT)
+) u_msg_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .msg_init_done (msg_init_done),
+    .s_cpu_tvalid  (s_cpu_tvalid),
+    .s_cpu_tready  (s_cpu_tready),
+    .s_cpu_beat    ({s_cpu_tlast, s_cpu_tdata}),
+    .m_cpu_tvalid  (m_cpu_tvalid),
+    .m_cpu_tready  (m_cpu_tready),
+    .m_cpu_beat    ({m_cpu_tlast, m_cpu_tdata}),
+    .msg_ds_valid  (msg_ds_valid),
+    .msg_ds_ready  (msg_ds_ready),
+    .msg_ds_data   (msg_ds_data),
+    .msg_ds_count  (msg_ds_count),
+    .usd_msg_valid (usd_msg_valid),
+    .usd_msg_ready (usd_msg_ready),
+    .usd_msg_last  (usd_msg_last),
+    .rng_msg_valid (rng_msg_valid),
+    .rng_msg_ready (rng_msg_ready),
+    .ev_push       (u_cpu_out.msg_ev_valid),
+    .ev_room       (u_cpu_out.ev_in_ready),
+    .ack_push      (u_queue.ack_push),
+    .ack_room      (u_queue.ack_in_ready),
+    .tx_push       (u_egress.msg_tx_valid),
+    .tx_room       (u_egress.req_in_ready),
+    .stage_push    (u_egress.beat_push),
+    .stage_room    (u_egress.stage_in_ready),
+    .free_pop      (u_queue.msg_free_pop),
+    .free_slot     (u_queue.msg_free_slot),
+    .free_push     (u_queue.free_push),
+    .free_push_slot(u_queue.free_push_slot),
+    .op_s1         (u_queue.op_valid_s1),
+    .op_s2         (u_queue.op_valid_s2),
+    .op_s3         (u_queue.state_write),
+    .flight_total  (u_queue.flight_total)
+);

@@ -1,0 +1,926 @@
+// Message engine testbench
+module tb_msg;
+  import msg_tb_pkg::*;
+
+  localparam int ONU_COUNT = 16;
+  localparam int FRAME = 600;
+  localparam int RTT = 2;
+  localparam int WATCHDOG = 3000000;
+
+  localparam logic [19:0] REG_TIMEOUT = 20'h00;
+  localparam logic [19:0] REG_RETRY_LIMIT = 20'h04;
+  localparam logic [19:0] REG_QUEUE_DEPTH = 20'h08;
+  localparam logic [19:0] REG_ONU_RESET = 20'h0c;
+  localparam logic [19:0] REG_REFUSED = 20'h10;
+  localparam logic [19:0] REG_FAILED = 20'h14;
+  localparam logic [19:0] REG_UP_DROPPED = 20'h18;
+  localparam logic [19:0] REG_CPU_BAD = 20'h1c;
+  localparam logic [19:0] REG_SENT = 20'h20;
+  localparam logic [19:0] REG_ACKED = 20'h24;
+  localparam logic [19:0] REG_UP_SENT = 20'h28;
+  localparam logic [19:0] REG_FREE_SLOTS = 20'h2c;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("FATAL: watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT ports
+  logic s_cpu_tvalid = 1'b0;
+  logic s_cpu_tready;
+  logic [63:0] s_cpu_tdata = '0;
+  logic s_cpu_tlast = 1'b0;
+  logic m_cpu_tvalid;
+  logic m_cpu_tready = 1'b0;
+  logic [63:0] m_cpu_tdata;
+  logic m_cpu_tlast;
+  logic msg_ds_valid;
+  logic msg_ds_ready = 1'b0;
+  logic [255:0] msg_ds_data;
+  logic [7:0] msg_ds_count;
+  logic dsf_sync = 1'b0;
+  logic [50:0] dsf_sync_frame = '0;
+  logic usd_bh_valid = 1'b0;
+  logic [7:0] usd_bh_onu = '0;
+  logic [7:0] usd_bh_ack = '0;
+  logic usd_bh_ack_valid = 1'b0;
+  logic usd_msg_valid = 1'b0;
+  logic usd_msg_ready;
+  logic [63:0] usd_msg_data = '0;
+  logic [7:0] usd_msg_onu = '0;
+  logic usd_msg_last = 1'b0;
+  logic usd_disc_valid = 1'b0;
+  logic [15:0] usd_disc_seq = '0;
+  logic [23:0] usd_disc_position = '0;
+  logic [63:0] usd_disc_serial = '0;
+  logic [31:0] usd_disc_delay = '0;
+  logic usd_disc_rate = 1'b0;
+  logic rng_msg_valid = 1'b0;
+  logic rng_msg_ready;
+  logic [7:0] rng_msg_onu = '0;
+  logic [7:0] rng_msg_type = '0;
+  logic [95:0] rng_msg_payload = '0;
+  logic msg_cfg_req = 1'b0;
+  logic msg_cfg_write = 1'b0;
+  logic [19:0] msg_cfg_addr = '0;
+  logic [31:0] msg_cfg_wdata = '0;
+  logic msg_cfg_ack;
+  logic [31:0] msg_cfg_rdata;
+  logic msg_cfg_error;
+  logic msg_init_done;
+
+  cw_msg #(
+      .ONU_COUNT(ONU_COUNT)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_cpu_tvalid     (s_cpu_tvalid),
+      .s_cpu_tready     (s_cpu_tready),
+      .s_cpu_tdata      (s_cpu_tdata),
+      .s_cpu_tlast      (s_cpu_tlast),
+      .m_cpu_tvalid     (m_cpu_tvalid),
+      .m_cpu_tready     (m_cpu_tready),
+      .m_cpu_tdata      (m_cpu_tdata),
+      .m_cpu_tlast      (m_cpu_tlast),
+      .msg_ds_valid     (msg_ds_valid),
+      .msg_ds_ready     (msg_ds_ready),
+      .msg_ds_data      (msg_ds_data),
+      .msg_ds_count     (msg_ds_count),
+      .dsf_sync         (dsf_sync),
+      .dsf_sync_frame   (dsf_sync_frame),
+      .usd_bh_valid     (usd_bh_valid),
+      .usd_bh_onu       (usd_bh_onu),
+      .usd_bh_ack       (usd_bh_ack),
+      .usd_bh_ack_valid (usd_bh_ack_valid),
+      .usd_msg_valid    (usd_msg_valid),
+      .usd_msg_ready    (usd_msg_ready),
+      .usd_msg_data     (usd_msg_data),
+      .usd_msg_onu      (usd_msg_onu),
+      .usd_msg_last     (usd_msg_last),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_seq     (usd_disc_seq),
+      .usd_disc_position(usd_disc_position),
+      .usd_disc_serial  (usd_disc_serial),
+      .usd_disc_delay   (usd_disc_delay),
+      .usd_disc_rate    (usd_disc_rate),
+      .rng_msg_valid    (rng_msg_valid),
+      .rng_msg_ready    (rng_msg_ready),
+      .rng_msg_onu      (rng_msg_onu),
+      .rng_msg_type     (rng_msg_type),
+      .rng_msg_payload  (rng_msg_payload),
+      .msg_cfg_req      (msg_cfg_req),
+      .msg_cfg_write    (msg_cfg_write),
+      .msg_cfg_addr     (msg_cfg_addr),
+      .msg_cfg_wdata    (msg_cfg_wdata),
+      .msg_cfg_ack      (msg_cfg_ack),
+      .msg_cfg_rdata    (msg_cfg_rdata),
+      .msg_cfg_error    (msg_cfg_error),
+      .msg_init_done    (msg_init_done)
+  );
+
+  // environment state
+  msg_item items[int];
+  msg_onu onus[ONU_COUNT];
+  int next_id;
+  int frame_no;
+  int timeout_frames;
+  int retry_limit;
+  int errors;
+  bit bursting[ONU_COUNT];
+  bit mute_down[ONU_COUNT];
+  bit mute_up[ONU_COUNT];
+  int loss_down_pct;
+  int loss_up_pct;
+  int m_ready_pct;
+  int framer_gap_pct;
+  bit restart_due[ONU_COUNT];
+  int expect_seq[ONU_COUNT];
+  int flight_id[ONU_COUNT];
+  bit flight_acked[ONU_COUNT];
+  int seq_owner[ONU_COUNT][256];
+  int refused_seen[ONU_COUNT + 1];
+  int sent_count;
+  int bad_count;
+  int acked_count;
+  int failed_count;
+  int last_delivered[ONU_COUNT];
+  msg_transfer events[$];
+  msg_transfer uplinks[$];
+  msg_transfer discoveries[$];
+
+  typedef struct {
+    int frame;
+    int onu;
+    bit valid;
+    byte unsigned ack;
+  } header_t;
+  header_t headers[$];
+
+  task automatic check(input bit condition, input string what);
+    if (!condition) begin
+      errors++;
+      $display("ERROR: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  // frame syncs
+  initial begin
+    forever begin
+      repeat (FRAME - 1) @(posedge clk);
+      if (rst_n) begin
+        dsf_sync <= 1'b1;
+        dsf_sync_frame <= 51'(frame_no);
+        @(posedge clk);
+        dsf_sync <= 1'b0;
+        frame_no++;
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  // framer: samples the count after each sync and takes exactly that many
+  initial begin
+    logic [255:0] first;
+    int count;
+    forever begin
+      @(posedge clk);
+      if (dsf_sync && rst_n) begin
+        automatic int frame = frame_no;
+        repeat (3) @(posedge clk);
+        count = msg_ds_count;
+        for (int m = 0; m < count; m++) begin
+          for (int b = 0; b < 2; b++) begin
+            msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
+            @(posedge clk);
+            while (!(msg_ds_valid && msg_ds_ready)) begin
+              msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
+              @(posedge clk);
+            end
+            if (b == 0) first = msg_ds_data;
+            else take_downstream(first, msg_ds_data, frame);
+          end
+        end
+        msg_ds_ready <= 1'b0;
+      end
+    end
+  end
+
+  // one downstream message on the line
+  task automatic take_downstream(input logic [255:0] beat0, input logic [255:0] beat1,
+                                 input int frame);
+    byte unsigned b[48];
+    int onu;
+    int seq;
+    bit restart_flag;
+    int id;
+    msg_item item;
+    take_t result;
+    for (int i = 0; i < 32; i++) b[i] = beat0[8*i+:8];
+    for (int i = 0; i < 16; i++) b[32+i] = beat1[8*i+:8];
+    check(beat1[255:128] == '0, "second beat not zero past byte 15");
+    onu = b[0];
+    seq = b[2];
+    restart_flag = b[3][0];
+    check(b[3][7:1] == 0, "unused flag bits set");
+    id = {b[7], b[6], b[5], b[4]};
+    if (!items.exists(id)) begin
+      check(1'b0, $sformatf("message with unknown id %0d", id));
+      return;
+    end
+    item = items[id];
+    for (int i = 4; i < 48; i++) begin
+      if (b[i] != item.bytes[i]) begin
+        check(1'b0, $sformatf("id %0d byte %0d is %0h, expected %0h", id, i, b[i], item.bytes[i]));
+        break;
+      end
+    end
+    check(b[1] == item.bytes[1], "message type changed");
+    if (item.onu == 8'hff) begin
+      check(onu == 8'hff && seq == 0 && b[3] == 0, "broadcast header fields");
+      check(item.transmissions == 0, "broadcast sent twice");
+      item.transmissions++;
+      item.delivered = 1'b1;
+      return;
+    end
+    check(onu == item.onu, $sformatf("id %0d sent to ONU %0d, queued for %0d", id, onu, item.onu));
+    if (item.transmissions == 0) begin
+      if (flight_id[onu] != 0) begin
+        msg_item previous = items[flight_id[onu]];
+        check(flight_acked[onu] || previous.transmissions == retry_limit + 1 || previous.fate != 0,
+              $sformatf("ONU %0d: new message while id %0d is in flight", onu, flight_id[onu]));
+      end
+      check(seq == expect_seq[onu], $sformatf("ONU %0d: sequence %0d, expected %0d", onu, seq,
+                                              expect_seq[onu]));
+      check(restart_flag == restart_due[onu], $sformatf("ONU %0d: restart flag %0d, expected %0d",
+                                                         onu, restart_flag, restart_due[onu]));
+      expect_seq[onu] = (seq + 1) % 256;
+      restart_due[onu] = 1'b0;
+      item.seq = seq;
+      item.restart_flag = restart_flag;
+      seq_owner[onu][seq] = id;
+      flight_id[onu] = id;
+      flight_acked[onu] = 1'b0;
+    end else begin
+      check(seq == item.seq && restart_flag == item.restart_flag, "retransmission differs");
+      check(frame - item.last_frame >= timeout_frames - 1,
+            $sformatf("id %0d sent again after %0d frames", id, frame - item.last_frame));
+      check(item.transmissions <= retry_limit, $sformatf("id %0d sent past the retry limit", id));
+    end
+    item.transmissions++;
+    item.last_frame = frame;
+
+    // the line, then the ONU
+    if (mute_down[onu] || $urandom_range(0, 99) < loss_down_pct) return;
+    result = onus[onu].take(8'(seq), restart_flag, id);
+    check(result != TAKE_ERROR, $sformatf("ONU %0d meets unexpected sequence %0d", onu, seq));
+    if (result == TAKE_DELIVERED) begin
+      check(id > last_delivered[onu], $sformatf("ONU %0d: id %0d delivered after id %0d", onu, id,
+                                                last_delivered[onu]));
+      last_delivered[onu] = id;
+      item.delivered = 1'b1;
+    end
+  endtask
+
+  // burst headers: the ONU's state at frame k arrives at frame k + RTT
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (dsf_sync && rst_n) begin
+        for (int n = 0; n < ONU_COUNT; n++) begin
+          if (bursting[n]) begin
+            header_t h;
+            h.frame = frame_no + RTT;
+            h.onu = n;
+            h.valid = onus[n].synced;
+            h.ack = onus[n].last;
+            headers.push_back(h);
+          end
+        end
+        repeat (20) @(posedge clk);
+        while (headers.size() > 0 && headers[0].frame <= frame_no) begin
+          automatic header_t h = headers.pop_front();
+          if (!mute_up[h.onu] && $urandom_range(0, 99) >= loss_up_pct) begin
+            usd_bh_valid <= 1'b1;
+            usd_bh_onu <= 8'(h.onu);
+            usd_bh_ack <= h.ack;
+            usd_bh_ack_valid <= h.valid;
+            if (h.valid && flight_id[h.onu] != 0 && items[flight_id[h.onu]].seq == h.ack) begin
+              flight_acked[h.onu] = 1'b1;
+            end
+            @(posedge clk);
+            usd_bh_valid <= 1'b0;
+            repeat ($urandom_range(8, 30)) @(posedge clk);
+          end
+        end
+      end
+    end
+  end
+
+  // transfers to the CPU
+  initial begin
+    msg_transfer t;
+    int beat;
+    beat = 0;
+    forever begin
+      m_cpu_tready <= ($urandom_range(0, 99) < m_ready_pct);
+      @(posedge clk);
+      if (!rst_n) begin
+        beat = 0;
+      end else if (m_cpu_tvalid && m_cpu_tready) begin
+        if (beat == 0) t = new();
+        t.beats[beat] = m_cpu_tdata;
+        beat++;
+        if (m_cpu_tlast) begin
+          check(beat == 7, "transfer to the CPU not seven beats");
+          beat = 0;
+          take_transfer(t);
+        end
+      end
+    end
+  end
+
+  task automatic take_transfer(msg_transfer t);
+    int onu;
+    case (t.kind())
+      8'h81: uplinks.push_back(t);
+      8'h82: discoveries.push_back(t);
+      8'h83, 8'h84, 8'h85: begin
+        events.push_back(t);
+        for (int i = 1; i < 7; i++) check(t.beats[i] == 0, "event data beat not zero");
+        onu = t.onu();
+        if (t.kind() == 8'h83) begin
+          refused_seen[(onu == 8'hff) ? ONU_COUNT : onu]++;
+        end else if (onu >= ONU_COUNT || seq_owner[onu][t.seq()] == 0) begin
+          check(1'b0, $sformatf("event %0h for ONU %0d sequence %0d never sent", t.kind(), onu,
+                                t.seq()));
+        end else begin
+          msg_item item = items[seq_owner[onu][t.seq()]];
+          check(item.fate == 0, $sformatf("second event for id %0d", item.id));
+          item.fate = t.kind();
+          check(t.status()[0] == item.ranging, "event ranging bit");
+          if (flight_id[onu] == item.id) flight_id[onu] = 0;
+          if (t.kind() == 8'h85) begin
+            acked_count++;
+            check(item.delivered, $sformatf("id %0d acknowledged but never delivered", item.id));
+          end else begin
+            failed_count++;
+            if (!t.status()[1]) begin
+              check(item.transmissions == retry_limit + 1,
+                    $sformatf("id %0d failed after %0d transmissions", item.id,
+                              item.transmissions));
+            end
+          end
+        end
+      end
+      default: check(1'b0, $sformatf("transfer of unknown type %0h", t.kind()));
+    endcase
+  endtask
+
+  // CPU driver: mode 0 good, 1 short, 2 long, 3 tlast on header
+  task automatic cpu_send(input int onu, input int mode = 0, input logic [7:0] kind = 8'h01,
+                          input bit zero_type = 1'b0);
+    msg_item item;
+    int beats;
+    logic [63:0] data[$];
+    item = new(next_id, onu);
+    if (zero_type) item.bytes[1] = 0;
+    next_id++;
+    data.push_back({kind, 8'(onu), 48'd0});
+    for (int k = 0; k < 6; k++) begin
+      logic [63:0] w;
+      for (int i = 0; i < 8; i++) w[8*i+:8] = item.bytes[8*k+i];
+      data.push_back(w);
+    end
+    if (mode == 2) begin
+      data.push_back(64'h1);
+      data.push_back(64'h2);
+    end
+    beats = (mode == 1) ? 5 : (mode == 3) ? 1 : data.size();
+    if (mode == 0 && kind == 8'h01 && !zero_type && (onu < ONU_COUNT || onu == 8'hff)) begin
+      items[item.id] = item;
+      sent_count++;
+    end else begin
+      bad_count++;
+    end
+    for (int k = 0; k < beats; k++) begin
+      while ($urandom_range(0, 3) == 0) @(posedge clk);
+      s_cpu_tvalid <= 1'b1;
+      s_cpu_tdata <= data[k];
+      s_cpu_tlast <= (k == beats - 1);
+      @(posedge clk);
+      while (!s_cpu_tready) @(posedge clk);
+      s_cpu_tvalid <= 1'b0;
+      s_cpu_tlast <= 1'b0;
+    end
+  endtask
+
+  // ranging message
+  task automatic rng_send(input int onu, input logic [7:0] kind, input logic [95:0] payload);
+    msg_item item;
+    item = new(next_id, onu);
+    next_id++;
+    item.ranging = 1'b1;
+    item.bytes[1] = kind;
+    for (int i = 0; i < 12; i++) item.bytes[4+i] = payload[8*i+:8];
+    {item.bytes[7], item.bytes[6], item.bytes[5], item.bytes[4]} = item.id;
+    for (int i = 16; i < 48; i++) item.bytes[i] = 0;
+    for (int i = 0; i < 12; i++) payload[8*i+:8] = item.bytes[4+i];
+    items[item.id] = item;
+    sent_count++;
+    rng_msg_valid <= 1'b1;
+    rng_msg_onu <= 8'(onu);
+    rng_msg_type <= kind;
+    rng_msg_payload <= payload;
+    @(posedge clk);
+    while (!rng_msg_ready) @(posedge clk);
+    rng_msg_valid <= 1'b0;
+  endtask
+
+  // upstream message from the deframer
+  task automatic up_send(input int onu, ref byte unsigned b[48]);
+    for (int k = 0; k < 6; k++) begin
+      usd_msg_valid <= 1'b1;
+      usd_msg_onu <= 8'(onu);
+      for (int i = 0; i < 8; i++) usd_msg_data[8*i+:8] <= b[8*k+i];
+      usd_msg_last <= (k == 5);
+      @(posedge clk);
+      check(usd_msg_ready, "usd_msg_ready low");
+    end
+    usd_msg_valid <= 1'b0;
+    usd_msg_last <= 1'b0;
+  endtask
+
+  task automatic cfg_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    int wait_cycles;
+    msg_cfg_req <= 1'b1;
+    msg_cfg_write <= write;
+    msg_cfg_addr <= addr;
+    msg_cfg_wdata <= wdata;
+    wait_cycles = 0;
+    @(posedge clk);
+    while (!msg_cfg_ack) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    check(wait_cycles <= 12, $sformatf("register access took %0d cycles", wait_cycles));
+    rdata = msg_cfg_rdata;
+    error = msg_cfg_error;
+    msg_cfg_req <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic cfg_write(input logic [19:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    cfg_access(1'b1, addr, data, rdata, error);
+    check(!error, $sformatf("write to %0h answered with an error", addr));
+  endtask
+
+  task automatic cfg_read(input logic [19:0] addr, output logic [31:0] data);
+    bit error;
+    cfg_access(1'b0, addr, 32'd0, data, error);
+    check(!error, $sformatf("read of %0h answered with an error", addr));
+  endtask
+
+  task automatic onu_reset(input int onu);
+    cfg_write(REG_ONU_RESET, onu);
+    restart_due[onu] = 1'b1;
+    flight_id[onu] = 0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    s_cpu_tvalid <= 1'b0;
+    rng_msg_valid <= 1'b0;
+    usd_msg_valid <= 1'b0;
+    usd_disc_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    items.delete();
+    events.delete();
+    uplinks.delete();
+    discoveries.delete();
+    headers.delete();
+    next_id = 1;
+    frame_no = 0;
+    timeout_frames = 8;
+    retry_limit = 3;
+    errors = 0;
+    loss_down_pct = 0;
+    loss_up_pct = 0;
+    m_ready_pct = 100;
+    framer_gap_pct = 10;
+    sent_count = 0;
+    bad_count = 0;
+    acked_count = 0;
+    failed_count = 0;
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      onus[n] = new();
+      bursting[n] = 1'b1;
+      mute_down[n] = 1'b0;
+      mute_up[n] = 1'b0;
+      restart_due[n] = 1'b1;
+      expect_seq[n] = 0;
+      flight_id[n] = 0;
+      flight_acked[n] = 1'b0;
+      last_delivered[n] = 0;
+      for (int s = 0; s < 256; s++) seq_owner[n][s] = 0;
+    end
+    foreach (refused_seen[n]) refused_seen[n] = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check(!s_cpu_tready && !m_cpu_tvalid && !usd_msg_ready, "ports open in reset");
+    while (!msg_init_done) @(posedge clk);
+    check(s_cpu_tready, "s_cpu_tready low in the first ready cycle");
+  endtask
+
+  task automatic set_protocol(input int timeout, input int retries);
+    cfg_write(REG_TIMEOUT, timeout);
+    cfg_write(REG_RETRY_LIMIT, retries);
+    timeout_frames = timeout;
+    retry_limit = retries;
+  endtask
+
+  // wait until every message has its event, or fail after a bound
+  task automatic wait_settled(input int max_frames);
+    int start = frame_no;
+    bit open;
+    do begin
+      repeat (FRAME) @(posedge clk);
+      open = 1'b0;
+      foreach (items[id]) begin
+        if (items[id].onu != 8'hff && items[id].fate == 0 && items[id].transmissions > 0) open = 1;
+        if (items[id].onu == 8'hff && !items[id].delivered) open = 1;
+      end
+    end while (open && frame_no - start < max_frames);
+    check(!open, "messages still open at the end of the wait");
+    repeat (4 * FRAME) @(posedge clk);
+  endtask
+
+  // every message ends in one event, and the counters agree
+  task automatic final_checks(input string name, input bit counters = 1'b1);
+    int sent_per_onu[ONU_COUNT + 1];
+    int ended_per_onu[ONU_COUNT + 1];
+    logic [31:0] value;
+    foreach (sent_per_onu[n]) begin
+      sent_per_onu[n] = 0;
+      ended_per_onu[n] = 0;
+    end
+    foreach (items[id]) begin
+      int q = (items[id].onu == 8'hff) ? ONU_COUNT : items[id].onu;
+      sent_per_onu[q]++;
+      if (items[id].fate != 0 || (q == ONU_COUNT && items[id].delivered)) ended_per_onu[q]++;
+    end
+    for (int n = 0; n <= ONU_COUNT; n++) begin
+      check(sent_per_onu[n] == ended_per_onu[n] + refused_seen[n],
+            $sformatf("ONU %0d: %0d messages, %0d ended, %0d refused", n, sent_per_onu[n],
+                      ended_per_onu[n], refused_seen[n]));
+    end
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      check(onus[n].errors == 0, $sformatf("ONU %0d protocol errors", n));
+    end
+    if (counters) begin
+      int refused_total = 0;
+      foreach (refused_seen[n]) refused_total += refused_seen[n];
+      cfg_read(REG_REFUSED, value);
+      check(value == refused_total, $sformatf("REFUSED %0d, expected %0d", value, refused_total));
+      cfg_read(REG_ACKED, value);
+      check(value == acked_count, $sformatf("ACKED %0d, expected %0d", value, acked_count));
+      cfg_read(REG_FAILED, value);
+      check(value == failed_count, $sformatf("FAILED %0d, expected %0d", value, failed_count));
+      cfg_read(REG_CPU_BAD, value);
+      check(value == bad_count, $sformatf("CPU_BAD %0d, expected %0d", value, bad_count));
+      cfg_read(REG_FREE_SLOTS, value);
+      check(value + queued_left() == 256, $sformatf("FREE_SLOTS %0d with %0d queued", value,
+                                                    queued_left()));
+    end
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors);
+    end
+  endtask
+
+  function automatic int queued_left();
+    int left = 0;
+    foreach (items[id]) begin
+      if (items[id].onu != 8'hff && items[id].fate == 0 && items[id].transmissions == 0) left++;
+    end
+    foreach (refused_seen[n]) left -= refused_seen[n];
+    return left;
+  endfunction
+
+  // tests
+
+  task automatic test_round_trip();
+    reset_dut();
+    for (int r = 0; r < 3; r++) begin
+      for (int n = 0; n < 4; n++) cpu_send(n);
+    end
+    cpu_send(8'hff);
+    wait_settled(40);
+    for (int n = 0; n < 4; n++) check(onus[n].delivered_ids.size() == 3, "delivered count");
+    check(acked_count == 12 && failed_count == 0, "every message acknowledged");
+    final_checks("round_trip");
+  endtask
+
+  task automatic test_random_loss(input int messages);
+    int seen;
+    int start;
+    reset_dut();
+    set_protocol(3, 3);
+    loss_down_pct = 20;
+    loss_up_pct = 20;
+    m_ready_pct = 60;
+    framer_gap_pct = 30;
+    seen = 0;
+    for (int m = 0; m < messages; m++) begin
+      cpu_send($urandom_range(0, ONU_COUNT - 1));
+      repeat ($urandom_range(0, 200)) @(posedge clk);
+      reset_failed(seen);
+    end
+    start = frame_no;
+    while (unresolved() > 0 && frame_no - start < 300) begin
+      repeat (FRAME) @(posedge clk);
+      reset_failed(seen);
+    end
+    check(unresolved() == 0, $sformatf("%0d messages unresolved", unresolved()));
+    repeat (4 * FRAME) @(posedge clk);
+    final_checks("random_loss");
+  endtask
+
+  // the CPU resets an ONU after each failure at the retry limit
+  task automatic reset_failed(inout int seen);
+    while (seen < events.size()) begin
+      msg_transfer t = events[seen];
+      seen++;
+      if (t.kind() == 8'h84 && !t.status()[1]) onu_reset(t.onu());
+    end
+  endtask
+
+  function automatic int unresolved();
+    int open = 0;
+    foreach (items[id]) if (items[id].fate == 0 && items[id].onu != 8'hff) open++;
+    foreach (refused_seen[n]) open -= refused_seen[n];
+    return open;
+  endfunction
+
+  task automatic test_full_queue();
+    reset_dut();
+    set_protocol(2, 1);
+    bursting[5] = 1'b0;
+    for (int m = 0; m < 6; m++) cpu_send(5);
+    repeat (FRAME) @(posedge clk);
+    check(refused_seen[5] == 2, $sformatf("%0d refusals, expected 2", refused_seen[5]));
+    // the in-flight message fails; each reset lets the next one go
+    for (int m = 0; m < 4; m++) begin
+      int earlier = failed_count;
+      int guard = 0;
+      while (failed_count == earlier && guard < 20) begin
+        repeat (FRAME) @(posedge clk);
+        guard++;
+      end
+      check(failed_count == earlier + 1, "failure event after the retry limit");
+      onu_reset(5);
+    end
+    repeat (4 * FRAME) @(posedge clk);
+    final_checks("full_queue");
+  endtask
+
+  // a failed ONU is held until reset, and the sequence goes on after it
+  task automatic test_retry_failure();
+    int first_id;
+    reset_dut();
+    set_protocol(2, 2);
+    mute_down[3] = 1'b1;
+    first_id = next_id;
+    cpu_send(3);
+    cpu_send(3);
+    repeat (12 * FRAME) @(posedge clk);
+    check(items[first_id].fate == 8'h84, "failure event");
+    check(items[first_id].transmissions == 3, "three transmissions at retry limit 2");
+    repeat (6 * FRAME) @(posedge clk);
+    check(items[first_id+1].transmissions == 0, "held ONU sent a message");
+    mute_down[3] = 1'b0;
+    onu_reset(3);
+    wait_settled(20);
+    check(items[first_id+1].fate == 8'h85 && items[first_id+1].seq == 1 &&
+          items[first_id+1].restart_flag, "message after the reset: sequence 1 with restart");
+    final_checks("retry_failure");
+  endtask
+
+  // model counterexample: a sequence set back to 0 gets a false acknowledgment
+  task automatic test_reset_keeps_sequence();
+    int first_id;
+    reset_dut();
+    set_protocol(6, 1);
+    mute_up[2] = 1'b1;
+    first_id = next_id;
+    cpu_send(2);
+    repeat (16 * FRAME) @(posedge clk);
+    check(onus[2].synced && onus[2].last == 0, "ONU took sequence 0");
+    check(items[first_id].fate == 8'h84, "failure with acknowledgments lost");
+    mute_up[2] = 1'b0;
+    onu_reset(2);
+    cpu_send(2);
+    wait_settled(20);
+    check(items[first_id+1].seq == 1 && items[first_id+1].restart_flag, "sequence kept over reset");
+    check(items[first_id+1].fate == 8'h85 && items[first_id+1].delivered,
+          $sformatf("delivered and acked: fate %0h delivered %0d transmissions %0d",
+                    items[first_id+1].fate, items[first_id+1].delivered,
+                    items[first_id+1].transmissions));
+    final_checks("reset_keeps_sequence");
+  endtask
+
+  // model counterexample: a restarted ONU only follows a restart message
+  task automatic test_onu_restart();
+    int first_id;
+    reset_dut();
+    set_protocol(6, 1);
+    cpu_send(6);
+    wait_settled(10);
+    check(items[1].fate == 8'h85, "first message acknowledged");
+    onus[6].restart();
+    first_id = next_id;
+    cpu_send(6);
+    repeat (20 * FRAME) @(posedge clk);
+    check(items[first_id].fate == 8'h84 && !items[first_id].delivered,
+          $sformatf("restarted ONU ignores a message without restart: fate %0h delivered %0d tx %0d",
+                    items[first_id].fate, items[first_id].delivered, items[first_id].transmissions));
+    onu_reset(6);
+    cpu_send(6);
+    wait_settled(20);
+    check(items[first_id+1].restart_flag && items[first_id+1].fate == 8'h85, "restart delivered");
+    final_checks("onu_restart");
+  endtask
+
+  // ranging assigns an ONU ID: the ONU's sequence restarts, and ranging goes
+  // ahead of a waiting CPU transfer
+  task automatic test_assign_reset();
+    int first_id;
+    int assign_id;
+    reset_dut();
+    set_protocol(2, 3);
+    bursting[4] = 1'b0;
+    first_id = next_id;
+    cpu_send(4);
+    repeat (2 * FRAME) @(posedge clk);
+    check(items[first_id].transmissions >= 1, "message in flight");
+    assign_id = next_id;
+    fork
+      rng_send(8'hff, 8'h41, {24'd0, 8'd4, 64'h0123_4567_89ab_cdef});
+      begin
+        @(posedge clk);
+        cpu_send(4);
+      end
+    join
+    flight_id[4] = 0;
+    bursting[4] = 1'b1;
+    onus[4].restart();
+    restart_due[4] = 1'b1;
+    wait_settled(30);
+    check(items[first_id].fate == 8'h84, "in-flight message failed by the assignment");
+    check(items[assign_id].delivered, "assignment broadcast sent");
+    check(items[first_id+2].restart_flag && items[first_id+2].fate == 8'h85,
+          "next message restarts the sequence");
+    rng_send(4, 8'h42, 96'h1234);
+    wait_settled(20);
+    check(items[next_id-1].fate == 8'h85, "ranging message acknowledged");
+    final_checks("assign_reset");
+  endtask
+
+  task automatic test_bad_transfers();
+    logic [31:0] value;
+    reset_dut();
+    cpu_send(1, 1);
+    cpu_send(1, 2);
+    cpu_send(1, 3);
+    cpu_send(1, 0, 8'h02);
+    cpu_send(1, 0, 8'h01, 1'b1);
+    cpu_send(ONU_COUNT + 3);
+    cpu_send(1);
+    wait_settled(20);
+    check(events.size() == 1, "malformed transfers make no event");
+    final_checks("bad_transfers");
+  endtask
+
+  task automatic test_upstream_backpressure();
+    byte unsigned sent[$][48];
+    logic [31:0] value;
+    int kept;
+    reset_dut();
+    m_ready_pct = 0;
+    for (int m = 0; m < 20; m++) begin
+      byte unsigned b[48];
+      foreach (b[i]) b[i] = $urandom_range(0, 255);
+      b[1] = 8'h10 + m;
+      up_send(m % ONU_COUNT, b);
+      sent.push_back(b);
+    end
+    for (int r = 0; r < 6; r++) begin
+      usd_disc_valid <= 1'b1;
+      usd_disc_serial <= {32'hfeed_0000 + r, 32'h1234_5678};
+      usd_disc_delay <= 32'h0a0b_0c0d + r;
+      usd_disc_rate <= r[0];
+      usd_disc_seq <= 16'h0102 + r;
+      usd_disc_position <= 24'h030405 + r;
+      @(posedge clk);
+      usd_disc_valid <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    m_ready_pct = 50;
+    repeat (2000) @(posedge clk);
+    kept = uplinks.size();
+    check(kept == 16, $sformatf("%0d upstream messages kept, expected 16", kept));
+    for (int m = 0; m < kept; m++) begin
+      check(uplinks[m].onu() == m % ONU_COUNT, "upstream ONU");
+      for (int k = 0; k < 6; k++) begin
+        logic [63:0] w;
+        for (int i = 0; i < 8; i++) w[8*i+:8] = sent[m][8*k+i];
+        check(uplinks[m].beats[k+1] == w, $sformatf("upstream message %0d beat %0d", m, k));
+      end
+    end
+    check(discoveries.size() == 4, $sformatf("%0d discovery responses", discoveries.size()));
+    for (int r = 0; r < discoveries.size(); r++) begin
+      msg_transfer t = discoveries[r];
+      logic [63:0] serial = {32'hfeed_0000 + r, 32'h1234_5678};
+      logic [31:0] delay = 32'h0a0b_0c0d + r;
+      logic [15:0] seq = 16'h0102 + r;
+      logic [23:0] position = 24'h030405 + r;
+      byte unsigned b[48];
+      foreach (b[i]) b[i] = 0;
+      for (int i = 0; i < 8; i++) b[i] = serial[63-8*i-:8];
+      for (int i = 0; i < 4; i++) b[8+i] = delay[31-8*i-:8];
+      b[12] = r[0];
+      b[14] = seq[15:8];
+      b[15] = seq[7:0];
+      for (int i = 0; i < 3; i++) b[16+i] = position[23-8*i-:8];
+      check(t.onu() == 8'hff, "discovery ONU field");
+      for (int k = 0; k < 6; k++) begin
+        logic [63:0] w;
+        for (int i = 0; i < 8; i++) w[8*i+:8] = b[8*k+i];
+        check(t.beats[k+1] == w, $sformatf("discovery response %0d beat %0d", r, k));
+      end
+    end
+    cfg_read(REG_UP_DROPPED, value);
+    check(value == 6, $sformatf("UP_DROPPED %0d, expected 6", value));
+    cfg_read(REG_UP_SENT, value);
+    check(value == 20, $sformatf("UP_SENT %0d, expected 20", value));
+    final_checks("upstream_backpressure");
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] value;
+    bit error;
+    reset_dut();
+    cfg_read(REG_TIMEOUT, value);
+    check(value == 8, "TIMEOUT reset value");
+    cfg_read(REG_RETRY_LIMIT, value);
+    check(value == 3, "RETRY_LIMIT reset value");
+    cfg_read(REG_QUEUE_DEPTH, value);
+    check(value == 4, "QUEUE_DEPTH reset value");
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 256, "FREE_SLOTS after reset");
+    cfg_access(1'b1, REG_ACKED, 32'd1, value, error);
+    check(error, "write to a counter answers with an error");
+    cfg_access(1'b0, 20'h100, 32'd0, value, error);
+    check(error, "unmapped read answers with an error");
+    cfg_access(1'b1, REG_ONU_RESET, ONU_COUNT, value, error);
+    check(error, "reset of an ONU past the last answers with an error");
+    final_checks("registers", 1'b0);
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    test_registers();
+    test_round_trip();
+    test_bad_transfers();
+    test_full_queue();
+    test_retry_failure();
+    test_reset_keeps_sequence();
+    test_onu_restart();
+    test_assign_reset();
+    test_upstream_backpressure();
+    test_random_loss(80);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

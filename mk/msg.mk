@@ -1,0 +1,24 @@
+# Message engine: unit testbench and lint tops
+
+MSG_BUILD := $(BUILD)/msg
+MSG_SEEDS ?= 1 2
+
+UNIT_TESTS += test-msg
+LINT_TOPS += cw_msg:rtl/msg/msg.f
+LINT_TOPS += cw_msg:rtl/msg/msg.f:ONU_COUNT=16
+LINT_TOPS += cw_msg:rtl/msg/msg.f:ONU_COUNT=256
+
+.PHONY: test-msg
+
+define msg_run
+	mkdir -p $(MSG_BUILD)/seed$(1)$(3)
+	cd $(MSG_BUILD)/seed$(1)$(3) && $(SIM) $(SIM_FLAGS) $(2) -F $(CW_ROOT)/dv/msg/msg.f --top tb_msg --seed $(1) > run.log 2>&1; \
+	  status=$$?; tail -n 1 run.log; \
+	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log || { grep -m 20 -E 'ERROR|FATAL|Error' run.log; exit 1; }
+
+endef
+
+# the last run starts the design from a random state
+test-msg:
+	$(foreach seed,$(MSG_SEEDS),$(call msg_run,$(seed)))
+	$(call msg_run,3,$(call SIM_RANDOM_INIT,3,cw_msg),_random_start)

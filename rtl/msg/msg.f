@@ -1,0 +1,8 @@
+-F ../common/common.f
++incdir+.
+cw_msg_ingress.v
+cw_msg_queue.v
+cw_msg_egress.v
+cw_msg_cpu_out.v
+cw_msg_regs.v
+cw_msg.v
