@@ -28,6 +28,10 @@ endef
 test-ctl-crypt:
 	$(call ctl_run,crypt,,@$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/crypt_keys.txt --min-ds 1000 --min-us 100)
 
+# a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
+test-ctl-alarms:
+	$(call ctl_run,alarms,-GUSR_CELLS=1024 +WATCHDOG=3000000)
+
 test-ctl-activation_small test-ctl-collide test-ctl-drift:
 	$(call ctl_run,$(patsubst test-ctl-%,%,$@),+WATCHDOG=4000000)
 

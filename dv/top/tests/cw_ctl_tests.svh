@@ -476,12 +476,20 @@ endclass
 // Every alarm that the ports can raise: sticky bit, mask, irq, clear while
 // raised, status
 class cw_ctl_alarms_test extends cw_ctl_test;
-  int dark_from = 4;
+  int dark_from = 12;
   int dark_frames = 5;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
     us_frames = 4;
+    us_max_length = 9600;
+  endfunction
+
+  // A large grant fills the 64 KiB reassembly buffer of this build in a few
+  // frames once the fabric stops taking frames
+  virtual function void setup();
+    super.setup();
+    env.grants[0].size = 3000;
   endfunction
 
   // The ONU goes dark: every burst of some frames is missing
@@ -520,8 +528,6 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     env.check(!slverr, "ALARM_MASK write refused");
     check_register(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'hff, "ALARM_MASK");
     write_expect(CW_UNIT_GLOBAL, GlobalAlarmStatus, 32'h1, 1, "write to ALARM_STATUS");
-    env.regs.write(CW_UNIT_STAT, StatLosFrames, 2, slverr);
-    env.check(!slverr, "LOS_FRAMES write refused");
 
     // queue drop: a port with a small threshold and back-to-back frames
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h0, slverr);
@@ -550,9 +556,45 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     env.regs.write(CW_UNIT_DSQ, 20'h10000 + 4 * port, 32'h800f_ffff, slverr);
     env.scoreboard.ds_port_threshold.delete(port);
 
+    // reassembly overflow: the fabric stops taking frames, and every frame
+    // sent meanwhile may be dropped
+    begin
+      int dropped = 0;
+      env.sink.mode = cw_axis_sink::ModeRandom;
+      env.sink.ready_percent = 0;
+      queue_us_traffic(12);
+      foreach (env.onus[0].allocs[a])
+      foreach (env.onus[0].allocs[a].frames[i]) env.onus[0].allocs[a].frames[i].at_risk = 1;
+      wait_frames(6);
+      read_alarm(value);
+      env.check(value[4], $sformatf("reassembly overflow alarm not set (ALARM 0x%02h)", value));
+      env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h10, slverr);
+      check_irq(value[4], "with reassembly overflow unmasked");
+      env.sink.mode = cw_axis_sink::ModeAlways;
+      wait_frames(1);
+      env.regs.write(CW_UNIT_GLOBAL, GlobalAlarm, 32'h10, slverr);
+      read_alarm(value);
+      env.check(!value[4], "reassembly overflow alarm still set after its clear");
+      check_irq(0, "after the reassembly overflow clear");
+      foreach (env.onus[0].allocs[a]) begin
+        bit [31:0] count;
+        env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * env.onus[0].allocs[a].ports[0] + 8, count,
+                      slverr);
+        dropped += count;
+      end
+      env.check(dropped > 0, "no FRAMES_DROPPED while the fabric was stopped");
+      $display("alarms: %0d frames dropped by the reassembly buffer", dropped);
+      env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h0, slverr);
+    end
+
     // loss of signal while the ONU is dark, held while dark, cleared after
     queue_us_traffic(us_frames);
     queue_ds_traffic(20);
+    env.regs.write(CW_UNIT_GLOBAL, GlobalAlarm, 32'h1, slverr);
+    read_alarm(value);
+    env.check(!value[0], "loss of signal alarm set before the ONU went dark");
+    env.regs.write(CW_UNIT_STAT, StatLosFrames, 2, slverr);
+    env.check(!slverr, "LOS_FRAMES write refused");
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h1, slverr);
     wait_line_frame(env.onus[0].first_frame + dark_from + 1 + dark_frames - 1);
     begin
@@ -587,7 +629,7 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     check_register(CW_UNIT_GLOBAL, GlobalAlarmStatus, 0, "ALARM_STATUS when light");
 
     // the alarms no port can raise in this build are written down, not faked
-    $display("alarms: bits 1, 2, 4, 5, 6 and 7 not raised by this test");
+    $display("alarms: bits 1, 2, 5, 6 and 7 not raised by this test");
   endtask
 
   // The dark frames lose their frames, and the drops are expected
@@ -704,7 +746,7 @@ class cw_ctl_crypt_test extends cw_ctl_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
     us_max_length = 9600;
-    ds_frames = 160;
+    ds_frames = 100;
     us_frames = 12;
     run_frames = 9;
   endfunction
@@ -763,6 +805,11 @@ class cw_ctl_crypt_test extends cw_ctl_test;
     check_register(CW_UNIT_AES, AesStatus, 1, "AES STATUS while armed");
     env.regs.read(CW_UNIT_AES, AesOnuState + 4 * onu, state, slverr);
     env.check(!slverr && state[1:0] == 2'b10, $sformatf("ONU_STATE 0x%02h while armed", state));
+
+    // a backlog across the switch, so that a fragment is cut at its boundary
+    wait_line_frame(switch_frame - 2);
+    queue_ds_traffic(300);
+    queue_us_traffic(us_frames);
 
     // in the switch frame and the next, the slot left behind is locked
     wait_line_frame(switch_frame);
