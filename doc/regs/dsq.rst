@@ -10,11 +10,17 @@ Offset         Name          Type Description
 ============== ============= ==== =============================================
 0x00000        CONTROL       RW   Bit 0 HOLD: while 1 the scheduler takes no
                                   new decision. Frames already chosen still
-                                  leave. Reset 0
-0x00004        STATUS        RO   Bit 0 ready: initialization has finished
+                                  leave. Bit 1 SHADOW: table writes go to the
+                                  shadow bank only (see *Table banks*).
+                                  Reset 0
+0x00004        STATUS        RO   Bit 0 ready: initialization has finished.
+                                  Bit 1 commit pending, bit 2 active bank
 0x00008        FREE_CELLS    RO   Free 64-byte cells, 0 to ``DSQ_CELLS``
 0x0000C        ACCEPTED      RO   Frames accepted into a queue, wrapping at
                                   2^32
+0x00020        COMMIT        RW   Write 1 to bit 0 to swap the table banks at
+                                  the next frame sync. Reads bit 0 as 1 while
+                                  the commit is pending
 0x10000 + 4p   PORT_LIMIT    RW   Bit 31 enable, bits 19:0 threshold in bytes.
                                   Reset 0x800F_FFFF (enabled, no limit)
 0x20000 + 4p   PORT_MAP      RW   Bits 7:0 ONU, bits 9:8 class (0 is served
@@ -35,6 +41,22 @@ an unused address, or a PORT_MAP write whose ONU is ``ONU_COUNT`` or more
 answers with an error and changes nothing. Every access before ``dsq_init_done``
 answers with an error. The unit answers within 6 cycles of the request (the
 longest seen in ``make test-dsq``, under traffic), within the 12 allowed.
+
+Table banks
+^^^^^^^^^^^
+
+PORT_LIMIT, PORT_MAP, PORT_SERVICE and ONU_QUANTUM each have two banks. The
+datapath reads the active bank. With SHADOW at 0 (direct mode, the reset
+state) a table write goes to both banks and takes effect at once, and a
+table read returns the active bank. With SHADOW at 1 a write goes to the
+shadow bank only and a read returns the shadow bank, so software can build a
+new configuration while traffic runs on the old one. Writing COMMIT makes
+the banks swap at the frame sync after the commit, by the rule of *Shadow
+tables* in the interface specification. While a commit is pending, every
+table access answers with an error, and a second COMMIT changes nothing. A
+commit is never refused. After a swap the shadow bank holds the table that
+was active before, so software rewrites the entries it changes before the
+next commit. Both banks are set to the reset values after reset.
 
 Admission
 ^^^^^^^^^

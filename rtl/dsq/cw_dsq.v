@@ -31,9 +31,12 @@ module cw_dsq #(
     output wire         dsq_ds_crypt,
     output wire         dsq_backlog,
 
+    // frame sync, for the shadow table swap
+    input wire dsf_sync,
+
     // drop events to the statistics unit
-    output wire         dsq_drop_valid,
-    output wire [ 11:0] dsq_drop_port,
+    output wire        dsq_drop_valid,
+    output wire [11:0] dsq_drop_port,
 
     // configuration
     input  wire        dsq_cfg_req,
@@ -293,6 +296,7 @@ module cw_dsq #(
       .init_index      (dsq_init_index),
       .init_done       (dsq_ready),
       .free_cells      (fl_free_count),
+      .dsf_sync        (dsf_sync),
       .cfg_hold        (hold),
       .cfg_req         (dsq_cfg_req),
       .cfg_write       (dsq_cfg_write),

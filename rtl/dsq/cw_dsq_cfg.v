@@ -2,7 +2,9 @@
 // The tables sit in RAMs whose read ports belong to the datapath; a register
 // read waits for a cycle in which the datapath does not read that RAM, which
 // the datapath's access pattern guarantees within two cycles. Writes come only
-// from this port and the reset clearing, so they never wait.
+// from this port and the reset clearing, so they never wait. Each table has
+// two banks: in direct mode a write goes to both, in shadow mode to the one
+// the datapath does not read, and a commit swaps them at the next frame sync.
 module cw_dsq_cfg #(
     parameter PORT_COUNT = 4096,
     parameter ONU_COUNT = 128,
@@ -16,6 +18,7 @@ module cw_dsq_cfg #(
     input  wire [PORT_IDX_W-1:0] init_index,
     input  wire                  init_done,
     input  wire [    FREE_W-1:0] free_cells,
+    input  wire                  dsf_sync,
     output reg                   cfg_hold,
 
     // config port
@@ -77,6 +80,16 @@ module cw_dsq_cfg #(
   reg  [  DSQ_INDEX_W-1:0] cfg_index_q;
   reg  [             31:0] cfg_wdata_q;
   reg  [  DSQ_COUNT_W-1:0] cfg_accepted;
+  reg                      cfg_shadow;
+  reg                      bank_active;
+  reg                      commit_pending;
+  wire                     commit_now;
+  wire                     cfg_bank;
+  wire                     write_bank0;
+  wire                     write_bank1;
+  reg                      limit_bank_q;
+  reg                      service_bank_q;
+  reg                      onu_bank_q;
 
   wire                     cfg_start;
   wire                     cfg_port_ok;
@@ -95,20 +108,28 @@ module cw_dsq_cfg #(
   wire                     limit_read;
   wire [   PORT_IDX_W-1:0] limit_raddr;
   wire [      LIMIT_W-1:0] limit_rdata;
+  wire [      LIMIT_W-1:0] limit_rdata0;
+  wire [      LIMIT_W-1:0] limit_rdata1;
   wire                     limit_write;
   wire [   PORT_IDX_W-1:0] limit_waddr;
   wire [      LIMIT_W-1:0] limit_wdata;
   wire [        MAP_W-1:0] map_rdata;
+  wire [        MAP_W-1:0] map_rdata0;
+  wire [        MAP_W-1:0] map_rdata1;
   wire                     map_write;
   wire [        MAP_W-1:0] map_wdata;
   wire                     service_read;
   wire [   PORT_IDX_W-1:0] service_raddr;
   wire [    SERVICE_W-1:0] service_rdata;
+  wire [    SERVICE_W-1:0] service_rdata0;
+  wire [    SERVICE_W-1:0] service_rdata1;
   wire                     service_write;
   wire [    SERVICE_W-1:0] service_wdata;
   wire                     onu_read;
   wire [    ONU_IDX_W-1:0] onu_raddr;
   wire [DSQ_QUANTUM_W-1:0] onu_rdata;
+  wire [DSQ_QUANTUM_W-1:0] onu_rdata0;
+  wire [DSQ_QUANTUM_W-1:0] onu_rdata1;
   wire                     onu_write;
   wire [    ONU_IDX_W-1:0] onu_waddr;
   wire [DSQ_QUANTUM_W-1:0] onu_wdata;
@@ -136,8 +157,9 @@ module cw_dsq_cfg #(
       (cfg_table_q == DSQ_TAB_LENGTH_ERRORS);
 
   assign cfg_bad = !init_done ||
-      (cfg_table_q == DSQ_TAB_REGS && (cfg_index_q > DSQ_REG_ACCEPTED ||
-      (cfg_write_q && cfg_index_q != DSQ_REG_CONTROL))) ||
+      (cfg_table_q == DSQ_TAB_REGS && ((cfg_index_q > DSQ_REG_ACCEPTED && cfg_index_q != DSQ_REG_COMMIT) ||
+      (cfg_write_q && cfg_index_q != DSQ_REG_CONTROL && cfg_index_q != DSQ_REG_COMMIT))) ||
+      (commit_pending && (cfg_is_port_tab || cfg_table_q == DSQ_TAB_ONU_QUANTUM)) ||
       ((cfg_is_port_tab || cfg_is_count_tab) && !cfg_port_ok) ||
       (cfg_table_q == DSQ_TAB_ONU_QUANTUM && !cfg_onu_ok) ||
       (cfg_is_count_tab && cfg_write_q) ||
@@ -166,6 +188,7 @@ module cw_dsq_cfg #(
       cfg_rdata <= 32'd0;
       cfg_error <= 1'b0;
       cfg_hold <= 1'b0;
+      cfg_shadow <= 1'b0;
     end else begin
       cfg_ack <= 1'b0;
       case (cfg_state)
@@ -189,13 +212,17 @@ module cw_dsq_cfg #(
             cfg_error <= 1'b0;
             cfg_state <= CFG_IDLE;
             if (cfg_write_q) begin
-              cfg_hold  <= cfg_wdata_q[DSQ_CONTROL_HOLD];
+              if (cfg_index_q == DSQ_REG_CONTROL) begin
+                cfg_hold   <= cfg_wdata_q[DSQ_CONTROL_HOLD];
+                cfg_shadow <= cfg_wdata_q[DSQ_CONTROL_SHADOW];
+              end
               cfg_rdata <= 32'd0;
             end else begin
               case (cfg_index_q)
-                DSQ_REG_CONTROL: cfg_rdata <= {31'd0, cfg_hold};
-                DSQ_REG_STATUS: cfg_rdata <= {31'd0, init_done};
+                DSQ_REG_CONTROL: cfg_rdata <= {30'd0, cfg_shadow, cfg_hold};
+                DSQ_REG_STATUS: cfg_rdata <= {29'd0, bank_active, commit_pending, init_done};
                 DSQ_REG_FREE_CELLS: cfg_rdata <= {{(32 - FREE_W) {1'b0}}, free_cells};
+                DSQ_REG_COMMIT: cfg_rdata <= {31'd0, commit_pending};
                 default: cfg_rdata <= cfg_accepted;
               endcase
             end
@@ -252,6 +279,23 @@ module cw_dsq_cfg #(
     end
   end
 
+  // Bank swap. A commit counts in the cycle its request arrives, so one that
+  // arrives in the cycle of a frame sync waits for the next sync.
+  assign commit_now = cfg_start && cfg_write && init_done && (cfg_addr[19:16] == DSQ_TAB_REGS) &&
+      (cfg_addr[15:2] == DSQ_REG_COMMIT) && cfg_wdata[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_active <= 1'b0;
+      commit_pending <= 1'b0;
+    end else begin
+      if (dsf_sync && commit_pending) begin
+        bank_active <= !bank_active;
+      end
+      commit_pending <= commit_now || (commit_pending && !dsf_sync);
+    end
+  end
+
   // accepted frames
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,6 +324,34 @@ module cw_dsq_cfg #(
   assign onu_waddr = init_busy ? init_index[ONU_IDX_W-1:0] : cfg_onu;
   assign onu_wdata = init_busy ? DSQ_QUANTUM_RESET : cfg_wdata_q[DSQ_QUANTUM_W-1:0];
 
+  // banks: clearing and direct mode write both, shadow mode the inactive one
+  assign write_bank0 = init_busy || !cfg_shadow || bank_active;
+  assign write_bank1 = init_busy || !cfg_shadow || !bank_active;
+  assign cfg_bank = cfg_shadow ? !bank_active : bank_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_bank_q <= 1'b0;
+      service_bank_q <= 1'b0;
+      onu_bank_q <= 1'b0;
+    end else begin
+      if (limit_read) begin
+        limit_bank_q <= in_lookup_read ? bank_active : cfg_bank;
+      end
+      if (service_read) begin
+        service_bank_q <= sv_read ? bank_active : cfg_bank;
+      end
+      if (onu_read) begin
+        onu_bank_q <= oq_read ? bank_active : cfg_bank;
+      end
+    end
+  end
+
+  assign limit_rdata = limit_bank_q ? limit_rdata1 : limit_rdata0;
+  assign map_rdata = limit_bank_q ? map_rdata1 : map_rdata0;
+  assign service_rdata = service_bank_q ? service_rdata1 : service_rdata0;
+  assign onu_rdata = onu_bank_q ? onu_rdata1 : onu_rdata0;
+
   // table reads
   assign limit_read = in_lookup_read || cfg_grant;
   assign limit_raddr = in_lookup_read ? in_lookup_port : cfg_port;
@@ -299,12 +371,25 @@ module cw_dsq_cfg #(
   cw_ram_1r1w #(
       .WIDTH(LIMIT_W),
       .DEPTH(PORT_COUNT)
-  ) u_limit (
+  ) u_limit0 (
       .clk      (clk),
       .ram_read (limit_read),
       .ram_raddr(limit_raddr),
-      .ram_rdata(limit_rdata),
-      .ram_write(limit_write),
+      .ram_rdata(limit_rdata0),
+      .ram_write(limit_write && write_bank0),
+      .ram_waddr(limit_waddr),
+      .ram_wdata(limit_wdata)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(LIMIT_W),
+      .DEPTH(PORT_COUNT)
+  ) u_limit1 (
+      .clk      (clk),
+      .ram_read (limit_read),
+      .ram_raddr(limit_raddr),
+      .ram_rdata(limit_rdata1),
+      .ram_write(limit_write && write_bank1),
       .ram_waddr(limit_waddr),
       .ram_wdata(limit_wdata)
   );
@@ -312,12 +397,25 @@ module cw_dsq_cfg #(
   cw_ram_1r1w #(
       .WIDTH(MAP_W),
       .DEPTH(PORT_COUNT)
-  ) u_map (
+  ) u_map0 (
       .clk      (clk),
       .ram_read (limit_read),
       .ram_raddr(limit_raddr),
-      .ram_rdata(map_rdata),
-      .ram_write(map_write),
+      .ram_rdata(map_rdata0),
+      .ram_write(map_write && write_bank0),
+      .ram_waddr(limit_waddr),
+      .ram_wdata(map_wdata)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(MAP_W),
+      .DEPTH(PORT_COUNT)
+  ) u_map1 (
+      .clk      (clk),
+      .ram_read (limit_read),
+      .ram_raddr(limit_raddr),
+      .ram_rdata(map_rdata1),
+      .ram_write(map_write && write_bank1),
       .ram_waddr(limit_waddr),
       .ram_wdata(map_wdata)
   );
@@ -325,12 +423,25 @@ module cw_dsq_cfg #(
   cw_ram_1r1w #(
       .WIDTH(SERVICE_W),
       .DEPTH(PORT_COUNT)
-  ) u_service (
+  ) u_service0 (
       .clk      (clk),
       .ram_read (service_read),
       .ram_raddr(service_raddr),
-      .ram_rdata(service_rdata),
-      .ram_write(service_write),
+      .ram_rdata(service_rdata0),
+      .ram_write(service_write && write_bank0),
+      .ram_waddr(limit_waddr),
+      .ram_wdata(service_wdata)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(SERVICE_W),
+      .DEPTH(PORT_COUNT)
+  ) u_service1 (
+      .clk      (clk),
+      .ram_read (service_read),
+      .ram_raddr(service_raddr),
+      .ram_rdata(service_rdata1),
+      .ram_write(service_write && write_bank1),
       .ram_waddr(limit_waddr),
       .ram_wdata(service_wdata)
   );
@@ -338,12 +449,25 @@ module cw_dsq_cfg #(
   cw_ram_1r1w #(
       .WIDTH(DSQ_QUANTUM_W),
       .DEPTH(ONU_COUNT)
-  ) u_onu_quantum (
+  ) u_onu_quantum0 (
       .clk      (clk),
       .ram_read (onu_read),
       .ram_raddr(onu_raddr),
-      .ram_rdata(onu_rdata),
-      .ram_write(onu_write),
+      .ram_rdata(onu_rdata0),
+      .ram_write(onu_write && write_bank0),
+      .ram_waddr(onu_waddr),
+      .ram_wdata(onu_wdata)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(DSQ_QUANTUM_W),
+      .DEPTH(ONU_COUNT)
+  ) u_onu_quantum1 (
+      .clk      (clk),
+      .ram_read (onu_read),
+      .ram_raddr(onu_raddr),
+      .ram_rdata(onu_rdata1),
+      .ram_write(onu_write && write_bank1),
       .ram_waddr(onu_waddr),
       .ram_wdata(onu_wdata)
   );

@@ -43,10 +43,14 @@ localparam [DSQ_INDEX_W-1:0] DSQ_REG_CONTROL = 14'd0;
 localparam [DSQ_INDEX_W-1:0] DSQ_REG_STATUS = 14'd1;
 localparam [DSQ_INDEX_W-1:0] DSQ_REG_FREE_CELLS = 14'd2;
 localparam [DSQ_INDEX_W-1:0] DSQ_REG_ACCEPTED = 14'd3;
+localparam [DSQ_INDEX_W-1:0] DSQ_REG_COMMIT = 14'd8;
 
 // register fields
 localparam DSQ_CONTROL_HOLD = 0;
+localparam DSQ_CONTROL_SHADOW = 1;
 localparam DSQ_STATUS_READY = 0;
+localparam DSQ_STATUS_PENDING = 1;
+localparam DSQ_STATUS_BANK = 2;
 localparam DSQ_LIMIT_ENABLE = 31;
 localparam DSQ_SERVICE_CRYPT = 31;
 localparam DSQ_MAP_CLASS_LO = 8;
