@@ -5,9 +5,9 @@ UNIT_TESTS += test-reg
 LINT_TOPS += cw_reg:rtl/reg/reg.f cw_reg:rtl/reg/reg.f:UNITS_PRESENT=16\'h0ffe
 LINT_TOPS += cw_stat:rtl/reg/reg.f cw_stat:rtl/reg/reg.f:ONU_COUNT=16 cw_stat:rtl/reg/reg.f:ONU_COUNT=256
 
-.PHONY: test-reg test-reg-header test-stat
+.PHONY: test-reg test-reg-header test-stat test-dsq-shadow
 
-test-reg: test-reg-header test-stat
+test-reg: test-reg-header test-stat test-dsq-shadow
 	@mkdir -p $(REG_BUILD)
 	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 1 > sim.log 2>&1; status=$$?; tail -1 sim.log; exit $$status
 	cd $(REG_BUILD) && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,7,cw_reg) -F $(CW_ROOT)/dv/reg/tb_reg.f --top tb_reg --seed 2 > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
@@ -19,6 +19,11 @@ test-stat:
 	cd $(REG_BUILD)/stat && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_stat.f --top tb_stat --seed 1 > sim.log 2>&1; status=$$?; tail -1 sim.log; exit $$status
 	cd $(REG_BUILD)/stat && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_stat.f --top tb_stat_16 --seed 3 > sim_16.log 2>&1; status=$$?; tail -1 sim_16.log; exit $$status
 	cd $(REG_BUILD)/stat && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,5,cw_stat) -F $(CW_ROOT)/dv/reg/tb_stat.f --top tb_stat --seed 2 > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
+
+# the queue manager's table banks, commit against frame sync
+test-dsq-shadow:
+	@mkdir -p $(REG_BUILD)/dsq_shadow
+	cd $(REG_BUILD)/dsq_shadow && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/reg/tb_dsq_shadow.f --top tb_dsq_shadow --seed 1 > sim.log 2>&1; status=$$?; tail -1 sim.log; exit $$status
 
 # the register header must compile as plain C99 without warnings
 test-reg-header:

@@ -62,6 +62,7 @@
 #define CW_DSQ_STATUS 0x00004u
 #define CW_DSQ_FREE_CELLS 0x00008u
 #define CW_DSQ_ACCEPTED 0x0000Cu
+#define CW_DSQ_COMMIT 0x00020u
 #define CW_DSQ_PORT_LIMIT(port) (0x10000u + 4u * (unsigned)(port))
 #define CW_DSQ_PORT_MAP(port) (0x20000u + 4u * (unsigned)(port))
 #define CW_DSQ_PORT_SERVICE(port) (0x30000u + 4u * (unsigned)(port))
@@ -70,7 +71,11 @@
 #define CW_DSQ_LENGTH_ERRORS(port) (0x60000u + 4u * (unsigned)(port))
 
 #define CW_DSQ_CONTROL_HOLD 0x00000001u
+#define CW_DSQ_CONTROL_SHADOW 0x00000002u
 #define CW_DSQ_STATUS_READY 0x00000001u
+#define CW_DSQ_STATUS_PENDING 0x00000002u
+#define CW_DSQ_STATUS_BANK 0x00000004u
+#define CW_DSQ_COMMIT_GO 0x00000001u
 #define CW_DSQ_PORT_LIMIT_ENABLE 0x80000000u
 #define CW_DSQ_PORT_LIMIT_BYTES_MASK 0x000FFFFFu
 #define CW_DSQ_PORT_MAP_ONU_MASK 0x000000FFu

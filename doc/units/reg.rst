@@ -155,11 +155,21 @@ on a waiting read and the lost-event report. Each forwarding path was
 removed in turn, on a copy, to see that the test fails (it did, in 104 to
 202 checks).
 
+``tb_dsq_shadow`` runs the queue manager's configuration block
+(``cw_dsq_cfg``) alone against a model of its two table banks: writes and
+reads in direct and shadow mode, commits, table accesses refused while a
+commit is pending, datapath lookups of the active bank checked every other
+cycle, a commit whose request arrives from three cycles before to two cycles
+after a frame sync, and 600 random accesses, commits and syncs. Taking the
+sync-cycle rule out of the RTL, writing both banks in shadow mode or reading
+the lookups from the shadow bank each made it fail, on a copy.
+
 ``make test-reg`` runs ``tb_reg`` (units 1 to 7 present) from reset with seed
 1 and with every register of ``cw_reg`` starting from a random value (seed
 2), then ``tb_reg_all`` with units 1 to 11 present, and ``make test-stat``
 (part of it) runs ``tb_stat`` with 128 ONUs, with 16 ONUs and with a random
-start state of ``cw_stat``.
+start state of ``cw_stat``, and ``make test-dsq-shadow`` runs
+``tb_dsq_shadow``.
 
 ================================== ========================================
 Run                                Result
@@ -170,6 +180,7 @@ Run                                Result
 ``tb_stat``, seed 1                3,501 passed, 0 failed
 ``tb_stat_16``, seed 3             3,501 passed, 0 failed
 ``tb_stat``, random start, seed 2  3,501 passed, 0 failed
+``tb_dsq_shadow``, seed 1          1,578 passed, 0 failed
 ================================== ========================================
 
 ``make synth-unit UNIT=reg`` gives the timing of ``cw_reg`` and ``cw_stat``;

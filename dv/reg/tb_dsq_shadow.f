@@ -1,0 +1,2 @@
+-F ../../rtl/dsq/dsq.f
+tb_dsq_shadow.sv
