@@ -274,7 +274,14 @@ module cw_bwa_place #(
             cur_longest_after <= iv_rdata[16:0];
             second_half <= 1'b0;
             quiet_done <= 1'b0;
-            pl_state <= flushing ? PL_ADVANCE : (region_q != 18'd0) ? PL_MEASURE : PL_READY;
+            // gaps from the window's end on hold no sub-window
+            if (flushing && ({1'b0, iv_rdata[84:68]} >= window_end_q)) begin
+              pl_flushed <= 1'b1;
+              flushing   <= 1'b0;
+              pl_state   <= PL_READY;
+            end else begin
+              pl_state <= flushing ? PL_ADVANCE : (region_q != 18'd0) ? PL_MEASURE : PL_READY;
+            end
           end
 
           PL_READY: begin
