@@ -78,7 +78,7 @@ module cw_olt #(
   `include "cw_params.vh"
 
   // unit numbers with a configuration port in this build
-  localparam [15:0] UNITS_PRESENT = 16'h00f6;
+  localparam [15:0] UNITS_PRESENT = 16'h0ff6;
 
   wire olt_rst_n;
   wire olt_ready;
@@ -148,10 +148,19 @@ module cw_olt #(
   wire        rng_cfg_write;
   wire [19:0] rng_cfg_addr;
   wire [31:0] rng_cfg_wdata;
+  wire        rng_cfg_ack;
+  wire [31:0] rng_cfg_rdata;
+  wire        rng_cfg_error;
+  wire        rng_init_done;
+  wire        rng_lob_alarm;
   wire        msg_cfg_req;
   wire        msg_cfg_write;
   wire [19:0] msg_cfg_addr;
   wire [31:0] msg_cfg_wdata;
+  wire        msg_cfg_ack;
+  wire [31:0] msg_cfg_rdata;
+  wire        msg_cfg_error;
+  wire        msg_init_done;
   wire        aes_cfg_req;
   wire        aes_cfg_write;
   wire [19:0] aes_cfg_addr;
@@ -161,6 +170,53 @@ module cw_olt #(
   wire [19:0] stat_cfg_addr;
   wire [31:0] stat_cfg_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // statistics unit and its event ports
+  wire        stat_cfg_ack;
+  wire [31:0] stat_cfg_rdata;
+  wire        stat_cfg_error;
+  wire        stat_init_done;
+  wire        stat_los_alarm;
+  wire        stat_lost_alarm;
+  wire        stat_dec_overflow_alarm;
+  wire        dsq_drop_valid;
+  wire [11:0] dsq_drop_port;
+  wire        usd_hec_valid;
+  wire [ 7:0] usd_hec_onu;
+  wire        usd_hec_fixed;
+  wire        usd_hec_failed;
+  wire        usd_overflow;
+
+  // AES unit
+  localparam AES_EVENT_W = 68;
+  wire                   aes_cfg_ack;
+  wire [           31:0] aes_cfg_rdata;
+  wire                   aes_cfg_error;
+  wire                   aes_init_done;
+  wire [  ONU_COUNT-1:0] aes_key_slot;
+  wire                   dsf_crypt_enable;
+  wire [           50:0] dsf_build_frame;
+  wire                   aes_tc_valid;
+  wire                   aes_tc_ready;
+  wire [          255:0] aes_tc_data;
+  wire                   aes_tc_first;
+  wire                   aes_tc_last;
+  wire [           50:0] aes_tc_frame;
+  wire                   usd_dcr_valid;
+  wire                   usd_dcr_payload;
+  wire [            1:0] usd_dcr_key;
+  wire [            7:0] usd_dcr_onu;
+  wire [           16:0] usd_dcr_lane;
+  wire [           15:0] usd_dcr_seq;
+  wire [           63:0] usd_dcr_data;
+  wire                   usd_dcr_bad;
+  wire [AES_EVENT_W-1:0] usd_dcr_event;
+  wire                   aes_dcr_hold;
+  wire                   usd_ev_hold;
+  wire                   aes_dcr_valid;
+  wire [           63:0] aes_dcr_data;
+  wire                   aes_dcr_bad;
+  wire [AES_EVENT_W-1:0] aes_dcr_event;
 
   // global settings and time base
   wire [ 1:0] cfg_teqd;
@@ -189,7 +245,10 @@ module cw_olt #(
   wire         bwa_map_empty;
   // consumed once the message engine and the AES unit are present
   /* verilator lint_off UNUSEDSIGNAL */
+  wire         msg_ds_valid;
   wire         msg_ds_ready;
+  wire [255:0] msg_ds_data;
+  wire [  7:0] msg_ds_count;
   wire         dsf_tc_valid;
   wire         dsf_tc_ready;
   wire [255:0] dsf_tc_data;
@@ -248,8 +307,9 @@ module cw_olt #(
   wire         usd_us_tvalid;
   wire         usd_us_tready;
 
-  // Burst headers and upstream messages have no consumer until the message
-  // engine is present, so upstream messages are taken and discarded.
+  // Burst-header acknowledgments and upstream messages have no consumer until
+  // the message engine is present, so upstream messages are taken and
+  // discarded. The allocator takes the pending flag.
   /* verilator lint_off UNUSEDSIGNAL */
   wire         usd_bh_valid;
   wire [  7:0] usd_bh_onu;
@@ -257,6 +317,7 @@ module cw_olt #(
   wire         usd_bh_ack_valid;
   wire         usd_bh_pending;
   wire         usd_msg_valid;
+  wire         usd_msg_ready;
   wire [ 63:0] usd_msg_data;
   wire [  7:0] usd_msg_onu;
   wire         usd_msg_last;
@@ -264,7 +325,8 @@ module cw_olt #(
 
   // Every port stays closed until all units have cleared their tables.
   assign olt_ready = dsq_init_done && usa_init_done && dec_init_done &&
-      usd_init_done && bwa_init_done;
+      usd_init_done && bwa_init_done && aes_init_done && stat_init_done && rng_init_done &&
+      msg_init_done;
 
   assign dsq_in_valid = s_ds_tvalid && olt_ready;
   assign s_ds_tready = dsq_in_ready && olt_ready;
@@ -273,11 +335,11 @@ module cw_olt #(
   assign m_us_tvalid = usd_us_tvalid && olt_ready;
   assign usd_us_tready = m_us_tready && olt_ready;
 
-  // message channels stay closed until the message engine is present
-  assign s_cpu_tready = 1'b0;
-  assign m_cpu_tvalid = 1'b0;
-  assign m_cpu_tdata = 64'd0;
-  assign m_cpu_tlast = 1'b0;
+  // message channels
+  wire msg_s_cpu_tready;
+  wire msg_m_cpu_tvalid;
+  assign s_cpu_tready = msg_s_cpu_tready && olt_ready;
+  assign m_cpu_tvalid = msg_m_cpu_tvalid && olt_ready;
 
   // registers
   cw_reg #(
@@ -300,12 +362,13 @@ module cw_olt #(
       .dsf_sync          (dsf_sync),
       .dsf_sync_frame    (dsf_sync_frame),
       .irq               (irq),
-      .usa_los_alarm     (1'b0),
-      .rng_lob_alarm     (1'b0),
+      .stat_los_alarm    (stat_los_alarm),
+      .rng_lob_alarm     (rng_lob_alarm),
       .bwa_deadline_alarm(bwa_deadline_alarm),
-      .dsq_overflow_alarm(1'b0),
-      .usd_overflow_alarm(1'b0),
-      .dec_overflow_alarm(1'b0),
+      .dsq_overflow_alarm(dsq_drop_valid),
+      .usd_overflow_alarm(usd_overflow),
+      .dec_overflow_alarm(stat_dec_overflow_alarm),
+      .stat_lost_alarm   (stat_lost_alarm),
       .dsq_cfg_req       (dsq_cfg_req),
       .dsq_cfg_write     (dsq_cfg_write),
       .dsq_cfg_addr      (dsq_cfg_addr),
@@ -366,34 +429,34 @@ module cw_olt #(
       .rng_cfg_write     (rng_cfg_write),
       .rng_cfg_addr      (rng_cfg_addr),
       .rng_cfg_wdata     (rng_cfg_wdata),
-      .rng_cfg_ack       (1'b0),
-      .rng_cfg_rdata     (32'd0),
-      .rng_cfg_error     (1'b0),
-      .rng_init_done     (1'b1),
+      .rng_cfg_ack       (rng_cfg_ack),
+      .rng_cfg_rdata     (rng_cfg_rdata),
+      .rng_cfg_error     (rng_cfg_error),
+      .rng_init_done     (rng_init_done),
       .msg_cfg_req       (msg_cfg_req),
       .msg_cfg_write     (msg_cfg_write),
       .msg_cfg_addr      (msg_cfg_addr),
       .msg_cfg_wdata     (msg_cfg_wdata),
-      .msg_cfg_ack       (1'b0),
-      .msg_cfg_rdata     (32'd0),
-      .msg_cfg_error     (1'b0),
-      .msg_init_done     (1'b1),
+      .msg_cfg_ack       (msg_cfg_ack),
+      .msg_cfg_rdata     (msg_cfg_rdata),
+      .msg_cfg_error     (msg_cfg_error),
+      .msg_init_done     (msg_init_done),
       .aes_cfg_req       (aes_cfg_req),
       .aes_cfg_write     (aes_cfg_write),
       .aes_cfg_addr      (aes_cfg_addr),
       .aes_cfg_wdata     (aes_cfg_wdata),
-      .aes_cfg_ack       (1'b0),
-      .aes_cfg_rdata     (32'd0),
-      .aes_cfg_error     (1'b0),
-      .aes_init_done     (1'b1),
+      .aes_cfg_ack       (aes_cfg_ack),
+      .aes_cfg_rdata     (aes_cfg_rdata),
+      .aes_cfg_error     (aes_cfg_error),
+      .aes_init_done     (aes_init_done),
       .stat_cfg_req      (stat_cfg_req),
       .stat_cfg_write    (stat_cfg_write),
       .stat_cfg_addr     (stat_cfg_addr),
       .stat_cfg_wdata    (stat_cfg_wdata),
-      .stat_cfg_ack      (1'b0),
-      .stat_cfg_rdata    (32'd0),
-      .stat_cfg_error    (1'b0),
-      .stat_init_done    (1'b1)
+      .stat_cfg_ack      (stat_cfg_ack),
+      .stat_cfg_rdata    (stat_cfg_rdata),
+      .stat_cfg_error    (stat_cfg_error),
+      .stat_init_done    (stat_init_done)
   );
 
   // downstream queue manager
@@ -419,6 +482,9 @@ module cw_olt #(
       .dsq_ds_onu   (dsq_ds_onu),
       .dsq_ds_crypt (dsq_ds_crypt),
       .dsq_backlog  (dsq_backlog),
+      .dsf_sync     (dsf_sync),
+      .dsq_drop_valid(dsq_drop_valid),
+      .dsq_drop_port(dsq_drop_port),
       .dsq_cfg_req  (dsq_cfg_req),
       .dsq_cfg_write(dsq_cfg_write),
       .dsq_cfg_addr (dsq_cfg_addr),
@@ -450,12 +516,13 @@ module cw_olt #(
       .bwa_map_data    (bwa_map_data),
       .bwa_map_last    (bwa_map_last),
       .bwa_map_empty   (bwa_map_empty),
-      .msg_ds_valid    (1'b0),
+      .msg_ds_valid    (msg_ds_valid),
       .msg_ds_ready    (msg_ds_ready),
-      .msg_ds_data     (256'd0),
-      .msg_ds_count    (8'd0),
-      .aes_key_slot    ({ONU_COUNT{1'b0}}),
-      .dsf_crypt_enable(1'b0),
+      .msg_ds_data     (msg_ds_data),
+      .msg_ds_count    (msg_ds_count),
+      .aes_key_slot    (aes_key_slot),
+      .dsf_crypt_enable(dsf_crypt_enable),
+      .dsf_build_frame (dsf_build_frame),
       .dsf_tc_valid    (dsf_tc_valid),
       .dsf_tc_ready    (dsf_tc_ready),
       .dsf_tc_data     (dsf_tc_data),
@@ -472,12 +539,12 @@ module cw_olt #(
   cw_enc u_enc (
       .clk            (clk),
       .rst_n          (olt_rst_n),
-      .tc_valid       (dsf_tc_valid),
-      .tc_ready       (dsf_tc_ready),
-      .tc_data        (dsf_tc_data),
-      .tc_first       (dsf_tc_first),
-      .tc_last        (dsf_tc_last),
-      .tc_frame       (dsf_tc_frame),
+      .tc_valid       (aes_tc_valid),
+      .tc_ready       (aes_tc_ready),
+      .tc_data        (aes_tc_data),
+      .tc_first       (aes_tc_first),
+      .tc_last        (aes_tc_last),
+      .tc_frame       (aes_tc_frame),
       .enc_valid      (enc_valid),
       .enc_ready      (enc_ready),
       .enc_data       (enc_data),
@@ -527,6 +594,32 @@ module cw_olt #(
       .dsf_profile   (dsf_profile)
   );
 
+  // ranging and activation signals
+  wire                 rng_quiet_req;
+  wire [         17:0] rng_quiet_units;
+  wire                 bwa_quiet_ack;
+  wire [         15:0] bwa_quiet_frame;
+  wire [         16:0] bwa_quiet_start;
+  wire                 rng_range_req;
+  wire [          7:0] rng_range_onu;
+  wire                 bwa_range_ack;
+  wire [ONU_COUNT-1:0] rng_onu_active;
+  wire [ONU_COUNT-1:0] rng_onu_down;
+  // ranging messages wait for the message engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 rng_msg_valid;
+  wire                 rng_msg_ready;
+  wire [          7:0] rng_msg_onu;
+  wire [          7:0] rng_msg_type;
+  wire [         95:0] rng_msg_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 usd_disc_valid;
+  wire [         15:0] usd_disc_seq;
+  wire [         23:0] usd_disc_position;
+  wire [         63:0] usd_disc_serial;
+  wire [         31:0] usd_disc_delay;
+  wire                 usd_disc_rate;
+
   // bandwidth allocator
   cw_bwa #(
       .ONU_COUNT  (ONU_COUNT),
@@ -542,6 +635,15 @@ module cw_olt #(
       .bwa_cfg_rdata     (bwa_cfg_rdata),
       .bwa_cfg_error     (bwa_cfg_error),
       .bwa_init_done     (bwa_init_done),
+      .rng_quiet_req     (rng_quiet_req),
+      .rng_quiet_units   (rng_quiet_units),
+      .bwa_quiet_ack     (bwa_quiet_ack),
+      .bwa_quiet_frame   (bwa_quiet_frame),
+      .bwa_quiet_start   (bwa_quiet_start),
+      .rng_range_req     (rng_range_req),
+      .rng_range_onu     (rng_range_onu),
+      .bwa_range_ack     (bwa_range_ack),
+      .rng_onu_active    (rng_onu_active),
       .dsf_sync          (dsf_sync),
       .dsf_sync_frame    (dsf_sync_frame),
       .bwa_map_valid     (bwa_map_valid),
@@ -559,6 +661,9 @@ module cw_olt #(
       .usd_rpt_ready     (usd_rpt_ready),
       .usd_rpt_alloc     (usd_rpt_alloc),
       .usd_rpt_words     (usd_rpt_words),
+      .usd_bh_valid      (usd_bh_valid),
+      .usd_bh_onu        (usd_bh_onu),
+      .usd_bh_pending    (usd_bh_pending),
       .bwa_deadline_alarm(bwa_deadline_alarm)
   );
 
@@ -600,6 +705,56 @@ module cw_olt #(
       .usa_init_done   (usa_init_done)
   );
 
+  // ranging and activation; the message engine is not connected yet, so
+  // ranging messages are taken and dropped. Activation is off after reset.
+  cw_rng #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_rng (
+      .clk              (clk),
+      .rst_n            (olt_rst_n),
+      .cfg_teqd         (cfg_teqd),
+      .dsf_sync         (dsf_sync),
+      .bwa_desc_valid   (bwa_desc_valid),
+      .bwa_desc_ready   (bwa_desc_ready),
+      .bwa_desc_data    (bwa_desc_data),
+      .rng_quiet_req    (rng_quiet_req),
+      .rng_quiet_units  (rng_quiet_units),
+      .bwa_quiet_ack    (bwa_quiet_ack),
+      .bwa_quiet_frame  (bwa_quiet_frame),
+      .bwa_quiet_start  (bwa_quiet_start),
+      .rng_range_req    (rng_range_req),
+      .rng_range_onu    (rng_range_onu),
+      .bwa_range_ack    (bwa_range_ack),
+      .rng_onu_active   (rng_onu_active),
+      .rng_onu_down     (rng_onu_down),
+      .usa_drift_valid  (usa_drift_valid),
+      .usa_drift_onu    (usa_drift_onu),
+      .usa_drift_offset (usa_drift_offset),
+      .usa_cw_valid     (usa_cw_valid),
+      .usa_cw_sop       (usa_cw_sop),
+      .usa_cw_tag       (usa_cw_tag),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_seq     (usd_disc_seq),
+      .usd_disc_position(usd_disc_position),
+      .usd_disc_serial  (usd_disc_serial),
+      .usd_disc_delay   (usd_disc_delay),
+      .usd_disc_rate    (usd_disc_rate),
+      .rng_msg_valid    (rng_msg_valid),
+      .rng_msg_ready    (rng_msg_ready),
+      .rng_msg_onu      (rng_msg_onu),
+      .rng_msg_type     (rng_msg_type),
+      .rng_msg_payload  (rng_msg_payload),
+      .rng_lob_alarm    (rng_lob_alarm),
+      .rng_cfg_req      (rng_cfg_req),
+      .rng_cfg_write    (rng_cfg_write),
+      .rng_cfg_addr     (rng_cfg_addr),
+      .rng_cfg_wdata    (rng_cfg_wdata),
+      .rng_cfg_ack      (rng_cfg_ack),
+      .rng_cfg_rdata    (rng_cfg_rdata),
+      .rng_cfg_error    (rng_cfg_error),
+      .rng_init_done    (rng_init_done)
+  );
+
   // LDPC decoder
   cw_dec #(
       .DEC_P(DEC_P)
@@ -636,7 +791,8 @@ module cw_olt #(
       .ONU_COUNT  (ONU_COUNT),
       .ALLOC_COUNT(ALLOC_COUNT),
       .PORT_COUNT (PORT_COUNT),
-      .USR_CELLS  (USR_CELLS)
+      .USR_CELLS  (USR_CELLS),
+      .AES_HOOK   (1)
   ) u_usd (
       .clk           (clk),
       .rst_n         (olt_rst_n),
@@ -660,12 +816,38 @@ module cw_olt #(
       .usd_bh_ack      (usd_bh_ack),
       .usd_bh_ack_valid(usd_bh_ack_valid),
       .usd_bh_pending  (usd_bh_pending),
+      .usd_hec_valid   (usd_hec_valid),
+      .usd_hec_onu     (usd_hec_onu),
+      .usd_hec_fixed   (usd_hec_fixed),
+      .usd_hec_failed  (usd_hec_failed),
+      .usd_overflow    (usd_overflow),
       .usd_msg_valid   (usd_msg_valid),
-      .usd_msg_ready   (1'b1),
+      .usd_msg_ready   (usd_msg_ready),
       .usd_msg_data    (usd_msg_data),
       .usd_msg_onu     (usd_msg_onu),
       .usd_msg_last    (usd_msg_last),
-      .rng_onu_down    ({ONU_COUNT{1'b0}}),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_seq     (usd_disc_seq),
+      .usd_disc_position(usd_disc_position),
+      .usd_disc_serial  (usd_disc_serial),
+      .usd_disc_delay   (usd_disc_delay),
+      .usd_disc_rate    (usd_disc_rate),
+      .usd_dcr_valid   (usd_dcr_valid),
+      .usd_dcr_payload (usd_dcr_payload),
+      .usd_dcr_key     (usd_dcr_key),
+      .usd_dcr_onu     (usd_dcr_onu),
+      .usd_dcr_lane    (usd_dcr_lane),
+      .usd_dcr_seq     (usd_dcr_seq),
+      .usd_dcr_data    (usd_dcr_data),
+      .usd_dcr_bad     (usd_dcr_bad),
+      .usd_dcr_event   (usd_dcr_event),
+      .aes_dcr_hold    (aes_dcr_hold),
+      .usd_ev_hold     (usd_ev_hold),
+      .aes_dcr_valid   (aes_dcr_valid),
+      .aes_dcr_data    (aes_dcr_data),
+      .aes_dcr_bad     (aes_dcr_bad),
+      .aes_dcr_event   (aes_dcr_event),
+      .rng_onu_down    (rng_onu_down),
       .m_us_tvalid   (usd_us_tvalid),
       .m_us_tready   (usd_us_tready),
       .m_us_tdata    (m_us_tdata),
@@ -681,6 +863,159 @@ module cw_olt #(
       .usd_cfg_rdata (usd_cfg_rdata),
       .usd_cfg_error (usd_cfg_error),
       .usd_init_done (usd_init_done)
+  );
+
+  // statistics
+  cw_stat #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_stat (
+      .clk                    (clk),
+      .rst_n                  (olt_rst_n),
+      .stat_cfg_req           (stat_cfg_req),
+      .stat_cfg_write         (stat_cfg_write),
+      .stat_cfg_addr          (stat_cfg_addr),
+      .stat_cfg_wdata         (stat_cfg_wdata),
+      .stat_cfg_ack           (stat_cfg_ack),
+      .stat_cfg_rdata         (stat_cfg_rdata),
+      .stat_cfg_error         (stat_cfg_error),
+      .stat_init_done         (stat_init_done),
+      .dsf_sync               (dsf_sync),
+      .m_us_tvalid            (m_us_tvalid),
+      .m_us_tready            (m_us_tready),
+      .m_us_tkeep             (m_us_tkeep),
+      .m_us_tlast             (m_us_tlast),
+      .m_us_tuser             (m_us_tuser),
+      .dsq_ds_valid           (dsq_ds_valid),
+      .dsq_ds_ready           (dsq_ds_ready),
+      .dsq_ds_last            (dsq_ds_last),
+      .dsq_ds_port            (dsq_ds_port),
+      .dsq_ds_length          (dsq_ds_length),
+      .dsq_drop_valid         (dsq_drop_valid),
+      .dsq_drop_port          (dsq_drop_port),
+      .usa_cw_valid           (usa_cw_valid),
+      .usa_cw_sop             (usa_cw_sop),
+      .usa_cw_tag             (usa_cw_tag),
+      .dec_out_valid          (dec_out_valid),
+      .dec_out_ready          (dec_out_ready),
+      .dec_out_sop            (dec_out_sop),
+      .dec_out_tag            (dec_out_tag),
+      .dec_out_result         (dec_out_result),
+      .usd_hec_valid          (usd_hec_valid),
+      .usd_hec_onu            (usd_hec_onu),
+      .usd_hec_fixed          (usd_hec_fixed),
+      .usd_hec_failed         (usd_hec_failed),
+      .win_valid              (win_valid),
+      .rx_valid               (rx_valid && olt_ready),
+      .stat_los_alarm         (stat_los_alarm),
+      .stat_lost_alarm        (stat_lost_alarm),
+      .stat_dec_overflow_alarm(stat_dec_overflow_alarm)
+  );
+
+  // AES-CTR, downstream between the builder and the encoder, upstream at the
+  // deframer's decryption point
+  cw_aes #(
+      .ONU_COUNT(ONU_COUNT),
+      .EVENT_W  (AES_EVENT_W)
+  ) u_aes (
+      .clk             (clk),
+      .rst_n           (olt_rst_n),
+      .aes_cfg_req     (aes_cfg_req),
+      .aes_cfg_write   (aes_cfg_write),
+      .aes_cfg_addr    (aes_cfg_addr),
+      .aes_cfg_wdata   (aes_cfg_wdata),
+      .aes_cfg_ack     (aes_cfg_ack),
+      .aes_cfg_rdata   (aes_cfg_rdata),
+      .aes_cfg_error   (aes_cfg_error),
+      .aes_init_done   (aes_init_done),
+      .cfg_teqd        (cfg_teqd),
+      .dsf_sync        (dsf_sync),
+      .dsf_sync_frame  (dsf_sync_frame),
+      .dsf_build_frame (dsf_build_frame),
+      .aes_key_slot    (aes_key_slot),
+      .dsf_crypt_enable(dsf_crypt_enable),
+      .dsf_tc_valid    (dsf_tc_valid),
+      .dsf_tc_ready    (dsf_tc_ready),
+      .dsf_tc_data     (dsf_tc_data),
+      .dsf_tc_first    (dsf_tc_first),
+      .dsf_tc_last     (dsf_tc_last),
+      .dsf_tc_frame    (dsf_tc_frame),
+      .dsf_tc_crypt    (dsf_tc_crypt),
+      .dsf_tc_onu      (dsf_tc_onu),
+      .dsf_tc_key      (dsf_tc_key),
+      .aes_tc_valid    (aes_tc_valid),
+      .aes_tc_ready    (aes_tc_ready),
+      .aes_tc_data     (aes_tc_data),
+      .aes_tc_first    (aes_tc_first),
+      .aes_tc_last     (aes_tc_last),
+      .aes_tc_frame    (aes_tc_frame),
+      .bwa_desc_valid  (bwa_desc_valid),
+      .bwa_desc_ready  (bwa_desc_ready),
+      .bwa_desc_data   (bwa_desc_data),
+      .usd_dcr_valid   (usd_dcr_valid),
+      .usd_dcr_payload (usd_dcr_payload),
+      .usd_dcr_key     (usd_dcr_key),
+      .usd_dcr_onu     (usd_dcr_onu),
+      .usd_dcr_lane    (usd_dcr_lane),
+      .usd_dcr_seq     (usd_dcr_seq),
+      .usd_dcr_data    (usd_dcr_data),
+      .usd_dcr_bad     (usd_dcr_bad),
+      .usd_dcr_event   (usd_dcr_event),
+      .aes_dcr_hold    (aes_dcr_hold),
+      .usd_ev_hold     (usd_ev_hold),
+      .aes_dcr_valid   (aes_dcr_valid),
+      .aes_dcr_data    (aes_dcr_data),
+      .aes_dcr_bad     (aes_dcr_bad),
+      .aes_dcr_event   (aes_dcr_event)
+  );
+
+  // message engine
+  cw_msg #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_msg (
+      .clk              (clk),
+      .rst_n            (olt_rst_n),
+      .s_cpu_tvalid     (s_cpu_tvalid && olt_ready),
+      .s_cpu_tready     (msg_s_cpu_tready),
+      .s_cpu_tdata      (s_cpu_tdata),
+      .s_cpu_tlast      (s_cpu_tlast),
+      .m_cpu_tvalid     (msg_m_cpu_tvalid),
+      .m_cpu_tready     (m_cpu_tready && olt_ready),
+      .m_cpu_tdata      (m_cpu_tdata),
+      .m_cpu_tlast      (m_cpu_tlast),
+      .msg_ds_valid     (msg_ds_valid),
+      .msg_ds_ready     (msg_ds_ready),
+      .msg_ds_data      (msg_ds_data),
+      .msg_ds_count     (msg_ds_count),
+      .dsf_sync         (dsf_sync),
+      .dsf_sync_frame   (dsf_sync_frame),
+      .usd_bh_valid     (usd_bh_valid),
+      .usd_bh_onu       (usd_bh_onu),
+      .usd_bh_ack       (usd_bh_ack),
+      .usd_bh_ack_valid (usd_bh_ack_valid),
+      .usd_msg_valid    (usd_msg_valid),
+      .usd_msg_ready    (usd_msg_ready),
+      .usd_msg_data     (usd_msg_data),
+      .usd_msg_onu      (usd_msg_onu),
+      .usd_msg_last     (usd_msg_last),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_seq     (usd_disc_seq),
+      .usd_disc_position(usd_disc_position),
+      .usd_disc_serial  (usd_disc_serial),
+      .usd_disc_delay   (usd_disc_delay),
+      .usd_disc_rate    (usd_disc_rate),
+      .rng_msg_valid    (rng_msg_valid),
+      .rng_msg_ready    (rng_msg_ready),
+      .rng_msg_onu      (rng_msg_onu),
+      .rng_msg_type     (rng_msg_type),
+      .rng_msg_payload  (rng_msg_payload),
+      .msg_cfg_req      (msg_cfg_req),
+      .msg_cfg_write    (msg_cfg_write),
+      .msg_cfg_addr     (msg_cfg_addr),
+      .msg_cfg_wdata    (msg_cfg_wdata),
+      .msg_cfg_ack      (msg_cfg_ack),
+      .msg_cfg_rdata    (msg_cfg_rdata),
+      .msg_cfg_error    (msg_cfg_error),
+      .msg_init_done    (msg_init_done)
   );
 
 endmodule

@@ -7,7 +7,13 @@
 +incdir+../usa
 +incdir+../dec
 +incdir+../usd
++incdir+../rng
++incdir+../aes
++incdir+../msg
 ../reg/cw_reg.v
+../reg/cw_stat_bank.v
+../reg/cw_stat_los.v
+../reg/cw_stat.v
 ../dsq/cw_dsq_counter.v
 ../dsq/cw_dsq_cfg.v
 ../dsq/cw_dsq_freelist.v
@@ -27,7 +33,13 @@
 ../bwa/cw_bwa_min8.v
 ../bwa/cw_bwa_tables.v
 ../bwa/cw_bwa_compile.v
+../bwa/cw_bwa_order.v
+../bwa/cw_bwa_reports.v
+../bwa/cw_bwa_class.v
+../bwa/cw_bwa_place.v
+../bwa/cw_bwa_merge.v
 ../bwa/cw_bwa_publish.v
+../bwa/cw_bwa_regs.v
 ../bwa/cw_bwa.v
 ../usa/cw_usa_regs.v
 ../usa/cw_usa_cmd.v
@@ -41,6 +53,7 @@
 ../dec/cw_dec_out.v
 ../dec/cw_dec.v
 ../usd/cw_usd_split.v
+../usd/cw_usd_disc.v
 ../usd/cw_usd_walk.v
 ../usd/cw_usd_loss.v
 ../usd/cw_usd_emit.v
@@ -48,4 +61,22 @@
 ../usd/cw_usd_rsm.v
 ../usd/cw_usd_egr.v
 ../usd/cw_usd.v
+../rng/cw_rng_regs.v
+../rng/cw_rng_disc.v
+../rng/cw_rng_ctl.v
+../rng/cw_rng.v
+../aes/cw_aes_sbox.v
+../aes/cw_aes_round.v
+../aes/cw_aes_pipe.v
+../aes/cw_aes_keys.v
+../aes/cw_aes_regs.v
+../aes/cw_aes_ds.v
+../aes/cw_aes_us.v
+../aes/cw_aes.v
+../msg/cw_msg_ingress.v
+../msg/cw_msg_queue.v
+../msg/cw_msg_egress.v
+../msg/cw_msg_cpu_out.v
+../msg/cw_msg_regs.v
+../msg/cw_msg.v
 cw_olt.v
