@@ -36,7 +36,7 @@ module cw_msg_checker #(
     input logic         op_s1,
     input logic         op_s2,
     input logic         op_s3,
-    input logic [  8:0] flight_total
+    input logic [  8:0] queued_total
 );
 
   cw_stream_checker #(
@@ -105,9 +105,9 @@ module cw_msg_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({op_s1, op_s2, op_s3}))
   else $error("msg: queue operations overlap");
 
-  flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) flight_total <= ONU_COUNT)
-  else $error("msg: more messages in flight than ONUs");
+  queued_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_total <= 256)
+  else $error("msg: more messages queued than pool slots");
 
   framer_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) msg_ds_count <= 16)
@@ -182,5 +182,5 @@ bind cw_msg cw_msg_checker #(
     .op_s1         (u_queue.op_valid_s1),
     .op_s2         (u_queue.op_valid_s2),
     .op_s3         (u_queue.state_write),
-    .flight_total  (u_queue.flight_total)
+    .queued_total  (u_queue.queued_total)
 );

@@ -363,6 +363,21 @@ module tb_msg;
         onu = t.onu();
         if (t.kind() == 8'h83) begin
           refused_seen[(onu == 8'hff) ? ONU_COUNT : onu]++;
+        end else if (t.kind() == 8'h84 && t.status()[2]) begin
+          // given up before its first transmission: the oldest still queued
+          int oldest = 0;
+          check(t.seq() == 0 && t.status()[1], "unsent failure fields");
+          foreach (items[id]) begin
+            if (oldest == 0 && items[id].onu == onu && items[id].transmissions == 0 &&
+                items[id].fate == 0)
+              oldest = id;
+          end
+          check(oldest != 0, $sformatf("unsent failure for ONU %0d with nothing queued", onu));
+          if (oldest != 0) begin
+            items[oldest].fate = 8'h84;
+            check(t.status()[0] == items[oldest].ranging, "event ranging bit");
+            failed_count++;
+          end
         end else if (onu >= ONU_COUNT || seq_owner[onu][t.seq()] == 0) begin
           check(1'b0, $sformatf("event %0h for ONU %0d sequence %0d never sent", t.kind(), onu,
                                 t.seq()));
@@ -781,6 +796,8 @@ module tb_msg;
     cpu_send(4);
     repeat (2 * FRAME) @(posedge clk);
     check(items[first_id].transmissions >= 1, "message in flight");
+    cpu_send(4);
+    cpu_send(4);
     assign_id = next_id;
     fork
       rng_send(8'hff, 8'h41, {24'd0, 8'd4, 64'h0123_4567_89ab_cdef});
@@ -795,8 +812,11 @@ module tb_msg;
     restart_due[4] = 1'b1;
     wait_settled(30);
     check(items[first_id].fate == 8'h84, "in-flight message failed by the assignment");
+    check(items[first_id+1].fate == 8'h84 && items[first_id+2].fate == 8'h84 &&
+          items[first_id+1].transmissions == 0 && items[first_id+2].transmissions == 0,
+          "queued messages given up by the assignment");
     check(items[assign_id].delivered, "assignment broadcast sent");
-    check(items[first_id+2].restart_flag && items[first_id+2].fate == 8'h85,
+    check(items[assign_id+1].restart_flag && items[assign_id+1].fate == 8'h85,
           "next message restarts the sequence");
     rng_send(4, 8'h42, 96'h1234);
     wait_settled(20);

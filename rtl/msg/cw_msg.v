@@ -56,7 +56,7 @@ module cw_msg #(
 
   `include "cw_msg_defs.vh"
 
-  localparam EVENT_DEPTH = 2 * ONU_COUNT;
+  localparam EVENT_DEPTH = MSG_EVENT_DEPTH;
   localparam EVENT_COUNT_W = $clog2(EVENT_DEPTH + 4);
 
   // frame of the last sync
@@ -192,7 +192,7 @@ module cw_msg #(
   wire [              7:0] msg_tx_flags;
   wire [EVENT_COUNT_W-1:0] msg_ev_count;
   wire                     msg_ev_valid;
-  wire [             51:0] msg_ev_data;
+  wire [             52:0] msg_ev_data;
 
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),

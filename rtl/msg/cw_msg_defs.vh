@@ -27,7 +27,8 @@ localparam [7:0] MSG_TYPE_ASSIGN = 8'h41;
 localparam [7:0] MSG_ONU_ALL = 8'hff;
 
 // event entry: code, ONU, sequence number, status, frame
-localparam MSG_EV_W = 52;
+localparam MSG_EV_W = 53;
+localparam MSG_EVENT_DEPTH = 2 * MSG_POOL_SLOTS;
 localparam [1:0] MSG_EV_REFUSED = 2'd0;
 localparam [1:0] MSG_EV_FAILED = 2'd1;
 localparam [1:0] MSG_EV_ACKED = 2'd2;
@@ -35,6 +36,7 @@ localparam [1:0] MSG_EV_ACKED = 2'd2;
 // event status bits
 localparam MSG_STATUS_RANGING = 0;
 localparam MSG_STATUS_RESET = 1;
+localparam MSG_STATUS_UNSENT = 2;
 
 // per-queue state word
 localparam MSG_COUNT_W = 4;

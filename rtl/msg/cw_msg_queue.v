@@ -6,7 +6,7 @@
 // Queue ONU_COUNT is the broadcast queue.
 module cw_msg_queue #(
     parameter ONU_COUNT = 128,
-    parameter EVENT_DEPTH = 2 * ONU_COUNT,
+    parameter EVENT_DEPTH = 512,
     parameter QUEUE_W = $clog2(ONU_COUNT + 1),
     parameter EVENT_COUNT_W = $clog2(EVENT_DEPTH + 4)
 ) (
@@ -46,7 +46,7 @@ module cw_msg_queue #(
     output reg  [              7:0] msg_tx_flags,
     input  wire [EVENT_COUNT_W-1:0] msg_ev_count,
     output reg                      msg_ev_valid,
-    output reg  [             51:0] msg_ev_data,
+    output reg  [             52:0] msg_ev_data,
     output wire                     msg_room,
     output reg                      msg_cnt_refused,
     output reg                      msg_cnt_failed,
@@ -125,11 +125,11 @@ module cw_msg_queue #(
   reg  [        7:0] sweep_frame;
   reg  [QUEUE_W-1:0] sweep_start;
 
-  // event room: every message in flight owns one future event
-  reg  [        8:0] flight_total;
+  // event room: every accepted unicast message owns one future event
+  reg  [        8:0] queued_total;
   wire [SPACE_W-1:0] event_space;
   assign event_space = EVENT_LIMIT - {{(SPACE_W - EVENT_COUNT_W) {1'b0}}, msg_ev_count} -
-      {3'd0, flight_total};
+      {3'd0, queued_total};
   assign msg_room = msg_init_done && (event_space >= 2);
 
   // operation select
@@ -206,6 +206,7 @@ module cw_msg_queue #(
     end else if (assign_pending) begin
       issue_kind  = MSG_OP_RESET;
       issue_queue = assign_onu_wide[QUEUE_W-1:0];
+      issue_flags = 5'b10000;
     end else if (msg_enq_valid) begin
       issue_kind  = MSG_OP_ENQ;
       issue_queue = enq_queue;
@@ -350,7 +351,6 @@ module cw_msg_queue #(
   wire [            7:0] elapsed;
   wire [            7:0] timeout_eff;
   wire [MSG_COUNT_W-1:0] depth_eff;
-  wire                   new_room;
   wire                   enq_noslot;
   wire                   enq_bad;
   wire                   enq_ranging;
@@ -374,7 +374,6 @@ module cw_msg_queue #(
   assign elapsed = sweep_frame - st_stamp;
   assign timeout_eff = (msg_timeout == 8'd0) ? 8'd1 : msg_timeout;
   assign depth_eff = (msg_queue_depth == 4'd0) ? 4'd1 : msg_queue_depth;
-  assign new_room = (event_space >= 3);
   assign {enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2[3:0];
   assign enq_slot = op_arg_s2[7:0];
 
@@ -384,14 +383,15 @@ module cw_msg_queue #(
   reg                   do_event;
   reg [            1:0] event_code;
   reg [            7:0] event_seq;
-  reg [            1:0] event_status;
+  reg [            2:0] event_status;
   reg                   do_tx;
   reg [            7:0] tx_seq;
   reg [            7:0] tx_flags;
   reg                   do_link;
   reg                   do_pop;
-  reg                   flight_up;
-  reg                   flight_down;
+  reg                   queued_up;
+  reg                   queued_down;
+  reg                   flush_more;
   reg                   cnt_refused;
   reg                   cnt_failed;
   reg                   cnt_bad;
@@ -406,14 +406,15 @@ module cw_msg_queue #(
     do_event = 1'b0;
     event_code = MSG_EV_REFUSED;
     event_seq = 8'd0;
-    event_status = 2'd0;
+    event_status = 3'd0;
     do_tx = 1'b0;
     tx_seq = st_fseq;
     tx_flags = {7'd0, st_frestart};
     do_link = 1'b0;
     do_pop = 1'b0;
-    flight_up = 1'b0;
-    flight_down = 1'b0;
+    queued_up = 1'b0;
+    queued_down = 1'b0;
+    flush_more = 1'b0;
     cnt_refused = 1'b0;
     cnt_failed = 1'b0;
     cnt_bad = 1'b0;
@@ -440,8 +441,9 @@ module cw_msg_queue #(
           if (st_count == {MSG_COUNT_W{1'b0}}) begin
             next_state[MSG_ST_HEAD+:MSG_SLOT_W] = enq_slot;
           end
-          next_state[MSG_ST_TAIL+:MSG_SLOT_W]   = enq_slot;
+          next_state[MSG_ST_TAIL+:MSG_SLOT_W] = enq_slot;
           next_state[MSG_ST_COUNT+:MSG_COUNT_W] = st_count + 1'b1;
+          queued_up = (op_queue_s2 != QUEUE_BCAST);
         end
       end
 
@@ -465,7 +467,17 @@ module cw_msg_queue #(
           event_status[MSG_STATUS_RANGING] = head_ranging_s2;
           event_status[MSG_STATUS_RESET] = 1'b1;
           cnt_failed = 1'b1;
+        end else if (op_flags_s2[4] && (st_count != {MSG_COUNT_W{1'b0}})) begin
+          // an ID assignment also gives up the messages still queued
+          do_pop = 1'b1;
+          do_event = 1'b1;
+          event_code = MSG_EV_FAILED;
+          event_status[MSG_STATUS_RANGING] = head_ranging_s2;
+          event_status[MSG_STATUS_RESET] = 1'b1;
+          event_status[MSG_STATUS_UNSENT] = 1'b1;
+          cnt_failed = 1'b1;
         end
+        flush_more = op_flags_s2[4] && (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
         next_state[MSG_ST_HELD] = 1'b0;
         next_state[MSG_ST_RESTART] = 1'b1;
       end
@@ -499,12 +511,11 @@ module cw_msg_queue #(
               next_state[MSG_ST_HELD] = 1'b1;
             end
           end
-        end else if ((st_count != {MSG_COUNT_W{1'b0}}) && new_room) begin
+        end else if (st_count != {MSG_COUNT_W{1'b0}}) begin
           do_tx = 1'b1;
           tx_seq = st_nseq;
           tx_flags = {7'd0, st_restart};
           cnt_sent = 1'b1;
-          flight_up = 1'b1;
           next_state[MSG_ST_FLIGHT] = 1'b1;
           next_state[MSG_ST_FSEQ+:8] = st_nseq;
           next_state[MSG_ST_FRESTART] = st_restart;
@@ -523,7 +534,7 @@ module cw_msg_queue #(
       next_state[MSG_ST_HEAD+:MSG_SLOT_W] = link_rdata;
       next_state[MSG_ST_COUNT+:MSG_COUNT_W] = st_count - 1'b1;
       next_state[MSG_ST_FLIGHT] = 1'b0;
-      flight_down = st_flight;
+      queued_down = (op_queue_s2 != QUEUE_BCAST);
     end
   end
 
@@ -534,7 +545,7 @@ module cw_msg_queue #(
       link_write <= 1'b0;
       msg_ev_valid <= 1'b0;
       msg_tx_valid <= 1'b0;
-      flight_total <= 9'd0;
+      queued_total <= 9'd0;
       assign_pending <= 1'b0;
       msg_cnt_refused <= 1'b0;
       msg_cnt_failed <= 1'b0;
@@ -546,8 +557,8 @@ module cw_msg_queue #(
       link_write   <= op_valid_s2 && do_link;
       msg_ev_valid <= op_valid_s2 && do_event;
       msg_tx_valid <= op_valid_s2 && do_tx;
-      flight_total <= flight_total + (op_valid_s2 && flight_up) - (op_valid_s2 && flight_down);
-      if (op_valid_s2 && do_assign) begin
+      queued_total <= queued_total + (op_valid_s2 && queued_up) - (op_valid_s2 && queued_down);
+      if (op_valid_s2 && (do_assign || flush_more)) begin
         assign_pending <= 1'b1;
       end else if (issue_assign) begin
         assign_pending <= 1'b0;
