@@ -16,8 +16,9 @@ cw_dsq_engine     Queue, frame-record, ring and deficit tables, one link and
                   one decision per four cycles
 cw_dsq_reader     Follows each chosen frame's cells, frees them and sends beats;
                   frees the cells of over-long frames
-cw_dsq_cfg        Register decode, configuration tables and the two counter
-                  RAMs (``cw_dsq_counter``)
+cw_dsq_cfg        Register decode, configuration tables in two banks each
+                  (direct or shadow writes, swap at frame sync) and the two
+                  counter RAMs (``cw_dsq_counter``)
 ================= =============================================================
 
 Everything visible at the ports and registers is in *Downstream queue manager
