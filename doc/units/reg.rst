@@ -69,23 +69,23 @@ Statistics unit
 per event source, so events that come in the same cycle never share a RAM
 port:
 
-====== ============ ======= ===== ============== ==============================
-Bank   Counters     Depth   Width Source         Event
-====== ============ ======= ===== ============== ==============================
-0      US_FRAMES,   4,096   192   ``m_us_*``     Last beat taken, bytes summed
-       US_BYTES,                                 from TKEEP over the frame
-       US_ERRORED
-1      DS_FRAMES,   4,096   128   ``dsq_ds_*``   Last beat taken, with
-       DS_BYTES                                  ``dsq_ds_length``
-2      DS_DROPS     4,096   64    ``dsq_drop_*`` Queue manager refusal
-3      BURSTS,      ONUs    192   ``usa_cw_*``   First word with ``first`` set
-       MISSING,
+====== ============== ======= ===== ============== ============================
+Bank   Counters       Depth   Width Source         Event
+====== ============== ======= ===== ============== ============================
+0      US_FRAMES,     4,096   192   ``m_us_*``     Last beat taken, bytes
+       US_BYTES,                                   summed from TKEEP over the
+       US_ERRORED                                  frame
+1      DS_FRAMES,     4,096   128   ``dsq_ds_*``   Last beat taken, with
+       DS_BYTES                                    ``dsq_ds_length``
+2      DS_DROPS       4,096   64    ``dsq_drop_*`` Queue manager refusal
+3      BURSTS,        ONUs    192   ``usa_cw_*``   First word with ``first``
+       MISSING,                                    set
        LATE
-4      CODEWORDS,   ONUs    192   ``dec_out_*``  First word taken, not an empty
-       CORRECTED,                                token
+4      CODEWORDS,     ONUs    192   ``dec_out_*``  First word taken, not an
+       CORRECTED,                                  empty token
        UNCORRECTABLE
-5      HEC counts   ONUs    128   ``usd_hec_*``  Header check of the walker
-====== ============ ======= ===== ============== ==============================
+5      HEC counts     ONUs    128   ``usd_hec_*``  Header check of the walker
+====== ============== ======= ===== ============== ============================
 
 Each event is registered once at the tap and enters its bank's queue of
 four. A bank is a ``cw_ram_1r1w`` with one word per port ID or ONU and a
