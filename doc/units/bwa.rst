@@ -253,6 +253,11 @@ its allocations get no grant, the budget and structure count go back to
 their values before the ONU, and the cursor does not move. A map therefore
 never holds two bursts whose regions overlap.
 
+Because a burst is never split, an ONU whose burst is longer than the
+longest free interval is deferred in every map until its demand or rates
+change. Software keeps the sum of each ONU's maximum rates, with headers
+and parity, within the longest gap between its table's fixed bursts.
+
 Example. Frame with the single gap [144, 39,062) and [39,206, 78,125), ONU 5
 at 10 Gb/s with overhead 30 and a burst of 500 units. The cursor is at 144, so
 the burst's region is [144, 674) and its start unit 174. A later burst of
@@ -404,6 +409,9 @@ The full tests are:
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
 * a ranging burst;
+* crowded maps, in which every ONU may ask for up to 30,000 words while a
+  100,000-unit window and a ranging burst take their share, so that bursts
+  find no room and are deferred;
 * fixed structures two short of the cap and at the cap, with dynamic grants
   asked for;
 * a refused table, a table with too many structures, a commit in the sync
@@ -428,9 +436,9 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 125,640 passed, 0 failed
-``tb_bwa``, random start, seed 2   149,903 passed, 0 failed
-``tb_bwa_small``, seed 1           47,910 passed, 0 failed
+``tb_bwa``, seed 1                 132,013 passed, 0 failed
+``tb_bwa``, random start, seed 2   150,708 passed, 0 failed
+``tb_bwa_small``, seed 1           49,175 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,868 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================

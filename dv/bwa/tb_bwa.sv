@@ -906,6 +906,59 @@ module tb_bwa_env #(
     check_demand(2);
   endtask
 
+  // Crowded maps: every ONU asks for more than the frame holds while a quiet
+  // window and a ranging burst take their share, so bursts are deferred.
+  task automatic crowded_maps();
+    int cycles;
+    burst_t bursts[$];
+    gap_t free[$];
+    bit placement_error, count_error;
+    int structures;
+    do begin
+      if (!generator.randomize() with {
+            max_bursts inside {[2 : 4]};
+            dynamic_flows == 3;
+            onu_used > 8;
+          })
+        $fatal(1, "randomize failed");
+    end while (!model.compile(
+        generator.table_out, bursts, free, placement_error, count_error, structures
+    ));
+    // rates far above what the frame holds
+    foreach (generator.table_out.allocs[a])
+      if (generator.table_out.allocs[a].cls != 0)
+        generator.table_out.allocs[a].rates = {16'd30000, 16'($urandom_range(0, 3000))};
+    write_table(generator.table_out);
+    commit();
+    settings(2000, 0, 1);
+    cfg_write_ok(REG_QUIET_START, 32'd20000);
+    model.quiet_start = 20000;
+    model.quiet_rate = 0;
+    cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'd100000});
+    model.quiet_sw_request = 1;
+    model.quiet_sw_units = 100000;
+    range_req <= 1'b1;
+    range_onu <= 8'(ONU_COUNT - 1);
+    model.rng_range_req = 1;
+    model.rng_range_onu = ONU_COUNT - 1;
+    for (int f = 0; f < 4; f++) begin
+      random_reports(100, 60000);
+      sync();
+      drain(cycles);
+      if (range_acks == model.range_acks && model.range_acks > 0) begin
+        range_req <= 1'b0;
+        model.rng_range_req = 0;
+      end
+    end
+    range_req <= 1'b0;
+    model.rng_range_req = 0;
+    check(range_acks == model.range_acks, $sformatf("%0d ranging acknowledgments, expected %0d",
+                                                    range_acks, model.range_acks));
+    $display("crowded maps: last map %0d dynamic bursts placed, %0d found no room",
+             model.placed_count, model.deferred_count);
+    frames(1);
+  endtask
+
   // a table with four-burst fixed flows, whose bursts the windows must keep
   task automatic fixed_bursts_kept();
     int cycles;
@@ -1026,6 +1079,7 @@ module tb_bwa_env #(
       quiet_windows(1000, 40000, 1);
       ranging_burst(2);
       deadline_in_grant_pass();
+      crowded_maps();
       class_tables(2, 3);
       refused_table();
       too_many_structures();
