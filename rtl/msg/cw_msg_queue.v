@@ -47,7 +47,7 @@ module cw_msg_queue #(
     input  wire [EVENT_COUNT_W-1:0] msg_ev_count,
     output reg                      msg_ev_valid,
     output reg  [             52:0] msg_ev_data,
-    output wire                     msg_room,
+    output reg                      msg_room,
     output reg                      msg_cnt_refused,
     output reg                      msg_cnt_failed,
     output reg                      msg_cnt_bad,
@@ -130,7 +130,16 @@ module cw_msg_queue #(
   wire [SPACE_W-1:0] event_space;
   assign event_space = EVENT_LIMIT - {{(SPACE_W - EVENT_COUNT_W) {1'b0}}, msg_ev_count} -
       {3'd0, queued_total};
-  assign msg_room = msg_init_done && (event_space >= 2);
+
+  // Room is registered off the ports' ready path, so it asks for one place
+  // more than a refusal needs: the space can shrink by one in the meantime.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_room <= 1'b0;
+    end else begin
+      msg_room <= (event_space >= 3);
+    end
+  end
 
   // operation select
   reg                op_valid_s1;

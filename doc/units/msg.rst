@@ -1,0 +1,186 @@
+Message engine
+==============
+
+The message engine keeps a downstream queue of 48-byte messages for every ONU
+and one for broadcast, all in a shared pool of 256 message slots. Messages
+come from the CPU channel and from ranging, and once per frame a sweep hands
+the framer at most one unacknowledged message per ONU. The acknowledgment in
+a burst header retires the message; without one it is sent again after the
+time-out, and at the retry limit the CPU gets a failure event. In the other
+direction the engine forwards upstream messages and discovery responses to
+the CPU, together with its own events, without ever slowing the deframer.
+
+The rules seen at the ports are in *Message protocol* and *CPU message
+channels* of the *Clearwater-OLT interface specification*, and the registers
+in *Message engine registers*. The streams to the framer and from the
+deframer and ranging are in *Messages, message engine to framer* and
+*Control-plane interfaces* of the architecture document.
+
+================== ============================================================
+Module             Job
+================== ============================================================
+``cw_msg``         Top: frame number, message pool, wiring
+``cw_msg_ingress`` CPU transfers and ranging messages into pool slots, checks,
+                   enqueue requests
+``cw_msg_queue``   Per-queue state, free list, acknowledgments, ONU resets,
+                   per-frame sweep, events
+``cw_msg_egress``  Pool reads for transmit requests, byte patching, staging
+                   for the framer and its count
+``cw_msg_cpu_out`` Event, discovery and upstream buffers, transfers to the
+                   CPU
+``cw_msg_regs``    Configuration port and counters
+================== ============================================================
+
+Ports
+-----
+
+================== ====== ===== ===============================================
+Signal             Dir    Width Description
+================== ====== ===== ===============================================
+s_cpu_*            in/out       CPU to block, as in the interface
+                                specification
+m_cpu_*            out/in       Block to CPU
+msg_ds_valid       out    1     Message beats to the framer (ready/valid)
+msg_ds_ready       in     1
+msg_ds_data        out    256   Two beats per message
+msg_ds_count       out    8     Whole messages staged, at most 16
+dsf_sync           in     1     Frame sync, starts the sweep
+dsf_sync_frame     in     51    Frame number; the low 32 bits go into events
+usd_bh_*           in           Burst-header events (``ack``, ``ack_valid``)
+usd_msg_*          in/out       Upstream message beats; ready is always high
+                                once initialized
+usd_disc_*         in           Discovery responses (pulses)
+rng_msg_*          in/out       Ranging messages (ready/valid)
+msg_cfg_*          in/out       Configuration port, unit 9
+msg_init_done      out    1     High from the end of initialization
+================== ============================================================
+
+Pool and queues
+---------------
+
+A message occupies one slot of the pool RAM (2,048 words of 64 bits, eight
+words per slot, six of them used), stored as the CPU sent it. Each queue is a
+linked list through a link RAM of 256 entries. The state of each of the
+ONU_COUNT + 1 queues is one 52-bit word in a two-port RAM: head, tail, count,
+the in-flight flag with its sequence number, restart flag, retries and
+time stamp, the next sequence number, the pending restart and the held flag.
+Free slots sit in a RAM FIFO. A slot that a queue operation frees waits 20
+cycles in a delay line before it returns to that FIFO, because the egress
+may still be reading it for a retransmission requested just before the
+acknowledgment came in.
+
+Every change to a queue goes through one operation unit. An operation reads
+the state word, then the link entry of the head slot, decides in the third
+cycle and writes back in the fourth, so operations never overlap and need
+no forwarding. The unit takes, in order of priority:
+
+#. ONU resets from the register (so that the register access finishes within
+   12 cycles);
+#. acknowledgments from a four-entry buffer fed by ``usd_bh_valid``;
+#. resets from an accepted ranging 0x41, one operation per given-up message;
+#. enqueue requests from the ingress;
+#. sweep steps.
+
+At four cycles per operation the unit handles a CPU message every seven
+cycles, every burst header and the sweep with a large margin. The sweep
+starts at each frame sync (or as soon as the previous one ends), visits the
+broadcast queue and then every ONU from ONU (*k* mod ONU_COUNT) on, and waits
+before each step until the egress has room for one more message.
+
+Ingress and egress
+------------------
+
+The ingress takes a free slot at the header beat of a CPU transfer, writes
+the data beats into it and, at ``tlast``, sends one enqueue request that
+says whether the transfer was good. The operation unit then links the slot
+into its queue, refuses it with a 0x83 event, or frees it and counts a bad
+transfer. A ranging message is written as six words (bytes 0 to 15 from its
+fields, zeros after) between CPU transfers, ahead of a waiting transfer.
+``s_cpu_tready`` is low while a request waits and while the event buffer
+lacks room for one refusal.
+
+The egress reads the six words of each transmit request at one word per
+cycle, puts the ONU ID, sequence number and flags into bytes 0, 2 and 3 and
+writes two beats into a 32-beat staging FIFO. ``msg_ds_count`` counts whole
+messages in the FIFO. It only grows between the framer's reads, so the value
+the framer samples at a TC header always has its messages ready. The sweep
+never has more than 16 messages requested or staged, and at most two waiting
+for the reader.
+
+CPU channel out
+---------------
+
+Events (0x83, 0x84 and 0x85) wait in a 512-entry RAM FIFO. Each accepted
+unicast message keeps one place in it until its event is written, so an
+event always has room. Upstream messages go into a data FIFO of 96 words and
+a header FIFO of 16 entries, written at the message's last beat, so a
+transfer starts only when the whole message is in. An upstream message whose
+first beat finds less than a whole message of room is dropped, and so is a
+discovery response that finds the four-entry discovery FIFO full. The output
+takes the three classes in turn, one whole transfer at a time.
+
+Verification
+------------
+
+``make test-msg`` runs the unit testbench (``dv/msg``) on two seeds and once
+from a random initial state, with ONU_COUNT = 16 and a 600-cycle frame. The
+testbench has a CPU driver, a framer model that samples the count after each
+frame sync and takes exactly that many messages, an ONU model written from
+*ONU behaviour* with lossy links in both directions and a round trip of two
+frames, and a scoreboard. It checks every message's bytes, sequence number
+and flags, retransmission spacing and the retry limit, one message in flight
+per ONU, in-order delivery without duplicates, one event per accepted
+message, acknowledgment events only for delivered messages, the counters and
+the free slot count. The bound checker ``cw_msg_checker`` asserts the
+handshakes, closed ports before initialization, ``usd_msg_ready`` high after
+it, room in every buffer that has no ready, one queue operation at a time,
+slot ownership and seven-beat transfers to the CPU.
+
+======================== ======================================================
+Test                     What it covers
+======================== ======================================================
+registers                Reset values, errors for unmapped, read-only and bad
+                         ONU_RESET writes
+round_trip               Three messages to each of four ONUs and a broadcast,
+                         every one acknowledged once
+bad_transfers            Short, long, header-only, wrong type, message type 0
+                         and bad ONU transfers: counted, no event, slots back
+full_queue               Six messages to a silent ONU: two refused, the rest
+                         fail one by one with a reset after each
+retry_failure            Retry limit, failure event, the ONU held until reset,
+                         then sequence 1 with ``restart``
+reset_keeps_sequence     Model counterexample ``model-msg-zero``: the ONU took
+                         sequence 0 and lost its acknowledgments; after the
+                         reset the next message is sequence 1 and delivered
+onu_restart              Model counterexample ``model-msg-noflag`` and the
+                         restarted ONU: a message without ``restart`` is
+                         ignored and fails, the restart message is delivered
+assign_reset             Ranging 0x41 ahead of a CPU transfer: the in-flight
+                         and queued messages of the ONU fail with the reset
+                         bits, the next one restarts the sequence
+upstream_backpressure    20 upstream messages and 6 discovery responses
+                         against a stalled ``m_cpu``: 16 and 4 kept in order
+                         with exact bytes, UP_DROPPED 6
+random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
+                         backpressure and framer gaps; failures reset by the
+                         CPU
+======================== ======================================================
+
+The whole run takes about 6 s. Synthesis (``make synth-unit UNIT=msg``) of
+the default build gives 15,642 cells and 4,409 registers with a setup slack
+of 353 ps at 360 MHz at the slow corner. The tightest path runs from
+``usd_msg_valid`` into the upstream buffers.
+
+The Murphi model's runs and what they found are in *Message protocol* of the
+interface specification (``make model``, outside CI).
+
+Limits
+------
+
+* An acknowledgment needs a burst header, and the engine does not ask the
+  allocator for grants (see *Message protocol*).
+* The sequence can alias only after 255 consecutive failures of one ONU whose
+  headers still arrive, each followed by an ONU reset.
+* At most 16 messages go out per frame.
+* With ONU_COUNT = 256, ONU 255 cannot be sent a unicast message, because
+  0xFF is the broadcast address.
