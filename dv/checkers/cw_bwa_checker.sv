@@ -166,6 +166,49 @@ module cw_bwa_checker (
 
 endmodule
 
+// Class engine: a grant never passes the demand, a share never passes the
+// credit, and the budget is never overdrawn
+module cw_bwa_class_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        grant_mode,
+    input logic        issue_s3,
+    input logic        structure_s3,
+    input logic [23:0] demand_s3,
+    input logic [15:0] credit_s3,
+    input logic [15:0] share_s3,
+    input logic [16:0] grant_s3,
+    input logic [17:0] budget,
+    input logic        onu_rate
+);
+
+  grant_within_demand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_mode && issue_s3 && structure_s3 |-> (24'(grant_s3) <= demand_s3) && (share_s3 <= credit_s3))
+  else $error("grant %0d (share %0d) over demand %0d or credit %0d", grant_s3, share_s3, demand_s3,
+              credit_s3);
+
+  budget_not_overdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_mode && issue_s3 && structure_s3 |-> 32'(share_s3) * (onu_rate ? 2 : 5) <= 32'(budget))
+  else $error("share %0d overdraws a budget of %0d units", share_s3, budget);
+
+endmodule
+
+bind cw_bwa_class cw_bwa_class_checker u_class_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .grant_mode  (grant_mode),
+    .issue_s3    (issue_s3),
+    .structure_s3(structure_s3),
+    .demand_s3   (demand_s3),
+    .credit_s3   (credit_s3),
+    .share_s3    (share_s3),
+    .grant_s3    (grant_s3),
+    .budget      (budget),
+    .onu_rate    (onu_rate)
+);
+
 bind cw_bwa_publish cw_bwa_publish_checker u_publish_checker (
     .clk             (clk),
     .rst_n           (rst_n),
