@@ -420,9 +420,10 @@ The full tests are:
 
 The bound checkers assert guard spacing between consecutive bursts and
 sub-windows (each region starts after the previous one ends), the bursts' fit
-in the frame, the last-codeword size, the grant rounding, the output streams'
-handshakes, FIFO room, the alarm pulse and that the bank changes only when a
-check passes.
+in the frame, the last-codeword size, the grant rounding, that a dynamic
+grant stays within its demand and credit and never overdraws the budget, the
+output streams' handshakes, FIFO room, the alarm pulse and that the bank
+changes only when a check passes.
 
 Map build time is counted from the sync to the last output entry, with the
 outputs ready 80% of the time. Two fixed-only tables are as before: every
