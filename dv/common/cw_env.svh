@@ -276,6 +276,7 @@ class cw_env;
   task check_registers();
     bit [31:0] value;
     bit slverr;
+    bit demand_kept;
     int found_min, found_max, missing_min, missing_max;
     longint unsigned at;
 
@@ -302,14 +303,22 @@ class cw_env;
     check(!slverr && value <= 36000, $sformatf("allocator MAP_CYCLES %0d", value));
     regs.read(CW_UNIT_BWA, 20'h00C, value, slverr);
     check(!slverr && value == 0, $sformatf("allocator MISSES %0d", value));
+    // An allocator with classes answers QUANTUM and keeps demand, not the
+    // last report, at 0x40000. Fixed allocations have no demand.
+    regs.read(CW_UNIT_BWA, 20'h020, value, slverr);
+    demand_kept = !slverr;
     foreach (grants[i]) begin
       longint reports[$];
       bit known = 0;
       rx.expected_reports(grants[i].alloc, cycle, reports);
       regs.read(CW_UNIT_BWA, 20'h40000 + 4 * grants[i].alloc, value, slverr);
       foreach (reports[r]) if (reports[r] == value) known = 1;
-      check(!slverr && known, $sformatf(
-            "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
+      if (demand_kept)
+        check(!slverr && value == 0, $sformatf(
+              "fixed allocation %0d DEMAND %0d", grants[i].alloc, value));
+      else
+        check(!slverr && known, $sformatf(
+              "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
     end
 
     begin

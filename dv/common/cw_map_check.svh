@@ -12,6 +12,7 @@ class cw_map_burst;
   int words;
   int units;
   bit msg;
+  bit ranging;
   cw_map_entry entries[$];
 endclass
 
@@ -46,7 +47,6 @@ class cw_map_check;
   bit have_last;
   longint unsigned last_frame;
   cw_map_burst last_bursts[$];
-  bit fixed_only = 1;
 
   function void check(bit condition, string text);
     if (condition) passed++;
@@ -89,9 +89,10 @@ class cw_map_check;
     return rate ? int'((coded + 4) / 5) : int'((coded + 1) / 2);
   endfunction
 
-  // Fixed placement: regions packed from unit 0 in ONU order, burst j of an
-  // ONU with K bursts floor(78,125 / K) units after its first, and an
-  // allocation with k bursts in burst j when (j k) mod K < k
+  // Fixed placement: a region holds the ONU's overhead and its largest burst,
+  // message slot included, regions are packed from unit 0 in ONU order, burst
+  // j of an ONU with K bursts is floor(78,125 / K) units after its first, and
+  // an allocation with k bursts is in burst j when (j k) mod K < k
   function void commit(cw_grant_setup grants[$]);
     cw_grant_setup by_onu[int][$];
     cw_map_burst bursts[$];
@@ -109,20 +110,21 @@ class cw_map_check;
       by_onu[grants[i].onu_id].insert(at, grants[i]);
     end
     foreach (by_onu[onu]) begin
+      cw_grant_setup list[$] = by_onu[onu];
       int big_k = 0;
-      int largest = 1 + (onu_msg_period[onu] != 0 ? CW_MSG_BYTES / 8 : 0);
+      int largest = 1 + CW_MSG_BYTES / 8;
       int spacing;
-      foreach (by_onu[onu][a]) begin
-        if (by_onu[onu][a].bursts > big_k) big_k = by_onu[onu][a].bursts;
-        largest += 1 + by_onu[onu][a].size;
+      foreach (list[a]) begin
+        if (list[a].bursts > big_k) big_k = list[a].bursts;
+        largest += 1 + list[a].size;
       end
       spacing = CW_US_UNITS_PER_FRAME / big_k;
       for (int j = 0; j < big_k; j++) begin
         cw_map_burst burst = new;
         burst.onu = onu;
         burst.start = region + onu_overhead[onu] + j * spacing;
-        foreach (by_onu[onu][a]) begin
-          cw_grant_setup grant = by_onu[onu][a];
+        foreach (list[a]) begin
+          cw_grant_setup grant = list[a];
           if ((j * grant.bursts) % big_k < grant.bursts) begin
             cw_map_entry entry = new;
             entry.alloc = grant.alloc;
@@ -160,7 +162,7 @@ class cw_map_check;
     foreach (map[i]) begin
       if (map[i].alloc != expected[i].alloc || map[i].burst != expected[i].burst
           || map[i].start != expected[i].start || map[i].size != expected[i].size
-          || map[i].quiet || map[i].ranging || map[i].msg)
+          || map[i].quiet || map[i].ranging)
         return 0;
     end
     return 1;
@@ -178,6 +180,22 @@ class cw_map_check;
         burst = null;
         continue;
       end
+      // a ranging burst is the burst header alone, with the ONU ID as its
+      // allocation
+      if (entry.ranging) begin
+        burst = new;
+        burst.start = entry.start;
+        burst.ranging = 1;
+        burst.words = 1;
+        burst.onu = entry.alloc;
+        if (onu_rate.exists(burst.onu)) begin
+          burst.rate = onu_rate[burst.onu];
+          burst.overhead = onu_overhead[burst.onu];
+        end
+        bursts.push_back(burst);
+        burst = null;
+        continue;
+      end
       if (entry.burst) begin
         burst = new;
         burst.start = entry.start;
@@ -186,7 +204,7 @@ class cw_map_check;
         burst.onu = alloc_onu.exists(entry.alloc) ? alloc_onu[entry.alloc] : -1;
         check(burst.onu >= 0, $sformatf(
               "map %0d structure %0d: allocation %0d is not in the table", frame, i, entry.alloc));
-        if (burst.onu >= 0) begin
+        if (burst.onu >= 0 && onu_rate.exists(burst.onu)) begin
           burst.rate = onu_rate[burst.onu];
           burst.overhead = onu_overhead[burst.onu];
         end
@@ -291,46 +309,38 @@ class cw_map_check;
     last_bursts = bursts;
     check(map.size() <= structure_cap, $sformatf(
           "map %0d has %0d structures, over the cap of %0d", frame, map.size(), structure_cap));
-    if (!fixed_only) begin
-      check_dynamic(frame, map, bursts);
-      return;
-    end
-    if (table_index + 1 < tables.size() && same_map(map, tables[table_index+1])) begin
-      table_index++;
-      table_seen[table_index] = 1;
-    end
-    check(same_map(map, tables[table_index]), $sformatf(
-          "map %0d has %0d structures, not the %0d of the committed table",
-          frame,
-          map.size(),
-          tables[table_index].size()
-          ));
-    if (same_map(map, tables[table_index])) maps_matched++;
-    else describe(frame, map, tables[table_index]);
+    check_dynamic(frame, map, bursts);
   endfunction
 
-  // With non-fixed classes the fixed bursts must still be the table's, and
-  // each ONU's one dynamic burst, with its overhead, must sit in the free
-  // time between the fixed regions
+  // The fixed bursts must be the committed table's, and every other burst
+  // (one dynamic burst per ONU, ranging bursts), with its overhead, must sit
+  // in the free time between the fixed regions. A message slot may ride
+  // only on an ONU's first fixed burst of the frame.
   function void check_dynamic(longint unsigned frame, cw_map_entry map[$], cw_map_burst bursts[$]);
     cw_map_entry fixed[$];
     bit onu_seen[int];
+    bit onu_fixed_seen[int];
     foreach (bursts[b]) begin
       cw_map_burst burst = bursts[b];
-      bit is_fixed = alloc_fixed.exists(burst.entries[0].alloc);
+      bit is_fixed = !burst.ranging && alloc_fixed.exists(burst.entries[0].alloc);
       foreach (burst.entries[e])
         check(alloc_fixed.exists(burst.entries[e].alloc) == is_fixed, $sformatf(
               "map %0d: burst at unit %0d mixes fixed and non-fixed allocations", frame,
               burst.start));
       if (is_fixed) begin
+        check(!burst.msg || !onu_fixed_seen.exists(burst.onu), $sformatf(
+              "map %0d: message slot on a later fixed burst of ONU %0d", frame, burst.onu));
+        onu_fixed_seen[burst.onu] = 1;
         foreach (burst.entries[e]) fixed.push_back(burst.entries[e]);
         continue;
       end
-      dynamic_bursts++;
-      check(!onu_seen.exists(burst.onu), $sformatf(
-            "map %0d: second dynamic burst of ONU %0d", frame, burst.onu));
-      onu_seen[burst.onu] = 1;
-      foreach (region_first[table_index][r]) begin
+      if (!burst.ranging) begin
+        dynamic_bursts++;
+        check(!onu_seen.exists(burst.onu), $sformatf(
+              "map %0d: second dynamic burst of ONU %0d", frame, burst.onu));
+        onu_seen[burst.onu] = 1;
+      end
+      for (int r = 0; r < region_first[table_index].size(); r++) begin
         longint first = longint'(burst.start) - burst.overhead;
         longint stop = longint'(burst.start) + burst.units;
         check(stop <= region_first[table_index][r] || first >= region_end[table_index][r],

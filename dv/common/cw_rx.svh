@@ -159,11 +159,11 @@ class cw_rx_model;
     foreach (burst_record[i]) begin
       cw_line_burst burst = burst_record[i];
       int unit_bytes = burst.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
-      if (burst.discovery) continue;
       int delimiter_units = burst.rate ? 2 : 4;
       longint start = longint'(burst.frame) * CW_US_UNITS_PER_FRAME + burst.start
           - margin - delimiter_units;
       longint length = margin + delimiter_units + burst.length / unit_bytes + allowance;
+      if (burst.discovery) continue;
       int at = first_units.size();
       if (start > horizon) continue;
       while (at > 0 && first_units[at-1] > start) at--;
@@ -343,6 +343,7 @@ class cw_rx_model;
       int  first = fec_first + 8 * burst.cw_first[c];
       int  last = first + 8 * (burst.cw_info[c] + CW_PARITY_BYTES);
       int  flips = 0;
+      int  info_flips = 0;
       real cw_ber = ber;
       bit  forced = fault != null && (fault.corrupt_codeword == c
           || (rx_fault != null && c inside {rx_fault.corrupt_more}));
@@ -354,9 +355,11 @@ class cw_rx_model;
         if (real'($urandom) / 4294967296.0 < cw_ber) begin
           burst.samples[i] ^= 8'h08;
           flips++;
+          if (i < first + 8 * burst.cw_info[c]) info_flips++;
         end
       end
       burst.cw_errors.push_back(flips);
+      burst.cw_info_errors.push_back(info_flips);
       bit_errors += flips;
 
       // The code is meant for 2.1% with soft values, so a codeword with more

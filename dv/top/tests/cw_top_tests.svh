@@ -269,8 +269,9 @@ class cw_top_test;
     decoder_lost = value[4];
     mean_iterations = value[0] != 0 ? real'(value[6]) / real'(value[0]) : 0.0;
     $display(
-        "decoder: %0d codewords, %0d corrected bits, %0d uncorrectable, %0d forced, %0d lost, %0d dropped, %.3f mean iterations",
-        value[0], value[1], value[2], value[3], value[4], value[5], mean_iterations);
+        "decoder: %0d codewords, %0d corrected bits, %0d uncorrectable, %0d forced, %0d lost, %0d dropped, %.3f mean iterations, %0d busy and %0d stall cycles",
+        value[0], value[1], value[2], value[3], value[4], value[5], mean_iterations, value[7],
+        value[8]);
     env.check(value[0] >= codewords_min && value[0] <= codewords_max, $sformatf(
               "decoder CODEWORDS %0d, expected %0d to %0d", value[0], codewords_min, codewords_max));
     env.check(value[2] >= failed_min && value[2] <= failed_max, $sformatf(
@@ -648,9 +649,10 @@ class cw_ds_random_target extends cw_top_test;
   endfunction
 
   // A realistic map beside the traffic: 128 ONUs at 25 Gb/s with four
-  // allocations each in 1, 1, 2 and 4 bursts of 8 words, so 1,024 structures
-  // in 512 bursts per map. Each ONU's region is 148 units, and 128 of them fit
-  // the 19,531 units between an ONU's four bursts.
+  // allocations each in 1, 1, 2 and 4 bursts of 6 words, so 1,024 structures
+  // in 512 bursts per map. Each ONU's region is 145 units (35 words with the
+  // message slot), and 128 of them fit the 19,531 units between an ONU's
+  // four bursts.
   int map_onus = 128;
 
   virtual function void setup();
@@ -670,7 +672,7 @@ class cw_ds_random_target extends cw_top_test;
           onu.us_ports.push_back(12'hC00 + 4 * o + a);
           grant.alloc = 4 * o + a;
           grant.onu_id = o;
-          grant.size = 8;
+          grant.size = 6;
           grant.bursts = bursts[a];
           env.grants.push_back(grant);
         end
@@ -679,9 +681,14 @@ class cw_ds_random_target extends cw_top_test;
     env.source.gap_percent = 0;
   endfunction
 
+  // Configuration of a large map takes a while, so frames are measured from
+  // the first one that starts after the source does
+  int first_measured;
+
   // Port IDs come round in a shuffled order, so all 4,096 carry frames
   virtual task body();
     bit [11:0] order[4096];
+    first_measured = env.scoreboard.ds_frame_payload.size() + 1;
     foreach (order[i]) order[i] = i;
     order.shuffle();
     for (int i = 0; i < ds_frames; i++) begin
@@ -713,7 +720,7 @@ class cw_ds_random_target extends cw_top_test;
           "downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
           i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
           env.scoreboard.ds_frame_idle[i], rate);
-      if (i >= 1 && i < run_frames - 1) begin
+      if (i >= first_measured && i < first_measured + run_frames - 2) begin
         check_frame(i, rate);
         full++;
       end
@@ -984,12 +991,14 @@ endclass
 
 // Fixed, assured, non-assured and best-effort allocations side by side, on
 // the highest ONU and allocation IDs the build has. Frames queued on every
-// allocation must all be granted from the ONUs' reports and arrive. The
-// grant rules of the non-fixed classes are not in the map model, so their
-// maps are checked for spacing only.
+// allocation must all be granted from the ONUs' reports and arrive. The map
+// model does not size dynamic grants, since the map a report counts in
+// depends on decoder latency, so their bursts are checked for spacing and
+// for staying out of the fixed regions, and the fixed part must be exact.
 class cw_mixed_test extends cw_top_test;
   int onus[2];
   bit [11:0] allocs[2][4];
+  cw_grant_setup fixed[$];
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1020,16 +1029,28 @@ class cw_mixed_test extends cw_top_test;
       grant.onu_id = onus[o];
       grant.size = 100;
       grant.bursts = 2;
-      env.grants.push_back(grant);
+      fixed.push_back(grant);
     end
-    map_check.fixed_only = 0;
+    foreach (env.onu_setups[i]) begin
+      cw_onu_setup onu = env.onu_setups[i];
+      int unit_bytes = onu.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
+      map_check.add_onu(onu.onu_id, onu.rate,
+                        onu.guard_units + (onu.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes, 0);
+    end
+    map_check.commit(fixed);
   endfunction
 
-  // Class 1 assured 300 words per frame up to 600, class 2 up to 400 with
-  // weight 4, class 3 up to 400 with weight 2. QUANTUM is 100 words, demand
-  // never ages out, and idle allocations are polled every second map.
+  // The fixed and the other entries go in one commit, since the shadow bank
+  // holds the old table after a swap. Class 1 assured 300 words per frame up
+  // to 600, class 2 up to 400 with weight 4, class 3 up to 400 with weight 2.
+  // QUANTUM is 100 words, demand never ages out, and idle allocations are
+  // polled every second map.
   virtual task configure_more();
     bit slverr;
+    foreach (fixed[i]) begin
+      env.regs.add_grant(fixed[i], env);
+      env.grants.push_back(fixed[i]);
+    end
     int assured[4] = '{0, 300, 0, 0};
     int maximum[4] = '{0, 600, 400, 400};
     int weight[4] = '{0, 1, 4, 2};
@@ -1066,10 +1087,11 @@ endclass
 
 // Upstream target: 64 ONUs at 25 Gb/s with back-to-back bursts of three
 // codewords, a hard-decision input BER of 1e-2, until 2,000 codewords have
-// crossed the line. One fixed allocation of 621 words per ONU gives 623
-// words, 5,992 coded bytes and 1,199 units, and with an overhead of 21 units
-// the 64 regions take 78,080 of the frame's 78,125 units. No codeword may be
-// lost to overflow or dropped.
+// crossed the line. One fixed allocation of 615 words per ONU gives a region
+// of 21 units of overhead and 1,199 units for 623 words (the message slot is
+// reserved), so the 64 regions take 78,080 of the frame's 78,125 units. The
+// bursts themselves have 617 words, 5,944 coded bytes and 1,189 units. No
+// codeword may be lost to overflow or dropped.
 class cw_us_target extends cw_top_test;
   int onu_total = 64;
   int codeword_goal = 2000;
@@ -1082,9 +1104,12 @@ class cw_us_target extends cw_top_test;
     drain_frames = 2;
   endfunction
 
+  // +US_BER=x sets another input error rate, to see how the load scales
   virtual function void setup();
+    real ber = 1e-2;
+    void'($value$plusargs("US_BER=%f", ber));
     env.hard_receiver = 1;
-    env.rx.set_channel(1e-2, 0);
+    env.rx.set_channel(ber, 0);
     for (int o = 0; o < onu_total; o++) begin
       cw_onu_setup   onu = new;
       cw_grant_setup grant = new;
@@ -1100,7 +1125,7 @@ class cw_us_target extends cw_top_test;
       void'(add_quiet_onu(onu));
       grant.alloc = onu.allocs[0];
       grant.onu_id = o;
-      grant.size = 621;
+      grant.size = 615;
       env.grants.push_back(grant);
     end
   endfunction
@@ -1111,15 +1136,40 @@ class cw_us_target extends cw_top_test;
     return count;
   endfunction
 
+  // Decoder STATUS polled through the run: how often each count of input
+  // slots and output entries in use was seen
+  int input_seen[8];
+  int output_seen[8];
+
+  bit poll_stop;
+
+  task poll_decoder();
+    bit [31:0] value;
+    bit slverr;
+    while (!poll_stop) begin
+      repeat (500) @(posedge env.ds_vif.clk);
+      env.regs.read(CW_UNIT_DEC, 20'h004, value, slverr);
+      if (slverr) continue;
+      input_seen[value[10:8]]++;
+      output_seen[value[14:12]]++;
+    end
+  endtask
+
   // Run until the ONUs have put the goal on the line, then stop their queues
   virtual task body();
     int frames = 0;
     queue_ds_traffic(ds_frames);
     queue_us_traffic(us_frames);
+    fork
+      poll_decoder();
+    join_none
     while (codewords_placed() < codeword_goal && frames < 30) begin
       wait_frames(1);
       frames++;
     end
+    poll_stop = 1;
+    $display("decoder: STATUS polls, input slots in use 0 to 4: %p, output entries in use 0 to 4: %p",
+             input_seen[0:4], output_seen[0:4]);
     foreach (env.onus[o])
       foreach (env.onus[o].allocs[a]) begin
         cw_alloc_queue queue = env.onus[o].allocs[a];
