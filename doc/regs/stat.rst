@@ -123,15 +123,24 @@ Loss of signal
 ^^^^^^^^^^^^^^
 
 Loss of signal is judged per frame period, the time from one frame sync (as
-defined in *Shadow tables*) to the next. A period is dark when either holds:
+defined in *Shadow tables*) to the next. Frame *Q*'s sync ends period
+*Q* - 1, and upstream frame *F* lies in period *F* + Teqd, since it begins
+(*F* + Teqd) x 45,000 cycles after T0. A period is due when a window was
+commanded for its upstream frame (``win_frame``), in whichever earlier period
+the command came. A period is dark when either holds:
 
 * the aligner reported at least one missing burst (a token with ``first`` set
   and status missing) and found no burst (no first codeword or token with
   status normal, late or discovery);
-* windows were commanded (``win_valid``) but the receiver delivered no word
-  (``rx_valid``) in the period.
+* the period was due but the receiver delivered no word (``rx_valid``) in it.
 
-A window command or receiver word in the cycle of a frame sync belongs to
+For example, with Teqd at 1, the commands for upstream frame 20 come in
+periods 19 to 21 and make period 21 due; period 21 is dark if no receiver
+word comes in it. Periods in which windows are only commanded are not due,
+so the start of traffic is never dark. The due periods are kept for frame
+numbers modulo 8, and the current Teqd is used when a period ends.
+
+A receiver word or aligner result in the cycle of a frame sync belongs to
 the period that the sync starts. The aligner's results reach the unit a few
 cycles after the receiver words they come from, so a burst that ends just
 before a frame sync can count in the following period. A period with a burst

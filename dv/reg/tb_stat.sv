@@ -123,6 +123,8 @@ module tb_stat_env #(
   logic init_done;
 
   logic dsf_sync = 1'b0;
+  logic [50:0] dsf_sync_frame = '0;
+  logic [1:0] cfg_teqd = 2'd1;
   logic m_us_tvalid = 1'b0;
   logic m_us_tready = 1'b0;
   logic [31:0] m_us_tkeep = '0;
@@ -148,6 +150,7 @@ module tb_stat_env #(
   logic usd_hec_fixed = 1'b0;
   logic usd_hec_failed = 1'b0;
   logic win_valid = 1'b0;
+  logic [15:0] win_frame = '0;
   logic rx_valid = 1'b0;
   logic los_alarm;
   logic lost_alarm;
@@ -184,6 +187,8 @@ module tb_stat_env #(
       .stat_cfg_error         (cfg_error),
       .stat_init_done         (init_done),
       .dsf_sync               (dsf_sync),
+      .dsf_sync_frame         (dsf_sync_frame),
+      .cfg_teqd               (cfg_teqd),
       .m_us_tvalid            (m_us_tvalid),
       .m_us_tready            (m_us_tready),
       .m_us_tkeep             (m_us_tkeep),
@@ -209,6 +214,7 @@ module tb_stat_env #(
       .usd_hec_fixed          (usd_hec_fixed),
       .usd_hec_failed         (usd_hec_failed),
       .win_valid              (win_valid),
+      .win_frame              (win_frame),
       .rx_valid               (rx_valid),
       .stat_los_alarm         (los_alarm),
       .stat_lost_alarm        (lost_alarm),
@@ -776,72 +782,109 @@ module tb_stat_env #(
     check_history = 1;
   endtask
 
-  // loss of signal over frame periods, against a model of the rule
-  task automatic directed_los();
-    int dark = 0;
-    bit active = 0;
-    int frames = 3;
+  // Loss of signal over frame periods, against a model of the rule. Frame Q's
+  // sync ends period Q - 1; a window command for upstream frame F makes
+  // period F + Teqd due.
+  int los_dark = 0;
+  bit los_on = 0;
+  bit los_due[8];
+  longint los_frame = 0;
+
+  // one period: commands for later frames, words, aligner starts, then the
+  // sync that ends it, checked against the model
+  task automatic los_period(int frames, bit missing, bit found, int command_ahead, bit words);
     bit [31:0] rdata;
     bit error;
     longint rise;
     longint ack_cycle;
-    expect_access(1, 20'h00004, frames, 0, 0, "LOS_FRAMES write");
-    // the period since reset had bursts found, so the first sync clears the count
-    @(negedge clk);
-    dsf_sync <= 1'b1;
-    @(negedge clk);
-    dsf_sync <= 1'b0;
-    expect_access(0, 20'h00008, 0, 0, 0, "LOS_STATUS after the first period");
-    // period kinds: 0 nothing, 1 missing only, 2 found only, 3 both,
-    // 4 windows without words, 5 windows with words and a burst
-    for (int period = 0; period < 40; period++) begin
-      int kind = (period < 8) ? 1 : (period == 8) ? 3 : (period < 13) ? 4 : (period == 13) ? 0 :
-          (period == 14) ? 2 : $urandom_range(5);
-      bit found = (kind == 2 || kind == 3 || kind == 5);
-      bit missing = (kind == 1 || kind == 3);
-      bit windows = (kind == 4 || kind == 5);
-      bit words = (kind == 5);
-      for (int k = 0; k < 40; k++) begin
-        @(negedge clk);
-        usa_cw_valid <= 1'b0;
-        usa_cw_sop <= 1'b0;
-        win_valid <= 1'b0;
-        rx_valid <= 1'b0;
-        if (k == 10 && missing) begin
-          usa_cw_valid <= 1'b1;
-          usa_cw_sop <= 1'b1;
-          usa_cw_tag <= make_tag(8'd0, 1, 1, STATUS_MISSING);
-        end
-        if (k == 20 && found) begin
-          usa_cw_valid <= 1'b1;
-          usa_cw_sop <= 1'b1;
-          usa_cw_tag <= make_tag(8'd0, 1, 0, ($urandom_range(1) == 0) ? STATUS_NORMAL : STATUS_LATE);
-        end
-        if (k == 5 && windows) win_valid <= 1'b1;
-        if (k == 25 && words) rx_valid <= 1'b1;
-      end
+    int slot;
+    bit dark;
+    for (int k = 0; k < 40; k++) begin
       @(negedge clk);
       usa_cw_valid <= 1'b0;
       usa_cw_sop <= 1'b0;
-      dsf_sync <= 1'b1;
-      @(negedge clk);
-      dsf_sync <= 1'b0;
-      if ((missing && !found) || (windows && !words)) dark = (dark < 255) ? dark + 1 : 255;
-      else if (found) dark = 0;
-      active = (frames != 0) && (dark >= frames);
-      @(negedge clk);
-      check(los_alarm == active, $sformatf("period %0d kind %0d: LOS %0d, expected %0d", period, kind,
-                                           los_alarm, active));
-      cfg_access(0, 20'h00008, 0, rdata, error, rise, ack_cycle);
-      check(!error && rdata == {16'd0, 8'(dark), 7'd0, active}, $sformatf(
-            "period %0d: LOS_STATUS %h, expected dark %0d active %0d", period, rdata, dark, active));
+      win_valid <= 1'b0;
+      rx_valid <= 1'b0;
+      if (k == 10 && missing) begin
+        usa_cw_valid <= 1'b1;
+        usa_cw_sop <= 1'b1;
+        usa_cw_tag <= make_tag(8'd0, 1, 1, STATUS_MISSING);
+      end
+      if (k == 20 && found) begin
+        usa_cw_valid <= 1'b1;
+        usa_cw_sop <= 1'b1;
+        usa_cw_tag <= make_tag(8'd0, 1, 0, ($urandom_range(1) == 0) ? STATUS_NORMAL : STATUS_LATE);
+      end
+      if (k == 5 && command_ahead >= 0) begin
+        // the period now running is los_frame; its upstream frame is
+        // los_frame - Teqd, and the command is for a later one
+        win_valid <= 1'b1;
+        win_frame <= 16'(los_frame - cfg_teqd + command_ahead);
+        los_due[3'(los_frame - cfg_teqd + command_ahead)] = 1;
+      end
+      if (k == 25 && words) rx_valid <= 1'b1;
     end
-    // LOS_FRAMES 0 turns detection off at the next sync
-    expect_access(1, 20'h00004, 0, 0, 0, "LOS_FRAMES off");
+    @(negedge clk);
+    usa_cw_valid <= 1'b0;
+    usa_cw_sop <= 1'b0;
+    los_frame++;
     dsf_sync <= 1'b1;
+    dsf_sync_frame <= 51'(los_frame);
     @(negedge clk);
     dsf_sync <= 1'b0;
+    slot = 3'(los_frame - 1 - cfg_teqd);
+    dark = (missing && !found) || (los_due[slot] && !words);
+    los_due[slot] = 0;
+    if (dark) los_dark = (los_dark < 255) ? los_dark + 1 : 255;
+    else if (found) los_dark = 0;
+    los_on = (frames != 0) && (los_dark >= frames);
     @(negedge clk);
+    check(los_alarm == los_on, $sformatf("frame %0d: LOS %0d, expected %0d", los_frame, los_alarm,
+                                         los_on));
+    cfg_access(0, 20'h00008, 0, rdata, error, rise, ack_cycle);
+    check(!error && rdata == {16'd0, 8'(los_dark), 7'd0, los_on}, $sformatf(
+          "frame %0d: LOS_STATUS %h, expected dark %0d active %0d", los_frame, rdata, los_dark, los_on));
+  endtask
+
+  task automatic directed_los();
+    int frames = 3;
+    foreach (los_due[k]) los_due[k] = 0;
+    expect_access(1, 20'h00004, frames, 0, 0, "LOS_FRAMES write");
+    // the period since reset had bursts found, so the first sync clears the count
+    @(negedge clk);
+    los_frame = 0;
+    dsf_sync <= 1'b1;
+    dsf_sync_frame <= '0;
+    @(negedge clk);
+    dsf_sync <= 1'b0;
+    expect_access(0, 20'h00008, 0, 0, 0, "LOS_STATUS after the first period");
+
+    for (int teqd = 0; teqd < 4; teqd++) begin
+      cfg_teqd = 2'(teqd);
+      // start of traffic: commands run Teqd + 1 frames ahead, and words come
+      // only once a period is due, so nothing is dark
+      for (int period = 0; period < 8; period++) los_period(frames, 0, period >= teqd + 1, teqd + 1,
+                                                           los_due[3'(los_frame - teqd)]);
+      // the receiver goes quiet while commands go on
+      for (int period = 0; period < 6; period++) los_period(frames, 0, 0, teqd + 1, 0);
+      // bursts missing, then found again
+      for (int period = 0; period < 5; period++) los_period(frames, 1, 0, -1, 1);
+      los_period(frames, 1, 1, -1, 1);
+      for (int period = 0; period < 3; period++) los_period(frames, 0, 0, -1, 0);
+      // random periods
+      for (int period = 0; period < 12; period++)
+      los_period(frames, $urandom_range(1), $urandom_range(3) == 0,
+                 $urandom_range(2) == 0 ? -1 : $urandom_range(teqd + 1, 1), $urandom_range(1));
+      // let the due periods pass with words, and clear the count with a burst
+      for (int period = 0; period < 5; period++) los_period(frames, 0, 1, -1, 1);
+    end
+    cfg_teqd = 2'd1;
+
+    // LOS_FRAMES 0 turns detection off at the next sync
+    for (int period = 0; period < 4; period++) los_period(frames, 1, 0, -1, 1);
+    expect_access(1, 20'h00004, 0, 0, 0, "LOS_FRAMES off");
+    frames = 0;
+    los_period(frames, 1, 0, -1, 1);
     check(los_alarm == 1'b0, "LOS still high with LOS_FRAMES 0");
     expect_access(1, 20'h00004, 4, 0, 0, "LOS_FRAMES back to 4");
   endtask

@@ -19,7 +19,9 @@ module cw_stat #(
     output reg         stat_cfg_error,
     output wire        stat_init_done,
 
-    input wire dsf_sync,
+    input wire        dsf_sync,
+    input wire [50:0] dsf_sync_frame,
+    input wire [ 1:0] cfg_teqd,
 
     // upstream fabric port
     input wire        m_us_tvalid,
@@ -56,8 +58,9 @@ module cw_stat #(
     input wire       usd_hec_failed,
 
     // receiver windows and words
-    input wire win_valid,
-    input wire rx_valid,
+    input wire        win_valid,
+    input wire [15:0] win_frame,
+    input wire        rx_valid,
 
     // alarms
     output wire stat_los_alarm,
@@ -172,14 +175,15 @@ module cw_stat #(
   integer bank;
 
   // The result's iteration count and forced flag and the tags' other fields
-  // are not counted, and only LOS_FRAMES takes write data.
+  // are not counted, only LOS_FRAMES takes write data, and frame numbers are
+  // needed modulo eight.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{dec_out_result[CW_RES_FORCED], dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W],
       usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W], usa_cw_tag[CW_TAG_LAST], usa_cw_tag[CW_TAG_EMPTY],
       usa_cw_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W], usa_cw_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W],
       dec_out_tag[CW_TAG_SEQ_LO+:CW_SEQ_W], dec_out_tag[CW_TAG_LAST], dec_out_tag[CW_TAG_FIRST],
       dec_out_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W], dec_out_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W],
-      stat_cfg_addr[1:0], stat_cfg_wdata[31:8], lost_index[3]};
+      stat_cfg_addr[1:0], stat_cfg_wdata[31:8], lost_index[3], dsf_sync_frame[50:3], win_frame[15:3]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // upstream frame bytes
@@ -398,10 +402,13 @@ module cw_stat #(
       .clk              (clk),
       .rst_n            (rst_n),
       .dsf_sync         (dsf_sync),
+      .dsf_sync_frame   (dsf_sync_frame[2:0]),
+      .cfg_teqd         (cfg_teqd),
       .los_frames       (los_frames_q),
       .los_burst_found  (los_found),
       .los_burst_missing(los_missing),
       .win_valid        (win_valid),
+      .win_frame        (win_frame[2:0]),
       .rx_valid         (rx_valid),
       .los_active       (los_active),
       .los_dark_count   (los_dark_count)
