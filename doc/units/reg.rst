@@ -145,11 +145,12 @@ aligner tokens, four two-beat frames, twenty decoder codewords in
 consecutive cycles), a read whose request rises from three cycles before to
 four cycles after an update of the same counter, counters preloaded through
 the RAM model near 2^33 and 2^64 to check the carry, the wrap and the high
-word latched by the low-word read, forty frame periods of loss of signal
-against a model of the rule, an overload of 300 back-to-back events on two
-ONU banks under reads (counted plus EVENTS_LOST must equal sent, with one
-alarm pulse per lost event), the decoder overflow pulses, and a reset in
-mid-traffic. The bound checker ``cw_stat_checker`` asserts the configuration
+word latched by the low-word read, loss of signal over 40 frame periods at
+each Teqd from 0 to 3 against a model of the rule (start of traffic with
+commands Teqd + 1 frames ahead, a quiet receiver, missing and found bursts,
+random periods), an overload of 300 back-to-back events on two ONU banks
+under reads (counted plus EVENTS_LOST must equal sent, with one alarm pulse
+per lost event), the decoder overflow pulses, and a reset in mid-traffic. The bound checker ``cw_stat_checker`` asserts the configuration
 handshake, one bank read at a time, the read latency, the four-cycle bound
 on a waiting read and the lost-event report. Each forwarding path was
 removed in turn, on a copy, to see that the test fails (it did, in 104 to
@@ -177,9 +178,9 @@ Run                                Result
 ``tb_reg``, seed 1                 21,077 passed, 0 failed
 ``tb_reg``, random start, seed 2   20,994 passed, 0 failed
 ``tb_reg_all``, seed 1             23,299 passed, 0 failed
-``tb_stat``, seed 1                3,501 passed, 0 failed
-``tb_stat_16``, seed 3             3,501 passed, 0 failed
-``tb_stat``, random start, seed 2  3,501 passed, 0 failed
+``tb_stat``, seed 1                3,876 passed, 0 failed
+``tb_stat_16``, seed 3             3,876 passed, 0 failed
+``tb_stat``, random start, seed 2  3,876 passed, 0 failed
 ``tb_dsq_shadow``, seed 1          1,578 passed, 0 failed
 ================================== ========================================
 
