@@ -165,6 +165,7 @@ module cw_dsf_build #(
   reg  [     ITEM_LANES_W-1:0] dsf_item_lanes;
   reg                          dsf_item_last;
   reg                          dsf_item_key;
+  reg                          dsf_item_crypt;
   reg  [   DSF_LANE_IDX_W-1:0] dsf_beat_lane;
 
   // credit: every chunk in flight makes at most one word
@@ -326,6 +327,7 @@ module cw_dsf_build #(
       dsf_item_lanes <= {ITEM_LANES_W{1'b0}};
       dsf_item_last <= 1'b0;
       dsf_item_key <= 1'b0;
+      dsf_item_crypt <= 1'b0;
       dsf_beat_lane <= {DSF_LANE_IDX_W{1'b0}};
       dsf_idle_lanes <= 3'd0;
       dsf_valid_s1 <= 1'b0;
@@ -441,6 +443,7 @@ module cw_dsf_build #(
               dsf_item_lanes <= dsf_hdr_lanes_s0;
               dsf_item_last <= dsf_fits_s0;
               dsf_item_key <= dsf_hdr_slot_s0;
+              dsf_item_crypt <= dsf_hdr_crypt_s0;
               dsf_frm_open <= !dsf_fits_s0;
               dsf_frm_bytes <= dsf_fits_s0 ? {CW_FRAME_LEN_W{1'b0}} : dsf_rest_bytes_s0;
               if (!dsf_frm_open) begin
@@ -462,7 +465,8 @@ module cw_dsf_build #(
             dsf_offset_s1 <= dsf_beat_lane;
             dsf_pad_s1 <= dsf_frame_end_s0 && (dsf_frm_pad != 3'd0);
             dsf_pad_bytes_s1 <= dsf_frm_pad;
-            dsf_crypt_s1 <= dsf_crypt_enable && dsf_frm_crypt;
+            // marked as the header said, so an enable change waits for the next header
+            dsf_crypt_s1 <= dsf_item_crypt;
             dsf_onu_s1 <= dsf_frm_onu;
             dsf_key_s1 <= dsf_item_key;
             dsf_item_lanes <= dsf_item_lanes - {{(ITEM_LANES_W - DSF_CHUNK_CNT_W) {1'b0}}, dsf_count_s0};
