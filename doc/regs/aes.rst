@@ -15,7 +15,8 @@ Offset   Name         Type Description
 0x018    SWITCH_ARM   WO   Bits 7:0 ONU: arms a switch of that ONU at *S*;
                            reads return 0
 0x01C    CONTROL      RW   Bit 0 DS_ENABLE: the framer encrypts the payload of
-                           port IDs marked for encryption; reset 0
+                           port IDs marked for encryption, from the next
+                           encapsulation header it builds; reset 0
 0x020    STATUS       RO   Bit 0: some ONU has a switch armed
 0x024    US_UNMATCHED RO   Upstream payload lanes with a key index whose burst
                            had no counter entry, wrapping at 2^32
