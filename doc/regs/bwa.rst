@@ -10,7 +10,8 @@ Offset  Name           Type Description
                             last commit was refused; bit 3 refused because its
                             fixed bursts cannot be placed; bit 4 refused because
                             it has more than 2 x ALLOC_COUNT structures; bit 5
-                            the last map was a fallback map
+                            the last map was a fallback map; bit 6 a ranging
+                            request was answered without a burst
 0x008   MAP_CYCLES     RO   Cycles from the frame sync to the last output entry
                             of the most recent map
 0x00C   MISSES         RO   Maps published as fallback maps, wrapping at 2^32
@@ -71,7 +72,7 @@ resets to 0. Reads and writes of ALLOC and ONU reach the shadow bank. While a
 commit is pending they answer with an error and change nothing, and so does
 an ALLOC or ONU index past the table, any write to a read-only register or to
 DEMAND, and any unmapped address. A second commit written while one is
-pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4.
+pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4 and 6.
 
 A COMMIT write counts in the cycle its request reaches the allocator, as
 *Shadow tables* states: one whose APB access phase begins two or more cycles

@@ -196,12 +196,17 @@ message slot, see below) + the sum of 1 + *G_a* over its allocations with
 that burst has any allocation, its region (overhead + units(*W_a*)) is
 charged. The share budget *B* is the free units of the frame (the total length
 of its free intervals) less these charges and less the region of a ranging
-burst, or 0 if the charges are larger. The grant pass then hands out shares for non-assured and
+burst when one is tried (see *Ranging bursts*), or 0 if the charges are
+larger. The grant pass then hands out shares for non-assured and
 best-effort allocations from *B*, charging each share word at 5 units at
 10 Gb/s and 2 units at 25 Gb/s (10 bytes per word, which covers a word and
 its parity). For each allocation, in the order of the grant pass:
 
-*G_s* = min(*S_w*, *C*, floor(*B* / charge)), and *B* = *B* - *G_s* x charge.
+*G_s* = min(*S_w*, *C*, floor(*B* / charge), the ONU's share room), and
+*B* = *B* - *G_s* x charge.
+
+The share room keeps the burst within the longest free interval left (see
+*Dynamic bursts*).
 
 Credits make the sharing follow the weights without a divide. Every map, an
 allocation with wanted share gains weight x QUANTUM words of credit, up to its
@@ -231,9 +236,31 @@ and wrapping round, and skips the ONUs that are not active or have no
 non-fixed allocations. For each ONU it walks the ONU's allocations in
 ascending ID order and gives each its grant *G* = *G_a* + *G_s*. An
 allocation gets a structure in the burst when *G* > 0 or it is polled, and
-only while the map's allocation structures (fixed and dynamic) stay within
-2 x ALLOC_COUNT. Past that cap, its grant is deferred and its share goes back
-to *B*.
+only while the map stays within 2 x ALLOC_COUNT structures. Past that cap,
+its grant is deferred and its share goes back to *B*.
+
+Every structure of a map counts against the cap, in this order: the fixed
+structures (never dropped), the ranging structure when a ranging burst is
+asked for, the quiet sub-windows in line-time order, and then the dynamic
+allocation structures. Sub-windows past the cap are left out of the map
+(nothing else is placed in their time either), and a ranging request that
+finds the map at the cap waits as if it found no room. The room kept for a
+ranging burst that is not placed returns to the dynamic structures.
+
+Before an ONU's allocations are walked, its burst gets a word limit from the
+longest free interval *L* left at the cursor (counting the rest of the
+current one): *X* = floor((*L* - overhead - 169) / 5) at 10 Gb/s and
+floor((*L* - overhead - 69) / 2) at 25 Gb/s, or 0 if negative. A burst of at
+most *X* words always fits *L*. Two rooms follow from it:
+
+* the assured room, *X* - 1 - 6 (with a message slot) or *X* - 1, from which
+  each allocation that has an assured grant or a poll takes 1 + its assured
+  grant, in ID order; its assured grant is cut to the room less 1, and with
+  no room left it gets no assured grant and no poll in this map;
+* the share room, *X* - *W_a* or 0, from which each share takes its words,
+  plus 1 for an allocation that has no assured grant or poll.
+
+When the demand pass's *W_a* fits *X*, no assured grant is cut.
 
 An ONU without fixed allocations carries its message slot in its dynamic
 burst. If it is marked for a slot and none of its allocations got a
@@ -251,12 +278,9 @@ time that is skipped stays empty. A burst whose region is longer than every
 free interval left (counting the rest of the current one) is deferred whole:
 its allocations get no grant, the budget and structure count go back to
 their values before the ONU, and the cursor does not move. A map therefore
-never holds two bursts whose regions overlap.
-
-Because a burst is never split, an ONU whose burst is longer than the
-longest free interval is deferred in every map until its demand or rates
-change. Software keeps the sum of each ONU's maximum rates, with headers
-and parity, within the longest gap between its table's fixed bursts.
+never holds two bursts whose regions overlap. With the word limit above, a
+burst is deferred only when its headers and message slot alone, or a forced
+size-0 grant, do not fit.
 
 Example. Frame with the single gap [144, 39,062) and [39,206, 78,125), ONU 5
 at 10 Gb/s with overhead 30 and a burst of 500 units. The cursor is at 144, so
@@ -290,7 +314,15 @@ its profile whether or not the profile is enabled. ``bwa_range_ack`` pulses
 when the grant pass ends with the burst placed. The burst is one structure
 with ``alloc`` holding the ONU ID, ``burst`` and ``ranging`` set and ``size``
 0, a descriptor of kind 2 and a burst record of size 1 with ``last`` set and
-no allocation record. A request that finds no room waits for the next map.
+no allocation record. Its region is taken off *B* when the map has room for
+its structure, whether or not it is then placed.
+
+A request that finds no room, or the map at its structure cap, waits for the
+next map. After eight maps in a row without a burst (fallback maps do not
+count), ``bwa_range_ack`` pulses at the end of the eighth map's grant pass
+although no ranging burst is in the map, and STATUS bit 6 is set until the
+next COMMIT write. Ranging then sees no burst and handles the grant as one
+that timed out.
 
 Quiet windows
 -------------
@@ -410,10 +442,12 @@ The full tests are:
   three maps, and a ranging request for 40,000 units from unit 1,000;
 * a ranging burst;
 * crowded maps, in which every ONU may ask for up to 30,000 words while a
-  100,000-unit window and a ranging burst take their share, so that bursts
-  find no room and are deferred;
+  100,000-unit window and a ranging burst take their share, so that assured
+  grants and shares are cut to the longest interval left;
 * fixed structures two short of the cap and at the cap, with dynamic grants
-  asked for;
+  asked for, then a quiet window over whole frames and a ranging request:
+  sub-windows past the cap are left out, and at the cap the ranging request
+  is answered without a burst after eight maps;
 * a refused table, a table with too many structures, a commit in the sync
   cycle, forced deadlines in the message pass and in the grant pass, and a
   reset while a map is published.

@@ -256,6 +256,8 @@ package bwa_tb_pkg;
     int rec_class[$];
     int quiet_acks[$];
     bit quiet_ack_pending;
+    int range_misses;
+    bit range_none;
     int range_acks;
     int granted[int];
     longint class_words[4];
@@ -313,6 +315,8 @@ package bwa_tb_pkg;
       rec_class.delete();
       quiet_acks.delete();
       quiet_ack_pending = 0;
+      range_misses = 0;
+      range_none = 0;
       range_acks = 0;
       class_words = '{0, 0, 0, 0};
     endfunction
@@ -430,6 +434,7 @@ package bwa_tb_pkg;
       refused = 0;
       refused_placement = 0;
       refused_count = 0;
+      range_none = 0;
     endfunction
 
     // a frame sync reaches the allocator
@@ -499,11 +504,13 @@ package bwa_tb_pkg;
     // first fit forward from the cursor
     int cursor;
     int gap_index;
+    int quiet_left_to_send;
     bit second_half;
     bit quiet_done;
 
     function void emit_quiet(int quiet_first[], int quiet_last[], ref dyn_burst_t list[$]);
-      if (quiet_first[gap_index] != quiet_last[gap_index] && !quiet_done) begin
+      if (quiet_first[gap_index] != quiet_last[gap_index] && !quiet_done && quiet_left_to_send > 0) begin
+        quiet_left_to_send--;
         dyn_burst_t q;
         q.kind = 1;
         q.start = quiet_first[gap_index];
@@ -513,6 +520,18 @@ package bwa_tb_pkg;
         list.push_back(q);
       end
       quiet_done = 1;
+    endfunction
+
+    // longest free interval from the cursor on
+    function int longest_left(int quiet_first[], int quiet_last[], int longest_after[]);
+      gap_t g[$] = gaps[active];
+      int room_before, room_after;
+      if (gap_index >= g.size()) return 0;
+      room_before = (cursor > g[gap_index].first) ?
+          max2(quiet_first[gap_index] - cursor, 0) : quiet_first[gap_index] - g[gap_index].first;
+      room_after = (cursor > quiet_last[gap_index]) ?
+          max2(g[gap_index].last - cursor, 0) : g[gap_index].last - quiet_last[gap_index];
+      return max2(second_half ? room_after : max2(room_before, room_after), longest_after[gap_index]);
     endfunction
 
     function bit place(int region, int quiet_first[], int quiet_last[], int longest_after[],
@@ -564,8 +583,12 @@ package bwa_tb_pkg;
       int free, charge, budget, room, used;
       int poll_new[];
       bit polled[];
+      int assured_words[];
+      int quiet_keep;
+      bit range_reserved;
       list.delete();
       polled = new[alloc_count];
+      assured_words = new[onu_count];
 
       // demand pass
       charge = 0;
@@ -597,10 +620,9 @@ package bwa_tb_pkg;
             words = min2(words + assured + 1, WORDS_MAX);
           end
         end
-        if (onu_active[o] && (any || slot)) begin
-          int total = min2(words + (slot ? (any ? 7 : 8) : 1), WORDS_MAX);
-          charge += region_of(total, t.onus[o].rate, t.onus[o].overhead);
-        end
+        assured_words[o] = min2(words + (slot ? (any ? 7 : 8) : 1), WORDS_MAX);
+        if (onu_active[o] && (any || slot))
+          charge += region_of(assured_words[o], t.onus[o].rate, t.onus[o].overhead);
       end
       reports.delete();
       if (demand_only) return;
@@ -612,27 +634,47 @@ package bwa_tb_pkg;
       second_half = 0;
       quiet_done = 0;
 
-      // ranging burst first
+      // room for the ranging structure, then the quiet sub-windows
+      room = 2 * alloc_count - structures[active];
+      range_reserved = rng_range_req && room > 0;
+      if (range_reserved) room--;
+      quiet_keep = 0;
+      foreach (quiet_first[g]) if (quiet_first[g] != quiet_last[g]) quiet_keep++;
+      quiet_keep = min2(quiet_keep, room);
+      quiet_left_to_send = quiet_keep;
+      room -= quiet_keep;
+
+      // ranging burst first; an unused ranging room returns to the grants
       if (rng_range_req) begin
-        profile_t p = t.onus[rng_range_onu];
-        int region = p.overhead + (p.rate ? 69 : 172);
-        int position;
-        budget = (budget > region) ? budget - region : 0;
-        if (place(region, quiet_first, quiet_last, longest_after, list, position)) begin
-          dyn_burst_t r;
-          r.kind = 2;
-          r.start = position + p.overhead;
-          r.overhead = p.overhead;
-          r.onu = rng_range_onu;
-          r.rate = p.rate;
-          r.words = 1;
-          list.push_back(r);
-          range_acks++;
+        bit range_placed = 0;
+        if (range_reserved) begin
+          profile_t p = t.onus[rng_range_onu];
+          int region = p.overhead + (p.rate ? 69 : 172);
+          int position;
+          budget = (budget > region) ? budget - region : 0;
+          if (place(region, quiet_first, quiet_last, longest_after, list, position)) begin
+            dyn_burst_t r;
+            r.kind = 2;
+            r.start = position + p.overhead;
+            r.overhead = p.overhead;
+            r.onu = rng_range_onu;
+            r.rate = p.rate;
+            r.words = 1;
+            list.push_back(r);
+            range_placed = 1;
+          end else room++;
         end
-      end
+        if (range_placed) begin
+          range_acks++;
+          range_misses = 0;
+        end else if (range_misses == 7) begin
+          range_acks++;
+          range_none = 1;
+          range_misses = 0;
+        end else range_misses++;
+      end else range_misses = 0;
 
       // grant pass from the rotating start
-      room = 2 * alloc_count - structures[active];
       used = 0;
       placed_count = 0;
       deferred_count = 0;
@@ -644,8 +686,14 @@ package bwa_tb_pkg;
         int used_saved = used;
         int words = 0;
         int position;
+        int limit_units, words_limit, share_room, assured_room;
         dyn_burst_t b;
         if (!onu_active[o] || dyn_list[active][o].size() == 0) continue;
+        limit_units = max2(longest_left(quiet_first, quiet_last, longest_after) - p.overhead -
+                           (p.rate ? 69 : 169), 0);
+        words_limit = p.rate ? limit_units / 2 : limit_units / 5;
+        share_room = max2(words_limit - assured_words[o], 0);
+        assured_room = max2(words_limit - (slot ? 7 : 1), 0);
         for (int i = 0; i < dyn_list[active][o].size(); i++) begin
           int a = dyn_list[active][o][i];
           alloc_t e = t.allocs[a];
@@ -654,14 +702,21 @@ package bwa_tb_pkg;
           int assured = (e.cls == 3) ? 0 : min2(d.demand, int'(e.rates[15:0]));
           int want = (e.cls == 1 || max_rate <= assured) ? 0 : min2(d.demand - assured, max_rate - assured);
           int budget_words = min2(p.rate ? budget / 2 : budget / 5, 65535);
-          int share = min2(want, min2(d.credit, budget_words));
-          int size = assured + share;
-          if ((size > 0 || polled[a]) && used < room) begin
+          int assured_given = (assured_room == 0) ? 0 : min2(assured, min2(assured_room - 1, 65535));
+          bit polled_given = polled[a] && assured_room > 0;
+          bit taken = (assured_given > 0) || polled_given;
+          int room_words = taken ? min2(share_room, 65535) :
+              ((share_room == 0) ? 0 : ((share_room > 65535) ? 65535 : share_room - 1));
+          int share = min2(min2(want, d.credit), min2(budget_words, room_words));
+          int size = assured_given + share;
+          if ((size > 0 || polled_given) && used < room) begin
             b.grants.push_back('{alloc: a, size: size, demand: d.demand - size,
                                  credit: d.credit - share, age: d.age});
             used++;
             words = min2(words + size + 1, WORDS_MAX);
             budget -= share * (p.rate ? 2 : 5);
+            share_room -= share + ((!taken && share > 0) ? 1 : 0);
+            if (taken) assured_room -= 1 + assured_given;
           end
         end
         if (b.grants.size() == 0 && slot && used < room) begin

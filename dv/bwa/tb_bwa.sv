@@ -375,7 +375,7 @@ module tb_bwa_env #(
     check(
         status[0] == model.active && status[1] == model.commit_pending && status[2] == model.refused
           && status[3] == model.refused_placement && status[4] == model.refused_count
-          && status[5] == model.last_fallback,
+          && status[5] == model.last_fallback && status[6] == model.range_none,
         $sformatf(
         "status %h: bank %0d pending %0d refused %0d/%0d/%0d fallback %0d expected",
         status,
@@ -904,6 +904,34 @@ module tb_bwa_env #(
     check(dynamic[15:0] == 16'(model.placed_count) && model.placed_count <= room, $sformatf(
           "DYNAMIC reads %h at the structure cap, model %0d placed", dynamic, model.placed_count));
     check_demand(2);
+
+    // A quiet window over the whole frame and a ranging request take the
+    // room first; past it, sub-windows are left out and the ranging request
+    // waits until it is answered without a burst after eight maps.
+    cfg_write_ok(REG_QUIET_START, 32'd0);
+    model.quiet_start = 0;
+    model.quiet_rate = 0;
+    cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'd100000});
+    model.quiet_sw_request = 1;
+    model.quiet_sw_units = 100000;
+    range_req <= 1'b1;
+    range_onu <= 8'd5;
+    model.rng_range_req = 1;
+    model.rng_range_onu = 5;
+    for (int f = 0; f < 10; f++) begin
+      int acks_before = range_acks;
+      send_reports(alloc, words);
+      sync();
+      drain(cycles);
+      if (range_acks != acks_before) break;
+    end
+    range_req <= 1'b0;
+    model.rng_range_req = 0;
+    check(range_acks == model.range_acks, $sformatf("%0d ranging acknowledgments, expected %0d",
+                                                    range_acks, model.range_acks));
+    if (room == 0) check(model.range_none, "ranging request at the cap not answered without a burst");
+    check_status();
+    frames(2);
   endtask
 
   // Crowded maps: every ONU asks for more than the frame holds while a quiet

@@ -139,6 +139,8 @@ module cw_bwa #(
   reg status_refused;
   reg status_placement;
   reg status_count;
+  reg status_range_none;
+  reg [2:0] range_misses;
   reg [31:0] reg_map_cycles;
   reg [31:0] reg_misses;
   reg [31:0] reg_check_cycles;
@@ -320,6 +322,11 @@ module cw_bwa #(
   wire [69:0] pl_dyn_wdata;
   wire [DYN_AW:0] pl_dyn_count;
   wire pl_quiet_seen;
+  wire [GAP_AW-1:0] pl_quiet_count;
+  wire [GAP_AW-1:0] cls_quiet_limit;
+  wire cls_place_query;
+  wire pl_longest_valid;
+  wire [16:0] pl_longest;
   wire [16:0] pl_quiet_first;
   reg demand_go;
   reg grant_go;
@@ -413,6 +420,8 @@ module cw_bwa #(
       status_refused <= 1'b0;
       status_placement <= 1'b0;
       status_count <= 1'b0;
+      status_range_none <= 1'b0;
+      range_misses <= 3'd0;
       reg_map_cycles <= 32'd0;
       reg_misses <= 32'd0;
       reg_check_cycles <= 32'd0;
@@ -491,6 +500,7 @@ module cw_bwa #(
         status_refused <= 1'b0;
         status_placement <= 1'b0;
         status_count <= 1'b0;
+        status_range_none <= 1'b0;
       end
 
       // the check and the list sort finish in either order
@@ -600,7 +610,13 @@ module cw_bwa #(
           // where the ONUs take it to start.
           MAP_GRANT: begin
             if (cls_grant_done) begin
-              bwa_range_ack <= range_request && cls_range_placed;
+              // A ranging request that finds no room in eight maps is
+              // answered without a burst, so that ranging can time it out.
+              bwa_range_ack <= range_request && (cls_range_placed || (range_misses == 3'd7));
+              range_misses  <= (range_request && !cls_range_placed) ? range_misses + 1'b1 : 3'd0;
+              if (range_request && !cls_range_placed && (range_misses == 3'd7)) begin
+                status_range_none <= 1'b1;
+              end
               if (quiet_ack_pending && pl_quiet_seen) begin
                 quiet_ack_pending <= 1'b0;
                 bwa_quiet_ack <= 1'b1;
@@ -723,7 +739,13 @@ module cw_bwa #(
       .reg_init_done(init_done),
       .reg_commit_pending(commit_pending),
       .reg_status({
-        map_fallback, status_count, status_placement, status_refused, commit_pending, bank
+        status_range_none,
+        map_fallback,
+        status_count,
+        status_placement,
+        status_refused,
+        commit_pending,
+        bank
       }),
       .reg_map_cycles(reg_map_cycles),
       .reg_misses(reg_misses),
@@ -954,35 +976,40 @@ module cw_bwa #(
       .GAP_AW   (GAP_AW),
       .DYN_AW   (DYN_AW)
   ) u_place (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pl_prepare     ((map_state == MAP_MSG) && !prepare_started && !quiet_taking),
-      .pl_gaps        (gap_count[bank]),
-      .pl_window_valid(window_valid),
-      .pl_window_start(window_start),
-      .pl_window_end  (window_end),
-      .pl_window_rate (reg_quiet_rate),
-      .pl_prepared    (pl_prepared),
-      .pl_free        (pl_free),
-      .pl_gap_read    (pl_gap_read),
-      .pl_gap_addr    (pl_gap_addr),
-      .pl_gap_rdata   (gap_rdata[bank]),
-      .pl_begin       (grant_go),
-      .pl_request     (cls_place_request),
-      .pl_region      (cls_place_region),
-      .pl_overhead    (cls_place_overhead),
-      .pl_entry       (cls_place_entry),
-      .pl_answer      (pl_answer),
-      .pl_placed      (pl_placed),
-      .pl_flush       (cls_place_flush),
-      .pl_flushed     (pl_flushed),
-      .pl_abort       (cls_abort),
-      .pl_dyn_write   (pl_dyn_write),
-      .pl_dyn_addr    (pl_dyn_addr),
-      .pl_dyn_wdata   (pl_dyn_wdata),
-      .pl_dyn_count   (pl_dyn_count),
-      .pl_quiet_seen  (pl_quiet_seen),
-      .pl_quiet_first (pl_quiet_first)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pl_prepare      ((map_state == MAP_MSG) && !prepare_started && !quiet_taking),
+      .pl_gaps         (gap_count[bank]),
+      .pl_window_valid (window_valid),
+      .pl_window_start (window_start),
+      .pl_window_end   (window_end),
+      .pl_window_rate  (reg_quiet_rate),
+      .pl_prepared     (pl_prepared),
+      .pl_free         (pl_free),
+      .pl_quiet_count  (pl_quiet_count),
+      .pl_gap_read     (pl_gap_read),
+      .pl_gap_addr     (pl_gap_addr),
+      .pl_gap_rdata    (gap_rdata[bank]),
+      .pl_begin        (grant_go),
+      .pl_request      (cls_place_request),
+      .pl_region       (cls_place_region),
+      .pl_overhead     (cls_place_overhead),
+      .pl_entry        (cls_place_entry),
+      .pl_answer       (pl_answer),
+      .pl_placed       (pl_placed),
+      .pl_flush        (cls_place_flush),
+      .pl_flushed      (pl_flushed),
+      .pl_abort        (cls_abort),
+      .pl_query        (cls_place_query),
+      .pl_longest_valid(pl_longest_valid),
+      .pl_longest      (pl_longest),
+      .pl_quiet_limit  (cls_quiet_limit),
+      .pl_dyn_write    (pl_dyn_write),
+      .pl_dyn_addr     (pl_dyn_addr),
+      .pl_dyn_wdata    (pl_dyn_wdata),
+      .pl_dyn_count    (pl_dyn_count),
+      .pl_quiet_seen   (pl_quiet_seen),
+      .pl_quiet_first  (pl_quiet_first)
   );
 
   cw_ram_1r1w #(
@@ -1001,64 +1028,70 @@ module cw_bwa #(
   // demand and grant passes
   cw_bwa_class #(
       .ONU_COUNT  (ONU_COUNT),
-      .ALLOC_COUNT(ALLOC_COUNT)
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .GAP_AW     (GAP_AW)
   ) u_class (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cls_demand_start   (demand_go),
-      .cls_demand_done    (cls_demand_done),
-      .cls_grant_start    (grant_go),
-      .cls_grant_done     (cls_grant_done),
-      .cls_abort          (cls_abort),
-      .cls_quantum        (reg_quantum),
-      .cls_age_limit      (reg_age_limit),
-      .cls_poll_period    (reg_poll_period),
-      .cls_first_onu      (first_onu),
-      .cls_active         (onu_active),
-      .cls_msg_flags      (msg_flags),
-      .cls_has_fixed      (has_fixed[bank]),
-      .cls_length         (list_length[bank]),
-      .cls_structure_room (STRUCTURE_CAP - sched_structures[bank][ALLOC_AW+1:0]),
-      .cls_free           (pl_free),
-      .cls_range_request  (range_request),
-      .cls_range_onu      (range_onu),
-      .cls_range_placed   (cls_range_placed),
-      .cls_placed_count   (cls_placed_count),
-      .cls_deferred_count (cls_deferred_count),
-      .cls_grants         (cls_grants),
-      .cls_list_read      (cls_list_read),
-      .cls_list_addr      (cls_list_addr),
-      .cls_list_rdata     (list_rdata[bank]),
-      .cls_slot_read      (cls_slot_read),
-      .cls_slot_addr      (cls_slot_addr),
-      .cls_slot_rdata     (slot_rdata[bank]),
-      .cls_profile_read   (cls_profile_read),
-      .cls_profile_addr   (cls_profile_addr),
-      .cls_profile_rdata  (tbl_act_rdata),
-      .cls_entry_read     (cls_entry_read),
-      .cls_entry_addr     (cls_entry_addr),
-      .cls_entry_a0       (tbl_aact_a0),
-      .cls_entry_rates    (tbl_aact_rates),
-      .cls_entry_weight   (tbl_aact_weight),
-      .cls_rep_read       (cls_rep_read),
-      .cls_rep_alloc      (cls_rep_alloc),
-      .cls_rep_demand     (rep_demand),
-      .cls_rep_report     (rep_report),
-      .cls_rep_fresh      (rep_fresh),
-      .cls_rep_write      (cls_rep_write),
-      .cls_rep_write_alloc(cls_rep_write_alloc),
-      .cls_rep_write_data (cls_rep_write_data),
-      .cls_grant_write    (cls_grant_write),
-      .cls_grant_addr     (cls_grant_addr),
-      .cls_grant_wdata    (cls_grant_wdata),
-      .cls_place_request  (cls_place_request),
-      .cls_place_region   (cls_place_region),
-      .cls_place_overhead (cls_place_overhead),
-      .cls_place_entry    (cls_place_entry),
-      .cls_place_answer   (pl_answer),
-      .cls_place_placed   (pl_placed),
-      .cls_place_flush    (cls_place_flush),
-      .cls_place_flushed  (pl_flushed)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cls_demand_start       (demand_go),
+      .cls_demand_done        (cls_demand_done),
+      .cls_grant_start        (grant_go),
+      .cls_grant_done         (cls_grant_done),
+      .cls_abort              (cls_abort),
+      .cls_quantum            (reg_quantum),
+      .cls_age_limit          (reg_age_limit),
+      .cls_poll_period        (reg_poll_period),
+      .cls_first_onu          (first_onu),
+      .cls_active             (onu_active),
+      .cls_msg_flags          (msg_flags),
+      .cls_has_fixed          (has_fixed[bank]),
+      .cls_length             (list_length[bank]),
+      .cls_structure_room     (STRUCTURE_CAP - sched_structures[bank][ALLOC_AW+1:0]),
+      .cls_quiet_count        (pl_quiet_count),
+      .cls_quiet_limit        (cls_quiet_limit),
+      .cls_free               (pl_free),
+      .cls_range_request      (range_request),
+      .cls_range_onu          (range_onu),
+      .cls_range_placed       (cls_range_placed),
+      .cls_placed_count       (cls_placed_count),
+      .cls_deferred_count     (cls_deferred_count),
+      .cls_grants             (cls_grants),
+      .cls_list_read          (cls_list_read),
+      .cls_list_addr          (cls_list_addr),
+      .cls_list_rdata         (list_rdata[bank]),
+      .cls_slot_read          (cls_slot_read),
+      .cls_slot_addr          (cls_slot_addr),
+      .cls_slot_rdata         (slot_rdata[bank]),
+      .cls_profile_read       (cls_profile_read),
+      .cls_profile_addr       (cls_profile_addr),
+      .cls_profile_rdata      (tbl_act_rdata),
+      .cls_entry_read         (cls_entry_read),
+      .cls_entry_addr         (cls_entry_addr),
+      .cls_entry_a0           (tbl_aact_a0),
+      .cls_entry_rates        (tbl_aact_rates),
+      .cls_entry_weight       (tbl_aact_weight),
+      .cls_rep_read           (cls_rep_read),
+      .cls_rep_alloc          (cls_rep_alloc),
+      .cls_rep_demand         (rep_demand),
+      .cls_rep_report         (rep_report),
+      .cls_rep_fresh          (rep_fresh),
+      .cls_rep_write          (cls_rep_write),
+      .cls_rep_write_alloc    (cls_rep_write_alloc),
+      .cls_rep_write_data     (cls_rep_write_data),
+      .cls_grant_write        (cls_grant_write),
+      .cls_grant_addr         (cls_grant_addr),
+      .cls_grant_wdata        (cls_grant_wdata),
+      .cls_place_request      (cls_place_request),
+      .cls_place_region       (cls_place_region),
+      .cls_place_overhead     (cls_place_overhead),
+      .cls_place_entry        (cls_place_entry),
+      .cls_place_answer       (pl_answer),
+      .cls_place_placed       (pl_placed),
+      .cls_place_flush        (cls_place_flush),
+      .cls_place_flushed      (pl_flushed),
+      .cls_place_query        (cls_place_query),
+      .cls_place_longest_valid(pl_longest_valid),
+      .cls_place_longest      (pl_longest)
   );
 
   cw_ram_1r1w #(

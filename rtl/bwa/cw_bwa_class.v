@@ -10,7 +10,8 @@ module cw_bwa_class #(
     parameter ONU_COUNT = 128,
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT),
-    parameter ONU_AW = $clog2(ONU_COUNT)
+    parameter ONU_AW = $clog2(ONU_COUNT),
+    parameter GAP_AW = $clog2(8 * ONU_COUNT + 2)
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,6 +33,8 @@ module cw_bwa_class #(
     input  wire [ONU_COUNT-1:0] cls_has_fixed,
     input  wire [   ALLOC_AW:0] cls_length,
     input  wire [ ALLOC_AW+1:0] cls_structure_room,
+    input  wire [   GAP_AW-1:0] cls_quiet_count,
+    output reg  [   GAP_AW-1:0] cls_quiet_limit,
     input  wire [         17:0] cls_free,
     input  wire                 cls_range_request,
     input  wire [          7:0] cls_range_onu,
@@ -81,24 +84,31 @@ module cw_bwa_class #(
     input  wire        cls_place_answer,
     input  wire        cls_place_placed,
     output reg         cls_place_flush,
-    input  wire        cls_place_flushed
+    input  wire        cls_place_flushed,
+    output reg         cls_place_query,
+    input  wire        cls_place_longest_valid,
+    input  wire [16:0] cls_place_longest
 );
 
   `include "cw_bwa_defs.vh"
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_DEMAND = 4'd1;
-  localparam [3:0] ST_DEMAND_DRAIN = 4'd2;
-  localparam [3:0] ST_RANGE_READ = 4'd3;
-  localparam [3:0] ST_RANGE_PLACE = 4'd4;
-  localparam [3:0] ST_ONU_READ = 4'd5;
-  localparam [3:0] ST_ONU_CHECK = 4'd6;
-  localparam [3:0] ST_WALK = 4'd7;
-  localparam [3:0] ST_CLOSE = 4'd8;
-  localparam [3:0] ST_LENGTH = 4'd9;
-  localparam [3:0] ST_PLACE = 4'd10;
-  localparam [3:0] ST_FLUSH = 4'd11;
-  localparam [3:0] ST_RANGE_WAIT = 4'd12;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_DEMAND = 5'd1;
+  localparam [4:0] ST_DEMAND_DRAIN = 5'd2;
+  localparam [4:0] ST_RANGE_READ = 5'd3;
+  localparam [4:0] ST_RANGE_PLACE = 5'd4;
+  localparam [4:0] ST_ONU_READ = 5'd5;
+  localparam [4:0] ST_ONU_CHECK = 5'd6;
+  localparam [4:0] ST_WALK = 5'd7;
+  localparam [4:0] ST_CLOSE = 5'd8;
+  localparam [4:0] ST_LENGTH = 5'd9;
+  localparam [4:0] ST_PLACE = 5'd10;
+  localparam [4:0] ST_FLUSH = 5'd11;
+  localparam [4:0] ST_RANGE_WAIT = 5'd12;
+  localparam [4:0] ST_ROOM = 5'd13;
+  localparam [4:0] ST_ONU_LIMIT = 5'd14;
+  localparam [4:0] ST_ONU_ROOM = 5'd15;
+  localparam [4:0] ST_ONU_WORDS = 5'd16;
 
   // floor(x / 5) = (x * 838861) >> 22 for x < 2^21
   localparam [19:0] RECIP_5 = 20'd838861;
@@ -107,7 +117,7 @@ module cw_bwa_class #(
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
   /* verilator lint_on WIDTHTRUNC */
 
-  reg  [          3:0] cls_state;
+  reg  [          4:0] cls_state;
   reg                  grant_mode;
 
   // issue and the two pipeline stages behind it
@@ -162,6 +172,26 @@ module cw_bwa_class #(
   // grant-pass values
   reg  [         15:0] share_wish_s3;
   reg  [         15:0] share_cap;
+  reg  [         15:0] share_cap_less;
+  reg  [         16:0] share_room;
+  reg  [ ALLOC_AW+1:0] structure_room;
+  reg                  range_reserved;
+  reg  [         16:0] assured_room;
+  reg  [         16:0] words_limit_q;
+  reg                  assured_open;
+  reg  [         15:0] assured_cap;
+  wire [         15:0] assured_given_s3;
+  wire                 polled_given_s3;
+  wire                 taken_given_s3;
+  wire [ ALLOC_AW+1:0] room_after_range;
+  reg  [         17:0] limit_units;
+  reg  [         16:0] assured_words;
+  wire [         15:0] budget_cap;
+  wire [         15:0] room_cap;
+  wire [         15:0] room_cap_less;
+  wire [         15:0] share_limit_s3;
+  wire [         16:0] words_limit;
+  wire [         16:0] assured_words_rdata;
   wire [         16:0] budget_words;
   wire [         15:0] share_wish_s2;
   wire [         15:0] share_s3;
@@ -225,6 +255,7 @@ module cw_bwa_class #(
   wire                 sum_slot;
   wire [         17:0] sum_total;
   wire [         16:0] sum_length;
+  wire                 sum_closing;
   wire                 assured_taken_s3;
 
   assign walk_issue = ((cls_state == ST_DEMAND) || (cls_state == ST_WALK)) &&
@@ -288,19 +319,37 @@ module cw_bwa_class #(
   wire unused_entry = ^{cls_entry_a0[13], cls_entry_a0[10:0], cls_rep_demand[63:56], structures_wide};
   /* verilator lint_on UNUSEDSIGNAL */
   assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
+  assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
+      structure_room - 1'b1 : structure_room;
+  assign budget_cap = (budget_words[16] != 1'b0) ? 16'hffff : budget_words[15:0];
+  assign room_cap = (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0];
+  assign room_cap_less = (share_room == 17'd0) ? 16'd0 :
+      (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0] - 1'b1;
+
+  // words that fit the longest free interval left, at 5 or 2 units a word
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [38:0] limit_fifth = {21'd0, limit_units} * {19'd0, RECIP_5};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
   assign share_wish_s2 = (want_s2 < credit_held_s2) ? want_s2 : credit_held_s2;
 
   // The budget cap in words is registered; an allocation reaches stage 3
   // two cycles after the previous one spent from the budget, so the cap is
   // always up to date when it is used.
-  assign share_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
+  // assured grants and polls take their words from the ONU's assured room
+  assign assured_given_s3 = !grant_mode ? assured_s3 : !assured_open ? 16'd0 :
+      (assured_s3 < assured_cap) ? assured_s3 : assured_cap;
+  assign polled_given_s3 = polled_s3 && (!grant_mode || assured_open);
+  assign taken_given_s3 = (assured_given_s3 != 16'd0) || polled_given_s3;
+  assign share_limit_s3 = taken_given_s3 ? share_cap : share_cap_less;
+  assign share_s3 = (share_wish_s3 < share_limit_s3) ? share_wish_s3 : share_limit_s3;
 
   // stage 3: credit and the grant's fate
   assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
   assign credit_new_s3 = ((want_s3 == 16'd0) || !cls_active[onu_s3]) ? 16'd0 :
       (credit_sum_s3 > {9'd0, max_rate_s3}) ? max_rate_s3 : credit_sum_s3[15:0];
-  assign grant_s3 = {1'b0, assured_s3} + {1'b0, share_s3};
-  assign structure_s3 = ((grant_s3 != 17'd0) || polled_s3) && (structures < cls_structure_room);
+  assign grant_s3 = {1'b0, assured_given_s3} + {1'b0, share_s3};
+  assign structure_s3 = ((grant_s3 != 17'd0) || polled_given_s3) && (structures < structure_room);
   assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
   assign structures_wide = {12'd0, onu_structures};
   assign range_region = {6'd0, cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W]} +
@@ -309,6 +358,8 @@ module cw_bwa_class #(
   assign sum_slot = cls_msg_flags[sum_onu] && !cls_has_fixed[sum_onu];
   assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
   assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
+  assign sum_closing = sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
+      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_s2 && !issue_s3));
   assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
       {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
 
@@ -377,6 +428,18 @@ module cw_bwa_class #(
       overhead_s3 <= 12'd0;
       share_wish_s3 <= 16'd0;
       share_cap <= 16'd0;
+      share_cap_less <= 16'd0;
+      share_room <= 17'd0;
+      structure_room <= {(ALLOC_AW + 2) {1'b0}};
+      range_reserved <= 1'b0;
+      assured_room <= 17'd0;
+      words_limit_q <= 17'd0;
+      assured_open <= 1'b0;
+      assured_cap <= 16'd0;
+      limit_units <= 18'd0;
+      assured_words <= 17'd0;
+      cls_quiet_limit <= {GAP_AW{1'b0}};
+      cls_place_query <= 1'b0;
       onu_cur <= {ONU_AW{1'b0}};
       onu_cur_valid <= 1'b0;
       onu_rate <= 1'b0;
@@ -416,9 +479,14 @@ module cw_bwa_class #(
       cls_grant_write <= 1'b0;
       cls_place_request <= 1'b0;
       cls_place_flush <= 1'b0;
+      cls_place_query <= 1'b0;
       len_valid <= 1'b0;
       len_flight <= len_flight + {3'd0, len_valid} - {3'd0, len_done};
-      share_cap <= (budget_words[16] != 1'b0) ? 16'hffff : budget_words[15:0];
+      share_cap <= (budget_cap < room_cap) ? budget_cap : room_cap;
+      assured_open <= (assured_room != 17'd0);
+      assured_cap <= (assured_room == 17'd0) ? 16'd0 :
+          (assured_room[16] != 1'b0) ? 16'hffff : assured_room[15:0] - 1'b1;
+      share_cap_less <= (budget_cap < room_cap_less) ? budget_cap : room_cap_less;
 
       // issue every other cycle
       issue_s1 <= walk_issue;
@@ -483,7 +551,8 @@ module cw_bwa_class #(
               onu_visited <= {(ONU_AW + 1) {1'b0}};
               onu_next <= cls_first_onu;
               budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
-              cls_state <= cls_range_request ? ST_RANGE_READ : ST_ONU_READ;
+              structure_room <= cls_structure_room;
+              cls_state <= ST_ROOM;
             end
           end
 
@@ -503,7 +572,7 @@ module cw_bwa_class #(
           end
 
           // ranging burst first
-          ST_RANGE_READ: cls_state <= ST_RANGE_PLACE;
+          ST_RANGE_READ: cls_state <= range_reserved ? ST_RANGE_PLACE : ST_ONU_READ;
 
           ST_RANGE_PLACE: begin
             cls_place_request <= 1'b1;
@@ -527,8 +596,25 @@ module cw_bwa_class #(
           ST_RANGE_WAIT: begin
             if (cls_place_answer) begin
               cls_range_placed <= cls_place_placed;
+              if (!cls_place_placed) begin
+                structure_room <= structure_room + 1'b1;
+              end
               cls_state <= ST_ONU_READ;
             end
+          end
+
+          // The ranging structure and then the map's quiet sub-windows take
+          // their room ahead of the grants; an unused ranging room returns.
+          ST_ROOM: begin
+            range_reserved <= cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}});
+            if ({{(ALLOC_AW + 2 - GAP_AW) {1'b0}}, cls_quiet_count} < room_after_range) begin
+              cls_quiet_limit <= cls_quiet_count;
+              structure_room <= room_after_range - {{(ALLOC_AW + 2 - GAP_AW) {1'b0}}, cls_quiet_count};
+            end else begin
+              cls_quiet_limit <= room_after_range[GAP_AW-1:0];
+              structure_room  <= {(ALLOC_AW + 2) {1'b0}};
+            end
+            cls_state <= cls_range_request ? ST_RANGE_READ : ST_ONU_READ;
           end
 
           // grant pass, one ONU at a time from the rotating start
@@ -557,11 +643,40 @@ module cw_bwa_class #(
             structures_saved <= structures;
             walk_index <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1];
             walk_end <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1] + cls_slot_rdata[ALLOC_AW:0];
+            assured_words <= assured_words_rdata;
             if (!cls_active[onu_next] || (cls_slot_rdata[ALLOC_AW:0] == {(ALLOC_AW + 1) {1'b0}})) begin
               cls_state <= ST_ONU_READ;
             end else begin
-              cls_state <= ST_WALK;
+              cls_place_query <= 1'b1;
+              cls_state <= ST_ONU_LIMIT;
             end
+          end
+
+          // Shares are cut so that the burst fits the longest free interval
+          // left; a burst that fits it is never deferred.
+          ST_ONU_LIMIT: begin
+            if (cls_place_longest_valid) begin
+              if ({1'b0, cls_place_longest} > ({6'd0, onu_overhead} + (onu_rate ? 18'd69 : 18'd169))) begin
+                limit_units <= {1'b0, cls_place_longest} - {6'd0, onu_overhead} -
+                    (onu_rate ? 18'd69 : 18'd169);
+              end else begin
+                limit_units <= 18'd0;
+              end
+              cls_state <= ST_ONU_WORDS;
+            end
+          end
+
+          // the product by the reciprocal of 5 gets a cycle of its own
+          ST_ONU_WORDS: begin
+            words_limit_q <= words_limit;
+            cls_state <= ST_ONU_ROOM;
+          end
+
+          ST_ONU_ROOM: begin
+            share_room <= (words_limit_q > assured_words) ? words_limit_q - assured_words : 17'd0;
+            assured_room <= (words_limit_q > (onu_slot ? 17'd7 : 17'd1)) ?
+                words_limit_q - (onu_slot ? 17'd7 : 17'd1) : 17'd0;
+            cls_state <= ST_WALK;
           end
 
           ST_WALK: begin
@@ -573,7 +688,7 @@ module cw_bwa_class #(
           // a slot with nothing granted still needs a burst
           ST_CLOSE: begin
             if ((onu_structures == {(ALLOC_AW + 1) {1'b0}}) && onu_slot &&
-                (structures < cls_structure_room)) begin
+                (structures < structure_room)) begin
               cls_grant_write <= 1'b1;
               cls_grant_addr <= grant_ptr[ALLOC_AW-1:0];
               cls_grant_wdata <= {
@@ -670,8 +785,7 @@ module cw_bwa_class #(
 
       // The previous ONU's burst is charged when the next ONU starts, or
       // once the pass has drained.
-      if (sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
-          ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_s2 && !issue_s3))) begin
+      if (sum_closing) begin
         if (!(issue_s3 && new_onu_s3)) begin
           sum_valid <= 1'b0;
         end
@@ -714,11 +828,30 @@ module cw_bwa_class #(
           onu_structures <= onu_structures + 1'b1;
           onu_words <= (onu_words + {1'b0, grant_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
               {1'b0, BWA_WORDS_MAX} : onu_words + {1'b0, grant_s3} + 18'd1;
+          share_room <= share_room - {1'b0, share_s3} -
+              {16'd0, !taken_given_s3 && (share_s3 != 16'd0)};
+          if (taken_given_s3) begin
+            assured_room <= assured_room - {1'b0, assured_given_s3} - 17'd1;
+          end
           budget <= budget - (onu_rate ? {1'b0, share_s3, 1'b0} :
               {share_s3, 2'b00} + {2'd0, share_s3});
         end
       end
     end
   end
+
+  // words of each ONU's assured-only burst, from the demand pass
+  cw_ram_1r1w #(
+      .WIDTH(17),
+      .DEPTH(ONU_COUNT)
+  ) u_assured (
+      .clk      (clk),
+      .ram_read (cls_state == ST_ONU_READ),
+      .ram_raddr(onu_next),
+      .ram_rdata(assured_words_rdata),
+      .ram_write(sum_closing),
+      .ram_waddr(sum_onu),
+      .ram_wdata(sum_length)
+  );
 
 endmodule

@@ -21,6 +21,7 @@ module cw_bwa_place #(
     input  wire              pl_window_rate,
     output reg               pl_prepared,
     output reg  [      17:0] pl_free,
+    output reg  [GAP_AW-1:0] pl_quiet_count,
 
     // gap list of the active schedule, data in the next cycle
     output wire              pl_gap_read,
@@ -38,6 +39,12 @@ module cw_bwa_place #(
     input  wire        pl_flush,
     output reg         pl_flushed,
     input  wire        pl_abort,
+
+    // longest free interval from the cursor on, and the sub-windows kept
+    input  wire              pl_query,
+    output reg               pl_longest_valid,
+    output reg  [      16:0] pl_longest,
+    input  wire [GAP_AW-1:0] pl_quiet_limit,
 
     // dynamic burst list
     output reg              pl_dyn_write,
@@ -64,6 +71,7 @@ module cw_bwa_place #(
   localparam [3:0] PL_QUIET = 4'd7;
   localparam [3:0] PL_PLACE = 4'd8;
   localparam [3:0] PL_ADVANCE = 4'd9;
+  localparam [3:0] PL_ANSWER = 4'd10;
 
   reg  [       3:0] pl_state;
 
@@ -101,6 +109,9 @@ module cw_bwa_place #(
   reg               second_half;
   reg               quiet_done;
   reg               flushing;
+  reg               querying;
+  reg  [GAP_AW-1:0] quiet_sent;
+  wire              quiet_allowed;
   reg  [      16:0] cur_start;
   reg  [      16:0] cur_quiet_start;
   reg  [      16:0] cur_quiet_end;
@@ -151,6 +162,7 @@ module cw_bwa_place #(
       gaps_q <= {GAP_AW{1'b0}};
       pl_prepared <= 1'b0;
       pl_free <= 18'd0;
+      pl_quiet_count <= {GAP_AW{1'b0}};
       iv_write <= 1'b0;
       iv_waddr <= {GAP_AW{1'b0}};
       iv_wdata <= {IV_W{1'b0}};
@@ -169,6 +181,7 @@ module cw_bwa_place #(
         gaps_q <= pl_gaps;
         longest_after <= 17'd0;
         pl_free <= 18'd0;
+        pl_quiet_count <= {GAP_AW{1'b0}};
         if (pl_gaps == {GAP_AW{1'b0}}) begin
           pl_prepared <= 1'b1;
         end else begin
@@ -190,6 +203,9 @@ module cw_bwa_place #(
           longest_after <= longest_s1;
         end
         pl_free <= pl_free + {1'b0, before_s1} + {1'b0, after_s1};
+        if (quiet_start_s1 != quiet_end_s1) begin
+          pl_quiet_count <= pl_quiet_count + 1'b1;
+        end
         if (prep_index_s1 == {GAP_AW{1'b0}}) begin
           pl_prepared <= 1'b1;
         end
@@ -211,6 +227,7 @@ module cw_bwa_place #(
   );
 
   assign iv_read = (pl_state == PL_LOAD);
+  assign quiet_allowed = (quiet_sent != pl_quiet_limit);
   assign cur_valid = (gap_index != gaps_q);
   assign cur_has_quiet = (cur_quiet_start != cur_quiet_end);
   assign room_first = (!second_half && (room_before > room_after)) ? room_before : room_after;
@@ -226,6 +243,10 @@ module cw_bwa_place #(
       second_half <= 1'b0;
       quiet_done <= 1'b0;
       flushing <= 1'b0;
+      querying <= 1'b0;
+      quiet_sent <= {GAP_AW{1'b0}};
+      pl_longest_valid <= 1'b0;
+      pl_longest <= 17'd0;
       cur_start <= 17'd0;
       cur_quiet_start <= 17'd0;
       cur_quiet_end <= 17'd0;
@@ -250,6 +271,7 @@ module cw_bwa_place #(
     end else begin
       pl_answer <= 1'b0;
       pl_flushed <= 1'b0;
+      pl_longest_valid <= 1'b0;
       pl_dyn_write <= 1'b0;
 
       if (pl_abort) begin
@@ -261,6 +283,8 @@ module cw_bwa_place #(
         flushing <= 1'b0;
         pl_dyn_count <= {(DYN_AW + 1) {1'b0}};
         pl_quiet_seen <= 1'b0;
+        quiet_sent <= {GAP_AW{1'b0}};
+        querying <= 1'b0;
         pl_state <= (gaps_q == {GAP_AW{1'b0}}) ? PL_READY : PL_LOAD;
       end else begin
         case (pl_state)
@@ -290,6 +314,12 @@ module cw_bwa_place #(
               overhead_q <= pl_overhead;
               entry_q <= pl_entry;
               pl_state <= cur_valid ? PL_MEASURE : PL_DECIDE;
+            end else if (pl_query && !cur_valid) begin
+              pl_longest_valid <= 1'b1;
+              pl_longest <= 17'd0;
+            end else if (pl_query) begin
+              querying <= 1'b1;
+              pl_state <= PL_MEASURE;
             end else if (pl_flush && !window_valid_q) begin
               pl_flushed <= 1'b1;
             end else if (pl_flush) begin
@@ -307,7 +337,14 @@ module cw_bwa_place #(
                 cur_quiet_start - cur_start;
             room_after <= (cursor > cur_quiet_end) ?
                 ((cur_end > cursor) ? cur_end - cursor : 17'd0) : cur_end - cur_quiet_end;
-            pl_state <= PL_DECIDE;
+            pl_state <= querying ? PL_ANSWER : PL_DECIDE;
+          end
+
+          PL_ANSWER: begin
+            pl_longest_valid <= 1'b1;
+            pl_longest <= room_longest;
+            querying <= 1'b0;
+            pl_state <= PL_READY;
           end
 
           PL_DECIDE: begin
@@ -320,7 +357,8 @@ module cw_bwa_place #(
               pl_state <= PL_PLACE;
             end else if ({1'b0, room_after} >= region_q) begin
               second_half <= 1'b1;
-              pl_state <= (cur_has_quiet && !quiet_done) ? PL_QUIET : PL_PLACE;
+              pl_state <= (cur_has_quiet && !quiet_done && quiet_allowed) ? PL_QUIET : PL_PLACE;
+              quiet_done <= quiet_done || cur_has_quiet;
             end else begin
               pl_state <= PL_ADVANCE;
             end
@@ -342,6 +380,7 @@ module cw_bwa_place #(
               cur_quiet_start
             };
             quiet_done <= 1'b1;
+            quiet_sent <= quiet_sent + 1'b1;
             pl_quiet_seen <= 1'b1;
             if (!pl_quiet_seen) begin
               pl_quiet_first <= cur_quiet_start;
@@ -369,7 +408,7 @@ module cw_bwa_place #(
                 flushing   <= 1'b0;
               end
               pl_state <= PL_READY;
-            end else if (cur_has_quiet && !quiet_done) begin
+            end else if (cur_has_quiet && !quiet_done && quiet_allowed) begin
               pl_dyn_write <= 1'b1;
               pl_dyn_addr <= pl_dyn_count[DYN_AW-1:0];
               pl_dyn_count <= pl_dyn_count + 1'b1;
@@ -384,6 +423,7 @@ module cw_bwa_place #(
                 cur_quiet_start
               };
               quiet_done <= 1'b1;
+              quiet_sent <= quiet_sent + 1'b1;
               pl_quiet_seen <= 1'b1;
               if (!pl_quiet_seen) begin
                 pl_quiet_first <= cur_quiet_start;

@@ -24,7 +24,7 @@ module cw_bwa_regs #(
     // state shown in the registers
     input wire                reg_init_done,
     input wire                reg_commit_pending,
-    input wire [         5:0] reg_status,
+    input wire [         6:0] reg_status,
     input wire [        31:0] reg_map_cycles,
     input wire [        31:0] reg_misses,
     input wire [ALLOC_AW+3:0] reg_structures,
@@ -112,7 +112,7 @@ module cw_bwa_regs #(
         cfg_reg_error = 1'b0;
       end
       BWA_REG_STATUS: begin
-        cfg_reg_rdata = {26'd0, reg_status};
+        cfg_reg_rdata = {25'd0, reg_status};
       end
       BWA_REG_MAP_CYCLES: cfg_reg_rdata = reg_map_cycles;
       BWA_REG_MISSES: cfg_reg_rdata = reg_misses;
