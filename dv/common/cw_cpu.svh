@@ -147,8 +147,11 @@ class cw_cpu_agent;
     {message.kind, message.onu, message.seq, message.status, message.frame} = beats[0];
     for (int i = 0; i < CW_MSG_BYTES; i++) message.body[i] = beats[1+i/8][8*(i%8)+:8];
     message.cycle = cycle;
-    if (message.status != 0) error($sformatf("%s: status byte 0x%02h", message.describe(),
-                                             message.status));
+
+    // Status bit 0 marks an event for a ranging message and bit 1 a message
+    // given up by an ONU reset; the rest are 0
+    if (message.status[7:2] != 0)
+      error($sformatf("%s: status byte 0x%02h", message.describe(), message.status));
     from_block.push_back(message);
     received++;
     beats.delete();

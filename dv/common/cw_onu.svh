@@ -167,6 +167,7 @@ class cw_onu;
   int forced_delay = -1;
   int max_delay_bits = 20000;
   int unsigned responses_sent;
+  int response_delays[$];
   int unsigned ranging_bursts;
   longint eqd_bits[$];
   longint unsigned eqd_from[$];
@@ -403,8 +404,12 @@ class cw_onu;
         eqd_bits.push_back(message.field32(4));
         eqd_from.push_back(message.frame + 1);
         eqd_messages++;
+        if (verbose)
+          $display("%s: delay %0d bits from upstream frame %0d (round trip %0d)", name,
+                   message.field32(4), message.frame + 1, rtt_bits);
       end
       MsgDeactivate: begin
+        if (verbose) $display("%s: deactivated in frame %0d", name, message.frame);
         onu_id = Unassigned;
         ack_valid = 0;
         eqd_bits.delete();
@@ -473,9 +478,10 @@ class cw_onu;
     burst.cw_info.push_back(32);
     burst.offset_bits = delay + int'(rtt_bits);
     burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + start) * bits_per_unit()
-        + delay + rtt_bits - 8 * (preamble_bytes + 8);
+        + delay + rtt_bits - 8 * preamble_bytes;
     burst.info_bytes = 32;
     responses_sent++;
+    response_delays.push_back(delay);
     if (verbose)
       $display("%s: response to the quiet window at frame %0d unit %0d, delay %0d bits", name,
                frame, start, delay);
@@ -630,7 +636,12 @@ class cw_onu;
       end
     end
     burst.ranging = group[0].ranging;
-    if (burst.ranging) ranging_bursts++;
+    if (burst.ranging) begin
+      ranging_bursts++;
+      if (verbose)
+        $display("%s: ranging burst in frame %0d at unit %0d, %0d bits off", name, frame,
+                 group[0].start, arrival_offset(frame));
+    end
     burst_frame = frame;
     crypt_first.delete();
     crypt_last.delete();

@@ -1092,6 +1092,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
   int quiet_units = 30000;
   int quiet_start = 40000;
   int onu_ids[$];
+  bit ranging_started;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1178,8 +1179,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
 
   task activate();
     int waited = 0;
-    bit started;
-    enable_ranging(started);
+    bit started = ranging_started;
     while (started && waited < activation_frames) begin
       wait_frames(1);
       waited++;
@@ -1213,6 +1213,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
   endtask
 
   virtual task body();
+    enable_ranging(ranging_started);
     provision();
     activate();
     env.check(all_assigned(), $sformatf("%0d of %0d ONUs got an ONU ID", onu_ids.size(), onu_count));
@@ -1241,9 +1242,37 @@ class cw_ctl_activation_test extends cw_ctl_test;
       queue_us_traffic(us_frames);
       wait_frames(5);
     end
+    check_discovery_events();
     env.check(count_discovery() >= onu_count, $sformatf(
               "%0d discovery responses reached the CPU for %0d ONUs", count_discovery(), onu_count));
   endtask
+
+  // Each response event names the serial number, the delay the ONU drew and
+  // the position the block measured: for a window that starts at the first
+  // sub-window, the position is the delay plus the round trip.
+  function void check_discovery_events();
+    foreach (env.cpu.from_block[i]) begin
+      cw_cpu_msg event_message = env.cpu.from_block[i];
+      bit [63:0] serial = '0;
+      int delay, position;
+      bit known = 0;
+      if (event_message.kind != CW_CPU_DISCOVERY) continue;
+      for (int b = 0; b < 8; b++) serial = {serial[55:0], event_message.body[b]};
+      delay = {event_message.body[8], event_message.body[9], event_message.body[10],
+               event_message.body[11]};
+      position = {event_message.body[16], event_message.body[17], event_message.body[18]};
+      env.check(event_message.onu == 8'hff, $sformatf("discovery event %s", event_message.describe()));
+      foreach (env.onus[o])
+      if (env.onus[o].serial == serial && delay inside {env.onus[o].response_delays}) begin
+        known = 1;
+        env.check(position == delay + env.onus[o].rtt_bits, $sformatf(
+                  "%s: response position %0d bits, its delay %0d plus round trip %0d give %0d",
+                  env.onus[o].name, position, delay, env.onus[o].rtt_bits,
+                  delay + env.onus[o].rtt_bits));
+      end
+      env.check(known, $sformatf("discovery event for serial 0x%016h with delay %0d", serial, delay));
+    end
+  endfunction
 
   function int count_discovery();
     count_discovery = 0;
@@ -1295,6 +1324,7 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
     bit [31:0] value;
     bit slverr;
     int corrections;
+    enable_ranging(ranging_started);
     provision();
     activate();
     if (onu_ids.size() < 2) begin
