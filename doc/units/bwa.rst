@@ -471,16 +471,17 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 132,013 passed, 0 failed
-``tb_bwa``, random start, seed 2   150,708 passed, 0 failed
-``tb_bwa_small``, seed 1           49,175 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,868 passed, 0 failed
+``tb_bwa``, seed 1                 190,457 passed, 0 failed
+``tb_bwa``, random start, seed 2   209,132 passed, 0 failed
+``tb_bwa_small``, seed 1           57,412 passed, 0 failed
+``tb_bwa_2048``, seed 1            66,872 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 51,777 passed, 0 failed (the count
-differs from the simulator's because the random draws differ).
+branch coverage later; its run gave 51,777 passed, 0 failed on the tests of
+commit b87dc02 (the count differs from the simulator's because the random
+draws differ), and it has not been run on the later tests.
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
@@ -492,21 +493,21 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,650   656    1,027   12.9
-``tb_bwa_small`` 16     128    eight bursts  2,156   1,713  442     16.8
-``tb_bwa``       128    1,024  all classes   12,013  5,136  7,643   11.7
-``tb_bwa``       128    1,024  full fixed    7,021   5,266  1,754   6.9
-``tb_bwa``       128    1,024  eight bursts  14,380  11,985 2,394   14.0
-``tb_bwa_2048``  128    2,048  all classes   15,790  6,929  11,159  7.7
-``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,613   12.6
-``tb_bwa_256``   256    2,048  all classes   16,941  7,696  13,409  8.3
-``tb_bwa_256``   256    2,048  eight bursts  26,280  22,353 3,957   12.8
+``tb_bwa_small`` 16     128    all classes   1,768   656    1,124   13.8
+``tb_bwa_small`` 16     128    eight bursts  2,157   1,713  443     16.9
+``tb_bwa``       128    1,024  all classes   13,033  5,136  8,273   12.7
+``tb_bwa``       128    1,024  full fixed    7,022   5,266  1,755   6.9
+``tb_bwa``       128    1,024  eight bursts  14,381  11,985 2,395   14.0
+``tb_bwa_2048``  128    2,048  all classes   16,559  6,929  10,991  8.1
+``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,617   12.6
+``tb_bwa_256``   256    2,048  all classes   18,478  7,696  13,167  9.0
+``tb_bwa_256``   256    2,048  eight bursts  26,280  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 
 All are inside the requirement of 36,000 cycles per map and the budget of 17
 cycles per allocation ID, counted on the map that includes the check. In the
 all-classes runs every ONU asks for more than the frame holds, so some ONUs
-get no dynamic burst in a map (12 of 128 in the last map at 1,024 IDs, 73 at
+get no dynamic burst in a map (11 of 128 in the last map at 1,024 IDs, 72 at
 2,048), and the rotating start serves them in the next maps.
 
 Limits
