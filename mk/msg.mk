@@ -22,3 +22,14 @@ endef
 test-msg:
 	$(foreach seed,$(MSG_SEEDS),$(call msg_run,$(seed)))
 	$(call msg_run,3,$(call SIM_RANDOM_INIT,3,cw_msg),_random_start)
+
+.PHONY: msg-verilator
+
+# the same testbench under Verilator, which later measures coverage
+msg-verilator:
+	mkdir -p $(MSG_BUILD)/verilator
+	verilator --binary --timing --assert -Wno-fatal -F $(CW_ROOT)/dv/msg/msg.f --top-module tb_msg \
+	  -Mdir $(MSG_BUILD)/verilator/obj -o tb_msg > $(MSG_BUILD)/verilator/build.log 2>&1 || \
+	  { tail -n 30 $(MSG_BUILD)/verilator/build.log; exit 1; }
+	cd $(MSG_BUILD)/verilator && ./obj/tb_msg +seed=1 > run.log 2>&1; status=$$?; grep -E "passed, [0-9]+ failed$$" run.log; \
+	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' run.log

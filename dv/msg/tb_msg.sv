@@ -192,8 +192,12 @@ module tb_msg;
   end
 
   // framer: samples the count after each sync and takes exactly that many
+  // Handshakes are sampled at the falling edge, where every signal has
+  // settled, so the testbench reads the same values in every simulator.
   initial begin
     logic [255:0] first;
+    logic [255:0] beat;
+    bit taken;
     int count;
     forever begin
       @(posedge clk);
@@ -204,13 +208,15 @@ module tb_msg;
         for (int m = 0; m < count; m++) begin
           for (int b = 0; b < 2; b++) begin
             msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
-            @(posedge clk);
-            while (!(msg_ds_valid && msg_ds_ready)) begin
-              msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
+            do begin
+              @(negedge clk);
+              taken = msg_ds_valid && msg_ds_ready;
+              beat = msg_ds_data;
               @(posedge clk);
-            end
-            if (b == 0) first = msg_ds_data;
-            else take_downstream(first, msg_ds_data, frame);
+              if (!taken) msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
+            end while (!taken);
+            if (b == 0) first = beat;
+            else take_downstream(first, beat, frame);
           end
         end
         msg_ds_ready <= 1'b0;
@@ -335,8 +341,7 @@ module tb_msg;
     int beat;
     beat = 0;
     forever begin
-      m_cpu_tready <= ($urandom_range(0, 99) < m_ready_pct);
-      @(posedge clk);
+      @(negedge clk);
       if (!rst_n) begin
         beat = 0;
       end else if (m_cpu_tvalid && m_cpu_tready) begin
@@ -349,6 +354,8 @@ module tb_msg;
           take_transfer(t);
         end
       end
+      @(posedge clk);
+      m_cpu_tready <= ($urandom_range(0, 99) < m_ready_pct);
     end
   end
 
@@ -409,6 +416,7 @@ module tb_msg;
                           input bit zero_type = 1'b0);
     msg_item item;
     int beats;
+    bit taken;
     logic [63:0] data[$];
     item = new(next_id, onu);
     if (zero_type) item.bytes[1] = 0;
@@ -431,20 +439,29 @@ module tb_msg;
       bad_count++;
     end
     for (int k = 0; k < beats; k++) begin
-      while ($urandom_range(0, 3) == 0) @(posedge clk);
+      while ($urandom_range(0, 3) == 0) begin
+        s_cpu_tvalid <= 1'b0;
+        @(posedge clk);
+      end
       s_cpu_tvalid <= 1'b1;
       s_cpu_tdata <= data[k];
       s_cpu_tlast <= (k == beats - 1);
-      @(posedge clk);
-      while (!s_cpu_tready) @(posedge clk);
-      s_cpu_tvalid <= 1'b0;
-      s_cpu_tlast <= 1'b0;
+      do begin
+        @(negedge clk);
+        taken = s_cpu_tready;
+        @(posedge clk);
+      end while (!taken);
     end
+    // one idle cycle, so that no two assignments to valid share a time step
+    s_cpu_tvalid <= 1'b0;
+    s_cpu_tlast <= 1'b0;
+    @(posedge clk);
   endtask
 
   // ranging message
   task automatic rng_send(input int onu, input logic [7:0] kind, input logic [95:0] payload);
     msg_item item;
+    bit taken;
     item = new(next_id, onu);
     next_id++;
     item.ranging = 1'b1;
@@ -459,9 +476,13 @@ module tb_msg;
     rng_msg_onu <= 8'(onu);
     rng_msg_type <= kind;
     rng_msg_payload <= payload;
-    @(posedge clk);
-    while (!rng_msg_ready) @(posedge clk);
+    do begin
+      @(negedge clk);
+      taken = rng_msg_ready;
+      @(posedge clk);
+    end while (!taken);
     rng_msg_valid <= 1'b0;
+    @(posedge clk);
   endtask
 
   // upstream message from the deframer
@@ -471,29 +492,33 @@ module tb_msg;
       usd_msg_onu <= 8'(onu);
       for (int i = 0; i < 8; i++) usd_msg_data[8*i+:8] <= b[8*k+i];
       usd_msg_last <= (k == 5);
-      @(posedge clk);
+      @(negedge clk);
       check(usd_msg_ready, "usd_msg_ready low");
+      @(posedge clk);
     end
     usd_msg_valid <= 1'b0;
     usd_msg_last <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic cfg_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit error);
     int wait_cycles;
+    bit got;
     msg_cfg_req <= 1'b1;
     msg_cfg_write <= write;
     msg_cfg_addr <= addr;
     msg_cfg_wdata <= wdata;
     wait_cycles = 0;
-    @(posedge clk);
-    while (!msg_cfg_ack) begin
+    do begin
+      @(negedge clk);
+      got = msg_cfg_ack;
+      rdata = msg_cfg_rdata;
+      error = msg_cfg_error;
       @(posedge clk);
       wait_cycles++;
-    end
-    check(wait_cycles <= 12, $sformatf("register access took %0d cycles", wait_cycles));
-    rdata = msg_cfg_rdata;
-    error = msg_cfg_error;
+    end while (!got);
+    check(wait_cycles <= 13, $sformatf("register access took %0d cycles", wait_cycles));
     msg_cfg_req <= 1'b0;
     @(posedge clk);
   endtask
@@ -556,10 +581,11 @@ module tb_msg;
     end
     foreach (refused_seen[n]) refused_seen[n] = 0;
     rst_n <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     check(!s_cpu_tready && !m_cpu_tvalid && !usd_msg_ready, "ports open in reset");
-    while (!msg_init_done) @(posedge clk);
-    check(s_cpu_tready, "s_cpu_tready low in the first ready cycle");
+    while (!msg_init_done) @(negedge clk);
+    check(s_cpu_tready && usd_msg_ready, "ports closed in the first ready cycle");
+    @(posedge clk);
   endtask
 
   task automatic set_protocol(input int timeout, input int retries);
