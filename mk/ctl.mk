@@ -18,7 +18,7 @@ define ctl_run
 	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) \
 		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=ctl_$(1) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
 		+KEYS=$(CTL_BUILD)/$(1)_keys.txt $(2) > $(CTL_BUILD)/$(1).log 2>&1; status=$$?; \
-		grep -E "^(downstream|upstream|line|crypt|activation|alarms):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
+		grep -E "^(downstream|upstream|line|crypt|activation|alarms|messages):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/$(1).log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|error" $(CTL_BUILD)/$(1).log; exit 1; }
 	@$(PYTHON) dv/top/check_codewords.py $(CTL_BUILD)/$(1)_cw.txt --min-ds 362
@@ -32,7 +32,7 @@ test-ctl-crypt:
 test-ctl-alarms:
 	$(call ctl_run,alarms,-GUSR_CELLS=1024 +WATCHDOG=3000000)
 
-test-ctl-activation_small test-ctl-collide test-ctl-drift:
+test-ctl-messages test-ctl-activation_small test-ctl-collide test-ctl-drift:
 	$(call ctl_run,$(patsubst test-ctl-%,%,$@),+WATCHDOG=4000000)
 
 test-ctl-%:

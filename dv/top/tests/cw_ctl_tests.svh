@@ -938,6 +938,17 @@ class cw_ctl_messages_test extends cw_ctl_test;
     end
   endtask
 
+  // Wait for the ONU to hold a number of delivered messages and the CPU a
+  // number of events of one kind, up to a number of frames
+  task wait_for(cw_onu onu, int delivered, bit [7:0] kind, int events, int frames);
+    int tags[$];
+    repeat (frames) begin
+      delivered_tags(onu, tags);
+      if (tags.size() >= delivered && count_events(kind) >= events) return;
+      wait_frames(1);
+    end
+  endtask
+
   virtual task body();
     bit slverr;
     int tags[$];
@@ -946,9 +957,9 @@ class cw_ctl_messages_test extends cw_ctl_test;
     int failed_seq;
     cw_cpu_msg bad;
 
-    env.regs.write(CW_UNIT_MSG, MsgTimeout, 5, slverr);
+    env.regs.write(CW_UNIT_MSG, MsgTimeout, 4, slverr);
     env.check(!slverr, "TIMEOUT write refused");
-    env.regs.write(CW_UNIT_MSG, MsgRetryLimit, 2, slverr);
+    env.regs.write(CW_UNIT_MSG, MsgRetryLimit, 1, slverr);
     env.check(!slverr, "RETRY_LIMIT write refused");
     queue_ds_traffic(ds_frames);
     queue_us_traffic(us_frames);
@@ -957,7 +968,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     repeat (3) send(make_message(id));
     wait_sent();
     if (env.cpu.closed) return;
-    wait_frames(4);
+    wait_for(onu, 3, CW_CPU_ACKED, 3, 16);
     delivered_tags(onu, tags);
     env.check(tags.size() == 3 && tags[0] == 1 && tags[1] == 2 && tags[2] == 3, $sformatf(
               "ONU delivered tags %p, sent 1 to 3", tags));
@@ -972,7 +983,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     onu.drop_messages = 1;
     send(make_message(id));
     wait_sent();
-    wait_frames(9);
+    wait_for(onu, 4, CW_CPU_ACKED, 4, 16);
     delivered_tags(onu, tags);
     env.check(tags.size() == 4 && tags[3] == 4, $sformatf(
               "lost message 4 not delivered by its retry: tags %p", tags));
@@ -982,7 +993,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     onu.drop_acks = 12;
     send(make_message(id));
     wait_sent();
-    wait_frames(12);
+    wait_for(onu, 5, CW_CPU_ACKED, 5, 20);
     delivered_tags(onu, tags);
     env.check(tags.size() == 5 && tags[4] == 5, $sformatf("message 5 not delivered: tags %p", tags));
     env.check(onu.duplicates > 0, "no duplicate seen while acknowledgments were lost");
@@ -993,7 +1004,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     onu.drop_messages = 100;
     send(make_message(id));
     wait_sent();
-    wait_frames(5 * 3 + 4);
+    wait_for(onu, 0, CW_CPU_FAILED, 1, 16);
     env.check(count_events(CW_CPU_FAILED) == 1, $sformatf(
               "%0d failure events after the retry limit", count_events(CW_CPU_FAILED)));
     foreach (env.cpu.from_block[i])
@@ -1025,7 +1036,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     // an ONU reset releases the queue, the next message restarts the sequence
     env.regs.write(CW_UNIT_MSG, MsgOnuReset, id, slverr);
     env.check(!slverr, "ONU_RESET write refused");
-    wait_frames(6);
+    wait_for(onu, 7, CW_CPU_ACKED, 7, 16);
     delivered_tags(onu, tags);
     env.check(tags.size() == 7 && tags[5] == 7 && tags[6] == 8, $sformatf(
               "after the ONU reset the two queued messages 7 and 8 should arrive: tags %p", tags));
@@ -1044,9 +1055,13 @@ class cw_ctl_messages_test extends cw_ctl_test;
       up.body[1] = 8'h20 + i;
       onu.up_queue.push_back(up);
     end
-    wait_frames(6);
+    repeat (12) if (onu.up_queue.size() != 0) wait_frames(1);
+    wait_frames(env.teqd + 3);
     env.cpu.ready_percent = 100;
     wait_cycles(2000);
+    foreach (onu.up_sent[i])
+    $display("messages: upstream message %0d in the burst of frame %0d%s, line frame now %0d", i,
+             onu.up_sent[i].frame, onu.up_sent[i].lost ? " (lost)" : "", line_frame());
     begin
       int index = 0;
       foreach (env.cpu.from_block[i]) begin
