@@ -88,8 +88,9 @@ Bank   Counters       Depth   Width Source         Event
 ====== ============== ======= ===== ============== ============================
 
 Each event is registered once at the tap and enters its bank's queue of
-four. A bank is a ``cw_ram_1r1w`` with one word per port ID or ONU and a
-pipeline of four stages: s0 reads the RAM, s1 takes the word, s2 adds the
+four. A bank keeps one ``cw_ram_1r1w`` of 64-bit words per counter (4,096 x
+64 for the port-ID banks), all at the port ID's or ONU's address, and one
+pipeline of four stages for all of them: s0 reads the RAM, s1 takes the word, s2 adds the
 event's amounts and s3 writes it back. An event in s1 cannot see the three
 writes ahead of it, so it takes the newest of them from the pipeline instead
 of the RAM word. The two older ones are finished values and are picked in s1

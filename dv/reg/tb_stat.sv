@@ -661,9 +661,9 @@ module tb_stat_env #(
     longint unsigned value;
     longint unsigned base = 64'h0000_0001_ffff_ffc0;
     // US_BYTES of port 9 is field 1 of word 9 in the upstream bank
-    dut.u_bank_us.u_ram.ram_mem[9][127:64] = base;
+    dut.u_bank_us.g_ram[1].u_ram.ram_mem[9] = base;
     model.counters[stat_model::key(1, 9)] = new(base);
-    dut.u_bank_burst.u_ram.ram_mem[2][63:0] = 64'hffff_ffff_ffff_fffe;
+    dut.u_bank_burst.g_ram[0].u_ram.ram_mem[2] = 64'hffff_ffff_ffff_fffe;
     model.counters[stat_model::key(8, 2)] = new(64'hffff_ffff_ffff_fffe);
     read_counter(1, 9, value);
     check(value == base, "preloaded US_BYTES misread");

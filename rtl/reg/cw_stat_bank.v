@@ -257,17 +257,23 @@ module cw_stat_bank #(
   assign ram_waddr = bank_init_done ? index_s3 : init_index;
   assign ram_wdata = bank_init_done ? value_s3 : {WORD_W{1'b0}};
 
-  cw_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .clk      (clk),
-      .ram_read (op_valid_s0),
-      .ram_raddr(op_index_s0),
-      .ram_rdata(ram_rdata),
-      .ram_write(ram_write),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata)
-  );
+  // one RAM of 64-bit words per counter field, sharing the addresses
+  genvar ram_field;
+  generate
+    for (ram_field = 0; ram_field < FIELDS; ram_field = ram_field + 1) begin : g_ram
+      cw_ram_1r1w #(
+          .WIDTH(COUNT_W),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk      (clk),
+          .ram_read (op_valid_s0),
+          .ram_raddr(op_index_s0),
+          .ram_rdata(ram_rdata[ram_field*COUNT_W+:COUNT_W]),
+          .ram_write(ram_write),
+          .ram_waddr(ram_waddr),
+          .ram_wdata(ram_wdata[ram_field*COUNT_W+:COUNT_W])
+      );
+    end
+  endgenerate
 
 endmodule
