@@ -30,7 +30,7 @@ UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed te
 define top_run
 	@mkdir -p $(TOP_BUILD)
 	@test -f $(TOP_RTL) || { echo "$(TOP_RTL) is missing: the top cannot be built"; exit 1; }
-	@rm -f $(TOP_BUILD)/$(1)_cw.txt
+	@rm -f $(TOP_BUILD)/$(1)_cw.txt $(TOP_BUILD)/$(1)_flips.txt
 	@echo "top run $(1) (test $(2)), seed $(TOP_SEED)"
 	@start=$$(date +%s); \
 		$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(TOP_SEED) \
@@ -93,7 +93,9 @@ target-top-ds-rate:
 
 # Upstream target in the default build: 64 ONUs at 25 Gb/s, back to back
 target-top-us:
-	$(call top_run,us_target,us_target,$(TOP_DEFAULT_BUILD) +WATCHDOG=3000000)
+	$(call top_run,us_target,us_target,$(TOP_DEFAULT_BUILD) +WATCHDOG=3000000 +FLIPS=$(TOP_BUILD)/us_target_flips.txt)
+	@$(PYTHON) dv/top/check_decoder.py $(TOP_BUILD)/us_target.log $(TOP_BUILD)/us_target_cw.txt \
+		$(TOP_BUILD)/us_target_flips.txt
 
 # Upstream at the code's design error rates, hard and soft
 target-top-noise:

@@ -1,6 +1,7 @@
 // Downstream line parser of one ONU: PSBd, descrambler, codewords, TC frame
 
 typedef class cw_onu;
+typedef class cw_map_check;
 
 class cw_map_entry;
   bit [11:0] alloc;

@@ -281,6 +281,9 @@ class cw_rx_model;
 
   real sigma;
 
+  // Hard-decision flips per codeword, in line order, for the NumPy decoder
+  int flip_file;
+
   function void set_channel(real input_ber, bit soft_values);
     real low = 0.0, high = 10.0;
     ber = input_ber;
@@ -347,6 +350,7 @@ class cw_rx_model;
       real cw_ber = ber;
       bit  forced = fault != null && (fault.corrupt_codeword == c
           || (rx_fault != null && c inside {rx_fault.corrupt_more}));
+      string positions = "";
       if (forced) cw_ber = fault.corrupt_ber;
       if (soft_channel && !forced) begin
         for (int i = first; i < last; i++) burst.samples[i] = channel(burst.samples[i], flips);
@@ -354,10 +358,13 @@ class cw_rx_model;
         for (int i = first; i < last; i++)
         if (real'($urandom) / 4294967296.0 < cw_ber) begin
           burst.samples[i] ^= 8'h08;
+          if (flip_file != 0) positions = {positions, $sformatf(" %0d", i - first)};
           flips++;
           if (i < first + 8 * burst.cw_info[c]) info_flips++;
         end
       end
+      if (flip_file != 0)
+        $fdisplay(flip_file, "%0d%s", burst.cw_info[c], positions);
       burst.cw_errors.push_back(flips);
       burst.cw_info_errors.push_back(info_flips);
       bit_errors += flips;

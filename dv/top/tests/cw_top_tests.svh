@@ -166,6 +166,46 @@ class cw_top_test;
   virtual task check_more();
   endtask
 
+  // Nothing lost silently: per port ID the deframer's FRAMES_GOOD,
+  // FRAMES_ERRORED and FRAMES_DROPPED must equal the frames that arrived
+  // good, arrived errored and never arrived
+  int total_dropped;
+  int total_errored;
+
+  task check_port_counts(bit drops_expected);
+    bit [31:0] value[4];
+    bit slverr;
+    foreach (env.scoreboard.us_port_sent[port]) begin
+      int sent = env.scoreboard.us_port_sent[port];
+      int good = env.scoreboard.us_port_good.exists(port) ? env.scoreboard.us_port_good[port] : 0;
+      int errored = env.scoreboard.us_port_errored.exists(
+          port
+      ) ? env.scoreboard.us_port_errored[port] : 0;
+      for (int i = 0; i < 4; i++) begin
+        env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
+        env.check(!slverr, $sformatf("port %0d counter %0d refused", port, i));
+      end
+      env.check(value[0] == good && value[1] == errored && value[2] == sent - good - errored,
+                $sformatf(
+                "port %0d: %0d sent, %0d good, %0d errored; FRAMES_GOOD %0d, FRAMES_ERRORED %0d, FRAMES_DROPPED %0d",
+                port,
+                sent,
+                good,
+                errored,
+                value[0],
+                value[1],
+                value[2]
+                ));
+      total_dropped += value[2];
+      total_errored += value[1];
+    end
+    $display("upstream: %0d frames dropped and %0d errored by the deframer's counters",
+             total_dropped, total_errored);
+    if (drops_expected)
+      env.check(total_dropped > 0, "no frame dropped: the buffer limit was never reached");
+    else env.check(total_dropped == 0, $sformatf("%0d frames dropped", total_dropped));
+  endtask
+
   function void queue_ds_traffic(int count);
     for (int i = 0; i < count; i++) begin
       cw_eth_frame frame = new;
@@ -250,6 +290,9 @@ class cw_top_test;
   // Decoder counters against the codewords the ONUs put on the line. No test
   // overloads the decoder, so nothing may be dropped, and every codeword the
   // receiver model forced past correction must be counted uncorrectable.
+  // At the code's design error rate a codeword may fail without being
+  // forced, so the failures are compared with the NumPy decoder after the run
+  bit failures_by_reference;
   int decoder_codewords;
   int decoder_uncorrectable;
   int decoder_forced;
@@ -274,11 +317,13 @@ class cw_top_test;
         value[8]);
     env.check(value[0] >= codewords_min && value[0] <= codewords_max, $sformatf(
               "decoder CODEWORDS %0d, expected %0d to %0d", value[0], codewords_min, codewords_max));
-    env.check(value[2] >= failed_min && value[2] <= failed_max, $sformatf(
-              "decoder UNCORRECTABLE %0d, expected %0d to %0d", value[2], failed_min, failed_max));
+    if (!failures_by_reference)
+      env.check(value[2] >= failed_min && value[2] <= failed_max, $sformatf(
+                "decoder UNCORRECTABLE %0d, expected %0d to %0d", value[2], failed_min, failed_max));
     env.check(value[5] == 0, $sformatf("decoder DROPPED %0d", value[5]));
-    env.check(value[4] <= failed_max, $sformatf(
-              "decoder LOST %0d, more than the %0d codewords that could fail", value[4], failed_max));
+    if (!failures_by_reference)
+      env.check(value[4] <= failed_max, $sformatf(
+                "decoder LOST %0d, more than the %0d codewords that could fail", value[4], failed_max));
   endtask
 
   // The map model learns the ONU profiles and fixed entries as they are
@@ -896,8 +941,6 @@ endclass
 // frame is at risk, and per port ID the frames that never arrive must equal
 // FRAMES_DROPPED, errored ones FRAMES_ERRORED and good ones FRAMES_GOOD.
 class cw_backlog_test extends cw_top_test;
-  int total_dropped;
-  int total_errored;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -957,35 +1000,7 @@ class cw_backlog_test extends cw_top_test;
   endtask
 
   virtual task check_more();
-    bit [31:0] value[4];
-    bit slverr;
-    foreach (env.scoreboard.us_port_sent[port]) begin
-      int sent = env.scoreboard.us_port_sent[port];
-      int good = env.scoreboard.us_port_good.exists(port) ? env.scoreboard.us_port_good[port] : 0;
-      int errored = env.scoreboard.us_port_errored.exists(
-          port
-      ) ? env.scoreboard.us_port_errored[port] : 0;
-      for (int i = 0; i < 4; i++) begin
-        env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
-        env.check(!slverr, $sformatf("port %0d counter %0d refused", port, i));
-      end
-      env.check(value[0] == good && value[1] == errored && value[2] == sent - good - errored,
-                $sformatf(
-                "port %0d: %0d sent, %0d good, %0d errored; FRAMES_GOOD %0d, FRAMES_ERRORED %0d, FRAMES_DROPPED %0d",
-                port,
-                sent,
-                good,
-                errored,
-                value[0],
-                value[1],
-                value[2]
-                ));
-      total_dropped += value[2];
-      total_errored += value[1];
-    end
-    $display("upstream: reassembly buffer limit reached, %0d frames dropped and %0d errored",
-             total_dropped, total_errored);
-    env.check(total_dropped > 0, "no frame dropped: the buffer limit was never reached");
+    check_port_counts(1);
   endtask
 endclass
 
@@ -1107,9 +1122,13 @@ class cw_us_target extends cw_top_test;
   // +US_BER=x sets another input error rate, to see how the load scales
   virtual function void setup();
     real ber = 1e-2;
+    string flips;
     void'($value$plusargs("US_BER=%f", ber));
+    if ($value$plusargs("FLIPS=%s", flips)) env.rx.flip_file = $fopen(flips, "w");
     env.hard_receiver = 1;
     env.rx.set_channel(ber, 0);
+    env.scoreboard.us_all_at_risk = 1;
+    failures_by_reference = 1;
     for (int o = 0; o < onu_total; o++) begin
       cw_onu_setup   onu = new;
       cw_grant_setup grant = new;
@@ -1195,6 +1214,8 @@ class cw_us_target extends cw_top_test;
     env.check(decoder_lost == 0 && decoder_forced == 0, $sformatf(
               "%0d codewords forced, %0d lost to overflow", decoder_forced, decoder_lost));
     env.check(env.rx.bit_errors > 0, "no channel errors injected");
+    check_port_counts(0);
+    if (env.rx.flip_file != 0) $fclose(env.rx.flip_file);
   endtask
 endclass
 
