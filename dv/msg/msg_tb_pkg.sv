@@ -50,6 +50,7 @@ package msg_tb_pkg;
     int seq;
     bit restart_flag;
     int fate;  // 0 open, 0x83, 0x84, 0x85
+    int line_position;
     bit delivered;
 
     function new(int id, int onu);

@@ -156,6 +156,7 @@ module tb_msg;
   int acked_count;
   int failed_count;
   int last_delivered[ONU_COUNT];
+  int line_position;
   msg_transfer events[$];
   msg_transfer uplinks[$];
   msg_transfer discoveries[$];
@@ -247,6 +248,8 @@ module tb_msg;
       return;
     end
     item = items[id];
+    line_position++;
+    if (item.transmissions == 0) item.line_position = line_position;
     for (int i = 4; i < 48; i++) begin
       if (b[i] != item.bytes[i]) begin
         check(1'b0, $sformatf("id %0d byte %0d is %0h, expected %0h", id, i, b[i], item.bytes[i]));
@@ -293,9 +296,13 @@ module tb_msg;
     result = onus[onu].take(8'(seq), restart_flag, id);
     check(result != TAKE_ERROR, $sformatf("ONU %0d meets unexpected sequence %0d", onu, seq));
     if (result == TAKE_DELIVERED) begin
-      check(id > last_delivered[onu], $sformatf("ONU %0d: id %0d delivered after id %0d", onu, id,
-                                                last_delivered[onu]));
-      last_delivered[onu] = id;
+      check(!item.delivered, $sformatf("id %0d delivered twice", id));
+      // ranging delays and deactivates may pass CPU messages
+      if (!item.ranging) begin
+        check(id > last_delivered[onu], $sformatf("ONU %0d: id %0d delivered after id %0d", onu,
+                                                  id, last_delivered[onu]));
+        last_delivered[onu] = id;
+      end
       item.delivered = 1'b1;
     end
   endtask
@@ -399,7 +406,7 @@ module tb_msg;
             check(item.delivered, $sformatf("id %0d acknowledged but never delivered", item.id));
           end else begin
             failed_count++;
-            if (!t.status()[1]) begin
+            if (!t.status()[1] && !t.status()[3]) begin
               check(item.transmissions == retry_limit + 1,
                     $sformatf("id %0d failed after %0d transmissions", item.id,
                               item.transmissions));
@@ -556,6 +563,7 @@ module tb_msg;
     headers.delete();
     next_id = 1;
     frame_no = 0;
+    line_position = 0;
     timeout_frames = 8;
     retry_limit = 3;
     errors = 0;
@@ -601,9 +609,8 @@ module tb_msg;
     bit open;
     do begin
       repeat (FRAME) @(posedge clk);
-      open = 1'b0;
+      open = (unresolved() > 0);
       foreach (items[id]) begin
-        if (items[id].onu != 8'hff && items[id].fate == 0 && items[id].transmissions > 0) open = 1;
         if (items[id].onu == 8'hff && !items[id].delivered) open = 1;
       end
     end while (open && frame_no - start < max_frames);
@@ -850,6 +857,67 @@ module tb_msg;
     final_checks("assign_reset");
   endtask
 
+  // a ranging delay supersedes an unacknowledged message and passes queued ones
+  task automatic test_supersede();
+    int first_id;
+    int delay_id;
+    reset_dut();
+    set_protocol(3, 3);
+    bursting[7] = 1'b0;
+    first_id = next_id;
+    cpu_send(7);
+    repeat (2 * FRAME) @(posedge clk);
+    check(items[first_id].transmissions >= 1 && items[first_id].delivered, "message in flight");
+    cpu_send(7);
+    delay_id = next_id;
+    rng_send(7, 8'h42, 96'h0000_0000_0000_0000_0000_1234);
+    flight_id[7] = 0;
+    restart_due[7] = 1'b1;
+    repeat (3 * FRAME) @(posedge clk);
+    check(items[first_id].fate == 8'h84, "superseded message failed");
+    check(items[delay_id].transmissions >= 1 && items[first_id+1].transmissions == 0,
+          "delay sent ahead of the queued message");
+    check(items[delay_id].restart_flag && items[delay_id].delivered, "delay restarts and arrives");
+    bursting[7] = 1'b1;
+    wait_settled(30);
+    check(items[delay_id].fate == 8'h85 && items[first_id+1].fate == 8'h85,
+          $sformatf("delay and queued message acknowledged: %0h %0h, queued tx %0d seq %0d",
+                    items[delay_id].fate, items[first_id+1].fate,
+                    items[first_id+1].transmissions, items[first_id+1].seq));
+    final_checks("supersede");
+  endtask
+
+  // an assignment that arrives behind the sweep's broadcast visit still
+  // reaches the line before the delay that follows it
+  task automatic test_assign_order();
+    int assign_id;
+    int delay_id;
+    reset_dut();
+    set_protocol(3, 3);
+    for (int round = 0; round < 2; round++) begin
+      @(posedge dsf_sync);
+      repeat (40 + 20 * round) @(posedge clk);
+      if (round == 1) begin
+        cpu_send(8'hff);
+        cpu_send(8'hff);
+      end
+      assign_id = next_id;
+      rng_send(8'hff, 8'h41, {24'd0, 8'(9 + round), 64'h1111_2222_3333_4444});
+      delay_id = next_id;
+      rng_send(9 + round, 8'h42, 96'h5678);
+      onus[9+round].restart();
+      restart_due[9+round] = 1'b1;
+      flight_id[9+round] = 0;
+      wait_settled(20);
+      check(items[assign_id].line_position > 0 &&
+            items[assign_id].line_position < items[delay_id].line_position,
+            $sformatf("round %0d: assignment at %0d, delay at %0d", round,
+                      items[assign_id].line_position, items[delay_id].line_position));
+      check(items[delay_id].fate == 8'h85, "delay acknowledged");
+    end
+    final_checks("assign_order");
+  endtask
+
   task automatic test_bad_transfers();
     logic [31:0] value;
     reset_dut();
@@ -963,6 +1031,8 @@ module tb_msg;
     test_reset_keeps_sequence();
     test_onu_restart();
     test_assign_reset();
+    test_supersede();
+    test_assign_order();
     test_upstream_backpressure();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);

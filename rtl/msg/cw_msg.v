@@ -148,6 +148,7 @@ module cw_msg #(
   wire       msg_enq_bad;
   wire       msg_enq_ranging;
   wire       msg_enq_assign;
+  wire       msg_enq_urgent;
   wire [7:0] msg_enq_assign_onu;
 
   cw_msg_ingress #(
@@ -180,6 +181,7 @@ module cw_msg #(
       .msg_enq_bad       (msg_enq_bad),
       .msg_enq_ranging   (msg_enq_ranging),
       .msg_enq_assign    (msg_enq_assign),
+      .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_assign_onu(msg_enq_assign_onu)
   );
 
@@ -192,7 +194,7 @@ module cw_msg #(
   wire [              7:0] msg_tx_flags;
   wire [EVENT_COUNT_W-1:0] msg_ev_count;
   wire                     msg_ev_valid;
-  wire [             52:0] msg_ev_data;
+  wire [             53:0] msg_ev_data;
 
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),
@@ -217,6 +219,7 @@ module cw_msg #(
       .msg_enq_bad       (msg_enq_bad),
       .msg_enq_ranging   (msg_enq_ranging),
       .msg_enq_assign    (msg_enq_assign),
+      .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_assign_onu(msg_enq_assign_onu),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),

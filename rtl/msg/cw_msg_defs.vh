@@ -24,10 +24,12 @@ localparam [7:0] MSG_TYPE_REFUSED = 8'h83;
 localparam [7:0] MSG_TYPE_FAILED = 8'h84;
 localparam [7:0] MSG_TYPE_ACKED = 8'h85;
 localparam [7:0] MSG_TYPE_ASSIGN = 8'h41;
+localparam [7:0] MSG_TYPE_DELAY = 8'h42;
+localparam [7:0] MSG_TYPE_DEACTIVATE = 8'h43;
 localparam [7:0] MSG_ONU_ALL = 8'hff;
 
 // event entry: code, ONU, sequence number, status, frame
-localparam MSG_EV_W = 53;
+localparam MSG_EV_W = 54;
 localparam MSG_EVENT_DEPTH = 2 * MSG_POOL_SLOTS;
 localparam [1:0] MSG_EV_REFUSED = 2'd0;
 localparam [1:0] MSG_EV_FAILED = 2'd1;
@@ -37,11 +39,12 @@ localparam [1:0] MSG_EV_ACKED = 2'd2;
 localparam MSG_STATUS_RANGING = 0;
 localparam MSG_STATUS_RESET = 1;
 localparam MSG_STATUS_UNSENT = 2;
+localparam MSG_STATUS_SUPERSEDED = 3;
 
 // per-queue state word
 localparam MSG_COUNT_W = 4;
 localparam MSG_RETRY_W = 4;
-localparam MSG_STATE_W = 52;
+localparam MSG_STATE_W = 53;
 localparam MSG_ST_HEAD = 0;
 localparam MSG_ST_TAIL = 8;
 localparam MSG_ST_COUNT = 16;
@@ -53,6 +56,7 @@ localparam MSG_ST_STAMP = 34;
 localparam MSG_ST_NSEQ = 42;
 localparam MSG_ST_RESTART = 50;
 localparam MSG_ST_HELD = 51;
+localparam MSG_ST_WAIT = 52;
 
 // queue operations
 localparam [1:0] MSG_OP_ENQ = 2'd0;

@@ -33,6 +33,7 @@ module cw_msg_ingress #(
     output reg         msg_enq_bad,
     output reg         msg_enq_ranging,
     output reg         msg_enq_assign,
+    output reg         msg_enq_urgent,
     output reg  [ 7:0] msg_enq_assign_onu
 );
 
@@ -160,6 +161,8 @@ module cw_msg_ingress #(
       msg_enq_bad <= 1'b0;
       msg_enq_ranging <= 1'b1;
       msg_enq_assign <= ing_assign && ing_onu_ok_rng;
+      msg_enq_urgent <= ((rng_msg_type == MSG_TYPE_DELAY) || (rng_msg_type == MSG_TYPE_DEACTIVATE)) &&
+          (rng_msg_onu != MSG_ONU_ALL);
       msg_enq_assign_onu <= rng_msg_payload[71:64];
       ing_rng_payload <= rng_msg_payload;
       ing_rng_type <= rng_msg_type;
@@ -170,6 +173,7 @@ module cw_msg_ingress #(
       msg_enq_bad <= s_cpu_tlast;
       msg_enq_ranging <= 1'b0;
       msg_enq_assign <= 1'b0;
+      msg_enq_urgent <= 1'b0;
     end else if ((ing_state == ING_CPU) && ing_cpu_beat && s_cpu_tlast) begin
       msg_enq_bad <= !(ing_ok && (ing_beat == 3'd6));
     end else if ((ing_state == ING_DRAIN) && ing_cpu_beat && s_cpu_tlast) begin

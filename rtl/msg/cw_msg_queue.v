@@ -29,6 +29,7 @@ module cw_msg_queue #(
     input  wire                     msg_enq_bad,
     input  wire                     msg_enq_ranging,
     input  wire                     msg_enq_assign,
+    input  wire                     msg_enq_urgent,
     input  wire [              7:0] msg_enq_assign_onu,
     input  wire                     usd_bh_valid,
     input  wire [              7:0] usd_bh_onu,
@@ -46,7 +47,7 @@ module cw_msg_queue #(
     output reg  [              7:0] msg_tx_flags,
     input  wire [EVENT_COUNT_W-1:0] msg_ev_count,
     output reg                      msg_ev_valid,
-    output reg  [             52:0] msg_ev_data,
+    output reg  [             53:0] msg_ev_data,
     output reg                      msg_room,
     output reg                      msg_cnt_refused,
     output reg                      msg_cnt_failed,
@@ -155,6 +156,7 @@ module cw_msg_queue #(
   reg  [        4:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                assign_pending;
+  wire               bcast_more;
   reg  [        7:0] assign_onu;
   reg                state_write;
 
@@ -220,7 +222,7 @@ module cw_msg_queue #(
       issue_kind  = MSG_OP_ENQ;
       issue_queue = enq_queue;
       issue_arg   = {msg_enq_assign_onu, msg_enq_slot};
-      issue_flags = {1'b0, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot};
+      issue_flags = {msg_enq_urgent, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot};
     end
   end
 
@@ -251,17 +253,16 @@ module cw_msg_queue #(
         sweep_left <= ONU_COUNT[QUEUE_W-1:0];
         sweep_frame <= sweep_next_frame;
         sweep_start <= sweep_next_start;
-      end else if (issue_sweep) begin
-        if (sweep_queue == QUEUE_BCAST) begin
+      end else if (op_valid_s2 && (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST)) begin
+        // every queued broadcast goes out before the ONUs
+        if (!bcast_more) begin
           sweep_queue <= sweep_start;
-        end else begin
-          sweep_queue <= (sweep_queue == QUEUE_LAST) ? {QUEUE_W{1'b0}} : sweep_queue + 1'b1;
         end
-        if (sweep_queue != QUEUE_BCAST) begin
-          sweep_left <= sweep_left - 1'b1;
-          if (sweep_left == {{(QUEUE_W - 1) {1'b0}}, 1'b1}) begin
-            sweep_active <= 1'b0;
-          end
+      end else if (issue_sweep && (sweep_queue != QUEUE_BCAST)) begin
+        sweep_queue <= (sweep_queue == QUEUE_LAST) ? {QUEUE_W{1'b0}} : sweep_queue + 1'b1;
+        sweep_left  <= sweep_left - 1'b1;
+        if (sweep_left == {{(QUEUE_W - 1) {1'b0}}, 1'b1}) begin
+          sweep_active <= 1'b0;
         end
       end
     end
@@ -364,6 +365,9 @@ module cw_msg_queue #(
   wire                   enq_bad;
   wire                   enq_ranging;
   wire                   enq_assign;
+  wire                   enq_urgent;
+  wire [MSG_COUNT_W-1:0] depth_limit;
+  wire                   st_wait;
   wire [ MSG_SLOT_W-1:0] enq_slot;
 
   assign st_head = state_s2[MSG_ST_HEAD+:MSG_SLOT_W];
@@ -377,13 +381,17 @@ module cw_msg_queue #(
   assign st_nseq = state_s2[MSG_ST_NSEQ+:8];
   assign st_restart = state_s2[MSG_ST_RESTART];
   assign st_held = state_s2[MSG_ST_HELD];
+  assign st_wait = state_s2[MSG_ST_WAIT];
 
   assign op_queue_wide = {{(9 - QUEUE_W) {1'b0}}, op_queue_s2};
   assign op_onu = (op_queue_s2 == QUEUE_BCAST) ? MSG_ONU_ALL : op_queue_wide[7:0];
   assign elapsed = sweep_frame - st_stamp;
   assign timeout_eff = (msg_timeout == 8'd0) ? 8'd1 : msg_timeout;
   assign depth_eff = (msg_queue_depth == 4'd0) ? 4'd1 : msg_queue_depth;
-  assign {enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2[3:0];
+  assign depth_limit = depth_eff + {3'd0, enq_ranging && (depth_eff != 4'd15)};
+  assign bcast_more = (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST) &&
+      (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
+  assign {enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2;
   assign enq_slot = op_arg_s2[7:0];
 
   reg [MSG_STATE_W-1:0] next_state;
@@ -392,11 +400,13 @@ module cw_msg_queue #(
   reg                   do_event;
   reg [            1:0] event_code;
   reg [            7:0] event_seq;
-  reg [            2:0] event_status;
+  reg [            3:0] event_status;
   reg                   do_tx;
   reg [            7:0] tx_seq;
   reg [            7:0] tx_flags;
   reg                   do_link;
+  reg [ MSG_SLOT_W-1:0] link_addr;
+  reg [ MSG_SLOT_W-1:0] link_data;
   reg                   do_pop;
   reg                   queued_up;
   reg                   queued_down;
@@ -415,11 +425,13 @@ module cw_msg_queue #(
     do_event = 1'b0;
     event_code = MSG_EV_REFUSED;
     event_seq = 8'd0;
-    event_status = 3'd0;
+    event_status = 4'd0;
     do_tx = 1'b0;
     tx_seq = st_fseq;
     tx_flags = {7'd0, st_frestart};
     do_link = 1'b0;
+    link_addr = st_tail;
+    link_data = enq_slot;
     do_pop = 1'b0;
     queued_up = 1'b0;
     queued_down = 1'b0;
@@ -438,13 +450,46 @@ module cw_msg_queue #(
           do_free   = !enq_noslot;
           free_slot = enq_slot;
           cnt_bad   = 1'b1;
-        end else if (enq_noslot || (st_count >= depth_eff)) begin
+        end else if (enq_noslot || (st_count >= depth_limit)) begin
           do_free = !enq_noslot;
           free_slot = enq_slot;
           do_event = 1'b1;
           event_code = MSG_EV_REFUSED;
           event_status[MSG_STATUS_RANGING] = enq_ranging;
           cnt_refused = 1'b1;
+        end else if (enq_urgent) begin
+          // A delay or deactivate from ranging goes to the head of the
+          // queue and supersedes a message in flight, which may never be
+          // acknowledged once the ONU is late or stopped.
+          do_link = (st_count != {MSG_COUNT_W{1'b0}});
+          link_addr = enq_slot;
+          link_data = st_flight ? link_rdata : st_head;
+          next_state[MSG_ST_HEAD+:MSG_SLOT_W] = enq_slot;
+          if ((st_count == {MSG_COUNT_W{1'b0}}) ||
+              (st_flight && (st_count == {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1}))) begin
+            next_state[MSG_ST_TAIL+:MSG_SLOT_W] = enq_slot;
+            do_link = 1'b0;
+          end
+          next_state[MSG_ST_HELD] = 1'b0;
+          next_state[MSG_ST_FLIGHT] = 1'b0;
+          queued_up = 1'b1;
+          if (st_flight) begin
+            do_free = 1'b1;
+            free_slot = st_head;
+            do_event = 1'b1;
+            event_code = MSG_EV_FAILED;
+            event_seq = st_fseq;
+            event_status[MSG_STATUS_RANGING] = head_ranging_s2;
+            event_status[MSG_STATUS_SUPERSEDED] = 1'b1;
+            cnt_failed = 1'b1;
+            queued_down = 1'b1;
+            next_state[MSG_ST_RESTART] = 1'b1;
+          end else begin
+            next_state[MSG_ST_COUNT+:MSG_COUNT_W] = st_count + 1'b1;
+            if (st_held) begin
+              next_state[MSG_ST_RESTART] = 1'b1;
+            end
+          end
         end else begin
           do_link = (st_count != {MSG_COUNT_W{1'b0}});
           if (st_count == {MSG_COUNT_W{1'b0}}) begin
@@ -489,9 +534,18 @@ module cw_msg_queue #(
         flush_more = op_flags_s2[4] && (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
         next_state[MSG_ST_HELD] = 1'b0;
         next_state[MSG_ST_RESTART] = 1'b1;
+
+        // After an assignment that came in behind this sweep's broadcast
+        // visit, the ONU sits out the rest of the sweep, so that its next
+        // message cannot leave ahead of the assignment.
+        if (op_flags_s2[4]) begin
+          next_state[MSG_ST_WAIT] = sweep_active && (sweep_queue != QUEUE_BCAST);
+          next_state[MSG_ST_STAMP+:8] = sweep_frame;
+        end
       end
 
       default: begin
+        next_state[MSG_ST_WAIT] = 1'b0;
         if (op_queue_s2 == QUEUE_BCAST) begin
           // broadcast: sent once, slot freed after the read
           if (st_count != {MSG_COUNT_W{1'b0}}) begin
@@ -501,7 +555,8 @@ module cw_msg_queue #(
             do_pop = 1'b1;
             cnt_sent = 1'b1;
           end
-        end else if (st_held) begin
+        end else if (st_held || (st_wait && (st_stamp == sweep_frame))) begin
+          next_state[MSG_ST_WAIT] = st_wait;
           do_tx = 1'b0;
         end else if (st_flight) begin
           if (elapsed >= timeout_eff) begin
@@ -584,8 +639,8 @@ module cw_msg_queue #(
     if (op_valid_s2) begin
       state_waddr  <= op_queue_s2;
       state_wdata  <= next_state;
-      link_waddr   <= st_tail;
-      link_wdata   <= enq_slot;
+      link_waddr   <= link_addr;
+      link_wdata   <= link_data;
       msg_ev_data  <= {event_code, op_onu, event_seq, event_status, msg_frame};
       msg_tx_slot  <= st_head;
       msg_tx_onu   <= op_onu;
