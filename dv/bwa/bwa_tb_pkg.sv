@@ -510,8 +510,8 @@ package bwa_tb_pkg;
 
     function void emit_quiet(int quiet_first[], int quiet_last[], ref dyn_burst_t list[$]);
       if (quiet_first[gap_index] != quiet_last[gap_index] && !quiet_done && quiet_left_to_send > 0) begin
-        quiet_left_to_send--;
         dyn_burst_t q;
+        quiet_left_to_send--;
         q.kind = 1;
         q.start = quiet_first[gap_index];
         q.length = quiet_last[gap_index] - quiet_first[gap_index];
