@@ -61,9 +61,10 @@ Pool and queues
 A message occupies one slot of the pool RAM (2,048 words of 64 bits, eight
 words per slot, six of them used), stored as the CPU sent it. Each queue is a
 linked list through a link RAM of 256 entries. The state of each of the
-ONU_COUNT + 1 queues is one 52-bit word in a two-port RAM: head, tail, count,
+ONU_COUNT + 1 queues is one 53-bit word in a two-port RAM: head, tail, count,
 the in-flight flag with its sequence number, restart flag, retries and
-time stamp, the next sequence number, the pending restart and the held flag.
+time stamp, the next sequence number, the pending restart, the held flag and
+the flag that keeps an ONU out of the sweep in which its assignment came in.
 Free slots sit in a RAM FIFO. A slot that a queue operation frees waits 20
 cycles in a delay line before it returns to that FIFO, because the egress
 may still be reading it for a retransmission requested just before the
@@ -81,11 +82,17 @@ no forwarding. The unit takes, in order of priority:
 #. enqueue requests from the ingress;
 #. sweep steps.
 
+An enqueue normally links the slot behind the tail. A ranging delay or
+deactivate is linked in front of the head instead, after the message in
+flight (if any) is taken off, which one operation does because the head's
+link has already been read.
+
 At four cycles per operation the unit handles a CPU message every seven
 cycles, every burst header and the sweep with a large margin. The sweep
-starts at each frame sync (or as soon as the previous one ends), visits the
-broadcast queue and then every ONU from ONU (*k* mod ONU_COUNT) on, and waits
-before each step until the egress has room for one more message.
+starts at each frame sync (or as soon as the previous one ends), stays on the
+broadcast queue until it is empty, then visits every ONU from ONU
+(*k* mod ONU_COUNT) on, and waits before each step until the egress has room
+for one more message.
 
 Ingress and egress
 ------------------
@@ -158,6 +165,11 @@ onu_restart              Model counterexample ``model-msg-noflag`` and the
 assign_reset             Ranging 0x41 ahead of a CPU transfer: the in-flight
                          and queued messages of the ONU fail with the reset
                          bits, the next one restarts the sequence
+supersede                A ranging delay gives up the unacknowledged message,
+                         passes a queued one and restarts the sequence
+assign_order             A 0x41 accepted after the broadcast visit, alone and
+                         behind two CPU broadcasts, reaches the line before
+                         the delay that follows it
 upstream_backpressure    20 upstream messages and 6 discovery responses
                          against a stalled ``m_cpu``: 16 and 4 kept in order
                          with exact bytes, UP_DROPPED 6
@@ -166,10 +178,11 @@ random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          CPU
 ======================== ======================================================
 
-The whole run takes about 6 s. Synthesis (``make synth-unit UNIT=msg``) of
-the default build gives 15,642 cells and 4,409 registers with a setup slack
-of 353 ps at 360 MHz at the slow corner. The tightest path runs from
-``usd_msg_valid`` into the upstream buffers.
+The whole run takes about 7 s. ``make msg-verilator`` runs the same
+testbench under Verilator on seed 1. Synthesis (``make synth-unit UNIT=msg``) of
+the default build gives 15,972 cells and 4,416 registers with a setup slack
+of 498 ps at 360 MHz at the slow corner (656 ps with an ideal clock). The
+tightest path is the combinational ``rng_msg_valid`` to ``rng_msg_ready``.
 
 The Murphi model's runs and what they found are in *Message protocol* of the
 interface specification (``make model``, outside CI).
