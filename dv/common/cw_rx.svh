@@ -163,9 +163,8 @@ class cw_rx_model;
       longint start = longint'(burst.frame) * CW_US_UNITS_PER_FRAME + burst.start
           - margin - delimiter_units;
       longint length = margin + delimiter_units + burst.length / unit_bytes + allowance;
-      if (burst.discovery) continue;
       int at = first_units.size();
-      if (start > horizon) continue;
+      if (burst.discovery || start > horizon) continue;
       while (at > 0 && first_units[at-1] > start) at--;
       first_units.insert(at, start);
       length_units.insert(at, length);

@@ -1062,13 +1062,13 @@ class cw_mixed_test extends cw_top_test;
   // polled every second map.
   virtual task configure_more();
     bit slverr;
+    int assured[4] = '{0, 300, 0, 0};
+    int maximum[4] = '{0, 600, 400, 400};
+    int weight[4] = '{0, 1, 4, 2};
     foreach (fixed[i]) begin
       env.regs.add_grant(fixed[i], env);
       env.grants.push_back(fixed[i]);
     end
-    int assured[4] = '{0, 300, 0, 0};
-    int maximum[4] = '{0, 600, 400, 400};
-    int weight[4] = '{0, 1, 4, 2};
     for (int o = 0; o < 2; o++)
       for (int c = 1; c < 4; c++) begin
         bit [19:0] base = 20'h10000 + 16 * allocs[o][c];
@@ -1187,8 +1187,9 @@ class cw_us_target extends cw_top_test;
       frames++;
     end
     poll_stop = 1;
-    $display("decoder: STATUS polls, input slots in use 0 to 4: %p, output entries in use 0 to 4: %p",
-             input_seen[0:4], output_seen[0:4]);
+    $display("decoder: STATUS polls with 0 to 4 input slots in use %0d %0d %0d %0d %0d, output entries %0d %0d %0d %0d %0d",
+             input_seen[0], input_seen[1], input_seen[2], input_seen[3], input_seen[4],
+             output_seen[0], output_seen[1], output_seen[2], output_seen[3], output_seen[4]);
     foreach (env.onus[o])
       foreach (env.onus[o].allocs[a]) begin
         cw_alloc_queue queue = env.onus[o].allocs[a];
