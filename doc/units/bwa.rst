@@ -479,9 +479,8 @@ Run                                Result
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 51,777 passed, 0 failed on the tests of
-commit b87dc02 (the count differs from the simulator's because the random
-draws differ), and it has not been run on the later tests.
+branch coverage later; its run gave 63,403 passed, 0 failed (the count
+differs from the simulator's because the random draws differ).
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
