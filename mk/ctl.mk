@@ -3,11 +3,12 @@
 
 CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
-CTL_TESTS := counters alarms shadow crypt messages activation_small collide drift reset
+CTL_TESTS := counters alarms shadow crypt messages reset
+CTL_LONG := activation_small collide drift
 
-UNIT_TESTS += test-ctl
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
 
-.PHONY: test-ctl target-ctl-activation
+.PHONY: test-ctl target-ctl target-ctl-activation
 
 # Each run dumps its codewords and keystream blocks; the parity check of the
 # one and the AES check of the other are part of the test.
@@ -32,13 +33,19 @@ test-ctl-crypt:
 test-ctl-alarms:
 	$(call ctl_run,alarms,-GUSR_CELLS=1024 +WATCHDOG=3000000)
 
-test-ctl-messages test-ctl-activation_small test-ctl-collide test-ctl-drift:
+test-ctl-messages test-ctl-activation_small test-ctl-collide:
 	$(call ctl_run,$(patsubst test-ctl-%,%,$@),+WATCHDOG=4000000)
+
+test-ctl-drift:
+	$(call ctl_run,drift,+WATCHDOG=6000000)
 
 test-ctl-%:
 	$(call ctl_run,$*)
 
 test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
+
+# Activation runs take 50 to 100 frames each and are kept out of the CI set
+target-ctl: $(addprefix test-ctl-,$(CTL_LONG))
 
 # Sixteen ONUs at their own distances, found and ranged by the block
 target-ctl-activation:

@@ -182,6 +182,7 @@ class cw_onu;
 
   // a step of the round trip from an upstream frame on, applied after its map
   longint step_bits;
+  int late_threshold_bits = 64;
   longint unsigned step_frame = '1;
 
   // encryption
@@ -449,6 +450,7 @@ class cw_onu;
     u8 line[];
     bit [57:0] scrambler = {frame[23:0], start[16:0], CW_SCR_US_FILL};
     int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
+    forced_delay = -1;
     int coded = 32 + CW_PARITY_BYTES;
     foreach (info[i]) info[i] = 0;
     for (int i = 0; i < 8; i++) info[i] = serial[63-8*i-:8];
@@ -728,8 +730,10 @@ class cw_onu;
       end
     end
 
+    // A burst past the aligner's late threshold may be lost or errored
     offset_bits = arrival_offset(frame);
     burst.offset_bits = offset_bits;
+    if (offset_bits > late_threshold_bits || offset_bits < -late_threshold_bits) burst.late = 1;
     burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + group[0].start)
         * 8 * unit_bytes - 8 * (preamble_bytes + 8) + offset_bits;
     if (fault != null) begin

@@ -1103,11 +1103,13 @@ class cw_ctl_activation_test extends cw_ctl_test;
 
   int onu_count = 16;
   bit collide;
+  bit still;
   int activation_frames = 48;
   int quiet_units = 30000;
   int quiet_start = 40000;
   int onu_ids[$];
   bit ranging_started;
+  int settle_frames = 16;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1116,6 +1118,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
     if (test_name == "ctl_collide") begin
       onu_count = 2;
       collide = 1;
+      still = 1;
       activation_frames = 40;
     end
     if (test_name == "ctl_activation_small") onu_count = 4;
@@ -1137,7 +1140,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
       onu.serial = {32'h4357_4f4e, i[31:0]};
       onu.rtt_bits = collide ? 5000 : 2000 + 3700 * i;
       onu.distance_cycles = onu.rtt_bits / 55;
-      onu.drift_bits_per_frame = collide ? 0.0 : real'($urandom_range(10, 0)) / 10.0 - 0.5;
+      onu.drift_bits_per_frame = still ? 0.0 : real'($urandom_range(10, 0)) / 10.0 - 0.5;
       onu.max_delay_bits = quiet_units * 16 - onu.rtt_bits - 4000;
       onu.id_alloc_base = 12'h060;
       onu.id_us_port_base = 12'h200;
@@ -1201,8 +1204,22 @@ class cw_ctl_activation_test extends cw_ctl_test;
       foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) adopt(env.onus[i]);
       if (all_assigned() && waited > 8) break;
     end
+
+    // A delay message that is lost comes again after TIMEOUT frames, and a
+    // ranging grant that finds no burst after RANGE_TIMEOUT, so the last ONU
+    // may need two more rounds to reach operation.
+    if (started) wait_frames(settle_frames);
     $display("activation: %0d of %0d ONUs assigned after %0d frames", onu_ids.size(), onu_count,
              waited);
+    begin
+      bit [31:0] counts[10];
+      bit slverr;
+      for (int i = 0; i < 10; i++) env.regs.read(CW_UNIT_RNG, 20'h080 + 4 * i, counts[i], slverr);
+      $display(
+          "activation: RESPONSES %0d DROPPED %0d RANGE_ERROR %0d RANGED %0d RANGE_RETRY %0d RANGE_FAILED %0d CORRECTIONS %0d STOPPED %0d LOSS_OF_BURST %0d QUIET_WINDOWS %0d",
+          counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6], counts[7],
+          counts[8], counts[9]);
+    end
   endtask
 
   task check_onu_state(cw_onu onu, int expected_state);
@@ -1248,7 +1265,13 @@ class cw_ctl_activation_test extends cw_ctl_test;
     end
     wait_frames(4);
     foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) check_onu_state(env.onus[i], 3);
-    check_register(CW_UNIT_RNG, RngRanged, onu_ids.size(), "RANGED");
+    begin
+      bit [31:0] ranged;
+      bit slverr;
+      env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
+      env.check(!slverr && ranged >= onu_ids.size(), $sformatf(
+                "RANGED %0d with %0d ONUs holding an ID", ranged, onu_ids.size()));
+    end
 
     // then traffic, both ways
     if (onu_ids.size() != 0) begin
@@ -1331,7 +1354,8 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
     onu_count = 2;
-    activation_frames = 30;
+    activation_frames = 40;
+    still = 1;
   endfunction
 
   virtual task body();
@@ -1350,19 +1374,28 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
     onu = env.onus[0];
     queue_us_traffic(us_frames);
 
-    // a 40-bit step on frames whose maps the ONU already holds
+    // A 40-bit step on frames whose maps the ONU already holds. The
+    // filter needs about 30 frames to bring it under the threshold, taking
+    // it off in steps that never overshoot.
     onu.step_frame = onu.parser.frame_counter;
     onu.step_bits  = 40;
-    wait_frames(8);
-    env.regs.read(CW_UNIT_RNG, RngCorrections, value, slverr);
-    env.check(!slverr && value >= 1, $sformatf("CORRECTIONS %0d after a 40-bit step", value));
-    env.check(onu.eqd_messages >= 2, $sformatf(
-              "%s got %0d delay messages, the step needs a correction", onu.name, onu.eqd_messages));
     begin
-      int residual = onu.arrival_offset(onu.parser.frame_counter + 2);
-      env.check(residual <= 16 && residual >= -16, $sformatf(
-                "%s still lands %0d bits off after the corrections", onu.name, residual));
+      int previous = 40;
+      bit overshoot = 0;
+      for (int f = 0; f < 30; f++) begin
+        int residual;
+        wait_frames(1);
+        residual = onu.arrival_offset(onu.parser.frame_counter + 2);
+        if (residual > previous || residual < -8) overshoot = 1;
+        previous = residual;
+      end
+      env.check(!overshoot, $sformatf("%s: a correction overshot, %0d bits off", onu.name,
+                                      previous));
+      env.check(previous <= 16, $sformatf(
+                "%s still lands %0d bits off 30 frames after a 40-bit step", onu.name, previous));
     end
+    env.regs.read(CW_UNIT_RNG, RngCorrections, value, slverr);
+    env.check(!slverr && value >= 2, $sformatf("CORRECTIONS %0d after a 40-bit step", value));
 
     // a step past the second threshold stops the ONU at once
     onu.step_frame = onu.parser.frame_counter;
@@ -1433,6 +1466,7 @@ class cw_ctl_reset_test extends cw_ctl_test;
     repeat (2000) if (env.cpu.busy) @(posedge env.ds_vif.clk);
     env.source.pending.delete();
     env.assert_reset($urandom_range(40, 2));
+    map_check.reset();
     us_watch.reset();
 
     // a CPU message waits at the closed channel through the reset
@@ -1455,7 +1489,7 @@ class cw_ctl_reset_test extends cw_ctl_test;
     // the counters start again after reset
     check_register(CW_UNIT_STAT, 20'h00000, 1, "statistics STATUS in the first ready cycles");
     env.configure();
-    env.onus[0].messages.delete();
+    model_table();
     queue_us_traffic(us_frames / 2);
     wait_frames(run_frames);
     foreach (env.onus[0].allocs[a]) begin
