@@ -173,6 +173,9 @@ assign_order             A 0x41 accepted after the broadcast visit, alone and
 upstream_backpressure    20 upstream messages and 6 discovery responses
                          against a stalled ``m_cpu``: 16 and 4 kept in order
                          with exact bytes, UP_DROPPED 6
+reset_mid_traffic        ``rst_n`` while CPU transfers and upstream messages
+                         flow: ports closed, pool, stream and counters clear,
+                         ports open in the first ready cycle, messages flow
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU

@@ -215,7 +215,8 @@ module tb_msg;
               beat = msg_ds_data;
               @(posedge clk);
               if (!taken) msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
-            end while (!taken);
+            end while (!taken && rst_n);
+            if (!rst_n) break;
             if (b == 0) first = beat;
             else take_downstream(first, beat, frame);
           end
@@ -918,6 +919,47 @@ module tb_msg;
     final_checks("assign_order");
   endtask
 
+  // rst_n in the middle of traffic in both directions, then a clean start
+  task automatic test_reset_mid_traffic();
+    logic [31:0] value;
+    reset_dut();
+    set_protocol(3, 3);
+    loss_up_pct = 30;
+    m_ready_pct = 30;
+    fork
+      begin
+        for (int m = 0; m < 40; m++) cpu_send($urandom_range(0, ONU_COUNT - 1));
+      end
+      begin
+        for (int m = 0; m < 30; m++) begin
+          byte unsigned b[48];
+          foreach (b[i]) b[i] = $urandom_range(0, 255);
+          b[1] = 8'h20;
+          up_send(m % ONU_COUNT, b);
+          repeat ($urandom_range(0, 40)) @(posedge clk);
+        end
+      end
+      repeat (2 * FRAME + 217) @(posedge clk);
+    join_any
+    disable fork;
+    s_cpu_tvalid <= 1'b0;
+    usd_msg_valid <= 1'b0;
+    reset_dut();
+    check(msg_ds_count == 0 && !msg_ds_valid, "framer stream empty after reset");
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 256, $sformatf("FREE_SLOTS %0d after reset", value));
+    cfg_read(REG_SENT, value);
+    check(value == 0, "SENT cleared by reset");
+    cfg_read(REG_UP_SENT, value);
+    check(value == 0, "UP_SENT cleared by reset");
+    repeat (2 * FRAME) @(posedge clk);
+    check(events.size() == 0 && uplinks.size() == 0, "nothing from before the reset reaches the CPU");
+    for (int n = 0; n < 3; n++) cpu_send(n);
+    wait_settled(20);
+    for (int n = 0; n < 3; n++) check(onus[n].delivered_ids.size() == 1, "delivered after reset");
+    final_checks("reset_mid_traffic");
+  endtask
+
   task automatic test_bad_transfers();
     logic [31:0] value;
     reset_dut();
@@ -1034,6 +1076,7 @@ module tb_msg;
     test_supersede();
     test_assign_order();
     test_upstream_backpressure();
+    test_reset_mid_traffic();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
