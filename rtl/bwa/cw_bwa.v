@@ -470,7 +470,7 @@ module cw_bwa #(
       end
 
       // A window taken at the map start is worked out in the next cycle,
-      // away from the request ports; the prepare pass waits for it.
+      // away from the request ports, and the prepare pass waits for it.
       if (quiet_taking) begin
         quiet_taking <= 1'b0;
         window_valid <= (quiet_units != 18'd0);

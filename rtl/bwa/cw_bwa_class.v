@@ -3,7 +3,7 @@
 // credit and charges every ONU's assured-only burst to the budget. The grant
 // pass visits the ONUs from a rotating start, sizes each ONU's dynamic burst
 // from its assured grants and its shares of the budget, and hands the burst
-// to placement; a deferred burst rolls back its grants, budget and count.
+// to placement. A deferred burst rolls back its grants, budget and count.
 // Both passes take one allocation every two cycles, which leaves every other
 // read of the demand table to software.
 module cw_bwa_class #(
@@ -333,10 +333,10 @@ module cw_bwa_class #(
   assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
   assign share_wish_s2 = (want_s2 < credit_held_s2) ? want_s2 : credit_held_s2;
 
-  // The budget cap in words is registered; an allocation reaches stage 3
-  // two cycles after the previous one spent from the budget, so the cap is
-  // always up to date when it is used.
-  // assured grants and polls take their words from the ONU's assured room
+  // The budget and room caps are registered. An allocation reaches stage 3
+  // two cycles after the previous one spent from them, so the caps are
+  // always up to date when they are used. Assured grants and polls take
+  // their words from the ONU's assured room.
   assign assured_given_s3 = !grant_mode ? assured_s3 : !assured_open ? 16'd0 :
       (assured_s3 < assured_cap) ? assured_s3 : assured_cap;
   assign polled_given_s3 = polled_s3 && (!grant_mode || assured_open);
@@ -604,7 +604,7 @@ module cw_bwa_class #(
           end
 
           // The ranging structure and then the map's quiet sub-windows take
-          // their room ahead of the grants; an unused ranging room returns.
+          // their room ahead of the grants. An unused ranging room returns.
           ST_ROOM: begin
             range_reserved <= cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}});
             if ({{(ALLOC_AW + 2 - GAP_AW) {1'b0}}, cls_quiet_count} < room_after_range) begin
@@ -653,7 +653,7 @@ module cw_bwa_class #(
           end
 
           // Shares are cut so that the burst fits the longest free interval
-          // left; a burst that fits it is never deferred.
+          // left, and a burst that fits it is never deferred.
           ST_ONU_LIMIT: begin
             if (cls_place_longest_valid) begin
               if ({1'b0, cls_place_longest} > ({6'd0, onu_overhead} + (onu_rate ? 18'd69 : 18'd169))) begin

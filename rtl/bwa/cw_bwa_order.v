@@ -1,6 +1,6 @@
 // Dynamic list of a table being committed: its non-fixed allocations sorted
 // by ONU, ascending ID within an ONU. The commit check's gather pass (highest
-// ID first) is counted per ONU and kept in a scratch list; a prefix sum then
+// ID first) is counted per ONU and kept in a scratch list. A prefix sum then
 // gives each ONU its place, and the scratch list is scattered backwards into
 // the shadow bank while the check places the fixed bursts.
 module cw_bwa_order #(

@@ -1,6 +1,6 @@
 // Configuration port of the allocator: register decode and storage, and
 // the table, profile and demand windows. Table accesses go to the shadow
-// bank; demand reads wait for a cycle that the class engine leaves free.
+// bank, and demand reads wait for a cycle that the class engine leaves free.
 module cw_bwa_regs #(
     parameter ONU_COUNT   = 128,
     parameter ALLOC_COUNT = 1024,

@@ -1,5 +1,5 @@
 // Report banks and the demand table. Reports go into the bank of the current
-// epoch, with a flag per allocation ID; the epoch changes at every map start,
+// epoch, with a flag per allocation ID. The epoch changes at every map start,
 // so the demand pass reads exactly the reports taken before its map started.
 // The demand table holds each allocation's demand, credit, age and poll count
 // and is written by the demand pass and by publication, never at once.
