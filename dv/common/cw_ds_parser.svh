@@ -214,7 +214,10 @@ class cw_ds_parser;
         map.push_back(entry);
       end
       map_done = 1;
-      if (map_check != null) map_check.take(frame_counter, map);
+      if (map_check != null) begin
+        map_check.take(frame_counter, map);
+        map_check.msg_counts.push_back(msg_count);
+      end
       if (owner != null) owner.take_map(frame_counter, map, cycle);
       foreach (map_listeners[i]) map_listeners[i].take_map(frame_counter, map, cycle);
     end

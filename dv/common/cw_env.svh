@@ -36,7 +36,7 @@ class cw_env;
   cw_ser_model ser;
   cw_rx_model rx;
   cw_apb_agent apb;
-  cw_cpu_watch cpu;
+  cw_cpu_agent cpu;
   cw_scoreboard scoreboard;
   cw_regs regs;
   cw_cw_dump dump;
@@ -171,6 +171,7 @@ class cw_env;
     ser.reset();
     rx.reset();
     foreach (onus[i]) onus[i].reset();
+    cpu.reset();
     ds_monitor.reset();
     us_monitor.reset();
     repeat (hold_cycles) @(posedge ds_vif.clk);
@@ -371,8 +372,9 @@ class cw_env;
             ));
       check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
       check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
-      check(onus[i].parser.messages == 0, $sformatf(
-            "%0d downstream messages with the message engine closed", onus[i].parser.messages));
+      if (cpu.closed)
+        check(onus[i].parser.messages == 0, $sformatf(
+              "%0d downstream messages with the message engine closed", onus[i].parser.messages));
     end
     $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
              onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,

@@ -39,6 +39,7 @@ class cw_map_check;
   bit table_seen[$];
 
   // results
+  int msg_counts[$];
   int unsigned maps_checked;
   int unsigned maps_matched;
   int unsigned bursts_checked;

@@ -700,8 +700,14 @@ class cw_ds_random_target extends cw_top_test;
   // four bursts.
   int map_onus = 128;
 
+  // The CPU offers 30 messages a frame, to each ONU in turn and broadcast,
+  // more than the 16 a TC frame can hold, so the message partition stays full
+  bit full_messages = 1;
+  bit feeding;
+
   virtual function void setup();
     int bursts[4] = '{4, 2, 1, 1};
+    if (full_messages) env.cpu.closed = 0;
     for (int o = 0; o < (map_onus > 0 ? map_onus : 1); o++) begin
       cw_onu_setup onu = new;
       onu.onu_id = map_onus > 0 ? o : 5;
@@ -730,6 +736,34 @@ class cw_ds_random_target extends cw_top_test;
   // the first one that starts after the source does
   int first_measured;
 
+  virtual task configure_more();
+    bit slverr;
+    if (!full_messages) return;
+    env.regs.write(CW_UNIT_MSG, 20'h008, 32'd15, slverr);
+    env.check(!slverr, "message engine QUEUE_DEPTH write refused");
+    feeding = 1;
+    fork
+      feed_messages();
+    join_none
+  endtask
+
+  task feed_messages();
+    int onu = 0;
+    while (feeding) begin
+      @(posedge env.ds_vif.clk);
+      if (env.cpu.to_block.size() < 2) begin
+        cw_cpu_msg message = new;
+        message.kind = CW_CPU_SEND;
+        message.onu = onu < map_onus ? onu : 8'hff;
+        foreach (message.body[i]) message.body[i] = $urandom;
+        message.body[CW_MSG_TYPE_BYTE] = 8'h10;
+        env.cpu.send(message);
+        onu = onu == map_onus ? 0 : onu + 1;
+        repeat (1500) @(posedge env.ds_vif.clk);
+      end
+    end
+  endtask
+
   // Port IDs come round in a shuffled order, so all 4,096 carry frames
   virtual task body();
     bit [11:0] order[4096];
@@ -749,6 +783,7 @@ class cw_ds_random_target extends cw_top_test;
       foreach (env.scoreboard.ds_expected[port]) ports_used[port] = 1;
     end
     env.source.pending.delete();
+    feeding = 0;
   endtask
 
   // Frames from the first full one to the last before the source stopped
@@ -761,12 +796,15 @@ class cw_ds_random_target extends cw_top_test;
                 ));
     foreach (env.scoreboard.ds_frame_payload[i]) begin
       real rate = real'(env.scoreboard.ds_frame_payload[i]) * 8.0 / 125000.0;
+      int messages = i < map_check.msg_counts.size() ? map_check.msg_counts[i] : -1;
       $display(
-          "downstream frame %0d: map of %0d structures, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
-          i, env.scoreboard.ds_frame_map[i], env.scoreboard.ds_frame_payload[i],
+          "downstream frame %0d: map of %0d structures, %0d messages, %0d Ethernet bytes, %0d idle bytes, %.2f Gb/s",
+          i, env.scoreboard.ds_frame_map[i], messages, env.scoreboard.ds_frame_payload[i],
           env.scoreboard.ds_frame_idle[i], rate);
       if (i >= first_measured && i < first_measured + run_frames - 2) begin
         check_frame(i, rate);
+        if (full_messages)
+          env.check(messages == 16, $sformatf("frame %0d carried %0d messages", i, messages));
         full++;
       end
     end
