@@ -199,9 +199,11 @@ Signal           Width Meaning
 \*_tc_key        2     Per 16-byte block: key slot of the payload
 ================ ===== ========================================================
 
-The framer drives ``dsf_tc_*``; the AES unit drives ``aes_tc_*`` with the same
-timing and clear sideband. Without the AES unit the top connects the framer
-to the encoder directly, and the framer marks nothing for encryption.
+The framer drives ``dsf_tc_*``; the AES unit drives ``aes_tc_*`` to the
+encoder with the same rules but without the crypt, ONU and key sideband,
+which the encoder does not use. The framer also reports the frame counter of
+the next TC frame it will start (``dsf_build_frame``, 51 bits), so that the
+AES unit switches key slots exactly at a frame boundary.
 
 Coded stream, encoder to framer PHY (``enc_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,9 +301,10 @@ kind       1     0 burst record, 1 allocation record
 
 Both FIFOs hold five maximum maps plus slack, because with Teqd of three
 frames and maps at their cap about 4.6 maps can be live at once. A map has at
-most eight bursts per ONU and 2 x ALLOC_COUNT structures, so the descriptor
-FIFO holds 5 x 8 x ONU_COUNT + 64 entries and the record FIFO 5 x (2 x
-ALLOC_COUNT + 8 x ONU_COUNT) + 64.
+most eight fixed bursts and one dynamic burst per ONU, one ranging burst, one
+quiet sub-window per gap between fixed bursts and 2 x ALLOC_COUNT allocation
+structures, so the descriptor FIFO holds 5 x (17 x ONU_COUNT + 2) + 64
+entries and the record FIFO 5 x (2 x ALLOC_COUNT + 9 x ONU_COUNT + 1) + 64.
 
 Codeword stream, aligner to decoder (``usa_cw_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,15 +376,16 @@ Signal                    Width Meaning
 rng_quiet_req             1     Ranging asks for a quiet window, held until
                                 ``bwa_quiet_ack``
 rng_quiet_units           18    Window length in units, up to 156,250 (250 us)
-bwa_quiet_ack             1     Pulse: the window is placed, starting in the
-                                map being built
-bwa_quiet_frame           16    With ack: upstream frame of the window's first
-                                unit
-bwa_quiet_start           17    With ack: the window's first unit
+bwa_quiet_ack             1     Pulse: the window's first sub-window is
+                                placed, in the map being built
+bwa_quiet_frame           16    With ack: upstream frame of that sub-window
+bwa_quiet_start           17    With ack: that sub-window's first unit, the
+                                window's first unit
 rng_range_req             1     Ranging asks for a ranging burst, held until
                                 ``bwa_range_ack``
 rng_range_onu             8     ONU of the ranging burst
-bwa_range_ack             1     Pulse: the ranging burst is placed
+bwa_range_ack             1     Pulse: the ranging burst is placed, or eight
+                                maps had no room for it
 rng_onu_active            ONUs  Level per ONU: the ONU is in operation and may
                                 be granted
 rng_onu_down              ONUs  Level per ONU: lost or disabled, so reassembly
@@ -420,7 +424,21 @@ with a counter index (port ID or ONU ID), a counter select and an amount.
 The statistics unit defines the ports and the counter map in its registers.
 Events that are visible on an existing internal stream (the decoder's output,
 the aligner's tags, the upstream fabric port) are taken there by the
-statistics unit rather than from a new port.
+statistics unit rather than from a new port. The event ports are:
+
+================ ===== ========================================================
+Signal           Width Meaning
+================ ===== ========================================================
+dsq_drop_valid   1     Pulse: a frame of legal length was refused at its first
+                       beat (counted at its last beat)
+dsq_drop_port    12    With the pulse: its port ID
+usd_hec_valid    1     Pulse: a header of the burst being walked had its HEC
+                       corrected or failed
+usd_hec_onu      8     With the pulse: the ONU of the burst's allocation record
+usd_hec_fixed    1     With the pulse: the HEC corrected one bit
+usd_hec_failed   1     With the pulse: the HEC could not be corrected
+usd_overflow     1     Pulse: reassembly dropped a frame for want of a cell
+================ ===== ========================================================
 
 Configuration port (``<unit>_cfg_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

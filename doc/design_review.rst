@@ -38,8 +38,11 @@ whose covering test does not exist yet says so.
      - Acknowledgment rides in every burst header. A message slot is a map
        flag that adds 48 bytes to the burst's information length and travels
        in the descriptor and the records.
-     - not yet covered (message engine not built; the message slot is
-       parsed and its bytes discarded)
+     - ``make model`` (``model-msg`` and ``model-msg-pair``: acknowledgment
+       in the burst header with lost messages and headers, retry, failure,
+       ONU reset); ``make test-msg`` (acknowledgment, retry, failure and
+       loss in the unit testbench). The top-level round trip through a
+       granted message slot has not been run here.
    * - R3
      - The last fragment of a frame sits in an uncorrectable codeword, and the
        next frame's single fragment is appended to it and leaves as one good
@@ -67,13 +70,17 @@ whose covering test does not exist yet says so.
      - The window is sent as sub-windows around the kept fixed bursts, each
        with its own descriptor and receiver command; discovery responses use
        their own delimiter.
-     - not yet covered (quiet windows not built)
+     - ``make test-bwa`` (quiet windows over a table with four-burst fixed
+       flows: every sub-window, kept fixed burst and dynamic burst checked
+       against the model, and a bound assertion that no sub-window overlaps
+       a burst). Not yet run at the top level with the aligner
    * - R6
      - A quiet window that starts in mid-frame touches three maps; a map that
        ignores it places bursts where late responses land.
      - minor
      - The allocator carries the window reservation into up to three maps.
-     - not yet covered (quiet windows not built)
+     - ``make test-bwa`` (a 156,250-unit window from unit 60,000, checked
+       over the three maps it touches)
    * - R7
      - Reset in mid-traffic leaves RAM-held queue, free-list and counter
        state, so the first frame after release links behind a stale tail.
@@ -115,7 +122,9 @@ whose covering test does not exist yet says so.
        boundary; the bound is stated for P = 2, 4 and 8 (see also S1).
      - ``make test-dec`` (iteration-cap codewords with back-to-back
        minimum tail codewords at P = 8, 25 Gb/s and P = 2, 10 Gb/s, no
-       drop allowed)
+       drop allowed); ``make test-top``, ``test-top-p4`` and
+       ``test-top-p8`` (itercap: four cap codewords in a row across two
+       back-to-back bursts with a minimum tail, at P = 2, 4 and 8)
    * - R11
      - Fixed flows with two and three bursts per frame that use 40% of the
        frame cannot be evenly spaced without overlap, so the map overlaps
@@ -133,7 +142,10 @@ whose covering test does not exist yet says so.
      - serious
      - A slot stays locked for Teqd plus two frames after it becomes
        inactive; writes to a locked or active slot answer PSLVERR.
-     - not yet covered (AES not built)
+     - ``make test-aes`` (KEY_WRITE refused during the lock after a
+       switch and accepted once it runs out; lock counts read back
+       against a model over 400 random operations). Not yet run at the
+       top level
    * - R13
      - 64 ONUs back to back at 25 Gb/s send three codewords per burst, one
        every 234 cycles rather than 249, so the iteration budget at P = 8 is
@@ -142,7 +154,10 @@ whose covering test does not exist yet says so.
      - The budget uses 234 cycles; the 64-ONU target run reports cycles per
        codeword and mean iterations.
      - ``make target-dec`` (64-ONU burst pattern at P = 8: 30.9 cycles
-       per iteration, 4.70 mean iterations, no forced stop)
+       per iteration, 4.70 mean iterations, no forced stop); ``make
+       target-top-us`` (64 ONUs through the whole block at a hard BER of
+       1e-2: 2,505 codewords 234.4 cycles apart, 4.84 mean iterations,
+       none forced, lost or dropped)
    * - R14
      - A burst's length in units includes pad bytes, and an aligner cutting
        "whatever remains" takes them as codeword bytes.
@@ -176,8 +191,9 @@ whose covering test does not exist yet says so.
      - serious
      - The upstream counter block holds the burst's start unit beside the
        frame number and the block index within the burst.
-     - not yet covered (AES not built; rule in the interface
-       specification, Encryption)
+     - ``make test-aes`` (two bursts of one ONU in one frame in about
+       90 cases a run; every counter block and key that enters a
+       pipeline is recorded and a repeat fails)
    * - S3
      - An ONU sends the first part of a frame and then goes silent; the
        partial frame holds its cells for ever, and about 116 such port IDs
@@ -193,8 +209,10 @@ whose covering test does not exist yet says so.
      - serious
      - Both FIFOs hold five maximum maps plus the records held during decoder
        latency.
-     - sizes checked by the bound FIFO room assertions in ``make test-bwa``; a top-level run with Teqd of three frames and every map
-       at its cap is not built yet
+     - sizes checked by the bound FIFO room assertions in ``make
+       test-bwa``; ``make test-top`` (mapcap: Teqd of three frames, 8
+       bursts per ONU and 2 x ALLOC_COUNT structures in every map of the
+       16-ONU, 128-ID build, nothing lost)
    * - S5
      - 1,024 backlogged allocation IDs each keep one average frame open, about
        3.3 MB, far over a 1 MiB reassembly buffer, so frames drop on an
@@ -204,5 +222,33 @@ whose covering test does not exist yet says so.
        average open frame per allocation ID plus egress. Guaranteeing no loss
        with every allocation ID holding a maximum frame would need about
        9.8 MB; those drops are counted.
-     - not yet covered (rule and size in the architecture document; no
-       run with 1,024 backlogged allocation IDs yet)
+     - ``make test-top-backlog`` (128 backlogged allocation IDs on a
+       1,024-cell buffer; every drop counted per port ID). No run with
+       1,024 allocation IDs on the 65,536-cell buffer
+   * - R16
+     - A map at the structure cap (2,048 fixed structures) carries quiet
+       sub-windows or a ranging structure on top, so it overflows the
+       framer's map half and the TC header's map_count range.
+     - serious
+     - Every structure counts against 2 x ALLOC_COUNT: fixed first, then the
+       ranging structure, then sub-windows in line-time order, then dynamic
+       structures; sub-windows past the cap are left out and a ranging
+       request at the cap waits.
+     - ``make test-bwa`` (fixed structures two short of the cap and at the
+       cap, with a whole-frame quiet window and a ranging request)
+   * - R17
+     - A best-effort allocation whose burst is longer than every free
+       interval is deferred whole in every map while most of the frame stays
+       empty, so it starves.
+     - serious
+     - Each dynamic burst gets a word limit from the longest free interval
+       left; assured grants and shares are cut to it, so a burst is deferred
+       only when its headers alone do not fit.
+     - ``make test-bwa`` (crowded maps with rates up to 30,000 words)
+   * - R18
+     - A ranging burst that fits no free interval is never acknowledged, so
+       ranging waits on that ONU for ever.
+     - serious
+     - After eight maps without room the request is acknowledged without a
+       burst and STATUS bit 6 is set; ranging times the grant out.
+     - ``make test-bwa`` (ranging request at the structure cap)

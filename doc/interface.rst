@@ -204,6 +204,13 @@ codeword early with a word of zero samples and sends no more of the burst,
 and one cut at a codeword boundary ends with an empty token marked last and
 missing.
 
+A window whose words stop is closed in the same way by a time-out. Once its
+first word has arrived, a window that receives no word for WINDOW_TIMEOUT
+cycles (an aligner register, reset value 64, 0 turning the time-out off) is
+closed in the following cycle and counted in TIMED_OUT instead of CUT_SHORT.
+At line pace a word arrives every 2.3 cycles at 25 Gb/s and every 5.8 cycles
+at 10 Gb/s, so the reset value leaves a wide margin.
+
 Commands come in line-time order, at least 2,000 cycles before the window
 opens, with at most 64 commands outstanding (issued, and their window's first
 word not yet delivered), so a receiver queue of 64 commands suffices. For each command the receiver resets its clock recovery at the start
@@ -261,7 +268,8 @@ Bits  Field   Meaning
               (retry limit), 0x85 acknowledged (block to CPU)
 55:48 onu     ONU ID
 47:40 seq     Message sequence number (block to CPU)
-39:32 status  Reserved, 0
+39:32 status  Block to CPU: event status bits (see *Message protocol*);
+              CPU to block: ignored
 31:0  frame   Block to CPU: downstream frame counter, low 32 bits
 ===== ======= =================================================================
 
@@ -512,6 +520,513 @@ or of the burst's information bytes. The start unit makes two bursts of one
 ONU in one frame use different counter blocks, so no keystream repeats under
 one key.
 
+The downstream counter block takes the TC frame's 51-bit frame counter and the
+block index counted from byte 0 of the TC header. Upstream, *frame* is the
+burst's upstream frame number *N* (the map in downstream frame *N* granted the
+burst) in full 51 bits, and *start* is the burst's start unit from that map.
+The block index counts from byte 0 of the burst header, so the first payload
+block of a burst has index 1 or more. A key field of 01 is not a key slot. Its
+payload is passed on unchanged, as for 00.
+
+Each ONU has two key slots of 128 bits, written over APB (see *AES key
+registers*). One slot is active. The framer puts key field ``1s`` into the
+header of every encapsulated frame of an encrypted port ID, where *s* is the
+ONU's active slot when the framer starts that TC frame. Fragments continued
+from the previous TC frame take the slot of the TC frame that carries them.
+Upstream, the OLT decrypts each fragment with the slot its header names,
+whichever slot is active, so an ONU switches its upstream key at its own
+frame boundary.
+
+Software changes a key in three steps. It writes the new key into the
+inactive slot (KEY0 to KEY3, then KEY_WRITE), sets SWITCH_FRAME to the switch
+frame *S* (low 32 bits of the frame counter), and arms the ONU with
+SWITCH_ARM. The switch takes effect at the first TC frame the framer starts
+after the SWITCH_ARM write with frame counter *F* at or past *S*, that is
+with (*F* - *S*) modulo 2^32 below 2^31. Call that frame *S'*; it is *S*
+unless the switch was armed too late. From TC frame *S'* on, the armed slot is
+active and carries the ONU's downstream payload. One SWITCH_FRAME serves all
+ONUs armed at the same time, and it can only be rewritten once every armed
+switch has taken effect.
+
+The framer starts TC frame *S* during line frame *S* - 1, at a time no port
+shows. A SWITCH_ARM that counts (see below) before the frame sync of frame
+*S* - 1 therefore takes effect at *S*. One that counts after that sync may
+take effect at *S* or at *S* + 1, and either is correct. The key field of the
+ONU's headers on the line shows which.
+
+The slot that became inactive at *S'* stays locked until the frame sync of
+downstream frame *S'* + Teqd + 2, the cycle in which that frame's PSBd is
+handed to the serializer. Upstream bursts of frames up to *S'* - 1 may still
+carry its key index until then. A KEY_WRITE to a locked slot answers PSLVERR
+and changes nothing. Teqd is the value when the switch takes effect.
+
+A KEY_WRITE, SWITCH_ARM or SWITCH_FRAME write counts in the cycle its request
+reaches the AES unit, the cycle after the first cycle of its APB access phase
+(cycle A + 1 in the register unit's access timing), as a COMMIT does. A
+KEY_WRITE that counts in the frame sync cycle of *S'* + Teqd + 2 or earlier
+finds the slot locked, and one that counts in a later cycle finds it free.
+
+After a reset, the frame counter and so every counter block start again from
+frame 0. Software must therefore load new keys after every reset. A key used
+before the reset would repeat its keystream.
+
+For example, with Teqd = 3, software writes ONU 5's new key into slot 1 while
+slot 0 is active, writes SWITCH_FRAME = 1,000 and arms ONU 5 during frame
+990. TC frames up to 999 carry ONU 5's payload under slot 0 and key field 10,
+and TC frames from 1,000 on under slot 1 and key field 11. Slot 0 is locked
+until the PSBd of frame 1,005 goes out, so a KEY_WRITE to it in frame 1,001
+answers PSLVERR. A fragment cut at the end of TC frame 999 is sent under slot
+0 there and its rest under slot 1 in TC frame 1,000, and each part decrypts
+with the slot its own header names.
+
+Upstream, the OLT learns a burst's frame and start unit from the burst
+descriptors the aligner takes, in a table of the last 128 data and ranging
+bursts by sequence number. A burst whose entry was overwritten before its
+payload reached decryption, which needs the aligner to run 128 descriptors
+ahead of the deframer, is not decrypted: its payload lanes pass unchanged,
+every frame they belong to leaves with the errored flag, and US_UNMATCHED
+counts each such lane.
+
+Ranging and activation
+----------------------
+
+An ONU joins in three steps. It answers a quiet window with a discovery
+response, ranging gives it an ONU ID and an equalization delay by downstream
+message, and a ranging grant then checks that its bursts arrive where the map
+puts them. From then on the ONU is in operation and is granted like any other.
+Activation is off after reset, and every ONU then counts as in operation, so a
+statically provisioned system needs none of this.
+
+Ranging messages
+~~~~~~~~~~~~~~~~
+
+Ranging sends the messages below through the message engine. They use the
+downstream message format (byte 0 ONU ID, byte 1 type, byte 2 sequence number,
+byte 3 flags). Payload bytes not listed are zero, and multi-byte fields are
+sent most significant byte first.
+
+===== ================= ====== ===================== ===========================
+Type  Name              Byte 0 Payload               ONU action
+===== ================= ====== ===================== ===========================
+0x40  Ranging           0xFF   Byte 4: Teqd in       Keeps Teqd. An ONU answers
+      parameters               frames (0 to 3)       quiet windows only once it
+                                                     has received this message
+0x41  Assign ONU ID     0xFF   Bytes 4 to 11: serial The ONU with this serial
+                               number; byte 12: ONU  number takes the ONU ID and
+                               ID                    stops answering quiet
+                                                     windows
+0x42  Equalization      ONU ID Bytes 4 to 7:         Uses the delay from the
+      delay                    equalization delay in upstream frame after the
+                               bits at the ONU's     downstream frame that
+                               rate                  carries the message
+0x43  Deactivate        ONU ID None                  Forgets its ONU ID and
+                                                     delay, and answers quiet
+                                                     windows again
+0x44  Disable           0xFF   Bytes 4 to 11: serial Byte 12 of 1: the ONU with
+                               number; byte 12: 1    this serial number forgets
+                               disable, 0 enable     its ONU ID and sends
+                                                     nothing until it is enabled.
+                                                     Byte 12 of 0: it answers
+                                                     quiet windows again
+===== ================= ====== ===================== ===========================
+
+Ranging sends the ranging parameters each time it asks the allocator for a
+quiet window, ahead of the request.
+
+Discovery
+~~~~~~~~~
+
+A quiet window is placed in the maps as one or more quiet structures, the
+sub-windows. The window's first unit is the start of its first sub-window, in
+the upstream frame of the map that holds it. An ONU without an ONU ID that is
+not disabled and has the ranging parameters answers a quiet window once:
+
+* it takes the start unit *R* of the first quiet structure in a map as the
+  window's first unit, and ignores quiet structures in the next three maps;
+* it draws a random delay *D* in bits at its own rate;
+* with its equalization delay set to Teqd frames (Teqd x 78,125 x *b* bits),
+  it sends preamble, discovery delimiter and the response (see *Bursts*) so
+  that the delimiter's first bit leaves *R* x *b* + *D* bits into that
+  upstream frame.
+
+An ONU at zero round-trip time then lands its delimiter exactly *D* bits after
+the window's first unit. The ONU chooses *D* so that *D*, its round-trip time
+and the response (2,944 coded bits after the delimiter) fit in the window. A
+response is found only in a sub-window of its own rate. Responses that
+overlap are lost, and an ONU that has no ONU ID a few frames after its answer
+answers a later window.
+
+Round-trip time and equalization delay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let the window start at unit *S* of upstream frame *F*, and let a response be
+found in the sub-window that starts at unit *s* of upstream frame *f*, with
+its delimiter's first bit *p* bits after the sub-window's nominal first unit
+(``usd_disc_position``). With *b* bits per unit at the response's rate (16 or
+40) and *D* the random delay from the response:
+
+* arrival position *A* = ((*f* - *F*) x 78,125 + *s* - *S*) x *b* + *p*
+* round-trip time *RTT* = *A* - *D*
+* equalization delay *EqD* = Teqd x 78,125 x *b* - *RTT*
+
+A response whose *RTT* is negative or larger than Teqd x 78,125 x *b* is
+discarded and counted (RANGE_ERROR). Any other response is given the lowest
+free ONU ID, unless no ID is free or eight ONUs already wait for ranging, in
+which case it is dropped and counted (DROPPED). Responses are handled in the
+order they leave the deframer. For example, at 25 Gb/s with Teqd of 1
+frame (3,125,000 bits), a window at unit 1,000 of frame 100, and a response
+found 52,340 bits into the sub-window that starts at unit 5,000 of frame 100
+with *D* = 12,000: *A* = 4,000 x 40 + 52,340 = 212,340, *RTT* = 200,340 and
+*EqD* = 2,924,660 bits.
+
+Ranging grant
+~~~~~~~~~~~~~
+
+Once the ONU has its ONU ID and equalization delay, ranging asks for a ranging
+grant. It appears in the map as a single structure with ``burst`` and
+``ranging`` set, ``alloc`` holding the ONU ID, ``msg`` clear and ``size`` 0.
+The ONU answers with a ranging burst at that start unit: preamble, data
+delimiter and the FEC data of 8 information bytes, which are its burst header
+alone (no message slot and no allocation header). The burst is 344 coded bytes
+at 10 Gb/s and 345 at 25 Gb/s (one pad byte). Its descriptor has kind 2, and
+its allocation records are the burst record alone.
+
+The aligner measures the ranging burst's arrival offset like any other. When
+its magnitude is at most DRIFT_THRESHOLD1 (a ranging register), the ONU goes
+into operation. Otherwise ranging subtracts the offset from the equalization
+delay, sends the new delay and asks for another grant. A ranging grant that
+finds no burst within RANGE_TIMEOUT frames is also asked for again. After
+RANGE_RETRIES further attempts the ONU is sent a deactivate message and its
+ONU ID is freed.
+
+Operation
+~~~~~~~~~
+
+In operation each burst's arrival offset *o* (bits, positive when late) is
+filtered per ONU. The filter keeps a signed accumulator *a*, cleared when the
+ONU enters operation, and computes *a* = *a* - (*a* >>> 3) + *o* and the drift
+*e* = *a* >>> 3 (arithmetic shifts, 20-bit *a*). When \|*e*\| exceeds
+DRIFT_THRESHOLD2, the ONU is stopped: it leaves operation at once, is sent a
+deactivate message and is lost. Otherwise, when \|*e*\| exceeds
+DRIFT_THRESHOLD1, ranging subtracts *e* from the ONU's equalization delay,
+sends the new delay, clears *a*, and ignores the ONU's offsets for the next
+DRIFT_HOLD frames, while the ONU applies the new delay. A corrected delay
+below zero, in operation or in ranging, is never sent: the ONU is stopped in
+operation and its ranging fails at once otherwise.
+
+Every missing burst of an ONU in operation (an empty token with status missing
+and ``first`` set) adds one to its missing count, and every burst found clears
+it. When the count reaches LOB_COUNT, the ONU's loss-of-burst alarm is raised,
+it leaves operation, is sent a deactivate message and is lost. A lost ONU
+keeps its ONU ID for between ONU_COUNT and 2 x ONU_COUNT frames, so the
+reassembly sweep can close its open frames, and the ID is then freed. Its
+loss-of-burst alarm falls with it.
+
+ONU states
+~~~~~~~~~~
+
+=========== ===================================================================
+State       Meaning
+=========== ===================================================================
+free        The ONU ID is unused
+discovered  A response was accepted and the ID assigned; waiting for ranging
+ranging     Assign and delay messages sent; ranging grant outstanding
+operation   Ranged; bursts are granted
+lost        Stopped by drift or loss of burst; the ID is held, then freed
+disabled    Disabled by command; the ID is held until it is enabled again
+=========== ===================================================================
+
+While activation is enabled, an ONU may be granted only in operation
+(``rng_onu_active``), and the reassembly closes the open frames of lost and
+disabled ONUs (``rng_onu_down``).
+
+Message protocol
+----------------
+
+The message engine keeps a queue of downstream messages for every ONU and for
+broadcast, fed by the CPU channel and by ranging. It sends at most one
+unacknowledged message per ONU at a time, retires it when a burst header of
+that ONU acknowledges it, and sends it again when no acknowledgment comes in
+time. Upstream messages, discovery responses and the engine's own events go
+to the CPU on ``m_cpu_*``. The ONU behaviour given below is what the engine
+relies on; the testbench's ONU model follows it.
+
+Queues
+~~~~~~
+
+A message for ONU *n* joins the tail of ONU *n*'s queue. It is refused when
+the queue already holds QUEUE_DEPTH messages (the one in flight included) or
+when the shared pool of 256 messages has no free slot. A message from
+ranging is refused only at QUEUE_DEPTH + 1 messages, so that ranging is not
+refused by a queue that the CPU has filled. A refused message from
+the CPU produces a 0x83 event and counts in REFUSED; it never lowers
+``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
+refused in the same way, with bit 0 of the event's status set. When a ranging
+message and a CPU transfer wait together, the ranging message goes first, and
+the engine lowers ``s_cpu_tready`` while it stores it (six pool writes and
+one queue operation, normally under 20 cycles). A ranging message that
+arrives during a CPU transfer waits for the end of that transfer.
+
+A CPU transfer is checked before it is queued. It is discarded and counted in
+CPU_BAD, with no event, when ``tlast`` is not on the seventh beat (the
+transfer then ends at the beat with ``tlast``), when the header type is not
+0x01, when message byte 1 (the message type) is 0, or when the ONU is neither
+below the number of ONUs nor 0xFF. The engine overwrites message bytes 0, 2
+and 3 with the ONU ID, the sequence number and the flags; byte 1 and bytes 4
+to 47 are sent as the CPU gave them. A ranging message is bytes 4 to 15 from
+``rng_msg_payload`` and zeros from byte 16 on.
+
+An equalization delay (0x42) or deactivate (0x43) from ranging does not wait
+behind the ONU's other messages. It goes to the head of the queue, and a
+message in flight is given up with a 0x84 event (status bit 3) and counted
+in FAILED. A delay replaces any older one, and a late or stopped ONU may never
+acknowledge the message ahead of it. The delay or deactivate then goes out at
+the next sweep with ``restart`` set, because the ONU may or may not have
+taken the message given up. It also releases a held ONU, again with
+``restart`` set.
+
+Sequence numbers and flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ONU has its own 8-bit sequence number. It is 0 after ``rst_n``, each new
+message of the ONU takes the current value, and the value then increments
+modulo 256. A retransmission carries the same sequence number and flags as
+the first transmission. An ONU reset does not change the number.
+
+Byte 3 of a downstream message holds the flags. Bit 0 (``restart``) is set on
+every transmission of the first message of an ONU after ``rst_n``, after an
+ONU reset and after a held or superseded message, and clear on all others.
+The other bits are 0.
+
+After ``rst_n`` every ONU has restarted too, because the downstream signal
+was lost, and bursts granted before the reset are not parsed, so no
+acknowledgment of the old sequence reaches the engine.
+
+ONU behaviour
+~~~~~~~~~~~~~
+
+An ONU keeps the sequence number of the last message it accepted and a
+``synced`` flag, which is clear after the ONU starts or restarts. Its burst
+headers carry ``ack_valid`` equal to ``synced`` and ``ack`` equal to that
+sequence number. A unicast message for the ONU with sequence number *s* is
+taken as follows:
+
+================================ ==============================================
+Message                          ONU action
+================================ ==============================================
+``restart`` set, ONU not synced  Delivered; last := *s*; synced
+``restart`` set, *s* = last      Duplicate, not delivered
+``restart`` set, *s* /= last     Delivered; last := *s*
+``restart`` clear, not synced    Ignored (from a sequence before the restart)
+*s* = last + 1 (mod 256)         Delivered; last := *s*
+*s* = last                       Duplicate, not delivered
+any other *s*                    Protocol error
+================================ ==============================================
+
+Broadcast messages (byte 0 is 0xFF) carry no sequence state. Which ONUs act
+on one is given per message type in *Ranging messages*; the engine only
+sends it.
+
+Acknowledgment and retry
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every burst header with a good HEC that the deframer reports is an
+acknowledgment opportunity. If its ONU has a message in flight with sequence
+number *s*, ``ack_valid`` is set and ``ack`` equals *s*, the message is
+retired: its slot is freed, ACKED counts it, and a 0x85 event with the ONU
+and *s* goes to the CPU. Any other header changes nothing. Because one
+message at most is in flight and the ONU's number only moves forward, a
+header can only acknowledge *s* or the number before it.
+
+The engine sweeps the ONUs once per frame, starting at each frame sync. The
+sweep of frame *k* sends an ONU's next message when none is in flight, and
+the message goes out in one of the next TC frames that the framer builds
+(normally frame *k* + 1 or *k* + 2). A message sent by the sweep of frame *k*
+and still unacknowledged at the sweep of frame *k* + TIMEOUT is sent again
+there. After RETRY_LIMIT retransmissions, the sweep that would send one more
+instead gives up: the slot is freed, FAILED counts the message, and a 0x84
+event with the ONU and the sequence number goes to the CPU. An
+acknowledgment that arrives in the frame in which the time-out expires may
+come before or after the retransmission; either outcome is correct. In the
+same way, an acknowledgment of a message that meets an ONU reset, an
+assignment or a superseding ranging message for the same ONU ends the
+message with either its 0x85 or its 0x84 event, never both.
+
+An acknowledgment needs a burst header, and the engine asks the allocator for
+no grants. Every ONU that is sent messages must therefore be granted a burst
+at least every TIMEOUT - Teqd - 3 frames (by its own traffic, a message-slot
+period or the allocator's poll period), or a delivered message fails for want
+of an acknowledgment.
+
+TIMEOUT should cover the round trip, that is Teqd plus three frames at
+least, or messages are sent again before their acknowledgment could have
+come back. The reset value, 8 frames, does. Correctness does not depend on
+it: an early retransmission is a duplicate that the ONU drops.
+
+After a failure the ONU is held: its queue keeps the remaining messages and
+still accepts new ones up to QUEUE_DEPTH, but nothing more is sent to it
+until the CPU resets it or ranging sends it an assignment, a delay or a
+deactivate. A 0x84 event therefore means that the message may or
+may not have been delivered, and that the sequence can no longer be trusted.
+
+ONU reset
+~~~~~~~~~
+
+Writing an ONU ID to ONU_RESET restarts that ONU's sequence. A message in
+flight is given up with a 0x84 event (status bit 1 set) and counted in
+FAILED; queued messages stay queued. A held ONU is released, and its next
+message goes out with ``restart`` set and the next sequence number. The CPU
+writes ONU_RESET after a failure and whenever the ONU has restarted (left
+operation and been activated again).
+
+The sequence number is deliberately not set back to 0. The ONU's last number
+is the number of the given-up message or the one before it, and so are all
+acknowledgments still on the line, so the next number cannot be mistaken for
+either. Had the number returned to 0, an ONU whose last number happened to be
+0 would take the restart message for a duplicate and acknowledge it.
+
+Ranging needs no write: when the engine accepts a ranging message of type
+0x41 (assign ONU ID), it resets the ONU named in byte 12 of that message in
+the same way, because an ONU that takes a new ID starts with no sequence
+state. The ranging message that follows for that ONU (the equalization
+delay) therefore goes out with ``restart`` set. The assignment also gives up
+every message still queued for that ONU, oldest first, each with a 0x84
+event (status bits 1 and 2 set, sequence number 0) counted in FAILED, because
+those messages were meant for the ONU that held the ID before. Messages that
+arrive after the 0x41 stay queued for the new ONU.
+
+Broadcast messages
+~~~~~~~~~~~~~~~~~~
+
+A message for ONU 0xFF joins the broadcast queue, which has the same depth
+limit. Each sweep sends every queued broadcast message, oldest first, before
+it visits any ONU. A broadcast message is sent once, is never acknowledged or
+retried, produces no event, and carries sequence number 0 and no flags.
+
+An ONU assignment (0x41) therefore reaches the line ahead of the messages
+that follow it for the ONU it names. If the engine accepts the 0x41 after the
+current sweep has visited the broadcast queue, that ONU is skipped for the
+rest of the sweep, and the next sweep sends the 0x41 first and then the
+ONU's next message, both in the same TC frame or the 0x41 earlier.
+
+Messages per frame
+~~~~~~~~~~~~~~~~~~
+
+A message is staged for the framer after its sweep, and a TC frame carries
+every message that is staged when its header is built, at most 16. The sweep
+of a frame visits the broadcast queue and then the ONUs, starting at ONU
+(*k* mod the number of ONUs) in frame *k* and wrapping around; it pauses while
+16 messages are staged or being read, so every ONU gets its turn within the
+frame unless more than about 16 messages per frame are wanted.
+
+Upstream messages and discovery responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The deframer forwards an upstream message (message slot with a nonzero type
+in a correctable codeword) with the burst's ONU ID. The engine sends it to
+the CPU as a 0x81 transfer carrying the 48 bytes unchanged. Message slots in
+uncorrectable codewords and slots of bursts whose header was bad are dropped
+and counted by the deframer (MSG_DISCARDED and BH_BAD in the deframer's
+registers); they never reach the engine.
+
+A discovery response reported by the deframer becomes a 0x82 transfer with
+ONU 0xFF and these data bytes, multi-byte fields most significant byte first:
+bytes 0 to 7 the serial number, 8 to 11 the random delay, 12 the rate, 13 zero,
+14 and 15 the descriptor sequence number, 16 to 18 the position, and zeros.
+Ranging receives the same response directly from the deframer.
+
+The engine never slows the deframer. An upstream message whose first beat
+finds the upstream buffer (16 messages) without room for it is taken and
+discarded whole, and counted in UP_DROPPED; a discovery response that finds
+the discovery buffer (4 responses) full is discarded and counted in
+UP_DROPPED too. ``usd_msg_ready`` is always high once the engine is ready.
+
+Events and order on the CPU channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Transfers to the CPU fall into three classes, each kept in the order in which
+its transfers arose: events (0x83, 0x84, 0x85), discovery responses (0x82)
+and upstream messages (0x81). Transfers never interleave. At the end of each
+transfer the engine picks the next class with a waiting transfer in the
+cycle order events, discovery responses, upstream messages, starting after
+the class just sent, so no class waits for more than two transfers of the
+others. The order between classes is otherwise free.
+
+Events are never dropped. Every message that the engine accepts ends in
+exactly one 0x85 or 0x84 event, except broadcast messages, and every refusal
+is one 0x83 event. The event buffer holds 512 events, and each accepted
+unicast message keeps one place in it until its event is written, so that
+event always has room. ``s_cpu_tready`` falls while the buffer has no room for
+one more refusal, which can only happen while the CPU holds ``m_cpu_tready``
+low.
+
+Header fields of transfers to the CPU:
+
+====== ======================================= ============= ================
+Type   Meaning                                 seq           status
+====== ======================================= ============= ================
+0x81   Upstream message, data beats as sent    0             0
+0x82   Discovery response                      0             0
+0x83   Refused, queue or pool full             0             bit 0: ranging
+0x84   Failed, retry limit, ONU reset or       message's, or bit 0: ranging;
+       superseded                              0 if never    bit 1: ONU reset;
+                                               sent          bit 2: never sent;
+                                                             bit 3: superseded
+0x85   Acknowledged                            message's     bit 0: ranging
+====== ======================================= ============= ================
+
+The data beats of 0x83, 0x84 and 0x85 are zero. The frame field is the low
+32 bits of the number of the last frame sync before the event arose (for
+0x81, before the message's first beat arrived).
+
+Protocol model
+~~~~~~~~~~~~~~
+
+A Murphi model of this protocol (``model/msg.m``) runs under ``make model``.
+It has sequence numbers modulo 4, a queue depth of 2, a retry limit of 2,
+three messages offered per ONU, a line that holds two messages and two burst
+headers per ONU in each direction and loses any of them, ONU restarts, ONU
+resets after a failure or a restart, and a pool shared by the ONUs. A
+time-out may fire at any moment while a message is in flight. It checks that
+the ONU never meets a message that its state does not expect, that no message
+is delivered twice or out of order, that an acknowledgment event is given
+only for a delivered message, that every message ends acknowledged, failed
+or refused (from every state such an end can be reached), and that no state
+is stuck.
+
+==================== ========================================================
+Target               Size and result
+==================== ========================================================
+``model-msg``        One ONU, four losses, one restart: no error
+``model-msg-late``   As above, time-outs only after the message or its
+                     acknowledgment is gone: no failure without a loss or a
+                     restart
+``model-msg-pair``   Two ONUs, a pool of three slots, two messages each, one
+                     loss, no restart: no error
+``model-msg-zero``   ONU reset sets the sequence number to 0: a message is
+                     acknowledged but never delivered, as expected
+``model-msg-noflag`` No ``restart`` flag: messages fail with no loss, as
+                     expected
+==================== ========================================================
+
+Writing the model settled three rules above. The sequence number survives an
+ONU reset, because the model found the false acknowledgment that a return to
+0 gives. The ``restart`` flag exists because an ONU that has just taken its
+ID has no sequence to follow. An ONU without an ID takes no message, and the
+assignment follows every message sent before the reset on the line; without
+that, a restarted ONU took a retransmitted restart message a second time.
+
+The model leaves out broadcast messages, the queued messages that an ID
+assignment gives up, the delay or deactivate that supersedes a message in
+flight (to the protocol it is an ONU reset followed by a message, which the
+model does cover), the CPU channel and its order and backpressure, and the
+frame timing of the sweep. Two ONUs run only with one
+loss and no restart, because the full size does not finish in five minutes.
+Loss is bounded in every run, so a false acknowledgment by wrap-around needs
+more consecutive failures than the runs allow. In the block, with numbers
+modulo 256, it needs 255 consecutive failures of one ONU whose burst headers
+still arrive, each followed by an ONU reset.
+
 Register map
 ------------
 
@@ -551,6 +1066,39 @@ Unit   Block
 
 .. include:: regs/bwa.rst
 
+.. include:: regs/msg.rst
+
+.. include:: regs/rng.rst
+
+.. include:: regs/aes.rst
+
+.. include:: regs/stat.rst
+
+Shadow tables
+-------------
+
+Tables that the per-frame logic reads as a whole are double-banked: the
+allocation table and the ONU burst profiles of the allocator, and, when its
+SHADOW bit is set, the queue manager's port-ID and ONU tables. Software reads
+and writes the shadow bank, then writes 1 to the unit's COMMIT register. The
+commit stays pending (COMMIT bit 0 and STATUS bit 1 read 1) until the next
+frame sync, where the unit checks the shadow bank and, if it passes, swaps
+the banks for the frame after that sync.
+
+The frame sync of a frame is the cycle in which the serializer takes the
+word that holds byte 0 of its PSBd. A COMMIT write counts in the cycle its
+request reaches the unit, which is the cycle after the first cycle of its
+APB access phase (cycle A + 1 in the register unit's access timing). So a
+COMMIT whose access phase begins two or more cycles before a frame sync
+takes effect at that sync, and one whose access phase begins one cycle
+before it, in it or later waits for the next. A refused commit leaves both banks
+as they were and sets the unit's refused status bit, which the next COMMIT
+write clears. While a commit is pending, accesses to the shadow bank answer
+PSLVERR. The allocator's check and status bits are in *Bandwidth allocator
+registers*; the queue manager never refuses a commit (*Downstream queue
+manager registers*). AES keys are not banked this way; they have their own
+slots and switch rule (*Encryption*).
+
 Where requests meet
 -------------------
 
@@ -565,16 +1113,42 @@ datapath reads in the same cycle             APB access waits (PREADY low) and
                                              completes within 16 cycles
 Software read of a counter that the datapath The read returns the value before or
 updates in the same cycle                    after that update; no update is lost
+                                             (the window is given in *Reading a
+                                             counter*)
 Shadow-bank commit against frame sync        A commit written before the frame
                                              sync cycle takes effect at that
                                              sync; one written in that cycle or
                                              later takes effect at the next
 Key write against a switch                   Only the inactive, unlocked slot
-                                             can be written; the switch frame
-                                             number arms when written, and a
-                                             write to an active or locked slot
-                                             answers PSLVERR
+                                             of an ONU without an armed switch
+                                             can be written; a switch takes
+                                             effect at the first TC frame the
+                                             framer starts at or after the
+                                             switch frame, and a write to an
+                                             active, armed or locked slot
+                                             answers PSLVERR (timing in
+                                             *Encryption*)
+DS_ENABLE write against a frame being        The change applies from the next
+built                                        encapsulation header the framer
+                                             builds; every fragment is
+                                             encrypted as its own header's key
+                                             field says
+Queue report against the start of a map     A report taken before the cycle in
+                                             which a map starts counts in that
+                                             map, one taken in it or later in
+                                             the next; of several reports for
+                                             one allocation ID the last counts
+Message-pending flag against a published     The flag stays set, so the ONU gets
+message slot of the same ONU                 a slot in a later map too
+Quiet window asked by ranging and by         Ranging's request is taken first;
+software at one map start                    the software request waits for the
+                                             end of that window
 Message for a full ONU queue                 Refused: the CPU receives a 0x83
                                              event; the channel never blocks
+Acknowledgment against an ONU reset,         Exactly one event: 0x85 if the
+assignment or superseding ranging message    acknowledgment is taken first,
+of the same ONU                              otherwise 0x84; a reset written in
+                                             the same cycle as the header may
+                                             give either
 Two frames of one port ID from the fabric    Leave the line in arrival order
 ============================================ ===================================

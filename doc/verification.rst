@@ -35,6 +35,9 @@ Class               Job
 ``cw_cpu_watch``    Checks that both message channels stay closed
 ``cw_scoreboard``   Transaction-level model of the block: frames per port ID
                     in both directions
+``cw_map_check``    Map model: the fixed schedule that the committed table
+                    must give, from the allocator's placement rules, and the
+                    spacing of every burst of every map
 ``cw_ds_builder``,  Line model of the OLT side, used only by the self-test
 ``cw_us_receiver``  (``tb_loop``) to run the agents without the design
 =================== ===========================================================
@@ -72,6 +75,12 @@ guard time                         comes closer than the guard time to its
                                    that the placed bursts call for (MARGIN,
                                    delimiter, coded length and ALLOWANCE,
                                    clipped behind the previous window).
+                                   The map model also checks every map the
+                                   line carries: each burst, with its ONU's
+                                   overhead before the start unit, must end
+                                   before the next burst's overhead begins,
+                                   also across the frame boundary, stay out of
+                                   quiet windows and end inside the frame.
 Every Ethernet frame leaves once   The scoreboard keeps a queue per port ID in
 and in order per port ID, or is    each direction. A frame must match the head
 counted as errored                 of its queue. A frame that the model marked
@@ -132,11 +141,62 @@ Test              Stimulus and checks
 ``reset``         ``rst_n`` in mid-traffic; during reset the fabric, the CPU
                   channel and APB all offer a transfer, so each is used in the
                   first cycle after ready
+``itercap``       Two ONUs whose bursts of four full codewords and a minimum
+                  tail codeword (one information word) follow each other at
+                  the guard spacing; in two frames the last two codewords of
+                  the first burst and the first two of the second are random
+                  bits, so four codewords in a row run to the iteration cap.
+                  UNCORRECTABLE must equal the eight corrupted codewords,
+                  nothing may be dropped, and every later frame must arrive
+``mapcap``        Design review S4: Teqd of three frames, 16 ONUs with 8 bursts
+                  each and 256 structures per map (both caps of the build);
+                  every map must equal the model's
+``timeout``       The receiver's words stop inside the third codeword of one
+                  burst; TIMED_OUT must read 1, CUT_SHORT 0, WINDOW_TIMEOUT its
+                  reset value of 64, and the deframer's LOSS and SKIPPED_BYTES
+                  of the allocation must be nonzero, with every later frame
+                  intact
 ================= =============================================================
 
-``make target-top-ds`` runs the downstream targets with no upstream grants, so
-every map is empty (0 allocation structures, the TC header alone). The
-source is throttled so that the model's view of the queue buffer stays under
+Every test also reads the decoder's counters: CODEWORDS must match the
+codewords of the bursts found, UNCORRECTABLE the codewords the receiver model
+forced past correction (with a band for codewords the channel made doubtful),
+DROPPED must be 0 and LOST no larger than the codewords that could fail.
+
+Other builds run in ``make test`` as well:
+
+====================== ========================================================
+Target                 Runs
+====================== ========================================================
+``test-top-p8``        ``DEC_P`` = 8 with the first ONU at 25 Gb/s: smoke,
+                       traffic, uncorrectable, reset, itercap
+``test-top-p4``        ``DEC_P`` = 4 at 10 Gb/s: smoke, traffic, itercap
+``test-top-builds``    traffic with 256 ONUs, and with 2,048 allocation IDs
+``test-top-mixed``     ``mixed`` in the default build and with 256 ONUs and
+                       2,048 allocation IDs: a fixed, an assured, a
+                       non-assured and a best-effort allocation on each of two
+                       ONUs (10 and 25 Gb/s, the second at the highest ONU and
+                       allocation IDs), one commit, QUANTUM 100 and polls every
+                       second map. Every frame queued must be granted and
+                       arrive, the fixed part of each map must equal the
+                       model's and each ONU's dynamic burst must keep out of
+                       the fixed regions
+``test-top-backlog``   Design review S5 with a 1,024-cell reassembly buffer:
+                       128 allocation IDs each hold a frame of up to 9,600
+                       bytes open across many bursts, AGE_LIMIT is 2. Every
+                       frame is at risk, and per port ID FRAMES_GOOD,
+                       FRAMES_ERRORED and FRAMES_DROPPED must equal the frames
+                       that arrived good, arrived errored and never arrived;
+                       at least one frame must be dropped
+====================== ========================================================
+
+``make target-top-ds`` runs the downstream targets in the default build (128
+ONUs, 1,024 allocation IDs, ``DEC_P`` = 8) with a realistic map: 128 ONUs at
+25 Gb/s, each with four fixed allocations of 6 words in 1, 1, 2 and 4 bursts,
+so every map holds 1,024 structures in 512 bursts, and every map must equal
+the model's. The CPU offers about 30 downstream messages a frame (QUEUE_DEPTH
+15), to each ONU in turn and broadcast, so every measured frame must carry
+the full message partition of 16 messages. The source is throttled so that the model's view of the queue buffer stays under
 three quarters full, which keeps every frame clear of the admission limits.
 
 ``ds_random`` offers random 64- to 9,600-byte frames whose port IDs come round
@@ -148,12 +208,41 @@ first and the last one that the source kept busy. ``ds_rate`` offers
 those frames.
 
 ========================= ========================================= =========
-Target                    Result (seed 1, 16 ONUs, P = 2)           Required
+Target                    Result (seed 1, default build)            Required
 ========================= ========================================= =========
-``ds_random``             4,096 port IDs used, frames 1 to 30 carry no
-                          idle byte (about 42.1 Gb/s of Ethernet)    no idle
-``ds_rate``               41.88 Gb/s of Ethernet in frames 1 to 6   40 Gb/s
+``ds_random``             4,096 port IDs used, the 30 measured      no idle
+                          frames carry no idle byte (41.59 Gb/s of
+                          Ethernet), 38 maps of 1,024 structures
+                          equal to the model's
+``ds_rate``               41.36 Gb/s of Ethernet in each of the six  40 Gb/s
+                          measured frames, no idle byte, 14 maps of
+                          1,024 structures equal to the model's
 ========================= ========================================= =========
+
+``make target-top-us`` runs the upstream target in the default build: 64 ONUs
+at 25 Gb/s, each with one fixed allocation of 615 words, so every ONU's burst
+of three codewords follows the previous one at the guard spacing and a
+codeword arrives every 234 cycles (design review R13). The receiver model
+flips bits at a hard-decision BER of 1e-2 and CONTROL's hard-decision bit is
+set. The run lasts until the ONUs have put 2,000 codewords on the line. The
+decoder must report no forced stop, no codeword lost to overflow and none
+dropped, and the deframer must drop no frame. Because a codeword at this
+error rate can fail on its own, every frame may come out errored, but per
+port ID the deframer's counters must account for every frame sent. After the
+run, ``dv/top/check_decoder.py`` decodes the same codewords with the same
+flips in the NumPy layered min-sum, and the block's UNCORRECTABLE count must
+be at most 1.5 times the NumPy failures plus two.
+
+================================ =================================== ==========
+Figure (seed 1)                  Result                              Required
+================================ =================================== ==========
+Codewords decoded                2,505 (192 per frame, 234.4 cycles  2,000
+                                 apart)
+Forced, lost to overflow,        0, 0, 0                             0 lost
+dropped
+Mean iterations                  4.838 (ITERATIONS / CODEWORDS)      reported
+Decoder failures                 0, NumPy 0                          at most 2
+================================ =================================== ==========
 
 ``make target-top-noise`` runs the ``traffic`` set-up with channel errors on
 every burst: ``hard_noise`` at a hard-decision BER of 1e-2 with CONTROL's
@@ -166,11 +255,36 @@ decoder's own target, not here.
 Results
 -------
 
-``make test-top`` passed on seeds 1, 2 and 3 (``TOP_SEED``), every test ending
-with no failed check and every dumped codeword passing the NumPy parity check.
-It took 2 min 17 s pinned to two cores. The traffic test also passed in the
+``make test-top`` passed on seeds 1, 2 and 3 (``TOP_SEED``) before the
+itercap, mapcap and timeout tests were added, every test ending with no
+failed check and every dumped codeword passing the NumPy parity check. It
+took 2 min 17 s pinned to two cores then. The traffic test also passed in the
 Verilator build (``make top-verilator``). ``make target-top-noise`` passed on
 seed 1 for both channels.
+
+The later runs were made on seed 1 only, on a machine shared with other
+simulations (load average about 20 on 8 cores), so their times are upper
+bounds. Each run prints its own time, and ``make -j`` runs them side by side
+since every run has its own log and dump.
+
+========================= ============================================ ========
+Target                    Runs and wall time each                      Total
+========================= ============================================ ========
+``test-top``              14 runs, 45 to 90 s                          about
+                                                                       15 min
+                                                                       serial
+``test-top-p8``           smoke 46 s, traffic 101 s, uncorrectable     412 s
+                          94 s, reset 84 s, itercap 87 s
+``test-top-p4``           smoke 62 s, traffic 112 s, itercap 95 s      269 s
+``test-top-builds``       onu256 traffic 42 s, alloc2048 traffic 54 s  96 s
+``test-top-mixed``        50 s, 76 s and 65 s                          191 s
+``test-top-backlog``      46 to 84 s                                   84 s
+``target-top-ds``         ds_rate 168 s, ds_random 318 s
+``target-top-us``         185 s, then 38 s for the NumPy decoder
+========================= ============================================ ========
+
+On a quiet machine the same runs took about a third of these times (traffic
+18 s, P = 8 traffic 32 s, itercap 14 s).
 
 Cover points to add
 -------------------

@@ -103,9 +103,9 @@ frame that carries it. ``dsf_tc_crypt`` marks every payload lane of such a
 frame, the partly filled last lane included, and never a header lane. For each
 16-byte block, ``dsf_tc_onu`` and ``dsf_tc_key`` give the ONU and slot of the
 marked lanes in it, and are 0 where the block has no marked lane.
-``dsf_crypt_enable`` is a static setting: it is read both when a header is
-built and when its payload lanes are marked, so it must not change while
-frames are being built.
+``dsf_crypt_enable`` is read when a header is built, and the fragment's
+payload lanes are marked from that same value, so a change applies from the
+next header and never splits a fragment.
 
 Messages
 ~~~~~~~~
@@ -228,7 +228,7 @@ frame is out and changes it then, which also makes the builder wait for a
 late map.
 
 Not covered yet: a change of ``dsf_crypt_enable`` during a run (each run holds
-it constant) and maps over the capacity, which are only asserted against. The
+it constant, and the AES unit's register test does not drive the builder) and maps over the capacity, which are only asserted against. The
 scoreboard checks that ``msg_count`` does not exceed the messages offered, but
 not that it equals ``msg_ds_count`` in the cycle the header was built.
 

@@ -231,10 +231,18 @@ or not a codeword is waiting.
 Decryption point
 ----------------
 
-Payload lanes pass the decryption point in ``cw_usd`` between the parser and
-reassembly, with the fragment's key index, the burst's ONU and the lane's
-16-byte block index in the burst. The upstream AES pipeline is not built yet,
-so the lanes pass unchanged and are never decrypted.
+Every parser event passes the decryption point in ``cw_usd`` between the
+parser and reassembly. With ``AES_HOOK`` set (as at the top), the events go
+out on ``usd_dcr_*`` to the AES unit with the fragment's key index, the
+burst's ONU, the lane's index in the burst and the burst's sequence number,
+and come back on ``aes_dcr_*`` in order with the payload lanes decrypted.
+Reassembly's hold then goes to the AES unit (``usd_ev_hold``), and the
+parser obeys the AES unit's hold (``aes_dcr_hold``) instead. The sequence
+number comes from the tag of the token the event was made from, and the
+lane's parity from its position in its codeword, which is its parity in the
+burst since a full codeword has 228 lanes. With ``AES_HOOK`` clear, as in the
+unit testbench, the events go straight to reassembly and nothing is
+decrypted. The AES unit document describes the other side.
 
 Configuration port
 ------------------
