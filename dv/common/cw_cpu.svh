@@ -33,9 +33,9 @@ endclass
 class cw_cpu_agent;
   virtual cw_cpu_if vif;
 
-  // Until a message engine is present, or in tests that want it, both
-  // channels must stay closed.
-  bit closed = 1;
+  // A build without the message engine keeps both channels closed, and a
+  // test of such a build sets this to check it
+  bit closed = 0;
   int gap_percent = 0;
   int ready_percent = 100;
 
