@@ -1,9 +1,9 @@
 // Per-ONU message queues, acknowledgment and retry. One operation at a time
-// reads a queue's state word, then the link of its head slot, and writes the
-// new state in the third cycle, so operations never overlap and need no
-// forwarding. Acknowledgments go first, then ONU resets, enqueues and the
-// per-frame sweep, which sends, retransmits or gives up one queue per step.
-// Queue ONU_COUNT is the broadcast queue.
+// reads a queue's state word, then the link of its head slot, decides in the
+// third cycle and writes back in the fourth, so operations never overlap and
+// need no forwarding. Register resets go first, then acknowledgments, ID
+// assignments, enqueues and the per-frame sweep, which sends, retransmits or
+// gives up one queue per step. Queue ONU_COUNT is the broadcast queue.
 module cw_msg_queue #(
     parameter ONU_COUNT = 128,
     parameter EVENT_DEPTH = 512,
