@@ -148,13 +148,32 @@ class cw_cpu_agent;
     for (int i = 0; i < CW_MSG_BYTES; i++) message.body[i] = beats[1+i/8][8*(i%8)+:8];
     message.cycle = cycle;
 
-    // Status bit 0 marks an event for a ranging message and bit 1 a message
-    // given up by an ONU reset; the rest are 0
-    if (message.status[7:2] != 0)
-      error($sformatf("%s: status byte 0x%02h", message.describe(), message.status));
+    check_header(message);
     from_block.push_back(message);
     received++;
     beats.delete();
+  endfunction
+
+  // Header rules of the transfers to the CPU, by type
+  function void check_header(cw_cpu_msg message);
+    bit [7:0] allowed;
+    bit empty_body = 1;
+    foreach (message.body[i]) if (message.body[i] != 0) empty_body = 0;
+    case (message.kind)
+      CW_CPU_UP_MESSAGE, CW_CPU_DISCOVERY: allowed = 8'h00;
+      CW_CPU_REFUSED, CW_CPU_ACKED: allowed = 8'h01;
+      CW_CPU_FAILED: allowed = 8'h0f;
+      default: begin
+        error($sformatf("%s: unknown type", message.describe()));
+        return;
+      end
+    endcase
+    if ((message.status & ~allowed) != 0)
+      error($sformatf("%s: status byte 0x%02h", message.describe(), message.status));
+    if (message.kind inside {CW_CPU_UP_MESSAGE, CW_CPU_DISCOVERY} && message.seq != 0)
+      error($sformatf("%s: sequence number on an upstream transfer", message.describe()));
+    if (message.kind inside {CW_CPU_REFUSED, CW_CPU_FAILED, CW_CPU_ACKED} && !empty_body)
+      error($sformatf("%s: data beats not zero", message.describe()));
   endfunction
 
   function void send(cw_cpu_msg message);

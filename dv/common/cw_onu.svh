@@ -450,8 +450,8 @@ class cw_onu;
     u8 line[];
     bit [57:0] scrambler = {frame[23:0], start[16:0], CW_SCR_US_FILL};
     int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
-    forced_delay = -1;
     int coded = 32 + CW_PARITY_BYTES;
+    forced_delay = -1;
     foreach (info[i]) info[i] = 0;
     for (int i = 0; i < 8; i++) info[i] = serial[63-8*i-:8];
     for (int i = 0; i < 4; i++) info[8+i] = delay[31-8*i-:8];
@@ -611,7 +611,6 @@ class cw_onu;
     cw_burst_fault fault = find_fault(frame, index);
     bit [57:0] scrambler;
     bit [50:0] fields;
-
     cw_up_message up_message;
     bit send_ack = ack_valid;
 
@@ -648,12 +647,12 @@ class cw_onu;
     crypt_first.delete();
     crypt_last.delete();
 
-    // allocations in map order
+    // allocations in map order; a ranging burst has none
     foreach (group[g]) begin
-      if (burst.ranging) break;
       cw_alloc_queue queue;
       int header_at = info.size();
       longint report;
+      if (burst.ranging) break;
       if (!allocs.exists(group[g].alloc)) begin
         error($sformatf(
               "burst of frame %0d holds allocation %0d of another ONU", frame, group[g].alloc));

@@ -94,6 +94,13 @@ class cw_ctl_test extends cw_top_test;
     us_watch  = new(test_env.us_vif);
   endfunction
 
+  // Tests that wait for round trips over many frames stretch tb_top's
+  // cycle watchdog themselves, so they also run under the test-top rule
+  function void stretch_watchdog(int frames);
+    if (tb_top.watchdog_cycles < longint'(frames) * CW_FRAME_CYCLES)
+      tb_top.watchdog_cycles = longint'(frames) * CW_FRAME_CYCLES;
+  endfunction
+
   static function bit [19:0] port_counter(int port, int field);
     return 20'h40000 + 64 * port + 8 * field;
   endfunction
@@ -483,6 +490,7 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     super.new(test_env, test_name);
     us_frames = 4;
     us_max_length = 9600;
+    stretch_watchdog(70);
   endfunction
 
   // A large grant fills the 64 KiB reassembly buffer of this build in a few
@@ -883,6 +891,7 @@ class cw_ctl_messages_test extends cw_ctl_test;
     super.new(test_env, test_name);
     ds_frames = 20;
     us_frames = 4;
+    stretch_watchdog(140);
   endfunction
 
   virtual function void setup();
@@ -1122,6 +1131,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
       activation_frames = 40;
     end
     if (test_name == "ctl_activation_small") onu_count = 4;
+    stretch_watchdog(onu_count > 4 ? 400 : 120);
   endfunction
 
   // Every ONU at 10 Gb/s, at its own distance and drift, with a serial number
@@ -1356,6 +1366,7 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
     onu_count = 2;
     activation_frames = 40;
     still = 1;
+    stretch_watchdog(160);
   endfunction
 
   virtual task body();
