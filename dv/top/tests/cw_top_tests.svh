@@ -803,7 +803,9 @@ class cw_ds_random_target extends cw_top_test;
           env.scoreboard.ds_frame_idle[i], rate);
       if (i >= first_measured && i < first_measured + run_frames - 2) begin
         check_frame(i, rate);
-        if (full_messages)
+        // the builder works a frame ahead of the line, so the first measured
+        // frame's header may have been built before the first message came
+        if (full_messages && i > first_measured)
           env.check(messages == 16, $sformatf("frame %0d carried %0d messages", i, messages));
         full++;
       end
