@@ -228,6 +228,8 @@ class cw_ds_parser;
   function void parse_payload(longint unsigned cycle);
     if (!map_done) return;
     if (payload_offset < 0) begin
+      if (tc_fill < 8 + 8 * map_count + CW_MSG_BYTES * msg_count) return;
+      if (owner != null) owner.take_messages(frame_counter, tc, 8 + 8 * map_count, msg_count, cycle);
       payload_offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;
       payload_bytes_frame = 0;
       idle_bytes_frame = 0;
@@ -260,6 +262,7 @@ class cw_ds_parser;
     int length;
     bit [11:0] port;
     int room = CW_TC_FRAME_BYTES - offset - 8;
+    int clear = 1;
     if (!cw_util::check_struct(value, corrected)) begin
       error($sformatf(
             "encapsulation header HEC bad at TC byte %0d of frame %0d", offset, frame_counter));
@@ -280,16 +283,23 @@ class cw_ds_parser;
       return offset + 8 + cw_util::round_up8(length);
     end
     if (room >= 16 && length == 0) error("empty fragment");
-    if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR)
-      error($sformatf(
-            "port %0d sent with key index %0d, no key configured",
-            port,
-            value[CW_EH_KEY_HI:CW_EH_KEY_LO]
-            ));
+    // The port's own ONU decrypts; others leave the bytes alone
+    if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR) begin
+      clear = owner == null ? 0 : owner.ds_decrypt(
+          frame_counter, value[CW_EH_KEY_HI:CW_EH_KEY_LO], port, tc, offset + 8,
+          offset + 8 + cw_util::round_up8(length));
+      if (clear == 0)
+        error($sformatf(
+              "port %0d sent with key index %0d, no key configured",
+              port,
+              value[CW_EH_KEY_HI:CW_EH_KEY_LO]
+              ));
+    end
     payload_bytes += length;
     payload_bytes_frame += length;
-    for (int i = length; i < cw_util::round_up8(length); i++)
-    if (tc[offset+8+i] != 0) error("nonzero pad byte");
+    if (clear == 1)
+      for (int i = length; i < cw_util::round_up8(length); i++)
+      if (tc[offset+8+i] != 0) error("nonzero pad byte");
     take_fragment(port, value[CW_EH_FIRST], value[CW_EH_LAST], offset + 8, length, cycle);
     return offset + 8 + cw_util::round_up8(length);
   endfunction
