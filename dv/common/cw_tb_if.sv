@@ -46,6 +46,7 @@ interface cw_apb_if (
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
+  logic        irq;
 endinterface
 
 interface cw_cpu_if (

@@ -75,7 +75,7 @@ module tb_top #(
       .m_cpu_tready(cpu_if.m_tready),
       .m_cpu_tdata (cpu_if.m_tdata),
       .m_cpu_tlast (cpu_if.m_tlast),
-      .irq         ()
+      .irq         (apb_if.irq)
   );
 
   // port rules that hold in every test
@@ -139,6 +139,7 @@ module tb_top #(
   else $error("control output unknown out of reset");
 
   `include "tests/cw_top_tests.svh"
+  `include "tests/cw_ctl_tests.svh"
 
   initial begin
     string name;
@@ -151,6 +152,7 @@ module tb_top #(
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
     test = cw_top_test::create(name, env);
+    if (test == null) test = cw_ctl_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
