@@ -1131,6 +1131,9 @@ class cw_ctl_activation_test extends cw_ctl_test;
       activation_frames = 40;
     end
     if (test_name == "ctl_activation_small") onu_count = 4;
+
+    // sixteen ONUs need sixteen windows if each window yields one ONU ID
+    if (onu_count > 4) activation_frames = 160;
     stretch_watchdog(onu_count > 4 ? 400 : 120);
   endfunction
 
