@@ -10,8 +10,9 @@ UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
 
 .PHONY: test-ctl target-ctl target-ctl-activation
 
-# Each run dumps its codewords and keystream blocks; the parity check of the
-# one and the AES check of the other are part of the test.
+# Each run dumps its codewords and keystream blocks, and the parity check of
+# the one and the AES check of the other are part of the test. Long tests
+# stretch the cycle watchdog themselves.
 define ctl_run
 	@mkdir -p $(CTL_BUILD)
 	@rm -f $(CTL_BUILD)/$(1)_cw.txt $(CTL_BUILD)/$(1)_keys.txt
@@ -31,22 +32,16 @@ test-ctl-crypt:
 
 # a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
 test-ctl-alarms:
-	$(call ctl_run,alarms,-GUSR_CELLS=1024 +WATCHDOG=3000000)
-
-test-ctl-messages test-ctl-activation_small test-ctl-collide:
-	$(call ctl_run,$(patsubst test-ctl-%,%,$@),+WATCHDOG=4000000)
-
-test-ctl-drift:
-	$(call ctl_run,drift,+WATCHDOG=6000000)
+	$(call ctl_run,alarms,-GUSR_CELLS=1024)
 
 test-ctl-%:
 	$(call ctl_run,$*)
 
 test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
 
-# Activation runs take 50 to 100 frames each and are kept out of the CI set
+# Activation runs take 50 to 100 frames each and stay out of the CI set
 target-ctl: $(addprefix test-ctl-,$(CTL_LONG))
 
 # Sixteen ONUs at their own distances, found and ranged by the block
 target-ctl-activation:
-	$(call ctl_run,activation,+WATCHDOG=6000000)
+	$(call ctl_run,activation)
