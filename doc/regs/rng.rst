@@ -16,14 +16,15 @@ Offset  Name             Type Description
 0x010   DRIFT_THRESHOLD2 RW   Bits 15:0: drift in bits beyond which the ONU is
                               stopped. Reset 48
 0x014   DRIFT_HOLD       RW   Bits 3:0: frames after a corrected delay during
-                              which the ONU's offsets are ignored. Reset 4
+                              which the ONU's offsets are ignored; at least
+                              Teqd + 3. Reset 6
 0x018   RANGE_TIMEOUT    RW   Bits 7:0: frames after the ranging grant is placed
                               before it is asked for again. Reset 8
 0x01C   RANGE_RETRIES    RW   Bits 3:0: ranging grants asked for after the
                               first before the ONU ID is freed. Reset 3
 0x020   RANGE_DELAY      RW   Bits 3:0: frames from handing the delay message
                               to the message engine to asking for the ranging
-                              grant. Reset 2
+                              grant; at least 3. Reset 3
 0x024   LOB_COUNT        RW   Bits 3:0: consecutive missing bursts that raise
                               loss of burst; 0 acts as 1. Reset 4
 0x028   ONU_SELECT       RW   Bits 7:0: ONU ID. A write takes a snapshot of
@@ -49,7 +50,8 @@ Offset  Name             Type Description
 0x098   CORRECTIONS      RO   Corrected delays sent in operation
 0x09C   STOPPED          RO   ONUs stopped beyond DRIFT_THRESHOLD2
 0x0A0   LOSS_OF_BURST    RO   ONUs lost by loss of burst
-0x0A4   QUIET_WINDOWS    RO   Quiet windows placed by the allocator
+0x0A4   QUIET_WINDOWS    RO   Quiet windows acknowledged while ranging's own
+                              request was up
 0x0A8   EVENT_OVERFLOW   RO   Offsets and missing bursts lost to a full event
                               queue
 ======= ================ ==== ==================================================
@@ -66,9 +68,11 @@ without a message. Snapshot fields read 0 until the snapshot is taken, which
 happens within a few hundred cycles of the write, and the snapshot is not
 updated afterwards.
 
-With ENABLE and DISCOVERY set, a quiet window is asked for at the first frame
-sync after they were set and then at every QUIET_PERIOD-th frame sync, unless
-the previous request is still waiting for its acknowledgment. The ranging
+With ENABLE and DISCOVERY set, the ranging parameters message is handed over
+at the first frame sync after they were set and then at every
+QUIET_PERIOD-th frame sync, unless the previous request is still waiting for
+its acknowledgment. The quiet window request follows three frame syncs after
+each message. Activation needs Teqd of at least 1. The ranging
 context and the sweep count frame syncs too.
 
 Clearing ENABLE freezes the unit. Offsets, missing bursts and responses are

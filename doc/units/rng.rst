@@ -64,10 +64,10 @@ Sequencer
 ---------
 
 A job takes six cycles and an idle one: read the entry, wait for the RAM,
-two compute stages, write the entry and the state with the first message, a
-slot for the second message, and the gap that lets the free ID search catch
-up. A job starts only while the message queue (four entries) has
-room for two messages, so a job never waits half-way. The sources, highest
+two compute stages, write the entry and the state with its message, a spare
+cycle, and the gap that lets the free ID search catch up. A job sends at most
+one message and starts only while the message queue (four entries) has room
+for it, so a job never waits half-way. The sources, highest
 priority first:
 
 ============== ================================================================
@@ -77,8 +77,9 @@ command        Disable or enable from ONU_COMMAND
 offset         An arrival offset from the aligner (``usa_drift_*``)
 missing        A missing burst from the aligner's empty tokens
 snapshot       Copy one entry for the ONU_* registers
-context        Ranging context steps: assign, time-out, failure
-discovery      Give a new ONU an ID from a computed response
+context        Ranging context steps: delay message, time-out, failure
+discovery      Give a new ONU an ID from a computed response and send it
+               the assign message
 sweep          One ONU per frame: lost ONUs are aged, then freed
 quiet          Ranging parameters message before a quiet window request
 ============== ================================================================
@@ -101,11 +102,15 @@ Ranging context
 
 One ONU is ranged at a time. Discovered ONUs wait in an eight-entry queue of
 ONU IDs, and a response that finds the queue full, or no free ID, is dropped
-and counted, since the ONU answers again later.
+and counted, since the ONU answers again later. A discovered ONU is sent its
+assign message by the discovery job, so it stops answering quiet windows
+while it waits. Otherwise every ONU behind the first would answer each later
+window and fill the queue with second IDs.
 
 When the context is idle it takes the next ONU from the queue (one that has
-meanwhile been disabled is skipped), sends assign ONU ID and equalization
-delay, and moves the ONU to ranging. It then waits RANGE_DELAY frame syncs,
+meanwhile been disabled is skipped), sends its equalization delay, and moves
+the ONU to ranging. The ranging request carries the ONU's rate from its
+response (``rng_range_rate``). It then waits RANGE_DELAY frame syncs,
 raises ``rng_range_req`` until ``bwa_range_ack``, and counts RANGE_TIMEOUT
 frame syncs. An offset report for the ONU in this wait ends it: within
 DRIFT_THRESHOLD1 the ONU goes into operation, otherwise the delay is corrected
@@ -121,10 +126,15 @@ Quiet windows
 -------------
 
 With ENABLE and DISCOVERY set, a frame counter reloads from QUIET_PERIOD (at
-least 8). When it expires and no quiet request is up, a quiet job queues the
-ranging parameters message, and ``rng_quiet_req`` rises with QUIET_UNITS once
-the message has been handed over. At ``bwa_quiet_ack`` the window's frame and
-start become the reference for the following sub-windows. A period of at least
+least 8). When it expires and no quiet request is up or waiting, a quiet job
+queues the ranging parameters message, and ``rng_quiet_req`` rises with
+QUIET_UNITS at the third frame sync after that. The message engine puts a
+message on the line at most three frames after it is handed over, so an ONU
+that has just started has the parameters before the window's first map.
+Clearing ENABLE or DISCOVERY during the wait drops the request. At every
+``bwa_quiet_ack``, also one for a window that software asked for, the
+window's frame and start become the reference for the following
+sub-windows. A period of at least
 8 frames keeps every sub-window descriptor of one window ahead of the next
 acknowledgment, so each sub-window is measured from its own window's start.
 
@@ -161,6 +171,12 @@ Limits
   correction can have up to DRIFT_HOLD frames of offsets ignored later.
 * Only one ONU is ranged at a time, so a burst of discoveries is ranged in
   sequence, about RANGE_DELAY plus Teqd plus three frames each.
+* The offset of a ranging burst is used without checking that the burst
+  header acknowledges the newest delay message. If that message is lost and
+  sent again only after the message engine's TIMEOUT, the burst still comes
+  under the older delay and the correction is applied twice. Fixing this
+  needs the message engine to report which TC frame carried the delay and
+  whether it was acknowledged.
 
 Verification
 ------------
@@ -201,6 +217,10 @@ Directed cases:
   against the bound given by the queue depth and job length);
 * activation frozen with events, responses and frame syncs arriving;
 * the discovered queue full, then the whole ONU table full;
+* the quiet request three frame syncs after the parameters message, and four
+  responses in one window that all get an ID and an assign message at once;
+* a window that software asked for, acknowledged without a request, whose
+  response is measured from its own start;
 * reset with a response in flight and a register read in the first cycle
   after initialization.
 

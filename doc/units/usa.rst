@@ -200,8 +200,9 @@ codeword boundaries fall on word boundaries, and the stream has at most one
 word per receiver word.
 
 Hard decisions are XORed with the upstream scrambler, seeded with
-``{frame[23:0], start, 17'h1ffff}`` at the first FEC bit (a discovery response
-uses the quiet window's start). We generate 160 scrambler bits per word from
+``{frame[23:0], start, 17'h1ffff}`` at the first FEC bit. A discovery response
+uses frame 0 and start 0, because its ONU cannot know in which sub-window it
+will land. We generate 160 scrambler bits per word from
 the 58-bit state. Reliability bits pass unchanged.
 
 While more than 2,160 bytes remain, a full codeword (``info_len`` 1,824) is
@@ -261,8 +262,12 @@ Limits
   time apart, and each has its preamble.
 * A window closed early, by an ``rx_start`` or by the time-out, loses the rest
   of its burst, as described above. Its missing codewords are not sent one by
-  one: the closing word or token ends the burst, and the deframer learns the
-  rest from the next sequence number.
+  one as empty tokens. What goes down is exactly one item: the closing word of
+  zero samples when the close falls inside a codeword, or one empty token with
+  status missing when the burst was never found. The deframer learns that the
+  rest of the burst is gone from the next sequence number, and the count of
+  such closes is TIMED_OUT. One empty token per missing codeword would need
+  the cutter to stall the correlator for several cycles per close.
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
   delimiter can fall before its clipped window, and the burst is missing. Such
   a data window can also be shorter than 18 words, and its first word could

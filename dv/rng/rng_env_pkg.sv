@@ -22,10 +22,10 @@ package rng_env_pkg;
     int quiet_units = 156250;
     int threshold1 = 8;
     int threshold2 = 48;
-    int hold = 4;
+    int hold = 6;
     int range_timeout = 8;
     int range_retries = 3;
-    int range_delay = 2;
+    int range_delay = 3;
     int lob_count = 4;
     int teqd = 1;
   endclass
@@ -85,6 +85,7 @@ package rng_env_pkg;
     int ctx_retries;
     // quiet windows
     bit quiet_req;
+    int quiet_wait;
     int quiet_count;
     bit ref_valid;
     int ref_frame;
@@ -114,6 +115,7 @@ package rng_env_pkg;
       sweep = 0;
       ctx = 0;
       quiet_req = 0;
+      quiet_wait = 0;
       quiet_count = 0;
       ref_valid = 0;
       counters.delete();
@@ -158,13 +160,12 @@ package rng_env_pkg;
       ctx = 0;
     endfunction
 
-    // assign and delay messages for the next discovered ONU
+    // delay message for the next discovered ONU
     function void settle();
       while (settings.enable && ctx == 0 && discovered.size() > 0) begin
         int onu = discovered.pop_front();
         if (state[onu] != STATE_DISCOVERED) continue;
         state[onu] = STATE_RANGING;
-        send(8'hff, MSG_ASSIGN, 0, 8, serial[onu], 8, onu);
         send(onu, MSG_EQD, 0, 4, eqd[onu]);
         ctx = 1;
         ctx_onu = onu;
@@ -176,11 +177,11 @@ package rng_env_pkg;
 
     // allocator side
     function void quiet_ack(int frame, int start);
+      if (quiet_req) counters["QUIET_WINDOWS"]++;
       quiet_req = 0;
       ref_valid = 1;
       ref_frame = frame;
       ref_start = start;
-      counters["QUIET_WINDOWS"]++;
     endfunction
 
     function void tap_quiet(int seq, int frame, int start);
@@ -240,6 +241,7 @@ package rng_env_pkg;
           hold[onu] = 0;
           stamp[onu] = 0;
           discovered.push_back(onu);
+          send(8'hff, MSG_ASSIGN, 0, 8, sn, 8, onu);
           counters["RESPONSES"]++;
           settle();
           return;
@@ -328,6 +330,7 @@ package rng_env_pkg;
       if (!settings.enable) begin
         frame_count++;
         quiet_count = 0;
+        quiet_wait = 0;
         return;
       end
       frame_count++;
@@ -350,17 +353,22 @@ package rng_env_pkg;
       end
       sweep = (sweep + 1) % onu_count;
       if (settings.discovery) begin
+        if (quiet_wait > 0) begin
+          quiet_wait--;
+          if (quiet_wait == 0) quiet_req = 1;
+        end
         if (quiet_count == 0) begin
           quiet_count = (settings.quiet_period < 8 ? 8 : settings.quiet_period) - 1;
-          if (!quiet_req) begin
+          if (!quiet_req && quiet_wait == 0) begin
             send(8'hff, MSG_PARAMS, 0, 1, settings.teqd);
-            quiet_req = 1;
+            quiet_wait = 3;
           end
         end else begin
           quiet_count--;
         end
       end else begin
         quiet_count = 0;
+        quiet_wait = 0;
       end
     endfunction
   endclass

@@ -38,6 +38,7 @@ module tb_rng #(
   logic [         16:0] bwa_quiet_start = '0;
   logic                 rng_range_req;
   logic [          7:0] rng_range_onu;
+  logic                rng_range_rate;
   logic                 bwa_range_ack = 1'b0;
   logic [ONU_COUNT-1:0] rng_onu_active;
   logic [ONU_COUNT-1:0] rng_onu_down;
@@ -110,6 +111,7 @@ module tb_rng #(
       .bwa_quiet_start  (bwa_quiet_start),
       .rng_range_req    (rng_range_req),
       .rng_range_onu    (rng_range_onu),
+      .rng_range_rate   (rng_range_rate),
       .bwa_range_ack    (bwa_range_ack),
       .rng_onu_active   (rng_onu_active),
       .rng_onu_down     (rng_onu_down),
@@ -256,6 +258,7 @@ module tb_rng #(
     if (rng_range_req) begin
       check(rng_range_onu == model.ctx_onu, $sformatf("%s: ranging ONU %0d, expected %0d", what, rng_range_onu,
                                                       model.ctx_onu));
+      check(rng_range_rate == model.rate[model.ctx_onu], $sformatf("%s: ranging rate %0b", what, rng_range_rate));
     end
     if (rng_quiet_req) begin
       check(rng_quiet_units == settings.quiet_units, $sformatf("%s: quiet units %0d", what, rng_quiet_units));
@@ -504,10 +507,10 @@ module tb_rng #(
     check_register(REG_QUIET_UNITS, 156250, "QUIET_UNITS");
     check_register(REG_THRESHOLD1, 8, "DRIFT_THRESHOLD1");
     check_register(REG_THRESHOLD2, 48, "DRIFT_THRESHOLD2");
-    check_register(REG_HOLD, 4, "DRIFT_HOLD");
+    check_register(REG_HOLD, 6, "DRIFT_HOLD");
     check_register(REG_TIMEOUT, 8, "RANGE_TIMEOUT");
     check_register(REG_RETRIES, 3, "RANGE_RETRIES");
-    check_register(REG_DELAY, 2, "RANGE_DELAY");
+    check_register(REG_DELAY, 3, "RANGE_DELAY");
     check_register(REG_LOB, 4, "LOB_COUNT");
     check_register(REG_STATUS, 0, "ONU_STATUS");
     check_register(REG_COMMAND_STATUS, 0, "COMMAND_STATUS");
@@ -710,6 +713,67 @@ module tb_rng #(
     check_counters("table full");
   endtask
 
+
+  // The parameters message leads the quiet request by three frame syncs, and
+  // every ONU found in one window is sent its assignment at once (ranging
+  // one at a time must not leave the others answering later windows).
+  task automatic test_window_rules();
+    int s, sent_at, raised_at, assigns, responses_before, dropped_before;
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    set_control(1, 1);
+    sent_at = -1;
+    raised_at = -1;
+    for (int t = 0; t < 40 && raised_at < 0; t++) begin
+      @(posedge clk);
+      dsf_sync <= 1'b1;
+      @(posedge clk);
+      dsf_sync <= 1'b0;
+      model.tick();
+      foreach (model.expected[i]) if (model.expected[i].kind == MSG_PARAMS && sent_at < 0) sent_at = t;
+      settle("quiet lead");
+      if (rng_quiet_req && raised_at < 0) raised_at = t;
+    end
+    check(sent_at >= 0 && raised_at == sent_at + 3, $sformatf(
+          "quiet request %0d frame syncs after the parameters, expected 3", raised_at - sent_at));
+    quiet_ack(20000);
+    descriptor(1, frame, 20000, s);
+    read_reg(REG_COUNTERS + 0, responses_before);
+    read_reg(REG_COUNTERS + 4, dropped_before);
+    for (int i = 0; i < 4; i++) response(s, 3000 + 5000 * i, 64'h4000 + i, 1000 + 5000 * i, 0);
+    // four IDs, no drop, and three ONUs still waiting in discovered
+    check_register(REG_COUNTERS + 0, responses_before + 4, "four responses in one window");
+    check_register(REG_COUNTERS + 4, dropped_before, "no response dropped");
+    assigns = 0;
+    for (int onu = 0; onu < ONU_COUNT; onu++) if (model.state[onu] == STATE_DISCOVERED) assigns++;
+    check(assigns == 3, $sformatf("%0d ONUs waiting for ranging, expected 3", assigns));
+    for (int onu = 0; onu < ONU_COUNT; onu++) begin
+      if (model.state[onu] == STATE_RANGING || model.state[onu] == STATE_DISCOVERED) begin
+        grant_ranging(onu);
+        offset(onu, 0);
+      end
+    end
+    check_counters("window rules");
+  endtask
+
+  // A window that software asked for is acknowledged too, with no request
+  // from ranging; its responses are measured from its own first sub-window.
+  task automatic test_software_window();
+    int s_soft;
+    set_control(1, 0);
+    tick(2);
+    quiet_ack(50000);
+    check(!rng_quiet_req, "request raised by a software window");
+    descriptor(1, frame, 50000, s_soft);
+    // 16 x 600 + 2,000 - 1,000 = 10,600 bits of round trip, not one frame more
+    response(s_soft, 2000 + 16 * 600, 64'h5100, 1000, 0);
+    check(model.state[model.ctx_onu] == STATE_RANGING && model.eqd[model.ctx_onu] == target_bits(0) - 10600,
+          "software window response measured from its own start");
+    grant_ranging(model.ctx_onu);
+    offset(model.ctx_onu, 0);
+    check_counters("software window");
+  endtask
+
   // ---------------------------------------------------------------- random
   task automatic test_random(int steps);
     int agents = (ONU_COUNT < 24) ? ONU_COUNT : 24;
@@ -842,6 +906,8 @@ module tb_rng #(
     test_loss_of_burst();
     test_overflow();
     test_freeze();
+    test_window_rules();
+    test_software_window();
     test_full();
     test_reset();
     write_settings();

@@ -444,10 +444,10 @@ module tb_usa;
 
   // make a response's data carry the discovery delimiter after scrambling,
   // so a search that does not skip the response's own bits finds a false one
-  function automatic void plant_delimiter(usa_burst quiet, usa_response r, int byte_offset);
+  function automatic void plant_delimiter(usa_response r, int byte_offset);
     usa_scrambler scrambler;
     bit [63:0] sequence_bits;
-    scrambler = new(quiet.frame, quiet.start);
+    scrambler = new(0, 0);
     for (int n = 0; n < byte_offset * 8; n++) void'(scrambler.next());
     for (int k = 0; k < 64; k++) sequence_bits[63-k] = scrambler.next();
     for (int i = 0; i < 8; i++) begin
@@ -552,7 +552,7 @@ module tb_usa;
     positions = '{700, 7000};
     b = quiet_window(1'b0, 900, positions);
     schedule(b, 40);
-    plant_delimiter(b, b.responses[0], 125);
+    plant_delimiter(b.responses[0], 125);
 
     // responses with no gap at all: the second is found when the first one's
     // delimiter ended at word position 32 or later, and missed otherwise

@@ -342,10 +342,11 @@ package usa_env_pkg;
       guard_lo = -1;
       guard_hi = -1;
       if (w.quiet) begin
+        // discovery responses are scrambled from frame 0, start 0
         foreach (b.responses[r]) begin
           place(w, b.responses[r].position - w.clip_bits,
                 b.responses[r].data_delimiter ? DELIM_DATA : DELIM_DISCOVERY, b.responses[r].coded,
-                b.frame, b.start, b.responses[r].preamble_bytes);
+                0, 0, b.responses[r].preamble_bytes);
         end
       end else if (b.present) begin
         place(w, w.expected + b.drift, b.discovery_delimiter ? DELIM_DISCOVERY : DELIM_DATA,

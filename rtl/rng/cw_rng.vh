@@ -42,13 +42,14 @@ localparam RNG_LOB_W = 4;
 localparam RNG_COUNTER_W = 32;
 localparam [RNG_PERIOD_W-1:0] RNG_PERIOD_RESET = 16'd16;
 localparam [RNG_PERIOD_W-1:0] RNG_PERIOD_MIN = 16'd8;
+localparam [1:0] RNG_QUIET_LEAD = 2'd3;
 localparam [17:0] RNG_QUIET_UNITS_RESET = 18'd156250;
 localparam [RNG_THR_W-1:0] RNG_THR1_RESET = 16'd8;
 localparam [RNG_THR_W-1:0] RNG_THR2_RESET = 16'd48;
-localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd4;
+localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd6;
 localparam [RNG_TIMEOUT_W-1:0] RNG_TIMEOUT_RESET = 8'd8;
 localparam [RNG_RETRIES_W-1:0] RNG_RETRIES_RESET = 4'd3;
-localparam [RNG_DELAY_W-1:0] RNG_DELAY_RESET = 4'd2;
+localparam [RNG_DELAY_W-1:0] RNG_DELAY_RESET = 4'd3;
 localparam [RNG_LOB_W-1:0] RNG_LOB_RESET = 4'd4;
 
 // ONU commands

@@ -50,6 +50,7 @@ module cw_rng_ctl #(
     input  wire                 bwa_quiet_ack,
     output wire                 rng_range_req,
     output wire [          7:0] rng_range_onu,
+    output reg                  rng_range_rate,
     input  wire                 bwa_range_ack,
     output wire                 rng_msg_valid,
     input  wire                 rng_msg_ready,
@@ -100,7 +101,6 @@ module cw_rng_ctl #(
   localparam [PHASE_W-1:0] PH_EX1 = 3'd2;
   localparam [PHASE_W-1:0] PH_EX2 = 3'd3;
   localparam [PHASE_W-1:0] PH_WRITE = 3'd4;
-  localparam [PHASE_W-1:0] PH_MSG2 = 3'd5;
   localparam [PHASE_W-1:0] PH_GAP = 3'd6;
 
   // ranging context
@@ -200,8 +200,6 @@ module cw_rng_ctl #(
   reg                                     rng_w_aged;
   reg                                     rng_w_msg1;
   reg         [            RNG_MSG_W-1:0] rng_w_msg1_data;
-  reg                                     rng_w_msg2;
-  reg         [            RNG_MSG_W-1:0] rng_w_msg2_data;
   reg                                     rng_w_ctx_we;
   reg         [                CTX_W-1:0] rng_w_ctx;
   reg                                     rng_w_ctx_abort;
@@ -226,8 +224,6 @@ module cw_rng_ctl #(
   reg                                     rng_n_aged;
   reg                                     rng_n_msg1;
   reg         [            RNG_MSG_W-1:0] rng_n_msg1_data;
-  reg                                     rng_n_msg2;
-  reg         [            RNG_MSG_W-1:0] rng_n_msg2_data;
   reg                                     rng_n_ctx_we;
   reg         [                CTX_W-1:0] rng_n_ctx;
   reg                                     rng_n_ctx_abort;
@@ -251,6 +247,8 @@ module cw_rng_ctl #(
   reg         [          RNG_STAMP_W-1:0] rng_frame_count;
   reg         [         RNG_PERIOD_W-1:0] rng_quiet_count;
   reg                                     rng_quiet_due;
+  reg                                     rng_quiet_wait;
+  reg         [                      1:0] rng_quiet_lead;
   reg                                     rng_sweep_due;
   reg         [                      7:0] rng_sweep_onu;
   reg signed  [                     16:0] rng_thr1_low;
@@ -428,7 +426,7 @@ module cw_rng_ctl #(
   assign rng_msg_onu = rng_mq_data[RNG_MSG_W-1-:8];
   assign rng_msg_type = rng_mq_data[RNG_PAYLOAD_W+:8];
   assign rng_msg_payload = rng_mq_data[RNG_PAYLOAD_W-1:0];
-  assign rng_msg_room = (rng_mq_count <= 3'd2);
+  assign rng_msg_room = (rng_mq_count <= 3'd3);
 
   // job selection, highest priority first
   assign rng_can_start = !rng_job_active && rng_msg_room;
@@ -594,8 +592,6 @@ module cw_rng_ctl #(
     rng_n_aged = 1'b0;
     rng_n_msg1 = 1'b0;
     rng_n_msg1_data = message(rng_job_onu, RNG_MSG_DEACTIVATE, {RNG_PAYLOAD_W{1'b0}});
-    rng_n_msg2 = 1'b0;
-    rng_n_msg2_data = message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_e_eqd)});
     rng_n_ctx_we = 1'b0;
     rng_n_ctx = CTX_IDLE;
     rng_n_ctx_abort = 1'b0;
@@ -705,9 +701,7 @@ module cw_rng_ctl #(
           rng_n_state_we = 1'b1;
           rng_n_state = RNG_RANGING;
           rng_n_msg1 = 1'b1;
-          rng_n_msg1_data =
-              message(CW_ONU_BROADCAST, RNG_MSG_ASSIGN, {24'd0, rng_job_onu, swap8(rng_e_serial)});
-          rng_n_msg2 = 1'b1;
+          rng_n_msg1_data = message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_e_eqd)});
           rng_n_ctx_we = 1'b1;
           rng_n_ctx = CTX_DELAY;
         end
@@ -741,6 +735,9 @@ module cw_rng_ctl #(
           );
           rng_n_state_we = 1'b1;
           rng_n_state = RNG_DISCOVERED;
+          rng_n_msg1 = 1'b1;
+          rng_n_msg1_data = message(CW_ONU_BROADCAST, RNG_MSG_ASSIGN,
+                                    {24'd0, rng_free_id, swap8(rng_res_serial)});
           rng_n_dq_push = 1'b1;
           rng_n_responses = 1'b1;
         end else begin
@@ -784,8 +781,6 @@ module cw_rng_ctl #(
       rng_w_aged <= 1'b0;
       rng_w_msg1 <= 1'b0;
       rng_w_msg1_data <= {RNG_MSG_W{1'b0}};
-      rng_w_msg2 <= 1'b0;
-      rng_w_msg2_data <= {RNG_MSG_W{1'b0}};
       rng_w_ctx_we <= 1'b0;
       rng_w_ctx <= CTX_IDLE;
       rng_w_ctx_abort <= 1'b0;
@@ -811,8 +806,6 @@ module cw_rng_ctl #(
       rng_w_aged <= rng_n_aged;
       rng_w_msg1 <= rng_n_msg1;
       rng_w_msg1_data <= rng_n_msg1_data;
-      rng_w_msg2 <= rng_n_msg2;
-      rng_w_msg2_data <= rng_n_msg2_data;
       rng_w_ctx_we <= rng_n_ctx_we;
       rng_w_ctx <= rng_n_ctx;
       rng_w_ctx_abort <= rng_n_ctx_abort;
@@ -844,9 +837,6 @@ module cw_rng_ctl #(
       rng_w_lob <= 1'b0;
       rng_w_responses <= 1'b0;
       rng_w_job_drop <= 1'b0;
-      if (rng_phase != PH_MSG2) begin
-        rng_w_msg2 <= 1'b0;
-      end
     end
   end
 
@@ -875,9 +865,6 @@ module cw_rng_ctl #(
     rng_mq_in   = rng_w_msg1_data;
     if (rng_job_active && rng_phase == PH_WRITE && rng_w_msg1) begin
       rng_mq_push = 1'b1;
-    end else if (rng_job_active && rng_phase == PH_MSG2 && rng_w_msg2) begin
-      rng_mq_push = 1'b1;
-      rng_mq_in   = rng_w_msg2_data;
     end
     rng_dq_push = rng_job_active && rng_phase == PH_WRITE && rng_w_dq_push;
   end
@@ -943,6 +930,7 @@ module cw_rng_ctl #(
     if (!rst_n) begin
       rng_ctx <= CTX_IDLE;
       rng_ctx_onu <= 8'd0;
+      rng_range_rate <= 1'b0;
       rng_ctx_timer <= 8'd0;
       rng_ctx_retries <= {RNG_RETRIES_W{1'b0}};
       rng_ctx_abort <= 1'b0;
@@ -956,6 +944,9 @@ module cw_rng_ctl #(
       end else begin
         rng_ctx <= rng_w_ctx;
         rng_ctx_onu <= rng_w_onu;
+        if (rng_job == JOB_ASSIGN) begin
+          rng_range_rate <= rng_entry[RNG_E_RATE];
+        end
         rng_ctx_timer <= {4'd0, rng_delay};
         if (rng_job == JOB_ASSIGN) begin
           rng_ctx_retries <= {RNG_RETRIES_W{1'b0}};
@@ -1005,6 +996,8 @@ module cw_rng_ctl #(
       rng_sweep_onu   <= 8'd0;
       rng_quiet_count <= {RNG_PERIOD_W{1'b0}};
       rng_quiet_due   <= 1'b0;
+      rng_quiet_wait  <= 1'b0;
+      rng_quiet_lead  <= 2'd0;
       rng_quiet_req   <= 1'b0;
       rng_count_quiet <= 1'b0;
     end else begin
@@ -1027,7 +1020,7 @@ module cw_rng_ctl #(
       end else if (rng_frame_tick) begin
         if (rng_quiet_count == {RNG_PERIOD_W{1'b0}}) begin
           rng_quiet_count <= ((rng_quiet_period < RNG_PERIOD_MIN) ? RNG_PERIOD_MIN : rng_quiet_period) - 1'b1;
-          if (!rng_quiet_req && !(rng_job_active && rng_job == JOB_QUIET)) begin
+          if (!rng_quiet_req && !rng_quiet_wait && !(rng_job_active && rng_job == JOB_QUIET)) begin
             rng_quiet_due <= 1'b1;
           end
         end else begin
@@ -1037,9 +1030,22 @@ module cw_rng_ctl #(
       if (rng_start && rng_select == JOB_QUIET) begin
         rng_quiet_due <= 1'b0;
       end
+
+      // The request waits three frame syncs after the parameters message, so
+      // that the message is on the line ahead of the window's first map.
       if (rng_job_active && rng_phase == PH_WRITE && rng_w_quiet) begin
-        rng_quiet_req <= 1'b1;
-      end else if (bwa_quiet_ack) begin
+        rng_quiet_wait <= 1'b1;
+        rng_quiet_lead <= RNG_QUIET_LEAD;
+      end else if (!(rng_enable && rng_discovery)) begin
+        rng_quiet_wait <= 1'b0;
+      end else if (rng_quiet_wait && rng_frame_tick) begin
+        rng_quiet_lead <= rng_quiet_lead - 1'b1;
+        if (rng_quiet_lead == 2'd1) begin
+          rng_quiet_wait <= 1'b0;
+          rng_quiet_req  <= 1'b1;
+        end
+      end
+      if (bwa_quiet_ack) begin
         rng_quiet_req <= 1'b0;
       end
     end

@@ -197,7 +197,9 @@ module cw_usa_track (
   assign usa_armed_now = !usa_first_s4 && usa_resume_armed;
   assign usa_take_hit = usa_valid_s4 && usa_hit_s4 && usa_searching_now &&
       !(usa_quiet_s4 && usa_armed_now && (usa_word_s4 < usa_resume_word));
-  assign usa_seed_s4 = {
+  // Discovery responses use frame 0 and start 0, because an ONU cannot know
+  // which sub-window its response will land in.
+  assign usa_seed_s4 = usa_quiet_s4 ? {24'd0, {CW_UNIT_W{1'b0}}, CW_SCR_US_FILL} : {
     usa_ctx_s4[USA_CTX_FRAME_LO+:24], usa_ctx_s4[USA_CTX_START_LO+:CW_UNIT_W], CW_SCR_US_FILL
   };
   assign usa_resume_word_s4 = usa_word_s4 + USA_DR_WORDS;
