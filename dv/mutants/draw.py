@@ -107,13 +107,17 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--more", action="store_true",
+                        help="add rows to a unit that has rows, for its new logic or for rows whose lines are gone")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(open(TABLE))) if os.path.exists(TABLE) else []
-    if any(row["unit"] == args.unit for row in rows):
-        print(f"{args.unit} already has rows; later draws only add rows for new units")
+    if any(row["unit"] == args.unit for row in rows) and not args.more:
+        print(f"{args.unit} already has rows; use --more to add rows for its new logic")
         return 1
-    found = lines_of(os.path.join("rtl", args.unit))
+    drawn = {(row["file"], row["old"]) for row in rows}
+    found = [item for item in lines_of(os.path.join("rtl", args.unit))
+             if (item[0], item[3].strip()) not in drawn]
     control = [item for item in found if item[2] == "control"]
     data = [item for item in found if item[2] == "data"]
     half = args.count // 2

@@ -2,7 +2,8 @@
 """Apply each mutant of the table to a copy of the project and run its test.
 
 A mutant is killed when its test fails after the mutated RTL has built. A
-mutant whose copy does not build, or whose line no longer holds the old text,
+mutant whose copy does not build, or whose old text stands nowhere in its file
+(a row follows its text when edits have moved it),
 is reported so that its row can leave the table; either way it is no kill.
 """
 import concurrent.futures
@@ -33,7 +34,12 @@ def prepare(row):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return work, "line gone"
+        # edits above a drawn line move it, so the row follows its text to
+        # the nearest line that still holds it
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return work, "line gone"
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     open(path, "w").write("\n".join(lines))
