@@ -22,7 +22,7 @@ all: check
 check: lint test elab mutants
 
 test:
-	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt $(UNIT_TESTS)
+	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(UNIT_TESTS)
 
 lint:
 	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
