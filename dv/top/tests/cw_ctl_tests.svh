@@ -537,6 +537,11 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     check_register(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'hff, "ALARM_MASK");
     write_expect(CW_UNIT_GLOBAL, GlobalAlarmStatus, 32'h1, 1, "write to ALARM_STATUS");
 
+    // Loss of signal after two dark periods, from the start: traffic that
+    // starts must not count as dark while its windows are still ahead.
+    env.regs.write(CW_UNIT_STAT, StatLosFrames, 2, slverr);
+    env.check(!slverr, "LOS_FRAMES write refused");
+
     // queue drop: a port with a small threshold and back-to-back frames
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h0, slverr);
     env.regs.write(CW_UNIT_DSQ, 20'h10000 + 4 * port, {1'b1, 11'd0, 20'd6000}, slverr);
@@ -598,11 +603,8 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     // loss of signal while the ONU is dark, held while dark, cleared after
     queue_us_traffic(us_frames);
     queue_ds_traffic(20);
-    env.regs.write(CW_UNIT_GLOBAL, GlobalAlarm, 32'h1, slverr);
     read_alarm(value);
     env.check(!value[0], "loss of signal alarm set before the ONU went dark");
-    env.regs.write(CW_UNIT_STAT, StatLosFrames, 2, slverr);
-    env.check(!slverr, "LOS_FRAMES write refused");
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h1, slverr);
     wait_line_frame(env.onus[0].first_frame + dark_from + 1 + dark_frames - 1);
     begin
