@@ -34,6 +34,8 @@ Offset  Name           Type Description
 0x030   DYNAMIC        RO   Bits 15:0 dynamic bursts placed, bits 31:16
                             dynamic bursts that found no room, in the most
                             recent map that was not a fallback map
+0x034   RANGE_OVERHEAD RW   Bits 11:0: units of guard, preamble and delimiter
+                            in front of a ranging burst, reset 64
 0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
@@ -86,8 +88,9 @@ bank, and the shadow bank's contents, as they were.
 
 The assured rate and maximum rate are in words per map, and the assured rate
 is ignored for best effort. Only enabled entries of enabled ONUs below
-ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START and the quiet rate are
-read at the start of every map, reset to 0 and are not banked. A QUIET write
+ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START, the quiet rate and
+RANGE_OVERHEAD are read at the start of every map and are not banked. They
+reset to 0, except RANGE_OVERHEAD. A QUIET write
 while a request waits changes nothing. DEMAND reads are answered from a read
 slot that the demand and grant passes leave free every other cycle, so they
 do not wait for a map.

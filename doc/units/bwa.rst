@@ -307,10 +307,12 @@ Ranging bursts
 --------------
 
 While ``rng_range_req`` is high at a map's start, the grant pass places a
-ranging burst for ONU ``rng_range_onu`` before any dynamic burst. It has 1
+ranging burst for ONU ``rng_range_onu`` before any dynamic burst, at the rate
+that ``rng_range_rate`` gives (both sampled at the map's start). It has 1
 information word (the burst header), so it is 344 coded bytes: 172 units at
-10 Gb/s and 69 units at 25 Gb/s, with the ONU's overhead in front, taken from
-its profile whether or not the profile is enabled. ``bwa_range_ack`` pulses
+10 Gb/s and 69 units at 25 Gb/s (345 bytes), with RANGE_OVERHEAD units in
+front of it. The ONU's profile is not used, because software cannot know an
+ONU ID's rate before ranging has assigned it. ``bwa_range_ack`` pulses
 when the grant pass ends with the burst placed. The burst is one structure
 with ``alloc`` holding the ONU ID, ``burst`` and ``ranging`` set and ``size``
 0, a descriptor of kind 2 and a burst record of size 1 with ``last`` set and

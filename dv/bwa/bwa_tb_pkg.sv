@@ -239,6 +239,8 @@ package bwa_tb_pkg;
     int rng_quiet_units;
     bit rng_range_req;
     int rng_range_onu;
+    bit rng_range_rate;
+    int range_overhead;
     bit onu_active[];
 
     // demand, reports and the quiet window in progress
@@ -298,6 +300,8 @@ package bwa_tb_pkg;
       foreach (onu_active[i]) onu_active[i] = 1;
       rng_quiet_req = 0;
       rng_range_req = 0;
+      rng_range_rate = 0;
+      range_overhead = 64;
       foreach (state[i]) state[i] = '{default: 0};
       quantum = 0;
       age_limit = 0;
@@ -648,17 +652,16 @@ package bwa_tb_pkg;
       if (rng_range_req) begin
         bit range_placed = 0;
         if (range_reserved) begin
-          profile_t p = t.onus[rng_range_onu];
-          int region = p.overhead + (p.rate ? 69 : 172);
+          int region = range_overhead + (rng_range_rate ? 69 : 172);
           int position;
           budget = (budget > region) ? budget - region : 0;
           if (place(region, quiet_first, quiet_last, longest_after, list, position)) begin
             dyn_burst_t r;
             r.kind = 2;
-            r.start = position + p.overhead;
-            r.overhead = p.overhead;
+            r.start = position + range_overhead;
+            r.overhead = range_overhead;
             r.onu = rng_range_onu;
-            r.rate = p.rate;
+            r.rate = rng_range_rate;
             r.words = 1;
             list.push_back(r);
             range_placed = 1;

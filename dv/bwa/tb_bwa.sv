@@ -20,6 +20,7 @@ module tb_bwa_env #(
   localparam bit [19:0] REG_QUIET = 20'h00028;
   localparam bit [19:0] REG_QUIET_START = 20'h0002c;
   localparam bit [19:0] REG_DYNAMIC = 20'h00030;
+  localparam bit [19:0] REG_RANGE_OVERHEAD = 20'h00034;
   localparam bit [19:0] WIN_DEMAND = 20'h40000;
   localparam int DEADLINE = 36000;
   localparam longint WATCHDOG = 3_000_000;
@@ -64,6 +65,7 @@ module tb_bwa_env #(
   logic [16:0] quiet_start;
   logic range_req = 1'b0;
   logic [7:0] range_onu = '0;
+  logic range_rate = 1'b0;
   logic range_ack;
   logic [ONU_COUNT-1:0] onu_active = '1;
   int range_acks = 0;
@@ -141,6 +143,7 @@ module tb_bwa_env #(
       .bwa_quiet_start   (quiet_start),
       .rng_range_req     (range_req),
       .rng_range_onu     (range_onu),
+      .rng_range_rate    (range_rate),
       .bwa_range_ack     (range_ack),
       .rng_onu_active    (onu_active),
       .bwa_deadline_alarm(deadline_alarm)
@@ -967,8 +970,10 @@ module tb_bwa_env #(
     model.quiet_sw_units = 100000;
     range_req <= 1'b1;
     range_onu <= 8'(ONU_COUNT - 1);
+    range_rate <= 1'b0;
     model.rng_range_req = 1;
     model.rng_range_onu = ONU_COUNT - 1;
+    model.rng_range_rate = 0;
     for (int f = 0; f < 4; f++) begin
       random_reports(100, 60000);
       sync();
@@ -1049,10 +1054,17 @@ module tb_bwa_env #(
   task automatic ranging_burst(int onu);
     int cycles;
     int acks_before = range_acks;
+    bit [31:0] rdata;
+    cfg_read(REG_RANGE_OVERHEAD, rdata);
+    check(rdata == 32'd64, $sformatf("RANGE_OVERHEAD resets to %0d, expected 64", rdata));
+    cfg_write_ok(REG_RANGE_OVERHEAD, 32'd37);
+    model.range_overhead = 37;
     range_req <= 1'b1;
     range_onu <= 8'(onu);
+    range_rate <= 1'b1;
     model.rng_range_req = 1;
     model.rng_range_onu = onu;
+    model.rng_range_rate = 1;
     for (int f = 0; f < 3 && range_acks == acks_before; f++) begin
       sync();
       drain(cycles);

@@ -62,6 +62,7 @@ module cw_bwa #(
     output reg  [         16:0] bwa_quiet_start,
     input  wire                 rng_range_req,
     input  wire [          7:0] rng_range_onu,
+    input  wire                 rng_range_rate,
     output reg                  bwa_range_ack,
     input  wire [ONU_COUNT-1:0] rng_onu_active,
 
@@ -170,11 +171,18 @@ module cw_bwa #(
   wire [16:0] reg_quiet_start;
   wire reg_quiet_rate;
   wire [17:0] reg_quiet_units;
+  wire [11:0] reg_range_overhead;
   wire quiet_sw_request;
   reg [ONU_COUNT-1:0] onu_active;
   reg [ONU_AW-1:0] first_onu;
   reg range_request;
   reg [7:0] range_onu;
+  reg range_rate;
+  reg [15:0] map_quantum;
+  reg [7:0] map_age_limit;
+  reg [7:0] map_poll_period;
+  reg map_quiet_rate;
+  reg [11:0] map_range_overhead;
   reg quiet_running;
   reg [17:0] quiet_left;
   reg window_valid;
@@ -445,6 +453,12 @@ module cw_bwa #(
       first_onu <= {ONU_AW{1'b0}};
       range_request <= 1'b0;
       range_onu <= 8'd0;
+      range_rate <= 1'b0;
+      map_quantum <= 16'd0;
+      map_age_limit <= 8'd0;
+      map_poll_period <= 8'd0;
+      map_quiet_rate <= 1'b0;
+      map_range_overhead <= 12'd0;
       quiet_running <= 1'b0;
       quiet_left <= 18'd0;
       window_valid <= 1'b0;
@@ -550,6 +564,12 @@ module cw_bwa #(
             onu_active <= rng_onu_active;
             range_request <= rng_range_req;
             range_onu <= rng_range_onu;
+            range_rate <= rng_range_rate;
+            map_quantum <= reg_quantum;
+            map_age_limit <= reg_age_limit;
+            map_poll_period <= reg_poll_period;
+            map_quiet_rate <= reg_quiet_rate;
+            map_range_overhead <= reg_range_overhead;
             if (quiet_running) begin
               window_valid <= 1'b1;
               window_start <= 17'd0;
@@ -761,6 +781,7 @@ module cw_bwa #(
       .reg_quiet_start(reg_quiet_start),
       .reg_quiet_rate(reg_quiet_rate),
       .reg_quiet_units(reg_quiet_units),
+      .reg_range_overhead(reg_range_overhead),
       .quiet_sw_request(quiet_sw_request),
       .cfg_commit(cfg_commit),
       .cfg_alloc_id(cfg_alloc_id),
@@ -983,7 +1004,7 @@ module cw_bwa #(
       .pl_window_valid (window_valid),
       .pl_window_start (window_start),
       .pl_window_end   (window_end),
-      .pl_window_rate  (reg_quiet_rate),
+      .pl_window_rate  (map_quiet_rate),
       .pl_prepared     (pl_prepared),
       .pl_free         (pl_free),
       .pl_quiet_count  (pl_quiet_count),
@@ -1038,9 +1059,9 @@ module cw_bwa #(
       .cls_grant_start        (grant_go),
       .cls_grant_done         (cls_grant_done),
       .cls_abort              (cls_abort),
-      .cls_quantum            (reg_quantum),
-      .cls_age_limit          (reg_age_limit),
-      .cls_poll_period        (reg_poll_period),
+      .cls_quantum            (map_quantum),
+      .cls_age_limit          (map_age_limit),
+      .cls_poll_period        (map_poll_period),
       .cls_first_onu          (first_onu),
       .cls_active             (onu_active),
       .cls_msg_flags          (msg_flags),
@@ -1052,6 +1073,8 @@ module cw_bwa #(
       .cls_free               (pl_free),
       .cls_range_request      (range_request),
       .cls_range_onu          (range_onu),
+      .cls_range_rate         (range_rate),
+      .cls_range_overhead     (map_range_overhead),
       .cls_range_placed       (cls_range_placed),
       .cls_placed_count       (cls_placed_count),
       .cls_deferred_count     (cls_deferred_count),

@@ -38,6 +38,8 @@ module cw_bwa_class #(
     input  wire [         17:0] cls_free,
     input  wire                 cls_range_request,
     input  wire [          7:0] cls_range_onu,
+    input  wire                 cls_range_rate,
+    input  wire [         11:0] cls_range_overhead,
     output reg                  cls_range_placed,
     output reg  [         15:0] cls_placed_count,
     output reg  [         15:0] cls_deferred_count,
@@ -184,6 +186,10 @@ module cw_bwa_class #(
   wire                 polled_given_s3;
   wire                 taken_given_s3;
   wire [ ALLOC_AW+1:0] room_after_range;
+  wire [         31:0] quiet_count_wide;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         31:0] room_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [         17:0] limit_units;
   reg  [         16:0] assured_words;
   wire [         15:0] budget_cap;
@@ -279,9 +285,6 @@ module cw_bwa_class #(
     if (cls_state == ST_ONU_READ) begin
       cls_profile_read = 1'b1;
       cls_profile_addr = onu_next;
-    end else if (cls_state == ST_RANGE_READ) begin
-      cls_profile_read = 1'b1;
-      cls_profile_addr = cls_range_onu[ONU_AW-1:0];
     end else if (issue_s1 && !grant_mode && (!onu_cur_valid || (onu_s1 != onu_cur))) begin
       cls_profile_read = 1'b1;
     end
@@ -319,6 +322,10 @@ module cw_bwa_class #(
   wire unused_entry = ^{cls_entry_a0[13], cls_entry_a0[10:0], cls_rep_demand[63:56], structures_wide};
   /* verilator lint_on UNUSEDSIGNAL */
   assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
+  // The gap count and the structure room differ in width between builds,
+  // so both are compared at a common width.
+  assign quiet_count_wide = {{(32 - GAP_AW) {1'b0}}, cls_quiet_count};
+  assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
   assign budget_cap = (budget_words[16] != 1'b0) ? 16'hffff : budget_words[15:0];
@@ -352,8 +359,8 @@ module cw_bwa_class #(
   assign structure_s3 = ((grant_s3 != 17'd0) || polled_given_s3) && (structures < structure_room);
   assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
   assign structures_wide = {12'd0, onu_structures};
-  assign range_region = {6'd0, cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W]} +
-      (cls_profile_rdata[BWA_P_RATE] ? BWA_RANGING_UNITS_25G : BWA_RANGING_UNITS_10G);
+  assign range_region = {6'd0, cls_range_overhead} +
+      (cls_range_rate ? BWA_RANGING_UNITS_25G : BWA_RANGING_UNITS_10G);
   assign assured_taken_s3 = (assured_s3 != 16'd0) || polled_s3;
   assign sum_slot = cls_msg_flags[sum_onu] && !cls_has_fixed[sum_onu];
   assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
@@ -577,15 +584,15 @@ module cw_bwa_class #(
           ST_RANGE_PLACE: begin
             cls_place_request <= 1'b1;
             cls_place_region <= range_region;
-            cls_place_overhead <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+            cls_place_overhead <= cls_range_overhead;
             cls_place_entry <= {
-              cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W],
+              cls_range_overhead,
               1'b0,
               1'b1,
               1'b0,
               {BWA_D_COUNT_W{1'b0}},
               17'd1,
-              cls_profile_rdata[BWA_P_RATE],
+              cls_range_rate,
               cls_range_onu,
               17'd0
             };
@@ -607,11 +614,11 @@ module cw_bwa_class #(
           // their room ahead of the grants. An unused ranging room returns.
           ST_ROOM: begin
             range_reserved <= cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}});
-            if ({{(ALLOC_AW + 2 - GAP_AW) {1'b0}}, cls_quiet_count} < room_after_range) begin
+            if (quiet_count_wide < room_wide) begin
               cls_quiet_limit <= cls_quiet_count;
-              structure_room <= room_after_range - {{(ALLOC_AW + 2 - GAP_AW) {1'b0}}, cls_quiet_count};
+              structure_room  <= room_after_range - quiet_count_wide[ALLOC_AW+1:0];
             end else begin
-              cls_quiet_limit <= room_after_range[GAP_AW-1:0];
+              cls_quiet_limit <= room_wide[GAP_AW-1:0];
               structure_room  <= {(ALLOC_AW + 2) {1'b0}};
             end
             cls_state <= cls_range_request ? ST_RANGE_READ : ST_ONU_READ;

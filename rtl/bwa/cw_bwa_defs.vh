@@ -109,6 +109,11 @@ localparam [19:0] BWA_REG_AGEING = 20'h00024;
 localparam [19:0] BWA_REG_QUIET = 20'h00028;
 localparam [19:0] BWA_REG_QUIET_START = 20'h0002c;
 localparam [19:0] BWA_REG_DYNAMIC = 20'h00030;
+localparam [19:0] BWA_REG_RANGE_OVERHEAD = 20'h00034;
+
+// ranging bursts leave room for a guard, preamble and delimiter of this many
+// units until software sets the register
+localparam [11:0] BWA_RANGE_OVERHEAD_RESET = 12'd64;
 
 // quiet windows and ranging bursts
 localparam [17:0] BWA_QUIET_MAX = 18'd156250;

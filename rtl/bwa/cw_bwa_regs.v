@@ -41,6 +41,7 @@ module cw_bwa_regs #(
     output reg [16:0] reg_quiet_start,
     output reg        reg_quiet_rate,
     output reg [17:0] reg_quiet_units,
+    output reg [11:0] reg_range_overhead,
     output reg        quiet_sw_request,
 
     // table, profile and demand windows
@@ -136,6 +137,10 @@ module cw_bwa_regs #(
         cfg_reg_error = 1'b0;
       end
       BWA_REG_DYNAMIC: cfg_reg_rdata = reg_dynamic;
+      BWA_REG_RANGE_OVERHEAD: begin
+        cfg_reg_rdata = {20'd0, reg_range_overhead};
+        cfg_reg_error = 1'b0;
+      end
       default: cfg_reg_error = 1'b1;
     endcase
     if (bwa_cfg_write) begin
@@ -157,6 +162,7 @@ module cw_bwa_regs #(
       reg_quiet_start <= 17'd0;
       reg_quiet_rate <= 1'b0;
       reg_quiet_units <= 18'd0;
+      reg_range_overhead <= BWA_RANGE_OVERHEAD_RESET;
       quiet_sw_request <= 1'b0;
     end else begin
       bwa_cfg_ack   <= 1'b0;
@@ -195,6 +201,7 @@ module cw_bwa_regs #(
                       reg_quiet_units  <= bwa_cfg_wdata[17:0];
                     end
                   end
+                  BWA_REG_RANGE_OVERHEAD: reg_range_overhead <= bwa_cfg_wdata[11:0];
                   BWA_REG_QUIET_START: begin
                     reg_quiet_start <= bwa_cfg_wdata[16:0];
                     reg_quiet_rate  <= bwa_cfg_wdata[24];
