@@ -442,13 +442,15 @@ class cw_onu;
   endfunction
 
   // One shortened codeword of 32 information bytes with the discovery
-  // delimiter, its first bit D + RTT bits after the window's first unit
+  // delimiter, its first bit D + RTT bits after the window's first unit.
+  // The scrambler starts from frame 0 and unit 0, since the ONU cannot know
+  // which sub-window the response will land in.
   function void send_response(longint unsigned frame, int unsigned start, longint unsigned cycle);
     cw_line_burst burst = new;
     u8 info[] = new[32];
     u8 parity[];
     u8 line[];
-    bit [57:0] scrambler = {frame[23:0], start[16:0], CW_SCR_US_FILL};
+    bit [57:0] scrambler = {24'd0, 17'd0, CW_SCR_US_FILL};
     int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
     int coded = 32 + CW_PARITY_BYTES;
     forced_delay = -1;

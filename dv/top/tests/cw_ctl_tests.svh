@@ -1223,7 +1223,16 @@ class cw_ctl_activation_test extends cw_ctl_test;
     // A delay message that is lost comes again after TIMEOUT frames, and a
     // ranging grant that finds no burst after RANGE_TIMEOUT, so the last ONU
     // may need two more rounds to reach operation.
-    if (started) wait_frames(settle_frames);
+    // One ONU is ranged at a time, so the wait grows with the ONUs; it ends
+    // early once RANGED covers every ONU ID given.
+    for (int f = 0; started && f < settle_frames + 8 * onu_count; f++) begin
+      bit [31:0] ranged;
+      bit slverr;
+      env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
+      if (ranged >= onu_ids.size() && f >= 4) break;
+      wait_frames(1);
+      foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) adopt(env.onus[i]);
+    end
     $display("activation: %0d of %0d ONUs assigned after %0d frames", onu_ids.size(), onu_count,
              waited);
     begin
