@@ -238,8 +238,8 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 6,000 to 12,700 checks each, 0 failed
+``make test-rng``               4 runs, 5,907 to 8,910 checks each, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    14,391 cells, 3,933 registers, slack 213 ps
+``make synth-unit UNIT=rng``    14,466 cells, 3,891 registers, slack 27 ps
                                 at 360 MHz at the slow corner
 =============================== ============================================
