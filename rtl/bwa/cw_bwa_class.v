@@ -180,10 +180,21 @@ module cw_bwa_class #(
   reg                  range_reserved;
   reg  [         16:0] assured_room;
   reg  [         16:0] words_limit_q;
+  reg  [         16:0] walk_words;
   reg                  assured_open;
+  reg                  assured_cap_open;
+  reg                  structures_open;
   reg  [         15:0] assured_cap;
   wire [         15:0] assured_given_s3;
-  wire                 polled_given_s3;
+  reg                  write_s4;
+  reg  [ ALLOC_AW-1:0] addr_s4;
+  reg  [ ALLOC_AW-1:0] alloc_s4;
+  reg  [         16:0] grant_s4;
+  reg  [         15:0] share_s4;
+  reg  [         23:0] demand_s4;
+  reg  [         15:0] credit_s4;
+  reg  [          7:0] age_s4;
+  wire [         76:0] grant_wdata_s4;
   wire                 taken_given_s3;
   wire [ ALLOC_AW+1:0] room_after_range;
   wire [         31:0] quiet_count_wide;
@@ -195,12 +206,17 @@ module cw_bwa_class #(
   wire [         15:0] budget_cap;
   wire [         15:0] room_cap;
   wire [         15:0] room_cap_less;
-  wire [         15:0] share_limit_s3;
   wire [         16:0] words_limit;
   wire [         16:0] assured_words_rdata;
   wire [         16:0] budget_words;
   wire [         15:0] share_wish_s2;
   wire [         15:0] share_s3;
+  wire [         15:0] share_taken_s3;
+  wire [         15:0] share_alone_s3;
+  wire [         17:0] budget_taken_s3;
+  wire [         17:0] budget_alone_s3;
+  wire [         16:0] room_taken_s3;
+  wire [         16:0] room_alone_s3;
   wire [         16:0] grant_s3;
   wire                 structure_s3;
 
@@ -328,7 +344,7 @@ module cw_bwa_class #(
   assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
-  assign budget_cap = (budget_words[16] != 1'b0) ? 16'hffff : budget_words[15:0];
+  assign budget_cap = (walk_words[16] != 1'b0) ? 16'hffff : walk_words[15:0];
   assign room_cap = (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0];
   assign room_cap_less = (share_room == 17'd0) ? 16'd0 :
       (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0] - 1'b1;
@@ -346,17 +362,26 @@ module cw_bwa_class #(
   // their words from the ONU's assured room.
   assign assured_given_s3 = !grant_mode ? assured_s3 : !assured_open ? 16'd0 :
       (assured_s3 < assured_cap) ? assured_s3 : assured_cap;
-  assign polled_given_s3 = polled_s3 && (!grant_mode || assured_open);
-  assign taken_given_s3 = (assured_given_s3 != 16'd0) || polled_given_s3;
-  assign share_limit_s3 = taken_given_s3 ? share_cap : share_cap_less;
-  assign share_s3 = (share_wish_s3 < share_limit_s3) ? share_wish_s3 : share_limit_s3;
+  assign taken_given_s3 = grant_mode ? (assured_open && (((assured_s3 != 16'd0) && assured_cap_open) ||
+      polled_s3)) : ((assured_s3 != 16'd0) || polled_s3);
+  // Both shares and what they leave are worked out before the allocation's
+  // assured grant picks one, which keeps the pick last on the path.
+  assign share_taken_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
+  assign share_alone_s3 = (share_wish_s3 < share_cap_less) ? share_wish_s3 : share_cap_less;
+  assign share_s3 = taken_given_s3 ? share_taken_s3 : share_alone_s3;
+  assign budget_taken_s3 = budget - (onu_rate ? {1'b0, share_taken_s3, 1'b0} :
+      {share_taken_s3, 2'b00} + {2'd0, share_taken_s3});
+  assign budget_alone_s3 = budget - (onu_rate ? {1'b0, share_alone_s3, 1'b0} :
+      {share_alone_s3, 2'b00} + {2'd0, share_alone_s3});
+  assign room_taken_s3 = share_room - {1'b0, share_taken_s3};
+  assign room_alone_s3 = share_room - {1'b0, share_alone_s3} - {16'd0, share_alone_s3 != 16'd0};
 
   // stage 3: credit and the grant's fate
   assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
   assign credit_new_s3 = ((want_s3 == 16'd0) || !cls_active[onu_s3]) ? 16'd0 :
       (credit_sum_s3 > {9'd0, max_rate_s3}) ? max_rate_s3 : credit_sum_s3[15:0];
   assign grant_s3 = {1'b0, assured_given_s3} + {1'b0, share_s3};
-  assign structure_s3 = ((grant_s3 != 17'd0) || polled_given_s3) && (structures < structure_room);
+  assign structure_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && structures_open;
   assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
   assign structures_wide = {12'd0, onu_structures};
   assign range_region = {6'd0, cls_range_overhead} +
@@ -441,7 +466,10 @@ module cw_bwa_class #(
       range_reserved <= 1'b0;
       assured_room <= 17'd0;
       words_limit_q <= 17'd0;
+      walk_words <= 17'd0;
       assured_open <= 1'b0;
+      assured_cap_open <= 1'b0;
+      structures_open <= 1'b0;
       assured_cap <= 16'd0;
       limit_units <= 18'd0;
       assured_words <= 17'd0;
@@ -491,6 +519,8 @@ module cw_bwa_class #(
       len_flight <= len_flight + {3'd0, len_valid} - {3'd0, len_done};
       share_cap <= (budget_cap < room_cap) ? budget_cap : room_cap;
       assured_open <= (assured_room != 17'd0);
+      assured_cap_open <= (assured_room > 17'd1);
+      structures_open <= (structures < structure_room);
       assured_cap <= (assured_room == 17'd0) ? 16'd0 :
           (assured_room[16] != 1'b0) ? 16'hffff : assured_room[15:0] - 1'b1;
       share_cap_less <= (budget_cap < room_cap_less) ? budget_cap : room_cap_less;
@@ -674,8 +704,11 @@ module cw_bwa_class #(
           end
 
           // the product by the reciprocal of 5 gets a cycle of its own
+          // The budget in words is taken once per ONU; shares then spend it
+          // word for word, since every word of the ONU costs the same units.
           ST_ONU_WORDS: begin
             words_limit_q <= words_limit;
+            walk_words <= budget_words;
             cls_state <= ST_ONU_ROOM;
           end
 
@@ -687,7 +720,8 @@ module cw_bwa_class #(
           end
 
           ST_WALK: begin
-            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_s2 && !issue_s3) begin
+            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_s2 && !issue_s3 &&
+                !write_s4) begin
               cls_state <= ST_CLOSE;
             end
           end
@@ -810,6 +844,14 @@ module cw_bwa_class #(
         charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
       end
 
+      if (write_s4) begin
+        cls_grant_write <= 1'b1;
+        cls_grant_addr <= addr_s4;
+        cls_grant_wdata <= grant_wdata_s4;
+        onu_words <= (onu_words + {1'b0, grant_s4} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
+            {1'b0, BWA_WORDS_MAX} : onu_words + {1'b0, grant_s4} + 18'd1;
+      end
+
       // stage 3, grant pass: keep the grant and spend the budget
       if (issue_s3 && grant_mode) begin
         if (!onu_first_taken) begin
@@ -820,32 +862,52 @@ module cw_bwa_class #(
           onu_first_age <= age_s3;
         end
         if (structure_s3) begin
-          cls_grant_write <= 1'b1;
-          cls_grant_addr <= grant_ptr[ALLOC_AW-1:0];
-          cls_grant_wdata <= {
-            age_s3,
-            credit_s3 - share_s3,
-            demand_s3 - {7'd0, grant_s3},
-            grant_s3,
-            {(12 - ALLOC_AW) {1'b0}},
-            alloc_s3
-          };
           grant_ptr <= grant_ptr + 1'b1;
           structures <= structures + 1'b1;
           onu_structures <= onu_structures + 1'b1;
-          onu_words <= (onu_words + {1'b0, grant_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
-              {1'b0, BWA_WORDS_MAX} : onu_words + {1'b0, grant_s3} + 18'd1;
-          share_room <= share_room - {1'b0, share_s3} -
-              {16'd0, !taken_given_s3 && (share_s3 != 16'd0)};
+          share_room <= taken_given_s3 ? room_taken_s3 : room_alone_s3;
           if (taken_given_s3) begin
             assured_room <= assured_room - {1'b0, assured_given_s3} - 17'd1;
           end
-          budget <= budget - (onu_rate ? {1'b0, share_s3, 1'b0} :
-              {share_s3, 2'b00} + {2'd0, share_s3});
+          budget <= taken_given_s3 ? budget_taken_s3 : budget_alone_s3;
+          walk_words <= walk_words - {1'b0, taken_given_s3 ? share_taken_s3 : share_alone_s3};
         end
       end
     end
   end
+
+  // Stage 4 writes the grant and sums the burst's words, a cycle after the
+  // decision, to keep the grant's arithmetic off the decision path.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_s4 <= 1'b0;
+      addr_s4 <= {ALLOC_AW{1'b0}};
+      alloc_s4 <= {ALLOC_AW{1'b0}};
+      grant_s4 <= 17'd0;
+      share_s4 <= 16'd0;
+      demand_s4 <= 24'd0;
+      credit_s4 <= 16'd0;
+      age_s4 <= 8'd0;
+    end else begin
+      write_s4 <= issue_s3 && grant_mode && structure_s3 && !cls_abort;
+      addr_s4 <= grant_ptr[ALLOC_AW-1:0];
+      alloc_s4 <= alloc_s3;
+      grant_s4 <= grant_s3;
+      share_s4 <= share_s3;
+      demand_s4 <= demand_s3;
+      credit_s4 <= credit_s3;
+      age_s4 <= age_s3;
+    end
+  end
+
+  assign grant_wdata_s4 = {
+    age_s4,
+    credit_s4 - share_s4,
+    demand_s4 - {7'd0, grant_s4},
+    grant_s4,
+    {(12 - ALLOC_AW) {1'b0}},
+    alloc_s4
+  };
 
   // words of each ONU's assured-only burst, from the demand pass
   cw_ram_1r1w #(
