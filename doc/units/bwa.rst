@@ -473,9 +473,9 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 190,457 passed, 0 failed
-``tb_bwa``, random start, seed 2   209,132 passed, 0 failed
-``tb_bwa_small``, seed 1           57,412 passed, 0 failed
+``tb_bwa``, seed 1                 190,463 passed, 0 failed
+``tb_bwa``, random start, seed 2   209,138 passed, 0 failed
+``tb_bwa_small``, seed 1           57,415 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,872 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================
@@ -494,9 +494,9 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,768   656    1,124   13.8
+``tb_bwa_small`` 16     128    all classes   1,782   656    1,140   13.9
 ``tb_bwa_small`` 16     128    eight bursts  2,157   1,713  443     16.9
-``tb_bwa``       128    1,024  all classes   13,033  5,136  8,273   12.7
+``tb_bwa``       128    1,024  all classes   13,066  5,136  8,273   12.8
 ``tb_bwa``       128    1,024  full fixed    7,022   5,266  1,755   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,381  11,985 2,395   14.0
 ``tb_bwa_2048``  128    2,048  all classes   16,559  6,929  10,991  8.1
