@@ -307,10 +307,11 @@ class cw_onu;
     end
   endfunction
 
-  // A ranging grant names the ONU in its allocation field
+  // A ranging grant names the ONU in its allocation field, and an ONU
+  // without its delay yet leaves it unanswered
   function bit granted_to_us(cw_map_entry entry);
     if (activation && (onu_id == Unassigned || disabled)) return 0;
-    if (entry.ranging) return activation && entry.alloc == onu_id;
+    if (entry.ranging) return activation && entry.alloc == onu_id && eqd_bits.size() != 0;
     return allocs.exists(entry.alloc);
   endfunction
 
