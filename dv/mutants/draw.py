@@ -131,7 +131,7 @@ def main():
                      "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
         next_id += 1
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"added {len(picked)} rows for {args.unit}")
