@@ -195,8 +195,9 @@ ONUs, 1,024 allocation IDs, ``DEC_P`` = 8) with a realistic map: 128 ONUs at
 25 Gb/s, each with four fixed allocations of 6 words in 1, 1, 2 and 4 bursts,
 so every map holds 1,024 structures in 512 bursts, and every map must equal
 the model's. The CPU offers about 30 downstream messages a frame (QUEUE_DEPTH
-15), to each ONU in turn and broadcast, so every measured frame must carry
-the full message partition of 16 messages. The source is throttled so that the model's view of the queue buffer stays under
+15), to each ONU in turn and broadcast, so every measured frame but the
+first (whose header may be built before the first message arrives) must
+carry the full message partition of 16 messages. The source is throttled so that the model's view of the queue buffer stays under
 three quarters full, which keeps every frame clear of the admission limits.
 
 ``ds_random`` offers random 64- to 9,600-byte frames whose port IDs come round
@@ -211,12 +212,13 @@ those frames.
 Target                    Result (seed 1, default build)            Required
 ========================= ========================================= =========
 ``ds_random``             4,096 port IDs used, the 30 measured      no idle
-                          frames carry no idle byte (41.59 Gb/s of
-                          Ethernet), 38 maps of 1,024 structures
-                          equal to the model's
-``ds_rate``               41.36 Gb/s of Ethernet in each of the six  40 Gb/s
-                          measured frames, no idle byte, 14 maps of
-                          1,024 structures equal to the model's
+                          frames carry no idle byte (41.54 Gb/s of
+                          Ethernet) beside 1,024 structures and 16
+                          messages each; every map equal to the
+                          model's
+``ds_rate``               41.31 Gb/s of Ethernet in each of the six  40 Gb/s
+                          measured frames beside 1,024 structures
+                          and 16 messages, no idle byte
 ========================= ========================================= =========
 
 ``make target-top-us`` runs the upstream target in the default build: 64 ONUs
@@ -262,24 +264,24 @@ took 2 min 17 s pinned to two cores then. The traffic test also passed in the
 Verilator build (``make top-verilator``). ``make target-top-noise`` passed on
 seed 1 for both channels.
 
-The later runs were made on seed 1 only, on a machine shared with other
-simulations (load average about 20 on 8 cores), so their times are upper
-bounds. Each run prints its own time, and ``make -j`` runs them side by side
-since every run has its own log and dump.
+The later runs were made on seed 1 only (itercap, mapcap, timeout and backlog
+also on seed 2), on the working tree of 16:15, on a machine shared with
+other simulations (load average 20 to 60 on 8 cores), so their times are
+upper bounds. Each run prints its own time, and ``make -j`` runs them side
+by side since every run has its own log and dump. All 29 runs below passed
+in 17 min 52 s with ``make -j2``.
 
 ========================= ============================================ ========
-Target                    Runs and wall time each                      Total
+Target                    Runs and wall time each                      Sum
 ========================= ============================================ ========
-``test-top``              14 runs, 45 to 90 s                          about
-                                                                       15 min
-                                                                       serial
-``test-top-p8``           smoke 46 s, traffic 101 s, uncorrectable     412 s
-                          94 s, reset 84 s, itercap 87 s
-``test-top-p4``           smoke 62 s, traffic 112 s, itercap 95 s      269 s
-``test-top-builds``       onu256 traffic 42 s, alloc2048 traffic 54 s  96 s
-``test-top-mixed``        50 s, 76 s and 65 s                          191 s
-``test-top-backlog``      46 to 84 s                                   84 s
-``target-top-ds``         ds_rate 168 s, ds_random 318 s
+``test-top``              14 runs, 32 to 59 s                          600 s
+``test-top-p8``           smoke 41 s, traffic 116 s, uncorrectable     571 s
+                          96 s, reset 108 s, itercap 210 s
+``test-top-p4``           smoke 57 s, traffic 110 s, itercap 121 s     288 s
+``test-top-builds``       onu256 traffic 66 s, alloc2048 traffic 75 s  141 s
+``test-top-mixed``        93 s, 95 s and 88 s                          276 s
+``test-top-backlog``      80 s                                         80 s
+``target-top-ds``         ds_rate 110 s, ds_random 279 s
 ``target-top-us``         185 s, then 38 s for the NumPy decoder
 ========================= ============================================ ========
 
@@ -313,9 +315,96 @@ MISSES and REPORT entries (which must match a report the ONU sent in a burst
 that has arrived), and the aligner's FOUND, MISSING, LATE and SHORT_LEAD
 (which must match the bursts placed, with a band for bursts still arriving).
 
+Control-plane tests
+-------------------
+
+``make test-ctl`` runs the control-plane tests on seed 1 (``CTL_SEED``), and
+each one is also a target of its own (``test-ctl-<name>``). They use three
+more pieces of the environment.
+
+* ``cw_cpu_agent`` sends seven-beat transfers on ``s_cpu_*`` with random valid
+  gaps, takes transfers from ``m_cpu_*`` at its own ready rate, and checks
+  every header against the table in *Message protocol*.
+* The ONU model follows the ONU behaviour of *Message protocol* (last sequence
+  number, synced flag, acknowledgment in every burst header), loses messages
+  or acknowledgments when a test asks, and sends upstream messages in the
+  slots it is granted. An activated ONU starts without an ID at its own round
+  trip and drift, takes the ranging messages, answers quiet windows and
+  ranging grants, and lands its bursts at its round trip plus its delay minus
+  Teqd frames.
+* ``cw_aes`` is AES-128 written from FIPS 197. The ONUs encrypt upstream and
+  decrypt downstream payload with it, and every keystream block goes to a
+  dump. ``dv/top/check_keystream.py`` recomputes each block with the
+  cryptography package and fails a counter block that serves two places on
+  the line under one key.
+
+================== ============================================================
+Test               Stimulus and checks
+================== ============================================================
+``counters``       One 10 Gb/s ONU with fixed grants, a hard-decision channel
+                   at 1e-3 and one missing burst. Port-ID counters against the
+                   fabric port and the line, ONU counters against the bursts
+                   placed (with a band for bursts still arriving), corrected
+                   bits against the information bits the channel flipped.
+                   Ten US_FRAMES reads are aimed from 6 cycles before to 3
+                   cycles after the counter request, each followed by a second
+                   read. COUNTER_HIGH and refused accesses
+``alarms``         Queue drop (bit 3), reassembly overflow (bit 4, 64 KiB
+                   buffer, fabric stopped for 6 frames) and loss of signal
+                   (bit 0, ONU dark for 5 frames): sticky bit, mask, ``irq``,
+                   a clear while the alarm is raised, ALARM_STATUS
+``shadow``         An unchanged table committed with its access phase 2 and 1
+                   cycles before, in, and 1 cycle after a frame sync, which is
+                   predicted from the serializer's ready pattern and checked on
+                   the line
+``crypt``          Every port ID of the ONU encrypted both ways, a key switch
+                   with a fragment across the switch frame in each direction,
+                   a flow of two bursts per frame under one key (review S2),
+                   and PSLVERR for writes to the active, armed and locked
+                   slots, a second arm and SWITCH_FRAME while armed (review
+                   R12); the write after the lock must pass
+``messages``       Three messages acknowledged in order, a lost message, lost
+                   acknowledgments, the failure event at the retry limit, a
+                   full queue, a malformed transfer, ONU_RESET, and three
+                   upstream messages with ``m_cpu_tready`` at 15%
+``reset``          ``rst_n`` in mid-traffic with a CPU transfer waiting, which
+                   must be taken in the first cycles after ready; counters and
+                   sequence numbers start again
+================== ============================================================
+
+``make target-ctl`` runs three longer activation tests, and ``make
+target-ctl-activation`` runs 16 ONUs at round trips of 2,000 to 57,500 bits.
+``activation_small`` has 4 ONUs, ``collide`` 2 ONUs whose first responses
+overlap, and ``drift`` 2 ONUs in operation, one of which gets a 40-bit step on
+bursts whose maps it already holds (followed for 30 frames, never
+overshooting) and then a 440-bit step that must stop it, while the other goes
+silent until loss of burst.
+
+Results on the working tree at about 16:20, seed 1, on the shared machine:
+
+======================== ========================================== =========
+Target                   Result                                     Wall time
+======================== ========================================== =========
+``test-ctl-counters``    passed                                     41 s
+``test-ctl-alarms``      passed                                     87 s
+``test-ctl-shadow``      passed                                     37 s
+``test-ctl-crypt``       passed, 137,112 keystream blocks checked   70 s
+``test-ctl-messages``    passed                                     66 s
+``test-ctl-reset``       passed                                     42 s
+``test-ctl-collide``     passed                                     59 s
+``test-ctl-drift``       passed                                     93 s
+``test-ctl-activation_   failed: 1 of 4 ONUs keeps its ID; ranging  86 s
+small``                  bursts a few bits early are not accepted
+======================== ========================================== =========
+
+Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
+port stimulus reaches them in the default test build. Counter values above
+2^32 cannot be reached in simulation, so the 64-bit read is checked with high
+words of 0 only. All ONUs of the activation tests run at 10 Gb/s, since a quiet
+window has one rate.
+
 Not yet covered
 ---------------
 
-Soft-decision channels, drift, late bursts, discovery, messages, encryption
-and the statistics unit are modelled in part or not at all. Each test runs on
+Soft-decision channels and late bursts are modelled in part. Each test runs on
 one seed.
