@@ -39,6 +39,10 @@ Offset  Name             Type Description
 0x03C   ONU_COMMAND      WO   Bits 7:0 ONU ID, bits 9:8 command: 1 disable, 2
                               enable
 0x040   COMMAND_STATUS   RO   Bit 0: a command is waiting to be carried out
+0x044   QUIET_RATE       RW   Bits 1:0: rate of ranging's quiet windows: 0
+                              every window at 10 Gb/s, 1 every window at
+                              25 Gb/s, 2 or 3 alternating, from 10 Gb/s.
+                              Reset 0
 0x080   RESPONSES        RO   Discovery responses that were given an ONU ID
 0x084   DROPPED          RO   Discovery responses dropped: no free ONU ID, the
                               discovered queue full, or the sub-window unknown

@@ -128,7 +128,10 @@ Quiet windows
 With ENABLE and DISCOVERY set, a frame counter reloads from QUIET_PERIOD (at
 least 8). When it expires and no quiet request is up or waiting, a quiet job
 queues the ranging parameters message, and ``rng_quiet_req`` rises with
-QUIET_UNITS at the third frame sync after that. The message engine puts a
+QUIET_UNITS at the third frame sync after that. The window's rate
+(``rng_quiet_rate``) is chosen when the request rises: QUIET_RATE gives one
+rate for every window or alternates them, so that on a PON with both rates
+ONUs of either rate are found. The message engine puts a
 message on the line at most three frames after it is handed over, so an ONU
 that has just started has the parameters before the window's first map.
 Clearing ENABLE or DISCOVERY during the wait drops the request. At every
@@ -221,6 +224,7 @@ Directed cases:
   responses in one window that all get an ID and an assign message at once;
 * a window that software asked for, acknowledged without a request, whose
   response is measured from its own start;
+* QUIET_RATE at 1 (two windows at 25 Gb/s) and then at 2 (10, 25 and 10 Gb/s);
 * reset with a response in flight and a register read in the first cycle
   after initialization.
 

@@ -27,6 +27,7 @@ package rng_env_pkg;
     int range_retries = 3;
     int range_delay = 3;
     int lob_count = 4;
+    int quiet_rate_mode = 0;
     int teqd = 1;
   endclass
 
@@ -85,6 +86,8 @@ package rng_env_pkg;
     int ctx_retries;
     // quiet windows
     bit quiet_req;
+    bit quiet_rate;
+    bit quiet_next;
     int quiet_wait;
     int quiet_count;
     bit ref_valid;
@@ -115,6 +118,8 @@ package rng_env_pkg;
       sweep = 0;
       ctx = 0;
       quiet_req = 0;
+      quiet_rate = 0;
+      quiet_next = 0;
       quiet_wait = 0;
       quiet_count = 0;
       ref_valid = 0;
@@ -355,7 +360,12 @@ package rng_env_pkg;
       if (settings.discovery) begin
         if (quiet_wait > 0) begin
           quiet_wait--;
-          if (quiet_wait == 0) quiet_req = 1;
+          if (quiet_wait == 0) begin
+            // QUIET_RATE: 0 every window at 10 Gb/s, 1 at 25 Gb/s, 2 or 3 alternating
+            quiet_req = 1;
+            quiet_rate = settings.quiet_rate_mode >= 2 ? quiet_next : settings.quiet_rate_mode[0];
+            quiet_next = settings.quiet_rate_mode >= 2 && !quiet_next;
+          end
         end
         if (quiet_count == 0) begin
           quiet_count = (settings.quiet_period < 8 ? 8 : settings.quiet_period) - 1;

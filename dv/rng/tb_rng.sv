@@ -22,6 +22,7 @@ module tb_rng #(
   localparam int REG_EQD = 'h38;
   localparam int REG_COMMAND = 'h3c;
   localparam int REG_COMMAND_STATUS = 'h40;
+  localparam int REG_QUIET_RATE = 'h44;
   localparam int REG_COUNTERS = 'h80;
 
   logic                 clk = 1'b0;
@@ -33,6 +34,7 @@ module tb_rng #(
   logic [         80:0] bwa_desc_data = '0;
   logic                 rng_quiet_req;
   logic [         17:0] rng_quiet_units;
+  logic                rng_quiet_rate;
   logic                 bwa_quiet_ack = 1'b0;
   logic [         15:0] bwa_quiet_frame = '0;
   logic [         16:0] bwa_quiet_start = '0;
@@ -106,6 +108,7 @@ module tb_rng #(
       .bwa_desc_data    (bwa_desc_data),
       .rng_quiet_req    (rng_quiet_req),
       .rng_quiet_units  (rng_quiet_units),
+      .rng_quiet_rate   (rng_quiet_rate),
       .bwa_quiet_ack    (bwa_quiet_ack),
       .bwa_quiet_frame  (bwa_quiet_frame),
       .bwa_quiet_start  (bwa_quiet_start),
@@ -262,6 +265,7 @@ module tb_rng #(
     end
     if (rng_quiet_req) begin
       check(rng_quiet_units == settings.quiet_units, $sformatf("%s: quiet units %0d", what, rng_quiet_units));
+      check(rng_quiet_rate == model.quiet_rate, $sformatf("%s: quiet rate %0b", what, rng_quiet_rate));
     end
   endtask
 
@@ -440,6 +444,7 @@ module tb_rng #(
     write_reg(REG_RETRIES, settings.range_retries);
     write_reg(REG_DELAY, settings.range_delay);
     write_reg(REG_LOB, settings.lob_count);
+    write_reg(REG_QUIET_RATE, settings.quiet_rate_mode);
     cfg_teqd = settings.teqd[1:0];
   endtask
 
@@ -518,7 +523,8 @@ module tb_rng #(
     check(&rng_onu_active && !(|rng_onu_down) && !rng_lob_alarm, "reset levels");
     write_reg(REG_STATUS, 1, 1);
     write_reg(REG_COUNTERS, 1, 1);
-    write_reg('h44, 1, 1);
+    write_reg('h48, 1, 1);
+    check_register(REG_QUIET_RATE, 0, "QUIET_RATE");
     cfg_access(1'b0, 'h200, 0, data, error);
     check(error && data == 0, "unmapped read");
     write_reg(REG_COMMAND, 0, 1);
@@ -774,6 +780,31 @@ module tb_rng #(
     check_counters("software window");
   endtask
 
+  // QUIET_RATE: every window at 25 Gb/s, then alternating from 10 Gb/s
+  task automatic test_quiet_rate();
+    bit want[$] = '{1, 1, 0, 1, 0};
+    bit seen_rates[$];
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    settings.quiet_rate_mode = 1;
+    write_reg(REG_QUIET_RATE, 1);
+    check_register(REG_QUIET_RATE, 1, "QUIET_RATE written");
+    set_control(1, 1);
+    for (int w = 0; w < want.size(); w++) begin
+      if (w == 2) begin
+        settings.quiet_rate_mode = 2;
+        write_reg(REG_QUIET_RATE, 2);
+      end
+      open_window(2000);
+      seen_rates.push_back(model.quiet_rate);
+    end
+    check(seen_rates == want, $sformatf("window rates %p, expected %p", seen_rates, want));
+    set_control(1, 0);
+    settings.quiet_rate_mode = 0;
+    write_reg(REG_QUIET_RATE, 0);
+    check_counters("quiet rate");
+  endtask
+
   // ---------------------------------------------------------------- random
   task automatic test_random(int steps);
     int agents = (ONU_COUNT < 24) ? ONU_COUNT : 24;
@@ -852,6 +883,7 @@ module tb_rng #(
         settings.range_timeout = $urandom_range(0, 6);
         settings.range_retries = $urandom_range(0, 4);
         settings.range_delay = $urandom_range(0, 3);
+        settings.quiet_rate_mode = $urandom_range(0, 3);
         write_settings();
       end
     end
@@ -908,6 +940,7 @@ module tb_rng #(
     test_freeze();
     test_window_rules();
     test_software_window();
+    test_quiet_rate();
     test_full();
     test_reset();
     write_settings();

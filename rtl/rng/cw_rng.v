@@ -14,6 +14,7 @@ module cw_rng #(
     input  wire [         80:0] bwa_desc_data,
     output wire                 rng_quiet_req,
     output wire [         17:0] rng_quiet_units,
+    output wire                 rng_quiet_rate,
     input  wire                 bwa_quiet_ack,
     input  wire [         15:0] bwa_quiet_frame,
     input  wire [         16:0] bwa_quiet_start,
@@ -59,6 +60,7 @@ module cw_rng #(
   wire        rng_enable;
   wire        rng_discovery;
   wire [15:0] rng_quiet_period;
+  wire [ 1:0] rng_quiet_mode;
   wire [17:0] rng_quiet_length;
   wire [15:0] rng_threshold1;
   wire [15:0] rng_threshold2;
@@ -142,6 +144,7 @@ module cw_rng #(
       .rng_enable              (rng_enable),
       .rng_discovery           (rng_discovery),
       .rng_quiet_period        (rng_quiet_period),
+      .rng_quiet_mode          (rng_quiet_mode),
       .rng_quiet_length        (rng_quiet_length),
       .rng_threshold1          (rng_threshold1),
       .rng_threshold2          (rng_threshold2),
@@ -216,6 +219,7 @@ module cw_rng #(
       .rng_enable              (rng_enable),
       .rng_discovery           (rng_discovery),
       .rng_quiet_period        (rng_quiet_period),
+      .rng_quiet_mode          (rng_quiet_mode),
       .rng_quiet_length        (rng_quiet_length),
       .rng_threshold1          (rng_threshold1),
       .rng_threshold2          (rng_threshold2),
@@ -252,6 +256,7 @@ module cw_rng #(
       .rng_snap_eqd            (rng_snap_eqd),
       .rng_quiet_req           (rng_quiet_req),
       .rng_quiet_units         (rng_quiet_units),
+      .rng_quiet_rate          (rng_quiet_rate),
       .bwa_quiet_ack           (bwa_quiet_ack),
       .rng_range_req           (rng_range_req),
       .rng_range_onu           (rng_range_onu),

@@ -11,6 +11,7 @@ module cw_rng_ctl #(
     input  wire                 rng_enable,
     input  wire                 rng_discovery,
     input  wire [         15:0] rng_quiet_period,
+    input  wire [          1:0] rng_quiet_mode,
     input  wire [         17:0] rng_quiet_length,
     input  wire [         15:0] rng_threshold1,
     input  wire [         15:0] rng_threshold2,
@@ -46,6 +47,7 @@ module cw_rng_ctl #(
     output reg  [         63:0] rng_snap_serial,
     output reg  [         31:0] rng_snap_eqd,
     output reg                  rng_quiet_req,
+    output reg                  rng_quiet_rate,
     output wire [         17:0] rng_quiet_units,
     input  wire                 bwa_quiet_ack,
     output wire                 rng_range_req,
@@ -249,6 +251,7 @@ module cw_rng_ctl #(
   reg                                     rng_quiet_due;
   reg                                     rng_quiet_wait;
   reg         [                      1:0] rng_quiet_lead;
+  reg                                     rng_quiet_next;
   reg                                     rng_sweep_due;
   reg         [                      7:0] rng_sweep_onu;
   reg signed  [                     16:0] rng_thr1_low;
@@ -999,6 +1002,8 @@ module cw_rng_ctl #(
       rng_quiet_wait  <= 1'b0;
       rng_quiet_lead  <= 2'd0;
       rng_quiet_req   <= 1'b0;
+      rng_quiet_rate  <= 1'b0;
+      rng_quiet_next  <= 1'b0;
       rng_count_quiet <= 1'b0;
     end else begin
       rng_count_quiet <= rng_quiet_req && bwa_quiet_ack;
@@ -1043,6 +1048,8 @@ module cw_rng_ctl #(
         if (rng_quiet_lead == 2'd1) begin
           rng_quiet_wait <= 1'b0;
           rng_quiet_req  <= 1'b1;
+          rng_quiet_rate <= rng_quiet_mode[1] ? rng_quiet_next : rng_quiet_mode[0];
+          rng_quiet_next <= rng_quiet_mode[1] && !rng_quiet_next;
         end
       end
       if (bwa_quiet_ack) begin

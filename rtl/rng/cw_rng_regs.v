@@ -17,6 +17,7 @@ module cw_rng_regs #(
     output reg         rng_enable,
     output reg         rng_discovery,
     output reg  [15:0] rng_quiet_period,
+    output reg  [ 1:0] rng_quiet_mode,
     output reg  [17:0] rng_quiet_length,
     output reg  [15:0] rng_threshold1,
     output reg  [15:0] rng_threshold2,
@@ -163,6 +164,10 @@ module cw_rng_regs #(
       RNG_REG_ONU_EQD: rng_read = rng_snap_eqd_q;
       RNG_REG_ONU_COMMAND: rng_writable = 1'b1;
       RNG_REG_COMMAND_STATUS: rng_read[0] = rng_cmd_valid;
+      RNG_REG_QUIET_RATE: begin
+        rng_read[1:0] = rng_quiet_mode;
+        rng_writable  = 1'b1;
+      end
       RNG_REG_RESPONSES: rng_read = rng_responses;
       RNG_REG_DROPPED: rng_read = rng_dropped;
       RNG_REG_RANGE_ERROR: rng_read = rng_range_error;
@@ -187,6 +192,7 @@ module cw_rng_regs #(
       rng_enable <= 1'b0;
       rng_discovery <= 1'b0;
       rng_quiet_period <= RNG_PERIOD_RESET;
+      rng_quiet_mode <= RNG_RATE_10G;
       rng_quiet_length <= RNG_QUIET_UNITS_RESET;
       rng_threshold1 <= RNG_THR1_RESET;
       rng_threshold2 <= RNG_THR2_RESET;
@@ -220,6 +226,7 @@ module cw_rng_regs #(
               rng_discovery <= rng_cfg_wdata[1];
             end
             RNG_REG_QUIET_PERIOD: rng_quiet_period <= rng_cfg_wdata[RNG_PERIOD_W-1:0];
+            RNG_REG_QUIET_RATE: rng_quiet_mode <= rng_cfg_wdata[1:0];
             RNG_REG_QUIET_UNITS: rng_quiet_length <= rng_cfg_wdata[17:0];
             RNG_REG_DRIFT_THRESHOLD1: rng_threshold1 <= rng_cfg_wdata[RNG_THR_W-1:0];
             RNG_REG_DRIFT_THRESHOLD2: rng_threshold2 <= rng_cfg_wdata[RNG_THR_W-1:0];
