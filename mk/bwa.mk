@@ -2,7 +2,7 @@
 BWA_BUILD := $(BUILD)/bwa
 
 UNIT_TESTS += test-bwa
-LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048 cw_bwa:rtl/bwa/bwa.f:ALLOC_COUNT=128
+LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048 cw_bwa:rtl/bwa/bwa.f:ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256
 
 .PHONY: test-bwa bwa-verilator
 

@@ -30,7 +30,8 @@ Offset  Name           Type Description
                             progress, and bits 17:0 as the length last written
 0x02C   QUIET_START    RW   Bits 16:0: first unit of a quiet window in its
                             first map (below 78,125); bit 24: rate of the
-                            quiet sub-windows, 0 for 10 Gb/s, 1 for 25 Gb/s
+                            quiet windows asked for by software, 0 for
+                            10 Gb/s, 1 for 25 Gb/s
 0x030   DYNAMIC        RO   Bits 15:0 dynamic bursts placed, bits 31:16
                             dynamic bursts that found no room, in the most
                             recent map that was not a fallback map

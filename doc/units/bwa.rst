@@ -353,9 +353,12 @@ its overhead and guard before the burst, and starts again at that region's
 end.
 
 A sub-window is one structure with ``alloc`` 0xFFF, ``burst`` and ``quiet``
-set, ``start`` its first unit and ``size`` its length in units, and one
-descriptor of kind 1 with ONU 0xFF, ``msg`` 0, the length in units and the
-rate in QUIET_START bit 24. It has no allocation records. The window's part
+set, ``start`` its first unit, ``size`` its length in units and ``rate`` the
+window's rate, and one descriptor of kind 1 with ONU 0xFF, ``msg`` 0, the
+length in units and the window's rate. It has no allocation records. A
+window's rate is ``rng_quiet_rate`` for a window asked for by ranging and
+QUIET_START bit 24 for one asked for by software, both taken with the
+request and kept for all maps of the window. The window's part
 in a fallback map is lost, and its units still count as used.
 
 Example. QUIET_START = 60,000 and *U* = 156,250 give [60,000, 78,125) in map

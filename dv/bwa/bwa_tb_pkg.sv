@@ -233,6 +233,8 @@ package bwa_tb_pkg;
     int poll_period;
     int quiet_start;
     bit quiet_rate;
+    bit rng_quiet_rate;
+    bit window_rate;
     bit quiet_sw_request;
     int quiet_sw_units;
     bit rng_quiet_req;
@@ -308,6 +310,8 @@ package bwa_tb_pkg;
       poll_period = 0;
       quiet_start = 0;
       quiet_rate = 0;
+      rng_quiet_rate = 0;
+      window_rate = 0;
       quiet_sw_request = 0;
       quiet_sw_units = 0;
       quiet_running = 0;
@@ -519,7 +523,7 @@ package bwa_tb_pkg;
         q.kind = 1;
         q.start = quiet_first[gap_index];
         q.length = quiet_last[gap_index] - quiet_first[gap_index];
-        q.rate = quiet_rate;
+        q.rate = window_rate;
         q.onu = 255;
         list.push_back(q);
       end
@@ -793,7 +797,7 @@ package bwa_tb_pkg;
         if (b.kind == 1) begin
           map_index++;
           map_items.push_back({1'b0, map_index == map_total, with_hec(
-              {12'hfff, 1'b1, 1'b0, 1'b1, 1'b0, 17'(b.start), 17'(b.length), 1'b0})});
+              {12'hfff, 1'b1, 1'b0, 1'b1, 1'b0, 17'(b.start), 17'(b.length), b.rate})});
           desc_items.push_back({16'(seq), 16'(frame), 17'(b.start), 20'(b.length), 8'hff, b.rate, 1'b0,
                                 2'd1});
           seq++;
@@ -864,6 +868,7 @@ package bwa_tb_pkg;
         quiet_left = units - (window_last - window_first);
         quiet_running = quiet_left > 0;
         quiet_ack_pending = 1;
+        window_rate = rng_quiet_req ? rng_quiet_rate : quiet_rate;
         if (!rng_quiet_req) quiet_sw_request = 0;
       end
 

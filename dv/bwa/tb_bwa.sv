@@ -60,6 +60,7 @@ module tb_bwa_env #(
   logic bh_pending = 1'b0;
   logic quiet_req = 1'b0;
   logic [17:0] quiet_units = '0;
+  logic quiet_rate_in = 1'b0;
   logic quiet_ack;
   logic [15:0] quiet_frame;
   logic [16:0] quiet_start;
@@ -138,6 +139,7 @@ module tb_bwa_env #(
       .usd_bh_pending    (bh_pending),
       .rng_quiet_req     (quiet_req),
       .rng_quiet_units   (quiet_units),
+      .rng_quiet_rate    (quiet_rate_in),
       .bwa_quiet_ack     (quiet_ack),
       .bwa_quiet_frame   (quiet_frame),
       .bwa_quiet_start   (quiet_start),
@@ -1025,10 +1027,13 @@ module tb_bwa_env #(
     model.quiet_start = start;
     model.quiet_rate = 1;
     if (from_ranging) begin
+      // ranging's rate goes with its window, whatever QUIET_START says
       quiet_req <= 1'b1;
       quiet_units <= 18'(units);
+      quiet_rate_in <= 1'b0;
       model.rng_quiet_req = 1;
       model.rng_quiet_units = units;
+      model.rng_quiet_rate = 0;
     end else begin
       cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'(units)});
       model.quiet_sw_request = 1;

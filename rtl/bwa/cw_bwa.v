@@ -57,6 +57,7 @@ module cw_bwa #(
     // ranging: quiet windows, ranging bursts and ONU activity
     input  wire                 rng_quiet_req,
     input  wire [         17:0] rng_quiet_units,
+    input  wire                 rng_quiet_rate,
     output reg                  bwa_quiet_ack,
     output reg  [         15:0] bwa_quiet_frame,
     output reg  [         16:0] bwa_quiet_start,
@@ -346,7 +347,11 @@ module cw_bwa #(
   wire pub_done;
   wire pub_room;
   wire mg_sched_read;
+  // like the check's, the publication's schedule address can be one bit
+  // wider than the RAM's
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SCHED_AW-1:0] mg_sched_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mg_dyn_read;
   wire [DYN_AW-1:0] mg_dyn_addr;
   wire [69:0] dyn_rdata;
@@ -568,7 +573,6 @@ module cw_bwa #(
             map_quantum <= reg_quantum;
             map_age_limit <= reg_age_limit;
             map_poll_period <= reg_poll_period;
-            map_quiet_rate <= reg_quiet_rate;
             map_range_overhead <= reg_range_overhead;
             if (quiet_running) begin
               window_valid <= 1'b1;
@@ -579,6 +583,7 @@ module cw_bwa #(
             end else if (rng_quiet_req || quiet_sw_request) begin
               quiet_ack_pending <= 1'b1;
               quiet_taking <= 1'b1;
+              map_quiet_rate <= rng_quiet_req ? rng_quiet_rate : reg_quiet_rate;
               quiet_units <= (quiet_request_units > BWA_QUIET_MAX) ? BWA_QUIET_MAX : quiet_request_units;
               window_valid <= 1'b0;
               window_start <= reg_quiet_start;

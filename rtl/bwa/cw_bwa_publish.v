@@ -232,7 +232,14 @@ module cw_bwa_publish #(
   always @(*) begin
     if (quiet_s7) begin
       map_fields_s7 = {
-        BWA_QUIET_ALLOC, 1'b1, 1'b0, 1'b1, 1'b0, start_s7, entry_s7[BWA_S_WORDS_LO+:17], 1'b0
+        BWA_QUIET_ALLOC,
+        1'b1,
+        1'b0,
+        1'b1,
+        1'b0,
+        start_s7,
+        entry_s7[BWA_S_WORDS_LO+:17],
+        entry_s7[BWA_S_RATE]
       };
     end else if (ranging_s7) begin
       map_fields_s7 = {4'd0, onu_s7, 1'b1, 1'b0, 1'b0, 1'b1, start_s7, 17'd0, 1'b0};
