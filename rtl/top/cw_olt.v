@@ -597,11 +597,13 @@ module cw_olt #(
   // ranging and activation signals
   wire                 rng_quiet_req;
   wire [         17:0] rng_quiet_units;
+  wire                 rng_quiet_rate;
   wire                 bwa_quiet_ack;
   wire [         15:0] bwa_quiet_frame;
   wire [         16:0] bwa_quiet_start;
   wire                 rng_range_req;
   wire [          7:0] rng_range_onu;
+  wire                 rng_range_rate;
   wire                 bwa_range_ack;
   wire [ONU_COUNT-1:0] rng_onu_active;
   wire [ONU_COUNT-1:0] rng_onu_down;
@@ -637,11 +639,13 @@ module cw_olt #(
       .bwa_init_done     (bwa_init_done),
       .rng_quiet_req     (rng_quiet_req),
       .rng_quiet_units   (rng_quiet_units),
+      .rng_quiet_rate    (rng_quiet_rate),
       .bwa_quiet_ack     (bwa_quiet_ack),
       .bwa_quiet_frame   (bwa_quiet_frame),
       .bwa_quiet_start   (bwa_quiet_start),
       .rng_range_req     (rng_range_req),
       .rng_range_onu     (rng_range_onu),
+      .rng_range_rate    (rng_range_rate),
       .bwa_range_ack     (bwa_range_ack),
       .rng_onu_active    (rng_onu_active),
       .dsf_sync          (dsf_sync),
@@ -719,11 +723,13 @@ module cw_olt #(
       .bwa_desc_data    (bwa_desc_data),
       .rng_quiet_req    (rng_quiet_req),
       .rng_quiet_units  (rng_quiet_units),
+      .rng_quiet_rate   (rng_quiet_rate),
       .bwa_quiet_ack    (bwa_quiet_ack),
       .bwa_quiet_frame  (bwa_quiet_frame),
       .bwa_quiet_start  (bwa_quiet_start),
       .rng_range_req    (rng_range_req),
       .rng_range_onu    (rng_range_onu),
+      .rng_range_rate   (rng_range_rate),
       .bwa_range_ack    (bwa_range_ack),
       .rng_onu_active   (rng_onu_active),
       .rng_onu_down     (rng_onu_down),
@@ -880,6 +886,8 @@ module cw_olt #(
       .stat_cfg_error         (stat_cfg_error),
       .stat_init_done         (stat_init_done),
       .dsf_sync               (dsf_sync),
+      .dsf_sync_frame         (dsf_sync_frame),
+      .cfg_teqd               (cfg_teqd),
       .m_us_tvalid            (m_us_tvalid),
       .m_us_tready            (m_us_tready),
       .m_us_tkeep             (m_us_tkeep),
@@ -905,6 +913,7 @@ module cw_olt #(
       .usd_hec_fixed          (usd_hec_fixed),
       .usd_hec_failed         (usd_hec_failed),
       .win_valid              (win_valid),
+      .win_frame              (win_frame),
       .rx_valid               (rx_valid && olt_ready),
       .stat_los_alarm         (stat_los_alarm),
       .stat_lost_alarm        (stat_lost_alarm),
