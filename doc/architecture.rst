@@ -376,14 +376,19 @@ Signal                    Width Meaning
 rng_quiet_req             1     Ranging asks for a quiet window, held until
                                 ``bwa_quiet_ack``
 rng_quiet_units           18    Window length in units, up to 156,250 (250 us)
+rng_quiet_rate            1     Rate of the window's sub-windows (1 for
+                                25 Gb/s), stable while the request is up
 bwa_quiet_ack             1     Pulse: the window's first sub-window is
-                                placed, in the map being built
+                                placed, in the map being built; for every
+                                window, ranging's or software's
 bwa_quiet_frame           16    With ack: upstream frame of that sub-window
 bwa_quiet_start           17    With ack: that sub-window's first unit, the
                                 window's first unit
 rng_range_req             1     Ranging asks for a ranging burst, held until
                                 ``bwa_range_ack``
 rng_range_onu             8     ONU of the ranging burst
+rng_range_rate            1     Rate of the ranging burst, from the ONU's
+                                discovery response (1 for 25 Gb/s)
 bwa_range_ack             1     Pulse: the ranging burst is placed, or eight
                                 maps had no room for it
 rng_onu_active            ONUs  Level per ONU: the ONU is in operation and may

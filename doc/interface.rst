@@ -208,7 +208,9 @@ A window whose words stop is closed in the same way by a time-out. Once its
 first word has arrived, a window that receives no word for WINDOW_TIMEOUT
 cycles (an aligner register, reset value 64, 0 turning the time-out off) is
 closed in the following cycle and counted in TIMED_OUT instead of CUT_SHORT.
-At line pace a word arrives every 2.3 cycles at 25 Gb/s and every 5.8 cycles
+Exactly one item goes down for the close, as for a cut: a missing token, the
+word of zero samples or the empty token marked last. The burst's later
+codewords are not sent as empty tokens of their own. At line pace a word arrives every 2.3 cycles at 25 Gb/s and every 5.8 cycles
 at 10 Gb/s, so the reset value leaves a wide margin.
 
 Commands come in line-time order, at least 2,000 cycles before the window
@@ -376,7 +378,8 @@ Bits    Field        Meaning
                      first unit; 0 in later structures of a burst
 30:14   size         Allocation payload in 8-byte words, excluding its header;
                      quiet window: length in units
-13      reserved     0
+13      rate         Quiet window: rate of the responses it is for, 0 for
+                     10 Gb/s, 1 for 25 Gb/s; otherwise 0
 12:0    hec
 ======= ============ ==========================================================
 
@@ -491,8 +494,9 @@ allocation ID's next grant.
 A discovery response in a quiet window carries one shortened codeword of 32
 information bytes: bytes 0 to 7 the serial number, bytes 8 to 11 the random
 delay the ONU waited, in bits at its rate, byte 12 its rate (0 or 1), and
-zeros. It uses the discovery delimiter and is scrambled with the quiet
-window's start unit.
+zeros. It uses the discovery delimiter and is scrambled with *frame* 0 and
+*start* 0, because the ONU cannot know in which sub-window its response will
+arrive.
 
 Encryption
 ~~~~~~~~~~
@@ -631,7 +635,10 @@ Type  Name              Byte 0 Payload               ONU action
 ===== ================= ====== ===================== ===========================
 
 Ranging sends the ranging parameters each time it asks the allocator for a
-quiet window, ahead of the request.
+quiet window, and raises the request three frame syncs after handing the
+message to the message engine. The message is then on the line before the
+map that holds the window's first sub-window, so an ONU that has just started
+takes the right window start.
 
 Discovery
 ~~~~~~~~~
@@ -656,6 +663,15 @@ response is found only in a sub-window of its own rate. Responses that
 overlap are lost, and an ONU that has no ONU ID a few frames after its answer
 answers a later window.
 
+The allocator acknowledges every window it places, whether ranging or
+software (QUIET) asked for it, with the frame and first unit of the window's
+first sub-window (``bwa_quiet_ack``). Each ranging window has one rate, which
+ranging chooses by its QUIET_RATE register and passes with its request.
+Ranging measures every response from the
+window acknowledged last, so responses to a software window are ranged
+against that window's own start. An acknowledgment that comes while
+ranging's own request is up also answers that request.
+
 Round-trip time and equalization delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -671,9 +687,15 @@ its delimiter's first bit *p* bits after the sub-window's nominal first unit
 
 A response whose *RTT* is negative or larger than Teqd x 78,125 x *b* is
 discarded and counted (RANGE_ERROR). Any other response is given the lowest
-free ONU ID, unless no ID is free or eight ONUs already wait for ranging, in
-which case it is dropped and counted (DROPPED). Responses are handled in the
-order they leave the deframer. For example, at 25 Gb/s with Teqd of 1
+free ONU ID and is sent the assign message at once, unless no ID is free or
+eight ONUs already wait for ranging, in which case it is dropped and counted
+(DROPPED). So every ONU found in a window stops answering quiet windows, even
+while it waits for its turn to be ranged. Responses are handled in the order
+they leave the deframer.
+
+Activation needs Teqd of at least 1. With Teqd 0 every response has a
+round-trip time above 0 and is discarded, so Teqd 0 suits only set-ups
+without activation. For example, at 25 Gb/s with Teqd of 1
 frame (3,125,000 bits), a window at unit 1,000 of frame 100, and a response
 found 52,340 bits into the sub-window that starts at unit 5,000 of frame 100
 with *D* = 12,000: *A* = 4,000 x 40 + 52,340 = 212,340, *RTT* = 200,340 and
@@ -689,7 +711,15 @@ The ONU answers with a ranging burst at that start unit: preamble, data
 delimiter and the FEC data of 8 information bytes, which are its burst header
 alone (no message slot and no allocation header). The burst is 344 coded bytes
 at 10 Gb/s and 345 at 25 Gb/s (one pad byte). Its descriptor has kind 2, and
-its allocation records are the burst record alone.
+its allocation records are the burst record alone. An ONU that has its ONU ID
+but no equalization delay yet sends nothing on a ranging grant.
+
+Ranging asks for the grant RANGE_DELAY frame syncs after it hands the delay
+message to the message engine. A message handed over in frame *k* is on the
+line by TC frame *k* + 3 and applies from upstream frame *k* + 4, and a
+request raised after the third sync is placed in map *k* + 4 at the earliest.
+RANGE_DELAY must therefore be at least 3 (its reset value), or the ranging
+burst can still be sent under the old delay.
 
 The aligner measures the ranging burst's arrival offset like any other. When
 its magnitude is at most DRIFT_THRESHOLD1 (a ranging register), the ONU goes
@@ -710,7 +740,9 @@ DRIFT_THRESHOLD2, the ONU is stopped: it leaves operation at once, is sent a
 deactivate message and is lost. Otherwise, when \|*e*\| exceeds
 DRIFT_THRESHOLD1, ranging subtracts *e* from the ONU's equalization delay,
 sends the new delay, clears *a*, and ignores the ONU's offsets for the next
-DRIFT_HOLD frames, while the ONU applies the new delay. A corrected delay
+DRIFT_HOLD frames, while the ONU applies the new delay. The delay reaches the
+ONU's bursts Teqd + 3 frames after the decision at the latest, so DRIFT_HOLD
+should be at least Teqd + 3 (its reset value of 6 covers Teqd 3). A corrected delay
 below zero, in operation or in ranging, is never sent: the ONU is stopped in
 operation and its ranging fails at once otherwise.
 

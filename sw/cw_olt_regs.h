@@ -201,6 +201,7 @@
 #define CW_BWA_QUIET 0x00028u
 #define CW_BWA_QUIET_START 0x0002Cu
 #define CW_BWA_DYNAMIC 0x00030u
+#define CW_BWA_RANGE_OVERHEAD 0x00034u
 #define CW_BWA_ALLOC(id, word) (0x10000u + 16u * (unsigned)(id) + 4u * (unsigned)(word))
 #define CW_BWA_ONU(onu) (0x30000u + 4u * (unsigned)(onu))
 #define CW_BWA_DEMAND(id) (0x40000u + 4u * (unsigned)(id))
@@ -220,6 +221,7 @@
 #define CW_BWA_STATUS_PLACEMENT 0x00000008u
 #define CW_BWA_STATUS_TOO_MANY 0x00000010u
 #define CW_BWA_STATUS_FALLBACK 0x00000020u
+#define CW_BWA_STATUS_RANGE_NONE 0x00000040u
 
 /* allocation entry words */
 #define CW_BWA_ALLOC_MODE 0u
