@@ -70,17 +70,22 @@ def lines_of(unit_dir):
         if not name.endswith(".v"):
             continue
         path = os.path.join(unit_dir, name)
-        in_reset = False
+        reset_depth = 0
         for number, text in enumerate(open(path), start=1):
             text = text.rstrip("\n")
             # reset values of registers qualified by a reset valid bit are
-            # often equivalent faults, so the reset branch is not drawn from
-            if re.search(r"if \(!rst_n\)", text):
-                in_reset = True
+            # often equivalent faults, so the reset branch is not drawn from;
+            # its end is found by counting begin and end, as it may hold loops
+            code = text.split("//")[0]
+            if re.search(r"if \(!rst_n\)", code):
+                reset_depth = max(1, len(re.findall(r"\bbegin\b", code)))
                 continue
-            if in_reset:
-                if re.match(r"\s*end( else)?", text):
-                    in_reset = False
+            if reset_depth:
+                reset_depth -= len(re.findall(r"\bend\b", code))
+                if reset_depth <= 0:
+                    reset_depth = 0
+                else:
+                    reset_depth += len(re.findall(r"\bbegin\b", code))
                 continue
             pair = candidate(text)
             if pair:
