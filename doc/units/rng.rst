@@ -242,8 +242,8 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 5,907 to 8,910 checks each, 0 failed
+``make test-rng``               4 runs, 6,679 to 9,701 checks each, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    14,466 cells, 3,891 registers, slack 27 ps
+``make synth-unit UNIT=rng``    14,506 cells, 3,895 registers, slack 19 ps
                                 at 360 MHz at the slow corner
 =============================== ============================================
