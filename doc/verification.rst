@@ -380,22 +380,27 @@ bursts whose maps it already holds (followed for 30 frames, never
 overshooting) and then a 440-bit step that must stop it, while the other goes
 silent until loss of burst.
 
-Results on the working tree at about 16:20, seed 1, on the shared machine:
+Results on the working tree at about 16:35, seed 1, on the shared machine
+(load from other simulations, so the times are upper bounds):
 
-======================== ========================================== =========
-Target                   Result                                     Wall time
-======================== ========================================== =========
-``test-ctl-counters``    passed                                     41 s
-``test-ctl-alarms``      passed                                     87 s
-``test-ctl-shadow``      passed                                     37 s
-``test-ctl-crypt``       passed, 137,112 keystream blocks checked   70 s
-``test-ctl-messages``    passed                                     66 s
-``test-ctl-reset``       passed                                     42 s
-``test-ctl-collide``     passed                                     59 s
-``test-ctl-drift``       passed                                     93 s
-``test-ctl-activation_   failed: 1 of 4 ONUs keeps its ID; ranging  86 s
-small``                  bursts a few bits early are not accepted
-======================== ========================================== =========
+=============================== ===================================== =========
+Target                          Result                                Wall time
+=============================== ===================================== =========
+``test-ctl-counters``           passed                                41 s
+``test-ctl-alarms``             passed                                101 s
+``test-ctl-shadow``             passed                                37 s
+``test-ctl-crypt``              passed, 137,112 keystream blocks      70 s
+                                checked against AES
+``test-ctl-messages``           passed                                66 s
+``test-ctl-reset``              passed                                42 s
+``test-ctl-collide``            passed                                99 s
+``test-ctl-drift``              passed                                93 s
+``test-ctl-activation_small``   failed: 4 of 4 ONU IDs given, 2 ONUs  187 s
+                                reach operation; ranging bursts a few
+                                bits early are not accepted
+``target-ctl-activation``       failed: 9 of 16 ONU IDs held after    459 s
+                                160 frames, 1 ONU in operation
+=============================== ===================================== =========
 
 Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
 port stimulus reaches them in the default test build. Counter values above
