@@ -105,7 +105,11 @@ ONU IDs, and a response that finds the queue full, or no free ID, is dropped
 and counted, since the ONU answers again later. A discovered ONU is sent its
 assign message by the discovery job, so it stops answering quiet windows
 while it waits. Otherwise every ONU behind the first would answer each later
-window and fill the queue with second IDs.
+window and fill the queue with second IDs. The discovery job runs at most
+twice per frame (a counter cleared at the frame sync), so that the message
+engine's broadcast queue is never overrun. A computed response then waits in
+the pipeline's last stage, and the four-entry response queue behind it, until
+the next frame sync.
 
 When the context is idle it takes the next ONU from the queue (one that has
 meanwhile been disabled is skipped), sends its equalization delay, and moves
@@ -221,7 +225,8 @@ Directed cases:
 * activation frozen with events, responses and frame syncs arriving;
 * the discovered queue full, then the whole ONU table full;
 * the quiet request three frame syncs after the parameters message, and four
-  responses in one window that all get an ID and an assign message at once;
+  responses in one window that all get an ID, two assign messages in that
+  frame and two after the next frame sync;
 * a window that software asked for, acknowledged without a request, whose
   response is measured from its own start;
 * QUIET_RATE at 1 (two windows at 25 Gb/s) and then at 2 (10, 25 and 10 Gb/s);
@@ -242,8 +247,9 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 6,679 to 9,701 checks each, 0 failed
+``make test-rng``               4 runs, 6,599 to 10,065 checks each, 0 failed
+``make target-rng``             20 seeds at 128 ONUs, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    14,506 cells, 3,895 registers, slack 19 ps
+``make synth-unit UNIT=rng``    14,515 cells, 3,897 registers, slack 24 ps
                                 at 360 MHz at the slow corner
 =============================== ============================================

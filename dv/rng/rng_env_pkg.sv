@@ -77,6 +77,13 @@ package rng_env_pkg;
     bit alarm[256];
     bit aged[256];
     int discovered[$];
+    // responses waiting in the unit: the one being handed over and four queued
+    int pending_seq[$];
+    int pending_position[$];
+    longint unsigned pending_serial[$];
+    longint unsigned pending_delay[$];
+    bit pending_rate[$];
+    int assigns;
     int frame_count;
     int sweep;
     // ranging context: 0 idle, 1 delay, 2 request, 3 wait
@@ -113,6 +120,12 @@ package rng_env_pkg;
         sub_valid[i] = 0;
       end
       discovered.delete();
+      pending_seq.delete();
+      pending_position.delete();
+      pending_serial.delete();
+      pending_delay.delete();
+      pending_rate.delete();
+      assigns = 0;
       expected.delete();
       frame_count = 0;
       sweep = 0;
@@ -220,32 +233,63 @@ package rng_env_pkg;
 
     // deframer side
     function void discovery(int seq, int position, longint unsigned sn, longint unsigned delay, bit r);
-      longint arrival, rtt, target;
-      int b = bits_per_unit(r);
       if (!settings.enable) return;
-      if (!sub_valid[seq&255] || sub_tag[seq&255] != ((seq >> 8) & 255)) begin
+      if (pending_seq.size() >= 5) begin
         counters["DROPPED"]++;
         return;
       end
-      arrival = longint'(sub_rel[seq&255]) * b + position;
-      rtt = arrival - longint'(delay);
-      target = longint'(settings.teqd) * UNITS_PER_FRAME * b;
-      if (rtt < 0 || rtt > target) begin
-        counters["RANGE_ERROR"]++;
-        return;
+      pending_seq.push_back(seq);
+      pending_position.push_back(position);
+      pending_serial.push_back(sn);
+      pending_delay.push_back(delay);
+      pending_rate.push_back(r);
+      drain();
+    endfunction
+
+    // Responses are taken in order. At most two assign messages go out per
+    // frame, so a response that would be given an ID waits for the next one.
+    function void drain(bit first_only = 0);
+      while (pending_seq.size() > 0) begin
+        int seq = pending_seq[0];
+        longint arrival, rtt, target;
+        bit r = pending_rate[0];
+        int b = bits_per_unit(r);
+        if (!sub_valid[seq&255] || sub_tag[seq&255] != ((seq >> 8) & 255)) begin
+          counters["DROPPED"]++;
+        end else begin
+          arrival = longint'(sub_rel[seq&255]) * b + pending_position[0];
+          rtt = arrival - longint'(pending_delay[0]);
+          target = longint'(settings.teqd) * UNITS_PER_FRAME * b;
+          if (rtt < 0 || rtt > target) begin
+            counters["RANGE_ERROR"]++;
+          end else begin
+            if (!settings.enable || assigns >= 2) return;
+            take(pending_serial[0], target - rtt, r);
+          end
+        end
+        void'(pending_seq.pop_front());
+        void'(pending_position.pop_front());
+        void'(pending_serial.pop_front());
+        void'(pending_delay.pop_front());
+        void'(pending_rate.pop_front());
+        if (first_only) return;
       end
+    endfunction
+
+    function void take(longint unsigned sn, longint eqd_bits, bit r);
       for (int onu = 0; onu < onu_count; onu++) begin
         if (state[onu] == STATE_FREE) begin
           if (discovered.size() >= 8) break;
           state[onu] = STATE_DISCOVERED;
           serial[onu] = sn;
-          eqd[onu] = target - rtt;
+          eqd[onu] = eqd_bits;
           rate[onu] = r;
           acc[onu] = 0;
           miss[onu] = 0;
           hold[onu] = 0;
           stamp[onu] = 0;
           discovered.push_back(onu);
+          assigns++;
           send(8'hff, MSG_ASSIGN, 0, 8, sn, 8, onu);
           counters["RESPONSES"]++;
           settle();
@@ -332,6 +376,8 @@ package rng_env_pkg;
 
     // a frame sync: context timers, sweep, quiet window
     function void tick();
+      bit ctx_idle;
+      assigns = 0;
       if (!settings.enable) begin
         frame_count++;
         quiet_count = 0;
@@ -339,14 +385,19 @@ package rng_env_pkg;
         return;
       end
       frame_count++;
-      if (ctx == 1) begin
+      // A response held for the budget is handed over before the timers act,
+      // and a context it starts counts from the next frame sync.
+      ctx_idle = (ctx == 0);
+      drain(1);
+      if (!ctx_idle && ctx == 1) begin
         if (ctx_timer > 0) ctx_timer--;
         if (ctx_timer == 0) ctx = 2;
-      end else if (ctx == 3) begin
+      end else if (!ctx_idle && ctx == 3) begin
         if (ctx_timer > 0) ctx_timer--;
         if (ctx_timer == 0) timeout();
       end
       settle();
+      drain();
       if (state[sweep] == STATE_LOST) begin
         if (aged[sweep]) begin
           state[sweep] = STATE_FREE;

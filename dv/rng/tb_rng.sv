@@ -233,8 +233,10 @@ module tb_rng #(
     int still = 0;
     while (still < 16) begin
       @(posedge clk);
-      if (u_dut.u_ctl.rng_job_active || u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid ||
-          rng_msg_valid || usd_disc_valid)
+      // a response held for the next frame's assign budget counts as idle
+      if (u_dut.u_ctl.rng_job_active || rng_msg_valid || usd_disc_valid ||
+          ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
+           !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
         still = 0;
       else still++;
     end
@@ -747,7 +749,10 @@ module tb_rng #(
     read_reg(REG_COUNTERS + 0, responses_before);
     read_reg(REG_COUNTERS + 4, dropped_before);
     for (int i = 0; i < 4; i++) response(s, 3000 + 5000 * i, 64'h4000 + i, 1000 + 5000 * i, 0);
-    // four IDs, no drop, and three ONUs still waiting in discovered
+    // two assign messages in this frame, two in the next; no drop, and three
+    // ONUs then wait in discovered
+    check_register(REG_COUNTERS + 0, responses_before + 2, "two responses taken in the first frame");
+    tick();
     check_register(REG_COUNTERS + 0, responses_before + 4, "four responses in one window");
     check_register(REG_COUNTERS + 4, dropped_before, "no response dropped");
     assigns = 0;

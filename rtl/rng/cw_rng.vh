@@ -44,6 +44,7 @@ localparam RNG_COUNTER_W = 32;
 localparam [RNG_PERIOD_W-1:0] RNG_PERIOD_RESET = 16'd16;
 localparam [RNG_PERIOD_W-1:0] RNG_PERIOD_MIN = 16'd8;
 localparam [1:0] RNG_QUIET_LEAD = 2'd3;
+localparam [1:0] RNG_ASSIGNS_PER_FRAME = 2'd2;
 localparam [1:0] RNG_RATE_10G = 2'd0;
 localparam [1:0] RNG_RATE_25G = 2'd1;
 localparam [17:0] RNG_QUIET_UNITS_RESET = 18'd156250;

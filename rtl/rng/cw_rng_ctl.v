@@ -252,6 +252,8 @@ module cw_rng_ctl #(
   reg                                     rng_quiet_wait;
   reg         [                      1:0] rng_quiet_lead;
   reg                                     rng_quiet_next;
+  reg         [                      1:0] rng_assign_count;
+  wire                                    rng_assign_room;
   reg                                     rng_sweep_due;
   reg         [                      7:0] rng_sweep_onu;
   reg signed  [                     16:0] rng_thr1_low;
@@ -435,7 +437,7 @@ module cw_rng_ctl #(
   assign rng_can_start = !rng_job_active && rng_msg_room;
   assign rng_any = rng_snap_req || (rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
       rng_miss_head_valid || rng_ctx == CTX_TIMEOUT || (rng_ctx == CTX_IDLE && rng_dq_head_valid) ||
-      rng_res_valid || rng_sweep_due || rng_quiet_due));
+      (rng_res_valid && rng_assign_room) || rng_sweep_due || rng_quiet_due));
   assign rng_start = rng_can_start && rng_any;
 
   always @* begin
@@ -461,7 +463,7 @@ module cw_rng_ctl #(
     end else if (rng_ctx == CTX_IDLE && rng_dq_head_valid) begin
       rng_select = JOB_ASSIGN;
       rng_select_onu = rng_dq_head;
-    end else if (rng_res_valid) begin
+    end else if (rng_res_valid && rng_assign_room) begin
       rng_select = JOB_DISCOVERY;
       rng_select_onu = 8'd0;
     end else if (rng_sweep_due) begin
@@ -986,6 +988,20 @@ module cw_rng_ctl #(
       rng_ctx <= rng_ctx_abort ? CTX_IDLE : CTX_WAIT;
       rng_ctx_abort <= 1'b0;
       rng_ctx_timer <= rng_timeout;
+    end
+  end
+
+  // The message engine keeps only a few broadcasts between two sweeps, so
+  // at most two assign messages are handed over per frame.
+  assign rng_assign_room = (rng_assign_count < RNG_ASSIGNS_PER_FRAME);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_assign_count <= 2'd0;
+    end else if (rng_frame_tick) begin
+      rng_assign_count <= 2'd0;
+    end else if (rng_dq_push) begin
+      rng_assign_count <= rng_assign_count + 1'b1;
     end
   end
 
