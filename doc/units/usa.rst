@@ -306,7 +306,9 @@ Directed cases:
 * late and early bursts, and one 40,000 bits late (offset saturates);
 * quiet windows with two responses, close together, with no gap (the second
   found or missed by the rule above), and with the discovery pattern planted
-  in the first response's data;
+  in the first response's data; every response is scrambled from frame 0 and
+  start 0 while its sub-window lies elsewhere, so a seed taken from the
+  sub-window fails these cases;
 * a data burst in a quiet window and a discovery response in a data window,
   both ignored;
 * a delimiter starting one bit before its window;
