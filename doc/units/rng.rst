@@ -177,7 +177,10 @@ Limits
 * The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
   correction can have up to DRIFT_HOLD frames of offsets ignored later.
 * Only one ONU is ranged at a time, so a burst of discoveries is ranged in
-  sequence, about RANGE_DELAY plus Teqd plus three frames each.
+  sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
+  when the first ranging burst needs a correction. Sixteen ONUs found
+  together took 80 frames to be assigned and had nine ranged by frame 160 in
+  a top-level run (``ctl_activation``, seed 1).
 * The offset of a ranging burst is used without checking that the burst
   header acknowledges the newest delay message. If that message is lost and
   sent again only after the message engine's TIMEOUT, the burst still comes
