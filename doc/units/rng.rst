@@ -179,8 +179,7 @@ Limits
 * Only one ONU is ranged at a time, so a burst of discoveries is ranged in
   sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
   when the first ranging burst needs a correction. Sixteen ONUs found
-  together took 80 frames to be assigned and had nine ranged by frame 160 in
-  a top-level run (``ctl_activation``, seed 1).
+  together therefore need 100 to 200 frames.
 * The offset of a ranging burst is used without checking that the burst
   header acknowledges the newest delay message. If that message is lost and
   sent again only after the message engine's TIMEOUT, the burst still comes
