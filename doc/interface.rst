@@ -687,10 +687,16 @@ its delimiter's first bit *p* bits after the sub-window's nominal first unit
 
 A response whose *RTT* is negative or larger than Teqd x 78,125 x *b* is
 discarded and counted (RANGE_ERROR). Any other response is given the lowest
-free ONU ID and is sent the assign message at once, unless no ID is free or
-eight ONUs already wait for ranging, in which case it is dropped and counted
+free ONU ID and is sent the assign message, unless no ID is free or eight
+ONUs already wait for ranging, in which case it is dropped and counted
 (DROPPED). So every ONU found in a window stops answering quiet windows, even
-while it waits for its turn to be ranged. Responses are handled in the order
+while it waits for its turn to be ranged. At most two assign messages are
+handed to the message engine per frame, because its broadcast queue takes
+only QUEUE_DEPTH + 1 ranging messages between two sweeps. Two frames of
+assigns and one parameters message fit at QUEUE_DEPTH 4 (its reset value)
+or more. A further response waits
+for the next frame sync. Five responses can wait, and one that finds them all
+waiting is dropped (DROPPED). Responses are handled in the order
 they leave the deframer.
 
 Activation needs Teqd of at least 1. With Teqd 0 every response has a
