@@ -11,6 +11,10 @@ class cw_map_entry;
   bit ranging;
   int unsigned start;
   int unsigned size;
+  bit rate;
+
+  // quiet structures only, 0 elsewhere
+  localparam int RateBit = 13;
 endclass
 
 class cw_ds_parser;
@@ -211,6 +215,8 @@ class cw_ds_parser;
         entry.ranging = value[CW_AS_RANGING];
         entry.start = value[CW_AS_START_HI:CW_AS_START_LO];
         entry.size = value[CW_AS_SIZE_HI:CW_AS_SIZE_LO];
+        entry.rate = value[cw_map_entry::RateBit];
+        if (entry.rate && !entry.quiet) error($sformatf("map structure %0d: rate bit set", i));
         map.push_back(entry);
       end
       map_done = 1;

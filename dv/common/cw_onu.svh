@@ -168,6 +168,14 @@ class cw_onu;
   int max_delay_bits = 20000;
   int unsigned responses_sent;
   int response_delays[$];
+  longint response_round_trips[$];
+  bit parameters_seen;
+  longint unsigned parameters_frame;
+  bit window_seen;
+  longint unsigned window_frame;
+  longint unsigned last_quiet_map;
+  int unsigned windows;
+  int unsigned windows_unannounced;
   int unsigned ranging_bursts;
   longint eqd_bits[$];
   longint unsigned eqd_from[$];
@@ -242,6 +250,8 @@ class cw_onu;
     if (activation) begin
       onu_id = Unassigned;
       teqd = -1;
+      parameters_seen = 0;
+      window_seen = 0;
       eqd_bits.delete();
       eqd_from.delete();
     end
@@ -290,6 +300,11 @@ class cw_onu;
       );
     end
     quiet_seen = 0;
+    foreach (map[i])
+    if (map[i].quiet) begin
+      note_window(frame);
+      break;
+    end
     for (int i = 0; i <= map.size(); i++) begin
       if (i == map.size() || map[i].burst || map[i].quiet) begin
         if (group.size() != 0 && granted_to_us(group[0])) begin
@@ -326,16 +341,27 @@ class cw_onu;
     return value;
   endfunction
 
+  // Change of the round trip by this upstream frame: drift and step
+  function longint round_trip_change(longint unsigned frame);
+    longint change = $rtoi(drift_bits_per_frame * real'(frame));
+    if (frame >= step_frame) change += step_bits;
+    return change;
+  endfunction
+
+  // Round trip of an activated ONU in an upstream frame
+  function longint round_trip(longint unsigned frame);
+    return rtt_bits + round_trip_change(frame);
+  endfunction
+
   // Where a burst of this upstream frame lands, in bits after its nominal
   // place. An activated ONU lands by its own round trip and delay.
   function int arrival_offset(longint unsigned frame);
-    longint offset = $rtoi(drift_bits_per_frame * real'(frame));
+    longint offset = round_trip_change(frame);
     if (activation) begin
       longint eqd = eqd_at(frame);
       if (eqd < 0) eqd = longint'(teqd) * CW_US_UNITS_PER_FRAME * bits_per_unit();
       offset += rtt_bits + eqd - longint'(teqd) * CW_US_UNITS_PER_FRAME * bits_per_unit();
     end
-    if (frame >= step_frame) offset += step_bits;
     return int'(offset);
   endfunction
 
@@ -390,7 +416,11 @@ class cw_onu;
 
   function void take_ranging(cw_ds_message message);
     case (message.kind())
-      MsgParameters: teqd = message.body[4];
+      MsgParameters: begin
+        teqd = message.body[4];
+        parameters_seen = 1;
+        parameters_frame = message.frame;
+      end
       MsgAssign:
       if (message.field64(4) == serial && onu_id == Unassigned) begin
         onu_id = message.body[12];
@@ -431,10 +461,26 @@ class cw_onu;
     endcase
   endfunction
 
-  // The first quiet structure of a map opens a window; we answer once and
-  // then leave the next three maps alone.
+  // A window opens with a map that has quiet structures after more than
+  // three maps without. Each ranging window needs its own parameters message
+  // on the line after the previous window and before its first map.
+  function void note_window(longint unsigned frame);
+    if (!window_seen || frame > last_quiet_map + 3) begin
+      windows++;
+      if (!parameters_seen || parameters_frame >= frame
+          || window_seen && parameters_frame <= window_frame)
+        windows_unannounced++;
+      window_seen  = 1;
+      window_frame = frame;
+    end
+    last_quiet_map = frame;
+  endfunction
+
+  // The first quiet structure of our rate in a map opens a window; we answer
+  // once and then leave the next three maps alone.
   function void take_quiet(longint unsigned frame, cw_map_entry entry, longint unsigned cycle);
     bit first = !quiet_seen;
+    if (entry.rate != rate) return;
     quiet_seen = 1;
     if (!first || !activation || onu_id != Unassigned || disabled || teqd < 0) return;
     if (responses_sent != 0 && frame <= quiet_ignore_until) return;
@@ -443,7 +489,8 @@ class cw_onu;
   endfunction
 
   // One shortened codeword of 32 information bytes with the discovery
-  // delimiter, its first bit D + RTT bits after the window's first unit.
+  // delimiter, its first bit D + RTT bits after the window's first unit,
+  // where RTT is the round trip of that frame, drift included.
   // The scrambler starts from frame 0 and unit 0, since the ONU cannot know
   // which sub-window the response will land in.
   function void send_response(longint unsigned frame, int unsigned start, longint unsigned cycle);
@@ -454,6 +501,7 @@ class cw_onu;
     bit [57:0] scrambler = {24'd0, 17'd0, CW_SCR_US_FILL};
     int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
     int coded = 32 + CW_PARITY_BYTES;
+    longint trip = round_trip(frame);
     forced_delay = -1;
     foreach (info[i]) info[i] = 0;
     for (int i = 0; i < 8; i++) info[i] = serial[63-8*i-:8];
@@ -481,12 +529,13 @@ class cw_onu;
     for (int i = 0; i < burst.bits; i++) burst.samples[i] = line[i/8][7-i%8] ? 8'h0f : 8'h07;
     burst.cw_first.push_back(0);
     burst.cw_info.push_back(32);
-    burst.offset_bits = delay + int'(rtt_bits);
-    burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + start) * bits_per_unit()
-        + delay + rtt_bits - 8 * preamble_bytes;
+    burst.offset_bits = delay + int'(trip);
+    burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + longint'(start))
+        * bits_per_unit() + delay + trip - 8 * preamble_bytes;
     burst.info_bytes = 32;
     responses_sent++;
     response_delays.push_back(delay);
+    response_round_trips.push_back(trip);
     if (verbose)
       $display("%s: response to the quiet window at frame %0d unit %0d, delay %0d bits", name,
                frame, start, delay);
@@ -736,8 +785,8 @@ class cw_onu;
     offset_bits = arrival_offset(frame);
     burst.offset_bits = offset_bits;
     if (offset_bits > late_threshold_bits || offset_bits < -late_threshold_bits) burst.late = 1;
-    burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + group[0].start)
-        * 8 * unit_bytes - 8 * (preamble_bytes + 8) + offset_bits;
+    burst.abs_first_bit = (longint'(frame) * CW_US_UNITS_PER_FRAME + longint'(group[0].start))
+        * 8 * unit_bytes - 8 * (preamble_bytes + 8) + longint'(offset_bits);
     if (fault != null) begin
       burst.missing = fault.missing;
       burst.abs_first_bit += fault.late_bits;

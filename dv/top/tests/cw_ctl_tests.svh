@@ -1103,6 +1103,8 @@ class cw_ctl_activation_test extends cw_ctl_test;
   localparam bit [19:0] RngControl = 20'h000;
   localparam bit [19:0] RngQuietPeriod = 20'h004;
   localparam bit [19:0] RngQuietUnits = 20'h008;
+  localparam bit [19:0] RngDriftHold = 20'h014;
+  localparam bit [19:0] RngRangeDelay = 20'h020;
   localparam bit [19:0] RngOnuSelect = 20'h028;
   localparam bit [19:0] RngOnuStatus = 20'h02C;
   localparam bit [19:0] RngOnuEqd = 20'h038;
@@ -1112,15 +1114,17 @@ class cw_ctl_activation_test extends cw_ctl_test;
   localparam bit [19:0] RngStopped = 20'h09C;
   localparam bit [19:0] RngLossOfBurst = 20'h0A0;
 
+  localparam int RangeDelayReset = 3;
+  localparam int DriftHoldReset = 6;
+  localparam int QuietPeriod = 8;
+
   int onu_count = 16;
   bit collide;
   bit still;
-  int activation_frames = 48;
   int quiet_units = 30000;
   int quiet_start = 40000;
   int onu_ids[$];
   bit ranging_started;
-  int settle_frames = 16;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1130,13 +1134,26 @@ class cw_ctl_activation_test extends cw_ctl_test;
       onu_count = 2;
       collide = 1;
       still = 1;
-      activation_frames = 40;
     end
     if (test_name == "ctl_activation_small") onu_count = 4;
+    if (test_name == "ctl_drift") begin
+      onu_count = 2;
+      still = 1;
+    end
+    stretch_watchdog(activation_bound() + 60);
+  endfunction
 
-    // sixteen ONUs need sixteen windows if each window yields one ONU ID
-    if (onu_count > 4) activation_frames = 160;
-    stretch_watchdog(onu_count > 4 ? 400 : 120);
+  // Frames from enabling ranging until every ONU is in operation, from the
+  // specification's figures. The first window's map follows at most six
+  // frame syncs after the enable (the first sync, three to the request, the
+  // map built a frame ahead), and its responses arrive Teqd frames later
+  // and are taken within a frame. ONUs are then ranged one at a time, each in
+  // RANGE_DELAY + Teqd + 3 frames, or twice that when the first ranging
+  // burst needs a correction. ONUs dropped from a full queue answer the next
+  // window, and a collision costs one more quiet period.
+  function int activation_bound();
+    int per_onu = RangeDelayReset + env.teqd + 3;
+    return 6 + env.teqd + 1 + onu_count * 2 * per_onu + (collide ? 2 : 1) * QuietPeriod;
   endfunction
 
   // Every ONU at 10 Gb/s, at its own distance and drift, with a serial number
@@ -1186,11 +1203,13 @@ class cw_ctl_activation_test extends cw_ctl_test;
   // Returns 0 when the ranging unit refuses to start, which ends the test
   task enable_ranging(output bit started);
     bit slverr;
+    check_register(CW_UNIT_RNG, RngRangeDelay, RangeDelayReset, "RANGE_DELAY after reset");
+    check_register(CW_UNIT_RNG, RngDriftHold, DriftHoldReset, "DRIFT_HOLD after reset");
     env.regs.write(CW_UNIT_BWA, 20'h02C, quiet_start, slverr);
     env.check(!slverr, "allocator QUIET_START write refused");
     env.regs.write(CW_UNIT_RNG, RngQuietUnits, quiet_units, slverr);
     env.check(!slverr, "QUIET_UNITS write refused");
-    env.regs.write(CW_UNIT_RNG, RngQuietPeriod, 8, slverr);
+    env.regs.write(CW_UNIT_RNG, RngQuietPeriod, QuietPeriod, slverr);
     env.check(!slverr, "QUIET_PERIOD write refused");
     env.regs.write(CW_UNIT_RNG, RngControl, 32'h3, slverr);
     env.check(!slverr, "ranging CONTROL write refused");
@@ -1210,47 +1229,44 @@ class cw_ctl_activation_test extends cw_ctl_test;
     onu_ids.push_back(id);
   endfunction
 
+  // Waits until RANGED covers every ONU, and fails past the bound
   task activate();
+    int bound = activation_bound();
     int waited = 0;
-    bit started = ranging_started;
-    while (started && waited < activation_frames) begin
+    bit [31:0] ranged = 0;
+    bit slverr;
+    if (!ranging_started) return;
+    forever begin
+      env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
+      foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) adopt(env.onus[i]);
+      if (ranged >= onu_count && all_assigned() || waited >= bound) break;
       wait_frames(1);
       waited++;
-      foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) adopt(env.onus[i]);
-      if (all_assigned() && waited > 8) break;
     end
-
-    // A delay message that is lost comes again after TIMEOUT frames, and a
-    // ranging grant that finds no burst after RANGE_TIMEOUT, so the last ONU
-    // may need two more rounds to reach operation.
-    // One ONU is ranged at a time, so the wait grows with the ONUs; it ends
-    // early once RANGED covers every ONU ID given.
-    for (int f = 0; started && f < settle_frames + 8 * onu_count; f++) begin
-      bit [31:0] ranged;
-      bit slverr;
-      env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
-      if (ranged >= onu_ids.size() && f >= 4) break;
-      wait_frames(1);
-      foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) adopt(env.onus[i]);
-    end
-    $display("activation: %0d of %0d ONUs assigned after %0d frames", onu_ids.size(), onu_count,
-             waited);
+    $display("activation: %0d of %0d ONUs assigned, RANGED %0d after %0d frames (bound %0d)",
+             onu_ids.size(), onu_count, ranged, waited, bound);
+    env.check(!slverr && ranged >= onu_count, $sformatf(
+              "RANGED %0d of %0d ONUs after %0d frames, the bound from RANGE_DELAY, Teqd and QUIET_PERIOD",
+              ranged, onu_count, waited));
     begin
       bit [31:0] counts[10];
-      bit slverr;
       for (int i = 0; i < 10; i++) env.regs.read(CW_UNIT_RNG, 20'h080 + 4 * i, counts[i], slverr);
       $display(
           "activation: RESPONSES %0d DROPPED %0d RANGE_ERROR %0d RANGED %0d RANGE_RETRY %0d RANGE_FAILED %0d CORRECTIONS %0d STOPPED %0d LOSS_OF_BURST %0d QUIET_WINDOWS %0d",
           counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[6], counts[7],
           counts[8], counts[9]);
     end
+    foreach (env.onus[i])
+    env.check(env.onus[i].windows != 0 && env.onus[i].windows_unannounced == 0, $sformatf(
+              "%s: %0d of %0d quiet windows without a ranging parameters message ahead of them",
+              env.onus[i].name, env.onus[i].windows_unannounced, env.onus[i].windows));
   endtask
 
   task check_onu_state(cw_onu onu, int expected_state);
     bit [31:0] status, eqd;
     bit slverr;
-    longint expected_eqd = longint'(env.teqd) * CW_US_UNITS_PER_FRAME * 16 - onu.rtt_bits
-        - longint'($rtoi(onu.drift_bits_per_frame * real'(line_frame())));
+    longint expected_eqd = longint'(env.teqd) * CW_US_UNITS_PER_FRAME * 16
+        - onu.round_trip(line_frame());
     env.regs.write(CW_UNIT_RNG, RngOnuSelect, onu.onu_id, slverr);
     wait_cycles(1000);
     env.regs.read(CW_UNIT_RNG, RngOnuStatus, status, slverr);
@@ -1261,8 +1277,8 @@ class cw_ctl_activation_test extends cw_ctl_test;
     env.regs.read(CW_UNIT_RNG, RngOnuEqd, eqd, slverr);
     env.check(!slverr && longint'(eqd) - expected_eqd <= 24 && expected_eqd - longint'(eqd) <= 24,
               $sformatf(
-              "%s: ONU_EQD %0d, round trip %0d gives %0d", onu.name, eqd, onu.rtt_bits, expected_eqd
-              ));
+              "%s: ONU_EQD %0d, round trip %0d gives %0d", onu.name, eqd,
+              onu.round_trip(line_frame()), expected_eqd));
     env.check(onu.eqd_messages > 0 && onu.ranging_bursts > 0, $sformatf(
               "%s: %0d delay messages, %0d ranging bursts", onu.name, onu.eqd_messages,
               onu.ranging_bursts));
@@ -1287,15 +1303,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
                 env.onus[i].responses_sent
                 ));
     end
-    wait_frames(4);
     foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) check_onu_state(env.onus[i], 3);
-    begin
-      bit [31:0] ranged;
-      bit slverr;
-      env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
-      env.check(!slverr && ranged >= onu_ids.size(), $sformatf(
-                "RANGED %0d with %0d ONUs holding an ID", ranged, onu_ids.size()));
-    end
 
     // then traffic, both ways
     if (onu_ids.size() != 0) begin
@@ -1325,12 +1333,13 @@ class cw_ctl_activation_test extends cw_ctl_test;
       position = {event_message.body[16], event_message.body[17], event_message.body[18]};
       env.check(event_message.onu == 8'hff, $sformatf("discovery event %s", event_message.describe()));
       foreach (env.onus[o])
-      if (env.onus[o].serial == serial && delay inside {env.onus[o].response_delays}) begin
+      foreach (env.onus[o].response_delays[r])
+      if (!known && env.onus[o].serial == serial && env.onus[o].response_delays[r] == delay) begin
+        longint trip = env.onus[o].response_round_trips[r];
         known = 1;
-        env.check(position == delay + env.onus[o].rtt_bits, $sformatf(
+        env.check(position == delay + trip, $sformatf(
                   "%s: response position %0d bits, its delay %0d plus round trip %0d give %0d",
-                  env.onus[o].name, position, delay, env.onus[o].rtt_bits,
-                  delay + env.onus[o].rtt_bits));
+                  env.onus[o].name, position, delay, trip, delay + trip));
       end
       env.check(known, $sformatf("discovery event for serial 0x%016h with delay %0d", serial, delay));
     end
@@ -1377,9 +1386,6 @@ endclass
 class cw_ctl_drift_test extends cw_ctl_activation_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
-    onu_count = 2;
-    activation_frames = 40;
-    still = 1;
     stretch_watchdog(160);
   endfunction
 
