@@ -5,7 +5,10 @@ The architecture was reviewed before design work by readers who had no part in
 it, working concrete cases through it. A second reading of the plan added the
 cases S1 to S5. Each row gives the failing case, its severity, the fix now in
 the design (or the reason for none) and the test or run that covers it. A row
-whose covering test does not exist yet says so.
+whose covering test does not exist yet says so. A later review of the
+control-plane units (allocator classes, ranging, messages, encryption and
+statistics), done the same way from the documents alone, added the cases R16
+to R36.
 
 .. list-table::
    :header-rows: 1
@@ -226,29 +229,219 @@ whose covering test does not exist yet says so.
        1,024-cell buffer; every drop counted per port ID). No run with
        1,024 allocation IDs on the 65,536-cell buffer
    * - R16
-     - A map at the structure cap (2,048 fixed structures) carries quiet
-       sub-windows or a ranging structure on top, so it overflows the
-       framer's map half and the TC header's map_count range.
+     - A table with exactly 2 x ALLOC_COUNT fixed structures passes the
+       check. A quiet window or a ranging burst then adds structures that
+       the cap does not count, so the map is longer than the framer's map
+       buffer half of 2 x ALLOC_COUNT.
      - serious
-     - Every structure counts against 2 x ALLOC_COUNT: fixed first, then the
-       ranging structure, then sub-windows in line-time order, then dynamic
-       structures; sub-windows past the cap are left out and a ranging
-       request at the cap waits.
-     - ``make test-bwa`` (fixed structures two short of the cap and at the
-       cap, with a whole-frame quiet window and a ranging request)
+     - Every structure counts against the cap, in the order fixed
+       structures, ranging structure, quiet sub-windows in line-time order,
+       dynamic structures. Sub-windows past the cap are left out and
+       nothing else is placed in their time.
+     - ``make test-bwa`` (fixed structures two short of the cap and at
+       the cap, with a whole-frame quiet window and a ranging request)
    * - R17
-     - A best-effort allocation whose burst is longer than every free
-       interval is deferred whole in every map while most of the frame stays
-       empty, so it starves.
+     - One fixed ONU splits the frame into two 38,918-unit gaps. A
+       best-effort allocation with a maximum rate of 10,000 words at
+       10 Gb/s is sized from the whole budget, and its 47,430-unit region
+       fits neither gap. It is deferred whole in every map and never
+       granted.
      - serious
      - Each dynamic burst gets a word limit from the longest free interval
-       left; assured grants and shares are cut to it, so a burst is deferred
-       only when its headers alone do not fit.
-     - ``make test-bwa`` (crowded maps with rates up to 30,000 words)
+       left, which caps its assured grants and shares, so a burst is
+       deferred only when its headers and slot alone do not fit.
+     - ``make test-bwa`` (crowded maps, every ONU asking for up to 30,000
+       words)
    * - R18
-     - A ranging burst that fits no free interval is never acknowledged, so
-       ranging waits on that ONU for ever.
+     - Fixed bursts leave no free interval longer than 172 units. A 10 Gb/s
+       ranging burst never fits, the request can only fall after an
+       acknowledgment, and ranging waits for ever with no count or alarm.
      - serious
-     - After eight maps without room the request is acknowledged without a
-       burst and STATUS bit 6 is set; ranging times the grant out.
-     - ``make test-bwa`` (ranging request at the structure cap)
+     - After eight maps in a row without room, the request is acknowledged
+       with no ranging burst in the map and allocator STATUS bit 6 is set.
+       Ranging handles it as a grant that timed out.
+     - ``make test-bwa`` (ranging request at the structure cap, answered
+       after eight maps, STATUS bit 6 read back)
+   * - R19
+     - The ranging burst takes its rate and overhead from the ONU profile.
+       Software does not learn the assigned ID in time. At the reset profile
+       (overhead 0) the ranging burst's preamble overlaps the previous
+       burst, and a 25 Gb/s ONU on a 10 Gb/s profile is never found.
+     - serious
+     - The ranging request carries the rate from the response
+       (``rng_range_rate``), and the allocator places the ranging burst at
+       that rate behind RANGE_OVERHEAD units (a register, reset 64), not
+       behind the profile's overhead. Software learns the new ID and its
+       rate from the ranging snapshot, and no event is added.
+     - ``make test-rng`` (rate checked with every request); the
+       allocator side is not yet covered
+   * - R20
+     - A ranging burst measured under the old delay (its delay message
+       held behind an unacknowledged one, lost, or sent one TC frame late)
+       is corrected from the new delay. The ONU enters operation with a
+       delay that is off by the offset, or keeps failing.
+     - serious
+     - Partly fixed. RANGE_DELAY is at least 3 frames (reset 3), so the
+       grant's map follows the TC frame that carries the delay. An ONU
+       without a delay sends nothing, and a new delay supersedes an
+       unacknowledged one. Not fixed: a lost delay message still lets a
+       ranging burst come under the older delay, because ranging does not
+       check the header's acknowledgment. This is listed as a known issue.
+     - not yet covered
+   * - R21
+     - A lost assign message makes ranging fail and free the ID with a
+       deactivate still queued for it. The next ONU given that ID is sent
+       the stale deactivate right after its assign, and the ID stays
+       unusable for every later ONU.
+     - serious
+     - Accepting an assign also gives up every message still queued for
+       that ONU, each with a 0x84 event (status bits 1 and 2). The event
+       buffer keeps one place per accepted unicast message (512 events).
+     - not yet covered
+   * - R22
+     - Responses to a software quiet window are ranged against ranging's
+       own window. A window one frame later gives a delay short by one
+       frame, and the ranging bursts land on other ONUs' bursts.
+     - serious
+     - The allocator acknowledges every window it places, software windows
+       included, and ranging measures each response from the window
+       acknowledged last.
+     - ``make test-rng`` (a software window's response measured from its
+       own start)
+   * - R23
+     - The ranging parameters reach a new ONU in the same TC frame as the
+       window's first map, after its map partition. The ONU takes the next
+       map's sub-window as its reference, and its delay comes out short by
+       the rest of the first frame.
+     - serious
+     - Ranging raises its quiet request at the third frame sync after
+       handing over the parameters, so they are on the line before the
+       window's first map.
+     - ``make test-rng`` (a lead of exactly three frame syncs)
+   * - R24
+     - The window's first map falls back, so its sub-windows are lost. The
+       ONUs take the next map's first sub-window while ranging keeps the
+       acknowledged start, and the delays are wrong.
+     - minor
+     - The window is acknowledged at the end of the grant pass of the first
+       normal map that holds one of its sub-windows, with that sub-window's
+       frame and first unit, which is where the ONUs take it to start.
+     - not yet covered (no run with a fallback first map)
+   * - R25
+     - An idle ONU with no fixed grant, no poll and no message-slot period
+       has no burst to carry an acknowledgment. A delivered message fails
+       after 32 frames and the ONU is held.
+     - serious
+     - *Acknowledgment and retry* requires every ONU that is sent messages
+       to be granted a burst at least every TIMEOUT - Teqd - 3 frames (its
+       traffic, a message-slot period or polls). The engine asks for no
+       grants.
+     - none (a rule for software)
+   * - R26
+     - With Teqd of 3 frames a corrected delay shows at the OLT after 6
+       frames, but DRIFT_HOLD is 4. Stale offsets trigger a second
+       correction, and the ONU ends 6 bits early.
+     - minor
+     - DRIFT_HOLD resets to 6, and *Operation* states that it must be at
+       least Teqd + 3. A message that goes out in TC frame *k* + 2 needs
+       Teqd + 4, and a remark on this is open.
+     - ``make test-rng`` checks the reset value only
+   * - R27
+     - With Teqd of 3 frames and LOS_FRAMES of 4, window commands go out
+       four periods before their words arrive, so loss of signal is
+       declared when traffic starts.
+     - minor
+     - A command for upstream frame *F* makes period *F* + Teqd due, and
+       only a due period without a receiver word is dark.
+     - ``make test-stat`` (start of traffic at each Teqd from 0 to 3)
+   * - R28
+     - Broadcast messages are delivered only by ONUs in discovery, so
+       disable and enable never reach an ONU that has an ID. An ONU
+       disabled and enabled keeps its ID, which is then given to another
+       ONU.
+     - minor
+     - *Ranging messages* says per type which ONUs act on a broadcast. The
+       disable and enable message is taken by the ONU whose serial number
+       matches, whatever its state.
+     - none (an ONU rule for the testbench model)
+   * - R29
+     - The frame counter restarts at 0 after a reset. A key that software
+       loads again after the reset repeats every counter block.
+     - minor
+     - *Encryption* states that every counter block restarts after a reset,
+       so software must load new keys after every reset.
+     - none (a rule for software)
+   * - R30
+     - DS_ENABLE is read at the header and again at the lanes. A change in
+       between sends a key field that does not match the payload.
+     - minor
+     - The framer takes the encryption decision with each encapsulation
+       header and marks that fragment's lanes from it. A DS_ENABLE change
+       applies from the next header.
+     - not yet covered (``make test-dsf`` passes, but no run changes
+       DS_ENABLE during traffic)
+   * - R31
+     - With Teqd of 0 every discovery response has a round trip above the
+       limit of 0, so activation ranges no ONU.
+     - minor
+     - The specification states that activation needs Teqd of at least 1.
+       ENABLE is not refused at Teqd 0.
+     - none (a configuration rule)
+   * - R32
+     - An ONU more than LATE_THRESHOLD late sends no header, so its first
+       correction is never acknowledged and later corrections wait behind
+       it for ever. A stopped ONU's deactivate waits the same way, and the
+       ONU keeps its ID.
+     - serious
+     - A delay or deactivate from ranging goes to the head of its ONU's
+       queue. It gives up the message in flight (0x84, status bit 3),
+       releases a held ONU and goes out at the next sweep, and a queue takes
+       one ranging message beyond QUEUE_DEPTH. A deactivate still expects an
+       acknowledgment, so a stopped ONU that misses all RETRY_LIMIT + 1
+       transmissions keeps its ID. That residue is accepted. Still open: a
+       ranging message can be refused (a broadcast queue full of CPU
+       broadcasts, or a full pool) without ranging being told.
+     - ``make test-msg`` (superseding messages)
+   * - R33
+     - Quiet windows have one rate, from an allocator register that ranging
+       never changes, and the quiet structure does not carry it. A 25 Gb/s
+       ONU answers every 10 Gb/s window, is never found and disturbs the
+       10 Gb/s responses.
+     - serious
+     - Ranging chooses each window's rate (QUIET_RATE: 10, 25 or
+       alternating) and passes it with the request (``rng_quiet_rate``).
+       The allocator keeps it for all maps of the window and sends it in
+       bit 13 of every quiet structure, so that an ONU answers only windows
+       of its own rate. The ONU rule in *Discovery* still has to say so.
+     - ``make test-rng`` (rate per window); the allocator and the
+       top-level ONU agent are not yet covered
+   * - R34
+     - An acknowledgment and an ONU reset of one ONU meet in one cycle. The
+       message may end with 0x85 or with 0x84 and status bit 1, and the
+       specification gives neither outcome.
+     - minor
+     - *Where requests meet* gives 0x85 if the acknowledgment is taken
+       first and 0x84 otherwise, never both. A reset written in the cycle
+       of the header may give either.
+     - not yet covered
+   * - R35
+     - A KEY_WRITE in the sync cycle that ends a lock, and a SWITCH_ARM
+       written while the builder may already have started frame *S*, have
+       no stated outcome, so PSLVERR and *S'* cannot be predicted.
+     - minor
+     - *Encryption* states that these writes count at A + 1, that a
+       KEY_WRITE counting in the sync cycle that ends the lock still finds
+       it locked, and that an arm counting after the frame sync of *S* - 1
+       may take effect at *S* or *S* + 1.
+     - not yet covered
+   * - R36
+     - A discovery response is scrambled with the quiet window's start,
+       which the ONU can only take as the first sub-window's. The aligner
+       descrambles with the start of the sub-window it lands in, so a
+       response past the first sub-window (a 100 us round trip in a
+       250 us window from unit 60,000) is lost.
+     - serious
+     - Every discovery response is scrambled from frame 0 and start 0,
+       and the aligner descrambles every response with that seed.
+     - ``make test-usa`` (responses in sub-windows at random frames and
+       starts); the top-level ONU agent still has to follow it
