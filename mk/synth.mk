@@ -36,7 +36,7 @@ syn_field = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" {print $
 syn_params = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" {for (i = 5; i <= NF; i++) print $$i}')
 syn_runs_of = $(shell sed -e 's/\#.*//' $(SYN_UNITS) | awk '$$1 == "$(1)" || $$2 == "$(1)" {print $$1}')
 
-.PHONY: synth-unit synth-units synth-check-platform synth-force
+.PHONY: synth-unit synth-units synth-check-platform synth-force synth
 
 synth-check-platform:
 	@mkdir -p $(SYN_BUILD)
@@ -80,3 +80,46 @@ synth-table:
 			END {printf "%-10s cells %7s  registers %6s  slack %5s ps (ideal clock %5s)  RAM pins %s%s\n", run, value["cells"], value["registers"], value["slack_estimate"], value["slack_ideal"], ("ram_slack" in value) ? value["ram_slack"] " ps" : "none", paths}' $$file >> $(SYN_BUILD)/table.txt || exit 1; \
 	done
 	@cat $(SYN_BUILD)/table.txt
+
+# Whole block at the default size, or with SYN_OLT_PARAMS (for example
+# DEC_P=2). Each unit instantiated in cw_olt is kept apart, so the report
+# gives its cells, registers and RAM boxes; the timing is that of the whole
+# block. RAM bits come from the elaborated RTL, as WIDTH x DEPTH of every RAM
+# wrapper below each unit. At DEC_P=8 the decoder alone took 18 minutes and
+# 15 GB.
+SYN_OLT_PARAMS ?=
+SYN_OLT_UNITS = $(sort $(shell sed -n -E 's/^  (cw_[a-z0-9_]+) ([^ a-z]|u_).*/\1/p' $(SYN_SRC)/rtl/top/cw_olt.v))
+SYN_OLT_DIR = $(SYN_BUILD)/olt
+VERILATOR ?= verilator
+
+synth: synth-check-platform
+	@test -n "$(SYN_OLT_UNITS)" || { echo "no unit instances found in rtl/top/cw_olt.v"; exit 1; }
+	@rm -rf $(SYN_OLT_DIR)
+	@mkdir -p $(SYN_OLT_DIR)
+	@echo "synthesis: cw_olt ($(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)), units kept apart: $(SYN_OLT_UNITS)"
+	@$(VERILATOR) --json-only -Wno-fatal -Wno-lint -Wno-style -I$(SYN_SRC)/rtl/include -F $(SYN_SRC)/rtl/top/olt.f \
+		--top-module cw_olt $(addprefix -G,$(SYN_OLT_PARAMS)) --Mdir $(SYN_OLT_DIR)/tree > $(SYN_OLT_DIR)/tree.log 2>&1 \
+		|| { tail -20 $(SYN_OLT_DIR)/tree.log; exit 1; }
+	@$(PYTHON) $(CW_ROOT)/syn/ram_bits.py $(SYN_OLT_DIR)/tree cw_olt > $(SYN_OLT_DIR)/ram_bits.txt
+	@start=$$(date +%s); \
+		$(call SYNTH_RUN,cw_olt,$(SYN_SRC)/rtl/top/olt.f,$(SYN_OLT_DIR),$(SYN_OLT_PARAMS),$(SYN_OLT_UNITS)) \
+		> $(SYN_OLT_DIR)/synth.log 2>&1 || { tail -20 $(SYN_OLT_DIR)/synth.log; exit 1; }; \
+		echo "seconds $$(( $$(date +%s) - start ))" >> $(SYN_OLT_DIR)/summary.txt
+	@test -s $(SYN_OLT_DIR)/summary.txt || { echo "synthesis of cw_olt wrote no summary"; exit 1; }
+	@$(PYTHON) $(CW_ROOT)/tools/synth_units.py $(SYN_OLT_DIR)/cells.rpt cw_olt $(SYN_OLT_UNITS) > $(SYN_OLT_DIR)/units.txt
+	@awk '$$1 == "path" {paths = paths sprintf("\n    %6s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5); next} \
+		{value[$$1] = $$2} \
+		END {printf "cw_olt (%s): cells %s  registers %s  slack %s ps (ideal clock %s ps)  RAM pins %s  %s s%s\n", \
+			"$(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)", value["cells"], value["registers"], \
+			value["slack_estimate"], value["slack_ideal"], ("ram_slack" in value) ? value["ram_slack"] " ps" : "none", \
+			value["seconds"], paths}' $(SYN_OLT_DIR)/summary.txt > $(SYN_OLT_DIR)/table.txt
+	@awk 'FNR == NR {bits[$$2] = $$3; rams[$$2] = $$4; next} \
+		FNR == 1 {printf "%-14s %10s %10s %12s %5s\n", "unit", "cells", "registers", "RAM bits", "RAMs"} \
+		{name = $$2; unit_bits = (name in bits) ? bits[name] : 0; \
+		 if ((name in rams) ? rams[name] != $$5 : $$5 != 0) {printf "RAM count of %s differs: %s boxes, %s wrappers\n", name, $$5, rams[name]; failed = 1} \
+		 printf "%-14s %10s %10s %12s %5s\n", name, $$3, $$4, unit_bits, $$5; \
+		 cells += $$3; registers += $$4; total_bits += unit_bits; boxes += $$5} \
+		END {printf "%-14s %10s %10s %12s %5s\n", "total", cells, registers, total_bits, boxes; exit failed}' \
+		$(SYN_OLT_DIR)/ram_bits.txt $(SYN_OLT_DIR)/units.txt >> $(SYN_OLT_DIR)/table.txt \
+		|| { cat $(SYN_OLT_DIR)/table.txt; exit 1; }
+	@cat $(SYN_OLT_DIR)/table.txt
