@@ -144,9 +144,11 @@ Reports and demand
 
 ``usd_rpt_ready`` is high from the end of initialization, and a report is
 taken in every cycle. Reports for IDs at or past ALLOC_COUNT are taken and
-dropped. Reports go into one of two banks. A map starts in the cycle after
+dropped. Reports go into one of two banks. A map starts two cycles after
 its frame sync, or in the cycle after the previous map's publication ends if
-that is later. A report taken before the cycle in which a map starts counts
+that is later. The extra cycle is a register on ``dsf_sync``, which arrives
+late in its cycle from the serializer's handshake. Only the commit rule takes
+the sync directly, so a commit still counts as *Tables and commit* says. A report taken before the cycle in which a map starts counts
 in that map, and a report taken in that cycle or later counts in the next
 map. Of several reports for one allocation ID in that time, the last counts.
 When a map falls back before its demand pass has reached an allocation, the
@@ -387,8 +389,10 @@ Deadline and fallback
 ---------------------
 
 A map whose check, message pass, demand pass or grant pass is still running
-36,000 cycles after its sync, or when the next sync arrives, is published at
-once as a fallback map. A fallback map is the active fixed schedule without
+36,000 cycles after the map starts, or one cycle after the next sync
+arrives, is published at once as a fallback map. Because the sync is
+registered, a grant pass that ends in the cycle of the next sync still gives
+a normal map. A fallback map is the active fixed schedule without
 message slots, dynamic bursts, ranging bursts or quiet sub-windows. The check
 is abandoned (the commit stays pending and is checked at the next map), the
 message-slot counts stay as they were, ``bwa_deadline_alarm`` pulses for one
@@ -476,10 +480,10 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 190,463 passed, 0 failed
-``tb_bwa``, random start, seed 2   209,138 passed, 0 failed
-``tb_bwa_small``, seed 1           57,415 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,872 passed, 0 failed
+``tb_bwa``, seed 1                 190,459 passed, 0 failed
+``tb_bwa``, random start, seed 2   209,135 passed, 0 failed
+``tb_bwa_small``, seed 1           57,414 passed, 0 failed
+``tb_bwa_2048``, seed 1            66,870 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,114 passed, 0 failed
 ================================== ========================================
 
@@ -497,15 +501,15 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,782   656    1,140   13.9
-``tb_bwa_small`` 16     128    eight bursts  2,157   1,713  443     16.9
-``tb_bwa``       128    1,024  all classes   13,066  5,136  8,273   12.8
-``tb_bwa``       128    1,024  full fixed    7,022   5,266  1,755   6.9
-``tb_bwa``       128    1,024  eight bursts  14,381  11,985 2,395   14.0
-``tb_bwa_2048``  128    2,048  all classes   16,559  6,929  10,991  8.1
-``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,617   12.6
-``tb_bwa_256``   256    2,048  all classes   18,478  7,696  13,167  9.0
-``tb_bwa_256``   256    2,048  eight bursts  26,280  22,353 3,954   12.8
+``tb_bwa_small`` 16     128    all classes   1,799   656    1,157   14.1
+``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
+``tb_bwa``       128    1,024  all classes   13,195  5,136  8,403   12.9
+``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
+``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
+``tb_bwa_2048``  128    2,048  all classes   16,688  6,929  11,120  8.1
+``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,620   12.6
+``tb_bwa_256``   256    2,048  all classes   18,735  7,696  13,409  9.1
+``tb_bwa_256``   256    2,048  eight bursts  26,281  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 
 All are inside the requirement of 36,000 cycles per map and the budget of 17

@@ -347,6 +347,8 @@ module tb_bwa_env #(
     model.build(fallback);
     @(negedge clk);
     dsf_sync <= 1'b0;
+    // the map starts two cycles after the sync
+    if (report_stream) @(negedge clk);
     report_hold = 0;
   endtask
 

@@ -93,11 +93,13 @@ module cw_bwa_checker (
     input logic        init_done,
     input logic        pub_busy,
     input logic        usd_rpt_ready,
-    input logic        dsf_sync,
+    input logic        sync_s1,
     input logic [50:0] dsf_sync_frame,
     input logic [ 3:0] map_state,
     input logic [ 1:0] sync_pending,
-    input logic [15:0] map_frame
+    input logic [15:0] map_frame,
+    input logic [15:0] map_timer,
+    input logic        map_expired
 );
 
   localparam logic [3:0] MAP_IDLE = 4'd1;
@@ -161,8 +163,13 @@ module cw_bwa_checker (
   // a sync that starts a map at once carries the frame before the map's
   frame_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dsf_sync && (map_state == MAP_IDLE) && (sync_pending == 0) |-> map_frame == dsf_sync_frame[15:0])
-  else $error("sync of frame %0d while the last map was %0d", $sampled(dsf_sync_frame), $sampled(map_frame));
+      sync_s1 && (map_state == MAP_IDLE) && (sync_pending == 0) |-> map_frame == $past(dsf_sync_frame[15:0]))
+  else $error("sync of frame %0d while the last map was %0d", $past(dsf_sync_frame), $sampled(map_frame));
+
+  // the registered deadline flag follows the timer exactly
+  deadline_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) map_expired == (map_timer == 16'd36000))
+  else $error("deadline flag %0d with the timer at %0d", map_expired, map_timer);
 
 endmodule
 
@@ -249,9 +256,11 @@ bind cw_bwa cw_bwa_checker u_bwa_checker (
     .init_done          (init_done),
     .pub_busy           (pub_busy),
     .usd_rpt_ready      (usd_rpt_ready),
-    .dsf_sync           (dsf_sync),
+    .sync_s1            (sync_s1),
     .dsf_sync_frame     (dsf_sync_frame),
     .map_state          (map_state),
     .sync_pending       (sync_pending),
-    .map_frame          (map_frame)
+    .map_frame          (map_frame),
+    .map_timer          (map_timer),
+    .map_expired        (map_expired)
 );

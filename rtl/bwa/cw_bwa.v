@@ -130,9 +130,11 @@ module cw_bwa #(
   reg [INIT_AW:0] init_addr;
   reg init_done;
   reg bank;
+  reg sync_s1;
   reg [1:0] sync_pending;
   reg [15:0] map_frame;
   reg [15:0] map_timer;
+  reg map_expired;
   reg [31:0] map_cycles;
   reg [31:0] check_timer;
   reg map_fallback;
@@ -398,7 +400,7 @@ module cw_bwa #(
 
   assign bwa_init_done = init_done;
   assign usd_rpt_ready = init_done;
-  assign deadline_hit = (map_timer == BWA_DEADLINE) || dsf_sync || (sync_pending != 2'd0);
+  assign deadline_hit = map_expired || sync_s1 || (sync_pending != 2'd0);
   assign map_begin = (map_state == MAP_START);
   assign building = (map_state == MAP_CHECK) || (map_state == MAP_MSG) ||
       (map_state == MAP_DEMAND) || (map_state == MAP_GRANT);
@@ -422,9 +424,11 @@ module cw_bwa #(
       init_addr <= {(INIT_AW + 1) {1'b0}};
       init_done <= 1'b0;
       bank <= 1'b0;
+      sync_s1 <= 1'b0;
       sync_pending <= 2'd0;
       map_frame <= 16'd0;
       map_timer <= 16'd0;
+      map_expired <= 1'b0;
       map_cycles <= 32'd0;
       check_timer <= 32'd0;
       map_fallback <= 1'b0;
@@ -484,6 +488,8 @@ module cw_bwa #(
       demand_go <= 1'b0;
       grant_go <= 1'b0;
       map_cycles <= map_cycles + 1'b1;
+      // the timer's compare is registered, a cycle ahead of the count
+      map_expired <= (map_timer == BWA_DEADLINE - 16'd1) || (map_timer == BWA_DEADLINE);
       if (map_timer != BWA_DEADLINE) begin
         map_timer <= map_timer + 1'b1;
       end
@@ -500,10 +506,15 @@ module cw_bwa #(
         quiet_running <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS};
       end
 
+      // The sync is registered before the map sequencing and the deadline
+      // see it, because it comes late in the cycle from the serializer's
+      // handshake. Only the commit arming below takes it directly.
+      sync_s1 <= init_done && dsf_sync;
+
       // syncs wait here while a map is in progress
-      if (init_done && dsf_sync && !map_begin && (sync_pending != 2'd3)) begin
+      if (sync_s1 && !map_begin && (sync_pending != 2'd3)) begin
         sync_pending <= sync_pending + 1'b1;
-      end else if (!dsf_sync && map_begin && (sync_pending != 2'd0)) begin
+      end else if (!sync_s1 && map_begin && (sync_pending != 2'd0)) begin
         sync_pending <= sync_pending - 1'b1;
       end
 
@@ -550,7 +561,7 @@ module cw_bwa #(
           end
 
           MAP_IDLE: begin
-            if (dsf_sync || (sync_pending != 2'd0)) begin
+            if (sync_s1 || (sync_pending != 2'd0)) begin
               map_frame <= map_frame + 1'b1;
               first_onu <= (first_onu == ONU_LAST) ? {ONU_AW{1'b0}} : first_onu + 1'b1;
               map_state <= MAP_START;
@@ -559,8 +570,9 @@ module cw_bwa #(
 
           // sample activity and requests, take a quiet window
           MAP_START: begin
-            map_timer <= 16'd0;
-            map_cycles <= 32'd1;
+            map_timer <= 16'd1;
+            map_expired <= 1'b0;
+            map_cycles <= 32'd2;
             map_fallback <= 1'b0;
             check_timer <= 32'd0;
             check_seen <= 1'b0;

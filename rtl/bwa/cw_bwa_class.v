@@ -111,6 +111,7 @@ module cw_bwa_class #(
   localparam [4:0] ST_ONU_LIMIT = 5'd14;
   localparam [4:0] ST_ONU_ROOM = 5'd15;
   localparam [4:0] ST_ONU_WORDS = 5'd16;
+  localparam [4:0] ST_ONU_FIFTH = 5'd17;
 
   // floor(x / 5) = (x * 838861) >> 22 for x < 2^21
   localparam [19:0] RECIP_5 = 20'd838861;
@@ -202,7 +203,14 @@ module cw_bwa_class #(
   wire [         31:0] room_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [         17:0] limit_units;
+  reg  [         27:0] limit_part_low;
+  reg  [         27:0] limit_part_high;
+  reg  [         27:0] budget_part_low;
+  reg  [         27:0] budget_part_high;
   reg  [         16:0] assured_words;
+  reg                  assured_write;
+  reg  [   ONU_AW-1:0] assured_waddr;
+  reg  [         16:0] assured_wdata;
   wire [         15:0] budget_cap;
   wire [         15:0] room_cap;
   wire [         15:0] room_cap_less;
@@ -213,8 +221,6 @@ module cw_bwa_class #(
   wire [         15:0] share_s3;
   wire [         15:0] share_taken_s3;
   wire [         15:0] share_alone_s3;
-  wire [         17:0] budget_taken_s3;
-  wire [         17:0] budget_alone_s3;
   wire [         16:0] room_taken_s3;
   wire [         16:0] room_alone_s3;
   wire [         16:0] grant_s3;
@@ -332,7 +338,7 @@ module cw_bwa_class #(
 
   // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] budget_fifth = {21'd0, budget} * {19'd0, RECIP_5};
+  wire [38:0] budget_fifth = {1'b0, budget_part_high, 10'd0} + {11'd0, budget_part_low};
   // the demand pass reads only the class of the entry, and the demand
   // table's spare byte is written as 0
   wire unused_entry = ^{cls_entry_a0[13], cls_entry_a0[10:0], cls_rep_demand[63:56], structures_wide};
@@ -351,7 +357,7 @@ module cw_bwa_class #(
 
   // words that fit the longest free interval left, at 5 or 2 units a word
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] limit_fifth = {21'd0, limit_units} * {19'd0, RECIP_5};
+  wire [38:0] limit_fifth = {1'b0, limit_part_high, 10'd0} + {11'd0, limit_part_low};
   /* verilator lint_on UNUSEDSIGNAL */
   assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
   assign share_wish_s2 = (want_s2 < credit_held_s2) ? want_s2 : credit_held_s2;
@@ -369,10 +375,6 @@ module cw_bwa_class #(
   assign share_taken_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
   assign share_alone_s3 = (share_wish_s3 < share_cap_less) ? share_wish_s3 : share_cap_less;
   assign share_s3 = taken_given_s3 ? share_taken_s3 : share_alone_s3;
-  assign budget_taken_s3 = budget - (onu_rate ? {1'b0, share_taken_s3, 1'b0} :
-      {share_taken_s3, 2'b00} + {2'd0, share_taken_s3});
-  assign budget_alone_s3 = budget - (onu_rate ? {1'b0, share_alone_s3, 1'b0} :
-      {share_alone_s3, 2'b00} + {2'd0, share_alone_s3});
   assign room_taken_s3 = share_room - {1'b0, share_taken_s3};
   assign room_alone_s3 = share_room - {1'b0, share_alone_s3} - {16'd0, share_alone_s3 != 16'd0};
 
@@ -472,6 +474,10 @@ module cw_bwa_class #(
       structures_open <= 1'b0;
       assured_cap <= 16'd0;
       limit_units <= 18'd0;
+      limit_part_low <= 28'd0;
+      limit_part_high <= 28'd0;
+      budget_part_low <= 28'd0;
+      budget_part_high <= 28'd0;
       assured_words <= 17'd0;
       cls_quiet_limit <= {GAP_AW{1'b0}};
       cls_place_query <= 1'b0;
@@ -699,11 +705,21 @@ module cw_bwa_class #(
               end else begin
                 limit_units <= 18'd0;
               end
-              cls_state <= ST_ONU_WORDS;
+              cls_state <= ST_ONU_FIFTH;
             end
           end
 
-          // the product by the reciprocal of 5 gets a cycle of its own
+          // The products by the reciprocal of 5 are split in two halves of
+          // the constant here and summed in the next cycle, to keep the
+          // multiplier and its final adder in separate cycles.
+          ST_ONU_FIFTH: begin
+            limit_part_low <= {10'd0, limit_units} * {18'd0, RECIP_5[9:0]};
+            limit_part_high <= {10'd0, limit_units} * {18'd0, RECIP_5[19:10]};
+            budget_part_low <= {10'd0, budget} * {18'd0, RECIP_5[9:0]};
+            budget_part_high <= {10'd0, budget} * {18'd0, RECIP_5[19:10]};
+            cls_state <= ST_ONU_WORDS;
+          end
+
           // The budget in words is taken once per ONU; shares then spend it
           // word for word, since every word of the ONU costs the same units.
           ST_ONU_WORDS: begin
@@ -844,7 +860,10 @@ module cw_bwa_class #(
         charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
       end
 
+      // The budget in units follows the share a cycle late. Nothing reads it
+      // before the next allocation reaches stage 3.
       if (write_s4) begin
+        budget <= budget - (onu_rate ? {1'b0, share_s4, 1'b0} : {share_s4, 2'b00} + {2'd0, share_s4});
         cls_grant_write <= 1'b1;
         cls_grant_addr <= addr_s4;
         cls_grant_wdata <= grant_wdata_s4;
@@ -869,10 +888,24 @@ module cw_bwa_class #(
           if (taken_given_s3) begin
             assured_room <= assured_room - {1'b0, assured_given_s3} - 17'd1;
           end
-          budget <= taken_given_s3 ? budget_taken_s3 : budget_alone_s3;
           walk_words <= walk_words - {1'b0, taken_given_s3 ? share_taken_s3 : share_alone_s3};
         end
       end
+    end
+  end
+
+  // The assured-only burst length is written a cycle after the demand pass
+  // closes the ONU, to keep the slot lookup and the sum off the RAM's input
+  // setup. The grant pass reads it many cycles later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assured_write <= 1'b0;
+      assured_waddr <= {ONU_AW{1'b0}};
+      assured_wdata <= 17'd0;
+    end else begin
+      assured_write <= sum_closing;
+      assured_waddr <= sum_onu;
+      assured_wdata <= sum_length;
     end
   end
 
@@ -918,9 +951,9 @@ module cw_bwa_class #(
       .ram_read (cls_state == ST_ONU_READ),
       .ram_raddr(onu_next),
       .ram_rdata(assured_words_rdata),
-      .ram_write(sum_closing),
-      .ram_waddr(sum_onu),
-      .ram_wdata(sum_length)
+      .ram_write(assured_write),
+      .ram_waddr(assured_waddr),
+      .ram_wdata(assured_wdata)
   );
 
 endmodule

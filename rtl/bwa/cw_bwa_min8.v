@@ -1,4 +1,4 @@
-// Smallest of eight valid values as a three-level tree; ties go to the lower index
+// Smallest of eight valid values; ties go to the lower index
 module cw_bwa_min8 (
     input  wire [ 7:0] min_valid,
     input  wire [16:0] min_value0,
@@ -13,41 +13,46 @@ module cw_bwa_min8 (
     output wire [ 2:0] min_index
 );
 
-  wire [16:0] level1_value [0:3];
-  wire [ 3:0] level1_valid;
-  wire [ 3:0] level1_upper;
-  wire [16:0] level2_value [0:1];
-  wire [ 1:0] level2_valid;
-  wire [ 1:0] level2_upper;
-  wire [ 1:0] level2_index [0:1];
-  wire        level3_upper;
+  // Every pair is compared at once and each value checks its seven results,
+  // so the path is one compare and an AND deep instead of three compares
+  // and two multiplexers in a row.
+  wire [16:0] value  [0:7];
+  wire [ 7:0] beats  [1:7];
+  wire [ 7:1] winner;
 
-  // pairs
-  assign level1_upper[0] = min_valid[1] && (!min_valid[0] || (min_value1 < min_value0));
-  assign level1_upper[1] = min_valid[3] && (!min_valid[2] || (min_value3 < min_value2));
-  assign level1_upper[2] = min_valid[5] && (!min_valid[4] || (min_value5 < min_value4));
-  assign level1_upper[3] = min_valid[7] && (!min_valid[6] || (min_value7 < min_value6));
-  assign level1_value[0] = level1_upper[0] ? min_value1 : min_value0;
-  assign level1_value[1] = level1_upper[1] ? min_value3 : min_value2;
-  assign level1_value[2] = level1_upper[2] ? min_value5 : min_value4;
-  assign level1_value[3] = level1_upper[3] ? min_value7 : min_value6;
-  assign level1_valid = {|min_valid[7:6], |min_valid[5:4], |min_valid[3:2], |min_valid[1:0]};
+  assign value[0] = min_value0;
+  assign value[1] = min_value1;
+  assign value[2] = min_value2;
+  assign value[3] = min_value3;
+  assign value[4] = min_value4;
+  assign value[5] = min_value5;
+  assign value[6] = min_value6;
+  assign value[7] = min_value7;
 
-  // quads
-  assign level2_upper[0] = level1_valid[1] &&
-      (!level1_valid[0] || (level1_value[1] < level1_value[0]));
-  assign level2_upper[1] = level1_valid[3] &&
-      (!level1_valid[2] || (level1_value[3] < level1_value[2]));
-  assign level2_value[0] = level2_upper[0] ? level1_value[1] : level1_value[0];
-  assign level2_value[1] = level2_upper[1] ? level1_value[3] : level1_value[2];
-  assign level2_valid = {|level1_valid[3:2], |level1_valid[1:0]};
-  assign level2_index[0] = level2_upper[0] ? {1'b1, level1_upper[1]} : {1'b0, level1_upper[0]};
-  assign level2_index[1] = level2_upper[1] ? {1'b1, level1_upper[3]} : {1'b0, level1_upper[2]};
+  // Value i beats value j when it is strictly smaller than a lower index and
+  // no larger than a higher one. Index 0 is what remains when no other wins.
+  genvar i, j;
+  generate
+    for (i = 1; i < 8; i = i + 1) begin : g_row
+      for (j = 0; j < 8; j = j + 1) begin : g_column
+        if (j < i) begin : g_lower
+          assign beats[i][j] = !min_valid[j] || (value[i] < value[j]);
+        end else if (j > i) begin : g_higher
+          assign beats[i][j] = !min_valid[j] || (value[i] <= value[j]);
+        end else begin : g_self
+          assign beats[i][j] = min_valid[i];
+        end
+      end
+      assign winner[i] = &beats[i];
+    end
+  endgenerate
 
-  // final
-  assign level3_upper = level2_valid[1] &&
-      (!level2_valid[0] || (level2_value[1] < level2_value[0]));
+  // one-hot to index
   assign min_any = |min_valid;
-  assign min_index = level3_upper ? {1'b1, level2_index[1]} : {1'b0, level2_index[0]};
+  assign min_index = {
+    winner[4] | winner[5] | winner[6] | winner[7],
+    winner[2] | winner[3] | winner[6] | winner[7],
+    winner[1] | winner[3] | winner[5] | winner[7]
+  };
 
 endmodule

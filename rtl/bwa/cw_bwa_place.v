@@ -80,20 +80,31 @@ module cw_bwa_place #(
   reg               prep_issue;
   reg               prep_valid_s1;
   reg  [GAP_AW-1:0] prep_index_s1;
+  reg               prep_valid_s2;
+  reg  [GAP_AW-1:0] prep_index_s2;
+  reg  [      33:0] gap_rdata_s2;
   reg  [      16:0] longest_after;
   reg               window_valid_q;
   reg  [      16:0] window_start_q;
   reg  [      17:0] window_end_q;
   reg               window_rate_q;
   wire [      16:0] room_first;
-  wire [      16:0] gap_start_s1;
-  wire [      16:0] gap_end_s1;
-  wire              gap_quiet_s1;
-  wire [      16:0] quiet_start_s1;
-  wire [      16:0] quiet_end_s1;
-  wire [      16:0] before_s1;
-  wire [      16:0] after_s1;
-  wire [      16:0] longest_s1;
+  wire [      16:0] gap_start_s2;
+  wire [      16:0] gap_end_s2;
+  wire              gap_quiet_s2;
+  wire [      16:0] quiet_start_s2;
+  wire [      16:0] quiet_end_s2;
+  wire [      16:0] before_s2;
+  wire [      16:0] after_s2;
+  reg               prep_valid_s3;
+  reg  [GAP_AW-1:0] prep_index_s3;
+  reg  [      16:0] gap_start_s3;
+  reg  [      16:0] gap_end_s3;
+  reg  [      16:0] quiet_start_s3;
+  reg  [      16:0] quiet_end_s3;
+  reg  [      16:0] before_s3;
+  reg  [      16:0] after_s3;
+  wire [      16:0] longest_s3;
 
   // interval table of the map
   reg               iv_write;
@@ -136,17 +147,19 @@ module cw_bwa_place #(
   assign pl_gap_read = prep_issue;
   assign pl_gap_addr = prep_index;
 
-  assign gap_start_s1 = pl_gap_rdata[33:17];
-  assign gap_end_s1 = pl_gap_rdata[16:0];
-  assign gap_quiet_s1 = window_valid_q && ({1'b0, window_start_q} < {1'b0, gap_end_s1}) &&
-      (window_end_q > {1'b0, gap_start_s1});
-  assign quiet_start_s1 = !gap_quiet_s1 ? gap_end_s1 :
-      (window_start_q > gap_start_s1) ? window_start_q : gap_start_s1;
-  assign quiet_end_s1 = !gap_quiet_s1 ? gap_end_s1 :
-      (window_end_q < {1'b0, gap_end_s1}) ? window_end_q[16:0] : gap_end_s1;
-  assign before_s1 = quiet_start_s1 - gap_start_s1;
-  assign after_s1 = gap_end_s1 - quiet_end_s1;
-  assign longest_s1 = (before_s1 > after_s1) ? before_s1 : after_s1;
+  // The gap is registered as it leaves the RAM, because the RAM's output comes
+  // late in the cycle. The quiet cut and the sums then take a cycle each.
+  assign gap_start_s2 = gap_rdata_s2[33:17];
+  assign gap_end_s2 = gap_rdata_s2[16:0];
+  assign gap_quiet_s2 = window_valid_q && ({1'b0, window_start_q} < {1'b0, gap_end_s2}) &&
+      (window_end_q > {1'b0, gap_start_s2});
+  assign quiet_start_s2 = !gap_quiet_s2 ? gap_end_s2 :
+      (window_start_q > gap_start_s2) ? window_start_q : gap_start_s2;
+  assign quiet_end_s2 = !gap_quiet_s2 ? gap_end_s2 :
+      (window_end_q < {1'b0, gap_end_s2}) ? window_end_q[16:0] : gap_end_s2;
+  assign before_s2 = quiet_start_s2 - gap_start_s2;
+  assign after_s2 = gap_end_s2 - quiet_end_s2;
+  assign longest_s3 = (before_s3 > after_s3) ? before_s3 : after_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,6 +167,17 @@ module cw_bwa_place #(
       prep_issue <= 1'b0;
       prep_valid_s1 <= 1'b0;
       prep_index_s1 <= {GAP_AW{1'b0}};
+      prep_valid_s2 <= 1'b0;
+      prep_index_s2 <= {GAP_AW{1'b0}};
+      gap_rdata_s2 <= 34'd0;
+      prep_valid_s3 <= 1'b0;
+      prep_index_s3 <= {GAP_AW{1'b0}};
+      gap_start_s3 <= 17'd0;
+      gap_end_s3 <= 17'd0;
+      quiet_start_s3 <= 17'd0;
+      quiet_end_s3 <= 17'd0;
+      before_s3 <= 17'd0;
+      after_s3 <= 17'd0;
       longest_after <= 17'd0;
       window_valid_q <= 1'b0;
       window_start_q <= 17'd0;
@@ -171,6 +195,17 @@ module cw_bwa_place #(
       iv_write <= 1'b0;
       prep_valid_s1 <= prep_issue && !pl_abort;
       prep_index_s1 <= prep_index;
+      prep_valid_s2 <= prep_valid_s1 && !pl_abort;
+      prep_index_s2 <= prep_index_s1;
+      gap_rdata_s2 <= pl_gap_rdata;
+      prep_valid_s3 <= prep_valid_s2 && !pl_abort;
+      prep_index_s3 <= prep_index_s2;
+      gap_start_s3 <= gap_start_s2;
+      gap_end_s3 <= gap_end_s2;
+      quiet_start_s3 <= quiet_start_s2;
+      quiet_end_s3 <= quiet_end_s2;
+      before_s3 <= before_s2;
+      after_s3 <= after_s2;
       if (pl_abort) begin
         prep_issue <= 1'b0;
       end else if (pl_prepare) begin
@@ -195,18 +230,18 @@ module cw_bwa_place #(
           prep_index <= prep_index - 1'b1;
         end
       end
-      if (prep_valid_s1) begin
+      if (prep_valid_s3) begin
         iv_write <= 1'b1;
-        iv_waddr <= prep_index_s1;
-        iv_wdata <= {gap_start_s1, quiet_start_s1, quiet_end_s1, gap_end_s1, longest_after};
-        if (longest_s1 > longest_after) begin
-          longest_after <= longest_s1;
+        iv_waddr <= prep_index_s3;
+        iv_wdata <= {gap_start_s3, quiet_start_s3, quiet_end_s3, gap_end_s3, longest_after};
+        if (longest_s3 > longest_after) begin
+          longest_after <= longest_s3;
         end
-        pl_free <= pl_free + {1'b0, before_s1} + {1'b0, after_s1};
-        if (quiet_start_s1 != quiet_end_s1) begin
+        pl_free <= pl_free + {1'b0, before_s3} + {1'b0, after_s3};
+        if (quiet_start_s3 != quiet_end_s3) begin
           pl_quiet_count <= pl_quiet_count + 1'b1;
         end
-        if (prep_index_s1 == {GAP_AW{1'b0}}) begin
+        if (prep_index_s3 == {GAP_AW{1'b0}}) begin
           pl_prepared <= 1'b1;
         end
       end
