@@ -8,12 +8,14 @@ UNIT_TESTS += test-ldpc
 
 .PHONY: ldpc-table test-ldpc target-ldpc-ref
 
-# regenerate the table and compare it with the committed one
+# regenerate the tables and compare them with the committed ones
 ldpc-table:
 	mkdir -p $(LDPC_BUILD)
-	$(PYTHON) dv/model/gen_ldpc_table.py --girth --out $(LDPC_BUILD)/cw_ldpc_table.vh > $(LDPC_BUILD)/table.log
+	$(PYTHON) dv/model/gen_ldpc_table.py --girth --out $(LDPC_BUILD)/cw_ldpc_table.vh \
+	  --banks-out $(LDPC_BUILD)/cw_dec_banks.vh > $(LDPC_BUILD)/table.log
 	cmp $(LDPC_BUILD)/cw_ldpc_table.vh rtl/include/cw_ldpc_table.vh
-	tail -n 4 $(LDPC_BUILD)/table.log
+	cmp $(LDPC_BUILD)/cw_dec_banks.vh rtl/dec/cw_dec_banks.vh
+	tail -n 8 $(LDPC_BUILD)/table.log
 
 test-ldpc: ldpc-table
 	cd dv/model && $(PYTHON) test_ldpc.py

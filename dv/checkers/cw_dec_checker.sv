@@ -7,6 +7,7 @@ module cw_dec_checker (
     input logic         usa_cw_sop,
     input logic [ 55:0] usa_cw_tag,
     input logic         load_start,
+    input logic         load_last,
     input logic         in_ready,
     input logic         out_room,
     input logic [  2:0] in_used,
@@ -18,6 +19,9 @@ module cw_dec_checker (
     input logic         ovf_valid,
     input logic         asm_word,
     input logic         asm_end,
+    input logic         held_valid,
+    input logic         now_valid,
+    input logic         now_extra,
     input logic [  5:0] asm_end_col,
     input logic [  8:0] asm_end_pos,
     input logic         dec_out_valid,
@@ -76,7 +80,7 @@ module cw_dec_checker (
   full_input_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_enable && usa_cw_valid && usa_cw_sop && !usa_cw_tag[TAG_EMPTY]
-      && in_used == 3'd4 && !load_start |=> in_drop)
+      && in_used == 3'd4 && !load_last |=> in_drop)
   else $error("codeword arrived at a full input buffer without a drop");
 
   // an arrival without room in the order queue waits as an overflow placeholder
@@ -99,6 +103,11 @@ module cw_dec_checker (
   codeword_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) asm_word && !asm_end |-> asm_end_col < 6'd45)
   else $error("codeword runs past its last parity column");
+
+  // at most one column write waits for its bank
+  column_write_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !now_extra)
+  else $error("input buffer had three column writes in two cycles");
 
   // output order equals arrival order
   logic [55:0] order_tags[$];
@@ -132,6 +141,7 @@ bind cw_dec cw_dec_checker u_dec_checker (
     .usa_cw_sop    (usa_cw_sop),
     .usa_cw_tag    (usa_cw_tag),
     .load_start    (load_start),
+    .load_last     (u_in.load_last),
     .in_ready      (in_ready),
     .out_room      (out_room),
     .in_used       (in_used),
@@ -143,6 +153,9 @@ bind cw_dec cw_dec_checker u_dec_checker (
     .ovf_valid     (u_in.ovf_valid),
     .asm_word      (u_in.a_valid),
     .asm_end       (u_in.a_valid && u_in.a_eop),
+    .held_valid    (u_in.held_valid),
+    .now_valid     (u_in.now_valid),
+    .now_extra     (u_in.now_extra),
     .asm_end_col   (u_in.next_col),
     .asm_end_pos   (u_in.next_pos),
     .dec_out_valid (dec_out_valid),
@@ -168,7 +181,9 @@ module cw_dec_core_checker #(
     input logic [2:0] inflight1,
     input logic [1:0] slot_active,
     input logic       copy_busy,
-    input logic       copy_slot
+    input logic       copy_slot,
+    input logic       w3_write,
+    input logic       w3_slot
 );
 
   int q_fill;
@@ -190,6 +205,11 @@ module cw_dec_core_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) inflight0 <= 3'd4 && inflight1 <= 3'd4)
   else $error("too many layers in flight");
 
+  // a slot's banks take either the load or the write-back, never both
+  no_write_back_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_busy && w3_write |-> w3_slot != copy_slot)
+  else $error("write-back into a slot that is being loaded");
+
   copy_into_idle_slot :
   assert property (@(posedge clk) disable iff (!rst_n) copy_busy |-> !slot_active[copy_slot])
   else $error("copy into a slot that still holds a codeword");
@@ -208,5 +228,7 @@ bind cw_dec_core cw_dec_core_checker #(
     .inflight1  (slot_inflight[1]),
     .slot_active(slot_active),
     .copy_busy  (copy_busy),
-    .copy_slot  (copy_slot)
+    .copy_slot  (copy_slot),
+    .w3_write   (w3_write),
+    .w3_slot    (w3_slot)
 );

@@ -387,6 +387,218 @@ def vh_text(base, order):
     return "\n".join(out) + "\n"
 
 
+# Decoder banks: DEC_P posterior banks, one per lane, and 48 / DEC_P column places
+# per bank. Every row has exactly 32 / DEC_P circulants in each bank, so a lane
+# reads one circulant of every cycle group from its own bank.
+BANK_PARALLELS = (8, 4, 2)
+BANK_PLACES = 48
+BANK_NONE = 63
+
+
+def bank_cover(present, parallel):
+    """Partition the columns into banks with ROW_WEIGHT / parallel circulants per row in each."""
+    per_row = ROW_WEIGHT // parallel
+    kinds = {}
+    for c in range(COLS):
+        kinds.setdefault(tuple(int(x) for x in present[:, c]), []).append(c)
+    keys = sorted(kinds, key=lambda k: (len(kinds[k]), sum(k), k))
+    avail = np.array([len(kinds[k]) for k in keys])
+    vectors = [np.array(k) for k in keys]
+    candidates = []
+
+    def enumerate_banks(i, counts, rows):
+        if (rows == per_row).all():
+            candidates.append(np.array(counts + [0] * (len(keys) - len(counts))))
+            return
+        if i == len(keys):
+            return
+        for m in range(avail[i] + 1):
+            total = rows + m * vectors[i]
+            if (total > per_row).any():
+                break
+            enumerate_banks(i + 1, counts + [m], total)
+
+    enumerate_banks(0, [], np.zeros(ROWS, dtype=np.int64))
+    chosen = []
+
+    def cover(rest):
+        if len(chosen) == parallel:
+            return not rest.any()
+        first = int(np.nonzero(rest)[0][0])
+        for bank in candidates:
+            if bank[first] and not (bank > rest).any() and bank.sum() <= BANK_PLACES // parallel:
+                chosen.append(bank)
+                if cover(rest - bank):
+                    return True
+                chosen.pop()
+        return False
+
+    if not cover(avail):
+        raise RuntimeError(f"no bank partition at P = {parallel}")
+    pools = {k: list(kinds[k]) for k in keys}
+    banks = []
+    for bank in chosen:
+        cols = []
+        for j, k in enumerate(keys):
+            for _ in range(bank[j]):
+                cols.append(pools[k].pop(0))
+        banks.append(sorted(cols))
+    return banks
+
+
+def gap_allowed(gap, groups):
+    """Group of a column in layer r+1 minus its group in layer r that the pipeline takes.
+
+    A group's new posteriors are written 5 + groups cycles after its read, and the
+    next layer of the same codeword reads 2 x groups cycles after. Reads that meet
+    the write in the read stage take it from the write stage, reads one cycle
+    earlier would need a value not made yet, and a read in the cycle of the write
+    would get the old word, so both are refused."""
+    return gap >= 4 - groups and gap != 5 - groups
+
+
+def bank_groups(cols, present, parallel, budget=2000000):
+    """Cycle group of each (row, column) of one bank, a permutation per row."""
+    groups = ROW_WEIGHT // parallel
+    rows_cols = [[c for c in cols if present[r, c]] for r in range(ROWS)]
+    place = {}
+    visits = [0]
+
+    def fits(r, c, g):
+        before = ((r - 1) % ROWS, c)
+        after = ((r + 1) % ROWS, c)
+        if before in place and not gap_allowed(g - place[before], groups):
+            return False
+        if after in place and not gap_allowed(place[after] - g, groups):
+            return False
+        return True
+
+    cells = [(r, c) for r in range(ROWS) for c in rows_cols[r]]
+    taken = [set() for _ in range(ROWS)]
+
+    def search(i):
+        visits[0] += 1
+        if visits[0] > budget:
+            return False
+        if i == len(cells):
+            return True
+        r, c = cells[i]
+        for g in range(groups):
+            if g in taken[r] or not fits(r, c, g):
+                continue
+            place[(r, c)] = g
+            taken[r].add(g)
+            if search(i + 1):
+                return True
+            del place[(r, c)]
+            taken[r].discard(g)
+        return False
+
+    if not search(0):
+        raise RuntimeError(f"no read order for bank {cols} at P = {parallel}")
+    return place
+
+
+def design_banks(base):
+    """Per parallelism: banks[b] (columns in place order) and sched[r, g, lane] (column)."""
+    present = base >= 0
+    plans = {}
+    for parallel in BANK_PARALLELS:
+        groups = ROW_WEIGHT // parallel
+        if parallel == BANK_PARALLELS[0]:
+            finest = bank_cover(present, parallel)
+            banks = finest
+        else:
+            # wider banks are unions of the finest ones, so their row counts hold too
+            merge = BANK_PARALLELS[0] // parallel
+            banks = [sorted(sum((finest[lane + parallel * m] for m in range(merge)), []))
+                     for lane in range(parallel)]
+        sched = -np.ones((ROWS, groups, parallel), dtype=np.int64)
+        for lane, cols in enumerate(banks):
+            place = bank_groups(cols, present, parallel)
+            for (r, c), g in place.items():
+                sched[r, g, lane] = c
+        plans[parallel] = (banks, sched)
+    return plans
+
+
+def check_banks(base, plans):
+    present = base >= 0
+    for parallel, (banks, sched) in plans.items():
+        groups = ROW_WEIGHT // parallel
+        bank_of = {}
+        for lane, cols in enumerate(banks):
+            assert len(cols) <= BANK_PLACES // parallel, "bank size"
+            for c in cols:
+                assert c not in bank_of, "column in two banks"
+                bank_of[c] = lane
+        assert sorted(bank_of) == list(range(COLS)), "every column in a bank"
+        group_of = -np.ones((ROWS, COLS), dtype=np.int64)
+        for r in range(ROWS):
+            assert sorted(sched[r].reshape(-1).tolist()) == sorted(np.nonzero(present[r])[0].tolist()), \
+                "schedule row"
+            for g in range(groups):
+                for lane in range(parallel):
+                    c = int(sched[r, g, lane])
+                    assert bank_of[c] == lane, "circulant outside its lane's bank"
+                    group_of[r, c] = g
+        for r in range(ROWS):
+            nxt = (r + 1) % ROWS
+            for c in range(COLS):
+                if present[r, c] and present[nxt, c]:
+                    assert gap_allowed(group_of[nxt, c] - group_of[r, c], groups), "read order gap"
+
+
+def banks_text(base, plans):
+    out = []
+    out.append("// Generated by dv/model/gen_ldpc_table.py; do not edit.")
+    out.append("")
+    out.append("// Every includer uses only the tables of its own parallelism.")
+    out.append("/* verilator lint_off UNUSEDPARAM */")
+    out.append("")
+    out.append(f"localparam integer DEC_BANK_PLACES = {BANK_PLACES};")
+    out.append(f"localparam integer DEC_BANK_NONE = {BANK_NONE};")
+    for parallel in BANK_PARALLELS:
+        banks, sched = plans[parallel]
+        depth = BANK_PLACES // parallel
+        place_w = max(1, (depth - 1).bit_length())
+        bank_of = [0] * 64
+        place_of = [0] * 64
+        for lane, cols in enumerate(banks):
+            for k, c in enumerate(cols):
+                bank_of[c] = lane
+                place_of[c] = k
+        bank_col = []
+        for lane in range(parallel):
+            cols = banks[lane] + [BANK_NONE] * (depth - len(banks[lane]))
+            bank_col.extend(cols)
+        # row 7 is padding, so that a 3-bit row never indexes past the end
+        flat = np.concatenate([sched.reshape(-1), np.full(ROW_WEIGHT, BANK_NONE)])
+        shifts = [base[r, sched[r, g, l]] for r in range(ROWS) for g in range(ROW_WEIGHT // parallel)
+                  for l in range(parallel)] + [0] * ROW_WEIGHT
+        places = [place_of[c] for c in flat]
+        info_places = [sum(1 for c in banks[lane] if c < INFO_COLS) for lane in range(parallel)]
+        name = f"DEC_P{parallel}"
+        out.append("")
+        out.append(f"// P = {parallel}: {parallel} banks of {depth} places")
+        out.append(f"localparam integer {name}_PLACE_W = {place_w};")
+        out.append(f"localparam [64*3-1:0] {name}_BANK = " + packed(bank_of, 3, 16, "columns") + ";")
+        out.append(f"localparam [64*5-1:0] {name}_PLACE = " + packed(place_of, 5, 16, "columns") + ";")
+        out.append(f"localparam [DEC_BANK_PLACES*LDPC_COL_W-1:0] {name}_BANK_COL = "
+                   + packed(bank_col, COL_W, depth, "bank") + ";")
+        out.append(f"localparam [8*5-1:0] {name}_INFO_PLACES = "
+                   + packed(info_places + [0] * (8 - parallel), 5, 8, "banks") + ";")
+        out.append(f"localparam [256*LDPC_COL_W-1:0] {name}_SCHED_COL = "
+                   + packed(flat, COL_W, 32, "row") + ";")
+        out.append(f"localparam [256*5-1:0] {name}_SCHED_PLACE = "
+                   + packed(places, 5, 32, "row") + ";")
+        out.append(f"localparam [256*LDPC_SHIFT_W-1:0] {name}_SCHED_SHIFT = "
+                   + packed(shifts, SHIFT_W, 32, "row") + ";")
+    out.append("")
+    out.append("/* verilator lint_on UNUSEDPARAM */")
+    return "\n".join(out) + "\n"
+
+
 def read_table(path):
     """Return (base, order) from a generated table file."""
     text = open(path).read()
@@ -429,6 +641,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", help="write the table here")
     parser.add_argument("--girth", action="store_true", help="also count 6-cycles and measure girth")
+    parser.add_argument("--banks-out", help="write the decoder bank table here")
     args = parser.parse_args()
 
     base, order = design()
@@ -442,6 +655,15 @@ def main():
     if args.girth:
         print(f"base-graph 6-cycles {count_six_cycles(base)}")
         print(f"lifted girth {lifted_girth(base)}")
+    plans = design_banks(base)
+    check_banks(base, plans)
+    for parallel, (banks, _) in plans.items():
+        print(f"P = {parallel}: banks of " + " ".join(str(len(b)) for b in banks)
+              + " columns, every cycle group on distinct banks")
+    if args.banks_out:
+        with open(args.banks_out, "w") as f:
+            f.write(banks_text(base, plans))
+        print(f"wrote {args.banks_out}")
     if args.out:
         os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
         with open(args.out, "w") as f:

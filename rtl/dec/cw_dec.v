@@ -36,11 +36,11 @@ module cw_dec #(
   `include "cw_formats.vh"
   `include "cw_ldpc_table.vh"
   `include "cw_dec_params.vh"
+  `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
-  localparam COLS = LDPC_COLS;
-  localparam ICOLS = LDPC_INFO_COLS;
-  localparam SAMPLES_W = COLS * Z * CW_SAMPLE_W;
+  localparam COL_BITS = Z * CW_SAMPLE_W;
+  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
   localparam integer P_INT = DEC_P;
   localparam [7:0] P_VALUE = P_INT[7:0];
 
@@ -75,7 +75,10 @@ module cw_dec #(
 
   wire load_start;
   wire load_slot;
-  wire [SAMPLES_W-1:0] load_samples;
+  wire load_read;
+  wire [PLACE_W-1:0] load_place;
+  wire load_last;
+  wire [DEC_P*COL_BITS-1:0] load_samples;
   wire [LDPC_COL_W-1:0] load_bound_col;
   wire [DEC_POS_W-1:0] load_bound_fill;
   wire [LDPC_COL_W-1:0] load_end_col;
@@ -101,12 +104,14 @@ module cw_dec #(
   wire core_copy_busy;
   wire [1:0] core_slot_free;
   wire [1:0] core_slot_active;
-  wire [ICOLS-1:0] core_dw_en;
-  wire [ICOLS*DEC_OUT_PTR_W-1:0] core_dw_entry;
-  wire [ICOLS*Z-1:0] core_dw_data;
-  wire core_cw_en;
+  wire [DEC_P-1:0] core_dw_en;
+  wire [DEC_OUT_PTR_W-1:0] core_dw_entry;
+  wire [DEC_P*PLACE_W-1:0] core_dw_place;
+  wire [DEC_P*Z-1:0] core_dw_data;
+  wire [DEC_P-1:0] core_cw_en;
   wire [DEC_OUT_PTR_W-1:0] core_cw_entry;
-  wire [ICOLS*Z-1:0] core_cw_data;
+  wire [PLACE_W-1:0] core_cw_place;
+  wire [DEC_P*Z-1:0] core_cw_data;
   wire core_done_valid;
   wire [DEC_OUT_PTR_W-1:0] core_done_entry;
   wire [DEC_ITER_W-1:0] core_done_iter;
@@ -140,7 +145,9 @@ module cw_dec #(
   assign load_start = dec_init_done && in_ready && out_room && !core_copy_busy && (|core_slot_free);
   assign load_slot = !core_slot_free[0];
 
-  cw_dec_in u_in (
+  cw_dec_in #(
+      .DEC_P(DEC_P)
+  ) u_in (
       .clk            (clk),
       .rst_n          (rst_n),
       .in_enable      (dec_init_done),
@@ -151,6 +158,9 @@ module cw_dec #(
       .usa_cw_eop     (usa_cw_eop),
       .usa_cw_tag     (usa_cw_tag),
       .load_start     (load_start),
+      .load_read      (load_read),
+      .load_place     (load_place),
+      .load_last      (load_last),
       .load_samples   (load_samples),
       .load_bound_col (load_bound_col),
       .load_bound_fill(load_bound_fill),
@@ -176,20 +186,25 @@ module cw_dec #(
       .load_start      (load_start),
       .load_slot       (load_slot),
       .load_entry      (out_alloc_entry),
-      .load_samples    (load_samples),
       .load_bound_col  (load_bound_col),
       .load_bound_fill (load_bound_fill),
       .load_end_col    (load_end_col),
       .load_end_pos    (load_end_pos),
+      .load_read       (load_read),
+      .load_place      (load_place),
+      .load_last       (load_last),
+      .load_samples    (load_samples),
       .force_stop      (in_force),
       .core_copy_busy  (core_copy_busy),
       .core_slot_free  (core_slot_free),
       .core_slot_active(core_slot_active),
       .core_dw_en      (core_dw_en),
       .core_dw_entry   (core_dw_entry),
+      .core_dw_place   (core_dw_place),
       .core_dw_data    (core_dw_data),
       .core_cw_en      (core_cw_en),
       .core_cw_entry   (core_cw_entry),
+      .core_cw_place   (core_cw_place),
       .core_cw_data    (core_cw_data),
       .core_done_valid (core_done_valid),
       .core_done_entry (core_done_entry),
@@ -200,7 +215,9 @@ module cw_dec #(
       .core_layer_done (core_layer_done)
   );
 
-  cw_dec_out u_out (
+  cw_dec_out #(
+      .DEC_P(DEC_P)
+  ) u_out (
       .clk            (clk),
       .rst_n          (rst_n),
       .order_push     (order_push),
@@ -215,9 +232,11 @@ module cw_dec #(
       .out_used       (out_used),
       .dw_en          (core_dw_en),
       .dw_entry       (core_dw_entry),
+      .dw_place       (core_dw_place),
       .dw_data        (core_dw_data),
       .cw_en          (core_cw_en),
       .cw_entry       (core_cw_entry),
+      .cw_place       (core_cw_place),
       .cw_data        (core_cw_data),
       .cw_short       (load_end_col != LDPC_COLS[LDPC_COL_W-1:0]),
       .done_valid     (core_done_valid),

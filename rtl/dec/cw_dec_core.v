@@ -1,9 +1,11 @@
-// Layered normalized min-sum engine for two codewords at a time. The two
-// engine slots take turns layer by layer; a layer reads DEC_P circulants per
-// cycle, folds them into min1, min2, index and sign parity per check row, and
-// then writes the updated posteriors back in the same order. A read waits only
-// while its column is still on its way back from the previous layer of the
-// same codeword; a column written in the very cycle of the read is forwarded.
+// Layered normalized min-sum engine for two codewords at a time. Each lane
+// owns one posterior bank per engine slot, and the read order puts every
+// circulant of a cycle group in a different bank, so a lane only ever reads
+// and writes its own banks. The two slots take turns layer by layer, and a
+// slot starts its next layer exactly 2L cycles after the last one (L = 32 /
+// DEC_P) or later than 2L + 1, which the read order was made for. A new
+// codeword is loaded one place of every bank per cycle while the other slot
+// decodes.
 module cw_dec_core #(
     parameter DEC_P = 8
 ) (
@@ -13,20 +15,25 @@ module cw_dec_core #(
     load_start,
     load_slot,
     load_entry,
-    load_samples,
     load_bound_col,
     load_bound_fill,
     load_end_col,
     load_end_pos,
+    load_read,
+    load_place,
+    load_last,
+    load_samples,
     force_stop,
     core_copy_busy,
     core_slot_free,
     core_slot_active,
     core_dw_en,
     core_dw_entry,
+    core_dw_place,
     core_dw_data,
     core_cw_en,
     core_cw_entry,
+    core_cw_place,
     core_cw_data,
     core_done_valid,
     core_done_entry,
@@ -40,41 +47,11 @@ module cw_dec_core #(
   `include "cw_params.vh"
   `include "cw_ldpc_table.vh"
   `include "cw_dec_params.vh"
+  `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
-  localparam COLS = LDPC_COLS;
   localparam ICOLS = LDPC_INFO_COLS;
-  localparam SAMPLES_W = COLS * Z * CW_SAMPLE_W;
-
-  input wire clk;
-  input wire rst_n;
-  input wire cfg_hard;
-  input wire load_start;
-  input wire load_slot;
-  input wire [DEC_OUT_PTR_W-1:0] load_entry;
-  input wire [SAMPLES_W-1:0] load_samples;
-  input wire [LDPC_COL_W-1:0] load_bound_col;
-  input wire [DEC_POS_W-1:0] load_bound_fill;
-  input wire [LDPC_COL_W-1:0] load_end_col;
-  input wire [DEC_POS_W-1:0] load_end_pos;
-  input wire force_stop;
-  output wire core_copy_busy;
-  output wire [1:0] core_slot_free;
-  output wire [1:0] core_slot_active;
-  output wire [ICOLS-1:0] core_dw_en;
-  output wire [ICOLS*DEC_OUT_PTR_W-1:0] core_dw_entry;
-  output wire [ICOLS*Z-1:0] core_dw_data;
-  output wire core_cw_en;
-  output wire [DEC_OUT_PTR_W-1:0] core_cw_entry;
-  output wire [ICOLS*Z-1:0] core_cw_data;
-  output reg core_done_valid;
-  output reg [DEC_OUT_PTR_W-1:0] core_done_entry;
-  output reg [DEC_ITER_W-1:0] core_done_iter;
-  output reg core_done_ok;
-  output reg core_done_forced;
-  output wire core_stall;
-  output wire core_layer_done;
-
+  localparam COL_BITS = Z * CW_SAMPLE_W;
   localparam GROUPS = LDPC_ROW_WEIGHT / DEC_P;
   localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam LANE_W = (DEC_P > 1) ? $clog2(DEC_P) : 1;
@@ -83,65 +60,142 @@ module cw_dec_core #(
   localparam SIGN_AW = 4 + GROUP_W;
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
-  localparam [6:0] COLS_INDEX = COLS[6:0];
+  localparam PLACES = DEC_BANK_PLACES / DEC_P;
+  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  localparam BANK_DEPTH = 1 << PLACE_W;
+  localparam integer PLACE_LAST_INT = PLACES - 1;
+  localparam [PLACE_W-1:0] PLACE_LAST = PLACE_LAST_INT[PLACE_W-1:0];
+  localparam [256*LDPC_COL_W-1:0] SCHED_COL = (DEC_P == 8) ? DEC_P8_SCHED_COL
+      : (DEC_P == 4) ? DEC_P4_SCHED_COL : DEC_P2_SCHED_COL;
+  localparam [256*5-1:0] SCHED_PLACE = (DEC_P == 8) ? DEC_P8_SCHED_PLACE
+      : (DEC_P == 4) ? DEC_P4_SCHED_PLACE : DEC_P2_SCHED_PLACE;
+  localparam [DEC_BANK_PLACES*LDPC_COL_W-1:0] BANK_COL = (DEC_P == 8) ? DEC_P8_BANK_COL
+      : (DEC_P == 4) ? DEC_P4_BANK_COL : DEC_P2_BANK_COL;
+  localparam [LDPC_COL_W-1:0] NO_COL = DEC_BANK_NONE[LDPC_COL_W-1:0];
+  localparam [LDPC_COL_W-1:0] INFO_END = ICOLS[LDPC_COL_W-1:0];
 
-  // scoreboard bit of a column in an engine slot
-  function [6:0] pend_index;
-    input slot;
-    input [LDPC_COL_W-1:0] col;
-    begin
-      pend_index = slot ? {1'b0, col} + COLS_INDEX : {1'b0, col};
-    end
-  endfunction
+  // layer spacing of one slot: 2L exactly, or 2L + 2 and later
+  localparam integer SPACING_INT = 2 * GROUPS;
+  localparam integer AGE_MAX_INT = SPACING_INT + 2;
+  localparam AGE_W = $clog2(AGE_MAX_INT + 1);
+  localparam [AGE_W-1:0] SPACING = SPACING_INT[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_MAX = AGE_MAX_INT[AGE_W-1:0];
 
-  // schedule lookups
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_hard;
+  input wire load_start;
+  input wire load_slot;
+  input wire [DEC_OUT_PTR_W-1:0] load_entry;
+  input wire [LDPC_COL_W-1:0] load_bound_col;
+  input wire [DEC_POS_W-1:0] load_bound_fill;
+  input wire [LDPC_COL_W-1:0] load_end_col;
+  input wire [DEC_POS_W-1:0] load_end_pos;
+  output wire load_read;
+  output wire [PLACE_W-1:0] load_place;
+  output wire load_last;
+  input wire [DEC_P*COL_BITS-1:0] load_samples;
+  input wire force_stop;
+  output wire core_copy_busy;
+  output wire [1:0] core_slot_free;
+  output wire [1:0] core_slot_active;
+  output reg [DEC_P-1:0] core_dw_en;
+  output wire [DEC_OUT_PTR_W-1:0] core_dw_entry;
+  output reg [DEC_P*PLACE_W-1:0] core_dw_place;
+  output reg [DEC_P*Z-1:0] core_dw_data;
+  output reg [DEC_P-1:0] core_cw_en;
+  output wire [DEC_OUT_PTR_W-1:0] core_cw_entry;
+  output wire [PLACE_W-1:0] core_cw_place;
+  output reg [DEC_P*Z-1:0] core_cw_data;
+  output reg core_done_valid;
+  output reg [DEC_OUT_PTR_W-1:0] core_done_entry;
+  output reg [DEC_ITER_W-1:0] core_done_iter;
+  output reg core_done_ok;
+  output reg core_done_forced;
+  output wire core_stall;
+  output wire core_layer_done;
+
+  // schedule lookups, the tables hold 5-bit places
   function [LDPC_COL_W-1:0] sched_col;
     input [2:0] row;
     input [4:0] k;
     begin
-      sched_col = LDPC_SCHED_COL[{row, k}*LDPC_COL_W+:LDPC_COL_W];
+      sched_col = SCHED_COL[{row, k}*LDPC_COL_W+:LDPC_COL_W];
     end
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [PLACE_W-1:0] sched_place;
+    input [2:0] row;
+    input [4:0] k;
+    reg [4:0] place;
+    begin
+      place = SCHED_PLACE[{row, k}*5+:5];
+      sched_place = place[PLACE_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // column held at a place of a bank, selected by compare
+  function [LDPC_COL_W-1:0] bank_col;
+    input integer lane;
+    input [PLACE_W-1:0] place;
+    integer k;
+    begin
+      bank_col = NO_COL;
+      for (k = 0; k < PLACES; k = k + 1) begin
+        if (place == k[PLACE_W-1:0]) begin
+          bank_col = BANK_COL[(lane*PLACES+k)*LDPC_COL_W+:LDPC_COL_W];
+        end
+      end
+    end
+  endfunction
 
+  // rows that hold a column, for the row syndrome flags
+  function [LDPC_ROWS-1:0] col_rows;
+    input [LDPC_COL_W-1:0] col;
+    integer c;
+    begin
+      col_rows = {LDPC_ROWS{1'b0}};
+      for (c = 0; c < LDPC_COLS; c = c + 1) begin
+        if (col == c[LDPC_COL_W-1:0]) begin
+          col_rows = LDPC_BASE_MASK[c*LDPC_ROWS+:LDPC_ROWS];
+        end
+      end
+    end
+  endfunction
 
   // slot state
   reg  [             1:0] slot_active;
   reg  [             1:0] slot_halt;
   reg  [             1:0] slot_stop;
   reg  [             1:0] slot_stop_ok;
-  reg  [             2:0] slot_row         [0:1];
-  reg  [  DEC_ITER_W-1:0] slot_iter        [0:1];
-  reg  [  DEC_ITER_W-1:0] slot_done_iter   [0:1];
-  reg  [             2:0] slot_clean       [0:1];
-  reg  [             2:0] slot_inflight    [0:1];
-  reg  [             1:0] slot_entry       [0:1];
+  reg  [             2:0] slot_row            [0:1];
+  reg  [  DEC_ITER_W-1:0] slot_iter           [0:1];
+  reg  [  DEC_ITER_W-1:0] slot_done_iter      [0:1];
+  reg  [             2:0] slot_clean          [0:1];
+  reg  [             2:0] slot_inflight       [0:1];
+  reg  [             1:0] slot_entry          [0:1];
+  reg  [       AGE_W-1:0] slot_age            [0:1];
+  reg  [   LDPC_ROWS-1:0] slot_row_ok         [0:1];
   reg                     older_slot;
 
-  // RAM ports
-  wire [ COLS*COLV_W-1:0] post_rdata;
-  reg  [        COLS-1:0] post_read;
-  reg  [        COLS-1:0] post_write;
-  reg  [ COLS*COLV_W-1:0] post_wdata;
-  reg  [        COLS-1:0] post_waddr;
+  // bank ports, one read and one write per lane and slot
+  wire [DEC_P*COLV_W-1:0] post_rdata0;
+  wire [DEC_P*COLV_W-1:0] post_rdata1;
   wire [     DEC_P*Z-1:0] sign_rdata;
 
-  // new posteriors and the write-back stage of the layer pipeline
-  wire                    w1_valid;
-  wire                    w1_slot;
-  wire [             2:0] w1_row;
-  wire [     GROUP_W-1:0] w1_group;
-  wire [DEC_P*COLV_W-1:0] w1_post;
-  reg  [     DEC_P*6-1:0] w1_col;
-  reg  [        COLS-1:0] w1_hit;
+  // write-back stage of the layer pipeline
   wire                    w3_valid;
+  wire                    w3_write;
   wire                    w3_slot;
   wire [             2:0] w3_row;
   wire [  DEC_ITER_W-1:0] w3_iter;
   wire [     GROUP_W-1:0] w3_group;
   wire                    w3_unsat;
   wire                    w3_changed;
+  wire [       DEC_P-1:0] w3_lane_changed;
+  wire                    w3_row_unsat;
   reg                     w3_job_changed;
   wire [DEC_P*COLV_W-1:0] w3_post;
   wire [     DEC_P*Z-1:0] w3_msign;
@@ -153,20 +207,24 @@ module cw_dec_core #(
   reg  [  DEC_ITER_W-1:0] iss_iter;
   reg  [     GROUP_W-1:0] iss_group;
   reg                     iss_last_slot;
-  reg  [      2*COLS-1:0] pending;
 
-  // copy state
+  // load state
   reg                     copy_busy;
-  reg                     copy_first;
   reg                     copy_slot;
-  reg  [             1:0] copy_entry;
-  reg  [        COLS-1:0] copy_mask;
-
+  reg  [DEC_OUT_PTR_W-1:0] copy_entry;
+  reg                     copy_reading;
+  reg  [     PLACE_W-1:0] copy_place;
+  reg                     conv_valid;
+  reg                     conv_last;
+  reg  [     PLACE_W-1:0] conv_place;
+  reg  [             Z-1:0] bound_tail;
+  reg  [             Z-1:0] end_tail;
 
   // ---------------------------------------------------------------------
   // issue
 
-  wire [             1:0] slot_runnable;
+  reg  [             1:0] slot_runnable;
+  reg  [             1:0] slot_waiting;
   wire                    pick_slot;
   wire                    pick_valid;
   wire                    cand_valid;
@@ -174,26 +232,19 @@ module cw_dec_core #(
   wire [             2:0] cand_row;
   wire [  DEC_ITER_W-1:0] cand_iter;
   wire [     GROUP_W-1:0] cand_group;
-  reg  [     DEC_P*6-1:0] cand_col;
-  reg  [       DEC_P-1:0] cand_hazard;
-  reg  [       DEC_P-1:0] cand_bypass;
-  reg  [DEC_P*COLV_W-1:0] cand_bypass_data;
+  reg  [DEC_P*PLACE_W-1:0] cand_place;
   wire                    issue;
   wire                    issue_new_job;
 
-  reg  [        COLS-1:0] w3_hit;
-  reg  [ COLS*COLV_W-1:0] w3_col_data;
-  wire                    w3_squash;
-  wire                    w3_write;
-  reg  [     DEC_P*6-1:0] w3_col;
-
-  genvar gx;
-  generate
-    for (gx = 0; gx < 2; gx = gx + 1) begin : g_runnable
-      assign slot_runnable[gx] = slot_active[gx] && !slot_halt[gx] && !slot_stop[gx]
-          && (slot_iter[gx] <= DEC_MAX_ITER);
+  always @(*) begin : p_runnable
+    integer x;
+    reg decoding;
+    for (x = 0; x < 2; x = x + 1) begin
+      decoding = slot_active[x] && !slot_halt[x] && !slot_stop[x] && (slot_iter[x] <= DEC_MAX_ITER);
+      slot_runnable[x] = decoding && ((slot_age[x] == SPACING) || (slot_age[x] == AGE_MAX));
+      slot_waiting[x] = decoding && !slot_runnable[x];
     end
-  endgenerate
+  end
 
   assign pick_slot  = slot_runnable[~iss_last_slot] ? ~iss_last_slot : iss_last_slot;
   assign pick_valid = |slot_runnable;
@@ -203,51 +254,17 @@ module cw_dec_core #(
   assign cand_iter  = iss_busy ? iss_iter : slot_iter[pick_slot];
   assign cand_group = iss_busy ? iss_group : {GROUP_W{1'b0}};
 
-  // columns of this group, hazards against the previous layer and forwarding
-  always @(*) begin : p_hazard
+  always @(*) begin : p_cand_place
     integer lane;
-    integer other;
-    reg [5:0] col;
-    reg from_w1;
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      col = sched_col(cand_row, {cand_group, lane[LANE_W-1:0]});
-      cand_col[lane*6+:6] = col;
-      from_w1 = w1_valid && (w1_slot == cand_slot) && w1_hit[col];
-      cand_hazard[lane] = pending[pend_index(cand_slot, col)] && !from_w1;
-      cand_bypass[lane] = from_w1 || (w3_write && (w3_slot == cand_slot) && w3_hit[col]);
-      cand_bypass_data[lane*COLV_W+:COLV_W] = {COLV_W{1'b0}};
-      for (other = 0; other < DEC_P; other = other + 1) begin
-        if (from_w1) begin
-          if (w1_col[other*6+:6] == col) begin
-            cand_bypass_data[lane*COLV_W+:COLV_W] = w1_post[other*COLV_W+:COLV_W];
-          end
-        end else if (w3_col[other*6+:6] == col) begin
-          cand_bypass_data[lane*COLV_W+:COLV_W] = w3_post[other*COLV_W+:COLV_W];
-        end
-      end
+      cand_place[lane*PLACE_W+:PLACE_W] = sched_place(cand_row, {cand_group, lane[LANE_W-1:0]});
     end
   end
 
-  // columns of the group in W1
-  always @(*) begin : p_w1_cols
-    integer lane;
-    integer col;
-    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      w1_col[lane*6+:6] = sched_col(w1_row, {w1_group, lane[LANE_W-1:0]});
-    end
-    for (col = 0; col < COLS; col = col + 1) begin
-      w1_hit[col] = 1'b0;
-      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        if (w1_valid && (w1_col[lane*6+:6] == col[LDPC_COL_W-1:0])) begin
-          w1_hit[col] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign issue = cand_valid && !(|cand_hazard);
+  assign issue = cand_valid;
   assign issue_new_job = issue && !iss_busy;
-  assign core_stall = cand_valid && (|cand_hazard);
+  // engine idle while a codeword waits for its layer spacing
+  assign core_stall = !cand_valid && (|slot_waiting);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,217 +286,160 @@ module cw_dec_core #(
     end
   end
 
-  // scoreboard: a column is pending from its read until its new value is made
-  always @(posedge clk or negedge rst_n) begin : p_pending
-    integer lane;
-    reg [2*COLS-1:0] next;
-    if (!rst_n) begin
-      pending <= {2 * COLS{1'b0}};
-    end else begin
-      next = pending;
-      if (w1_valid) begin
-        for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-          next[pend_index(w1_slot, w1_col[lane*6+:6])] = 1'b0;
-        end
-      end
-      if (issue) begin
-        for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-          next[pend_index(cand_slot, cand_col[lane*6+:6])] = 1'b1;
-        end
-      end
-      pending <= next;
-    end
-  end
-
   // ---------------------------------------------------------------------
-  // posterior RAMs, one per block column, one word per engine slot
+  // load: one place of every bank per cycle, converted to channel LLRs
 
-  wire [COLS-1:0] copy_write;
-  reg [COLS*Z-1:0] copy_known;
-  reg [COLS*Z-1:0] copy_erased;
-  reg [COLS*COLV_W-1:0] copy_llr;
-
-  always @(*) begin : p_post_ports
-    integer col;
-    integer lane;
-    post_read = {COLS{1'b0}};
-    if (issue) begin
-      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        post_read[cand_col[lane*6+:6]] = 1'b1;
-      end
-    end
-    for (col = 0; col < COLS; col = col + 1) begin
-      post_write[col] = (w3_write && w3_hit[col]) || copy_write[col];
-      post_waddr[col] = copy_write[col] ? copy_slot : w3_slot;
-      post_wdata[col*COLV_W+:COLV_W] = copy_write[col] ? copy_llr[col*COLV_W+:COLV_W] : w3_col_data[col*COLV_W+:COLV_W];
-    end
-  end
-
-  genvar gc;
-  generate
-    for (gc = 0; gc < COLS; gc = gc + 1) begin : g_post
-      cw_ram_1r1w #(
-          .WIDTH(COLV_W),
-          .DEPTH(2)
-      ) u_post (
-          .clk      (clk),
-          .ram_read (post_read[gc]),
-          .ram_raddr(cand_slot),
-          .ram_rdata(post_rdata[gc*COLV_W+:COLV_W]),
-          .ram_write(post_write[gc]),
-          .ram_waddr(post_waddr[gc]),
-          .ram_wdata(post_wdata[gc*COLV_W+:COLV_W])
-      );
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------
-  // copy of a new codeword from the input buffer
-
-  // known zeros of a shortened codeword
-  always @(*) begin : p_known
-    integer col;
-    integer i;
-    for (col = 0; col < COLS; col = col + 1) begin
-      for (i = 0; i < Z; i = i + 1) begin
-        copy_known[col*Z+i] = (col < ICOLS) && ((col[LDPC_COL_W-1:0] > load_bound_col)
-            || ((col[LDPC_COL_W-1:0] == load_bound_col) && (i[DEC_POS_W-1:0] >= load_bound_fill)));
-      end
-    end
-  end
-
-  // samples a short codeword never received
-  always @(*) begin : p_erased
-    integer col;
-    integer i;
-    for (col = 0; col < COLS; col = col + 1) begin
-      for (i = 0; i < Z; i = i + 1) begin
-        copy_erased[col*Z+i] = (col[LDPC_COL_W-1:0] > load_end_col)
-            || ((col[LDPC_COL_W-1:0] == load_end_col) && (i[DEC_POS_W-1:0] >= load_end_pos));
-      end
-    end
-  end
-
-  // channel LLRs, known zeros at the largest value
-  always @(*) begin : p_copy_llr
-    integer n;
-    reg [3:0] sample;
-    reg [PW-1:0] mag;
-    for (n = 0; n < COLS * Z; n = n + 1) begin
-      sample = load_samples[n*CW_SAMPLE_W+:CW_SAMPLE_W];
-      mag = cfg_hard ? DEC_LLR_HARD : {{(PW - 5) {1'b0}}, {1'b0, sample[2:0]} + 4'd1, 1'b0};
-      if (copy_known[n]) begin
-        copy_llr[n*PW+:PW] = DEC_LLR_KNOWN;
-      end else if (copy_erased[n]) begin
-        copy_llr[n*PW+:PW] = {PW{1'b0}};
-      end else begin
-        copy_llr[n*PW+:PW] = sample[3] ? -mag : mag;
-      end
-    end
-  end
-
-  genvar gk;
-  generate
-    for (gk = 0; gk < COLS; gk = gk + 1) begin : g_copy
-      assign copy_write[gk] = copy_busy && !copy_mask[gk] && !(w3_write && w3_hit[gk]);
-    end
-  endgenerate
+  assign load_read = copy_reading;
+  assign load_place = copy_place;
+  assign load_last = copy_reading && (copy_place == PLACE_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_busy  <= 1'b0;
-      copy_first <= 1'b0;
-      copy_slot  <= 1'b0;
-      copy_entry <= 2'd0;
-      copy_mask  <= {COLS{1'b0}};
-    end else if (load_start) begin
-      copy_busy  <= 1'b1;
-      copy_first <= 1'b1;
-      copy_slot  <= load_slot;
-      copy_entry <= load_entry;
-      copy_mask  <= {COLS{1'b0}};
-    end else if (copy_busy) begin
-      copy_first <= 1'b0;
-      copy_mask  <= copy_mask | copy_write;
-      if ((copy_mask | copy_write) == {COLS{1'b1}}) begin
+      copy_busy    <= 1'b0;
+      copy_slot    <= 1'b0;
+      copy_entry   <= {DEC_OUT_PTR_W{1'b0}};
+      copy_reading <= 1'b0;
+      copy_place   <= {PLACE_W{1'b0}};
+      conv_valid   <= 1'b0;
+      conv_last    <= 1'b0;
+      conv_place   <= {PLACE_W{1'b0}};
+    end else begin
+      conv_valid <= copy_reading;
+      conv_last  <= load_last;
+      conv_place <= copy_place;
+      if (load_start) begin
+        copy_busy    <= 1'b1;
+        copy_slot    <= load_slot;
+        copy_entry   <= load_entry;
+        copy_reading <= 1'b1;
+        copy_place   <= {PLACE_W{1'b0}};
+      end else if (copy_reading) begin
+        copy_place <= copy_place + 1'b1;
+        if (copy_place == PLACE_LAST) begin
+          copy_reading <= 1'b0;
+        end
+      end
+      if (conv_valid && conv_last) begin
         copy_busy <= 1'b0;
       end
     end
   end
 
-  wire copy_done = copy_busy && ((copy_mask | copy_write) == {COLS{1'b1}});
+  wire copy_done = conv_valid && conv_last;
 
-  assign core_copy_busy = copy_busy;
-  assign core_cw_en = copy_busy && copy_first;
-  assign core_cw_entry = copy_entry;
-
-  reg [ICOLS*Z-1:0] channel_bits;
-
-  always @(*) begin : p_channel
-    integer n;
-    for (n = 0; n < ICOLS * Z; n = n + 1) begin
-      channel_bits[n] = load_samples[n*CW_SAMPLE_W+3] && !copy_known[n] && !copy_erased[n];
+  // samples behind the information end and behind the received end
+  always @(posedge clk) begin : p_tails
+    integer i;
+    for (i = 0; i < Z; i = i + 1) begin
+      bound_tail[i] <= (i >= load_bound_fill);
+      end_tail[i]   <= (i >= load_end_pos);
     end
   end
 
-  assign core_cw_data = channel_bits;
+  reg [DEC_P*COLV_W-1:0] conv_llr;
+  reg [DEC_P-1:0] conv_write;
+
+  always @(*) begin : p_convert
+    integer lane;
+    integer i;
+    reg [LDPC_COL_W-1:0] col;
+    reg info;
+    reg known;
+    reg erased;
+    reg [3:0] sample;
+    reg [PW-1:0] mag;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      col = bank_col(lane, conv_place);
+      info = col < INFO_END;
+      conv_write[lane] = conv_valid && (col != NO_COL);
+      core_cw_en[lane] = conv_valid && info;
+      for (i = 0; i < Z; i = i + 1) begin
+        sample = load_samples[(lane*Z+i)*CW_SAMPLE_W+:CW_SAMPLE_W];
+        known = info && ((col > load_bound_col) || ((col == load_bound_col) && bound_tail[i]));
+        erased = (col > load_end_col) || ((col == load_end_col) && end_tail[i]);
+        mag = cfg_hard ? DEC_LLR_HARD : {{(PW - 5) {1'b0}}, {1'b0, sample[2:0]} + 4'd1, 1'b0};
+        if (known) begin
+          conv_llr[(lane*Z+i)*PW+:PW] = DEC_LLR_KNOWN;
+        end else if (erased) begin
+          conv_llr[(lane*Z+i)*PW+:PW] = {PW{1'b0}};
+        end else begin
+          conv_llr[(lane*Z+i)*PW+:PW] = sample[3] ? -mag : mag;
+        end
+        core_cw_data[lane*Z+i] = sample[3] && !known && !erased;
+      end
+    end
+  end
+
+  assign core_cw_entry = copy_entry;
+  assign core_cw_place = conv_place;
+
+  // ---------------------------------------------------------------------
+  // posterior banks, one per lane and engine slot
+
+  genvar gl;
+  genvar gs;
+  generate
+    for (gl = 0; gl < DEC_P; gl = gl + 1) begin : g_lane
+      wire [PLACE_W-1:0] w3_place = sched_place(w3_row, {w3_group, gl[LANE_W-1:0]});
+      for (gs = 0; gs < 2; gs = gs + 1) begin : g_slot
+        wire load_here = conv_write[gl] && (copy_slot == gs);
+        wire back_here = w3_write && (w3_slot == gs);
+        wire [COLV_W-1:0] rdata;
+
+        cw_dec_ram #(
+            .WIDTH(COLV_W),
+            .DEPTH(BANK_DEPTH)
+        ) u_bank (
+            .clk      (clk),
+            .ram_read (issue && (cand_slot == gs)),
+            .ram_raddr(cand_place[gl*PLACE_W+:PLACE_W]),
+            .ram_rdata(rdata),
+            .ram_write(load_here || back_here),
+            .ram_waddr(load_here ? conv_place : w3_place),
+            .ram_wdata(load_here ? conv_llr[gl*COLV_W+:COLV_W] : w3_post[gl*COLV_W+:COLV_W])
+        );
+
+        if (gs == 0) begin : g_read0
+          assign post_rdata0[gl*COLV_W+:COLV_W] = rdata;
+        end else begin : g_read1
+          assign post_rdata1[gl*COLV_W+:COLV_W] = rdata;
+        end
+      end
+    end
+  endgenerate
 
   cw_dec_layer #(
       .DEC_P(DEC_P)
   ) u_layer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .issue            (issue),
-      .issue_slot       (cand_slot),
-      .issue_row        (cand_row),
-      .issue_iter       (cand_iter),
-      .issue_group      (cand_group),
-      .issue_col        (cand_col),
-      .issue_bypass     (cand_bypass),
-      .issue_bypass_data(cand_bypass_data),
-      .post_rdata       (post_rdata),
-      .sign_rdata       (sign_rdata),
-      .w1_valid         (w1_valid),
-      .w1_slot          (w1_slot),
-      .w1_row           (w1_row),
-      .w1_group         (w1_group),
-      .w1_post          (w1_post),
-      .w3_valid         (w3_valid),
-      .w3_slot          (w3_slot),
-      .w3_row           (w3_row),
-      .w3_iter          (w3_iter),
-      .w3_group         (w3_group),
-      .w3_unsat         (w3_unsat),
-      .w3_changed       (w3_changed),
-      .w3_post          (w3_post),
-      .w3_msign         (w3_msign)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue          (issue),
+      .issue_slot     (cand_slot),
+      .issue_row      (cand_row),
+      .issue_iter     (cand_iter),
+      .issue_group    (cand_group),
+      .post_rdata0    (post_rdata0),
+      .post_rdata1    (post_rdata1),
+      .sign_rdata     (sign_rdata),
+      .squash_slot    (slot_stop),
+      .w3_valid       (w3_valid),
+      .w3_write       (w3_write),
+      .w3_slot        (w3_slot),
+      .w3_row         (w3_row),
+      .w3_iter        (w3_iter),
+      .w3_group       (w3_group),
+      .w3_unsat       (w3_unsat),
+      .w3_changed     (w3_changed),
+      .w3_lane_changed(w3_lane_changed),
+      .w3_row_unsat   (w3_row_unsat),
+      .w3_post        (w3_post),
+      .w3_msign       (w3_msign)
   );
 
   // ---------------------------------------------------------------------
   // W3: write back
 
-  assign w3_squash = slot_stop[w3_slot];
-  assign w3_write  = w3_valid && !w3_squash;
-
-  always @(*) begin : p_w3_cols
-    integer lane;
-    integer col;
-    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      w3_col[lane*6+:6] = sched_col(w3_row, {w3_group, lane[LANE_W-1:0]});
-    end
-    for (col = 0; col < COLS; col = col + 1) begin
-      w3_hit[col] = 1'b0;
-      w3_col_data[col*COLV_W+:COLV_W] = {COLV_W{1'b0}};
-      for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        if (w3_valid && (w3_col[lane*6+:6] == col[LDPC_COL_W-1:0])) begin
-          w3_hit[col] = 1'b1;
-          w3_col_data[col*COLV_W+:COLV_W] = w3_post[lane*COLV_W+:COLV_W];
-        end
-      end
-    end
-  end
-
-  cw_ram_1r1w #(
+  cw_dec_ram #(
       .WIDTH(DEC_P * Z),
       .DEPTH(1 << SIGN_AW)
   ) u_sign (
@@ -492,36 +452,49 @@ module cw_dec_core #(
       .ram_wdata(w3_msign)
   );
 
-  // decisions of the information columns
-  reg [ICOLS*Z-1:0] decision_bits;
-  reg [ICOLS*DEC_OUT_PTR_W-1:0] decision_entry;
+  // hard decisions of the information columns, by lane
+  reg [DEC_P*LDPC_ROWS-1:0] w3_touched;
 
   always @(*) begin : p_decision
-    integer col;
+    integer lane;
     integer i;
-    for (col = 0; col < ICOLS; col = col + 1) begin
-      decision_entry[col*DEC_OUT_PTR_W+:DEC_OUT_PTR_W] = copy_write[col] ? copy_entry
-          : slot_entry[w3_slot];
+    reg [LDPC_COL_W-1:0] col;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      col = sched_col(w3_row, {w3_group, lane[LANE_W-1:0]});
+      core_dw_en[lane] = w3_write && (col < INFO_END);
+      core_dw_place[lane*PLACE_W+:PLACE_W] = sched_place(w3_row, {w3_group, lane[LANE_W-1:0]});
       for (i = 0; i < Z; i = i + 1) begin
-        decision_bits[col*Z+i] = copy_write[col] ? channel_bits[col*Z+i]
-            : w3_col_data[(col*Z+i)*PW+PW-1];
+        core_dw_data[lane*Z+i] = w3_post[(lane*Z+i)*PW+PW-1];
       end
+      w3_touched[lane*LDPC_ROWS+:LDPC_ROWS] = w3_lane_changed[lane] ? col_rows(col)
+          : {LDPC_ROWS{1'b0}};
     end
   end
 
-  assign core_dw_en = (w3_write ? w3_hit[ICOLS-1:0] : {ICOLS{1'b0}}) | copy_write[ICOLS-1:0];
-  assign core_dw_entry = decision_entry;
-  assign core_dw_data = decision_bits;
+  assign core_dw_entry = slot_entry[w3_slot];
 
   wire w3_job_done = w3_valid && (w3_group == GROUP_LAST);
   wire w3_clean = !w3_unsat && !w3_changed && !w3_job_changed;
-  assign core_layer_done = w3_job_done && !w3_squash;
+  assign core_layer_done = w3_job_done && !slot_stop[w3_slot];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w3_job_changed <= 1'b0;
     end else if (w3_valid) begin
       w3_job_changed <= (w3_group == GROUP_LAST) ? 1'b0 : (w3_job_changed || w3_changed);
+    end
+  end
+
+  // Row syndrome flags for a forced stop. A row is known clean when its own
+  // write-back left every check satisfied and no later write-back has flipped
+  // a hard decision in one of its columns since.
+  reg [LDPC_ROWS-1:0] touched_rows;
+
+  always @(*) begin : p_touched
+    integer lane;
+    touched_rows = {LDPC_ROWS{1'b0}};
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      touched_rows = touched_rows | w3_touched[lane*LDPC_ROWS+:LDPC_ROWS];
     end
   end
 
@@ -546,6 +519,7 @@ module cw_dec_core #(
     reg [2:0] clean_next;
     reg force_target_valid;
     reg force_target;
+    reg [LDPC_ROWS-1:0] row_ok_next;
     if (!rst_n) begin
       slot_active      <= 2'b00;
       slot_halt        <= 2'b00;
@@ -564,6 +538,8 @@ module cw_dec_core #(
         slot_clean[x]     <= 3'd0;
         slot_inflight[x]  <= 3'd0;
         slot_entry[x]     <= 2'd0;
+        slot_age[x]       <= AGE_MAX;
+        slot_row_ok[x]    <= {LDPC_ROWS{1'b0}};
       end
     end else begin
       // issue advances the slot's layer
@@ -574,10 +550,24 @@ module cw_dec_core #(
       for (x = 0; x < 2; x = x + 1) begin
         slot_inflight[x] <= slot_inflight[x] + ((issue_new_job && (cand_slot == x[0])) ? 3'd1 : 3'd0)
             - ((w3_job_done && (w3_slot == x[0])) ? 3'd1 : 3'd0);
+        if (issue_new_job && (cand_slot == x[0])) begin
+          slot_age[x] <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+        end else if (slot_age[x] != AGE_MAX) begin
+          slot_age[x] <= slot_age[x] + 1'b1;
+        end
+      end
+
+      // row syndrome flags
+      if (w3_write) begin
+        row_ok_next = slot_row_ok[w3_slot] & ~touched_rows;
+        if (w3_group == GROUP_LAST) begin
+          row_ok_next[w3_row] = !w3_row_unsat;
+        end
+        slot_row_ok[w3_slot] <= row_ok_next;
       end
 
       // layer results and the stop rule
-      if (w3_job_done && !w3_squash) begin
+      if (w3_job_done && !slot_stop[w3_slot]) begin
         clean_next = !w3_clean ? 3'd0 : (slot_clean[w3_slot] == DEC_CLEAN_ALL) ? DEC_CLEAN_ALL
             : slot_clean[w3_slot] + 3'd1;
         slot_clean[w3_slot] <= clean_next;
@@ -605,14 +595,13 @@ module cw_dec_core #(
         slot_halt[force_target] <= 1'b1;
       end
 
-      // end of a codeword
+      // end of a codeword; a halted one is ok when every row syndrome is known clean
       core_done_valid <= |slot_end;
       if (|slot_end) begin
         slot_active[end_pick] <= 1'b0;
         core_done_entry <= slot_entry[end_pick];
         core_done_iter <= slot_done_iter[end_pick];
-        core_done_ok <= slot_stop[end_pick] ? slot_stop_ok[end_pick]
-            : (slot_clean[end_pick] == DEC_CLEAN_ALL);
+        core_done_ok <= slot_stop[end_pick] ? slot_stop_ok[end_pick] : (&slot_row_ok[end_pick]);
         core_done_forced <= slot_halt[end_pick] && !slot_stop[end_pick];
       end
 
@@ -627,6 +616,8 @@ module cw_dec_core #(
         slot_done_iter[copy_slot] <= {DEC_ITER_W{1'b0}};
         slot_clean[copy_slot]     <= 3'd0;
         slot_entry[copy_slot]     <= copy_entry;
+        slot_age[copy_slot]       <= AGE_MAX;
+        slot_row_ok[copy_slot]    <= {LDPC_ROWS{1'b0}};
         older_slot                <= slot_active[~copy_slot] ? ~copy_slot : copy_slot;
       end
     end
@@ -640,6 +631,7 @@ module cw_dec_core #(
     end
   endgenerate
 
+  assign core_copy_busy = copy_busy;
   assign core_slot_active = slot_active;
 
 endmodule

@@ -2,12 +2,16 @@
 // codeword takes the next free slot and its samples are packed into 384-sample
 // block columns; information samples fill columns 0 upward, and the parity
 // samples start again at column 38, so the known zeros of a shortened codeword
-// are never written. A codeword that finds no free slot is dropped whole. An
+// are never written. Columns are stored in the engine's bank order, so the
+// engine loads one place of every bank per cycle. A codeword that finds no
+// free slot is dropped whole. An
 // arrival that finds the arrival order queue full is held as an overflow
 // placeholder, and later arrivals merge into it until the queue has room. A
 // codeword that ends early records where its samples stopped, and everything
 // from there on is an erasure.
-module cw_dec_in (
+module cw_dec_in #(
+    parameter DEC_P = 8
+) (
     clk,
     rst_n,
     in_enable,
@@ -18,6 +22,9 @@ module cw_dec_in (
     usa_cw_eop,
     usa_cw_tag,
     load_start,
+    load_read,
+    load_place,
+    load_last,
     load_samples,
     load_bound_col,
     load_bound_fill,
@@ -38,6 +45,7 @@ module cw_dec_in (
   `include "cw_formats.vh"
   `include "cw_ldpc_table.vh"
   `include "cw_dec_params.vh"
+  `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
   localparam COLS = LDPC_COLS;
@@ -46,6 +54,11 @@ module cw_dec_in (
   localparam WIDE_BITS = COL_BITS + WORD_BITS;
   localparam [LDPC_COL_W-1:0] FIRST_PARITY_COL = LDPC_INFO_COLS[LDPC_COL_W-1:0];
   localparam [DEC_POS_W:0] Z_WIDE = LDPC_Z[DEC_POS_W:0];
+  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  localparam [64*3-1:0] COL_BANK = (DEC_P == 8) ? DEC_P8_BANK : (DEC_P == 4) ? DEC_P4_BANK : DEC_P2_BANK;
+  localparam [64*5-1:0] COL_PLACE = (DEC_P == 8) ? DEC_P8_PLACE : (DEC_P == 4) ? DEC_P4_PLACE
+      : DEC_P2_PLACE;
+  localparam BANK_AW = DEC_IN_PTR_W + PLACE_W;
 
   input wire clk;
   input wire rst_n;
@@ -57,7 +70,10 @@ module cw_dec_in (
   input wire usa_cw_eop;
   input wire [CW_TAG_W-1:0] usa_cw_tag;
   input wire load_start;
-  output wire [COLS*COL_BITS-1:0] load_samples;
+  input wire load_read;
+  input wire [PLACE_W-1:0] load_place;
+  input wire load_last;
+  output wire [DEC_P*COL_BITS-1:0] load_samples;
   output reg [LDPC_COL_W-1:0] load_bound_col;
   output reg [DEC_POS_W-1:0] load_bound_fill;
   output reg [LDPC_COL_W-1:0] load_end_col;
@@ -143,7 +159,7 @@ module cw_dec_in (
 
   wire word_in = in_enable && usa_cw_valid;
   wire word_empty = usa_cw_tag[CW_TAG_EMPTY];
-  wire [2:0] used_now = in_used - (load_start ? 3'd1 : 3'd0);
+  wire [2:0] used_now = in_used - (load_last ? 3'd1 : 3'd0);
   wire slot_free = (used_now != DEC_IN_SLOTS[2:0]);
 
   // The order queue entry of an arrival is written two cycles later, so room
@@ -156,7 +172,20 @@ module cw_dec_in (
   wire accept_word = word_in && !word_empty && (usa_cw_sop ? accept_sop : !in_dropping);
   wire [CW_RES_CORR_W-1:0] merged_next = (&ovf_merged) ? ovf_merged : ovf_merged + 1'b1;
 
-  assign in_ready = in_complete[in_rd_ptr];
+  // a slot is offered once, then read out over the following cycles
+  reg in_loading;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_loading <= 1'b0;
+    end else if (load_start) begin
+      in_loading <= 1'b1;
+    end else if (load_last) begin
+      in_loading <= 1'b0;
+    end
+  end
+
+  assign in_ready = in_complete[in_rd_ptr] && !in_loading;
 
   // arrivals: slot, order entry, forced stop and drop
   always @(posedge clk or negedge rst_n) begin : p_arrive
@@ -227,9 +256,11 @@ module cw_dec_in (
       if (accept_sop) begin
         in_wr_ptr <= in_wr_ptr + 1'b1;
       end
-      in_used <= in_used + (accept_sop ? 3'd1 : 3'd0) - (load_start ? 3'd1 : 3'd0);
+      in_used <= in_used + (accept_sop ? 3'd1 : 3'd0) - (load_last ? 3'd1 : 3'd0);
+      if (load_last) begin
+        in_rd_ptr <= in_rd_ptr + 1'b1;
+      end
       if (load_start) begin
-        in_rd_ptr       <= in_rd_ptr + 1'b1;
         load_bound_col  <= in_bound_col[in_rd_ptr];
         load_bound_fill <= in_bound_fill[in_rd_ptr];
         load_end_col    <= in_end_col[in_rd_ptr];
@@ -260,7 +291,7 @@ module cw_dec_in (
       if (a_valid && a_eop) begin
         in_complete[a_slot] <= 1'b1;
       end
-      if (load_start) begin
+      if (load_last) begin
         in_complete[in_rd_ptr] <= 1'b0;
       end
     end
@@ -367,27 +398,65 @@ module cw_dec_in (
     end
   end
 
-  // one RAM per block column, one word per slot
-  genvar gc;
-  generate
-    for (gc = 0; gc < COLS; gc = gc + 1) begin : g_col
-      wire col_first = first_write && (cur_col == gc);
-      wire col_second = second_write && (second_col == gc);
-      // a short codeword's partial column is written as held, before its
-      // closing word, and wins over the other writes to that column
-      wire col_flush = asm_short && (cur_pos != {DEC_POS_W{1'b0}}) && (cur_col == gc);
+  // Column writes. Finishing a column and flushing the next can fall in one
+  // cycle and in one bank, so the second write waits a cycle in a holding
+  // register. The cycle after never has a column of its own to write.
+  wire flush = asm_short && (cur_pos != {DEC_POS_W{1'b0}});
+  wire now_valid = flush || first_write || second_write;
+  wire [LDPC_COL_W-1:0] now_col = (flush || first_write) ? cur_col : second_col;
+  wire [COL_BITS-1:0] now_data = flush ? cur_buf : first_write ? wide[COL_BITS-1:0] : rest;
+  wire now_extra = !flush && first_write && second_write;
 
-      cw_ram_1r1w #(
+  reg held_valid;
+  reg [LDPC_COL_W-1:0] held_col;
+  reg [DEC_IN_PTR_W-1:0] held_slot;
+  reg [COL_BITS-1:0] held_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= now_extra || (held_valid && now_valid);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (now_extra) begin
+      held_col  <= second_col;
+      held_slot <= a_slot;
+      held_data <= rest;
+    end else if (held_valid && now_valid) begin
+      held_col  <= now_col;
+      held_slot <= a_slot;
+      held_data <= now_data;
+    end
+  end
+
+  wire wr_valid = held_valid || now_valid;
+  wire [LDPC_COL_W-1:0] wr_col = held_valid ? held_col : now_col;
+  wire [DEC_IN_PTR_W-1:0] wr_slot = held_valid ? held_slot : a_slot;
+  wire [COL_BITS-1:0] wr_data = held_valid ? held_data : now_data;
+  // the tables are as wide as the widest parallelism needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] wr_bank = COL_BANK[wr_col*3+:3];
+  wire [4:0] wr_place = COL_PLACE[wr_col*5+:5];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // one bank per lane, one place per column and slot
+  genvar gb;
+  generate
+    for (gb = 0; gb < DEC_P; gb = gb + 1) begin : g_bank
+      cw_dec_ram #(
           .WIDTH(COL_BITS),
-          .DEPTH(DEC_IN_SLOTS)
-      ) u_col (
+          .DEPTH(1 << BANK_AW)
+      ) u_bank (
           .clk      (clk),
-          .ram_read (load_start),
-          .ram_raddr(in_rd_ptr),
-          .ram_rdata(load_samples[gc*COL_BITS+:COL_BITS]),
-          .ram_write(col_first || col_second || col_flush),
-          .ram_waddr(a_slot),
-          .ram_wdata(col_flush ? cur_buf : col_first ? wide[COL_BITS-1:0] : rest)
+          .ram_read (load_read),
+          .ram_raddr({in_rd_ptr, load_place}),
+          .ram_rdata(load_samples[gb*COL_BITS+:COL_BITS]),
+          .ram_write(wr_valid && (wr_bank == gb)),
+          .ram_waddr({wr_slot, wr_place[PLACE_W-1:0]}),
+          .ram_wdata(wr_data)
       );
     end
   endgenerate

@@ -1,9 +1,10 @@
 // Read and write phases of one layer for one group of DEC_P circulants per
-// cycle. Reads are rotated into check order, the old message is taken off,
-// and min1, min2, index and parities are folded over the row. The row's new
-// message then goes back onto the Q values kept in a small fifo, and the
-// results leave rotated back to column order for the write-back stage. The
-// new posteriors are also offered to the read stage in the cycle they are made.
+// cycle. Each lane takes its circulant from its own posterior bank, rotates it
+// into check order and takes the old message off, and min1, min2, index and
+// parities are folded over the row. The row's new message then goes back onto
+// the Q values kept in a small fifo, and the results leave rotated back to
+// column order for the lane's own bank. A read that meets the write-back of
+// its column in the read stage takes the value being written.
 module cw_dec_layer #(
     parameter DEC_P = 8
 ) (
@@ -14,32 +15,29 @@ module cw_dec_layer #(
     issue_row,
     issue_iter,
     issue_group,
-    issue_col,
-    issue_bypass,
-    issue_bypass_data,
-    post_rdata,
+    post_rdata0,
+    post_rdata1,
     sign_rdata,
-    w1_valid,
-    w1_slot,
-    w1_row,
-    w1_group,
-    w1_post,
+    squash_slot,
     w3_valid,
+    w3_write,
     w3_slot,
     w3_row,
     w3_iter,
     w3_group,
     w3_unsat,
     w3_changed,
+    w3_lane_changed,
+    w3_row_unsat,
     w3_post,
     w3_msign
 );
 
   `include "cw_ldpc_table.vh"
   `include "cw_dec_params.vh"
+  `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
-  localparam COLS = LDPC_COLS;
   localparam GROUPS = LDPC_ROW_WEIGHT / DEC_P;
   localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam LANE_W = (DEC_P > 1) ? $clog2(DEC_P) : 1;
@@ -50,6 +48,11 @@ module cw_dec_layer #(
   localparam QPTR_W = $clog2(QD);
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
+  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  localparam [256*5-1:0] SCHED_PLACE = (DEC_P == 8) ? DEC_P8_SCHED_PLACE
+      : (DEC_P == 4) ? DEC_P4_SCHED_PLACE : DEC_P2_SCHED_PLACE;
+  localparam [256*LDPC_SHIFT_W-1:0] SCHED_SHIFT = (DEC_P == 8) ? DEC_P8_SCHED_SHIFT
+      : (DEC_P == 4) ? DEC_P4_SCHED_SHIFT : DEC_P2_SCHED_SHIFT;
 
   input wire clk;
   input wire rst_n;
@@ -58,23 +61,20 @@ module cw_dec_layer #(
   input wire [2:0] issue_row;
   input wire [DEC_ITER_W-1:0] issue_iter;
   input wire [GROUP_W-1:0] issue_group;
-  input wire [DEC_P*LDPC_COL_W-1:0] issue_col;
-  input wire [DEC_P-1:0] issue_bypass;
-  input wire [DEC_P*COLV_W-1:0] issue_bypass_data;
-  input wire [COLS*COLV_W-1:0] post_rdata;
+  input wire [DEC_P*COLV_W-1:0] post_rdata0;
+  input wire [DEC_P*COLV_W-1:0] post_rdata1;
   input wire [DEC_P*Z-1:0] sign_rdata;
-  output reg w1_valid;
-  output wire w1_slot;
-  output wire [2:0] w1_row;
-  output reg [GROUP_W-1:0] w1_group;
-  output reg [DEC_P*COLV_W-1:0] w1_post;
+  input wire [1:0] squash_slot;
   output reg w3_valid;
+  output wire w3_write;
   output reg w3_slot;
   output reg [2:0] w3_row;
   output reg [DEC_ITER_W-1:0] w3_iter;
   output reg [GROUP_W-1:0] w3_group;
   output reg w3_unsat;
   output reg w3_changed;
+  output reg [DEC_P-1:0] w3_lane_changed;
+  output reg w3_row_unsat;
   output reg [DEC_P*COLV_W-1:0] w3_post;
   output reg [DEC_P*Z-1:0] w3_msign;
 
@@ -82,9 +82,22 @@ module cw_dec_layer #(
     input [2:0] row;
     input [4:0] k;
     begin
-      sched_shift = LDPC_SCHED_SHIFT[{row, k}*LDPC_SHIFT_W+:LDPC_SHIFT_W];
+      sched_shift = SCHED_SHIFT[{row, k}*LDPC_SHIFT_W+:LDPC_SHIFT_W];
     end
   endfunction
+
+  // the table holds 5-bit places, of which PLACE_W are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [PLACE_W-1:0] sched_place;
+    input [2:0] row;
+    input [4:0] k;
+    reg [4:0] place;
+    begin
+      place = SCHED_PLACE[{row, k}*5+:5];
+      sched_place = place[PLACE_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rotations over the 384-value ring, one mux level per shift bit. Check i of
   // a circulant reads bit (i + shift) mod 384 of its block column.
@@ -142,9 +155,13 @@ module cw_dec_layer #(
   reg  [                  2:0] s1_row;
   reg  [       DEC_ITER_W-1:0] s1_iter;
   reg  [          GROUP_W-1:0] s1_group;
-  reg  [          DEC_P*6-1:0] s1_col;
-  reg  [            DEC_P-1:0] s1_bypass;
-  reg  [     DEC_P*COLV_W-1:0] s1_bypass_data;
+  reg  [    DEC_P*PLACE_W-1:0] s1_place;
+  reg  [                Z-1:0] wpar_acc;
+  reg  [                Z-1:0] w1_par;
+  reg  [            DEC_P-1:0] w1_lane_changed;
+  reg                          w1_valid;
+  reg  [          GROUP_W-1:0] w1_group;
+  reg  [     DEC_P*COLV_W-1:0] w1_post;
   reg                          s2_valid;
   reg                          s2_slot;
   reg  [                  2:0] s2_row;
@@ -213,9 +230,25 @@ module cw_dec_layer #(
       s1_row         <= issue_row;
       s1_iter        <= issue_iter;
       s1_group       <= issue_group;
-      s1_col         <= issue_col;
-      s1_bypass      <= issue_bypass;
-      s1_bypass_data <= issue_bypass_data;
+    end
+  end
+
+  always @(*) begin : p_s1_place
+    integer lane;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      s1_place[lane*PLACE_W+:PLACE_W] = sched_place(s1_row, {s1_group, lane[LANE_W-1:0]});
+    end
+  end
+
+  // A column written back in this cycle is taken from the write stage,
+  // because the bank still returns the old word.
+  reg [DEC_P-1:0] forward;
+
+  always @(*) begin : p_forward
+    integer lane;
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      forward[lane] = w3_write && (w3_slot == s1_slot)
+          && (sched_place(w3_row, {w3_group, lane[LANE_W-1:0]}) == s1_place[lane*PLACE_W+:PLACE_W]);
     end
   end
 
@@ -232,8 +265,8 @@ module cw_dec_layer #(
     reg [COLV_W-1:0] value;
     if (s1_valid) begin
       for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-        value = s1_bypass[lane] ? s1_bypass_data[lane*COLV_W+:COLV_W]
-            : post_rdata[s1_col[lane*6+:6]*COLV_W+:COLV_W];
+        value = forward[lane] ? w3_post[lane*COLV_W+:COLV_W]
+            : s1_slot ? post_rdata1[lane*COLV_W+:COLV_W] : post_rdata0[lane*COLV_W+:COLV_W];
         s2_post[lane*COLV_W+:COLV_W] <= rotate_down(
             value, sched_shift(s1_row, {s1_group, lane[LANE_W-1:0]})
         );
@@ -499,8 +532,7 @@ module cw_dec_layer #(
     end
   end
 
-  assign w1_slot = wj_slot;
-  assign w1_row  = wj_row;
+  assign w3_write = w3_valid && !squash_slot[w3_slot];
 
   always @(*) begin : p_w1
     integer lane;
@@ -511,7 +543,9 @@ module cw_dec_layer #(
     reg [COLV_W-1:0] post;
     reg sign;
     w1_changed = 1'b0;
+    w1_par = {Z{1'b0}};
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      w1_lane_changed[lane] = 1'b0;
       k = {w1_group, lane[LANE_W-1:0]};
       for (i = 0; i < Z; i = i + 1) begin
         q = q_rdata[(lane*Z+i)*QE_W+:PW];
@@ -521,17 +555,31 @@ module cw_dec_layer #(
         post[i*PW+:PW] = sign ? q - {{(PW - DEC_MSG_W) {1'b0}}, mag}
             : q + {{(PW - DEC_MSG_W) {1'b0}}, mag};
         w1_msign[lane*Z+i] = sign;
-        w1_changed = w1_changed | (post[i*PW+PW-1] ^ q_rdata[(lane*Z+i)*QE_W+PW]);
+        w1_lane_changed[lane] = w1_lane_changed[lane] | (post[i*PW+PW-1] ^ q_rdata[(lane*Z+i)*QE_W+PW]);
+        w1_par[i] = w1_par[i] ^ post[i*PW+PW-1];
       end
       w1_post[lane*COLV_W+:COLV_W] = rotate_up(post, sched_shift(wj_row, k));
+      w1_changed = w1_changed | w1_lane_changed[lane];
     end
   end
+
+  // Parity of the new hard decisions over the row, which is the row's
+  // syndrome right after its own write-back.
+  always @(posedge clk) begin
+    if (w1_valid) begin
+      wpar_acc <= (w1_group == {GROUP_W{1'b0}}) ? w1_par : (wpar_acc ^ w1_par);
+    end
+  end
+
+  wire [Z-1:0] w1_row_par = (w1_group == {GROUP_W{1'b0}}) ? w1_par : (wpar_acc ^ w1_par);
 
   always @(posedge clk) begin
     if (w1_valid) begin
       w3_post    <= w1_post;
       w3_msign   <= w1_msign;
       w3_changed <= w1_changed;
+      w3_lane_changed <= w1_lane_changed;
+      w3_row_unsat <= |w1_row_par;
       w3_slot    <= wj_slot;
       w3_row     <= wj_row;
       w3_iter    <= wj_iter;

@@ -1,10 +1,14 @@
 // Output buffer and emitter. Every engine codeword owns one of four entries
 // from the moment it is loaded, which holds its hard decisions and channel
-// hard decisions for the 38 information columns. The emitter follows the
+// hard decisions for the 38 information columns, by lane in the engine's bank
+// order. A column that no layer has written yet reads as its channel
+// decisions. The emitter follows the
 // arrival order queue: it first counts corrected bits over the entry, then
 // sends the information bytes, byte 0 first. Empty tokens and dropped
 // codewords leave as single words with no bytes.
-module cw_dec_out (
+module cw_dec_out #(
+    parameter DEC_P = 8
+) (
     clk,
     rst_n,
     order_push,
@@ -19,9 +23,11 @@ module cw_dec_out (
     out_used,
     dw_en,
     dw_entry,
+    dw_place,
     dw_data,
     cw_en,
     cw_entry,
+    cw_place,
     cw_data,
     cw_short,
     done_valid,
@@ -43,9 +49,9 @@ module cw_dec_out (
   `include "cw_formats.vh"
   `include "cw_ldpc_table.vh"
   `include "cw_dec_params.vh"
+  `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
-  localparam ICOLS = LDPC_INFO_COLS;
   localparam ORDER_W = CW_RES_CORR_W + DEC_KIND_W + CW_TAG_W;
   localparam OUT_W = CW_WORD_W + CW_BYTE_CNT_W + 2 + CW_TAG_W + CW_RES_W;
   localparam PART_BITS = 48;
@@ -55,6 +61,13 @@ module cw_dec_out (
   localparam [1:0] EMIT_SEND = 2'd2;
   localparam integer COLUMN_BYTES_INT = LDPC_Z / 8;
   localparam [CW_INFO_LEN_W:0] COLUMN_BYTES = COLUMN_BYTES_INT[CW_INFO_LEN_W:0];
+  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  localparam PLACE_N = 1 << PLACE_W;
+  localparam LANE_W = (DEC_P > 1) ? $clog2(DEC_P) : 1;
+  localparam [64*3-1:0] COL_BANK = (DEC_P == 8) ? DEC_P8_BANK : (DEC_P == 4) ? DEC_P4_BANK : DEC_P2_BANK;
+  localparam [64*5-1:0] COL_PLACE = (DEC_P == 8) ? DEC_P8_PLACE : (DEC_P == 4) ? DEC_P4_PLACE
+      : DEC_P2_PLACE;
+  localparam ENTRY_AW = DEC_OUT_PTR_W + PLACE_W;
 
   input wire clk;
   input wire rst_n;
@@ -68,12 +81,14 @@ module cw_dec_out (
   output reg [DEC_OUT_PTR_W-1:0] out_alloc_entry;
   output wire out_room;
   output reg [2:0] out_used;
-  input wire [ICOLS-1:0] dw_en;
-  input wire [ICOLS*DEC_OUT_PTR_W-1:0] dw_entry;
-  input wire [ICOLS*Z-1:0] dw_data;
-  input wire cw_en;
+  input wire [DEC_P-1:0] dw_en;
+  input wire [DEC_OUT_PTR_W-1:0] dw_entry;
+  input wire [DEC_P*PLACE_W-1:0] dw_place;
+  input wire [DEC_P*Z-1:0] dw_data;
+  input wire [DEC_P-1:0] cw_en;
   input wire [DEC_OUT_PTR_W-1:0] cw_entry;
-  input wire [ICOLS*Z-1:0] cw_data;
+  input wire [PLACE_W-1:0] cw_place;
+  input wire [DEC_P*Z-1:0] cw_data;
   input wire cw_short;
   input wire done_valid;
   input wire [DEC_OUT_PTR_W-1:0] done_entry;
@@ -150,22 +165,27 @@ module cw_dec_out (
   reg [CW_TAG_W-1:0] emit_tag;
   reg [CW_RES_CORR_W-1:0] emit_corrected;
   reg count_v1;
-  reg [5:0] count_col_v1;
   reg count_v2;
   reg [PARTS*6-1:0] count_parts_v2;
   reg send_v1;
   reg [DEC_OUT_PTR_W-1:0] emit_entry_v1;
   reg count_all_read;
-  reg [4:0] send_pair_v1;
   reg [1:0] send_third_v1;
   reg send_first_v1;
   reg send_last_v1;
   wire send_issue;
   wire count_read;
   wire token_issue;
-  wire [ICOLS*Z-1:0] dec_rdata;
-  wire [ICOLS*Z-1:0] chan_rdata;
-  reg [ICOLS-1:0] col_read;
+  wire [DEC_P*Z-1:0] dec_rdata;
+  wire [DEC_P*Z-1:0] chan_rdata;
+  wire col_read;
+  reg [5:0] read_col;
+  reg [LANE_W-1:0] read_lane_v1;
+  reg read_written_v1;
+  // the first 128 bits of a held column have left with its own word
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [Z-1:0] hold_col;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // output skid fifo
   wire out_fifo_in_valid;
@@ -210,7 +230,7 @@ module cw_dec_out (
       if (out_alloc) begin
         out_alloc_entry <= out_alloc_entry + 1'b1;
       end
-      if (cw_en) begin
+      if (|cw_en) begin
         ent_short[cw_entry] <= cw_short;
       end
       if (done_valid) begin
@@ -276,26 +296,82 @@ module cw_dec_out (
     if (!rst_n) begin
       count_v1 <= 1'b0;
       count_v2 <= 1'b0;
-      count_col_v1 <= 6'd0;
     end else begin
       count_v1 <= count_read;
-      count_col_v1 <= emit_col;
       count_v2 <= count_v1;
     end
   end
 
-  // column under count, selected by compare so no index passes column 37
-  reg [Z-1:0] count_diff;
+  // Written flags, one per entry and bank place. A column that no layer has
+  // written since the load still holds no decisions.
+  reg [DEC_OUT_SLOTS*DEC_P*PLACE_N-1:0] written;
 
-  always @(*) begin : p_count_col
-    integer col;
-    count_diff = {Z{1'b0}};
-    for (col = 0; col < ICOLS; col = col + 1) begin
-      if (count_col_v1 == col[5:0]) begin
-        count_diff = dec_rdata[col*Z+:Z] ^ chan_rdata[col*Z+:Z];
+  always @(posedge clk or negedge rst_n) begin : p_written
+    integer lane;
+    integer e;
+    integer k;
+    if (!rst_n) begin
+      written <= {(DEC_OUT_SLOTS * DEC_P * PLACE_N) {1'b0}};
+    end else begin
+      for (e = 0; e < DEC_OUT_SLOTS; e = e + 1) begin
+        for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+          for (k = 0; k < PLACE_N; k = k + 1) begin
+            if (out_alloc && (out_alloc_entry == e[DEC_OUT_PTR_W-1:0])) begin
+              written[(e*DEC_P+lane)*PLACE_N+k] <= 1'b0;
+            end else if (dw_en[lane] && (dw_entry == e[DEC_OUT_PTR_W-1:0])
+                && (dw_place[lane*PLACE_W+:PLACE_W] == k[PLACE_W-1:0])) begin
+              written[(e*DEC_P+lane)*PLACE_N+k] <= 1'b1;
+            end
+          end
+        end
       end
     end
   end
+
+  // one column read per cycle: counting, or the first two words of three
+  assign col_read = count_read || (send_issue && (emit_third != 2'd2));
+
+  always @(*) begin
+    if (count_read) begin
+      read_col = emit_col;
+    end else begin
+      read_col = {emit_pair, emit_third[0]};
+    end
+  end
+
+  // the tables are as wide as the widest parallelism needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] read_bank = COL_BANK[read_col*3+:3];
+  wire [4:0] read_place = COL_PLACE[read_col*5+:5];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LANE_W-1:0] read_lane = read_bank[LANE_W-1:0];
+  wire [DEC_OUT_PTR_W+LANE_W+PLACE_W-1:0] read_flag = {emit_entry, read_lane, read_place[PLACE_W-1:0]};
+
+  always @(posedge clk) begin
+    if (col_read) begin
+      read_lane_v1    <= read_lane;
+      read_written_v1 <= written[read_flag];
+    end
+  end
+
+  // column read last cycle, decisions or channel values
+  reg [Z-1:0] dec_col_v1;
+  reg [Z-1:0] chan_col_v1;
+
+  always @(*) begin : p_col_v1
+    integer lane;
+    dec_col_v1  = {Z{1'b0}};
+    chan_col_v1 = {Z{1'b0}};
+    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
+      if (read_lane_v1 == lane[LANE_W-1:0]) begin
+        dec_col_v1  = dec_rdata[lane*Z+:Z];
+        chan_col_v1 = chan_rdata[lane*Z+:Z];
+      end
+    end
+  end
+
+  wire [Z-1:0] count_diff = read_written_v1 ? (dec_col_v1 ^ chan_col_v1) : {Z{1'b0}};
+  wire [Z-1:0] data_col_v1 = read_written_v1 ? dec_col_v1 : chan_col_v1;
 
   always @(posedge clk) begin : p_count
     integer part;
@@ -322,42 +398,36 @@ module cw_dec_out (
     end
   end
 
-  // column reads
-  always @(*) begin : p_reads
-    integer col;
-    for (col = 0; col < ICOLS; col = col + 1) begin
-      col_read[col] = (count_read && (emit_col == col[5:0]))
-          || (send_issue && ((col[5:0] == {emit_pair, 1'b0}) || (col[5:0] == {emit_pair, 1'b1})));
-    end
-  end
-
-  genvar gc;
+  // decisions and channel decisions, one RAM each per lane
+  genvar gl;
   generate
-    for (gc = 0; gc < ICOLS; gc = gc + 1) begin : g_col
-      cw_ram_1r1w #(
+    for (gl = 0; gl < DEC_P; gl = gl + 1) begin : g_lane
+      cw_dec_ram #(
           .WIDTH(Z),
-          .DEPTH(DEC_OUT_SLOTS)
+          .DEPTH(1 << ENTRY_AW),
+          .SLICE_W(128)
       ) u_decision (
           .clk      (clk),
-          .ram_read (col_read[gc]),
-          .ram_raddr(emit_entry),
-          .ram_rdata(dec_rdata[gc*Z+:Z]),
-          .ram_write(dw_en[gc]),
-          .ram_waddr(dw_entry[gc*DEC_OUT_PTR_W+:DEC_OUT_PTR_W]),
-          .ram_wdata(dw_data[gc*Z+:Z])
+          .ram_read (col_read),
+          .ram_raddr({emit_entry, read_place[PLACE_W-1:0]}),
+          .ram_rdata(dec_rdata[gl*Z+:Z]),
+          .ram_write(dw_en[gl]),
+          .ram_waddr({dw_entry, dw_place[gl*PLACE_W+:PLACE_W]}),
+          .ram_wdata(dw_data[gl*Z+:Z])
       );
 
-      cw_ram_1r1w #(
+      cw_dec_ram #(
           .WIDTH(Z),
-          .DEPTH(DEC_OUT_SLOTS)
+          .DEPTH(1 << ENTRY_AW),
+          .SLICE_W(128)
       ) u_channel (
           .clk      (clk),
-          .ram_read (col_read[gc]),
-          .ram_raddr(emit_entry),
-          .ram_rdata(chan_rdata[gc*Z+:Z]),
-          .ram_write(cw_en),
-          .ram_waddr(cw_entry),
-          .ram_wdata(cw_data[gc*Z+:Z])
+          .ram_read (col_read),
+          .ram_raddr({emit_entry, read_place[PLACE_W-1:0]}),
+          .ram_rdata(chan_rdata[gl*Z+:Z]),
+          .ram_write(cw_en[gl]),
+          .ram_waddr({cw_entry, cw_place}),
+          .ram_wdata(cw_data[gl*Z+:Z])
       );
     end
   endgenerate
@@ -373,7 +443,6 @@ module cw_dec_out (
 
   always @(posedge clk) begin
     if (send_issue) begin
-      send_pair_v1  <= emit_pair;
       send_third_v1 <= emit_third;
       send_first_v1 <= (emit_word == 6'd0);
       send_last_v1  <= (emit_word == emit_words - 1'b1);
@@ -383,24 +452,15 @@ module cw_dec_out (
   always @(*) begin : p_word
     integer b;
     integer t;
-    reg [Z-1:0] col_a;
-    reg [Z-1:0] col_b;
     reg [CW_WORD_W-1:0] bits;
     reg [CW_WORD_W-1:0] data;
     reg [CW_BYTE_CNT_W-1:0] bytes;
     reg [CW_RES_W-1:0] result;
-    col_a = {Z{1'b0}};
-    col_b = {Z{1'b0}};
-    for (b = 0; b < ICOLS / 2; b = b + 1) begin
-      if (send_pair_v1 == b[4:0]) begin
-        col_a = dec_rdata[2*b*Z+:Z];
-        col_b = dec_rdata[(2*b+1)*Z+:Z];
-      end
-    end
+    // the second column of a pair is read for word 1, word 2 is its rest
     case (send_third_v1)
-      2'd0: bits = col_a[255:0];
-      2'd1: bits = {col_b[127:0], col_a[383:256]};
-      default: bits = col_b[383:128];
+      2'd0: bits = data_col_v1[255:0];
+      2'd1: bits = {data_col_v1[127:0], hold_col[383:256]};
+      default: bits = hold_col[383:128];
     endcase
     for (b = 0; b < CW_WORD_BYTES; b = b + 1) begin
       for (t = 0; t < 8; t = t + 1) begin
@@ -425,6 +485,12 @@ module cw_dec_out (
       result[CW_RES_DROPPED] = (head_kind == DEC_KIND_DROPPED);
       result[CW_RES_CORR_LO+:CW_RES_CORR_W] = head_merged;
       out_fifo_in_data = {{CW_WORD_W{1'b0}}, {CW_BYTE_CNT_W{1'b0}}, 1'b1, 1'b1, head_tag, result};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send_v1 && (send_third_v1 != 2'd2)) begin
+      hold_col <= data_col_v1;
     end
   end
 
