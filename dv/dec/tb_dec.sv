@@ -461,6 +461,9 @@ module tb_dec;
     longint force_at;
     longint both_busy;
     longint both_layers;
+    longint both_decoding;
+    longint both_started;
+    longint both_stalls;
     longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
@@ -504,6 +507,9 @@ module tb_dec;
     force_worst = 0;
     both_busy = 0;
     both_layers = 0;
+    both_decoding = 0;
+    both_started = 0;
+    both_stalls = 0;
     fork
       env.sink();
       env.backpressure();
@@ -516,6 +522,12 @@ module tb_dec;
         if (&u_dut.u_core.slot_active) begin
           both_busy++;
           if (u_dut.u_core.core_layer_done) both_layers++;
+        end
+        // both slots still decoding: groups issued and idle cycles
+        if (&(u_dut.u_core.slot_runnable | u_dut.u_core.slot_waiting)) begin
+          both_decoding++;
+          if (u_dut.u_core.issue) both_started++;
+          if (u_dut.u_core.core_stall) both_stalls++;
         end
         // forced stop to the input slot it frees
         if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
@@ -550,6 +562,14 @@ module tb_dec;
           both_busy,
           both_layers,
           real'(both_busy) * 7.0 / real'(both_layers)
+      );
+    if (both_started > 0)
+      $display(
+          "tb_dec: with both engine slots decoding, %0d cycles, %0d groups issued, %0.1f cycles per iteration, %0d stall cycles",
+          both_decoding,
+          both_started,
+          real'(both_decoding) * (224.0 / DEC_P) / real'(both_started),
+          both_stalls
       );
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);

@@ -446,7 +446,7 @@ module cw_dec_layer #(
     end
   end
 
-  cw_ram_1r1w #(
+  cw_dec_ram #(
       .WIDTH(Z * DEC_CMSG_W),
       .DEPTH(16)
   ) u_cmsg (
@@ -480,7 +480,7 @@ module cw_dec_layer #(
 
   assign q_read = r5_valid || (wseq_left != {GROUP_W{1'b0}});
 
-  cw_ram_1r1w #(
+  cw_dec_ram #(
       .WIDTH(DEC_P * Z * QE_W),
       .DEPTH(QD)
   ) u_qfifo (
