@@ -21,7 +21,8 @@ Offset  Name           Type Description
                             into an overflow placeholder
 0x028   ITERATIONS     RO   Sum of ``iterations`` over the codewords sent
 0x02C   BUSY           RO   Cycles in which the engine held a codeword
-0x030   STALLS         RO   Cycles in which a layer read waited for a column
+0x030   STALLS         RO   Cycles in which the engine issued nothing while a
+                            codeword waited for its layer spacing
 ======= ============== ==== ====================================================
 
 Counters count at the first output word of each item, wrap at 2^32 and are
@@ -29,8 +30,8 @@ cleared by reset and by CONTROL bit 0. The clear takes effect in the cycle
 after the write is acknowledged, and wins over a count in that cycle. A write to any register other than CONTROL, and any access to an
 unmapped offset, answers with an error. ``cfg_hard`` (the global CONTROL
 register's hard-decision bit) passes one register and is then sampled when a
-codeword is loaded into the engine, so a change applies to the codewords
-loaded from the second cycle after it.
+codeword starts to load into the engine, so a change applies to the codewords
+whose load starts from the second cycle after it.
 
 The decoder keeps no table in RAM that needs clearing, so ``dec_init_done``
 rises in the first cycle after reset.

@@ -5,19 +5,21 @@ The decoder takes codewords from the aligner, decodes them with layered
 normalized min-sum over the code of the *LDPC code* document, and hands the
 information bytes to the deframer in arrival order. It holds up to four
 codewords in an input buffer, two in the engine and four in the output
-buffer. ``cw_dec`` contains five modules:
+buffer. ``cw_dec`` contains six modules:
 
 ============== ================================================================
 Module         Job
 ============== ================================================================
 cw_dec_in      Input slots, packing of samples into 384-sample block columns,
-               arrival order entries, forced-stop and drop decisions
-cw_dec_core    Engine slots, layer issue, column scoreboard and forwarding,
-               posterior RAMs, codeword copy, write-back and stop rule
-cw_dec_layer   Read and write phases of a layer: rotation, min-sum fold,
-               normalization, Q fifo, new posteriors
-cw_dec_out     Output entries, corrected-bit count, arrival order queue and
-               the output stream
+               banked input RAMs, arrival order entries, forced-stop and drop
+               decisions
+cw_dec_core    Engine slots, layer issue and spacing, posterior banks, codeword
+               load and LLR conversion, stop rule and row syndrome flags
+cw_dec_layer   Read and write phases of a layer: forwarding, rotation, min-sum
+               fold, normalization, Q fifo, new posteriors
+cw_dec_out     Output entries by bank, corrected-bit count, arrival order queue
+               and the output stream
+cw_dec_ram     A RAM of any width built from RAM wrappers of 256 or 128 bits
 cw_dec         Load control, counters and the register port
 ============== ================================================================
 
@@ -25,18 +27,51 @@ The parallelism ``DEC_P`` (2, 4 or 8 circulants per cycle) is the only
 parameter. What is seen at the ports is in the interface specification, and
 the registers are in its *LDPC decoder registers* section.
 
+Banks
+-----
+
+Every storage of the decoder that holds block columns is split into
+``DEC_P`` banks, one per lane of the engine. The 45 block columns are spread
+over the banks so that every row of the base matrix has exactly 32 / ``DEC_P``
+circulants in each bank, and the read order of a layer gives every lane one
+circulant of its own bank per cycle. A lane therefore reads and writes only
+its own bank, and no storage is ever selected across lanes. A bank has 48 /
+``DEC_P`` places (6, 12 or 24), and the columns of a bank take its places in
+ascending order, so information columns come first. At ``DEC_P`` = 8, for
+example, bank 3 holds columns 0, 2, 10, 37, 38 and 41, and in row 0 lane 3
+reads column 2 in the first cycle, then 10, 37 and 38.
+
+The assignment and the read order are a generated table
+(``cw_dec_banks.vh``, written by ``gen_ldpc_table.py`` and checked by ``make
+ldpc-table``). The generator partitions the columns at ``DEC_P`` = 8 by an
+exact search over column types, and builds the banks of ``DEC_P`` = 4 and 2 as
+unions of two and four of them. It then orders each bank's circulants within
+each row so that the write-back of every column reaches the next layer's read
+in time (see Engine). The frozen matrix admits such an order at all three
+parallelisms, so it was not changed.
+
+============ ====== ======= ===========================================
+``DEC_P``    Banks  Places  Columns per bank
+============ ====== ======= ===========================================
+8            8      6       6, 6, 6, 6, 6, 5, 5, 5
+4            4      12      12, 11, 11, 11
+2            2      24      23, 22
+============ ====== ======= ===========================================
+
 Input buffer
 ------------
 
 Every codeword that arrives with a free input slot takes the next slot of a
-ring of four. Its samples are packed into 384-sample block columns, one RAM
-per column with one word per slot. Information samples fill columns 0 upward.
-At the end of the information part a partly filled column is written with
-what it has, and the parity samples start again at column 38. The columns
-between are never written: the slot records where the information ended
-(column and position), and everything behind that point in columns 0 to 37 is
-a known zero. A word can finish one column and flush the next in the same
-cycle, which is fine because they are different RAMs.
+ring of four. Its samples are packed into 384-sample block columns in a
+1,536-bit register, and each full column is written to its bank at the place
+of its column and slot. Information samples fill columns 0 upward. At the end
+of the information part a partly filled column is written with what it has,
+and the parity samples start again at column 38. The columns between are never
+written: the slot records where the information ended (column and position),
+and everything behind that point in columns 0 to 37 is a known zero. When a
+word finishes one column and flushes the next, the second write waits one
+cycle in a holding register, because both can fall in one bank. The cycle
+after never has a column write of its own.
 
 An empty token takes no slot. It only enters the arrival order queue, like
 every codeword, so it leaves between the codewords it arrived between.
@@ -74,45 +109,51 @@ Engine
 
 The engine holds two codewords in two slots and alternates layers between
 them. A layer is 32 circulants, read ``DEC_P`` per cycle in the order of the
-*LDPC code* document, so a layer takes 32 / ``DEC_P`` cycles (a *group* per
-cycle) and an iteration 224 / ``DEC_P``. Each block column has its own
-posterior RAM with one 3,840-bit word per engine slot, so any ``DEC_P``
-columns can be read and written in one cycle.
+bank table, so a layer takes L = 32 / ``DEC_P`` cycles (a *group* per cycle)
+and an iteration 7L cycles of the engine. Each lane has one posterior bank per
+engine slot, a RAM of one 3,840-bit word per place. The slot that reads is
+selected behind the two banks of a lane, so each lane carries a 2-to-1 select.
 
 A group goes through these stages:
 
 ===== =========================================================================
 Stage Work
 ===== =========================================================================
-R0    Scoreboard check, posterior, sign and (group 0) min RAM reads
-R1    Column select or forward, rotation into check order
+I     Bank, sign and (group 0) message RAM reads
+R1    Slot select or forward from W3, rotation into check order
 R2    Old message taken off, Q written to the Q fifo
 R3    min1, min2, index and parities over the group's lanes, folded into the
       row accumulator
 R5    After the last group: normalization, row message stored, write phase
       starts
-W1    New message on Q, new posterior, hard-decision change, rotation back to
-      column order
+W1    New message on Q, new posterior, hard-decision change, new row parity,
+      rotation back to column order
 W3    Posterior, message sign and decision write-back
 ===== =========================================================================
 
-A column is pending in the scoreboard from its read until W1 has made its
-new value. A group waits while one of its columns is pending for the same
-slot. A column that W1 makes in the cycle of the read is forwarded from W1,
-and one that W3 writes in that cycle is forwarded from W3, because the RAM
-still returns the old word then. A group's columns come back L + 4 cycles
-after their read (L = 32 / ``DEC_P``, so 8 cycles at ``DEC_P`` = 8), and with
-two codewords alternating the same codeword reads the same group of its next
-layer 2L cycles after. The read order of the *LDPC code* document never puts a
-column in an earlier group of the next layer, so while the two slots alternate
-no group waits. A codeword that runs alone starts its next layer L cycles
-after the previous one and may wait for its columns.
+A group read at cycle *g* of a layer is written back at cycle L + 5 + *g*.
+The same codeword reads its next layer from cycle 2L on. If a column is in
+group *g* of one layer and group *h* of the next, the bank returns the new
+value when *h* - *g* >= 6 - L, and when *h* - *g* = 4 - L the value is being
+written in the read's R1 cycle and is taken from W3. The bank table avoids
+*h* - *g* = 5 - L (the write falls in the read cycle, and the bank would
+return the old word) and anything below 4 - L. At ``DEC_P`` = 8 that means a
+column never moves to an earlier group from one layer to the next, and never
+moves one group later.
+
+These gaps hold only if a codeword starts its next layer exactly 2L cycles
+after its last one, or at least 2L + 2 cycles after. A slot is not offered to
+the issue stage in the cycle 2L + 1 after its last start. With both slots
+decoding, the two alternate and each starts its layers exactly 2L apart, so
+the engine issues a group every cycle. A codeword that runs alone starts a
+layer every 2L cycles, and the engine is idle half the time.
 
 The compressed message of a check row is min1, min2 (5 bits each, already
 normalized), the index of min1 (5 bits) and one sign per circulant. The first
 three are stored per row and slot at R5 and read once per layer. The signs are
-stored per group at W3 and read with the group. In the first iteration the
-old message is taken as zero, so neither RAM needs clearing.
+stored per group at W3, one 384-bit word per lane, and read with the group. In
+the first iteration the old message is taken as zero, so neither RAM needs
+clearing.
 
 Fixed point
 ~~~~~~~~~~~
@@ -145,18 +186,26 @@ without ``ok``. Because the next layer of the same codeword may already be in
 the pipeline when the rule fires, a stopped slot's later write-backs are
 suppressed.
 
+Each slot also keeps one syndrome flag per row, for a forced stop. W1 folds
+the new hard decisions of a row over its 32 circulants, so at the row's last
+write-back the flag is set when every one of its 384 checks is satisfied.
+Every later write-back that flips a hard decision clears the flags of all rows
+that hold that column. A halted codeword leaves with ``ok`` set when all seven
+flags are set, which means that its final hard decisions have a zero
+syndrome.
+
 Codeword load
 -------------
 
 A codeword moves from the input buffer to the engine when an engine slot is
 free, the oldest input slot holds a complete codeword and an output entry is
-free. All 45 input columns are read in one cycle and copied into the slot's
-posterior RAMs over the next cycles, each column in a cycle where the
-write-back does not use that RAM (usually all in one). The input slot is free
-as soon as it has been read. The channel hard decisions of the information
-columns go to the output entry at the same time, and so do the first hard
-decisions, so an entry is complete even if the codeword is stopped before its
-first layer.
+free. The load then reads one place of every input bank per cycle, 48 /
+``DEC_P`` cycles in all, and each lane converts its column to channel LLRs
+(known zeros and erasures included) and writes them to its posterior bank of
+the loading slot in the next cycle. Only that slot's banks are written, so the
+load never meets the write-back of the other slot, which goes on decoding.
+The channel hard decisions of the information columns go to the output entry
+in the same cycles. The input slot is free once its last place has been read.
 
 Forced stop and drops
 ~~~~~~~~~~~~~~~~~~~~~
@@ -165,17 +214,16 @@ The receiver cannot be stalled. When a codeword starts to arrive and takes the
 last free input slot, the older engine codeword is halted: it issues no new
 layer, finishes the layer it is in, and leaves. Its slot takes the oldest
 input codeword, which frees an input slot. Counting from the cycle of the
-first word of the arriving codeword, with L = 32 / ``DEC_P``, the slot is free
-again after at most 3L + 12 cycles: up to L + 4 cycles of waiting for the
-previous layer's columns, L cycles to finish issuing the layer, L + 5 to
-write it back and 3 to end the codeword and load the next one.
+first word of the arriving codeword, the slot is free again after at most
+2L + 48 / ``DEC_P`` + 8 cycles: 2L + 5 to write back a layer that has just
+started, 3 to end the codeword and start the load, and one cycle per place.
 
 ===== ============== ============================== ========================
 P     Bound, cycles  Minimum tail codeword (344 B)  Longest seen in test-dec
 ===== ============== ============================== ========================
-2     60             99 cycles at 10 Gb/s           38
+2     64             99 cycles at 10 Gb/s           FORCE_P2
 4     36             99 cycles at 10 Gb/s           not run
-8     24             40 cycles at 25 Gb/s           14
+8     22             40 cycles at 25 Gb/s           FORCE_P8
 ===== ============== ============================== ========================
 
 So with the output draining, no codeword finds the input buffer full. This
@@ -185,8 +233,8 @@ input buffer fills, and later codewords are dropped. A dropped codeword is
 counted and leaves as a placeholder with its tag.
 
 A halted codeword reports ``forced`` and the iterations of its last finished
-layer. Its ``ok`` is set only if its last seven layers were clean, which
-proves a zero syndrome. Otherwise it is counted as lost to overflow.
+layer. Its ``ok`` comes from the row syndrome flags above. Otherwise it is
+counted as lost to overflow.
 
 Output
 ------
@@ -194,13 +242,22 @@ Output
 Every codeword owns one of four output entries from its load until it has
 left, so the two engine codewords always have their entries and a finished
 younger codeword never blocks the older one. An entry holds the hard
-decisions and channel hard decisions of columns 0 to 37. The emitter follows
-the arrival order queue. For a codeword it waits until its entry is finished,
-counts the corrected bits over the columns that hold information (one column
-per cycle), then sends the information bytes in 32-byte words, the last word
-with the remaining bytes. Byte *j* carries code bits 8j to 8j + 7, the first
-in its top bit. Output words pass a four-word fifo, and with ``dec_out_ready``
-low the emitter stops reading, so nothing is lost.
+decisions and channel hard decisions of columns 0 to 37, in one RAM of each
+per lane at the places of the bank table. The write-back of a lane writes the
+hard decisions of its column to its own RAM. A flag per entry and place
+records whether the column has been written since the load, and a column that
+has not been written reads as its channel decisions, so an entry is complete
+even if the codeword is stopped before its first layer.
+
+The emitter follows the arrival order queue. For a codeword it waits until its
+entry is finished, counts the corrected bits over the columns that hold
+information (one column per cycle), then sends the information bytes in
+32-byte words, the last word with the remaining bytes. Three words take two
+columns, read one per cycle from the lane that holds each, and the rest of a
+column waits in a 384-bit register for the next word. Byte *j* carries code
+bits 8j to 8j + 7, the first in its top bit. Output words pass a four-word
+fifo, and with ``dec_out_ready`` low the emitter stops reading, so nothing is
+lost.
 
 ================ ==============================================================
 Item             Output
@@ -234,6 +291,33 @@ leave in arrival order, every arrival is counted in DROPPED, and a merged
 arrival is seen downstream as a gap in the sequence numbers before a
 placeholder whose ``corrected`` field gives the size of the gap. The count
 saturates at 32,767.
+
+Storage
+-------
+
+Every array over 4,096 bits is a RAM built by ``cw_dec_ram`` from one-read,
+one-write RAM wrappers of 256 bits (128 bits for the output entries) with a
+shared address, so a compiler builds each slice. The shapes below are depth
+by width of one slice.
+
+======================== ======= ============ ============ ============
+RAM                      Slices  P = 8        P = 4        P = 2
+                         per
+                         bank
+======================== ======= ============ ============ ============
+Input bank, per lane     6       32 x 256     64 x 256     128 x 256
+Posterior, per lane and  15      8 x 256      16 x 256     32 x 256
+slot
+Decisions and channel    3       32 x 128     64 x 128     128 x 128
+decisions, per lane
+Signs (all lanes)        1.5 P   64 x 256     128 x 256    256 x 256
+Q fifo (all lanes)       16.5 P  16 x 256     32 x 256     64 x 256
+Row messages             23      16 x 256     16 x 256     16 x 256
+======================== ======= ============ ============ ============
+
+The posterior slices are of small depth because an engine slot holds only
+48 / ``DEC_P`` columns per lane. The RAM bits of each parallelism are in the
+synthesis results.
 
 Results
 -------

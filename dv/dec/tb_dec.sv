@@ -531,7 +531,7 @@ module tb_dec;
         end
         // forced stop to the input slot it frees
         if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
-        if (u_dut.load_start && force_at >= 0) begin
+        if (u_dut.u_in.load_last && force_at >= 0) begin
           if (env.cycle - force_at > force_worst) force_worst = env.cycle - force_at;
           force_at = -1;
         end

@@ -213,6 +213,7 @@ module cw_dec_core #(
   reg                     copy_slot;
   reg  [DEC_OUT_PTR_W-1:0] copy_entry;
   reg                     copy_reading;
+  reg                     copy_hard;
   reg  [     PLACE_W-1:0] copy_place;
   reg                     conv_valid;
   reg                     conv_last;
@@ -299,6 +300,7 @@ module cw_dec_core #(
       copy_slot    <= 1'b0;
       copy_entry   <= {DEC_OUT_PTR_W{1'b0}};
       copy_reading <= 1'b0;
+      copy_hard    <= 1'b0;
       copy_place   <= {PLACE_W{1'b0}};
       conv_valid   <= 1'b0;
       conv_last    <= 1'b0;
@@ -312,6 +314,7 @@ module cw_dec_core #(
         copy_slot    <= load_slot;
         copy_entry   <= load_entry;
         copy_reading <= 1'b1;
+        copy_hard    <= cfg_hard;
         copy_place   <= {PLACE_W{1'b0}};
       end else if (copy_reading) begin
         copy_place <= copy_place + 1'b1;
@@ -357,7 +360,7 @@ module cw_dec_core #(
         sample = load_samples[(lane*Z+i)*CW_SAMPLE_W+:CW_SAMPLE_W];
         known = info && ((col > load_bound_col) || ((col == load_bound_col) && bound_tail[i]));
         erased = (col > load_end_col) || ((col == load_end_col) && end_tail[i]);
-        mag = cfg_hard ? DEC_LLR_HARD : {{(PW - 5) {1'b0}}, {1'b0, sample[2:0]} + 4'd1, 1'b0};
+        mag = copy_hard ? DEC_LLR_HARD : {{(PW - 5) {1'b0}}, {1'b0, sample[2:0]} + 4'd1, 1'b0};
         if (known) begin
           conv_llr[(lane*Z+i)*PW+:PW] = DEC_LLR_KNOWN;
         end else if (erased) begin
