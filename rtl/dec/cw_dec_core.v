@@ -80,6 +80,7 @@ module cw_dec_core #(
   localparam AGE_W = $clog2(AGE_MAX_INT + 1);
   localparam [AGE_W-1:0] SPACING = SPACING_INT[AGE_W-1:0];
   localparam [AGE_W-1:0] AGE_MAX = AGE_MAX_INT[AGE_W-1:0];
+  localparam [AGE_W-1:0] HALFWAY = GROUPS[AGE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -237,13 +238,22 @@ module cw_dec_core #(
   wire                    issue;
   wire                    issue_new_job;
 
+  // A codeword off the cadence (new, or late) starts only halfway through the
+  // other codeword's spacing, so that the other keeps its 2L and neither waits.
+  reg [1:0] decoding;
+  reg [1:0] in_step;
+
   always @(*) begin : p_runnable
     integer x;
-    reg decoding;
     for (x = 0; x < 2; x = x + 1) begin
-      decoding = slot_active[x] && !slot_halt[x] && !slot_stop[x] && (slot_iter[x] <= DEC_MAX_ITER);
-      slot_runnable[x] = decoding && ((slot_age[x] == SPACING) || (slot_age[x] == AGE_MAX));
-      slot_waiting[x] = decoding && !slot_runnable[x];
+      decoding[x] = slot_active[x] && !slot_halt[x] && !slot_stop[x]
+          && (slot_iter[x] <= DEC_MAX_ITER);
+    end
+    for (x = 0; x < 2; x = x + 1) begin
+      in_step[x] = !decoding[1-x] || (slot_age[1-x] == HALFWAY) || (slot_age[1-x] == AGE_MAX);
+      slot_runnable[x] = decoding[x]
+          && ((slot_age[x] == SPACING) || ((slot_age[x] == AGE_MAX) && in_step[x]));
+      slot_waiting[x] = decoding[x] && !slot_runnable[x];
     end
   end
 
