@@ -143,10 +143,13 @@ moves one group later.
 
 These gaps hold only if a codeword starts its next layer exactly 2L cycles
 after its last one, or at least 2L + 2 cycles after. A slot is not offered to
-the issue stage in the cycle 2L + 1 after its last start. With both slots
-decoding, the two alternate and each starts its layers exactly 2L apart, so
-the engine issues a group every cycle. A codeword that runs alone starts a
-layer every 2L cycles, and the engine is idle half the time.
+the issue stage in the cycle 2L + 1 after its last start. A codeword that is
+off this cadence (a new one, or one that missed its cycle) starts only when
+the other codeword is L cycles into its spacing, or when there is no other
+codeword decoding. With both slots decoding, the two therefore alternate and
+each starts its layers exactly 2L apart, so the engine issues a group every
+cycle. A codeword that runs alone starts a layer every 2L cycles, and the
+engine is idle half the time.
 
 The compressed message of a check row is min1, min2 (5 bits each, already
 normalized), the index of min1 (5 bits) and one sign per circulant. The first
@@ -370,11 +373,17 @@ order that keeps every group on distinct banks.
 Limits
 ------
 
-* The forced-stop ``ok`` rule is conservative. A halted codeword whose hard
-  decisions already satisfy every check, but without seven clean layers in a
-  row, leaves with ``ok`` clear and is counted as lost, although its bytes are
-  right. The syndrome is not computed separately, which would cost a full
-  check pass.
+* The forced-stop ``ok`` rule is conservative. A row whose syndrome flag was
+  cleared by a later flip in one of its columns counts as unsatisfied, even
+  when the flips cancel, so a halted codeword with a zero syndrome can still
+  leave with ``ok`` clear and be counted as lost.
+* A codeword that runs alone uses half of the engine, and a new codeword may
+  wait up to 2L cycles for its first layer so that the other keeps its
+  cadence.
+* An overflow placeholder still stands for its merged arrivals only through
+  its count in ``corrected``. The deframer takes a dropped placeholder as one
+  lost codeword of its own tag and does not yet skip the records of the
+  merged arrivals.
 * A short codeword never has ``ok`` set, even when its erasures are all
   recovered.
 * A closing word with a nonzero count in the last word slot of a codeword is
@@ -406,8 +415,9 @@ in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run. It
 checks the output handshake, arrival order (with merged arrivals skipped), no
 silent drop at a full input buffer, an overflow placeholder for every arrival
 that finds the order queue full, an order queue that never overflows,
-codewords that never run past their last parity column, the Q fifo bounds and
-copies into idle slots only. Short codewords are compared with the fixed-point
+codewords that never run past their last parity column, at most one held
+column write in the input buffer, the Q fifo bounds, loads into idle slots
+only and no write-back into the slot being loaded. Short codewords are compared with the fixed-point
 model given the same erasures, in bytes and iterations, and must leave with
 ``ok`` clear.
 
