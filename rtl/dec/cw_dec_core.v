@@ -240,8 +240,12 @@ module cw_dec_core #(
 
   // A codeword off the cadence (new, or late) starts only halfway through the
   // other codeword's spacing, so that the other keeps its 2L and neither waits.
+  // A codeword whose first six layers of an iteration were clean waits for the
+  // stop decision of layer 6 before it starts the next iteration, because that
+  // layer would most likely be thrown away and keep the slot from ending.
   reg [1:0] decoding;
   reg [1:0] in_step;
+  reg [1:0] stop_pending;
 
   always @(*) begin : p_runnable
     integer x;
@@ -251,7 +255,8 @@ module cw_dec_core #(
     end
     for (x = 0; x < 2; x = x + 1) begin
       in_step[x] = !decoding[1-x] || (slot_age[1-x] == HALFWAY) || (slot_age[1-x] == AGE_MAX);
-      slot_runnable[x] = decoding[x]
+      stop_pending[x] = (slot_row[x] == 3'd0) && (slot_clean[x] >= 3'd6) && (slot_inflight[x] != 3'd0);
+      slot_runnable[x] = decoding[x] && !stop_pending[x]
           && ((slot_age[x] == SPACING) || ((slot_age[x] == AGE_MAX) && in_step[x]));
       slot_waiting[x] = decoding[x] && !slot_runnable[x];
     end
