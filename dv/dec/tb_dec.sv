@@ -464,6 +464,7 @@ module tb_dec;
     longint both_decoding;
     longint both_started;
     longint both_stalls;
+    longint both_holding;
     longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
@@ -510,6 +511,7 @@ module tb_dec;
     both_decoding = 0;
     both_started = 0;
     both_stalls = 0;
+    both_holding = 0;
     fork
       env.sink();
       env.backpressure();
@@ -523,11 +525,16 @@ module tb_dec;
           both_busy++;
           if (u_dut.u_core.core_layer_done) both_layers++;
         end
-        // both slots still decoding: groups issued and idle cycles
+        // both slots still decoding: groups issued and idle cycles, apart
+        // from the cycles in which a codeword holds for its stop decision
         if (&(u_dut.u_core.slot_runnable | u_dut.u_core.slot_waiting)) begin
-          both_decoding++;
-          if (u_dut.u_core.issue) both_started++;
-          if (u_dut.u_core.core_stall) both_stalls++;
+          if (|u_dut.u_core.stop_pending) begin
+            both_holding++;
+          end else begin
+            both_decoding++;
+            if (u_dut.u_core.issue) both_started++;
+            if (u_dut.u_core.core_stall) both_stalls++;
+          end
         end
         // forced stop to the input slot it frees
         if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
@@ -565,11 +572,12 @@ module tb_dec;
       );
     if (both_started > 0)
       $display(
-          "tb_dec: with both engine slots decoding, %0d cycles, %0d groups issued, %0.1f cycles per iteration, %0d stall cycles",
+          "tb_dec: with both engine slots decoding, %0d cycles, %0d groups issued, %0.1f cycles per iteration, %0d stall cycles, %0d cycles held for a stop decision",
           both_decoding,
           both_started,
           real'(both_decoding) * (224.0 / DEC_P) / real'(both_started),
-          both_stalls
+          both_stalls,
+          both_holding
       );
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);
