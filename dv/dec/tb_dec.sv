@@ -465,6 +465,7 @@ module tb_dec;
     longint both_started;
     longint both_stalls;
     longint both_holding;
+    bit holding;
     longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
@@ -526,9 +527,16 @@ module tb_dec;
           if (u_dut.u_core.core_layer_done) both_layers++;
         end
         // both slots still decoding: groups issued and idle cycles, apart
-        // from the cycles in which a codeword holds for its stop decision
+        // from idle cycles in which a codeword that could start holds for its
+        // stop decision
         if (&(u_dut.u_core.slot_runnable | u_dut.u_core.slot_waiting)) begin
-          if (|u_dut.u_core.stop_pending) begin
+          holding = 0;
+          for (int x = 0; x < 2; x++) begin
+            if (u_dut.u_core.stop_pending[x] && ((u_dut.u_core.slot_age[x] == 64 / DEC_P)
+                || (u_dut.u_core.slot_age[x] == 64 / DEC_P + 2 && u_dut.u_core.in_step[x])))
+              holding = 1;
+          end
+          if (u_dut.u_core.core_stall && holding) begin
             both_holding++;
           end else begin
             both_decoding++;
