@@ -74,7 +74,7 @@ module cw_dec_layer #(
   output reg w3_unsat;
   output reg w3_changed;
   output reg [DEC_P-1:0] w3_lane_changed;
-  output reg w3_row_unsat;
+  output wire w3_row_unsat;
   output reg [DEC_P*COLV_W-1:0] w3_post;
   output reg [DEC_P*Z-1:0] w3_msign;
 
@@ -573,13 +573,19 @@ module cw_dec_layer #(
 
   wire [Z-1:0] w1_row_par = (w1_group == {GROUP_W{1'b0}}) ? w1_par : (wpar_acc ^ w1_par);
 
+  // The check over all 384 parities is made from the register, because it
+  // does not fit behind the adders of W1.
+  reg [Z-1:0] w3_row_par;
+
+  assign w3_row_unsat = |w3_row_par;
+
   always @(posedge clk) begin
     if (w1_valid) begin
       w3_post    <= w1_post;
       w3_msign   <= w1_msign;
       w3_changed <= w1_changed;
       w3_lane_changed <= w1_lane_changed;
-      w3_row_unsat <= |w1_row_par;
+      w3_row_par <= w1_row_par;
       w3_slot    <= wj_slot;
       w3_row     <= wj_row;
       w3_iter    <= wj_iter;
