@@ -22,7 +22,8 @@ Offset  Name           Type Description
 0x028   ITERATIONS     RO   Sum of ``iterations`` over the codewords sent
 0x02C   BUSY           RO   Cycles in which the engine held a codeword
 0x030   STALLS         RO   Cycles in which the engine issued nothing while a
-                            codeword waited for its layer spacing
+                            codeword waited for its layer spacing or for the
+                            stop decision of its last iteration
 ======= ============== ==== ====================================================
 
 Counters count at the first output word of each item, wrap at 2^32 and are

@@ -185,9 +185,17 @@ the write-back (from W1). A per-slot counter counts layers in a row with
 neither flag, up to 7. At the end of layer 6 a count of 7 means the whole
 iteration was clean, which is the reference decoder's rule at its check point,
 so the codeword stops with ``ok`` set. After layer 6 of iteration 12 it stops
-without ``ok``. Because the next layer of the same codeword may already be in
-the pipeline when the rule fires, a stopped slot's later write-backs are
-suppressed.
+without ``ok``.
+
+A codeword whose layers 0 to 5 were all clean will most likely stop after
+layer 6, so it does not start its next iteration until the decision is made
+(about five cycles after its regular start). The layer that would have been
+issued meanwhile, thrown away, and waited for before the slot could end, is
+saved. In ``p2_hard_2000`` of ``make target-dec`` this hold removed all 33
+forced stops that the same run had without it. If the rule does not fire
+after all, the codeword continues one layer late. Because the next layer of
+the same codeword may still be in the pipeline when the rule fires in other
+cases, a stopped slot's later write-backs are suppressed.
 
 Each slot also keeps one syndrome flag per row, for a forced stop. W1 folds
 the new hard decisions of a row over its 32 circulants, so at the row's last
@@ -224,9 +232,9 @@ started, 3 to end the codeword and start the load, and one cycle per place.
 ===== ============== ============================== ========================
 P     Bound, cycles  Minimum tail codeword (344 B)  Longest seen in test-dec
 ===== ============== ============================== ========================
-2     64             99 cycles at 10 Gb/s           FORCE_P2
+2     64             99 cycles at 10 Gb/s           61 (p2_cap)
 4     36             99 cycles at 10 Gb/s           not run
-8     22             40 cycles at 25 Gb/s           FORCE_P8
+8     22             40 cycles at 25 Gb/s           18 (p8_cap)
 ===== ============== ============================== ========================
 
 So with the output draining, no codeword finds the input buffer full. This
@@ -325,50 +333,47 @@ synthesis results.
 Results
 -------
 
-Figures from ``make target-dec``. The 2,000-codeword runs send full codewords
-back to back at the line rate given, or, in the burst run, two full codewords
-and one of random length per burst (one codeword every 215 cycles on
-average), with the output always ready. Decoder failures are codewords whose
-information bytes differ from those sent. The limit is the specification's
-1.5 x NumPy failures + 2, and NumPy is the floating-point reference decoder on
-the same samples.
+Figures from ``make target-dec`` on the banked decoder. The 2,000-codeword
+runs send full codewords back to back at the line rate given, or, in the
+burst run, two full codewords and one of random length per burst (one
+codeword every 215 cycles on average), with the output always ready. Decoder
+failures are codewords whose information bytes differ from those sent. The
+limit is the specification's 1.5 x NumPy failures + 2, and NumPy is the
+floating-point reference decoder on the same samples.
 
-=============== = ==== ======= =========== ======== ======== ============= =========
-Run             P Rate Channel Codewords   Decoder  NumPy    Mean          Cycles
-                  Gb/s                     failures failures iterations    per
-                                                             (dec./NumPy)  iteration
-=============== = ==== ======= =========== ======== ======== ============= =========
-p8_hard_2000    8 25   hard    2,000       0        0        5.23 / 5.20   32.9
-p8_soft_2000    8 25   soft    2,000       0        0        5.13 / 5.11   33.3
-p8_burst_2000   8 25   hard    2,000       0        0        4.70 / 4.67   30.9
-p2_hard_2000    2 10   hard    2,000       0        0        5.25 / 5.22   115.3
-p2_soft_2000    2 10   soft    2,000       0        0        5.14 / 5.13   116.4
-p4_hard_200     4 10   hard    200, mixed  0        0        4.37 / 4.29   59.2
-p8_hard_edge    8 10   hard    300         50       44       9.08 / 8.96
-p8_soft_edge    8 10   soft    300         108      88       10.25 / 10.03
-=============== = ==== ======= =========== ======== ======== ============= =========
+=============== = ==== ======= ========= ======== ======== ============= =========
+Run             P Rate Channel Codewords Decoder  NumPy    Mean          Cycles
+                  Gb/s                   failures failures iterations    per
+                                                           (dec./NumPy)  iteration
+=============== = ==== ======= ========= ======== ======== ============= =========
+p8_hard_2000    8 25   hard    2,000     0        0        5.23 / 5.20   P8H_CPI
+p8_soft_2000    8 25   soft    2,000     P8S_F    P8S_N    P8S_IT        P8S_CPI
+p8_burst_2000   8 25   hard    2,000     P8B_F    P8B_N    P8B_IT        P8B_CPI
+p2_hard_2000    2 10   hard    2,000     0        0        5.25 / 5.22   P2H_CPI
+p2_soft_2000    2 10   soft    2,000     0        0        5.14 / 5.13   P2S_CPI
+=============== = ==== ======= ========= ======== ======== ============= =========
 
 Hard runs use a binary symmetric channel at 1e-2 and soft runs the receiver
-quantizer at 2.1e-2, except the two edge runs at 1.3e-2 and 2.6e-2. None of
-the 2,000-codeword runs had a forced stop, a lost or a dropped codeword, and
-no run had an undetected error (``ok`` set on wrong bytes). Cycles per
-iteration is taken over the cycles in which both engine slots hold a codeword
-(busy cycles x 7 / layers finished then), against 224 / P without waits. The
-difference comes from the layer issued after a codeword has stopped, which is
-thrown away, and from the cycles around each codeword's end and load.
+quantizer at 2.1e-2. None of these runs had a forced stop, a lost or a dropped
+codeword, and none had an undetected error (``ok`` set on wrong bytes).
+Cycles per iteration is taken over the cycles in which both engine slots hold
+a codeword that is still decoding, as cycles x (224 / P) / groups issued,
+against 224 / P without waits. Idle cycles in which a codeword holds for its
+stop decision are left out and counted apart (STOP_HOLD). The stall cycles
+that remain (STALLS_LEFT) come from a codeword that misses its cadence after
+a hold that did not end in a stop, and from the first layer of a new codeword
+waiting for the other codeword's halfway point. At 25 Gb/s and ``DEC_P`` = 8
+both slots decode together only a fifth of the time, because a codeword
+usually finishes before the next one arrives.
 
-Synthesis of ``DEC_P`` = 8 (``make synth-unit UNIT=dec_p8``) gave 3,441,216
-cells and 148,545 registers, meeting 360 MHz with 3 ps to spare by the layout
-estimate and 145 ps with ideal clocks. The two tightest paths by that
-estimate were the Q fifo read through the new posterior into the R1 forward
-register (3 ps) and the ``cfg_hard`` input through the channel LLRs into the
-posterior RAM write data (6 ps). Since that run ``cfg_hard`` passes a
-register first, and short codewords add one select to the channel LLRs. The
-run has not been repeated since these changes. Most of the logic is the column
-crossbar: each of the ``DEC_P`` read lanes selects one of 45 posterior RAM
-words of 3,840 bits, and each RAM takes its write from one of the lanes.
-Banking the columns by read group would shrink it, at the cost of a read
-order that keeps every group on distinct banks.
+The runs of ``DEC_P`` = 4 (``dec-p4-hard-200``), past the specified error
+rates (``dec-p8-hard-edge``, ``dec-p8-soft-edge``) and of short codewords
+(``dec-p2-short``) have not been repeated on the banked decoder.
+
+Before the hold for the stop decision was added, ``p2_hard_2000`` had 33
+forced stops and 6 lost codewords, 2 of them with wrong bytes (the limit is
+2). At ``DEC_P`` = 2 and 10 Gb/s the engine is busy nearly all the time: a
+codeword arrives every 622 cycles and takes about 590 cycles of the engine.
 
 Limits
 ------
@@ -445,6 +450,10 @@ p8_stall    8      Heavy noise, empty tokens, output ready 15 %: order and
 
 ``make dec-verilator`` builds the same testbench under Verilator with
 assertions (P = 2, reset in mid-traffic) for the coverage runs.
+
+Every run reports the engine's cycles per iteration while both slots decode,
+the stall cycles that remain, the cycles held for a stop decision and the
+longest time from a forced stop to a free input slot.
 
 Every run ends with register reads against the testbench's own tally, the
 read-only and unmapped checks and the counter clear. ``DEC_P`` = 4 runs only
