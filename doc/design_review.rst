@@ -141,8 +141,9 @@ whose covering test does not exist yet says so.
      - minor
      - The budget uses 234 cycles; the 64-ONU target run reports cycles per
        codeword and mean iterations.
-     - ``make target-dec`` (64-ONU burst pattern at P = 8: 30.9 cycles
-       per iteration, 4.70 mean iterations, no forced stop)
+     - ``make target-dec`` (64-ONU burst pattern at P = 8: 29.1 cycles
+       per iteration while both slots decode, 4.70 mean iterations, no
+       forced stop)
    * - R14
      - A burst's length in units includes pad bytes, and an aligner cutting
        "whatever remains" takes them as codeword bytes.

@@ -346,11 +346,11 @@ Run             P Rate Channel Codewords Decoder  NumPy    Mean          Cycles
                   Gb/s                   failures failures iterations    per
                                                            (dec./NumPy)  iteration
 =============== = ==== ======= ========= ======== ======== ============= =========
-p8_hard_2000    8 25   hard    2,000     0        0        5.23 / 5.20   P8H_CPI
-p8_soft_2000    8 25   soft    2,000     P8S_F    P8S_N    P8S_IT        P8S_CPI
-p8_burst_2000   8 25   hard    2,000     P8B_F    P8B_N    P8B_IT        P8B_CPI
-p2_hard_2000    2 10   hard    2,000     0        0        5.25 / 5.22   P2H_CPI
-p2_soft_2000    2 10   soft    2,000     0        0        5.14 / 5.13   P2S_CPI
+p8_hard_2000    8 25   hard    2,000     0        0        5.23 / 5.20   30.6 (a)
+p8_soft_2000    8 25   soft    2,000     0        0        5.13 / 5.11   30.2
+p8_burst_2000   8 25   hard    2,000     0        0        4.70 / 4.67   29.1
+p2_hard_2000    2 10   hard    2,000     0        0        5.25 / 5.22   113.1
+p2_soft_2000    2 10   soft    2,000     0        0        5.14 / 5.13   113.3
 =============== = ==== ======= ========= ======== ======== ============= =========
 
 Hard runs use a binary symmetric channel at 1e-2 and soft runs the receiver
@@ -359,12 +359,23 @@ codeword, and none had an undetected error (``ok`` set on wrong bytes).
 Cycles per iteration is taken over the cycles in which both engine slots hold
 a codeword that is still decoding, as cycles x (224 / P) / groups issued,
 against 224 / P without waits. Idle cycles in which a codeword holds for its
-stop decision are left out and counted apart (STOP_HOLD). The stall cycles
-that remain (STALLS_LEFT) come from a codeword that misses its cadence after
-a hold that did not end in a stop, and from the first layer of a new codeword
-waiting for the other codeword's halfway point. At 25 Gb/s and ``DEC_P`` = 8
-both slots decode together only a fifth of the time, because a codeword
-usually finishes before the next one arrives.
+stop decision are left out and counted apart (1,842 in ``p8_soft_2000``, 1,988
+in ``p2_hard_2000``). The stall cycles that remain (6,904 of 93,652 cycles in
+``p8_soft_2000``, 10,918 of 1,128,251 in ``p2_hard_2000``) come from the first
+layer of a new codeword waiting for the other codeword's halfway point, and
+from a codeword that misses its cadence after a hold that did not end in a
+stop. The target of 28 (P = 8) and 112 (P = 2) is therefore met only while
+the two codewords alternate undisturbed, as in the iteration-cap runs of
+``make test-dec`` (``p8_cap`` 28.0 and ``p2_cap`` 112.0, no stall), and missed
+by 8% and 1% over whole runs. At 25 Gb/s and ``DEC_P`` = 8 both slots decode
+together only a fifth of the time, because a codeword usually finishes before
+the next one arrives, so the changes weigh more there.
+
+(a) ``p8_hard_2000`` ran with an earlier testbench, which counted the held
+cycles as stalls (9,037 stall cycles in 105,885). It and ``p8_soft_2000`` ran
+on the RTL before the row syndrome check was taken from a register. That
+change moves no value to another cycle, but the two runs were not repeated
+after it. The other runs are on the final RTL.
 
 The runs of ``DEC_P`` = 4 (``dec-p4-hard-200``), past the specified error
 rates (``dec-p8-hard-edge``, ``dec-p8-soft-edge``) and of short codewords
