@@ -351,6 +351,8 @@ p8_soft_2000    8 25   soft    2,000     0        0        5.13 / 5.11   30.2
 p8_burst_2000   8 25   hard    2,000     0        0        4.70 / 4.67   29.1
 p2_hard_2000    2 10   hard    2,000     0        0        5.25 / 5.22   113.1
 p2_soft_2000    2 10   soft    2,000     0        0        5.14 / 5.13   113.3
+p4_hard_200     4 10   hard    200,      0        0        4.37 / 4.29   58.1
+                               mixed
 =============== = ==== ======= ========= ======== ======== ============= =========
 
 Hard runs use a binary symmetric channel at 1e-2 and soft runs the receiver
@@ -377,9 +379,11 @@ on the RTL before the row syndrome check was taken from a register. That
 change moves no value to another cycle, but the two runs were not repeated
 after it. The other runs are on the final RTL.
 
-The runs of ``DEC_P`` = 4 (``dec-p4-hard-200``), past the specified error
-rates (``dec-p8-hard-edge``, ``dec-p8-soft-edge``) and of short codewords
-(``dec-p2-short``) have not been repeated on the banked decoder.
+The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
+passed with no forced stop or drop, and every short codeword matched the
+fixed-point model. The runs past the specified error rates
+(``dec-p8-hard-edge``, ``dec-p8-soft-edge``) have not been repeated on the
+banked decoder.
 
 Before the hold for the stop decision was added, ``p2_hard_2000`` had 33
 forced stops and 6 lost codewords, 2 of them with wrong bytes (the limit is
