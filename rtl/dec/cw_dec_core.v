@@ -167,85 +167,85 @@ module cw_dec_core #(
   endfunction
 
   // slot state
-  reg  [             1:0] slot_active;
-  reg  [             1:0] slot_halt;
-  reg  [             1:0] slot_stop;
-  reg  [             1:0] slot_stop_ok;
-  reg  [             2:0] slot_row            [0:1];
-  reg  [  DEC_ITER_W-1:0] slot_iter           [0:1];
-  reg  [  DEC_ITER_W-1:0] slot_done_iter      [0:1];
-  reg  [             2:0] slot_clean          [0:1];
-  reg  [             2:0] slot_inflight       [0:1];
-  reg  [             1:0] slot_entry          [0:1];
-  reg  [       AGE_W-1:0] slot_age            [0:1];
-  reg  [   LDPC_ROWS-1:0] slot_row_ok         [0:1];
-  reg                     older_slot;
+  reg  [              1:0] slot_active;
+  reg  [              1:0] slot_halt;
+  reg  [              1:0] slot_stop;
+  reg  [              1:0] slot_stop_ok;
+  reg  [              2:0] slot_row        [0:1];
+  reg  [   DEC_ITER_W-1:0] slot_iter       [0:1];
+  reg  [   DEC_ITER_W-1:0] slot_done_iter  [0:1];
+  reg  [              2:0] slot_clean      [0:1];
+  reg  [              2:0] slot_inflight   [0:1];
+  reg  [              1:0] slot_entry      [0:1];
+  reg  [        AGE_W-1:0] slot_age        [0:1];
+  reg  [    LDPC_ROWS-1:0] slot_row_ok     [0:1];
+  reg                      older_slot;
 
   // bank ports, one read and one write per lane and slot
-  wire [DEC_P*COLV_W-1:0] post_rdata0;
-  wire [DEC_P*COLV_W-1:0] post_rdata1;
-  wire [     DEC_P*Z-1:0] sign_rdata;
+  wire [ DEC_P*COLV_W-1:0] post_rdata0;
+  wire [ DEC_P*COLV_W-1:0] post_rdata1;
+  wire [      DEC_P*Z-1:0] sign_rdata;
 
   // write-back stage of the layer pipeline
-  wire                    w3_valid;
-  wire                    w3_write;
-  wire                    w3_slot;
-  wire [             2:0] w3_row;
-  wire [  DEC_ITER_W-1:0] w3_iter;
-  wire [     GROUP_W-1:0] w3_group;
-  wire                    w3_unsat;
-  wire                    w3_changed;
-  wire [       DEC_P-1:0] w3_lane_changed;
-  wire                    w3_row_unsat;
-  reg                     w3_job_changed;
-  wire [DEC_P*COLV_W-1:0] w3_post;
-  wire [     DEC_P*Z-1:0] w3_msign;
+  wire                     w3_valid;
+  wire                     w3_write;
+  wire                     w3_slot;
+  wire [              2:0] w3_row;
+  wire [   DEC_ITER_W-1:0] w3_iter;
+  wire [      GROUP_W-1:0] w3_group;
+  wire                     w3_unsat;
+  wire                     w3_changed;
+  wire [        DEC_P-1:0] w3_lane_changed;
+  wire                     w3_row_unsat;
+  reg                      w3_job_changed;
+  wire [ DEC_P*COLV_W-1:0] w3_post;
+  wire [      DEC_P*Z-1:0] w3_msign;
 
   // issue state
-  reg                     iss_busy;
-  reg                     iss_slot;
-  reg  [             2:0] iss_row;
-  reg  [  DEC_ITER_W-1:0] iss_iter;
-  reg  [     GROUP_W-1:0] iss_group;
-  reg                     iss_last_slot;
+  reg                      iss_busy;
+  reg                      iss_slot;
+  reg  [              2:0] iss_row;
+  reg  [   DEC_ITER_W-1:0] iss_iter;
+  reg  [      GROUP_W-1:0] iss_group;
+  reg                      iss_last_slot;
 
   // load state
-  reg                     copy_busy;
-  reg                     copy_slot;
+  reg                      copy_busy;
+  reg                      copy_slot;
   reg  [DEC_OUT_PTR_W-1:0] copy_entry;
-  reg                     copy_reading;
-  reg                     copy_hard;
-  reg  [     PLACE_W-1:0] copy_place;
-  reg                     conv_valid;
-  reg                     conv_last;
-  reg  [     PLACE_W-1:0] conv_place;
-  reg  [             Z-1:0] bound_tail;
-  reg  [             Z-1:0] end_tail;
+  reg                      copy_reading;
+  reg                      copy_hard;
+  reg  [      PLACE_W-1:0] copy_place;
+  reg                      conv_valid;
+  reg                      conv_last;
+  reg  [      PLACE_W-1:0] conv_place;
+  reg  [            Z-1:0] bound_tail;
+  reg  [            Z-1:0] end_tail;
 
   // ---------------------------------------------------------------------
   // issue
 
-  reg  [             1:0] slot_runnable;
-  reg  [             1:0] slot_waiting;
-  wire                    pick_slot;
-  wire                    pick_valid;
-  wire                    cand_valid;
-  wire                    cand_slot;
-  wire [             2:0] cand_row;
-  wire [  DEC_ITER_W-1:0] cand_iter;
-  wire [     GROUP_W-1:0] cand_group;
+  reg  [              1:0] slot_runnable;
+  reg  [              1:0] slot_waiting;
+  wire                     pick_slot;
+  wire                     pick_valid;
+  wire                     cand_valid;
+  wire                     cand_slot;
+  wire [              2:0] cand_row;
+  wire [   DEC_ITER_W-1:0] cand_iter;
+  wire [      GROUP_W-1:0] cand_group;
   reg  [DEC_P*PLACE_W-1:0] cand_place;
-  wire                    issue;
-  wire                    issue_new_job;
+  wire                     issue;
+  wire                     issue_new_job;
 
   // A codeword off the cadence (new, or late) starts only halfway through the
   // other codeword's spacing, so that the other keeps its 2L and neither waits.
   // A codeword whose first six layers of an iteration were clean waits for the
   // stop decision of layer 6 before it starts the next iteration, because that
   // layer would most likely be thrown away and keep the slot from ending.
-  reg [1:0] decoding;
-  reg [1:0] in_step;
-  reg [1:0] stop_pending;
+  reg  [              1:0] decoding;
+  reg  [              1:0] in_step;
+  reg  [              1:0] stop_pending;
 
   always @(*) begin : p_runnable
     integer x;
@@ -305,9 +305,9 @@ module cw_dec_core #(
   // ---------------------------------------------------------------------
   // load: one place of every bank per cycle, converted to channel LLRs
 
-  assign load_read = copy_reading;
+  assign load_read  = copy_reading;
   assign load_place = copy_place;
-  assign load_last = copy_reading && (copy_place == PLACE_LAST);
+  assign load_last  = copy_reading && (copy_place == PLACE_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,8 +484,8 @@ module cw_dec_core #(
       for (i = 0; i < Z; i = i + 1) begin
         core_dw_data[lane*Z+i] = w3_post[(lane*Z+i)*PW+PW-1];
       end
-      w3_touched[lane*LDPC_ROWS+:LDPC_ROWS] = w3_lane_changed[lane] ? col_rows(col)
-          : {LDPC_ROWS{1'b0}};
+      w3_touched[lane*LDPC_ROWS+:LDPC_ROWS] = w3_lane_changed[lane] ?
+          col_rows(col) : {LDPC_ROWS{1'b0}};
     end
   end
 
@@ -649,7 +649,7 @@ module cw_dec_core #(
     end
   endgenerate
 
-  assign core_copy_busy = copy_busy;
+  assign core_copy_busy   = copy_busy;
   assign core_slot_active = slot_active;
 
 endmodule

@@ -226,10 +226,10 @@ module cw_dec_layer #(
 
   always @(posedge clk) begin
     if (issue) begin
-      s1_slot        <= issue_slot;
-      s1_row         <= issue_row;
-      s1_iter        <= issue_iter;
-      s1_group       <= issue_group;
+      s1_slot  <= issue_slot;
+      s1_row   <= issue_row;
+      s1_iter  <= issue_iter;
+      s1_group <= issue_group;
     end
   end
 
@@ -247,8 +247,8 @@ module cw_dec_layer #(
   always @(*) begin : p_forward
     integer lane;
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      forward[lane] = w3_write && (w3_slot == s1_slot)
-          && (sched_place(w3_row, {w3_group, lane[LANE_W-1:0]}) == s1_place[lane*PLACE_W+:PLACE_W]);
+      forward[lane] = w3_write && (w3_slot == s1_slot) &&
+          (sched_place(w3_row, {w3_group, lane[LANE_W-1:0]}) == s1_place[lane*PLACE_W+:PLACE_W]);
     end
   end
 
@@ -575,22 +575,22 @@ module cw_dec_layer #(
 
   // The check over all 384 parities is made from the register, because it
   // does not fit behind the adders of W1.
-  reg [Z-1:0] w3_row_par;
+  reg  [Z-1:0] w3_row_par;
 
   assign w3_row_unsat = |w3_row_par;
 
   always @(posedge clk) begin
     if (w1_valid) begin
-      w3_post    <= w1_post;
-      w3_msign   <= w1_msign;
-      w3_changed <= w1_changed;
+      w3_post         <= w1_post;
+      w3_msign        <= w1_msign;
+      w3_changed      <= w1_changed;
       w3_lane_changed <= w1_lane_changed;
-      w3_row_par <= w1_row_par;
-      w3_slot    <= wj_slot;
-      w3_row     <= wj_row;
-      w3_iter    <= wj_iter;
-      w3_group   <= w1_group;
-      w3_unsat   <= wj_unsat;
+      w3_row_par      <= w1_row_par;
+      w3_slot         <= wj_slot;
+      w3_row          <= wj_row;
+      w3_iter         <= wj_iter;
+      w3_group        <= w1_group;
+      w3_unsat        <= wj_unsat;
     end
   end
 

@@ -403,8 +403,8 @@ module cw_dec_out #(
   generate
     for (gl = 0; gl < DEC_P; gl = gl + 1) begin : g_lane
       cw_dec_ram #(
-          .WIDTH(Z),
-          .DEPTH(1 << ENTRY_AW),
+          .WIDTH  (Z),
+          .DEPTH  (1 << ENTRY_AW),
           .SLICE_W(128)
       ) u_decision (
           .clk      (clk),
@@ -417,8 +417,8 @@ module cw_dec_out #(
       );
 
       cw_dec_ram #(
-          .WIDTH(Z),
-          .DEPTH(1 << ENTRY_AW),
+          .WIDTH  (Z),
+          .DEPTH  (1 << ENTRY_AW),
           .SLICE_W(128)
       ) u_channel (
           .clk      (clk),

@@ -2,10 +2,10 @@
 // share one address. Every slice is a compiler-sized RAM wrapper, so a
 // 3,840-bit posterior word becomes fifteen 256-bit slices.
 module cw_dec_ram #(
-    parameter WIDTH = 3840,
-    parameter DEPTH = 16,
+    parameter WIDTH   = 3840,
+    parameter DEPTH   = 16,
     parameter SLICE_W = 256,
-    parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     clk,
     ram_read,
