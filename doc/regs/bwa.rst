@@ -10,7 +10,8 @@ Offset  Name           Type Description
                             last commit was refused; bit 3 refused because its
                             fixed bursts cannot be placed; bit 4 refused because
                             it has more than 2 x ALLOC_COUNT structures; bit 5
-                            the last map was a fallback map
+                            the last map was a fallback map; bit 6 a ranging
+                            request was answered without a burst
 0x008   MAP_CYCLES     RO   Cycles from the frame sync to the last output entry
                             of the most recent map
 0x00C   MISSES         RO   Maps published as fallback maps, wrapping at 2^32
@@ -18,11 +19,29 @@ Offset  Name           Type Description
                             schedule
 0x014   BURSTS         RO   Bursts per map in the active schedule
 0x018   CHECK_CYCLES   RO   Cycles taken by the most recent commit check
+0x020   QUANTUM        RW   Bits 15:0: credit words per unit of weight per map
+0x024   AGEING         RW   Bits 7:0 AGE_LIMIT, maps without a report after
+                            which demand is dropped (0: never); bits 15:8
+                            POLL_PERIOD, maps between polls of an idle
+                            allocation (0: no polls)
+0x028   QUIET          RW   Write with bit 31 set to ask for a quiet window of
+                            bits 17:0 units. Reads bit 31 as 1 while the
+                            request waits, bit 30 while a window is in
+                            progress, and bits 17:0 as the length last written
+0x02C   QUIET_START    RW   Bits 16:0: first unit of a quiet window in its
+                            first map (below 78,125); bit 24: rate of the
+                            quiet windows asked for by software, 0 for
+                            10 Gb/s, 1 for 25 Gb/s
+0x030   DYNAMIC        RO   Bits 15:0 dynamic bursts placed, bits 31:16
+                            dynamic bursts that found no room, in the most
+                            recent map that was not a fallback map
+0x034   RANGE_OVERHEAD RW   Bits 11:0: units of guard, preamble and delimiter
+                            in front of a ranging burst, reset 64
 0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
-0x40000 REPORT[n]      RO   Latest queue-status report of allocation ID *n*, in
-                            8-byte words (bits 23:0)
+0x40000 DEMAND[n]      RO   Demand of allocation ID *n* after the most recent
+                            map, in 8-byte words (bits 23:0)
 ======= ============== ==== ====================================================
 
 Allocation entry, at 0x10000 + 16 *n*:
@@ -55,17 +74,24 @@ Unused bits read as 0 and writes to them are ignored. Every table word
 resets to 0. Reads and writes of ALLOC and ONU reach the shadow bank. While a
 commit is pending they answer with an error and change nothing, and so does
 an ALLOC or ONU index past the table, any write to a read-only register or to
-REPORT, and any unmapped address. A second commit written while one is
-pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4.
+DEMAND, and any unmapped address. A second commit written while one is
+pending changes nothing. Writing COMMIT clears STATUS bits 2 to 4 and 6.
 
-A commit written before a frame sync is checked right after that sync, and a
-table that passes becomes active for the map built after that sync. One
-written in the sync cycle or later waits for the next sync. After a swap the
+A COMMIT write counts in the cycle its request reaches the allocator, as
+*Shadow tables* states: one whose APB access phase begins two or more cycles
+before a frame sync is checked right after that sync, and a table that
+passes becomes active for the map built after that sync. One whose access
+phase begins one cycle before the sync, in it or later waits for the next
+sync. After a swap the
 shadow bank holds the table that was active before, so software rewrites the
 entries it changes before the next commit. A refused table leaves the active
 bank, and the shadow bank's contents, as they were.
 
-The assured rate, maximum rate and weight fields, the assured, non-assured
-and best-effort classes and the stored reports are kept for the classes that
-are not yet granted. Only enabled fixed entries of enabled ONUs below
-ONU_COUNT get grants.
+The assured rate and maximum rate are in words per map, and the assured rate
+is ignored for best effort. Only enabled entries of enabled ONUs below
+ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START, the quiet rate and
+RANGE_OVERHEAD are read at the start of every map and are not banked. They
+reset to 0, except RANGE_OVERHEAD. A QUIET write
+while a request waits changes nothing. DEMAND reads are answered from a read
+slot that the demand and grant passes leave free every other cycle, so they
+do not wait for a map.

@@ -200,8 +200,9 @@ codeword boundaries fall on word boundaries, and the stream has at most one
 word per receiver word.
 
 Hard decisions are XORed with the upstream scrambler, seeded with
-``{frame[23:0], start, 17'h1ffff}`` at the first FEC bit (a discovery response
-uses the quiet window's start). We generate 160 scrambler bits per word from
+``{frame[23:0], start, 17'h1ffff}`` at the first FEC bit. A discovery response
+uses frame 0 and start 0, because its ONU cannot know in which sub-window it
+will land. We generate 160 scrambler bits per word from
 the 58-bit state. Reliability bits pass unchanged.
 
 While more than 2,160 bytes remain, a full codeword (``info_len`` 1,824) is
@@ -238,8 +239,16 @@ Quiet window                    As for a burst if a response is being cut,
 
 A codeword closed inside is shorter than its ``info_len`` says, and its tag
 (sent with sop) may not have ``last`` set. The next descriptor's sequence
-number is then the first sign of the burst's end. Words that stop early with
-no later ``rx_start`` leave the window open until the next one starts.
+number is then the first sign of the burst's end.
+
+Words can also just stop. The correlator counts the cycles without a word
+since the open window's last one, and when the count reaches WINDOW_TIMEOUT
+in a cycle without ``rx_valid``, it closes the window in that slot exactly as
+an ``rx_start`` would, with the outcomes of the table above. The close
+carries its own flag down to s4, so that it is counted in TIMED_OUT and not
+in CUT_SHORT. A word and the time-out never share a slot, so the close meets
+no new window there. With the reset value of 64 cycles a window delivered at
+line pace (a word every 2.3 or 5.8 cycles) is never closed early.
 
 With a margin below 6 units, the first word of a data window can already
 decide a late burst. If that happens in the slot where the previous window
@@ -251,7 +260,14 @@ Limits
 * A discovery response that starts less than 32 bits after the end of the
   previous one can be missed. On the line, responses are at least a guard
   time apart, and each has its preamble.
-* A window closed early loses the rest of its burst, as described above.
+* A window closed early, by an ``rx_start`` or by the time-out, loses the rest
+  of its burst, as described above. Its missing codewords are not sent one by
+  one as empty tokens. What goes down is exactly one item: the closing word of
+  zero samples when the close falls inside a codeword, or one empty token with
+  status missing when the burst was never found. The deframer learns that the
+  rest of the burst is gone from the next sequence number, and the count of
+  such closes is TIMED_OUT. One empty token per missing codeword would need
+  the cutter to stall the correlator for several cycles per close.
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
   delimiter can fall before its clipped window, and the burst is missing. Such
   a data window can also be shorter than 18 words, and its first word could
@@ -290,7 +306,9 @@ Directed cases:
 * late and early bursts, and one 40,000 bits late (offset saturates);
 * quiet windows with two responses, close together, with no gap (the second
   found or missed by the rule above), and with the discovery pattern planted
-  in the first response's data;
+  in the first response's data; every response is scrambled from frame 0 and
+  start 0 while its sub-window lies elsewhere, so a seed taken from the
+  sub-window fails these cases;
 * a data burst in a quiet window and a discovery response in a data window,
   both ignored;
 * a delimiter starting one bit before its window;
@@ -332,8 +350,15 @@ Directed cases:
   release, then a time base started at frame 65,535 with windows across the
   16-bit wrap, one of them opening in the frame before its burst.
 
-The testbench also counts, inside the cutter, each way of closing a window
-early and fails if one of them was never reached.
+The receiver model decides, for every window it ends early, whether the next
+word comes within WINDOW_TIMEOUT + 1 cycles of the last one (a cut short
+window) or not (a timed-out window), and the counters are checked against
+that. Early ends happen with the reset time-out of 64 cycles; the clipped
+bursts that meet a late token run with the time-out off so that their window
+is still open when the next one starts, and the settings phase runs windows
+at line pace with a time-out of 20 cycles. The testbench also counts, inside
+the cutter, each way of closing a window early and fails if one of them was
+never reached, and fails if no window was closed by the time-out.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.

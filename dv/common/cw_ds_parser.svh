@@ -1,6 +1,7 @@
 // Downstream line parser of one ONU: PSBd, descrambler, codewords, TC frame
 
 typedef class cw_onu;
+typedef class cw_map_check;
 
 class cw_map_entry;
   bit [11:0] alloc;
@@ -17,6 +18,8 @@ class cw_ds_parser;
   cw_onu owner;
   cw_cw_dump dump;
   bit local_check = 1;
+  cw_map_check map_check;
+  cw_onu map_listeners[$];
 
   // line state
   localparam int FrameBytes = CW_PHY_FRAME_BYTES;
@@ -211,7 +214,12 @@ class cw_ds_parser;
         map.push_back(entry);
       end
       map_done = 1;
+      if (map_check != null) begin
+        map_check.take(frame_counter, map);
+        map_check.msg_counts.push_back(msg_count);
+      end
       if (owner != null) owner.take_map(frame_counter, map, cycle);
+      foreach (map_listeners[i]) map_listeners[i].take_map(frame_counter, map, cycle);
     end
   endfunction
 
@@ -220,6 +228,8 @@ class cw_ds_parser;
   function void parse_payload(longint unsigned cycle);
     if (!map_done) return;
     if (payload_offset < 0) begin
+      if (tc_fill < 8 + 8 * map_count + CW_MSG_BYTES * msg_count) return;
+      if (owner != null) owner.take_messages(frame_counter, tc, 8 + 8 * map_count, msg_count, cycle);
       payload_offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;
       payload_bytes_frame = 0;
       idle_bytes_frame = 0;
@@ -252,6 +262,7 @@ class cw_ds_parser;
     int length;
     bit [11:0] port;
     int room = CW_TC_FRAME_BYTES - offset - 8;
+    int clear = 1;
     if (!cw_util::check_struct(value, corrected)) begin
       error($sformatf(
             "encapsulation header HEC bad at TC byte %0d of frame %0d", offset, frame_counter));
@@ -272,16 +283,23 @@ class cw_ds_parser;
       return offset + 8 + cw_util::round_up8(length);
     end
     if (room >= 16 && length == 0) error("empty fragment");
-    if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR)
-      error($sformatf(
-            "port %0d sent with key index %0d, no key configured",
-            port,
-            value[CW_EH_KEY_HI:CW_EH_KEY_LO]
-            ));
+    // The port's own ONU decrypts; others leave the bytes alone
+    if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR) begin
+      clear = owner == null ? 0 : owner.ds_decrypt(
+          frame_counter, value[CW_EH_KEY_HI:CW_EH_KEY_LO], port, tc, offset + 8,
+          offset + 8 + cw_util::round_up8(length));
+      if (clear == 0)
+        error($sformatf(
+              "port %0d sent with key index %0d, no key configured",
+              port,
+              value[CW_EH_KEY_HI:CW_EH_KEY_LO]
+              ));
+    end
     payload_bytes += length;
     payload_bytes_frame += length;
-    for (int i = length; i < cw_util::round_up8(length); i++)
-    if (tc[offset+8+i] != 0) error("nonzero pad byte");
+    if (clear == 1)
+      for (int i = length; i < cw_util::round_up8(length); i++)
+      if (tc[offset+8+i] != 0) error("nonzero pad byte");
     take_fragment(port, value[CW_EH_FIRST], value[CW_EH_LAST], offset + 8, length, cycle);
     return offset + 8 + cw_util::round_up8(length);
   endfunction
@@ -309,6 +327,7 @@ class cw_ds_parser;
       partial.delete(port);
       frames_delivered++;
       if (owner != null) owner.ds_frame(frame, cycle);
+      foreach (map_listeners[i]) map_listeners[i].ds_frame(frame, cycle);
     end
   endfunction
 endclass

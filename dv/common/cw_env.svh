@@ -36,7 +36,7 @@ class cw_env;
   cw_ser_model ser;
   cw_rx_model rx;
   cw_apb_agent apb;
-  cw_cpu_watch cpu;
+  cw_cpu_agent cpu;
   cw_scoreboard scoreboard;
   cw_regs regs;
   cw_cw_dump dump;
@@ -171,6 +171,7 @@ class cw_env;
     ser.reset();
     rx.reset();
     foreach (onus[i]) onus[i].reset();
+    cpu.reset();
     ds_monitor.reset();
     us_monitor.reset();
     repeat (hold_cycles) @(posedge ds_vif.clk);
@@ -276,6 +277,7 @@ class cw_env;
   task check_registers();
     bit [31:0] value;
     bit slverr;
+    bit demand_kept;
     int found_min, found_max, missing_min, missing_max;
     longint unsigned at;
 
@@ -302,14 +304,22 @@ class cw_env;
     check(!slverr && value <= 36000, $sformatf("allocator MAP_CYCLES %0d", value));
     regs.read(CW_UNIT_BWA, 20'h00C, value, slverr);
     check(!slverr && value == 0, $sformatf("allocator MISSES %0d", value));
+    // An allocator with classes answers QUANTUM and keeps demand, not the
+    // last report, at 0x40000. Fixed allocations have no demand.
+    regs.read(CW_UNIT_BWA, 20'h020, value, slverr);
+    demand_kept = !slverr;
     foreach (grants[i]) begin
       longint reports[$];
       bit known = 0;
       rx.expected_reports(grants[i].alloc, cycle, reports);
       regs.read(CW_UNIT_BWA, 20'h40000 + 4 * grants[i].alloc, value, slverr);
       foreach (reports[r]) if (reports[r] == value) known = 1;
-      check(!slverr && known, $sformatf(
-            "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
+      if (demand_kept)
+        check(!slverr && value == 0, $sformatf(
+              "fixed allocation %0d DEMAND %0d", grants[i].alloc, value));
+      else
+        check(!slverr && known, $sformatf(
+              "allocation %0d REPORT %0d, last reports sent %p", grants[i].alloc, value, reports));
     end
 
     begin
@@ -362,8 +372,9 @@ class cw_env;
             ));
       check(onus[i].errors == 0, $sformatf("%s model errors", onus[i].name));
       check(onus[i].parser.errors == 0, $sformatf("%s downstream errors", onus[i].name));
-      check(onus[i].parser.messages == 0, $sformatf(
-            "%0d downstream messages with the message engine closed", onus[i].parser.messages));
+      if (cpu.closed)
+        check(onus[i].parser.messages == 0, $sformatf(
+              "%0d downstream messages with the message engine closed", onus[i].parser.messages));
     end
     $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
              onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,

@@ -70,17 +70,22 @@ def lines_of(unit_dir):
         if not name.endswith(".v"):
             continue
         path = os.path.join(unit_dir, name)
-        in_reset = False
+        reset_depth = 0
         for number, text in enumerate(open(path), start=1):
             text = text.rstrip("\n")
             # reset values of registers qualified by a reset valid bit are
-            # often equivalent faults, so the reset branch is not drawn from
-            if re.search(r"if \(!rst_n\)", text):
-                in_reset = True
+            # often equivalent faults, so the reset branch is not drawn from;
+            # its end is found by counting begin and end, as it may hold loops
+            code = text.split("//")[0]
+            if re.search(r"if \(!rst_n\)", code):
+                reset_depth = max(1, len(re.findall(r"\bbegin\b", code)))
                 continue
-            if in_reset:
-                if re.match(r"\s*end( else)?", text):
-                    in_reset = False
+            if reset_depth:
+                reset_depth -= len(re.findall(r"\bend\b", code))
+                if reset_depth <= 0:
+                    reset_depth = 0
+                else:
+                    reset_depth += len(re.findall(r"\bbegin\b", code))
                 continue
             pair = candidate(text)
             if pair:
@@ -107,13 +112,17 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--more", action="store_true",
+                        help="add rows to a unit that has rows, for its new logic or for rows whose lines are gone")
     args = parser.parse_args()
 
     rows = list(csv.DictReader(open(TABLE))) if os.path.exists(TABLE) else []
-    if any(row["unit"] == args.unit for row in rows):
-        print(f"{args.unit} already has rows; later draws only add rows for new units")
+    if any(row["unit"] == args.unit for row in rows) and not args.more:
+        print(f"{args.unit} already has rows; use --more to add rows for its new logic")
         return 1
-    found = lines_of(os.path.join("rtl", args.unit))
+    drawn = {(row["file"], row["old"]) for row in rows}
+    found = [item for item in lines_of(os.path.join("rtl", args.unit))
+             if (item[0], item[3].strip()) not in drawn]
     control = [item for item in found if item[2] == "control"]
     data = [item for item in found if item[2] == "data"]
     half = args.count // 2
@@ -127,7 +136,7 @@ def main():
                      "kind": kind, "old": old.strip(), "new": new.strip(), "test": args.test})
         next_id += 1
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"added {len(picked)} rows for {args.unit}")

@@ -25,6 +25,7 @@ package usa_env_pkg;
     int allowance = 16;
     int late_threshold = 64;
     int mismatch = 8;
+    int window_timeout = 64;
     int teqd = 0;
     int ber_per_10k = 100;
     // upstream frame number at the time base's first sync
@@ -203,6 +204,10 @@ package usa_env_pkg;
     int discovery;
     int short_lead;
     int cut_short;
+    // windows closed by the word time-out; the receiver model counts these
+    // and the cut short windows that it ends early, since only it knows
+    // when the next word comes
+    int timed_out;
     // end of the last commanded window, in units from upstream frame 0
     bit have_end;
     longint last_end;
@@ -337,10 +342,11 @@ package usa_env_pkg;
       guard_lo = -1;
       guard_hi = -1;
       if (w.quiet) begin
+        // discovery responses are scrambled from frame 0, start 0
         foreach (b.responses[r]) begin
           place(w, b.responses[r].position - w.clip_bits,
                 b.responses[r].data_delimiter ? DELIM_DATA : DELIM_DISCOVERY, b.responses[r].coded,
-                b.frame, b.start, b.responses[r].preamble_bytes);
+                0, 0, b.responses[r].preamble_bytes);
         end
       end else if (b.present) begin
         place(w, w.expected + b.drift, b.discovery_delimiter ? DELIM_DISCOVERY : DELIM_DATA,
@@ -464,7 +470,7 @@ package usa_env_pkg;
       int words;
       b = w.burst;
       words = delivered(w);
-      if (words < w.line_bits / WORD_SAMPLES) cut_short++;
+      if (words < w.line_bits / WORD_SAMPLES && w.burst.stray_start) cut_short++;
       if (w.quiet) begin
         int resume_word;
         int resume_index;

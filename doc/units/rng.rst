@@ -1,0 +1,255 @@
+Ranging and activation
+======================
+
+Ranging finds new ONUs in quiet windows, gives each an ONU ID and an
+equalization delay, checks the delay with a ranging grant and then watches
+every burst of the ONU in operation. Its outputs are the per-ONU
+``rng_onu_active`` and ``rng_onu_down`` levels, the quiet window and ranging
+grant requests to the allocator, ranging messages to the message engine and
+the loss-of-burst alarm. The rules that an ONU and a testbench see are in
+*Ranging and activation* of the *Clearwater-OLT interface specification*, the
+signals in *Control-plane interfaces* of the architecture document, and the
+registers in *Ranging registers*.
+
+================== ============================================================
+Module             Job
+================== ============================================================
+``cw_rng``         Top: frame count, event inputs, output levels
+``cw_rng_disc``    Sub-window table, discovery queue, round-trip and delay
+                   pipeline
+``cw_rng_ctl``     ONU table, job sequencer, ranging context, quiet window
+                   requests, message queue
+``cw_rng_regs``    Registers, command and snapshot handshake, counters
+================== ============================================================
+
+Everything ranging does is rare next to the clock: a discovery response per
+quiet window and ONU, one offset report or missing burst per burst. So one
+sequencer carries out every change to the ONU table, one job at a time, and
+nothing in the table can be touched by two paths at once.
+
+ONU table
+---------
+
+Each ONU ID has an entry in a one-port RAM (``cw_ram_sp``, ONU_COUNT x 130
+bits) and a state in flops.
+
+=========== ===== =============================================================
+Field       Bits  Meaning
+=========== ===== =============================================================
+serial      64    Serial number from the discovery response
+eqd         32    Equalization delay in bits at the ONU's rate
+acc         20    Drift filter accumulator (signed)
+miss        4     Consecutive missing bursts, saturating at 15
+rate        1     Rate from the response
+hold        1     Offsets are being ignored after a corrected delay
+stamp       8     Low 8 bits of the frame count when the delay was corrected
+=========== ===== =============================================================
+
+The states (3 bits per ONU), the loss-of-burst alarms and the sweep's aged
+bits sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
+ID search need all of them every cycle. The two level vectors are registered
+from the states. While CONTROL.ENABLE is clear they are all ones and all
+zeros, and no job runs.
+
+A free ONU ID is found by a two-stage priority encoder over the states (16
+groups of 16 at the default size, first free group then first free ID in it),
+so its answer trails a state change by two cycles. Jobs are separated by one
+idle cycle, and the discovery job reads the answer in its fourth cycle, so it
+always sees the states left by the job before it.
+
+The RAM is not cleared after reset. Its entries are written when an ID is
+given out, and a snapshot of a free ONU shows zeros instead of the RAM word.
+
+Sequencer
+---------
+
+A job takes six cycles and an idle one: read the entry, wait for the RAM,
+two compute stages, write the entry and the state with its message, a spare
+cycle, and the gap that lets the free ID search catch up. A job sends at most
+one message and starts only while the message queue (four entries) has room
+for it, so a job never waits half-way. The sources, highest
+priority first:
+
+============== ================================================================
+Job            Work
+============== ================================================================
+command        Disable or enable from ONU_COMMAND
+offset         An arrival offset from the aligner (``usa_drift_*``)
+missing        A missing burst from the aligner's empty tokens
+snapshot       Copy one entry for the ONU_* registers
+context        Ranging context steps: delay message, time-out, failure
+discovery      Give a new ONU an ID from a computed response and send it
+               the assign message
+sweep          One ONU per frame: lost ONUs are aged, then freed
+quiet          Ranging parameters message before a quiet window request
+============== ================================================================
+
+Offsets and missing bursts each wait in a four-entry queue. The aligner sends
+at most one of each per receiver window, and a data window lasts at least 18
+words, so at seven cycles per job the queues only fill if the message engine
+holds ``rng_msg_ready`` low. An event that finds its queue full is counted in
+EVENT_OVERFLOW.
+
+The drift filter is the interface specification's: *a* = *a* - (*a* >>> 3) +
+*o* in the first compute stage, the drift *e* = *a* >>> 3 and its two
+threshold compares and the corrected delay in the second. The hold after a
+corrected delay is the hold bit and the stamp: an offset is ignored while
+hold is set and fewer than DRIFT_HOLD frames have passed since the stamp, and
+the first offset after that clears hold.
+
+Ranging context
+---------------
+
+One ONU is ranged at a time. Discovered ONUs wait in an eight-entry queue of
+ONU IDs, and a response that finds the queue full, or no free ID, is dropped
+and counted, since the ONU answers again later. A discovered ONU is sent its
+assign message by the discovery job, so it stops answering quiet windows
+while it waits. Otherwise every ONU behind the first would answer each later
+window and fill the queue with second IDs. The discovery job runs at most
+twice per frame (a counter cleared at the frame sync), so that the message
+engine's broadcast queue is never overrun. A computed response then waits in
+the pipeline's last stage, and the four-entry response queue behind it, until
+the next frame sync.
+
+When the context is idle it takes the next ONU from the queue (one that has
+meanwhile been disabled is skipped), sends its equalization delay, and moves
+the ONU to ranging. The ranging request carries the ONU's rate from its
+response (``rng_range_rate``). It then waits RANGE_DELAY frame syncs,
+raises ``rng_range_req`` until ``bwa_range_ack``, and counts RANGE_TIMEOUT
+frame syncs. An offset report for the ONU in this wait ends it: within
+DRIFT_THRESHOLD1 the ONU goes into operation, otherwise the delay is corrected
+and sent and the grant is asked for again after RANGE_DELAY frames. A time-out
+asks again at once. Each new request counts one retry. When a retry is needed
+after RANGE_RETRIES of them, the ONU is sent deactivate and freed.
+
+A disable command, or clearing ENABLE, aborts the context. A request that is
+up stays up until its acknowledgment, as the interface requires, and the
+context goes idle after it.
+
+Quiet windows
+-------------
+
+With ENABLE and DISCOVERY set, a frame counter reloads from QUIET_PERIOD (at
+least 8). When it expires and no quiet request is up or waiting, a quiet job
+queues the ranging parameters message, and ``rng_quiet_req`` rises with
+QUIET_UNITS at the third frame sync after that. The window's rate
+(``rng_quiet_rate``) is chosen when the request rises: QUIET_RATE gives one
+rate for every window or alternates them, so that on a PON with both rates
+ONUs of either rate are found. The message engine puts a
+message on the line at most three frames after it is handed over, so an ONU
+that has just started has the parameters before the window's first map.
+Clearing ENABLE or DISCOVERY during the wait drops the request. At every
+``bwa_quiet_ack``, also one for a window that software asked for, the
+window's frame and start become the reference for the following
+sub-windows. A period of at least
+8 frames keeps every sub-window descriptor of one window ahead of the next
+acknowledgment, so each sub-window is measured from its own window's start.
+
+Discovery pipeline
+------------------
+
+The descriptor tap writes, for every quiet sub-window the aligner accepts, its
+distance from the current window's first unit in units, (*f* - *F*) x 78,125 +
+*s* - *S*, into a 256-entry table indexed by the low 8 bits of its sequence
+number (``cw_ram_1r1w``, 29 bits: valid, sequence bits 15:8 and the signed
+20-bit distance). The table is cleared in the 256 cycles after reset, after
+which ``rng_init_done`` rises. Between a quiet descriptor's acceptance and its
+response leaving the deframer, fewer than 256 descriptors are accepted,
+because at most 64 windows are outstanding at the receiver and the decoder
+holds six codewords.
+
+Discovery responses (``usd_disc_*``) wait in a four-entry queue and go
+through a six-stage pipeline one at a time: table read, sequence check and the
+product with 16 or 40 bits per unit, the arrival position, the round-trip time
+and Teqd x 78,125 x *b* from a table of eight constants, the equalization
+delay and the range check, and the hand-off to the sequencer's discovery job.
+A sequence number that misses in the table, or a full queue, drops the
+response into DROPPED.
+
+Limits
+------
+
+* A discovery response is accepted without looking for its serial number in
+  the table, because that would mean searching it. An ONU that missed its
+  assign message answers again and gets a second ONU ID. The first one fails
+  its ranging and is freed. A disabled ONU that missed its disable message can
+  likewise come back under a new ID.
+* The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
+  correction can have up to DRIFT_HOLD frames of offsets ignored later.
+* Only one ONU is ranged at a time, so a burst of discoveries is ranged in
+  sequence, about RANGE_DELAY plus Teqd plus three frames each.
+* The offset of a ranging burst is used without checking that the burst
+  header acknowledges the newest delay message. If that message is lost and
+  sent again only after the message engine's TIMEOUT, the burst still comes
+  under the older delay and the correction is applied twice. Fixing this
+  needs the message engine to report which TC frame carried the delay and
+  whether it was acknowledged.
+
+Verification
+------------
+
+``make test-rng`` runs the unit testbench (``dv/rng``) four times: 16 ONUs on
+seed 1, 128 ONUs on seeds 2 and 4 from a random two-state start of
+``cw_rng``, and 256 ONUs on seed 3. Each run takes about a second.
+``make target-rng`` runs 20 seeds at 128 ONUs, and ``make verilate-rng``
+builds the testbench with Verilator and runs seed 1.
+
+The testbench plays the allocator (quiet and ranging acknowledgments, quiet
+sub-window descriptors on the tap), the aligner (offsets and empty tokens),
+the deframer (decoded discovery codewords, which go through the deframer's
+``cw_usd_disc`` into ``cw_rng`` as in the top) and the message engine with
+random ``ready``. Its reference model in ``rng_env_pkg`` is written from the
+interface specification. After every stimulus the testbench waits until the
+unit is idle and compares every message in order, the active and down level
+of every ONU, the loss-of-burst alarm and both requests; snapshots and all
+counters are read through the registers and compared with the model. The
+model also reproduces the specification's example delay of 2,924,660 bits.
+
+Directed cases:
+
+* reset values, refused writes, unmapped addresses and command errors, and a
+  command that waits while activation is off;
+* responses in three sub-windows over two frames at both rates, an unknown
+  sequence number, round-trip times below zero and beyond Teqd, and a failed
+  decode;
+* ranging on time, after a correction, after every retry has timed out, with a
+  correction below zero, and with a disable while the grant request is up;
+* drift below the first threshold, a steady drift that is corrected, offsets
+  ignored during the hold, and a step beyond the second threshold;
+* missing bursts with one found in between, tokens that must not count (not
+  first, late), loss of burst, and the lost ONU freed by the sweep within one
+  to two passes;
+* disable and enable of an ONU in operation;
+* 24 back-to-back events that overflow the event queues (the count is checked
+  against the bound given by the queue depth and job length);
+* activation frozen with events, responses and frame syncs arriving;
+* the discovered queue full, then the whole ONU table full;
+* the quiet request three frame syncs after the parameters message, and four
+  responses in one window that all get an ID, two assign messages in that
+  frame and two after the next frame sync;
+* a window that software asked for, acknowledged without a request, whose
+  response is measured from its own start;
+* QUIET_RATE at 1 (two windows at 25 Gb/s) and then at 2 (10, 25 and 10 Gb/s);
+* reset with a response in flight and a register read in the first cycle
+  after initialization.
+
+A random phase of 600 steps follows, with ONU agents that have their own
+round-trip time and drift, random register settings, stale and failed
+responses, commands and backpressure. The bound checker
+(``dv/checkers/cw_rng_checker.sv``) asserts the request and message
+handshakes, room in both internal queues, one job at a time with table writes
+only in the write phase, the level rules and the configuration answer within
+12 cycles.
+
+Results
+-------
+
+=============================== ============================================
+Run                             Result
+=============================== ============================================
+``make test-rng``               4 runs, 6,599 to 10,065 checks each, 0 failed
+``make target-rng``             20 seeds at 128 ONUs, 0 failed
+``make verilate-rng``           seed 1 passes
+``make synth-unit UNIT=rng``    14,515 cells, 3,897 registers, slack 24 ps
+                                at 360 MHz at the slow corner
+=============================== ============================================

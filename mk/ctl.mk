@@ -1,0 +1,47 @@
+# Control-plane top-level tests: statistics, alarms, shadow commit,
+# encryption, messages, activation and ranging
+
+CTL_BUILD := $(BUILD)/ctl
+CTL_SEED ?= 1
+CTL_TESTS := counters alarms shadow crypt messages reset
+CTL_LONG := activation_small collide drift
+
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
+
+.PHONY: test-ctl target-ctl target-ctl-activation
+
+# Each run dumps its codewords and keystream blocks, and the parity check of
+# the one and the AES check of the other are part of the test. Long tests
+# stretch the cycle watchdog themselves.
+define ctl_run
+	@mkdir -p $(CTL_BUILD)
+	@rm -f $(CTL_BUILD)/$(1)_cw.txt $(CTL_BUILD)/$(1)_keys.txt
+	@echo "control test $(1), seed $(CTL_SEED)"
+	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) \
+		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=ctl_$(1) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
+		+KEYS=$(CTL_BUILD)/$(1)_keys.txt $(2) > $(CTL_BUILD)/$(1).log 2>&1; status=$$?; \
+		grep -E "^(downstream|upstream|line|crypt|activation|alarms|messages):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
+		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/$(1).log && test $$status -eq 0 || \
+		{ grep -m 20 -E "ERROR|FATAL|error" $(CTL_BUILD)/$(1).log; exit 1; }
+	@$(PYTHON) dv/top/check_codewords.py $(CTL_BUILD)/$(1)_cw.txt --min-ds 362
+	$(3)
+endef
+
+test-ctl-crypt:
+	$(call ctl_run,crypt,,@$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/crypt_keys.txt --min-ds 1000 --min-us 100)
+
+# a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
+test-ctl-alarms:
+	$(call ctl_run,alarms,-GUSR_CELLS=1024)
+
+test-ctl-%:
+	$(call ctl_run,$*)
+
+test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
+
+# Activation runs take 50 to 100 frames each and stay out of the CI set
+target-ctl: $(addprefix test-ctl-,$(CTL_LONG))
+
+# Sixteen ONUs at their own distances, found and ranged by the block
+target-ctl-activation:
+	$(call ctl_run,activation)
