@@ -346,7 +346,7 @@ Run             P Rate Channel Codewords Decoder  NumPy    Mean          Cycles
                   Gb/s                   failures failures iterations    per
                                                            (dec./NumPy)  iteration
 =============== = ==== ======= ========= ======== ======== ============= =========
-p8_hard_2000    8 25   hard    2,000     0        0        5.23 / 5.20   30.6 (a)
+p8_hard_2000    8 25   hard    2,000     0        0        5.23 / 5.20   30.1
 p8_soft_2000    8 25   soft    2,000     0        0        5.13 / 5.11   30.2
 p8_burst_2000   8 25   hard    2,000     0        0        4.70 / 4.67   29.1
 p2_hard_2000    2 10   hard    2,000     0        0        5.25 / 5.22   113.1
@@ -373,11 +373,7 @@ by 8% and 1% over whole runs. At 25 Gb/s and ``DEC_P`` = 8 both slots decode
 together only a fifth of the time, because a codeword usually finishes before
 the next one arrives, so the changes weigh more there.
 
-(a) ``p8_hard_2000`` ran with an earlier testbench, which counted the held
-cycles as stalls (9,037 stall cycles in 105,885). It and ``p8_soft_2000`` ran
-on the RTL before the row syndrome check was taken from a register. That
-change moves no value to another cycle, but the two runs were not repeated
-after it. The other runs are on the final RTL.
+All runs above are on the RTL of commit ``be029dd``.
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
