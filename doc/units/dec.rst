@@ -373,7 +373,8 @@ by 8% and 1% over whole runs. At 25 Gb/s and ``DEC_P`` = 8 both slots decode
 together only a fifth of the time, because a codeword usually finishes before
 the next one arrives, so the changes weigh more there.
 
-All runs above are on the RTL of commit ``be029dd``.
+All runs above are on the RTL of commit ``992b521``, which later commits only
+reformat.
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
