@@ -156,8 +156,9 @@ to R36.
      - minor
      - The budget uses 234 cycles; the 64-ONU target run reports cycles per
        codeword and mean iterations.
-     - ``make target-dec`` (64-ONU burst pattern at P = 8: 30.9 cycles
-       per iteration, 4.70 mean iterations, no forced stop); ``make
+     - ``make target-dec`` (64-ONU burst pattern at P = 8: 29.1 cycles
+       per iteration while both slots decode, 4.70 mean iterations, no
+       forced stop); ``make
        target-top-us`` (64 ONUs through the whole block at a hard BER of
        1e-2: 2,505 codewords 234.4 cycles apart, 4.84 mean iterations,
        none forced, lost or dropped)

@@ -461,6 +461,11 @@ module tb_dec;
     longint force_at;
     longint both_busy;
     longint both_layers;
+    longint both_decoding;
+    longint both_started;
+    longint both_stalls;
+    longint both_holding;
+    bit holding;
     longint force_worst;
 
     if (!$value$plusargs("stim=%s", stim)) $fatal(1, "no +stim");
@@ -504,6 +509,10 @@ module tb_dec;
     force_worst = 0;
     both_busy = 0;
     both_layers = 0;
+    both_decoding = 0;
+    both_started = 0;
+    both_stalls = 0;
+    both_holding = 0;
     fork
       env.sink();
       env.backpressure();
@@ -517,9 +526,27 @@ module tb_dec;
           both_busy++;
           if (u_dut.u_core.core_layer_done) both_layers++;
         end
+        // both slots still decoding: groups issued and idle cycles, apart
+        // from idle cycles in which a codeword that could start holds for its
+        // stop decision
+        if (&(u_dut.u_core.slot_runnable | u_dut.u_core.slot_waiting)) begin
+          holding = 0;
+          for (int x = 0; x < 2; x++) begin
+            if (u_dut.u_core.stop_pending[x] && ((u_dut.u_core.slot_age[x] == 64 / DEC_P)
+                || (u_dut.u_core.slot_age[x] == 64 / DEC_P + 2 && u_dut.u_core.in_step[x])))
+              holding = 1;
+          end
+          if (u_dut.u_core.core_stall && holding) begin
+            both_holding++;
+          end else begin
+            both_decoding++;
+            if (u_dut.u_core.issue) both_started++;
+            if (u_dut.u_core.core_stall) both_stalls++;
+          end
+        end
         // forced stop to the input slot it frees
         if (u_dut.u_in.in_force && force_at < 0) force_at = env.cycle;
-        if (u_dut.load_start && force_at >= 0) begin
+        if (u_dut.u_in.load_last && force_at >= 0) begin
           if (env.cycle - force_at > force_worst) force_worst = env.cycle - force_at;
           force_at = -1;
         end
@@ -550,6 +577,15 @@ module tb_dec;
           both_busy,
           both_layers,
           real'(both_busy) * 7.0 / real'(both_layers)
+      );
+    if (both_started > 0)
+      $display(
+          "tb_dec: with both engine slots decoding, %0d cycles, %0d groups issued, %0.1f cycles per iteration, %0d stall cycles, %0d cycles held for a stop decision",
+          both_decoding,
+          both_started,
+          real'(both_decoding) * (224.0 / DEC_P) / real'(both_started),
+          both_stalls,
+          both_holding
       );
     $fclose(env.board.fd);
     $display("%0d passed, %0d failed", env.board.passed, env.board.failed);

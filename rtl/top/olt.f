@@ -47,6 +47,7 @@
 ../usa/cw_usa_track.v
 ../usa/cw_usa_cut.v
 ../usa/cw_usa.v
+../dec/cw_dec_ram.v
 ../dec/cw_dec_in.v
 ../dec/cw_dec_layer.v
 ../dec/cw_dec_core.v
