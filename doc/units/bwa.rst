@@ -480,11 +480,11 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 190,459 passed, 0 failed
-``tb_bwa``, random start, seed 2   209,135 passed, 0 failed
-``tb_bwa_small``, seed 1           57,414 passed, 0 failed
+``tb_bwa``, seed 1                 190,466 passed, 0 failed
+``tb_bwa``, random start, seed 2   209,145 passed, 0 failed
+``tb_bwa_small``, seed 1           57,415 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,870 passed, 0 failed
-``tb_bwa_256``, seed 1             64,114 passed, 0 failed
+``tb_bwa_256``, seed 1             64,120 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
@@ -501,14 +501,14 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,799   656    1,157   14.1
+``tb_bwa_small`` 16     128    all classes   1,833   656    1,191   14.3
 ``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
-``tb_bwa``       128    1,024  all classes   13,195  5,136  8,403   12.9
+``tb_bwa``       128    1,024  all classes   13,453  5,136  8,680   13.1
 ``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
-``tb_bwa_2048``  128    2,048  all classes   16,688  6,929  11,120  8.1
+``tb_bwa_2048``  128    2,048  all classes   16,946  6,929  11,378  8.3
 ``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,620   12.6
-``tb_bwa_256``   256    2,048  all classes   18,735  7,696  13,409  9.1
+``tb_bwa_256``   256    2,048  all classes   19,249  7,696  13,923  9.4
 ``tb_bwa_256``   256    2,048  eight bursts  26,281  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 

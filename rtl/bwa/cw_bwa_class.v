@@ -120,171 +120,198 @@ module cw_bwa_class #(
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
   /* verilator lint_on WIDTHTRUNC */
 
-  reg  [          4:0] cls_state;
-  reg                  grant_mode;
+  reg  [            4:0] cls_state;
+  reg                    grant_mode;
 
   // issue and the two pipeline stages behind it
-  reg  [   ALLOC_AW:0] walk_index;
-  reg  [   ALLOC_AW:0] walk_end;
-  reg                  walk_slot;
-  reg                  issue_s1;
-  reg                  issue_s2;
-  reg                  issue_s3;
-  wire [ ALLOC_AW-1:0] alloc_s1;
-  wire [   ONU_AW-1:0] onu_s1;
-  reg  [ ALLOC_AW-1:0] alloc_s2;
-  reg  [   ONU_AW-1:0] onu_s2;
-  reg                  new_onu_s2;
-  reg  [ ALLOC_AW-1:0] alloc_s3;
-  reg  [   ONU_AW-1:0] onu_s3;
-  reg                  new_onu_s3;
-  wire                 walk_issue;
+  reg  [     ALLOC_AW:0] walk_index;
+  reg  [     ALLOC_AW:0] walk_end;
+  reg                    walk_slot;
+  reg                    issue_s1;
+  reg                    issue_read;
+  reg  [   ALLOC_AW-1:0] alloc_read;
+  reg  [     ONU_AW-1:0] onu_read;
+  reg                    new_onu_read;
+  reg                    issue_s2;
+  reg                    issue_s3;
+  wire [   ALLOC_AW-1:0] alloc_s1;
+  wire [     ONU_AW-1:0] onu_s1;
+  reg  [   ALLOC_AW-1:0] alloc_s2;
+  reg  [     ONU_AW-1:0] onu_s2;
+  reg                    new_onu_s2;
+  reg                    issue_s2b;
+  reg  [   ALLOC_AW-1:0] alloc_s2b;
+  reg  [     ONU_AW-1:0] onu_s2b;
+  reg                    new_onu_s2b;
+  reg  [            1:0] class_s2b;
+  reg  [           23:0] demand_used_s2b;
+  reg  [           15:0] credit_held_s2b;
+  reg  [            7:0] age_next_s2b;
+  reg  [            7:0] poll_next_s2b;
+  reg  [           15:0] assured_s2b;
+  reg  [           15:0] max_rate_s2b;
+  reg  [            7:0] weight_s2b;
+  reg                    profile_rate_s2b;
+  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2b;
+  // RAM outputs of the allocation, registered as they arrive
+  reg  [           13:0] entry_a0_s2;
+  reg  [           31:0] entry_rates_s2;
+  reg  [            7:0] entry_weight_s2;
+  reg  [           63:0] rep_demand_s2;
+  reg  [           23:0] rep_report_s2;
+  reg                    rep_fresh_s2;
+  reg                    profile_rate_s2;
+  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2;
+  reg  [   ALLOC_AW-1:0] alloc_s3;
+  reg  [     ONU_AW-1:0] onu_s3;
+  reg                    new_onu_s3;
+  wire                   walk_issue;
 
   // demand-pass values
-  reg  [         23:0] demand_s3;
-  reg  [         15:0] credit_s3;
-  reg  [          7:0] age_s3;
-  reg  [          7:0] poll_s3;
-  reg  [         15:0] assured_s3;
-  reg  [         15:0] want_s3;
-  reg                  polled_s3;
-  reg  [         15:0] max_rate_s3;
-  reg  [         23:0] credit_gain_s3;
-  reg                  rate_s3;
-  reg  [         11:0] overhead_s3;
-  wire [          1:0] class_s2;
-  wire [         15:0] assured_rate_s2;
-  wire [         15:0] max_rate_s2;
-  wire                 refresh_s2;
-  wire [          7:0] age_next_s2;
-  wire [         23:0] demand_next_s2;
-  wire [         23:0] demand_held_s2;
-  wire [         15:0] credit_held_s2;
-  wire [          7:0] poll_held_s2;
-  wire [          7:0] age_held_s2;
-  wire [          7:0] poll_next_s2;
-  wire [         23:0] demand_used_s2;
-  wire [         15:0] assured_s2;
-  wire [         23:0] rest_s2;
-  wire [         15:0] headroom_s2;
-  wire [         15:0] want_s2;
-  wire                 polled_s2;
-  wire [         24:0] credit_sum_s3;
-  wire [         15:0] credit_new_s3;
+  reg  [           23:0] demand_s3;
+  reg  [           15:0] credit_s3;
+  reg  [            7:0] age_s3;
+  reg  [            7:0] poll_s3;
+  reg  [           15:0] assured_s3;
+  reg  [           15:0] want_s3;
+  reg                    polled_s3;
+  reg  [           15:0] max_rate_s3;
+  reg  [           23:0] credit_gain_s3;
+  reg                    rate_s3;
+  reg  [           11:0] overhead_s3;
+  wire [            1:0] class_s2;
+  wire [           15:0] assured_rate_s2;
+  wire [           15:0] max_rate_s2;
+  wire                   refresh_s2;
+  wire [            7:0] age_next_s2;
+  wire [           23:0] demand_next_s2;
+  wire [           23:0] demand_held_s2;
+  wire [           15:0] credit_held_s2;
+  wire [            7:0] poll_held_s2;
+  wire [            7:0] age_held_s2;
+  wire [            7:0] poll_next_s2;
+  wire [           23:0] demand_used_s2;
+  wire [           15:0] assured_s2;
+  wire [           23:0] rest_s2b;
+  wire [           15:0] headroom_s2b;
+  wire [           15:0] want_s2b;
+  wire                   polled_s2b;
+  wire [           24:0] credit_sum_s3;
+  wire [           15:0] credit_new_s3;
 
   // grant-pass values
-  reg  [         15:0] share_wish_s3;
-  reg  [         15:0] share_cap;
-  reg  [         15:0] share_cap_less;
-  reg  [         16:0] share_room;
-  reg  [ ALLOC_AW+1:0] structure_room;
-  reg                  range_reserved;
-  reg  [         16:0] assured_room;
-  reg  [         16:0] words_limit_q;
-  reg  [         16:0] walk_words;
-  reg                  assured_open;
-  reg                  assured_cap_open;
-  reg                  structures_open;
-  reg  [         15:0] assured_cap;
-  wire [         15:0] assured_given_s3;
-  reg                  write_s4;
-  reg  [ ALLOC_AW-1:0] addr_s4;
-  reg  [ ALLOC_AW-1:0] alloc_s4;
-  reg  [         16:0] grant_s4;
-  reg  [         15:0] share_s4;
-  reg  [         23:0] demand_s4;
-  reg  [         15:0] credit_s4;
-  reg  [          7:0] age_s4;
-  wire [         76:0] grant_wdata_s4;
-  wire                 taken_given_s3;
-  wire [ ALLOC_AW+1:0] room_after_range;
-  wire [         31:0] quiet_count_wide;
+  reg  [           15:0] share_wish_s3;
+  reg  [           15:0] share_cap;
+  reg  [           15:0] share_cap_less;
+  reg  [           16:0] share_room;
+  reg  [   ALLOC_AW+1:0] structure_room;
+  reg                    range_reserved;
+  reg  [           16:0] assured_room;
+  reg  [           16:0] words_limit_q;
+  reg  [           16:0] walk_words;
+  reg                    assured_open;
+  reg                    assured_cap_open;
+  reg                    structures_open;
+  reg  [           15:0] assured_cap;
+  wire [           15:0] assured_given_s3;
+  reg                    write_s4;
+  reg  [   ALLOC_AW-1:0] addr_s4;
+  reg  [   ALLOC_AW-1:0] alloc_s4;
+  reg  [           16:0] grant_s4;
+  reg  [           15:0] share_s4;
+  reg  [           23:0] demand_s4;
+  reg  [           15:0] credit_s4;
+  reg  [            7:0] age_s4;
+  wire [           76:0] grant_wdata_s4;
+  wire                   taken_given_s3;
+  wire [   ALLOC_AW+1:0] room_after_range;
+  wire [           31:0] quiet_count_wide;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         31:0] room_wide;
+  wire [           31:0] room_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [         17:0] limit_units;
-  reg  [         27:0] limit_part_low;
-  reg  [         27:0] limit_part_high;
-  reg  [         27:0] budget_part_low;
-  reg  [         27:0] budget_part_high;
-  reg  [         16:0] assured_words;
-  reg                  assured_write;
-  reg  [   ONU_AW-1:0] assured_waddr;
-  reg  [         16:0] assured_wdata;
-  wire [         15:0] budget_cap;
-  wire [         15:0] room_cap;
-  wire [         15:0] room_cap_less;
-  wire [         16:0] words_limit;
-  wire [         16:0] assured_words_rdata;
-  wire [         16:0] budget_words;
-  wire [         15:0] share_wish_s2;
-  wire [         15:0] share_s3;
-  wire [         15:0] share_taken_s3;
-  wire [         15:0] share_alone_s3;
-  wire [         16:0] room_taken_s3;
-  wire [         16:0] room_alone_s3;
-  wire [         16:0] grant_s3;
-  wire                 structure_s3;
+  reg  [           17:0] limit_units;
+  reg  [           27:0] limit_part_low;
+  reg  [           27:0] limit_part_high;
+  reg  [           27:0] budget_part_low;
+  reg  [           27:0] budget_part_high;
+  reg  [           16:0] assured_words;
+  reg                    assured_write;
+  reg  [     ONU_AW-1:0] assured_waddr;
+  reg  [           16:0] assured_wdata;
+  wire [           15:0] budget_cap;
+  wire [           15:0] room_cap;
+  wire [           15:0] room_cap_less;
+  wire [           16:0] words_limit;
+  wire [           16:0] assured_words_rdata;
+  wire [           16:0] budget_words;
+  wire [           15:0] share_wish_s2b;
+  wire [           15:0] share_s3;
+  wire [           15:0] share_taken_s3;
+  wire [           15:0] share_alone_s3;
+  wire [           16:0] room_taken_s3;
+  wire [           16:0] room_alone_s3;
+  wire [           16:0] grant_s3;
+  wire                   structure_s3;
 
   // ONU being summed or sized
-  reg  [   ONU_AW-1:0] onu_cur;
-  reg                  onu_cur_valid;
-  reg                  onu_rate;
-  reg  [         11:0] onu_overhead;
-  reg                  onu_slot;
-  reg  [         17:0] onu_words;
-  reg  [   ALLOC_AW:0] onu_structures;
-  reg  [ ALLOC_AW-1:0] onu_first_alloc;
-  reg  [         23:0] onu_first_demand;
-  reg  [         15:0] onu_first_credit;
-  reg  [          7:0] onu_first_age;
-  reg                  onu_first_taken;
-  reg  [     ONU_AW:0] onu_visited;
-  reg  [   ONU_AW-1:0] onu_next;
+  reg  [     ONU_AW-1:0] onu_cur;
+  reg                    onu_cur_valid;
+  reg                    onu_rate;
+  reg  [           11:0] onu_overhead;
+  reg                    onu_slot;
+  reg  [           17:0] onu_words;
+  reg  [     ALLOC_AW:0] onu_structures;
+  reg  [   ALLOC_AW-1:0] onu_first_alloc;
+  reg  [           23:0] onu_first_demand;
+  reg  [           15:0] onu_first_credit;
+  reg  [            7:0] onu_first_age;
+  reg                    onu_first_taken;
+  reg  [       ONU_AW:0] onu_visited;
+  reg  [     ONU_AW-1:0] onu_next;
 
   // budget, structure count and roll-back points
-  reg  [         17:0] budget;
-  reg  [         17:0] budget_saved;
-  reg  [   ALLOC_AW:0] grant_ptr;
-  reg  [   ALLOC_AW:0] grant_saved;
-  reg  [ ALLOC_AW+1:0] structures;
-  reg  [ ALLOC_AW+1:0] structures_saved;
-  reg  [         23:0] charge;
+  reg  [           17:0] budget;
+  reg  [           17:0] budget_saved;
+  reg  [     ALLOC_AW:0] grant_ptr;
+  reg  [     ALLOC_AW:0] grant_saved;
+  reg  [   ALLOC_AW+1:0] structures;
+  reg  [   ALLOC_AW+1:0] structures_saved;
+  reg  [           23:0] charge;
 
   // burst length
-  reg                  len_valid;
-  reg  [         16:0] len_words;
-  reg                  len_rate;
-  reg  [         11:0] len_overhead;
-  wire                 len_done;
-  wire [         20:0] len_units;
-  wire [         11:0] len_tag_overhead;
+  reg                    len_valid;
+  reg  [           16:0] len_words;
+  reg                    len_rate;
+  reg  [           11:0] len_overhead;
+  wire                   len_done;
+  wire [           20:0] len_units;
+  wire [           11:0] len_tag_overhead;
   // only the unit count is needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         16:0] len_unused_words;
-  wire [         20:0] len_unused_bytes;
-  wire [         20:0] len_unused_coded;
-  wire [          9:0] len_unused_codewords;
-  wire                 len_unused_rate;
+  wire [           16:0] len_unused_words;
+  wire [           20:0] len_unused_bytes;
+  wire [           20:0] len_unused_coded;
+  wire [            9:0] len_unused_codewords;
+  wire                   len_unused_rate;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [          3:0] len_flight;
-  wire [         17:0] region_sum;
-  wire [         17:0] range_region;
-  wire [         24:0] charge_sum;
-  wire [ALLOC_AW+12:0] structures_wide;
+  reg  [            3:0] len_flight;
+  wire [           17:0] region_sum;
+  wire [           17:0] range_region;
+  wire [           24:0] charge_sum;
+  wire [  ALLOC_AW+12:0] structures_wide;
 
   // assured-only burst of the ONU being summed in the demand pass
-  reg                  sum_valid;
-  reg  [   ONU_AW-1:0] sum_onu;
-  reg                  sum_rate;
-  reg  [         11:0] sum_overhead;
-  reg                  sum_any;
-  reg  [         17:0] sum_words;
-  wire                 sum_slot;
-  wire [         17:0] sum_total;
-  wire [         16:0] sum_length;
-  wire                 sum_closing;
-  wire                 assured_taken_s3;
+  reg                    sum_valid;
+  reg  [     ONU_AW-1:0] sum_onu;
+  reg                    sum_rate;
+  reg  [           11:0] sum_overhead;
+  reg                    sum_any;
+  reg  [           17:0] sum_words;
+  wire                   sum_slot;
+  wire [           17:0] sum_total;
+  wire [           16:0] sum_length;
+  wire                   sum_closing;
+  wire                   assured_taken_s3;
 
   assign walk_issue = ((cls_state == ST_DEMAND) || (cls_state == ST_WALK)) &&
       (walk_index != walk_end) && !walk_slot && !cls_abort;
@@ -313,35 +340,37 @@ module cw_bwa_class #(
   end
 
   // stage 2: demand refresh, assured grant and wanted share
-  assign class_s2 = cls_entry_a0[BWA_A0_CLASS_LO+:2];
-  assign assured_rate_s2 = (class_s2 == BWA_CLASS_BEST_EFFORT) ? 16'd0 : cls_entry_rates[15:0];
-  assign max_rate_s2 = cls_entry_rates[31:16];
-  assign demand_held_s2 = cls_rep_demand[BWA_M_DEMAND_LO+:24];
-  assign credit_held_s2 = cls_rep_demand[BWA_M_CREDIT_LO+:16];
-  assign age_held_s2 = cls_rep_demand[BWA_M_AGE_LO+:8];
-  assign poll_held_s2 = cls_rep_demand[BWA_M_POLL_LO+:8];
-  assign refresh_s2 = !grant_mode && cls_rep_fresh;
+  assign class_s2 = entry_a0_s2[BWA_A0_CLASS_LO+:2];
+  assign assured_rate_s2 = (class_s2 == BWA_CLASS_BEST_EFFORT) ? 16'd0 : entry_rates_s2[15:0];
+  assign max_rate_s2 = entry_rates_s2[31:16];
+  assign demand_held_s2 = rep_demand_s2[BWA_M_DEMAND_LO+:24];
+  assign credit_held_s2 = rep_demand_s2[BWA_M_CREDIT_LO+:16];
+  assign age_held_s2 = rep_demand_s2[BWA_M_AGE_LO+:8];
+  assign poll_held_s2 = rep_demand_s2[BWA_M_POLL_LO+:8];
+  assign refresh_s2 = !grant_mode && rep_fresh_s2;
   assign age_next_s2 = refresh_s2 ? 8'd0 : grant_mode ? age_held_s2 :
       (age_held_s2 == 8'hff) ? 8'hff : age_held_s2 + 1'b1;
-  assign demand_next_s2 = refresh_s2 ? cls_rep_report :
+  assign demand_next_s2 = refresh_s2 ? rep_report_s2 :
       ((cls_age_limit != 8'd0) && (age_next_s2 >= cls_age_limit)) ? 24'd0 : demand_held_s2;
   assign demand_used_s2 = grant_mode ? demand_held_s2 : demand_next_s2;
   assign poll_next_s2 = (grant_mode || (poll_held_s2 == 8'hff)) ? poll_held_s2 : poll_held_s2 + 1'b1;
   assign assured_s2 = (demand_used_s2 < {8'd0, assured_rate_s2}) ? demand_used_s2[15:0] :
       assured_rate_s2;
-  assign rest_s2 = demand_used_s2 - {8'd0, assured_s2};
-  assign headroom_s2 = (max_rate_s2 > assured_s2) ? max_rate_s2 - assured_s2 : 16'd0;
-  assign want_s2 = (class_s2 == BWA_CLASS_ASSURED) ? 16'd0 :
-      (rest_s2 < {8'd0, headroom_s2}) ? rest_s2[15:0] : headroom_s2;
-  assign polled_s2 = (demand_used_s2 == 24'd0) && (cls_poll_period != 8'd0) &&
-      (poll_next_s2 >= cls_poll_period);
+  // The wanted share is worked out in a second cycle of stage 2, from the
+  // assured grant registered at its end.
+  assign rest_s2b = demand_used_s2b - {8'd0, assured_s2b};
+  assign headroom_s2b = (max_rate_s2b > assured_s2b) ? max_rate_s2b - assured_s2b : 16'd0;
+  assign want_s2b = (class_s2b == BWA_CLASS_ASSURED) ? 16'd0 :
+      (rest_s2b < {8'd0, headroom_s2b}) ? rest_s2b[15:0] : headroom_s2b;
+  assign polled_s2b = (demand_used_s2b == 24'd0) && (cls_poll_period != 8'd0) &&
+      (poll_next_s2b >= cls_poll_period);
 
   // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
   /* verilator lint_off UNUSEDSIGNAL */
   wire [38:0] budget_fifth = {1'b0, budget_part_high, 10'd0} + {11'd0, budget_part_low};
   // the demand pass reads only the class of the entry, and the demand
   // table's spare byte is written as 0
-  wire unused_entry = ^{cls_entry_a0[13], cls_entry_a0[10:0], cls_rep_demand[63:56], structures_wide};
+  wire unused_entry = ^{entry_a0_s2[13], entry_a0_s2[10:0], rep_demand_s2[63:56], structures_wide};
   /* verilator lint_on UNUSEDSIGNAL */
   assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
   // The gap count and the structure room differ in width between builds,
@@ -360,7 +389,7 @@ module cw_bwa_class #(
   wire [38:0] limit_fifth = {1'b0, limit_part_high, 10'd0} + {11'd0, limit_part_low};
   /* verilator lint_on UNUSEDSIGNAL */
   assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
-  assign share_wish_s2 = (want_s2 < credit_held_s2) ? want_s2 : credit_held_s2;
+  assign share_wish_s2b = (want_s2b < credit_held_s2b) ? want_s2b : credit_held_s2b;
 
   // The budget and room caps are registered. An allocation reaches stage 3
   // two cycles after the previous one spent from them, so the caps are
@@ -393,7 +422,7 @@ module cw_bwa_class #(
   assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
   assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
   assign sum_closing = sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
-      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_s2 && !issue_s3));
+      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3));
   assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
       {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
 
@@ -441,9 +470,35 @@ module cw_bwa_class #(
       walk_end <= {(ALLOC_AW + 1) {1'b0}};
       walk_slot <= 1'b0;
       issue_s1 <= 1'b0;
+      issue_read <= 1'b0;
       issue_s2 <= 1'b0;
+      issue_s2b <= 1'b0;
       issue_s3 <= 1'b0;
+      alloc_read <= {ALLOC_AW{1'b0}};
+      onu_read <= {ONU_AW{1'b0}};
+      new_onu_read <= 1'b0;
+      entry_a0_s2 <= 14'd0;
+      entry_rates_s2 <= 32'd0;
+      entry_weight_s2 <= 8'd0;
+      rep_demand_s2 <= 64'd0;
+      rep_report_s2 <= 24'd0;
+      rep_fresh_s2 <= 1'b0;
+      profile_rate_s2 <= 1'b0;
+      profile_overhead_s2 <= {BWA_P_OVH_W{1'b0}};
       alloc_s2 <= {ALLOC_AW{1'b0}};
+      alloc_s2b <= {ALLOC_AW{1'b0}};
+      onu_s2b <= {ONU_AW{1'b0}};
+      new_onu_s2b <= 1'b0;
+      class_s2b <= 2'd0;
+      demand_used_s2b <= 24'd0;
+      credit_held_s2b <= 16'd0;
+      age_next_s2b <= 8'd0;
+      poll_next_s2b <= 8'd0;
+      assured_s2b <= 16'd0;
+      max_rate_s2b <= 16'd0;
+      weight_s2b <= 8'd0;
+      profile_rate_s2b <= 1'b0;
+      profile_overhead_s2b <= {BWA_P_OVH_W{1'b0}};
       onu_s2 <= {ONU_AW{1'b0}};
       new_onu_s2 <= 1'b0;
       alloc_s3 <= {ALLOC_AW{1'b0}};
@@ -495,7 +550,6 @@ module cw_bwa_class #(
       onu_first_taken <= 1'b0;
       onu_visited <= {(ONU_AW + 1) {1'b0}};
       onu_next <= {ONU_AW{1'b0}};
-      budget <= 18'd0;
       budget_saved <= 18'd0;
       grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
       grant_saved <= {(ALLOC_AW + 1) {1'b0}};
@@ -533,45 +587,82 @@ module cw_bwa_class #(
 
       // issue every other cycle
       issue_s1 <= walk_issue;
-      issue_s2 <= issue_s1 && !cls_abort;
-      issue_s3 <= issue_s2 && !cls_abort;
+      issue_read <= issue_s1 && !cls_abort;
+      issue_s2 <= issue_read && !cls_abort;
+      issue_s2b <= issue_s2 && !cls_abort;
+      issue_s3 <= issue_s2b && !cls_abort;
       walk_slot <= walk_issue;
       if (walk_issue) begin
         walk_index <= walk_index + 1'b1;
       end
       if (issue_s1) begin
-        alloc_s2      <= alloc_s1;
-        onu_s2        <= onu_s1;
-        new_onu_s2    <= !onu_cur_valid || (onu_s1 != onu_cur);
+        alloc_read    <= alloc_s1;
+        onu_read      <= onu_s1;
+        new_onu_read  <= !onu_cur_valid || (onu_s1 != onu_cur);
         onu_cur       <= onu_s1;
         onu_cur_valid <= 1'b1;
       end
-      // stage 2 to stage 3
+      // The stage-1 reads are registered before stage 2 works on them,
+      // because the RAMs' outputs come late in the cycle.
+      if (issue_read) begin
+        alloc_s2 <= alloc_read;
+        onu_s2 <= onu_read;
+        new_onu_s2 <= new_onu_read;
+        entry_a0_s2 <= cls_entry_a0;
+        entry_rates_s2 <= cls_entry_rates;
+        entry_weight_s2 <= cls_entry_weight;
+        rep_demand_s2 <= cls_rep_demand;
+        rep_report_s2 <= cls_rep_report;
+        rep_fresh_s2 <= cls_rep_fresh;
+        profile_rate_s2 <= cls_profile_rdata[BWA_P_RATE];
+        profile_overhead_s2 <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+      end
+
+      // first and second half of stage 2
       if (issue_s2) begin
-        alloc_s3 <= alloc_s2;
-        onu_s3 <= onu_s2;
-        new_onu_s3 <= new_onu_s2;
-        demand_s3 <= demand_used_s2;
-        credit_s3 <= credit_held_s2;
-        age_s3 <= age_next_s2;
-        poll_s3 <= poll_next_s2;
-        assured_s3 <= assured_s2;
-        want_s3 <= want_s2;
-        polled_s3 <= polled_s2;
-        max_rate_s3 <= max_rate_s2;
-        credit_gain_s3 <= {16'd0, cls_entry_weight} * {8'd0, cls_quantum};
-        share_wish_s3 <= grant_mode ? share_wish_s2 : 16'd0;
-        if (!grant_mode && new_onu_s2) begin
-          rate_s3 <= cls_profile_rdata[BWA_P_RATE];
-          overhead_s3 <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
+        alloc_s2b <= alloc_s2;
+        onu_s2b <= onu_s2;
+        new_onu_s2b <= new_onu_s2;
+        class_s2b <= class_s2;
+        demand_used_s2b <= demand_used_s2;
+        credit_held_s2b <= credit_held_s2;
+        age_next_s2b <= age_next_s2;
+        poll_next_s2b <= poll_next_s2;
+        assured_s2b <= assured_s2;
+        max_rate_s2b <= max_rate_s2;
+        weight_s2b <= entry_weight_s2;
+        profile_rate_s2b <= profile_rate_s2;
+        profile_overhead_s2b <= profile_overhead_s2;
+      end
+
+      // stage 2 to stage 3
+      if (issue_s2b) begin
+        alloc_s3 <= alloc_s2b;
+        onu_s3 <= onu_s2b;
+        new_onu_s3 <= new_onu_s2b;
+        demand_s3 <= demand_used_s2b;
+        credit_s3 <= credit_held_s2b;
+        age_s3 <= age_next_s2b;
+        poll_s3 <= poll_next_s2b;
+        assured_s3 <= assured_s2b;
+        want_s3 <= want_s2b;
+        polled_s3 <= polled_s2b;
+        max_rate_s3 <= max_rate_s2b;
+        credit_gain_s3 <= {16'd0, weight_s2b} * {8'd0, cls_quantum};
+        share_wish_s3 <= grant_mode ? share_wish_s2b : 16'd0;
+        if (!grant_mode && new_onu_s2b) begin
+          rate_s3 <= profile_rate_s2b;
+          overhead_s3 <= profile_overhead_s2b;
         end
       end
 
       if (cls_abort) begin
-        cls_state <= ST_IDLE;
-        issue_s1  <= 1'b0;
-        issue_s2  <= 1'b0;
-        issue_s3  <= 1'b0;
+        cls_state  <= ST_IDLE;
+        issue_s1   <= 1'b0;
+        issue_read <= 1'b0;
+        issue_s2   <= 1'b0;
+        issue_s2b  <= 1'b0;
+        issue_s3   <= 1'b0;
       end else begin
         case (cls_state)
           ST_IDLE: begin
@@ -593,7 +684,6 @@ module cw_bwa_class #(
               cls_range_placed <= 1'b0;
               onu_visited <= {(ONU_AW + 1) {1'b0}};
               onu_next <= cls_first_onu;
-              budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
               structure_room <= cls_structure_room;
               cls_state <= ST_ROOM;
             end
@@ -607,7 +697,7 @@ module cw_bwa_class #(
           end
 
           ST_DEMAND_DRAIN: begin
-            if (!issue_s1 && !issue_s2 && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
+            if (!issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
                 !len_valid) begin
               cls_demand_done <= 1'b1;
               cls_state <= ST_IDLE;
@@ -632,7 +722,6 @@ module cw_bwa_class #(
               cls_range_onu,
               17'd0
             };
-            budget <= (budget > range_region) ? budget - range_region : 18'd0;
             cls_state <= ST_RANGE_WAIT;
           end
 
@@ -736,7 +825,7 @@ module cw_bwa_class #(
           end
 
           ST_WALK: begin
-            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_s2 && !issue_s3 &&
+            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 &&
                 !write_s4) begin
               cls_state <= ST_CLOSE;
             end
@@ -801,7 +890,6 @@ module cw_bwa_class #(
                 cls_placed_count <= cls_placed_count + 1'b1;
               end else begin
                 cls_deferred_count <= cls_deferred_count + 1'b1;
-                budget <= budget_saved;
                 grant_ptr <= grant_saved;
                 structures <= structures_saved;
               end
@@ -860,10 +948,7 @@ module cw_bwa_class #(
         charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
       end
 
-      // The budget in units follows the share a cycle late. Nothing reads it
-      // before the next allocation reaches stage 3.
       if (write_s4) begin
-        budget <= budget - (onu_rate ? {1'b0, share_s4, 1'b0} : {share_s4, 2'b00} + {2'd0, share_s4});
         cls_grant_write <= 1'b1;
         cls_grant_addr <= addr_s4;
         cls_grant_wdata <= grant_wdata_s4;
@@ -891,6 +976,24 @@ module cw_bwa_class #(
           walk_words <= walk_words - {1'b0, taken_given_s3 ? share_taken_s3 : share_alone_s3};
         end
       end
+    end
+  end
+
+  // The budget in units is kept apart from the pass's abort, which comes
+  // late in the cycle. An aborted pass may leave it changed, and every grant
+  // pass sets it first. It follows each share a cycle late, and nothing
+  // reads it before the next allocation reaches stage 3.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget <= 18'd0;
+    end else if ((cls_state == ST_IDLE) && !cls_demand_start && cls_grant_start) begin
+      budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
+    end else if (cls_state == ST_RANGE_PLACE) begin
+      budget <= (budget > range_region) ? budget - range_region : 18'd0;
+    end else if ((cls_state == ST_PLACE) && cls_place_answer && !cls_place_placed) begin
+      budget <= budget_saved;
+    end else if (write_s4) begin
+      budget <= budget - (onu_rate ? {1'b0, share_s4, 1'b0} : {share_s4, 2'b00} + {2'd0, share_s4});
     end
   end
 
