@@ -1381,8 +1381,8 @@ endclass
 
 // One ONU in operation drifts between map and burst: a step of 40 bits
 // lands on bursts whose maps were already sent. Ranging must correct it
-// before bursts overlap. A step past the second threshold stops the ONU,
-// and a silent ONU is lost with its alarm.
+// before bursts overlap. A silent ONU is lost with its alarm, and then a
+// step past the second threshold stops the other.
 class cw_ctl_drift_test extends cw_ctl_activation_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1401,6 +1401,10 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
       env.check(0, "drift test needs both ONUs in operation");
       return;
     end
+
+    // discovery off, so that ONUs that are stopped or lost stay silent
+    env.regs.write(CW_UNIT_RNG, RngControl, 32'h1, slverr);
+    env.check(!slverr, "ranging CONTROL write refused");
     wait_frames(3);
     onu = env.onus[0];
     queue_us_traffic(us_frames);
@@ -1428,14 +1432,6 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
     env.regs.read(CW_UNIT_RNG, RngCorrections, value, slverr);
     env.check(!slverr && value >= 2, $sformatf("CORRECTIONS %0d after a 40-bit step", value));
 
-    // a step past the second threshold stops the ONU at once
-    onu.step_frame = onu.parser.frame_counter;
-    onu.step_bits += 400;
-    wait_frames(4);
-    check_register(CW_UNIT_RNG, RngStopped, 1, "STOPPED");
-    env.check(onu.deactivations == 1, $sformatf(
-              "%s got %0d deactivate messages after a 400-bit step", onu.name, onu.deactivations));
-
     // the other ONU goes silent: loss of burst after LOB_COUNT missing bursts
     begin
       cw_onu silent = env.onus[1];
@@ -1455,6 +1451,17 @@ class cw_ctl_drift_test extends cw_ctl_activation_test;
                 silent.deactivations));
       foreach (silent.faults[f]) silent.faults[f].applied = 1;
     end
+
+    // A step past the second threshold stops the ONU at once. Bursts already
+    // mapped still land 440 bits late, which no OLT can prevent, so this
+    // comes last, once the silent ONU is lost and discovery is off, and no
+    // other burst can be overlapped.
+    onu.step_frame = onu.parser.frame_counter;
+    onu.step_bits += 400;
+    wait_frames(4);
+    check_register(CW_UNIT_RNG, RngStopped, 1, "STOPPED");
+    env.check(onu.deactivations == 1, $sformatf(
+              "%s got %0d deactivate messages after a 400-bit step", onu.name, onu.deactivations));
   endtask
 
   virtual function void final_checks();
