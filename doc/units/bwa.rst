@@ -488,7 +488,7 @@ Run                                Result
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 63,403 passed, 0 failed (the count
+branch coverage later; its run gave 63,407 passed, 0 failed (the count
 differs from the simulator's because the random draws differ).
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
