@@ -329,9 +329,11 @@ more pieces of the environment.
   number, synced flag, acknowledgment in every burst header), loses messages
   or acknowledgments when a test asks, and sends upstream messages in the
   slots it is granted. An activated ONU starts without an ID at its own round
-  trip and drift, takes the ranging messages, answers quiet windows and
-  ranging grants, and lands its bursts at its round trip plus its delay minus
-  Teqd frames.
+  trip and drift, takes the ranging messages, answers quiet windows of its
+  own rate and ranging grants once it has its delay, and lands its bursts at
+  its round trip plus its delay minus Teqd frames. Its discovery response
+  lands at the round trip of its frame, drift included, so the delay that
+  ranging computes from it is the specification's for that round trip.
 * ``cw_aes`` is AES-128 written from FIPS 197. The ONUs encrypt upstream and
   decrypt downstream payload with it, and every keystream block goes to a
   dump. ``dv/top/check_keystream.py`` recomputes each block with the
@@ -377,36 +379,52 @@ target-ctl-activation`` runs 16 ONUs at round trips of 2,000 to 57,500 bits.
 ``activation_small`` has 4 ONUs, ``collide`` 2 ONUs whose first responses
 overlap, and ``drift`` 2 ONUs in operation, one of which gets a 40-bit step on
 bursts whose maps it already holds (followed for 30 frames, never
-overshooting) and then a 440-bit step that must stop it, while the other goes
-silent until loss of burst.
+overshooting). The other then goes silent until loss of burst, and last the
+first gets a 440-bit step that must stop it. The step comes last, with
+discovery off, because its bursts already mapped arrive late whatever the
+block does, and must overlap no other ONU's burst.
 
-Results on the working tree at about 16:35, seed 1, on the shared machine
+Each activation test waits until RANGED counts every ONU, and fails if that
+takes longer than a bound worked out from the specification's figures. The
+first window's map comes at most six frame syncs after ranging is enabled and
+its responses are taken Teqd + 1 frames later. The ONUs are then ranged one
+at a time in RANGE_DELAY + Teqd + 3 frames each, and we allow twice that per
+ONU for a correction, plus one quiet period (two with a collision). With
+Teqd 1 this gives 72 frames for 4 ONUs and 240 for 16. The tests also check
+the reset values of RANGE_DELAY and DRIFT_HOLD, that every quiet window is
+preceded on the line by a ranging parameters message sent after the window
+before it, and each ONU's ONU_EQD against Teqd x 78,125 x 16 minus its
+present round trip, within 24 bits (DRIFT_THRESHOLD1 plus the filter's lag
+and the hold).
+
+Results on the working tree at about 17:20, seed 1, on the shared machine
 (load from other simulations, so the times are upper bounds):
 
 =============================== ===================================== =========
 Target                          Result                                Wall time
 =============================== ===================================== =========
-``test-ctl-counters``           passed                                41 s
-``test-ctl-alarms``             passed                                101 s
-``test-ctl-shadow``             passed                                37 s
-``test-ctl-crypt``              passed, 137,112 keystream blocks      70 s
+``test-ctl`` (``-j2``)          passed, all six tests                 74 s
+``test-ctl-crypt``              passed, 137,112 keystream blocks      in above
                                 checked against AES
-``test-ctl-messages``           passed                                66 s
-``test-ctl-reset``              passed                                42 s
-``test-ctl-collide``            passed                                99 s
-``test-ctl-drift``              passed                                93 s
-``test-ctl-activation_small``   failed: 4 of 4 ONU IDs given, 2 ONUs  187 s
-                                reach operation; ranging bursts a few
-                                bits early are not accepted
-``target-ctl-activation``       failed: 9 of 16 ONU IDs held after    459 s
-                                160 frames, 1 ONU in operation
+``test-ctl-collide``            passed, RANGED 2 after 26 frames of   50 s
+                                52
+``test-ctl-drift``              failed: the bursts after the 440-bit  48 s
+                                step are counted LATE and the ONU is
+                                not stopped (STOPPED 0)
+``test-ctl-activation_small``   passed, RANGED 4 after 30 frames of   34 s
+                                72
+``target-ctl-activation``       passed, RANGED 16 after 162 frames    197 s
+                                of 240, 10 ranging retries, 29
+                                corrections
 =============================== ===================================== =========
 
 Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
 port stimulus reaches them in the default test build. Counter values above
 2^32 cannot be reached in simulation, so the 64-bit read is checked with high
-words of 0 only. All ONUs of the activation tests run at 10 Gb/s, since a quiet
-window has one rate.
+words of 0 only. All ONUs of the activation tests run at 10 Gb/s, and QUIET_RATE
+keeps its reset value, so every window is a 10 Gb/s window. Two rules are not
+checked at the ports: that ranging hands over at most two assign messages per
+frame, and that one ONU is ranged at a time.
 
 Not yet covered
 ---------------
