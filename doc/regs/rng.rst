@@ -16,7 +16,8 @@ Offset  Name             Type Description
 0x010   DRIFT_THRESHOLD2 RW   Bits 15:0: drift in bits beyond which the ONU is
                               stopped. Reset 48
 0x014   DRIFT_HOLD       RW   Bits 3:0: frames after a corrected delay during
-                              which the ONU's offsets are ignored; at least
+                              which an offset is not filtered and only stops
+                              the ONU past DRIFT_THRESHOLD2; at least
                               Teqd + 3. Reset 6
 0x018   RANGE_TIMEOUT    RW   Bits 7:0: frames after the ranging grant is placed
                               before it is asked for again. Reset 8

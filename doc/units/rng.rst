@@ -93,9 +93,14 @@ EVENT_OVERFLOW.
 The drift filter is the interface specification's: *a* = *a* - (*a* >>> 3) +
 *o* in the first compute stage, the drift *e* = *a* >>> 3 and its two
 threshold compares and the corrected delay in the second. The hold after a
-corrected delay is the hold bit and the stamp: an offset is ignored while
-hold is set and fewer than DRIFT_HOLD frames have passed since the stamp, and
-the first offset after that clears hold.
+corrected delay is the hold bit and the stamp. While hold is set and fewer
+than DRIFT_HOLD frames have passed since the stamp, an offset leaves the
+accumulator alone and is only checked against DRIFT_THRESHOLD2. The first
+offset after that clears hold. Because the accumulator was cleared with the
+correction, the filter's own result during the hold is *e* = *o* >>> 3, so
+the stop compare needs no extra path (for example an ONU 411 bits late in the
+frame after a correction gives *e* = 51 and is stopped at the reset
+thresholds).
 
 Ranging context
 ---------------
@@ -175,7 +180,8 @@ Limits
   its ranging and is freed. A disabled ONU that missed its disable message can
   likewise come back under a new ID.
 * The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
-  correction can have up to DRIFT_HOLD frames of offsets ignored later.
+  correction can have up to DRIFT_HOLD frames of offsets held later, where
+  only the second threshold applies.
 * Only one ONU is ranged at a time, so a burst of discoveries is ranged in
   sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
   when the first ranging burst needs a correction. Sixteen ONUs found

@@ -304,7 +304,15 @@ package rng_env_pkg;
       if (!settings.enable) return;
       if (state[onu] == STATE_OPERATION) begin
         miss[onu] = 0;
-        if (hold[onu] && ((frame_count - stamp[onu]) & 255) < settings.hold) return;
+        // inside the hold an offset is only checked alone against the second threshold
+        if (hold[onu] && ((frame_count - stamp[onu]) & 255) < settings.hold) begin
+          int e = o >>> 3;
+          if (e > settings.threshold2 || e < -settings.threshold2) begin
+            stop(onu);
+            counters["STOPPED"]++;
+          end
+          return;
+        end
         hold[onu] = 0;
         begin
           int a = acc[onu] - (acc[onu] >>> 3) + o;

@@ -617,7 +617,8 @@ module tb_rng #(
     for (int i = 0; i < 6; i++) offset(0, 20);
     snapshot(0);
     // offsets inside the hold are ignored, then filtering resumes
-    offset(0, 500);
+    offset(0, 300);
+    offset(0, -384);
     tick(settings.hold);
     for (int i = 0; i < 3; i++) offset(0, 300);
     snapshot(0);
@@ -627,6 +628,40 @@ module tb_rng #(
     snapshot(0);
     check(!rng_onu_active[0] && rng_onu_down[0], "stopped ONU still active");
     check_counters("drift");
+  endtask
+
+  // A 400-bit step on top of an 11-bit residual, in the frame after a
+  // correction, must stop the ONU inside the hold, because 411 >>> 3 = 51
+  // exceeds DRIFT_THRESHOLD2 (48).
+  task automatic test_drift_step_in_hold();
+    int s;
+    int onu = -1;
+    int stopped;
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h0d0d_0e0e, 1000, 0);
+    tick();
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      if (onu < 0 && model.serial[n] == 64'h0d0d_0e0e &&
+          (model.state[n] == STATE_DISCOVERED || model.state[n] == STATE_RANGING)) begin
+        onu = n;
+      end
+    end
+    check(onu >= 0, "no ONU discovered for the step test");
+    if (onu < 0) return;
+    grant_ranging(onu);
+    offset(onu, 2);
+    check(model.state[onu] == STATE_OPERATION, "step test ONU not in operation");
+    stopped = model.counters["STOPPED"];
+    for (int i = 0; i < 12 && !model.hold[onu]; i++) begin
+      offset(onu, 11);
+      tick();
+    end
+    check(model.hold[onu], "a steady 11 bits gives no correction");
+    offset(onu, 411);
+    snapshot(onu);
+    check(model.counters["STOPPED"] == stopped + 1, "the 411-bit offset in the hold stops no ONU");
+    check(!rng_onu_active[onu] && rng_onu_down[onu], "ONU still active after a 411-bit step in the hold");
+    check_counters("drift step in the hold");
   endtask
 
   task automatic test_loss_of_burst();
@@ -941,6 +976,7 @@ module tb_rng #(
     test_ranging_failures();
     test_drift();
     test_loss_of_burst();
+    test_drift_step_in_hold();
     test_overflow();
     test_freeze();
     test_window_rules();

@@ -637,7 +637,18 @@ module cw_rng_ctl #(
         if (rng_job_state == RNG_OPERATION) begin
           rng_n_entry_we = 1'b1;
           rng_n_entry[RNG_E_MISS_LO+:RNG_MISS_W] = {RNG_MISS_W{1'b0}};
-          if (!rng_x1_hold_active) begin
+          // The accumulator stays clear through a hold, so an offset taken
+          // then is checked alone against the second threshold and a step
+          // just after a correction still stops the ONU.
+          if (rng_x1_hold_active) begin
+            if (rng_over2) begin
+              rng_n_state_we = 1'b1;
+              rng_n_state = RNG_LOST;
+              rng_n_aged_we = 1'b1;
+              rng_n_msg1 = 1'b1;
+              rng_n_stopped = 1'b1;
+            end
+          end else begin
             rng_n_entry[RNG_E_HOLD] = 1'b0;
             if (rng_over2 || (rng_over1 && rng_eqd_corrected[RNG_RTT_W-1])) begin
               rng_n_state_we = 1'b1;
