@@ -745,8 +745,11 @@ ONU enters operation, and computes *a* = *a* - (*a* >>> 3) + *o* and the drift
 DRIFT_THRESHOLD2, the ONU is stopped: it leaves operation at once, is sent a
 deactivate message and is lost. Otherwise, when \|*e*\| exceeds
 DRIFT_THRESHOLD1, ranging subtracts *e* from the ONU's equalization delay,
-sends the new delay, clears *a*, and ignores the ONU's offsets for the next
-DRIFT_HOLD frames, while the ONU applies the new delay. The delay reaches the
+sends the new delay, clears *a*, and holds the ONU's offsets for the next
+DRIFT_HOLD frames, while the ONU applies the new delay. A held offset is not
+filtered, but its own drift *o* >>> 3 is still compared with DRIFT_THRESHOLD2,
+and the ONU is stopped when it is exceeded, so that a step just after a
+correction cannot make two bursts overlap. The delay reaches the
 ONU's bursts Teqd + 3 frames after the decision at the latest, so DRIFT_HOLD
 should be at least Teqd + 3 (its reset value of 6 covers Teqd 3). A corrected delay
 below zero, in operation or in ranging, is never sent: the ONU is stopped in
