@@ -206,8 +206,8 @@ module cw_usd_rsm #(
   reg [CW_FRAME_LEN_W-1:0] work_end_n;
   reg wr_en;
   reg push_n;
+  reg push_final_n;
   reg drop_n;
-  reg [EGQ_W-1:0] push_data_n;
   reg cellw_en_n;
   reg [CELL_W-1:0] cell_n;
   reg linkw_en_n;
@@ -216,6 +216,14 @@ module cw_usd_rsm #(
   reg finish;
   reg [USD_FRAME_NUM_W-1:0] age_now;
   reg [CELL_W:0] mark;
+
+  // egress queue write stage
+  reg push_s3;
+  reg push_final_s3;
+  reg push_discard_s3;
+  reg [CW_FRAME_LEN_W-1:0] push_len_s3;
+  reg [CELL_W-1:0] push_head_s3;
+
   wire cell_avail = free_valid || mark != CELLS_TOTAL;
   wire [CELL_W-1:0] new_cell = free_valid ? free_cell : mark[CELL_W-1:0];
   wire work_hit = work_active && s2_match_work;
@@ -276,8 +284,8 @@ module cw_usd_rsm #(
     work_end_n = work_end;
     wr_en = 1'b0;
     push_n = 1'b0;
+    push_final_n = 1'b0;
     drop_n = 1'b0;
-    push_data_n = {EGQ_W{1'b0}};
     cellw_en_n = 1'b0;
     cell_n = new_cell;
     linkw_en_n = 1'b0;
@@ -296,8 +304,6 @@ module cw_usd_rsm #(
           if (st[PS_OPEN]) begin
             if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
               push_n = 1'b1;
-              push_data_n = egress_entry(1'b0, 1'b1, s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
-                                         st[PS_HEAD_LO+:CELL_W]);
               st = bump(st, CNT_ERRORED);
             end else begin
               st = bump(st, CNT_DISCARDED);
@@ -318,8 +324,6 @@ module cw_usd_rsm #(
           // carry bit because two lengths of up to 9,600 can pass 16,383.
           if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
             push_n = 1'b1;
-            push_data_n = egress_entry(1'b0, 1'b1, s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
-                                       st[PS_HEAD_LO+:CELL_W]);
             st = bump(st, CNT_ERRORED);
           end
           st[PS_OPEN] = 1'b0;
@@ -345,8 +349,6 @@ module cw_usd_rsm #(
             // buffer full: the frame is dropped and counted
             if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
               push_n = 1'b1;
-              push_data_n = egress_entry(1'b1, 1'b1, s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
-                                         st[PS_HEAD_LO+:CELL_W]);
             end
             st = bump(st, CNT_DROPPED);
             drop_n = 1'b1;
@@ -385,8 +387,6 @@ module cw_usd_rsm #(
           if ((st[PS_OPEN] || st[PS_DROPPING]) && (st_aged || st_down)) begin
             if (st[PS_OPEN] && st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
               push_n = 1'b1;
-              push_data_n = egress_entry(1'b0, 1'b1, s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
-                                         st[PS_HEAD_LO+:CELL_W]);
               st = bump(st, CNT_ERRORED);
             end else if (st[PS_OPEN]) begin
               st = bump(st, CNT_DISCARDED);
@@ -416,8 +416,7 @@ module cw_usd_rsm #(
             s2_alloc != st[PS_ALLOC_LO+:CW_ALLOC_W];
         if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
           push_n = 1'b1;
-          push_data_n = egress_entry(1'b0, st[PS_ERRORED], s2_port, st[PS_LEN_LO+:CW_FRAME_LEN_W],
-                                     st[PS_HEAD_LO+:CELL_W]);
+          push_final_n = 1'b1;
           st = bump(st, st[PS_ERRORED] ? CNT_ERRORED : CNT_OK);
         end else begin
           st = bump(st, CNT_DISCARDED);
@@ -520,6 +519,11 @@ module cw_usd_rsm #(
       linkw_en <= 1'b0;
       linkw_addr <= {CELL_W{1'b0}};
       linkw_data <= {CELL_W{1'b0}};
+      push_s3 <= 1'b0;
+      push_final_s3 <= 1'b0;
+      push_discard_s3 <= 1'b0;
+      push_len_s3 <= {CW_FRAME_LEN_W{1'b0}};
+      push_head_s3 <= {CELL_W{1'b0}};
       egq_push <= 1'b0;
       rsm_drop <= 1'b0;
       egq_data <= {EGQ_W{1'b0}};
@@ -554,9 +558,28 @@ module cw_usd_rsm #(
       linkw_en <= linkw_en_n;
       linkw_addr <= work_state[PS_TAIL_LO+:CELL_W];
       linkw_data <= new_cell;
-      egq_push <= push_n;
       rsm_drop <= drop_n;
-      egq_data <= push_data_n;
+
+      // Egress queue entries are written a cycle late, from registers, to keep
+      // the forwarding select off the entry path. A frame that completes takes
+      // its entry from wb1_state, any other from the state it was read with.
+      push_s3 <= push_n;
+      push_final_s3 <= push_final_n;
+      push_discard_s3 <= s2_kind == USD_EV_DATA;
+      push_len_s3 <= s2_kind == USD_EV_DATA ? work_state[PS_LEN_LO+:CW_FRAME_LEN_W] :
+          fwd_state[PS_LEN_LO+:CW_FRAME_LEN_W];
+      push_head_s3 <= s2_kind == USD_EV_DATA ? work_state[PS_HEAD_LO+:CELL_W] :
+          fwd_state[PS_HEAD_LO+:CELL_W];
+      egq_push <= push_s3;
+      egq_data <= push_final_s3 ? egress_entry(
+          1'b0,
+          wb1_state[PS_ERRORED],
+          wb1_port,
+          wb1_state[PS_LEN_LO+:CW_FRAME_LEN_W],
+          wb1_state[PS_HEAD_LO+:CELL_W]
+      ) : egress_entry(
+          push_discard_s3, 1'b1, wb1_port, push_len_s3, push_head_s3
+      );
       port_cfg_ack <= read_done;
       if (read_done) begin
         port_cfg_data <= work_hit ? work_state[PS_CNT_LO+:4*USD_PCNT_W] :
