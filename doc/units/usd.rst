@@ -331,9 +331,10 @@ for the errored path), a second allocation ID and the allocation ID check,
 the per-port-ID counters and register reads (a register read only fills a
 free S0 slot), and frame age (every modeled visit closes what is open).
 The freed-cell FIFO hands a cell back at once. Egress takes a whole frame in
-one step. The link and egress queue writes are made at S2, because the RTL
-registers both in the same cycle and egress reads a link only after it has
-taken the frame from the queue.
+one step. The link and egress queue writes are made at S2. The RTL writes
+the egress queue one cycle after the link, which the model does not show; it
+changes nothing the model checks, because egress reads a link only after it
+has taken the frame from the queue, and every queue entry is delayed alike.
 
 Writing the model settled two points. A sweep visit never touches the port
 ID in the working register, since closing a frame under a fragment in flight
