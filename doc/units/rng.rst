@@ -54,7 +54,7 @@ zeros, and no job runs.
 A free ONU ID is found by a two-stage priority encoder over the states (16
 groups of 16 at the default size, first free group then first free ID in it),
 so its answer trails a state change by two cycles. Jobs are separated by one
-idle cycle, and the discovery job reads the answer in its fourth cycle, so it
+idle cycle, and the discovery job reads the answer in its fifth cycle, so it
 always sees the states left by the job before it.
 
 The RAM is not cleared after reset. Its entries are written when an ID is
@@ -64,8 +64,8 @@ Sequencer
 ---------
 
 A job takes six cycles and an idle one: read the entry, wait for the RAM,
-two compute stages, write the entry and the state with its message, a spare
-cycle, and the gap that lets the free ID search catch up. A job sends at most
+three compute stages, write the entry and the state with its message, and
+the gap that lets the free ID search catch up. A job sends at most
 one message and starts only while the message queue (four entries) has room
 for it, so a job never waits half-way. The sources, highest
 priority first:
@@ -92,7 +92,8 @@ EVENT_OVERFLOW.
 
 The drift filter is the interface specification's: *a* = *a* - (*a* >>> 3) +
 *o* in the first compute stage, the drift *e* = *a* >>> 3 and its two
-threshold compares and the corrected delay in the second. The hold after a
+threshold compares and the corrected delay in the second, and the decision
+in the third. The hold after a
 corrected delay is the hold bit and the stamp. While hold is set and fewer
 than DRIFT_HOLD frames have passed since the stamp, an offset leaves the
 accumulator alone and is only checked against DRIFT_THRESHOLD2. The first

@@ -77,7 +77,7 @@ module cw_rng_checker #(
   // one job at a time, table written only in the write phase
   table_write_phase :
   assert property (@(posedge clk) disable iff (!rst_n) rng_ram_en && rng_ram_write |-> rng_job_active &&
-      rng_phase == 3'd4)
+      rng_phase == 3'd5)
   else $error("ONU table written outside a job's write phase");
 
   job_length :

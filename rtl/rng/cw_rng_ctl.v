@@ -1,7 +1,7 @@
 // ONU table and the job sequencer that owns it. Commands, arrival offsets,
 // missing bursts, snapshots, the ranging context, new discoveries, the lost
 // ONU sweep and quiet window requests each become a job; one job runs at a
-// time through read, two compute stages and write, so the table never sees
+// time through read, three compute stages and write, so the table never sees
 // two updates at once. Messages leave through a four-entry queue.
 module cw_rng_ctl #(
     parameter ONU_COUNT = 128
@@ -102,7 +102,8 @@ module cw_rng_ctl #(
   localparam [PHASE_W-1:0] PH_DATA = 3'd1;
   localparam [PHASE_W-1:0] PH_EX1 = 3'd2;
   localparam [PHASE_W-1:0] PH_EX2 = 3'd3;
-  localparam [PHASE_W-1:0] PH_WRITE = 3'd4;
+  localparam [PHASE_W-1:0] PH_EX3 = 3'd4;
+  localparam [PHASE_W-1:0] PH_WRITE = 3'd5;
   localparam [PHASE_W-1:0] PH_GAP = 3'd6;
 
   // ranging context
@@ -190,6 +191,10 @@ module cw_rng_ctl #(
   wire signed [            RNG_RTT_W-1:0] rng_eqd_corrected;
   wire                                    rng_over1;
   wire                                    rng_over2;
+  reg         [            RNG_EQD_W-1:0] rng_x2_eqd_corrected;
+  reg                                     rng_x2_over1;
+  reg                                     rng_x2_over2;
+  reg                                     rng_x2_stop;
   wire                                    rng_ctx_match;
   reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
   reg                                     rng_w_entry_we;
@@ -542,19 +547,28 @@ module cw_rng_ctl #(
   end
 
   // compute stage 1: filter, ranging correction, hold, missing count
+  // The two wide sums and stage 2 load every cycle rather than on their
+  // phase, because the enable decode otherwise lands in front of the carry
+  // chains. Their inputs hold still from the data phase to the write.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_x1_acc <= {RNG_ACC_W{1'b0}};
       rng_x1_eqd_less_offset <= {RNG_RTT_W{1'b0}};
+    end else begin
+      rng_x1_acc <= rng_acc_old - (rng_acc_old >>> 3) + rng_acc_offset;
+      rng_x1_eqd_less_offset <= $signed(
+          {2'b00, rng_e_eqd}
+      ) - {{(RNG_RTT_W - 16) {rng_job_offset[15]}}, rng_job_offset};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rng_x1_hold_active <= 1'b0;
       rng_x1_offset_small <= 1'b0;
       rng_x1_miss <= {RNG_MISS_W{1'b0}};
       rng_x1_lob <= 1'b0;
     end else if (rng_phase == PH_EX1) begin
-      rng_x1_acc <= rng_acc_old - (rng_acc_old >>> 3) + rng_acc_offset;
-      rng_x1_eqd_less_offset <= $signed(
-          {2'b00, rng_e_eqd}
-      ) - {{(RNG_RTT_W - 16) {rng_job_offset[15]}}, rng_job_offset};
       rng_x1_hold_active <= rng_e_hold && (rng_stamp_age < {4'd0, rng_hold});
       rng_x1_offset_small <= ($signed(
           {rng_job_offset[15], rng_job_offset}
@@ -568,7 +582,6 @@ module cw_rng_ctl #(
     end
   end
 
-  // compute stage 2: decisions
   assign rng_drift = rng_x1_acc >>> 3;
   assign rng_eqd_corrected = $signed(
       {2'b00, rng_e_eqd}
@@ -583,6 +596,23 @@ module cw_rng_ctl #(
   )) || (rng_drift < $signed(
       {{(RNG_ACC_W - 17) {rng_thr1_low[16]}}, rng_thr1_low}
   ));
+
+  // compute stage 2: drift against the thresholds
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_x2_eqd_corrected <= {RNG_EQD_W{1'b0}};
+      rng_x2_over1 <= 1'b0;
+      rng_x2_over2 <= 1'b0;
+      rng_x2_stop <= 1'b0;
+    end else begin
+      rng_x2_eqd_corrected <= rng_eqd_corrected[RNG_EQD_W-1:0];
+      rng_x2_over1 <= rng_over1;
+      rng_x2_over2 <= rng_over2;
+      rng_x2_stop <= rng_over2 || (rng_over1 && rng_eqd_corrected[RNG_RTT_W-1]);
+    end
+  end
+
+  // compute stage 3: decisions
   assign rng_ctx_match = (rng_ctx_onu == rng_job_onu) && (rng_ctx == CTX_WAIT || rng_ctx == CTX_TIMEOUT);
 
   always @* begin
@@ -641,7 +671,7 @@ module cw_rng_ctl #(
           // then is checked alone against the second threshold and a step
           // just after a correction still stops the ONU.
           if (rng_x1_hold_active) begin
-            if (rng_over2) begin
+            if (rng_x2_over2) begin
               rng_n_state_we = 1'b1;
               rng_n_state = RNG_LOST;
               rng_n_aged_we = 1'b1;
@@ -650,20 +680,20 @@ module cw_rng_ctl #(
             end
           end else begin
             rng_n_entry[RNG_E_HOLD] = 1'b0;
-            if (rng_over2 || (rng_over1 && rng_eqd_corrected[RNG_RTT_W-1])) begin
+            if (rng_x2_stop) begin
               rng_n_state_we = 1'b1;
               rng_n_state = RNG_LOST;
               rng_n_aged_we = 1'b1;
               rng_n_msg1 = 1'b1;
               rng_n_stopped = 1'b1;
-            end else if (rng_over1) begin
-              rng_n_entry[RNG_E_EQD_LO+:RNG_EQD_W] = rng_eqd_corrected[RNG_EQD_W-1:0];
+            end else if (rng_x2_over1) begin
+              rng_n_entry[RNG_E_EQD_LO+:RNG_EQD_W] = rng_x2_eqd_corrected;
               rng_n_entry[RNG_E_ACC_LO+:RNG_ACC_W] = {RNG_ACC_W{1'b0}};
               rng_n_entry[RNG_E_HOLD] = 1'b1;
               rng_n_entry[RNG_E_STAMP_LO+:RNG_STAMP_W] = rng_frame_count;
               rng_n_msg1 = 1'b1;
-              rng_n_msg1_data = message(rng_job_onu, RNG_MSG_EQD,
-                                        {64'd0, swap4(rng_eqd_corrected[RNG_EQD_W-1:0])});
+              rng_n_msg1_data =
+                  message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_x2_eqd_corrected)});
               rng_n_corrected = 1'b1;
             end else begin
               rng_n_entry[RNG_E_ACC_LO+:RNG_ACC_W] = rng_x1_acc;
@@ -810,7 +840,7 @@ module cw_rng_ctl #(
       rng_w_lob <= 1'b0;
       rng_w_responses <= 1'b0;
       rng_w_job_drop <= 1'b0;
-    end else if (rng_job_active && rng_phase == PH_EX2) begin
+    end else if (rng_job_active && rng_phase == PH_EX3) begin
       rng_w_entry <= rng_n_entry;
       rng_w_entry_we <= rng_n_entry_we;
       rng_w_onu <= rng_n_onu;
