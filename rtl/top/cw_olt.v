@@ -60,15 +60,13 @@ module cw_olt #(
     output wire        pready,
     output wire        pslverr,
 
-    // CPU message channels, closed until the message engine is present
-    /* verilator lint_off UNUSEDSIGNAL */
+    // CPU message channels
     input  wire        s_cpu_tvalid,
     output wire        s_cpu_tready,
     input  wire [63:0] s_cpu_tdata,
     input  wire        s_cpu_tlast,
     output wire        m_cpu_tvalid,
     input  wire        m_cpu_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [63:0] m_cpu_tdata,
     output wire        m_cpu_tlast,
 
@@ -137,13 +135,14 @@ module cw_olt #(
   wire [31:0] bwa_cfg_rdata;
   wire        bwa_cfg_error;
   wire        bwa_init_done;
-  // Request ports of units without registers in this build; the register
-  // unit answers their addresses with PSLVERR.
+  // The encoder has no registers; the register unit answers its addresses
+  // with PSLVERR.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        enc_cfg_req;
   wire        enc_cfg_write;
   wire [19:0] enc_cfg_addr;
   wire [31:0] enc_cfg_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire        rng_cfg_req;
   wire        rng_cfg_write;
   wire [19:0] rng_cfg_addr;
@@ -169,7 +168,6 @@ module cw_olt #(
   wire        stat_cfg_write;
   wire [19:0] stat_cfg_addr;
   wire [31:0] stat_cfg_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // statistics unit and its event ports
   wire        stat_cfg_ack;
@@ -243,8 +241,6 @@ module cw_olt #(
   wire [ 63:0] bwa_map_data;
   wire         bwa_map_last;
   wire         bwa_map_empty;
-  // consumed once the message engine and the AES unit are present
-  /* verilator lint_off UNUSEDSIGNAL */
   wire         msg_ds_valid;
   wire         msg_ds_ready;
   wire [255:0] msg_ds_data;
@@ -258,7 +254,6 @@ module cw_olt #(
   wire [  3:0] dsf_tc_crypt;
   wire [ 15:0] dsf_tc_onu;
   wire [  1:0] dsf_tc_key;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [  2:0] dsf_idle_lanes;
   wire         enc_valid;
   wire         enc_ready;
@@ -286,12 +281,9 @@ module cw_olt #(
   wire         usa_cw_sop;
   wire         usa_cw_eop;
   wire [ 55:0] usa_cw_tag;
-  // drift reports go to ranging once it is present
-  /* verilator lint_off UNUSEDSIGNAL */
   wire         usa_drift_valid;
   wire [  7:0] usa_drift_onu;
   wire [ 15:0] usa_drift_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire         dec_out_valid;
   wire         dec_out_ready;
   wire [255:0] dec_out_data;
@@ -307,10 +299,8 @@ module cw_olt #(
   wire         usd_us_tvalid;
   wire         usd_us_tready;
 
-  // Burst-header acknowledgments and upstream messages have no consumer until
-  // the message engine is present, so upstream messages are taken and
-  // discarded. The allocator takes the pending flag.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // burst-header events: acknowledgments to the message engine, the pending
+  // flag to the allocator
   wire         usd_bh_valid;
   wire [  7:0] usd_bh_onu;
   wire [  7:0] usd_bh_ack;
@@ -321,7 +311,6 @@ module cw_olt #(
   wire [ 63:0] usd_msg_data;
   wire [  7:0] usd_msg_onu;
   wire         usd_msg_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Every port stays closed until all units have cleared their tables.
   assign olt_ready = dsq_init_done && usa_init_done && dec_init_done &&
@@ -607,14 +596,11 @@ module cw_olt #(
   wire                 bwa_range_ack;
   wire [ONU_COUNT-1:0] rng_onu_active;
   wire [ONU_COUNT-1:0] rng_onu_down;
-  // ranging messages wait for the message engine
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                 rng_msg_valid;
   wire                 rng_msg_ready;
   wire [          7:0] rng_msg_onu;
   wire [          7:0] rng_msg_type;
   wire [         95:0] rng_msg_payload;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                 usd_disc_valid;
   wire [         15:0] usd_disc_seq;
   wire [         23:0] usd_disc_position;
@@ -709,8 +695,7 @@ module cw_olt #(
       .usa_init_done   (usa_init_done)
   );
 
-  // ranging and activation; the message engine is not connected yet, so
-  // ranging messages are taken and dropped. Activation is off after reset.
+  // ranging and activation, off after reset
   cw_rng #(
       .ONU_COUNT(ONU_COUNT)
   ) u_rng (
