@@ -316,7 +316,8 @@ Signal         Width Meaning
 ============== ===== ==========================================================
 usa_cw_valid   1
 usa_cw_data    640   160 descrambled samples, sample 0 earliest
-usa_cw_count   8     Valid samples in this word, 1 to 160 (0 in an empty token)
+usa_cw_count   8     Valid samples in this word, 1 to 160; in an empty token
+                     0 or the codewords it stands for (see below)
 usa_cw_sop     1     First word of a codeword
 usa_cw_eop     1     Last word of a codeword
 usa_cw_tag     56    Tag, valid with sop
@@ -324,8 +325,15 @@ usa_cw_tag     56    Tag, valid with sop
 
 Samples arrive in line order: the present information bits, the pad bits,
 then the 2,688 parity bits. A full codeword is exactly 108 words. An empty
-token (missing or late burst) is a single word with sop, eop, count 0 and the
-tag's ``empty`` bit set.
+token is a single word with sop, eop and the tag's ``empty`` bit set. There are
+two kinds:
+
+* A burst token (missing or late burst, count 0) stands for the whole burst.
+  Its tag has ``first`` and ``last`` set.
+* A rest token (count *r*, 1 to 255) follows a window closed early and stands
+  for the *r* codewords of the burst that never started. Its tag is the
+  burst's, with ``first`` clear, ``last`` set, status missing, ``offset`` 0
+  and ``info_len`` that of the burst's last codeword.
 
 Tag fields (``CW_TAG_*``): ``seq`` (16), ``onu`` (8), ``first`` and ``last``
 codeword of the burst, ``empty``, ``info_len`` (11, information bytes of this
@@ -351,11 +359,35 @@ dec_out_result   22    ``iterations`` (4), ``corrected`` (15), ``ok``,
                        ``forced``, ``dropped``
 ================ ===== ========================================================
 
-The tag and result are constant over all words of a codeword. An empty token
-leaves as one word with 0 bytes and a zero result, and a dropped codeword as
-one word with 0 bytes and only ``dropped`` set. ``corrected`` counts the
-information bits, pad included, whose decoded value differs from the received
-hard decision.
+The tag and result are constant over all words of a codeword. ``corrected``
+counts the information bits, pad included, whose decoded value differs from
+the received hard decision. Three other items leave as one word with 0 bytes:
+
+============== ================================================================
+Item           Tag and result
+============== ================================================================
+Burst token    The input tag, result zero
+Rest token     One word per codeword it stands for, in order: the input tag
+               with ``info_len`` 1,824 and ``last`` clear, and the input tag
+               unchanged on the last word; result zero
+Dropped item   Stands for a run of arrivals that were not decoded (at most
+               one codeword at a full input buffer, any number at a full
+               order queue). Tag: the newest arrival's, with ``offset``
+               holding the sequence number of the oldest arrival of the run.
+               Result: ``dropped`` set, and ``corrected`` the number of
+               codewords of the newest arrival's burst in the run (a codeword
+               counts 1, a rest token *r*, a burst token 1)
+============== ================================================================
+
+The deframer skips a dropped item's records from the oldest sequence number
+*F* to the newest *S* (modulo 2^16). The burst being walked, if its sequence
+number is *F*, loses its remaining lanes, and so do the bursts after *F* and
+before *S*. Burst *S* loses ``corrected`` x 228 lanes from its current lane
+(0 if it has not started), because every codeword of a burst but the last is
+full, and the next codeword of *S* goes on from there. If the tag has
+``last`` set, burst *S* loses its remaining lanes instead. Every allocation
+that loses lanes this way counts as lost, and the frames it touched leave
+errored.
 
 Reports, deframer to allocator (``usd_rpt_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -200,18 +200,41 @@ start unit has already passed. If the next window's ``rx_start`` comes
 before the current window has all its words, the aligner closes the current
 window there and counts it (CUT_SHORT). A data burst that was still being
 searched then becomes a missing token. A burst cut inside a codeword ends that
-codeword early with a word of zero samples and sends no more of the burst,
-and one cut at a codeword boundary ends with an empty token marked last and
-missing.
+codeword early with a word of zero samples. If the burst had codewords after
+the cut one (or the cut falls at a codeword boundary), one empty token follows
+that stands for all of them, and the decoder passes it on as one empty token
+per missing codeword (see *Missing codewords* below).
 
 A window whose words stop is closed in the same way by a time-out. Once its
 first word has arrived, a window that receives no word for WINDOW_TIMEOUT
 cycles (an aligner register, reset value 64, 0 turning the time-out off) is
 closed in the following cycle and counted in TIMED_OUT instead of CUT_SHORT.
-Exactly one item goes down for the close, as for a cut: a missing token, the
-word of zero samples or the empty token marked last. The burst's later
-codewords are not sent as empty tokens of their own. At line pace a word arrives every 2.3 cycles at 25 Gb/s and every 5.8 cycles
-at 10 Gb/s, so the reset value leaves a wide margin.
+The close sends down what a cut sends: a missing token when the burst was
+not found yet, otherwise the word of zero samples and the empty token for the
+codewords that did not come. At line pace a word arrives every 2.3 cycles at
+25 Gb/s and every 5.8 cycles at 10 Gb/s, so the reset value leaves a wide
+margin.
+
+Missing codewords
+~~~~~~~~~~~~~~~~~
+
+Every codeword of a burst that was found reaches the deframer, decoded or as
+an empty token. When a window closes early, the *r* codewords of its burst
+that never started go from the aligner to the decoder as one empty token with
+count *r*, because the receiver cannot be stalled while *r* tokens go out.
+The decoder's output can be, so the decoder sends *r* one-word empty tokens
+in its place: the first *r* - 1 with ``info_len`` 1,824 and ``last`` clear,
+the last with the burst's last ``info_len`` and ``last`` set. All have
+``first`` clear and status missing. The deframer takes each as the lanes of
+one lost codeword, and the aligner counts the *r* in CLOSED_CW.
+
+When the decoder must drop arrivals (see *Decoded stream* in the
+architecture document), one dropped item stands for a run of them, and it
+names the oldest sequence number of the run and the number of codewords of
+the newest burst. The deframer takes every record from the oldest to the
+newest sequence number as lost, exactly as far as the dropped codewords
+reach, marks the frames they touched errored and goes on with the next
+codeword.
 
 Commands come in line-time order, at least 2,000 cycles before the window
 opens, with at most 64 commands outstanding (issued, and their window's first
