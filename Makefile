@@ -24,7 +24,10 @@ check: lint test elab mutants
 test:
 	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(UNIT_TESTS)
 
+# The top list repeats the unit lists, because a common file named twice
+# breaks the tools; the check keeps the two in step.
 lint:
+	$(PYTHON) dv/check_filelists.py rtl/top/olt.f $(filter-out rtl/top/%,$(wildcard rtl/*/*.f))
 	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
 
 elab:
