@@ -17,15 +17,20 @@ module cw_usa_checker (
     input logic        usa_cw_sop,
     input logic        usa_cw_eop,
     input logic [55:0] usa_cw_tag,
-    input logic        usa_close_s5,
     input logic        pend_push,
     input logic        pend_in_ready,
-    input logic        cut_hold,
-    input logic        cut_other_output
+    input logic [ 2:0] queue_total
 );
 
   localparam longint UNITS_PER_FRAME = 78125;
   localparam int TAG_EMPTY = 29;
+  localparam int TAG_LAST = 30;
+  localparam int TAG_FIRST = 31;
+  localparam int TAG_STATUS_LO = 16;
+  localparam int STATUS_MISSING = 2;
+  localparam int QUEUE_DEPTH = 4;
+  // a burst fits in one 25 Gb/s frame of 390,625 bytes
+  localparam int MOST_REST = 180;
   localparam int TAG_INFO_LO = 18;
   localparam int PARITY_BYTES = 336;
   localparam int FULL_WORDS = 108;
@@ -131,22 +136,30 @@ module cw_usa_checker (
   eop_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       usa_cw_valid && usa_cw_eop |-> usa_cw_count <= 8'd160 &&
-      (!(usa_cw_sop && usa_cw_tag[TAG_EMPTY]) || usa_cw_count == 8'd0) &&
       (usa_cw_count != 8'd0 || usa_cw_tag[TAG_EMPTY] || !usa_cw_sop))
   else $error("bad count %0d on the last word", usa_cw_count);
 
+  // A burst token has count 0. A rest token counts the codewords it stands
+  // for, and its tag has first clear, last set and status missing.
+  token_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      usa_cw_valid && usa_cw_sop && usa_cw_tag[TAG_EMPTY] |->
+      usa_cw_count == 8'd0 && usa_cw_tag[TAG_FIRST] && usa_cw_tag[TAG_LAST] ||
+      usa_cw_count <= MOST_REST && !usa_cw_tag[TAG_FIRST] && usa_cw_tag[TAG_LAST] &&
+      usa_cw_tag[TAG_STATUS_LO+:2] == STATUS_MISSING)
+  else $error("bad empty token, count %0d tag %h", usa_cw_count, usa_cw_tag);
+
   // a codeword has the words of its coded length, unless a window closed
-  // early ended it, two cycles after the close reached the cutter
+  // early ended it with a word of zero samples
   int cw_words;
 
   assign cw_words = ((int'(cw_tag[TAG_INFO_LO+:11]) + PARITY_BYTES) * 8 + 159) / 160;
 
   codeword_words :
   assert property (@(posedge clk) disable iff (!rst_n)
-      usa_cw_valid && usa_cw_eop && !usa_cw_sop |-> words + 1 == cw_words ||
-      (words + 1 < cw_words && $past(
-      usa_close_s5, 2
-  )))
+      usa_cw_valid && usa_cw_eop && !usa_cw_sop |->
+      usa_cw_count != 8'd0 && words + 1 == cw_words ||
+      usa_cw_count == 8'd0 && words + 1 <= cw_words)
   else $error("codeword of %0d words, %0d expected", words + 1, cw_words);
 
   codeword_length_bound :
@@ -164,10 +177,10 @@ module cw_usa_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> pend_in_ready)
   else $error("window command lost at a full pending FIFO");
 
-  // a late token held behind a close finds its cycle free
-  held_token_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_hold |-> !cut_other_output)
-  else $error("held token meets another codeword stream output");
+  // a slot's items and those waiting never exceed the queue and the output
+  queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_total <= QUEUE_DEPTH + 1)
+  else $error("%0d codeword stream items for %0d places", queue_total, QUEUE_DEPTH + 1);
 
   no_unknown :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -195,9 +208,7 @@ bind cw_usa cw_usa_checker u_usa_checker (
     .usa_cw_sop      (usa_cw_sop),
     .usa_cw_eop      (usa_cw_eop),
     .usa_cw_tag      (usa_cw_tag),
-    .usa_close_s5    (usa_close_s5),
     .pend_push       (u_cmd.usa_issue),
     .pend_in_ready   (u_cmd.usa_pend_in_ready),
-    .cut_hold        (u_cut.usa_hold),
-    .cut_other_output(u_cut.usa_emit || u_cut.usa_close_out || u_cut.usa_token_in)
+    .queue_total     (u_cut.usa_total)
 );

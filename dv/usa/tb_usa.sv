@@ -196,6 +196,12 @@ module tb_usa;
     return cut_last >= 0 && settings.window_timeout != 0 && cycle - cut_last >= settings.window_timeout + 2;
   endfunction
 
+  function automatic bit may_start(usa_window w);
+    if (w.burst.follow == FOLLOW_WORD) return 1'b1;
+    if (w.burst.follow == FOLLOW_TIMEOUT && cut_last >= 0) return cut_expired();
+    return w.open_cycle <= cycle + 1;
+  endfunction
+
   function automatic longint due(usa_window w, int index);
     if (w.burst.fast) return w.open_cycle + index;
     return w.open_cycle + (longint'(index) * 160 * 72) / (125 * bits_per_unit(w.rate));
@@ -205,8 +211,11 @@ module tb_usa;
     rx_valid <= 1'b0;
     rx_start <= 1'b0;
     // a window under way runs on through a reset of the block
-    if (current == null && line.size() > 0 && line[0].open_cycle <= cycle + 1) begin
+    if (current == null && line.size() > 0 && may_start(line[0])) begin
       current = line.pop_front();
+      // a window started early counts its words from here; the block measures
+      // offsets from word counts alone
+      if (current.burst.follow != FOLLOW_NONE) current.open_cycle = cycle;
       word_index = 0;
       word_count = current.line_bits / 160;
       if (!current.burst.stray_start) word_count = model.delivered(current);
@@ -245,12 +254,14 @@ module tb_usa;
   // codeword stream monitor
   usa_codeword got;
   int got_samples;
+  int got_count;
   bit got_hard[];
   bit [2:0] got_rel[];
   bit [55:0] got_tag;
   int seen_codewords = 0;
   int seen_tokens = 0;
   int seen_responses = 0;
+  int seen_rest = 0;
 
   task automatic compare_codeword();
     usa_codeword want;
@@ -261,10 +272,15 @@ module tb_usa;
       return;
     end
     want = expected.pop_front();
+    if (want.count > 0) seen_rest++;
     if (want.tag[29]) seen_tokens++;
     else if (want.tag[17:16] == 2'(STATUS_DISCOVERY)) seen_responses++;
     else seen_codewords++;
     check(got_tag == want.tag, $sformatf("tag %h, expected %h", got_tag, want.tag));
+    if (want.tag[29]) begin
+      check(got_count == want.count, $sformatf(
+            "seq %0d: token count %0d, expected %0d", want.tag[55:40], got_count, want.count));
+    end
     check(got_samples == want.samples, $sformatf(
           "seq %0d: %0d samples, expected %0d", want.tag[55:40], got_samples, want.samples));
     wrong = 0;
@@ -285,10 +301,12 @@ module tb_usa;
       if (usa_cw_sop) begin
         got_tag = usa_cw_tag;
         got_samples = 0;
+        got_count = usa_cw_count;
         got_hard = new[2160 * 8];
         got_rel = new[2160 * 8];
       end
-      for (int i = 0; i < usa_cw_count && got_samples < 2160 * 8; i++) begin
+      // an empty token's count is codewords, not samples
+      for (int i = 0; i < usa_cw_count && got_samples < 2160 * 8 && !got_tag[29]; i++) begin
         got_hard[got_samples] = usa_cw_data[4*i+3];
         got_rel[got_samples]  = usa_cw_data[4*i+:3];
         got_samples++;
@@ -472,6 +490,7 @@ module tb_usa;
     check_register('h20, model.short_lead, {phase, " SHORT_LEAD"});
     check_register('h24, model.cut_short, {phase, " CUT_SHORT"});
     check_register('h2c, model.timed_out, {phase, " TIMED_OUT"});
+    check_register('h30, model.closed_cw, {phase, " CLOSED_CW"});
   endtask
 
   task automatic write_settings();
@@ -867,6 +886,7 @@ module tb_usa;
     model.short_lead = 0;
     model.cut_short = 0;
     model.timed_out = 0;
+    model.closed_cw = 0;
     cut_last = -1;
     offered = null;
     repeat (4) @(posedge clk);
@@ -905,6 +925,126 @@ module tb_usa;
     settings.window_timeout = 64;
   endtask
 
+  // A four-codeword burst whose window ends early at each kind of place,
+  // every one followed by a whole window a given gap later: before the
+  // delimiter, with the delimiter in the last word, inside each codeword, in
+  // the last word of the first codeword and at the edge after the second.
+  localparam int REST_CASES = 8;
+
+  task automatic rest_token_set(int gap_units, int onu);
+    int info;
+    int ends[$];
+    info = 3 * INFO_BYTES + 496;
+    for (int i = 0; i < REST_CASES; i++) begin
+      usa_burst b;
+      bit rate;
+      rate = (i % 2 == 0);
+      b = data_burst(rate, info, i - 4, onu + i);
+      ends = '{
+          2,
+          delimiter_word(b) + 1,
+          delimiter_word(b) + 1 + 50,
+          delimiter_word(b) + 1 + 108 + 3,
+          delimiter_word(b) + 1 + 216 + 100,
+          delimiter_word(b) + 1 + 324 + 20,
+          delimiter_word(b) + 1 + 107,
+          delimiter_word(b) + 1 + 216
+      };
+      b.cut_words = ends[i];
+      schedule(b, 40);
+      schedule(data_burst(!rate, 400, 0, onu + 16 + i), gap_units);
+    end
+  endtask
+
+  // Rest tokens after windows closed by the time-out and by the next
+  // window's rx_start, then closes that put more items on the stream than
+  // their slots carry.
+  task automatic rest_token_cases();
+    usa_burst b;
+    int timed_before;
+    int cut_before;
+
+    // far from the next window, so that the time-out closes each one
+    settings.margin = 32;
+    settings.late_threshold = 64;
+    settings.window_timeout = 64;
+    write_settings();
+    catch_up();
+    timed_before = model.timed_out;
+    rest_token_set(200, 150);
+    wait_idle("rest tokens by the time-out");
+    check(model.timed_out - timed_before == REST_CASES, $sformatf(
+          "%0d windows timed out, expected %0d", model.timed_out - timed_before, REST_CASES));
+
+    // with the time-out off, the next window's rx_start closes each one
+    settings.window_timeout = 0;
+    write_settings();
+    catch_up();
+    cut_before = model.cut_short;
+    rest_token_set(0, 170);
+    wait_idle("rest tokens by rx_start");
+    check(model.cut_short - cut_before == REST_CASES, $sformatf(
+          "%0d windows cut short, expected %0d", model.cut_short - cut_before, REST_CASES));
+
+    // With no margin a burst is decided in its window's first word. The next
+    // window starts in the first slot after a time-out close, once with a
+    // late burst and once with one on time.
+    settings.margin = 0;
+    settings.late_threshold = 20;
+    settings.window_timeout = 64;
+    write_settings();
+    catch_up();
+    timed_before = model.timed_out;
+    b = data_burst(1'b1, 3 * INFO_BYTES, 0, 190);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 30;
+    schedule(b, 40);
+    b = data_burst(1'b1, 600, 40, 191);
+    b.follow = FOLLOW_TIMEOUT;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    b = data_burst(1'b0, 3 * INFO_BYTES, 0, 192);
+    b.cut_words = delimiter_word(b) + 1 + 60;
+    schedule(b, 40);
+    b = data_burst(1'b1, 600, 10, 193);
+    b.follow = FOLLOW_TIMEOUT;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    wait_idle("next window after a time-out close");
+    check(model.timed_out - timed_before == 2, $sformatf(
+          "%0d windows timed out, expected 2", model.timed_out - timed_before));
+
+    // Windows that start in the cycle after the previous one's last word. A
+    // burst found in its first word sends codeword words in every cycle behind
+    // the previous window's rest token, and is itself cut by a window whose
+    // first word decides a late burst, so three items wait.
+    catch_up();
+    cut_before = model.cut_short;
+    b = data_burst(1'b1, 3 * INFO_BYTES + 100, 0, 194);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 30;
+    schedule(b, 40);
+    b = data_burst(1'b1, 2 * INFO_BYTES, 10, 195);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 60;
+    schedule(b, 0);
+    b = data_burst(1'b1, 600, 40, 196);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    // a close at a codeword edge meeting a late burst
+    b = data_burst(1'b0, 3 * INFO_BYTES, 0, 197);
+    b.cut_words = delimiter_word(b) + 1 + 108;
+    schedule(b, 40);
+    b = data_burst(1'b1, 600, 40, 198);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    wait_idle("windows at once after a close");
+    check(model.cut_short - cut_before == 3, $sformatf(
+          "%0d windows cut short, expected 3", model.cut_short - cut_before));
+    check_counters("rest tokens");
+  endtask
+
   // windows started in consecutive cycles
   int     adjacent_starts = 0;
   longint last_start_cycle = -10;
@@ -920,14 +1060,16 @@ module tb_usa;
   int close_words = 0;
   int close_empties = 0;
   int close_tokens = 0;
-  int held_tokens = 0;
+  int most_queued = 0;
+  int queued_words = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       close_words += u_dut.u_cut.usa_close_word ? 1 : 0;
       close_empties += u_dut.u_cut.usa_close_empty ? 1 : 0;
       close_tokens += u_dut.u_cut.usa_close_token_s5 ? 1 : 0;
-      held_tokens += u_dut.u_cut.usa_hold ? 1 : 0;
+      if (u_dut.u_cut.usa_queue_count > most_queued) most_queued = u_dut.u_cut.usa_queue_count;
+      queued_words += (u_dut.u_cut.usa_queue_count != 0 && u_dut.u_cut.usa_emit_c1) ? 1 : 0;
     end
   end
 
@@ -1039,6 +1181,7 @@ module tb_usa;
     schedule(data_burst(1'b1, 700, -34000, 92), 40);
     wait_idle("wide margin");
     close_meets_late();
+    rest_token_cases();
     settings.margin = 32;
     settings.late_threshold = 2000;
     write_settings();
@@ -1120,16 +1263,16 @@ module tb_usa;
     check(model.clipped_across == 2, $sformatf(
           "%0d windows clipped into another frame, expected 2", model.clipped_across));
 
-    check(close_words >= 3 && close_empties >= 2 && close_tokens >= 3 && held_tokens >= 2,
-          $sformatf(
-          "closes: %0d words, %0d empty, %0d tokens, %0d held",
-          close_words,
-          close_empties,
-          close_tokens,
-          held_tokens
+    check(close_words >= 3 && close_empties >= 2 && close_tokens >= 3, $sformatf(
+          "closes: %0d words, %0d empty, %0d tokens", close_words, close_empties, close_tokens));
+    check(seen_rest >= 10 && most_queued >= 3 && queued_words > 0, $sformatf(
+          "%0d rest tokens, at most %0d items queued, %0d codeword words queued, expected 10, 3 and some",
+          seen_rest,
+          most_queued,
+          queued_words
           ));
-    $display("compared %0d codewords, %0d empty tokens, %0d discovery responses", seen_codewords,
-             seen_tokens, seen_responses);
+    $display("compared %0d codewords, %0d empty tokens (%0d rest), %0d discovery responses",
+             seen_codewords, seen_tokens, seen_rest, seen_responses);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "usa test failed");
     $finish;

@@ -14,6 +14,9 @@ package usa_env_pkg;
   localparam int KIND_DATA = 0;
   localparam int KIND_QUIET = 1;
   localparam int KIND_RANGING = 2;
+  localparam int FOLLOW_NONE = 0;
+  localparam int FOLLOW_WORD = 1;
+  localparam int FOLLOW_TIMEOUT = 2;
   localparam int STATUS_NORMAL = 0;
   localparam int STATUS_LATE = 1;
   localparam int STATUS_MISSING = 2;
@@ -74,6 +77,9 @@ package usa_env_pkg;
   class usa_codeword;
     bit [55:0] tag;
     int samples;
+    // codewords an empty token stands for: 0 for a burst token, r for a rest
+    // token
+    int count;
     bit hard[];
     bit [2:0] rel[];
 
@@ -126,6 +132,10 @@ package usa_env_pkg;
     int preamble_bytes = 12;
     // the receiver ends the window after this many words (0: all of them)
     int cut_words = 0;
+    // when the receiver starts the window: at its start unit, in the cycle
+    // after the previous window's last word, or in the first slot after the
+    // previous window, ended early, is closed by the time-out
+    int follow = FOLLOW_NONE;
     // instead, it raises rx_start with no command at word cut_words and goes on
     bit stray_start = 0;
     byte coded[];
@@ -208,6 +218,8 @@ package usa_env_pkg;
     // and the cut short windows that it ends early, since only it knows
     // when the next word comes
     int timed_out;
+    // codewords sent as rest tokens
+    int closed_cw;
     // end of the last commanded window, in units from upstream frame 0
     bit have_end;
     longint last_end;
@@ -386,21 +398,28 @@ package usa_env_pkg;
       return value;
     endfunction
 
-    // the codewords that the burst at a delimiter position must give; a window
-    // cut short after `words` words closes the open codeword with a word of
-    // zero samples, or ends the burst with an empty token at a codeword edge
+    // The codewords that the burst at a delimiter position must give. A window
+    // that ends after `words` words closes the open codeword with a word of
+    // zero samples, and the codewords that never started follow as one rest
+    // token.
     function void cut(usa_window w, int position, byte coded[], int seq, int onu, int status,
                       bit [15:0] offset, bit [7:0] onu_field, int words, ref usa_codeword items[$]);
       int at;
       int left;
       int out_word;
       int end_word;
+      int codewords;
+      int last_info;
+      int index;
       bit first;
       at = 0;
       left = coded.size();
       first = 1'b1;
       out_word = 0;
+      index = 0;
       end_word = (position + 63) / WORD_SAMPLES;
+      codewords = ceil_div(coded.size(), CW_BYTES);
+      last_info = coded.size() - CW_BYTES * (codewords - 1) - PARITY_BYTES;
       while (left > 0) begin
         usa_codeword item;
         int cw;
@@ -412,9 +431,7 @@ package usa_env_pkg;
         cw_words = ceil_div(cw * 8, WORD_SAMPLES);
         receiver = end_word + 1 + out_word;
         if (receiver >= words) begin
-          item.tag = item.make_tag(seq, onu_field, first, 1'b1, 1'b1, 0, STATUS_MISSING, offset);
-          item.samples = 0;
-          items.push_back(item);
+          items.push_back(rest(seq, onu_field, last_info, codewords - index));
           return;
         end
         kept = (receiver + cw_words > words) ? words - receiver : cw_words;
@@ -427,21 +444,32 @@ package usa_env_pkg;
         for (int n = 0; n < item.samples; n++) begin
           int line;
           line = position + 64 + at * 8 + n;
-          if (n < WORD_SAMPLES * kept) begin
-            item.hard[n] = coded[at+n/8][7-n%8] ^ w.error[line];
-            item.rel[n]  = w.rel[line];
-          end else begin
-            item.hard[n] = 1'b0;
-            item.rel[n]  = 3'd0;
-          end
+          item.hard[n] = coded[at+n/8][7-n%8] ^ w.error[line];
+          item.rel[n]  = w.rel[line];
         end
         items.push_back(item);
-        if (kept < cw_words) return;
+        if (kept < cw_words) begin
+          if (index + 1 < codewords) items.push_back(rest(seq, onu_field, last_info,
+                                                          codewords - index - 1));
+          return;
+        end
         at += cw;
         left -= cw;
         out_word += cw_words;
         first = 1'b0;
+        index++;
       end
+    endfunction
+
+    // one empty token for the codewords of a burst that never started
+    function usa_codeword rest(int seq, bit [7:0] onu_field, int last_info, int count);
+      usa_codeword item;
+      item = new();
+      item.tag = item.make_tag(seq, onu_field, 1'b0, 1'b1, 1'b1, last_info, STATUS_MISSING, 16'h0);
+      item.samples = 0;
+      item.count = count;
+      closed_cw += count;
+      return item;
     endfunction
 
     function usa_codeword token(usa_burst b, int status, bit [15:0] offset);

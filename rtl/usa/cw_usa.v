@@ -82,6 +82,8 @@ module cw_usa (
   wire [    USA_SHIFT_W-1:0] usa_shift_s5;
   wire [       CW_SCR_W-1:0] usa_seed_s5;
   wire [               19:0] usa_len_s5;
+  wire [                7:0] usa_cws_s5;
+  wire [  CW_INFO_LEN_W-1:0] usa_last_info_s5;
   wire                       usa_token_s5;
   wire [       CW_TAG_W-1:0] usa_tag_s5;
   wire                       usa_close_s5;
@@ -92,6 +94,8 @@ module cw_usa (
   wire                       usa_count_missing;
   wire                       usa_count_discovery;
   wire                       usa_count_cut_short;
+  wire                       usa_count_closed;
+  wire [                7:0] usa_closed_cws;
 
   cw_usa_regs u_regs (
       .clk                (clk),
@@ -109,6 +113,8 @@ module cw_usa (
       .usa_count_discovery(usa_count_discovery),
       .usa_count_cut_short(usa_count_cut_short),
       .usa_count_timed_out(usa_count_timed_out),
+      .usa_count_closed   (usa_count_closed),
+      .usa_closed_cws     (usa_closed_cws),
       .usa_short_lead     (usa_short_lead),
       .usa_mismatch       (usa_mismatch),
       .usa_late_threshold (usa_late_threshold),
@@ -193,6 +199,8 @@ module cw_usa (
       .usa_shift_s5       (usa_shift_s5),
       .usa_seed_s5        (usa_seed_s5),
       .usa_len_s5         (usa_len_s5),
+      .usa_cws_s5         (usa_cws_s5),
+      .usa_last_info_s5   (usa_last_info_s5),
       .usa_token_s5       (usa_token_s5),
       .usa_tag_s5         (usa_tag_s5),
       .usa_close_s5       (usa_close_s5),
@@ -218,6 +226,8 @@ module cw_usa (
       .usa_shift_s5      (usa_shift_s5),
       .usa_seed_s5       (usa_seed_s5),
       .usa_len_s5        (usa_len_s5),
+      .usa_cws_s5        (usa_cws_s5),
+      .usa_last_info_s5  (usa_last_info_s5),
       .usa_token_s5      (usa_token_s5),
       .usa_tag_s5        (usa_tag_s5),
       .usa_close_s5      (usa_close_s5),
@@ -228,7 +238,9 @@ module cw_usa (
       .usa_cw_count      (usa_cw_count),
       .usa_cw_sop        (usa_cw_sop),
       .usa_cw_eop        (usa_cw_eop),
-      .usa_cw_tag        (usa_cw_tag)
+      .usa_cw_tag        (usa_cw_tag),
+      .usa_count_closed  (usa_count_closed),
+      .usa_closed_cws    (usa_closed_cws)
   );
 
 endmodule

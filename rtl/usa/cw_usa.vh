@@ -14,6 +14,7 @@ localparam [7:0] USA_REG_SHORT_LEAD = 8'h20;
 localparam [7:0] USA_REG_CUT_SHORT = 8'h24;
 localparam [7:0] USA_REG_WINDOW_TIMEOUT = 8'h28;
 localparam [7:0] USA_REG_TIMED_OUT = 8'h2c;
+localparam [7:0] USA_REG_CLOSED_CW = 8'h30;
 
 // register widths and reset values
 localparam USA_MISMATCH_W = 7;
@@ -61,6 +62,14 @@ localparam [19:0] USA_CW_BYTES = 20'd2160;
 localparam [14:0] USA_CW_BITS = 15'd17280;
 localparam [10:0] USA_INFO_FULL = 11'd1824;
 localparam [10:0] USA_PARITY = 11'd336;
+// codewords in a burst: floor((L + 2,159) / 16) times the reciprocal of 135,
+// exact for every 20-bit L
+localparam [20:0] USA_CW_ROUND = 21'd2159;
+localparam [14:0] USA_RECIP_135 = 15'd31069;
+localparam USA_RECIP_135_SHIFT = 22;
+// codeword stream queue behind the cutter
+localparam USA_QUEUE_DEPTH = 4;
+localparam USA_QUEUE_COUNT_W = 3;
 
 // time base: ticks of 1/125 cycle, so a unit is 72 ticks
 localparam [15:0] USA_FRAME_CYCLES = 16'd45000;

@@ -1,10 +1,10 @@
 // Burst realignment, descrambling and codeword cutting. From the word after
 // the delimiter, each receiver word and the one before it are shifted so that
 // the first FEC data bit lands on sample 0, so every receiver word gives at
-// most one codeword word. Hard decisions are descrambled with the burst's
-// sequence and the coded length is cut into 2,160-byte codewords and a tail.
-// A window closed early ends its burst at once, with a last word of zero
-// samples inside a codeword or with an empty token at a codeword edge.
+// most one codeword word. A window closed early ends its burst with a word of
+// zero samples and one rest token for the codewords that never started, and
+// a small queue keeps the stream in order when a close gives more items than
+// the slot can carry.
 module cw_usa_cut (
     input  wire         clk,
     input  wire         rst_n,
@@ -14,6 +14,8 @@ module cw_usa_cut (
     input  wire [  7:0] usa_shift_s5,
     input  wire [ 57:0] usa_seed_s5,
     input  wire [ 19:0] usa_len_s5,
+    input  wire [  7:0] usa_cws_s5,
+    input  wire [ 10:0] usa_last_info_s5,
     input  wire         usa_token_s5,
     input  wire [ 55:0] usa_tag_s5,
     input  wire         usa_close_s5,
@@ -24,7 +26,9 @@ module cw_usa_cut (
     output reg  [  7:0] usa_cw_count,
     output reg          usa_cw_sop,
     output reg          usa_cw_eop,
-    output reg  [ 55:0] usa_cw_tag
+    output reg  [ 55:0] usa_cw_tag,
+    output reg          usa_count_closed,
+    output reg  [  7:0] usa_closed_cws
 );
 
   `include "cw_params.vh"
@@ -99,28 +103,13 @@ module cw_usa_cut (
   wire usa_close_empty;
   wire usa_close_out;
   wire usa_token_in;
-  reg usa_hold;
-  reg [CW_TAG_W-1:0] usa_hold_tag;
+  reg [7:0] usa_rest;
+  reg [CW_INFO_LEN_W-1:0] usa_last_info;
 
   assign usa_close_word = usa_close_s5 && usa_active && !usa_cw_start;
   assign usa_close_empty = usa_close_s5 && usa_active && usa_cw_start;
   assign usa_close_out = usa_close_word || usa_close_empty || usa_close_token_s5;
   assign usa_token_in = usa_valid_s5 && usa_token_s5;
-
-  // A late token of the new window's first word can meet the close of the old
-  // one. It waits one cycle, which is always free because that window has
-  // then decided and no burst of it is being cut.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      usa_hold <= 1'b0;
-    end else begin
-      usa_hold <= usa_close_out && usa_token_in;
-    end
-  end
-
-  always @(posedge clk) begin
-    usa_hold_tag <= usa_tag_s5;
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +117,7 @@ module cw_usa_cut (
       usa_cw_start <= 1'b0;
       usa_cw_last  <= 1'b0;
       usa_first_cw <= 1'b0;
+      usa_rest     <= 8'd0;
     end else begin
       if (usa_close_s5) begin
         usa_active <= 1'b0;
@@ -137,6 +127,7 @@ module cw_usa_cut (
         usa_cw_last  <= usa_last_now;
         if (usa_cw_start) begin
           usa_first_cw <= 1'b0;
+          usa_rest     <= usa_rest - 1'b1;
         end
         if (usa_eop_now && usa_last_now) begin
           usa_active <= 1'b0;
@@ -147,6 +138,7 @@ module cw_usa_cut (
         usa_active   <= 1'b1;
         usa_cw_start <= 1'b1;
         usa_first_cw <= 1'b1;
+        usa_rest     <= usa_cws_s5;
       end
     end
   end
@@ -180,22 +172,13 @@ module cw_usa_cut (
       if (usa_burst_s5) begin
         usa_scr <= usa_seed_s5;
         usa_burst_tag <= usa_tag_s5;
+        usa_last_info <= usa_last_info_s5;
       end
     end
   end
 
   // coarse shift by whole groups of 16 samples
-  wire [  CW_SAMPLE_W*PAIR_SAMPLES-1:0] usa_pair;
-  reg                                   usa_valid_c1;
-  reg                                   usa_emit_c1;
-  reg                                   usa_token_c1;
-  reg  [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse_c1;
-  reg  [                           3:0] usa_fine_c1;
-  reg  [             CW_RX_SAMPLES-1:0] usa_scr_c1;
-  reg  [                           7:0] usa_count_c1;
-  reg                                   usa_sop_c1;
-  reg                                   usa_eop_c1;
-  reg  [                  CW_TAG_W-1:0] usa_tag_c1;
+  wire [CW_SAMPLE_W*PAIR_SAMPLES-1:0] usa_pair;
 
   assign usa_pair = {{(16 * CW_SAMPLE_W) {1'b0}}, usa_data_s5, usa_prev};
 
@@ -212,16 +195,63 @@ module cw_usa_cut (
     end
   end
 
+  // tags of a codeword word and of a rest token
+  reg [CW_TAG_W-1:0] usa_word_tag;
+  reg [CW_TAG_W-1:0] usa_rest_tag;
+
+  always @* begin
+    usa_word_tag = usa_burst_tag;
+    usa_word_tag[CW_TAG_FIRST] = usa_first_cw;
+    usa_word_tag[CW_TAG_LAST] = usa_last_now;
+    usa_word_tag[CW_TAG_EMPTY] = 1'b0;
+    usa_word_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = usa_info_now;
+
+    usa_rest_tag = usa_burst_tag;
+    usa_rest_tag[CW_TAG_FIRST] = 1'b0;
+    usa_rest_tag[CW_TAG_LAST] = 1'b1;
+    usa_rest_tag[CW_TAG_EMPTY] = 1'b1;
+    usa_rest_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = usa_last_info;
+    usa_rest_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] = CW_STATUS_MISSING;
+    usa_rest_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W] = {CW_OFFSET_W{1'b0}};
+  end
+
+  // c1: the word's own item, the close item and the rest token after it
+  reg                                   usa_valid_c1;
+  reg                                   usa_emit_c1;
+  reg                                   usa_token_c1;
+  reg  [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse_c1;
+  reg  [                           3:0] usa_fine_c1;
+  reg  [             CW_RX_SAMPLES-1:0] usa_scr_c1;
+  reg  [                           7:0] usa_count_c1;
+  reg                                   usa_sop_c1;
+  reg                                   usa_eop_c1;
+  reg  [                  CW_TAG_W-1:0] usa_tag_c1;
+  reg                                   usa_close_c1;
+  reg                                   usa_close_sop_c1;
+  reg  [                           7:0] usa_close_count_c1;
+  reg  [                  CW_TAG_W-1:0] usa_close_tag_c1;
+  reg                                   usa_rest_c1;
+  reg  [                           7:0] usa_rest_count_c1;
+  reg  [                  CW_TAG_W-1:0] usa_rest_tag_c1;
+  wire                                  usa_rest_after_word;
+
+  assign usa_rest_after_word = usa_close_word && (usa_rest != 8'd0);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_valid_c1 <= 1'b0;
-      usa_emit_c1  <= 1'b0;
+      usa_emit_c1 <= 1'b0;
       usa_token_c1 <= 1'b0;
+      usa_close_c1 <= 1'b0;
+      usa_rest_c1 <= 1'b0;
+      usa_count_closed <= 1'b0;
     end else begin
-      usa_valid_c1 <= usa_emit || usa_close_out || usa_token_in || usa_hold;
+      usa_valid_c1 <= usa_emit || usa_token_in;
       usa_emit_c1 <= usa_emit;
-      usa_token_c1 <= usa_close_empty || usa_close_token_s5 || (usa_token_in && !usa_close_out) ||
-          usa_hold;
+      usa_token_c1 <= usa_token_in;
+      usa_close_c1 <= usa_close_out;
+      usa_rest_c1 <= usa_rest_after_word;
+      usa_count_closed <= usa_rest_after_word || usa_close_empty;
     end
   end
 
@@ -229,33 +259,36 @@ module cw_usa_cut (
     usa_coarse_c1 <= usa_coarse;
     usa_fine_c1 <= usa_shift[3:0];
     usa_scr_c1 <= usa_step[CW_RX_SAMPLES-1:0];
-    usa_count_c1 <= usa_close_word ? 8'd0 : usa_count_now;
-    usa_sop_c1 <= usa_cw_start && !usa_close_word;
-    usa_eop_c1 <= usa_eop_now || usa_close_word;
-    usa_tag_c1 <= usa_burst_tag;
-    usa_tag_c1[CW_TAG_FIRST] <= usa_first_cw;
-    usa_tag_c1[CW_TAG_LAST] <= usa_last_now;
-    usa_tag_c1[CW_TAG_EMPTY] <= 1'b0;
-    usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= usa_info_now;
-    if (usa_close_empty) begin
-      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
-      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
-      usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= {CW_INFO_LEN_W{1'b0}};
-      usa_tag_c1[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_MISSING;
-    end else if (usa_close_token_s5) begin
-      usa_tag_c1 <= usa_close_tag_s5;
-      usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
-      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
-      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
-    end else if (usa_hold || usa_token_s5) begin
-      usa_tag_c1 <= usa_hold ? usa_hold_tag : usa_tag_s5;
+    usa_count_c1 <= usa_count_now;
+    usa_sop_c1 <= usa_cw_start;
+    usa_eop_c1 <= usa_eop_now;
+    usa_tag_c1 <= usa_word_tag;
+    if (usa_token_in) begin
+      usa_tag_c1 <= usa_tag_s5;
       usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
       usa_tag_c1[CW_TAG_LAST] <= 1'b1;
       usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
     end
+
+    usa_close_sop_c1   <= !usa_close_word;
+    usa_close_count_c1 <= usa_close_empty ? usa_rest : 8'd0;
+    if (usa_close_word) begin
+      usa_close_tag_c1 <= usa_word_tag;
+    end else if (usa_close_empty) begin
+      usa_close_tag_c1 <= usa_rest_tag;
+    end else begin
+      usa_close_tag_c1 <= usa_close_tag_s5;
+      usa_close_tag_c1[CW_TAG_FIRST] <= 1'b1;
+      usa_close_tag_c1[CW_TAG_LAST] <= 1'b1;
+      usa_close_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+    end
+
+    usa_rest_count_c1 <= usa_rest;
+    usa_rest_tag_c1 <= usa_rest_tag;
+    usa_closed_cws <= usa_rest;
   end
 
-  // fine shift, descrambling and output
+  // fine shift and descrambling
   wire [CW_RX_W-1:0] usa_fine_c1_word;
   reg [CW_RX_W-1:0] usa_clear_c1;
   integer sample;
@@ -270,6 +303,82 @@ module cw_usa_cut (
     end
   end
 
+  // New items of a slot, in stream order: the close item, the rest token and
+  // the word's own item. A rest token only comes with a closing word, and a
+  // slot with a close carries no codeword word, so only the last item can
+  // carry samples.
+  localparam ITEM_W = CW_RX_W + 8 + 2 + CW_TAG_W;
+
+  wire [ITEM_W-1:0] usa_close_item;
+  wire [ITEM_W-1:0] usa_rest_item;
+  wire [ITEM_W-1:0] usa_word_item;
+  wire [ITEM_W-1:0] usa_new_item   [0:2];
+  wire [       1:0] usa_new_count;
+
+  assign usa_close_item = {
+    {CW_RX_W{1'b0}}, usa_close_count_c1, usa_close_sop_c1, 1'b1, usa_close_tag_c1
+  };
+  assign usa_rest_item = {{CW_RX_W{1'b0}}, usa_rest_count_c1, 2'b11, usa_rest_tag_c1};
+  assign usa_word_item = {
+    usa_emit_c1 ? usa_clear_c1 : {CW_RX_W{1'b0}},
+    usa_token_c1 ? 8'd0 : usa_count_c1,
+    usa_token_c1 || usa_sop_c1,
+    usa_token_c1 || usa_eop_c1,
+    usa_tag_c1
+  };
+  assign usa_new_item[0] = usa_close_c1 ? usa_close_item : usa_word_item;
+  assign usa_new_item[1] = usa_rest_c1 ? usa_rest_item : usa_word_item;
+  assign usa_new_item[2] = usa_word_item;
+  assign usa_new_count = {1'b0, usa_close_c1} + {1'b0, usa_rest_c1} + {1'b0, usa_valid_c1};
+
+  // Items that cannot leave in their own cycle wait here, oldest in entry 0.
+  // A slot with a close adds at most two waiting items, and any slot without
+  // a new item takes one away.
+  reg     [           ITEM_W-1:0] usa_queue       [0:USA_QUEUE_DEPTH-1];
+  reg     [           ITEM_W-1:0] usa_queue_next  [0:USA_QUEUE_DEPTH-1];
+  reg     [USA_QUEUE_COUNT_W-1:0] usa_queue_count;
+  wire    [USA_QUEUE_COUNT_W-1:0] usa_total;
+  wire    [           ITEM_W-1:0] usa_head;
+  integer                         entry;
+
+  assign usa_total = usa_queue_count + {1'b0, usa_new_count};
+  assign usa_head  = (usa_queue_count != 0) ? usa_queue[0] : usa_new_item[0];
+
+  // entry i takes the item i + 1 places behind the head
+  reg [USA_QUEUE_COUNT_W-1:0] usa_from;
+
+  always @* begin
+    for (entry = 0; entry < USA_QUEUE_DEPTH; entry = entry + 1) begin
+      usa_from = entry[USA_QUEUE_COUNT_W-1:0] + 1'b1;
+      if (usa_from < usa_queue_count) begin
+        usa_queue_next[entry] = usa_queue[(entry+1)%USA_QUEUE_DEPTH];
+      end else if (usa_from == usa_queue_count) begin
+        usa_queue_next[entry] = usa_new_item[0];
+      end else if (usa_from == usa_queue_count + 1'b1) begin
+        usa_queue_next[entry] = usa_new_item[1];
+      end else begin
+        usa_queue_next[entry] = usa_new_item[2];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_queue_count <= {USA_QUEUE_COUNT_W{1'b0}};
+    end else if (usa_total != 0) begin
+      // Past the depth the newest items are lost. Only a chain of windows
+      // closed early and found in their first words can get there.
+      usa_queue_count <= (usa_total > USA_QUEUE_DEPTH) ? USA_QUEUE_DEPTH : usa_total - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < USA_QUEUE_DEPTH; entry = entry + 1) begin
+      usa_queue[entry] <= usa_queue_next[entry];
+    end
+  end
+
+  // output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_cw_valid <= 1'b0;
@@ -277,16 +386,16 @@ module cw_usa_cut (
       usa_cw_eop   <= 1'b0;
       usa_cw_count <= 8'd0;
     end else begin
-      usa_cw_valid <= usa_valid_c1;
-      usa_cw_sop   <= usa_valid_c1 && (usa_token_c1 || usa_sop_c1);
-      usa_cw_eop   <= usa_valid_c1 && (usa_token_c1 || usa_eop_c1);
-      usa_cw_count <= usa_token_c1 ? 8'd0 : usa_count_c1;
+      usa_cw_valid <= usa_total != 0;
+      usa_cw_sop   <= (usa_total != 0) && usa_head[CW_TAG_W+1];
+      usa_cw_eop   <= (usa_total != 0) && usa_head[CW_TAG_W];
+      usa_cw_count <= usa_head[CW_TAG_W+2+:8];
     end
   end
 
   always @(posedge clk) begin
-    usa_cw_data <= usa_emit_c1 ? usa_clear_c1 : {CW_RX_W{1'b0}};
-    usa_cw_tag  <= usa_tag_c1;
+    usa_cw_data <= usa_head[CW_TAG_W+10+:CW_RX_W];
+    usa_cw_tag  <= usa_head[CW_TAG_W-1:0];
   end
 
 endmodule

@@ -18,6 +18,8 @@ module cw_usa_regs (
     input  wire        usa_count_discovery,
     input  wire        usa_count_cut_short,
     input  wire        usa_count_timed_out,
+    input  wire        usa_count_closed,
+    input  wire [ 7:0] usa_closed_cws,
     input  wire        usa_short_lead,
     output reg  [ 6:0] usa_mismatch,
     output reg  [15:0] usa_late_threshold,
@@ -36,6 +38,7 @@ module cw_usa_regs (
   reg  [USA_COUNTER_W-1:0] usa_short;
   reg  [USA_COUNTER_W-1:0] usa_cut_short;
   reg  [USA_COUNTER_W-1:0] usa_timed_out;
+  reg  [USA_COUNTER_W-1:0] usa_closed_cw;
   wire                     usa_access;
   wire                     usa_high_zero;
   wire [              7:0] usa_offset;
@@ -80,6 +83,7 @@ module cw_usa_regs (
         usa_writable = 1'b1;
       end
       USA_REG_TIMED_OUT: usa_read = usa_timed_out;
+      USA_REG_CLOSED_CW: usa_read = usa_closed_cw;
       default: usa_mapped = 1'b0;
     endcase
   end
@@ -128,6 +132,7 @@ module cw_usa_regs (
       usa_short <= {USA_COUNTER_W{1'b0}};
       usa_cut_short <= {USA_COUNTER_W{1'b0}};
       usa_timed_out <= {USA_COUNTER_W{1'b0}};
+      usa_closed_cw <= {USA_COUNTER_W{1'b0}};
     end else begin
       if (usa_count_found) begin
         usa_found <= usa_found + 1'b1;
@@ -149,6 +154,9 @@ module cw_usa_regs (
       end
       if (usa_count_timed_out) begin
         usa_timed_out <= usa_timed_out + 1'b1;
+      end
+      if (usa_count_closed) begin
+        usa_closed_cw <= usa_closed_cw + {{(USA_COUNTER_W - 8) {1'b0}}, usa_closed_cws};
       end
     end
   end

@@ -29,6 +29,8 @@ module cw_usa_track (
     output reg  [  7:0] usa_shift_s5,
     output reg  [ 57:0] usa_seed_s5,
     output reg  [ 19:0] usa_len_s5,
+    output reg  [  7:0] usa_cws_s5,
+    output reg  [ 10:0] usa_last_info_s5,
     output reg          usa_token_s5,
     output reg  [ 55:0] usa_tag_s5,
     output reg          usa_close_s5,
@@ -79,6 +81,16 @@ module cw_usa_track (
     end
   end
 
+  // Codewords in the burst, ceil(L / 2,160), as floor((L + 2,159) / 16)
+  // divided by 135 through a constant reciprocal. The count is worked out on
+  // every word, so it is ready in s5 even for a burst found in its first word.
+  // only bits 20:4 of the sum and 29:22 of the product are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [20:0] usa_cws_num_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign usa_cws_num_s2 = {1'b0, usa_ctx_s2[USA_CTX_LEN_LO+:CW_CODED_LEN_W]} + USA_CW_ROUND;
+
   reg                      usa_close_s3;
   reg                      usa_expire_s3;
   reg                      usa_valid_s3;
@@ -91,6 +103,7 @@ module cw_usa_track (
   reg                      usa_fit_s3;
   reg [       CW_RX_W-1:0] usa_data_s3;
   reg [     USA_CTX_W-1:0] usa_ctx_s3;
+  reg [              16:0] usa_cws_num_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +131,7 @@ module cw_usa_track (
     usa_fit_s3 <= usa_bits_left_s2 > usa_ctx_s2[USA_CTX_OUT_LO+:USA_BITS_W];
     usa_data_s3 <= usa_data_s2;
     usa_ctx_s3 <= usa_ctx_s2;
+    usa_cws_num_s3 <= usa_cws_num_s2[20:4];
   end
 
   // s4: position and offset of the hit
@@ -133,6 +147,9 @@ module cw_usa_track (
   reg                      usa_fit_s4;
   reg [       CW_RX_W-1:0] usa_data_s4;
   reg [     USA_CTX_W-1:0] usa_ctx_s4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [              31:0] usa_cws_prod_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +176,7 @@ module cw_usa_track (
     usa_fit_s4 <= usa_fit_s3;
     usa_data_s4 <= usa_data_s3;
     usa_ctx_s4 <= usa_ctx_s3;
+    usa_cws_prod_s4 <= {15'd0, usa_cws_num_s3} * {17'd0, USA_RECIP_135};
   end
 
   // s5: window state
@@ -173,6 +191,8 @@ module cw_usa_track (
   wire [      CW_SCR_W-1:0] usa_seed_s4;
   wire [USA_WORD_IDX_W-1:0] usa_resume_word_s4;
   wire                      usa_close_token_s4;
+  wire [               7:0] usa_cws_s4;
+  wire [ CW_INFO_LEN_W-1:0] usa_last_info_s4;
   reg                       usa_searching;
   reg  [     USA_CTX_W-1:0] usa_ctx_prev;
 
@@ -203,6 +223,11 @@ module cw_usa_track (
     usa_ctx_s4[USA_CTX_FRAME_LO+:24], usa_ctx_s4[USA_CTX_START_LO+:CW_UNIT_W], CW_SCR_US_FILL
   };
   assign usa_resume_word_s4 = usa_word_s4 + USA_DR_WORDS;
+  assign usa_cws_s4 = usa_cws_prod_s4[USA_RECIP_135_SHIFT+:8];
+  // The last codeword has L - 2,160 (n - 1) bytes, so its information length
+  // is L + 1,824 - 2,160 n. Only 11 bits are kept, and 2,160 n is then 112 n.
+  assign usa_last_info_s4 = usa_ctx_s4[USA_CTX_LEN_LO+:CW_INFO_LEN_W] + USA_INFO_FULL -
+      ({usa_cws_s4[4:0], 6'd0} + {usa_cws_s4[5:0], 5'd0} + {usa_cws_s4[6:0], 4'd0});
   assign usa_close_token_s4 = usa_close_s4 && usa_searching && !usa_ctx_prev[USA_CTX_QUIET];
 
   // the window that a close ends is the one of the last word seen
@@ -297,6 +322,8 @@ module cw_usa_track (
     usa_shift_s5 <= usa_index_s4 + 1'b1;
     usa_seed_s5 <= usa_seed_s4;
     usa_len_s5 <= usa_ctx_s4[USA_CTX_LEN_LO+:20];
+    usa_cws_s5 <= usa_cws_s4;
+    usa_last_info_s5 <= usa_last_info_s4;
     usa_drift_onu <= usa_onu_s4;
     usa_drift_offset <= usa_offset_sat_s4;
     usa_tag_s5 <= {CW_TAG_W{1'b0}};
