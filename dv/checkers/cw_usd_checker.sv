@@ -236,3 +236,59 @@ bind cw_usd cw_usd_write_checker u_write_checker (
     .s2_match_wb2(u_rsm.s2_match_wb2),
     .s2_match_wb3(u_rsm.s2_match_wb3)
 );
+
+// Dropped items of the decoded stream
+module cw_usd_drop_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        dec_out_valid,
+    input logic        dec_out_ready,
+    input logic        dec_out_sop,
+    input logic [21:0] dec_out_result,
+    input logic        usd_disc_valid,
+    input logic        tok_valid,
+    input logic [ 1:0] tok_kind,
+    input logic [55:0] tok_tag,
+    input logic [ 1:0] mode,
+    input logic        bst_active,
+    input logic        bst_ending,
+    input logic        lost_busy,
+    input logic [15:0] bst_seq,
+    input logic [16:0] bst_lane
+);
+
+  // A run begins where the walk stopped, so a burst still being walked when
+  // its dropped item comes is the run's oldest, F (the tag's offset field).
+  // The other case is burst S itself, entered by the item a cycle before.
+  dropped_run_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_valid && tok_kind == 2'd3 && mode == 2'd0 && bst_active && !bst_ending && !lost_busy
+      |-> bst_seq == tok_tag[15:0] || (bst_seq == tok_tag[55:40] && bst_lane == 17'd0))
+  else $error("dropped run from %0d while burst %0d is walked", tok_tag[15:0], bst_seq);
+
+  // the offset field of a dropped item is no arrival offset
+  dropped_not_discovered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_out_valid && dec_out_ready && dec_out_sop && dec_out_result[21] |=> !usd_disc_valid)
+  else $error("a dropped item reached the discovery path");
+
+endmodule
+
+bind cw_usd cw_usd_drop_checker u_drop_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dec_out_valid (dec_out_valid),
+    .dec_out_ready (dec_out_ready),
+    .dec_out_sop   (dec_out_sop),
+    .dec_out_result(dec_out_result),
+    .usd_disc_valid(usd_disc_valid),
+    .tok_valid     (u_parse.u_walk.tok_valid),
+    .tok_kind      (u_parse.u_walk.tok_kind),
+    .tok_tag       (u_parse.u_walk.tok_tag),
+    .mode          (u_parse.u_walk.mode),
+    .bst_active    (u_parse.u_walk.bst_active),
+    .bst_ending    (u_parse.u_walk.bst_ending),
+    .lost_busy     (u_parse.u_walk.lost_busy),
+    .bst_seq       (u_parse.u_walk.bst_seq),
+    .bst_lane      (u_parse.u_walk.bst_lane)
+);

@@ -57,6 +57,8 @@ module tb_usd;
   logic [31:0] usd_cfg_rdata;
   logic usd_cfg_error;
   logic usd_init_done;
+  logic usd_disc_valid;
+  logic [23:0] usd_disc_position;
 
   cw_usd #(
       .ONU_COUNT  (ONU_COUNT),
@@ -91,6 +93,8 @@ module tb_usd;
       .usd_msg_data    (usd_msg_data),
       .usd_msg_onu     (usd_msg_onu),
       .usd_msg_last    (usd_msg_last),
+      .usd_disc_valid   (usd_disc_valid),
+      .usd_disc_position(usd_disc_position),
       .dsf_sync        (dsf_sync),
       .rng_onu_down    (rng_onu_down),
       .m_us_tvalid     (m_us_tvalid),
@@ -136,6 +140,21 @@ module tb_usd;
   int side_ready_percent = 100;
   int progress = 0;
   int beats_seen = 0;
+  int discoveries_seen = 0;
+  // cycles from a dropped item's transfer until the parser has skipped what
+  // it stands for, and the cycles between in which a word waited with
+  // dec_out_ready low (measured on the parser's token port)
+  int cycle = 0;
+  int drop_taken = -1;
+  int drop_gap = -1;
+  int drop_ready_low = 0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && dut.u_parse.tok_valid && dut.u_parse.tok_ready && dut.u_parse.tok_kind == 2'd3 &&
+        drop_taken >= 0 && drop_gap < 0)
+      drop_gap = cycle - drop_taken;
+  end
   int init_cycles = 0;
 
   // tag and record packing from the interface specification
@@ -149,52 +168,133 @@ module tb_usd;
     return {16'(seq), 17'(size), 12'(alloc_id), 8'(onu), msg, last, kind};
   endfunction
 
-  // queue a burst: its records, then its codewords or an empty token
-  task automatic send_burst(usd_burst b, bit records_only = 1'b0);
-    int offset = 0;
+  function automatic word_t token_word(logic [55:0] tag, logic [21:0] result);
+    word_t w;
+    w.data = '0;
+    w.bytes = 0;
+    w.sop = 1;
+    w.eop = 1;
+    w.tag = tag;
+    w.result = result;
+    return w;
+  endfunction
+
+  // A burst's records go out at once, and its arrivals at the decoder are
+  // added to the plan: codewords, a burst token for a missing burst, or the
+  // codewords before a cut followed by a rest token.
+  task automatic plan_burst(usd_burst b, ref usd_arrival plan[$], input bit records_only = 1'b0);
+    int count;
+    int last_length;
     b.build();
+    count = b.codewords();
+    last_length = b.info.size() - (count - 1) * INFO_BYTES;
     records.push_back(make_record(b.seq, b.info_size / 8, 0, b.onu, b.msg, b.allocs.size() == 0,
                                   1'b0));
     foreach (b.allocs[a])
       records.push_back(make_record(b.seq, b.allocs[a].size, b.allocs[a].id, b.onu, 1'b0,
                                     a == b.allocs.size() - 1, 1'b1));
-    if (b.missing && records_only) begin
-    end else if (b.missing) begin
-      word_t w;
-      w.data = '0;
-      w.bytes = 0;
-      w.sop = 1;
-      w.eop = 1;
-      w.tag = make_tag(b.seq, b.onu, 1, 1, 1, 0, 2);
-      w.result = '0;
-      words.push_back(w);
-    end else begin
-      for (int c = 0; c < b.codewords(); c++) begin
-        int length = (c == b.codewords() - 1) ? b.info.size() - offset : INFO_BYTES;
-        logic [55:0] tag = make_tag(b.seq, b.onu, c == 0, c == b.codewords() - 1, 0, length, 0);
-        if (b.cut_at >= 0 && c > b.cut_at) break;
-        if (c == b.cut_at && !b.cut_inside) begin
-          word_t w;
-          w.data = '0;
-          w.bytes = 0;
-          w.sop = 1;
-          w.eop = 1;
-          w.tag = make_tag(b.seq, b.onu, 0, 1, 1, 0, 2);
-          w.result = '0;
-          words.push_back(w);
-          break;
+    model.records(b);
+    if (records_only) return;
+    if (b.missing) begin
+      usd_arrival token = new();
+      token.b = b;
+      token.kind = ITEM_BURST_TOKEN;
+      token.seq = b.seq;
+      token.count = 1;
+      token.tag = make_tag(b.seq, b.onu, 1, 1, 1, 0, 2);
+      plan.push_back(token);
+      return;
+    end
+    for (int c = 0; c < count; c++) begin
+      usd_arrival arrival = new();
+      int rest = 0;
+      if (c == b.cut_at && !b.cut_inside) rest = count - c;
+      else begin
+        if (c == b.cut_at) begin
+          b.cw_status[c] = CW_UNCORRECTABLE;
+          rest = count - 1 - c;
         end
-        if (c == b.cut_at) b.cw_status[c] = CW_UNCORRECTABLE;
-        if (b.cw_status[c] == CW_DROPPED) begin
-          word_t w;
-          w.data = '0;
-          w.bytes = 0;
-          w.sop = 1;
-          w.eop = 1;
-          w.tag = tag;
-          w.result = 22'h300000;
+        arrival.b = b;
+        arrival.kind = ITEM_CODEWORD;
+        arrival.seq = b.seq;
+        arrival.index = c;
+        arrival.count = 1;
+        arrival.tag = make_tag(b.seq, b.onu, c == 0, c == count - 1, 0,
+                               (c == count - 1) ? last_length : INFO_BYTES, 0);
+        plan.push_back(arrival);
+      end
+      if (rest > 0) begin
+        usd_arrival token = new();
+        token.b = b;
+        token.kind = ITEM_REST;
+        token.seq = b.seq;
+        token.index = count - rest;
+        token.count = rest;
+        token.tag = make_tag(b.seq, b.onu, 0, 1, 1, last_length, 2);
+        plan.push_back(token);
+      end
+      if (c == b.cut_at) break;
+    end
+  endtask
+
+  // a discovery codeword in the quiet window of sequence number seq
+  function automatic usd_arrival plan_discovery(int seq);
+    usd_arrival arrival = new();
+    arrival.kind = ITEM_DISCOVERY;
+    arrival.seq = seq;
+    arrival.count = 1;
+    arrival.tag = make_tag(seq, 255, 1, 1, 0, 32, 3);
+    return arrival;
+  endfunction
+
+  // The decoder's output for a plan: every arrival as the decoder passes it
+  // on, except the runs [run_first[i], run_last[i]], each of which leaves as
+  // one dropped item. The model reads the same items.
+  task automatic send_plan(usd_arrival plan[$], int run_first[$] = {}, int run_last[$] = {});
+    int run = 0;
+    foreach (plan[i]) begin
+      usd_arrival arrival = plan[i];
+      if (run < run_first.size() && i >= run_first[run]) begin
+        if (i == run_last[run]) begin
+          int oldest = plan[run_first[run]].seq;
+          int count = 0;
+          logic [55:0] tag = arrival.tag;
+          for (int k = run_first[run]; k <= i; k++) if (plan[k].seq == arrival.seq) count += plan[k].count;
+          tag[15:0] = 16'(oldest);
+          words.push_back(token_word(tag, {1'b1, 2'b00, 15'(count), 4'd0}));
+          model.item(ITEM_DROPPED, arrival.seq, tag[30], 0, 1'b0, oldest, count);
+          run++;
+        end
+        continue;
+      end
+      case (arrival.kind)
+        ITEM_BURST_TOKEN: begin
+          words.push_back(token_word(arrival.tag, '0));
+          model.item(ITEM_BURST_TOKEN, arrival.seq, 1'b1, 0, 1'b0);
+        end
+        ITEM_REST: begin
+          for (int k = 0; k < arrival.count; k++) begin
+            logic [55:0] tag = arrival.tag;
+            if (k < arrival.count - 1) begin
+              tag[28:18] = 11'(INFO_BYTES);
+              tag[30] = 1'b0;
+            end
+            words.push_back(token_word(tag, '0));
+            model.item(ITEM_REST, arrival.seq, tag[30], tag[28:18], 1'b0);
+          end
+        end
+        ITEM_DISCOVERY: begin
+          word_t w = token_word(arrival.tag, 22'h080000);
+          w.data = '1;
+          w.bytes = 32;
           words.push_back(w);
-        end else begin
+          model.item(ITEM_DISCOVERY, arrival.seq, 1'b1, 32, 1'b1);
+        end
+        default: begin
+          usd_burst b = arrival.b;
+          int offset = arrival.index * INFO_BYTES;
+          int length = arrival.tag[28:18];
+          bit good = b.cw_status[arrival.index] != CW_UNCORRECTABLE;
           for (int start = 0; start < length; start += 32) begin
             word_t w;
             w.data = '0;
@@ -202,20 +302,29 @@ module tb_usd;
             for (int i = 0; i < w.bytes; i++) w.data[8*i+:8] = b.info[offset+start+i];
             w.sop = start == 0;
             w.eop = start + 32 >= length;
-            w.tag = tag;
-            w.result = (b.cw_status[c] == CW_GOOD) ? 22'h080000 : 22'h00000c;
+            w.tag = arrival.tag;
+            w.result = good ? 22'h080000 : 22'h00000c;
             words.push_back(w);
           end
+          model.item(ITEM_CODEWORD, arrival.seq, arrival.tag[30], length, good);
         end
-        offset += length;
-      end
-      // to the model, lanes the aligner never sent are lost like those of a
-      // dropped codeword
-      if (b.cut_at >= 0)
-        for (int c = b.cut_at + (b.cut_inside ? 1 : 0); c < b.codewords(); c++)
-          b.cw_status[c] = CW_DROPPED;
+      endcase
     end
-    model.burst(b);
+  endtask
+
+  // queue a burst; each codeword planned as dropped leaves as a dropped item
+  // of its own
+  task automatic send_burst(usd_burst b, bit records_only = 1'b0);
+    usd_arrival plan[$];
+    int run_first[$];
+    int run_last[$];
+    plan_burst(b, plan, records_only);
+    foreach (plan[i])
+      if (plan[i].kind == ITEM_CODEWORD && b.cw_status[plan[i].index] == CW_DROPPED) begin
+        run_first.push_back(i);
+        run_last.push_back(i);
+      end
+    send_plan(plan, run_first, run_last);
   endtask
 
   // drivers: the next word and record are loaded on the clock edge, so a
@@ -226,9 +335,14 @@ module tb_usd;
       bwa_rec_valid <= 1'b0;
     end else begin
       if (dec_out_valid && dec_out_ready) begin
+        if (dec_out_result[21]) begin
+          drop_taken = cycle;
+          drop_gap   = -1;
+          drop_ready_low = 0;
+        end
         void'(words.pop_front());
         progress++;
-      end
+      end else if (dec_out_valid && drop_taken >= 0 && drop_gap < 0) drop_ready_low++;
       if (bwa_rec_valid && bwa_rec_ready) begin
         void'(records.pop_front());
         progress++;
@@ -278,9 +392,10 @@ module tb_usd;
     end
   end
 
-  // reports, burst-header events and messages
+  // reports, burst-header events, messages and discovery responses
   byte msg_data[$];
   always @(posedge clk) begin
+    if (rst_n && usd_disc_valid) discoveries_seen++;
     if (rst_n && usd_rpt_valid && usd_rpt_ready) scoreboard.report(usd_rpt_alloc, usd_rpt_words);
     if (rst_n && usd_bh_valid)
       scoreboard.header({usd_bh_onu, usd_bh_ack, usd_bh_ack_valid, usd_bh_pending, 6'd0});
@@ -332,6 +447,7 @@ module tb_usd;
     rx_port = -1;
     model = new();
     scoreboard.model = model;
+    discoveries_seen = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     init_cycles = 0;
@@ -418,6 +534,20 @@ module tb_usd;
     end
     cfg_read(20'h00004, value);
     check(value == USR_CELLS, $sformatf("%s: %0d cells free after drain", name, value));
+    check(model.plan_errors == 0, $sformatf("%s: %0d dropped runs do not start at the walked burst",
+                                            name, model.plan_errors));
+    cfg_read(20'h00008, value);
+    check(value == model.bursts_matched, $sformatf("%s: BURSTS %0d, expected %0d", name, value,
+                                                   model.bursts_matched));
+    cfg_read(20'h0000c, value);
+    check(value == model.bh_bad, $sformatf("%s: BH_BAD %0d, expected %0d", name, value,
+                                           model.bh_bad));
+    cfg_read(20'h0001c, value);
+    check(value == model.unmatched, $sformatf("%s: CW_UNMATCHED %0d, expected %0d", name, value,
+                                              model.unmatched));
+    check(discoveries_seen == model.discovered, $sformatf(
+          "%s: %0d discovery responses passed on, expected %0d", name, discoveries_seen,
+          model.discovered));
     begin
       int good = 0;
       int bad = 0;
@@ -773,18 +903,18 @@ module tb_usd;
     reset_dut();
     ids.push_back(90);
     sizes.push_back(50);
+    send_plan('{plan_discovery(2999)});
+    b = gen.burst(ids, sizes, 0);
+    b.missing = 1'b1;
+    send_burst(b, 1'b1);
     w.data = '1;
     w.bytes = 32;
     w.sop = 1;
     w.eop = 1;
-    w.tag = make_tag(2999, 255, 1, 1, 0, 32, 3);
+    w.tag = make_tag(2990, 10, 1, 1, 0, 32, 0);
     w.result = 22'h080000;
     words.push_back(w);
-    b = gen.burst(ids, sizes, 0);
-    b.missing = 1'b1;
-    send_burst(b, 1'b1);
-    w.tag = make_tag(2990, 10, 1, 1, 0, 32, 0);
-    words.push_back(w);
+    model.item(ITEM_CODEWORD, 2990, 1'b1, 32, 1'b1);
     b = gen.burst(ids, sizes, 1);
     send_burst(b);
     drain(300);
@@ -812,6 +942,7 @@ module tb_usd;
     rx_port = -1;
     model = new();
     scoreboard.model = model;
+    discoveries_seen = 0;
     gen = new(14, 1800);
     random_bursts(gen, 6, 0);
     rst_n <= 1'b1;
@@ -872,14 +1003,17 @@ module tb_usd;
     final_checks("fragment past the frame limit");
   endtask
 
-  // the aligner closes a window early: inside a codeword (its tag without
-  // last, no later codeword), at a codeword edge (an empty token with first
-  // clear and last set), and before any codeword; each is followed by a burst
-  // that must parse normally
+  // The aligner closes a window early, inside a codeword or at a codeword
+  // edge, and a rest token stands for the codewords that never came. With
+  // five codewords: cut inside codeword 1, 3 and 4 (three, one and no rest
+  // codewords) and at the start of codeword 0, 2 and 4. Each cut burst is
+  // followed by a whole one.
   task automatic test_cut_bursts();
     usd_gen gen = new(6, 5000);
     int ids[$];
     int sizes[$];
+    int cut_at[6] = '{1, 4, 2, 0, 3, 4};
+    bit cut_inside[6] = '{1, 1, 0, 0, 1, 0};
     usd_burst b;
     logic [31:0] value;
     reset_dut();
@@ -888,21 +1022,21 @@ module tb_usd;
     gen.max_frame = 3000;
     ids.push_back(24);
     ids.push_back(25);
-    sizes.push_back(250);
-    sizes.push_back(350);
-    for (int variant = 0; variant < 4; variant++) begin
-      b = gen.burst(ids, sizes, 1);
+    sizes.push_back(500);
+    sizes.push_back(500);
+    foreach (cut_at[variant]) begin
+      b = gen.burst(ids, sizes, variant % 2);
       b.build();
-      check(b.codewords() == 3, $sformatf("cut plan has %0d codewords", b.codewords()));
-      b.cut_at = (variant == 3) ? 0 : 1 + variant % 2;
-      b.cut_inside = (variant < 2);
+      check(b.codewords() == 5, $sformatf("cut plan has %0d codewords", b.codewords()));
+      b.cut_at = cut_at[variant];
+      b.cut_inside = cut_inside[variant];
       send_burst(b);
       b = gen.burst(ids, sizes, 0);
       send_burst(b);
     end
     drain(300);
     cfg_read(20'h00008, value);
-    check(value == 8, $sformatf("%0d bursts matched, expected 8", value));
+    check(value == 12, $sformatf("%0d bursts matched, expected 12", value));
     sweep_all();
     final_checks("bursts cut by the aligner");
   endtask
@@ -991,6 +1125,7 @@ module tb_usd;
       records.delete();
       model = new();
       scoreboard.model = model;
+      discoveries_seen = 0;
       rst_n <= 1'b1;
       @(negedge clk);
       while (!usd_init_done) @(negedge clk);
@@ -1105,6 +1240,204 @@ module tb_usd;
     final_checks("encapsulation header rules and exact fills");
   endtask
 
+  // a burst of the given number of codewords over allocation IDs first_id
+  // and first_id + 1
+  function automatic usd_burst planned_burst(usd_gen gen, int codewords, int first_id);
+    int ids[$];
+    int sizes[$];
+    usd_burst b;
+    int each = (codewords * CW_LANES - CW_LANES / 2 - 3) / 2;
+    ids.push_back(first_id);
+    ids.push_back(first_id + 1);
+    sizes.push_back(each);
+    sizes.push_back(each);
+    b = gen.burst(ids, sizes, 1'b0);
+    b.build();
+    check(b.codewords() == codewords, $sformatf("planned %0d codewords, built %0d", codewords,
+                                                b.codewords()));
+    return b;
+  endfunction
+
+  function automatic usd_burst cut_burst(usd_burst b, int cut_at, bit inside_codeword);
+    b.cut_at = cut_at;
+    b.cut_inside = inside_codeword;
+    return b;
+  endfunction
+
+  function automatic usd_burst missing_burst(usd_burst b);
+    b.missing = 1'b1;
+    return b;
+  endfunction
+
+  // a plan of whole bursts with one dropped run [first, last]
+  task automatic send_run(usd_burst bursts[$], int first, int last);
+    usd_arrival plan[$];
+    foreach (bursts[i]) plan_burst(bursts[i], plan);
+    send_plan(plan, '{first}, '{last});
+  endtask
+
+  // Dropped runs inside one burst and across bursts. Allocation IDs 40 and
+  // 41 carry frames from burst to burst, so frames that a run touches from
+  // either side are seen.
+  task automatic test_dropped_runs();
+    usd_gen gen = new(7, 10000);
+    usd_burst bursts[$];
+    usd_arrival plan[$];
+    reset_dut();
+    valid_percent = 80;
+    ready_percent = 90;
+    gen.max_frame = 2500;
+
+    // within one burst: codewords 1 to 3 of 6, the walk resumes at 4
+    bursts = '{planned_burst(gen, 6, 40), planned_burst(gen, 2, 40)};
+    send_run(bursts, 1, 3);
+
+    // across three bursts: from codeword 2 of the walked burst through the
+    // middle burst to codeword 1 of the third, which resumes at codeword 2
+    bursts = '{planned_burst(gen, 4, 40), planned_burst(gen, 3, 40), planned_burst(gen, 5, 40),
+               planned_burst(gen, 2, 40)};
+    send_run(bursts, 2, 8);
+
+    // ending with the last codeword of the second burst
+    bursts = '{planned_burst(gen, 3, 40), planned_burst(gen, 3, 40), planned_burst(gen, 2, 40)};
+    send_run(bursts, 1, 5);
+
+    // runs of one: a first, a middle and a last codeword, and a whole
+    // one-codeword burst
+    plan.delete();
+    plan_burst(planned_burst(gen, 4, 40), plan);
+    plan_burst(planned_burst(gen, 3, 40), plan);
+    plan_burst(planned_burst(gen, 1, 40), plan);
+    plan_burst(planned_burst(gen, 1, 40), plan);
+    plan_burst(planned_burst(gen, 2, 40), plan);
+    send_plan(plan, '{0, 2, 6, 8}, '{0, 2, 6, 8});
+
+    drain(300);
+    sweep_all();
+    final_checks("dropped runs in and across bursts");
+  endtask
+
+  // Dropped runs that hold burst and rest tokens, quiet windows and
+  // discovery codewords
+  task automatic test_dropped_tokens();
+    usd_gen gen = new(8, 20000);
+    usd_burst bursts[$];
+    usd_arrival plan[$];
+    int quiet;
+    reset_dut();
+    valid_percent = 80;
+    ready_percent = 90;
+    gen.max_frame = 2500;
+
+    // a burst token inside the run, which ends at codeword 0 of the next burst
+    bursts = '{planned_burst(gen, 3, 44), missing_burst(planned_burst(gen, 2, 44)),
+               planned_burst(gen, 3, 44)};
+    send_run(bursts, 1, 4);
+
+    // a run ending with a burst token
+    bursts = '{planned_burst(gen, 3, 44), missing_burst(planned_burst(gen, 2, 44)),
+               planned_burst(gen, 2, 44)};
+    send_run(bursts, 2, 3);
+
+    // a run ending with a rest token of two codewords
+    bursts = '{planned_burst(gen, 3, 44), cut_burst(planned_burst(gen, 4, 44), 2, 1'b0),
+               planned_burst(gen, 2, 44)};
+    send_run(bursts, 1, 5);
+
+    // a rest token alone, after a cut inside codeword 1
+    bursts = '{cut_burst(planned_burst(gen, 4, 44), 1, 1'b1), planned_burst(gen, 2, 44)};
+    send_run(bursts, 2, 2);
+
+    // a quiet window with two discovery codewords inside a run
+    plan.delete();
+    plan_burst(planned_burst(gen, 3, 44), plan);
+    quiet = gen.next_seq++;
+    plan.push_back(plan_discovery(quiet));
+    plan.push_back(plan_discovery(quiet));
+    plan_burst(planned_burst(gen, 3, 44), plan);
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    send_plan(plan, '{1}, '{6});
+
+    // a run whose newest arrival is a discovery codeword, which has no record
+    plan.delete();
+    plan_burst(planned_burst(gen, 3, 44), plan);
+    quiet = gen.next_seq++;
+    plan.push_back(plan_discovery(quiet));
+    plan.push_back(plan_discovery(quiet));
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    send_plan(plan, '{1}, '{3});
+
+    drain(300);
+    sweep_all();
+    final_checks("dropped runs with tokens and quiet windows");
+  endtask
+
+  // random plans: missing, cut and uncorrectable bursts, quiet windows, and
+  // dropped runs of one to six arrivals
+  task automatic test_random_runs();
+    usd_gen gen = new(9, 65500);
+    usd_arrival plan[$];
+    int run_first[$];
+    int run_last[$];
+    reset_dut();
+    valid_percent = 80;
+    ready_percent = 90;
+    gen.max_frame = 2500;
+    for (int n = 0; n < 40; n++) begin
+      int pick = $urandom_range(0, 9);
+      if (pick == 0) begin
+        int quiet = gen.next_seq;
+        gen.next_seq = (gen.next_seq + 1) % 65536;
+        repeat ($urandom_range(0, 2)) plan.push_back(plan_discovery(quiet));
+      end else begin
+        usd_burst b = planned_burst(gen, $urandom_range(1, 4), 48 + 2 * $urandom_range(0, 1));
+        if (pick == 1) b.missing = 1'b1;
+        else if (pick == 2) begin
+          b.cut_at = $urandom_range(0, b.codewords() - 1);
+          b.cut_inside = $urandom_range(0, 1);
+        end else if (pick == 3) b.cw_status[$urandom_range(0, b.codewords() - 1)] = CW_UNCORRECTABLE;
+        plan_burst(b, plan);
+      end
+    end
+    for (int i = 0; i < plan.size(); i++) begin
+      if ($urandom_range(0, 99) < 15) begin
+        run_first.push_back(i);
+        i += $urandom_range(0, 5);
+        if (i >= plan.size()) i = plan.size() - 1;
+        run_last.push_back(i);
+      end
+    end
+    $display("random runs: %0d arrivals, %0d dropped runs", plan.size(), run_first.size());
+    send_plan(plan, run_first, run_last);
+    drain(300);
+    sweep_all();
+    final_checks("random dropped runs");
+  endtask
+
+  // One run over 16 whole bursts of three allocations each, from codeword 1
+  // of the walked burst to codeword 0 of the last. The cycles it costs are
+  // reported, not checked against a target.
+  task automatic test_long_run();
+    usd_gen gen = new(10, 30000);
+    usd_arrival plan[$];
+    int ids[$] = '{56, 57, 58};
+    int sizes[$] = '{30, 30, 30};
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    gen.max_frame = 200;
+    plan_burst(planned_burst(gen, 2, 56), plan);
+    repeat (16) plan_burst(gen.burst(ids, sizes, 1'b1), plan);
+    plan_burst(planned_burst(gen, 2, 56), plan);
+    send_plan(plan, '{1}, '{plan.size() - 2});
+    drain(300);
+    $display("long dropped run: 16 whole bursts of 3 allocations skipped in %0d cycles, %0d of them with dec_out_ready low",
+             drop_gap, drop_ready_low);
+    check(drop_gap > 0, "the dropped item of the long run was taken");
+    sweep_all();
+    final_checks("long dropped run");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1125,6 +1458,10 @@ module tb_usd;
     test_first_cycle_read();
     test_write_gaps();
     test_header_rules();
+    test_dropped_runs();
+    test_dropped_tokens();
+    test_random_runs();
+    test_long_run();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

@@ -6,7 +6,16 @@ package usd_tb_pkg;
   localparam int CW_UNCORRECTABLE = 1;
   localparam int CW_DROPPED = 2;
 
+  // items of the decoded stream, and arrivals at the decoder
+  localparam int ITEM_CODEWORD = 0;
+  localparam int ITEM_BURST_TOKEN = 1;
+  localparam int ITEM_REST = 2;
+  localparam int ITEM_DROPPED = 3;
+  localparam int ITEM_DISCOVERY = 4;
+
   localparam int INFO_BYTES = 1824;
+  localparam int CW_LANES = 228;
+  localparam int ALL_LANES = 1 << 20;
   localparam int PARITY_BYTES = 336;
   localparam int FRAME_MAX = 9600;
 
@@ -74,9 +83,9 @@ package usd_tb_pkg;
     bit pending;
     usd_alloc allocs[$];
     bit missing;
-    // the aligner closed the window: no codeword after cut_at, and codeword
-    // cut_at ends inside (words with an uncorrectable result) or is replaced by
-    // an empty token
+    // the aligner closed the window at codeword cut_at: inside it (its words
+    // come uncorrectable) or at its start, and a rest token stands for the
+    // codewords after that
     int cut_at = -1;
     bit cut_inside;
     int cw_status[$];
@@ -84,6 +93,14 @@ package usd_tb_pkg;
     byte info[$];
     int info_size;
     int pad;
+    // lanes lost by the model's reading of the decoded stream, [lo, hi)
+    int lost_lo[$];
+    int lost_hi[$];
+
+    function void lose(int from, int to);
+      lost_lo.push_back(from);
+      lost_hi.push_back(to);
+    endfunction
 
     function int codewords();
       return (info_size + INFO_BYTES - 1) / INFO_BYTES;
@@ -97,7 +114,8 @@ package usd_tb_pkg;
 
     function int lane_status(int lane);
       int index = lane * 8 / INFO_BYTES;
-      if (index < cw_status.size()) return cw_status[index];
+      foreach (lost_lo[i]) if (lane >= lost_lo[i] && lane < lost_hi[i]) return CW_DROPPED;
+      if (index < cw_status.size() && cw_status[index] == CW_UNCORRECTABLE) return CW_UNCORRECTABLE;
       return CW_GOOD;
     endfunction
 
@@ -109,6 +127,8 @@ package usd_tb_pkg;
     function void build();
       logic [50:0] fields;
       info.delete();
+      lost_lo.delete();
+      lost_hi.delete();
       fields = '0;
       fields[50:43] = onu;
       fields[42:35] = ack;
@@ -156,6 +176,17 @@ package usd_tb_pkg;
         end
       end
     endfunction
+  endclass
+
+  // one arrival at the decoder: a codeword, a burst or rest token, or a
+  // discovery codeword of a quiet window
+  class usd_arrival;
+    usd_burst b;
+    int kind;
+    int seq;
+    int index;
+    int count;
+    logic [55:0] tag;
   endclass
 
   // random traffic with fragmentation at allocation ends
@@ -265,6 +296,15 @@ package usd_tb_pkg;
     int message_onus[$];
     int ports_seen[int];
     int allocs_seen[int];
+    // the walk over the decoded stream
+    usd_burst waiting[$];
+    usd_burst walked;
+    int position;
+    int bursts_matched;
+    int bh_bad;
+    int unmatched;
+    int discovered;
+    int plan_errors;
 
     function void emit(int port, bit is_errored);
       usd_frame frame = new();
@@ -331,16 +371,87 @@ package usd_tb_pkg;
       end
     endfunction
 
-    function void burst(usd_burst b);
-      int lane;
-      foreach (b.allocs[a]) touch_alloc(b.allocs[a].id);
-      if (b.missing) begin
-        foreach (b.allocs[a]) begin
-          loss[b.allocs[a].id]++;
-          skipped[b.allocs[a].id] += b.allocs[a].size * 8;
+    // Decoded stream, read as the specification's Decoded stream and Missing
+    // codewords sections describe. A burst is handed to burst() once the walk
+    // has left it, with the lanes it lost marked.
+    function void records(usd_burst b);
+      waiting.push_back(b);
+    endfunction
+
+    function bit older(int first, int second);
+      int distance = (second - first) & 16'hffff;
+      return distance != 0 && distance < 32768;
+    endfunction
+
+    function void end_walk();
+      if (walked == null) return;
+      walked.lose(position, ALL_LANES);
+      burst(walked);
+      walked = null;
+    endfunction
+
+    // records older than seq: their bursts never came or were dropped whole
+    function void skip_before(int seq);
+      while (waiting.size() > 0 && older(waiting[0].seq, seq)) begin
+        usd_burst b = waiting.pop_front();
+        b.lose(0, ALL_LANES);
+        burst(b);
+      end
+    endfunction
+
+    function bit enter(int seq);
+      if (waiting.size() == 0 || waiting[0].seq != seq) return 1'b0;
+      walked = waiting.pop_front();
+      position = 0;
+      return 1'b1;
+    endfunction
+
+    // one item: for a dropped item seq is S, oldest F and count n
+    function void item(int kind, int seq, bit last, int info_len, bit ok, int oldest = 0,
+                       int count = 0);
+      int lanes = (info_len + 7) / 8;
+      if (kind == ITEM_DISCOVERY) begin
+        unmatched++;
+        if (ok) discovered++;
+        return;
+      end
+      if (kind == ITEM_DROPPED) begin
+        if (walked != null && walked.seq == seq) begin
+          if (oldest != seq) plan_errors++;
+          walked.lose(position, position + count * CW_LANES);
+          position += count * CW_LANES;
+          if (last) end_walk();
+          return;
+        end
+        if (walked != null && walked.seq != oldest) plan_errors++;
+        end_walk();
+        skip_before(seq);
+        if (enter(seq)) begin
+          walked.lose(0, count * CW_LANES);
+          position = count * CW_LANES;
+          if (last) end_walk();
         end
         return;
       end
+      if (walked != null && walked.seq != seq) end_walk();
+      if (walked == null) begin
+        skip_before(seq);
+        if (!enter(seq)) begin
+          unmatched++;
+          return;
+        end
+        bursts_matched++;
+        if (kind != ITEM_CODEWORD || !ok || walked.lane_bad(0)) bh_bad++;
+      end
+      if (kind == ITEM_BURST_TOKEN) walked.lose(position, ALL_LANES);
+      else if (kind == ITEM_REST) walked.lose(position, position + lanes);
+      position += lanes;
+      if (last) end_walk();
+    endfunction
+
+    function void burst(usd_burst b);
+      int lane;
+      foreach (b.allocs[a]) touch_alloc(b.allocs[a].id);
 
       // burst header and message
       if (b.lane_status(0) == CW_GOOD && !b.lane_bad(0))

@@ -5,6 +5,7 @@
 localparam [1:0] USD_TOK_DATA = 2'd0;
 localparam [1:0] USD_TOK_LOST = 2'd1;
 localparam [1:0] USD_TOK_EMPTY = 2'd2;
+localparam [1:0] USD_TOK_DROP = 2'd3;
 
 // structure being parsed in a burst
 localparam [2:0] USD_ITEM_BH = 3'd0;

@@ -1,8 +1,9 @@
 // Word splitter of the upstream deframer. It takes decoded codeword words and
 // hands the parser one 8-byte lane per cycle, with the HEC of the lane checked
-// and corrected in the same step. A dropped codeword becomes one LOST token
-// that stands for all of its lanes, an empty token stays one EMPTY token, and
-// discovery codewords are discarded here because they have no records.
+// and corrected in the same step. A burst token stays one EMPTY token, a rest
+// token becomes one LOST token for the lanes of its codeword, and a dropped
+// item becomes one DROP token for the run it stands for. Discovery codewords
+// are discarded here because they have no records.
 module cw_usd_split (
     clk,
     rst_n,
@@ -61,33 +62,38 @@ module cw_usd_split (
 
 
   // held word
-  reg                  hold_valid;
-  reg  [CW_WORD_W-1:0] hold_data;
-  reg  [          2:0] hold_lanes;
-  reg  [          1:0] hold_lane;
-  reg  [          1:0] hold_kind;
-  reg                  hold_sop;
-  reg                  hold_eop;
-  reg                  hold_bad;
-  reg  [ CW_TAG_W-1:0] hold_tag;
-  reg                  discard_rest;
+  reg                       hold_valid;
+  reg  [     CW_WORD_W-1:0] hold_data;
+  reg  [               2:0] hold_lanes;
+  reg  [               1:0] hold_lane;
+  reg  [               1:0] hold_kind;
+  reg                       hold_sop;
+  reg                       hold_eop;
+  reg                       hold_bad;
+  reg  [      CW_TAG_W-1:0] hold_tag;
+  reg  [USD_LANE_CNT_W-1:0] hold_count;
+  reg                       discard_rest;
 
-  wire                 tok_load;
-  wire                 hold_done;
-  wire                 word_take;
-  wire                 word_discovery;
-  wire                 word_empty;
-  wire                 word_dropped;
-  wire [          2:0] word_lanes;
-  reg  [         63:0] lane_bus;
-  wire [         63:0] lane_struct;
-  wire [         63:0] lane_fixed;
+  wire                      tok_load;
+  wire                      hold_done;
+  wire                      word_take;
+  wire                      word_discovery;
+  wire                      word_empty;
+  wire                      word_dropped;
+  wire [               2:0] word_lanes;
+  wire [USD_LANE_CNT_W-1:0] word_cw_lanes;
+  wire [USD_LANE_CNT_W+7:0] word_run;
+  wire [USD_LANE_CNT_W+7:0] word_run_lanes;
+  wire [USD_LANE_CNT_W-1:0] word_count;
+  reg  [              63:0] lane_bus;
+  wire [              63:0] lane_struct;
+  wire [              63:0] lane_fixed;
   // good means not bad, whether corrected or not
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 lane_ok;
+  wire                      lane_ok;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 lane_corrected;
-  wire                 lane_bad;
+  wire                      lane_corrected;
+  wire                      lane_bad;
 
   assign tok_load = hold_valid && (!tok_valid || tok_ready);
   assign hold_done = tok_load && (hold_lane == hold_lanes[1:0] - 2'd1 || hold_lanes == 3'd1 ||
@@ -101,6 +107,20 @@ module cw_usd_split (
   assign word_dropped = dec_out_result[CW_RES_DROPPED];
   assign word_lanes = dec_out_bytes[5:3] + {2'b00, |dec_out_bytes[2:0]};
 
+  // lanes of one codeword, or of the full codewords a dropped item stands for
+  assign word_cw_lanes = {{(USD_LANE_CNT_W - CW_INFO_LEN_W + 3) {1'b0}},
+      dec_out_tag[CW_TAG_INFO_LEN_LO+3+:CW_INFO_LEN_W-3]} +
+      {{(USD_LANE_CNT_W - 1) {1'b0}}, |dec_out_tag[CW_TAG_INFO_LEN_LO+:3]};
+  assign word_run = {
+    {(USD_LANE_CNT_W + 8 - CW_RES_CORR_W) {1'b0}}, dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W]
+  };
+  // 228 lanes in a full codeword
+  assign word_run_lanes = (word_run << 8) - (word_run << 5) + (word_run << 2);
+  // A run longer than any burst saturates, which still takes the rest of burst S.
+  assign word_count = !word_dropped ? word_cw_lanes :
+      (|word_run_lanes[USD_LANE_CNT_W+7:USD_LANE_CNT_W]) ? {USD_LANE_CNT_W{1'b1}} :
+      word_run_lanes[USD_LANE_CNT_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
@@ -112,6 +132,7 @@ module cw_usd_split (
       hold_eop <= 1'b0;
       hold_bad <= 1'b0;
       hold_tag <= {CW_TAG_W{1'b0}};
+      hold_count <= {USD_LANE_CNT_W{1'b0}};
       discard_rest <= 1'b0;
       split_discovery <= 1'b0;
     end else begin
@@ -130,22 +151,25 @@ module cw_usd_split (
         hold_data <= dec_out_data;
         hold_eop  <= dec_out_eop;
         if (dec_out_sop) begin
-          hold_tag <= dec_out_tag;
-          hold_bad <= !dec_out_result[CW_RES_OK];
+          hold_tag   <= dec_out_tag;
+          hold_count <= word_count;
+          hold_bad   <= !dec_out_result[CW_RES_OK];
         end
         hold_sop <= dec_out_sop;
-        if (dec_out_sop && word_discovery) begin
+        // A dropped item carries the tag of its newest arrival, which may be
+        // an empty token or a discovery codeword, so it is decided first.
+        if (dec_out_sop && word_dropped) begin
+          hold_valid <= 1'b1;
+          hold_kind <= USD_TOK_DROP;
+          hold_lanes <= 3'd1;
+          hold_eop <= 1'b1;
+          discard_rest <= !dec_out_eop;
+        end else if (dec_out_sop && word_discovery) begin
           discard_rest <= !dec_out_eop;
           split_discovery <= 1'b1;
         end else if (dec_out_sop && word_empty) begin
           hold_valid <= 1'b1;
-          hold_kind <= USD_TOK_EMPTY;
-          hold_lanes <= 3'd1;
-          hold_eop <= 1'b1;
-          discard_rest <= !dec_out_eop;
-        end else if (dec_out_sop && word_dropped) begin
-          hold_valid <= 1'b1;
-          hold_kind <= USD_TOK_LOST;
+          hold_kind <= dec_out_tag[CW_TAG_FIRST] ? USD_TOK_EMPTY : USD_TOK_LOST;
           hold_lanes <= 3'd1;
           hold_eop <= 1'b1;
           discard_rest <= !dec_out_eop;
@@ -211,9 +235,7 @@ module cw_usd_split (
         tok_eop <= hold_eop && (hold_lane == hold_lanes[1:0] - 2'd1 || hold_lanes == 3'd1 ||
             hold_kind != USD_TOK_DATA);
         tok_tag <= hold_tag;
-        tok_count <= {{(USD_LANE_CNT_W - CW_INFO_LEN_W + 3) {1'b0}},
-            hold_tag[CW_TAG_INFO_LEN_LO+3+:CW_INFO_LEN_W-3]} +
-            {{(USD_LANE_CNT_W - 1) {1'b0}}, |hold_tag[CW_TAG_INFO_LEN_LO+:3]};
+        tok_count <= hold_count;
       end
     end
   end

@@ -1,9 +1,10 @@
 // Burst walk of the upstream deframer parser. It matches each codeword to its
 // burst record, then walks the burst one lane per cycle: burst header,
 // message slot, and for each allocation record its header and encapsulated
-// fragments. Lost lanes (dropped codewords, empty tokens, a short burst) are
-// skipped a whole structure per cycle, and every allocation they touch has its
-// loss count raised when it ends.
+// fragments. Lost lanes (empty tokens, dropped runs, a short burst) are skipped
+// a whole structure per cycle, and every allocation they touch has its loss
+// count raised when it ends. Bursts that a dropped run covers whole are
+// drained from the record queue like bursts that never came.
 module cw_usd_walk #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT)
@@ -354,7 +355,8 @@ module cw_usd_walk #(
       case (item)
         USD_ITEM_BH: begin
           chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
-          c_bh_bad = 1'b1;
+          // the header of a burst entered by a dropped item is not counted
+          c_bh_bad = tok_kind != USD_TOK_DROP;
           item_n = bst_msg ? USD_ITEM_MSG : USD_ITEM_AH;
           item_left_n = USD_MSG_BEATS;
         end
@@ -444,7 +446,7 @@ module cw_usd_walk #(
         drain_done_n = 1'b0;
       end else if (seq_diff == {CW_SEQ_W{1'b0}}) begin
         bwa_rec_ready = 1'b1;
-        c_burst = 1'b1;
+        c_burst = tok_kind != USD_TOK_DROP;
         bst_active_n = 1'b1;
         bst_seq_n = rec_seq;
         bst_onu_n = rec_onu;
@@ -464,7 +466,7 @@ module cw_usd_walk #(
         end
       end else begin
         tok_ready   = 1'b1;
-        c_unmatched = 1'b1;
+        c_unmatched = tok_kind != USD_TOK_DROP;
         if (!tok_eop) begin
           mode_n = USD_MODE_DISCARD;
         end
@@ -477,7 +479,8 @@ module cw_usd_walk #(
       // lost lanes begin
     end else if (tok_kind != USD_TOK_DATA) begin
       lost_busy_n = 1'b1;
-      lost_left_n = (tok_kind == USD_TOK_EMPTY) ? bst_left : tok_count;
+      lost_left_n = (tok_kind == USD_TOK_EMPTY || (tok_kind == USD_TOK_DROP && tok_cw_last)) ?
+          bst_left : tok_count;
 
       // one lane
     end else begin
