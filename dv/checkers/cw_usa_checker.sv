@@ -28,9 +28,9 @@ module cw_usa_checker (
   localparam int TAG_FIRST = 31;
   localparam int TAG_STATUS_LO = 16;
   localparam int STATUS_MISSING = 2;
-  localparam int QUEUE_DEPTH = 4;
-  // a burst fits in one 25 Gb/s frame of 390,625 bytes
-  localparam int MOST_REST = 180;
+  localparam int QUEUE_DEPTH = 3;
+  // a burst fits in one 25 Gb/s frame of 390,625 bytes, 181 codewords
+  localparam int MOST_REST = 181;
   localparam int TAG_INFO_LO = 18;
   localparam int PARITY_BYTES = 336;
   localparam int FULL_WORDS = 108;

@@ -961,6 +961,7 @@ module tb_usa;
   // their slots carry.
   task automatic rest_token_cases();
     usa_burst b;
+    int positions[$];
     int timed_before;
     int cut_before;
 
@@ -972,9 +973,15 @@ module tb_usa;
     catch_up();
     timed_before = model.timed_out;
     rest_token_set(200, 150);
+    // a discovery response found in the last word leaves nothing
+    positions = '{1000, 7000};
+    b = quiet_window(1'b1, 600, positions);
+    b.cut_words = (1000 + 63) / 160 + 1;
+    schedule(b, 40);
+    schedule(data_burst(1'b0, 400, 0, 189), 200);
     wait_idle("rest tokens by the time-out");
-    check(model.timed_out - timed_before == REST_CASES, $sformatf(
-          "%0d windows timed out, expected %0d", model.timed_out - timed_before, REST_CASES));
+    check(model.timed_out - timed_before == REST_CASES + 1, $sformatf(
+          "%0d windows timed out, expected %0d", model.timed_out - timed_before, REST_CASES + 1));
 
     // with the time-out off, the next window's rx_start closes each one
     settings.window_timeout = 0;
@@ -1039,9 +1046,32 @@ module tb_usa;
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
     schedule(b, 0);
+    // Three windows in a row at once after each other. The second is cut in
+    // its first codeword behind the first one's rest token, and its close puts
+    // a closing word and a rest token in the slot where the third finds its
+    // burst, so three items would wait and the third burst goes as one rest
+    // token.
+    b = data_burst(1'b1, 3 * INFO_BYTES, 0, 199);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 10;
+    schedule(b, 40);
+    b = data_burst(1'b1, 2 * INFO_BYTES + 200, 5, 200);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 40;
+    schedule(b, 0);
+    b = data_burst(1'b1, 2 * INFO_BYTES, 0, 201);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.crowded = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 20;
+    schedule(b, 0);
+    b = data_burst(1'b1, 600, 0, 202);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
     wait_idle("windows at once after a close");
-    check(model.cut_short - cut_before == 3, $sformatf(
-          "%0d windows cut short, expected 3", model.cut_short - cut_before));
+    check(model.cut_short - cut_before == 6, $sformatf(
+          "%0d windows cut short, expected 6", model.cut_short - cut_before));
     check_counters("rest tokens");
   endtask
 
@@ -1062,6 +1092,7 @@ module tb_usa;
   int close_tokens = 0;
   int most_queued = 0;
   int queued_words = 0;
+  int crowded_finds = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1070,6 +1101,7 @@ module tb_usa;
       close_tokens += u_dut.u_cut.usa_close_token_s5 ? 1 : 0;
       if (u_dut.u_cut.usa_queue_count > most_queued) most_queued = u_dut.u_cut.usa_queue_count;
       queued_words += (u_dut.u_cut.usa_queue_count != 0 && u_dut.u_cut.usa_emit_c1) ? 1 : 0;
+      crowded_finds += u_dut.u_cut.usa_found_rest ? 1 : 0;
     end
   end
 
@@ -1265,11 +1297,13 @@ module tb_usa;
 
     check(close_words >= 3 && close_empties >= 2 && close_tokens >= 3, $sformatf(
           "closes: %0d words, %0d empty, %0d tokens", close_words, close_empties, close_tokens));
-    check(seen_rest >= 10 && most_queued >= 3 && queued_words > 0, $sformatf(
-          "%0d rest tokens, at most %0d items queued, %0d codeword words queued, expected 10, 3 and some",
+    check(seen_rest >= 10 && most_queued >= 3 && queued_words > 0 && crowded_finds == 1,
+          $sformatf(
+          "%0d rest tokens, at most %0d items queued, %0d codeword words queued, %0d crowded finds, expected 10, 3, some and 1",
           seen_rest,
           most_queued,
-          queued_words
+          queued_words,
+          crowded_finds
           ));
     $display("compared %0d codewords, %0d empty tokens (%0d rest), %0d discovery responses",
              seen_codewords, seen_tokens, seen_rest, seen_responses);

@@ -136,6 +136,9 @@ package usa_env_pkg;
     // after the previous window's last word, or in the first slot after the
     // previous window, ended early, is closed by the time-out
     int follow = FOLLOW_NONE;
+    // found while the codeword stream is crowded, so its codewords go as one
+    // rest token
+    bit crowded = 0;
     // instead, it raises rx_start with no command at word cut_words and goes on
     bit stray_start = 0;
     byte coded[];
@@ -430,8 +433,10 @@ package usa_env_pkg;
         cw = (left > CW_BYTES) ? CW_BYTES : left;
         cw_words = ceil_div(cw * 8, WORD_SAMPLES);
         receiver = end_word + 1 + out_word;
+        // a quiet window sends no rest token
         if (receiver >= words) begin
-          items.push_back(rest(seq, onu_field, last_info, codewords - index));
+          if (status != STATUS_DISCOVERY)
+            items.push_back(rest(seq, onu_field, last_info, codewords - index));
           return;
         end
         kept = (receiver + cw_words > words) ? words - receiver : cw_words;
@@ -540,6 +545,12 @@ package usa_env_pkg;
         if (b.drift > settings.late_threshold || !fits(w, position, b.length)) begin
           items.push_back(token(b, STATUS_LATE, saturate16(b.drift)));
           late++;
+        end else if (b.crowded) begin
+          int codewords;
+          codewords = ceil_div(b.length, CW_BYTES);
+          items.push_back(rest(b.seq, b.onu[7:0],
+                               b.length - CW_BYTES * (codewords - 1) - PARITY_BYTES, codewords));
+          found++;
         end else begin
           cut(w, position, b.coded, b.seq, b.onu, STATUS_NORMAL, saturate16(b.drift), b.onu[7:0],
               words, items);

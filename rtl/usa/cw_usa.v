@@ -95,7 +95,7 @@ module cw_usa (
   wire                       usa_count_discovery;
   wire                       usa_count_cut_short;
   wire                       usa_count_closed;
-  wire [                7:0] usa_closed_cws;
+  wire [                8:0] usa_closed_cws;
 
   cw_usa_regs u_regs (
       .clk                (clk),

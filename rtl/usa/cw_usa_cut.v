@@ -28,7 +28,7 @@ module cw_usa_cut (
     output reg          usa_cw_eop,
     output reg  [ 55:0] usa_cw_tag,
     output reg          usa_count_closed,
-    output reg  [  7:0] usa_closed_cws
+    output reg  [  8:0] usa_closed_cws
 );
 
   `include "cw_params.vh"
@@ -99,17 +99,40 @@ module cw_usa_cut (
   assign usa_step = scramble_step(usa_scr);
 
   // closing a window early
+  wire usa_response;
   wire usa_close_word;
   wire usa_close_empty;
   wire usa_close_out;
   wire usa_token_in;
+  wire usa_rest_after_word;
   reg [7:0] usa_rest;
   reg [CW_INFO_LEN_W-1:0] usa_last_info;
 
   assign usa_close_word = usa_close_s5 && usa_active && !usa_cw_start;
-  assign usa_close_empty = usa_close_s5 && usa_active && usa_cw_start;
+  assign usa_close_empty = usa_close_s5 && usa_active && usa_cw_start && !usa_response;
   assign usa_close_out = usa_close_word || usa_close_empty || usa_close_token_s5;
   assign usa_token_in = usa_valid_s5 && usa_token_s5;
+  assign usa_rest_after_word = usa_close_word && (usa_rest != 8'd0);
+  assign usa_response = usa_burst_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] == CW_STATUS_DISCOVERY;
+
+  // A burst found while its first words would find USA_CROWDED items already
+  // waiting is not cut. Its codewords go as one rest token instead, as if its
+  // window had closed after the delimiter word, which keeps the queue from
+  // growing over a chain of windows closed early. A discovery response is
+  // dropped there, because a quiet window sends no rest token.
+  wire [USA_QUEUE_COUNT_W-1:0] usa_waiting;
+  wire [USA_QUEUE_COUNT_W-1:0] usa_slot_items;
+  wire                         usa_found;
+  wire                         usa_crowded;
+  wire                         usa_start;
+  wire                         usa_found_rest;
+
+  assign usa_slot_items = {2'd0, usa_close_out} + {2'd0, usa_rest_after_word};
+  assign usa_found = usa_valid_s5 && usa_burst_s5;
+  assign usa_crowded = usa_waiting + usa_slot_items >= USA_CROWDED;
+  assign usa_start = usa_found && !usa_crowded;
+  assign usa_found_rest = usa_found && usa_crowded &&
+      (usa_tag_s5[CW_TAG_STATUS_LO+:CW_STATUS_W] != CW_STATUS_DISCOVERY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +157,7 @@ module cw_usa_cut (
         end
       end
       // a new burst takes over after the last word of the previous one
-      if (usa_valid_s5 && usa_burst_s5) begin
+      if (usa_start) begin
         usa_active   <= 1'b1;
         usa_cw_start <= 1'b1;
         usa_first_cw <= 1'b1;
@@ -156,7 +179,7 @@ module cw_usa_cut (
           usa_remain <= usa_remain - USA_CW_BYTES;
         end
       end
-      if (usa_burst_s5) begin
+      if (usa_start) begin
         usa_shift  <= usa_shift_s5;
         usa_remain <= usa_len_s5;
       end
@@ -169,7 +192,7 @@ module cw_usa_cut (
       if (usa_emit) begin
         usa_scr <= usa_step[CW_RX_SAMPLES+:CW_SCR_W];
       end
-      if (usa_burst_s5) begin
+      if (usa_start) begin
         usa_scr <= usa_seed_s5;
         usa_burst_tag <= usa_tag_s5;
         usa_last_info <= usa_last_info_s5;
@@ -216,26 +239,24 @@ module cw_usa_cut (
   end
 
   // c1: the word's own item, the close item and the rest token after it
-  reg                                   usa_valid_c1;
-  reg                                   usa_emit_c1;
-  reg                                   usa_token_c1;
-  reg  [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse_c1;
-  reg  [                           3:0] usa_fine_c1;
-  reg  [             CW_RX_SAMPLES-1:0] usa_scr_c1;
-  reg  [                           7:0] usa_count_c1;
-  reg                                   usa_sop_c1;
-  reg                                   usa_eop_c1;
-  reg  [                  CW_TAG_W-1:0] usa_tag_c1;
-  reg                                   usa_close_c1;
-  reg                                   usa_close_sop_c1;
-  reg  [                           7:0] usa_close_count_c1;
-  reg  [                  CW_TAG_W-1:0] usa_close_tag_c1;
-  reg                                   usa_rest_c1;
-  reg  [                           7:0] usa_rest_count_c1;
-  reg  [                  CW_TAG_W-1:0] usa_rest_tag_c1;
-  wire                                  usa_rest_after_word;
-
-  assign usa_rest_after_word = usa_close_word && (usa_rest != 8'd0);
+  reg                                  usa_valid_c1;
+  reg                                  usa_emit_c1;
+  reg                                  usa_token_c1;
+  reg [                           7:0] usa_token_count_c1;
+  reg [CW_SAMPLE_W*COARSE_SAMPLES-1:0] usa_coarse_c1;
+  reg [                           3:0] usa_fine_c1;
+  reg [             CW_RX_SAMPLES-1:0] usa_scr_c1;
+  reg [                           7:0] usa_count_c1;
+  reg                                  usa_sop_c1;
+  reg                                  usa_eop_c1;
+  reg [                  CW_TAG_W-1:0] usa_tag_c1;
+  reg                                  usa_close_c1;
+  reg                                  usa_close_sop_c1;
+  reg [                           7:0] usa_close_count_c1;
+  reg [                  CW_TAG_W-1:0] usa_close_tag_c1;
+  reg                                  usa_rest_c1;
+  reg [                           7:0] usa_rest_count_c1;
+  reg [                  CW_TAG_W-1:0] usa_rest_tag_c1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,12 +267,12 @@ module cw_usa_cut (
       usa_rest_c1 <= 1'b0;
       usa_count_closed <= 1'b0;
     end else begin
-      usa_valid_c1 <= usa_emit || usa_token_in;
+      usa_valid_c1 <= usa_emit || usa_token_in || usa_found_rest;
       usa_emit_c1 <= usa_emit;
-      usa_token_c1 <= usa_token_in;
+      usa_token_c1 <= usa_token_in || usa_found_rest;
       usa_close_c1 <= usa_close_out;
       usa_rest_c1 <= usa_rest_after_word;
-      usa_count_closed <= usa_rest_after_word || usa_close_empty;
+      usa_count_closed <= usa_rest_after_word || usa_close_empty || usa_found_rest;
     end
   end
 
@@ -263,11 +284,20 @@ module cw_usa_cut (
     usa_sop_c1 <= usa_cw_start;
     usa_eop_c1 <= usa_eop_now;
     usa_tag_c1 <= usa_word_tag;
+    usa_token_count_c1 <= usa_found_rest ? usa_cws_s5 : 8'd0;
     if (usa_token_in) begin
       usa_tag_c1 <= usa_tag_s5;
       usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
       usa_tag_c1[CW_TAG_LAST] <= 1'b1;
       usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+    end else if (usa_found_rest) begin
+      usa_tag_c1 <= usa_tag_s5;
+      usa_tag_c1[CW_TAG_FIRST] <= 1'b0;
+      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
+      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+      usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= usa_last_info_s5;
+      usa_tag_c1[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_MISSING;
+      usa_tag_c1[CW_TAG_OFFSET_LO+:CW_OFFSET_W] <= {CW_OFFSET_W{1'b0}};
     end
 
     usa_close_sop_c1   <= !usa_close_word;
@@ -285,7 +315,9 @@ module cw_usa_cut (
 
     usa_rest_count_c1 <= usa_rest;
     usa_rest_tag_c1 <= usa_rest_tag;
-    usa_closed_cws <= usa_rest;
+    // a close and a crowded find can meet in one slot
+    usa_closed_cws <= ((usa_rest_after_word || usa_close_empty) ? {1'b0, usa_rest} : 9'd0) +
+        (usa_found_rest ? {1'b0, usa_cws_s5} : 9'd0);
   end
 
   // fine shift and descrambling
@@ -321,7 +353,7 @@ module cw_usa_cut (
   assign usa_rest_item = {{CW_RX_W{1'b0}}, usa_rest_count_c1, 2'b11, usa_rest_tag_c1};
   assign usa_word_item = {
     usa_emit_c1 ? usa_clear_c1 : {CW_RX_W{1'b0}},
-    usa_token_c1 ? 8'd0 : usa_count_c1,
+    usa_token_c1 ? usa_token_count_c1 : usa_count_c1,
     usa_token_c1 || usa_sop_c1,
     usa_token_c1 || usa_eop_c1,
     usa_tag_c1
@@ -342,7 +374,9 @@ module cw_usa_cut (
   integer                         entry;
 
   assign usa_total = usa_queue_count + {1'b0, usa_new_count};
-  assign usa_head  = (usa_queue_count != 0) ? usa_queue[0] : usa_new_item[0];
+  assign usa_waiting = (usa_total == 0) ? {USA_QUEUE_COUNT_W{1'b0}} :
+      (usa_total > USA_QUEUE_DEPTH) ? USA_QUEUE_DEPTH : usa_total - 1'b1;
+  assign usa_head = (usa_queue_count != 0) ? usa_queue[0] : usa_new_item[0];
 
   // entry i takes the item i + 1 places behind the head
   reg [USA_QUEUE_COUNT_W-1:0] usa_from;
@@ -365,10 +399,8 @@ module cw_usa_cut (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       usa_queue_count <= {USA_QUEUE_COUNT_W{1'b0}};
-    end else if (usa_total != 0) begin
-      // Past the depth the newest items are lost. Only a chain of windows
-      // closed early and found in their first words can get there.
-      usa_queue_count <= (usa_total > USA_QUEUE_DEPTH) ? USA_QUEUE_DEPTH : usa_total - 1'b1;
+    end else begin
+      usa_queue_count <= usa_waiting;
     end
   end
 

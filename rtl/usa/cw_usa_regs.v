@@ -19,7 +19,7 @@ module cw_usa_regs (
     input  wire        usa_count_cut_short,
     input  wire        usa_count_timed_out,
     input  wire        usa_count_closed,
-    input  wire [ 7:0] usa_closed_cws,
+    input  wire [ 8:0] usa_closed_cws,
     input  wire        usa_short_lead,
     output reg  [ 6:0] usa_mismatch,
     output reg  [15:0] usa_late_threshold,
@@ -156,7 +156,7 @@ module cw_usa_regs (
         usa_timed_out <= usa_timed_out + 1'b1;
       end
       if (usa_count_closed) begin
-        usa_closed_cw <= usa_closed_cw + {{(USA_COUNTER_W - 8) {1'b0}}, usa_closed_cws};
+        usa_closed_cw <= usa_closed_cw + {{(USA_COUNTER_W - 9) {1'b0}}, usa_closed_cws};
       end
     end
   end
