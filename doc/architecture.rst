@@ -376,18 +376,35 @@ Dropped item   Stands for a run of arrivals that were not decoded (at most
                holding the sequence number of the oldest arrival of the run.
                Result: ``dropped`` set, and ``corrected`` the number of
                codewords of the newest arrival's burst in the run (a codeword
-               counts 1, a rest token *r*, a burst token 1)
+               counts 1, a rest token *r*, a burst token 1, a discovery
+               response 0)
 ============== ================================================================
 
+The decoder's arrival order queue holds 32 items, a rest token being one.
+Where a run starts depends on when items leave the decoder, so a test checks
+a dropped item against the arrivals it names and does not predict the run.
+The deframer takes every item with ``dropped`` set as a dropped item, whatever
+its status.
+
 The deframer skips a dropped item's records from the oldest sequence number
-*F* to the newest *S* (modulo 2^16). The burst being walked, if its sequence
-number is *F*, loses its remaining lanes, and so do the bursts after *F* and
-before *S*. Burst *S* loses ``corrected`` x 228 lanes from its current lane
-(0 if it has not started), because every codeword of a burst but the last is
-full, and the next codeword of *S* goes on from there. If the tag has
-``last`` set, burst *S* loses its remaining lanes instead. Every allocation
-that loses lanes this way counts as lost, and the frames it touched leave
-errored.
+*F* to the newest *S*, compared modulo 2^16. Every burst record from *F* up
+to but not including *S* that has not been used yet loses its remaining
+lanes: the rest of the burst being walked, or the whole burst. Burst *S* then
+loses ``corrected`` x 228 lanes from its current lane (0 if it has not
+started), because every codeword of a burst but the last is full, and the
+next codeword of *S* goes on from there. If the tag has ``last`` set, burst
+*S* loses its remaining lanes instead, and if *S* has no records (a quiet
+sub-window) nothing more is skipped. Every allocation that loses lanes this
+way counts as lost, and the frames it touched leave errored. A run spans far
+fewer than 2^15 sequence numbers, because the records of at most five maps
+are outstanding.
+
+For example, with burst 7 of three codewords being walked, codeword 2 of 7
+dropped at a full input buffer leaves as an item with *F* = *S* = 7,
+``corrected`` 1 and ``last`` clear: burst 7 loses lanes 228 to 455 and
+codeword 3 is decoded into lanes 456 on. A run from the burst token of burst
+10 to the first codeword of burst 11 loses all of burst 10 and the first 228
+lanes of burst 11.
 
 Reports, deframer to allocator (``usd_rpt_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
