@@ -25,6 +25,9 @@ Offset  Name           Type Description
                             window is closed; 0 turns the time-out off. Reset
                             64
 0x02C   TIMED_OUT      RO   Windows closed by the time-out
+0x030   CLOSED_CW      RO   Codewords that never started in windows closed
+                            early, sent as rest tokens (the sum of their
+                            counts)
 ======= ============== ==== ====================================================
 
 Unused bits read as 0. The counters wrap at 2^32 and are cleared only by

@@ -186,8 +186,9 @@ more than 16 bits. We put the position of the delimiter's first bit, counted
 from the window's nominal first unit, in the tag as 24 bits: bits 15:0 in ``offset``
 and bits 23:16 in ``onu``. Its status is discovery and ``info_len`` is 32.
 
-Empty tokens have ``sop``, ``eop``, count 0, zero data and ``first``,
-``last`` and ``empty`` set, with ``info_len`` 0.
+A late or missing burst leaves a burst token: one word with ``sop``, ``eop``,
+count 0, zero data and ``first``, ``last`` and ``empty`` set, with
+``info_len`` 0.
 
 Codeword cutting
 ----------------
@@ -209,6 +210,15 @@ While more than 2,160 bytes remain, a full codeword (``info_len`` 1,824) is
 cut, and then the rest, whose ``info_len`` is the rest less 336 and includes
 the pad. Every word but a codeword's last carries 160 samples.
 
+A window closed early needs the number of codewords that never started, so we
+work out the burst's codeword count *n* = ceil(*L* / 2,160) and the
+``info_len`` of its last codeword in s3 to s5, on every word of the window,
+so that they are ready even for a burst found in its first word. We multiply
+floor((*L* + 2,159) / 16) by 31,069 / 2^22, which gives the division by 135
+exactly for every 20-bit *L*, and the last ``info_len`` is *L* + 1,824 -
+2,160 *n*, of which 11 bits are kept. The cutter loads *n* when the burst is
+found and counts it down as each codeword starts.
+
 Receiver and reset
 ------------------
 
@@ -219,27 +229,46 @@ receiver model drops its queue at the same reset.
 
 A receiver should deliver exactly that many words. When an ``rx_start``
 arrives before a window has had all its words, we close that window in the
-slot of the ``rx_start``, count it in CUT_SHORT, and then open the next
-window as usual (or ignore the words, when no command is pending). What the
-closed window leaves on the codeword stream depends on how far it got:
+slot of the ``rx_start``, count it in CUT_SHORT, and then open the next window
+as usual (or ignore the words, when no command is pending). What the closed
+window leaves on the codeword stream depends on how far it got:
 
-=============================== ===============================================
-State of the closed window      Codeword stream
-=============================== ===============================================
-Data window still searching     Missing token, counted in MISSING
-Burst decided late or missing   Nothing more, since its token has gone out
-Burst cut inside a codeword     A last word with eop and zero samples (hard
-                                decision 0, reliability 0), with the count
-                                the word would have had; no later codewords
-Burst cut at a codeword edge,   Empty token with the burst's tag, ``last``
-or found in the last word       set and status missing
-Quiet window                    As for a burst if a response is being cut,
-                                otherwise nothing
-=============================== ===============================================
+================================ ==============================================
+State of the closed window       Codeword stream
+================================ ==============================================
+Data window still searching      Burst token with status missing, counted in
+                                 MISSING
+Burst decided late or missing    Nothing more, since its token has gone out
+Burst cut inside a codeword      A closing word, then a rest token for the *r*
+that is not its last             codewords after the cut one
+Burst cut inside its last        A closing word only
+codeword
+Burst cut at a codeword edge,    A rest token for the *r* codewords left (all
+or found in the last word        *n* when it was found in the last word)
+Quiet window                     A closing word if a response is being cut,
+                                 otherwise nothing
+================================ ==============================================
 
-A codeword closed inside is shorter than its ``info_len`` says, and its tag
-(sent with sop) may not have ``last`` set. The next descriptor's sequence
-number is then the first sign of the burst's end.
+The closing word has ``eop``, count 0 and zero samples (hard decision 0,
+reliability 0). The codeword it ends is shorter than its ``info_len`` says,
+and its tag (sent with ``sop``) may not have ``last`` set. A rest token is one
+word with ``sop``, ``eop``, zero data and count *r*. Its tag is the burst's,
+with ``first`` clear, ``last`` and ``empty`` set, status missing, ``offset`` 0
+and the ``info_len`` of the burst's last codeword. ``first`` stays clear even
+when the rest token stands for the whole burst. CLOSED_CW adds *r* for every
+rest token. A quiet window sends none, because a response is a single
+codeword, and one found in the window's last word has nothing on the stream.
+
+For example, a 25 Gb/s burst with *L* = 7,312 bytes has four codewords, the
+last of 832 bytes (``info_len`` 496). If its window closes while codeword 2 is
+being cut, codeword 2 ends with the closing word, a rest token with count 2
+and ``info_len`` 496 follows, and CLOSED_CW grows by 2. Had the window closed
+right after codeword 2, only the rest token would have gone out.
+
+A burst never spans more than one upstream frame, so *n*, and *r* with it, is
+at most 181 at 25 Gb/s (390,625 bytes) and 73 at 10 Gb/s. The count is 8
+bits wide, and for a longer *L*, which is outside the specification, it wraps
+modulo 256.
 
 Words can also just stop. The correlator counts the cycles without a word
 since the open window's last one, and when the count reaches WINDOW_TIMEOUT
@@ -250,9 +279,38 @@ in CUT_SHORT. A word and the time-out never share a slot, so the close meets
 no new window there. With the reset value of 64 cycles a window delivered at
 line pace (a word every 2.3 or 5.8 cycles) is never closed early.
 
-With a margin below 6 units, the first word of a data window can already
-decide a late burst. If that happens in the slot where the previous window
-closes, the late token waits one cycle, after the previous window's close.
+Stream order after a close
+--------------------------
+
+The stream to the decoder carries one item a cycle and cannot be stalled,
+but a close can make three items in one slot: the close item (burst token,
+closing word or rest token), the rest token after a closing word, and an item
+of the next window's first word. That first word can decide a late or missing
+burst when the margin is below 6 units, or make a crowded find (below). Items
+leave in the order they were made. The cutter's output register takes the
+oldest item each cycle and the others wait in a queue of three places, so a
+rest token follows its closing word directly, and the next window's items
+follow the rest token.
+
+Any other slot makes at most one item, and the words of a window up to its
+delimiter word make none. The queue therefore grows only at a close, by at
+most two, and shrinks by one in every slot without a new item. It stays
+filled only while the next window's burst was found in its first word and
+the receiver sends each later word in the cycle after the one before. At line
+pace at most two items wait.
+
+Over a chain of such windows, each closed early by the next one's
+``rx_start``, the queue would grow by one per window. To bound it, a burst
+that is found while the items waiting after the previous slot plus the close
+items of its own slot come to three or more is not cut. Its *n* codewords go
+as one rest token in its find slot, as if its window had closed right after
+the delimiter word, and they count in CLOSED_CW. FOUND and the drift report
+are as for any burst found on time. A discovery response found in that state
+is dropped, because a quiet window sends no rest token, and DISCOVERY still
+counts it. With this rule a burst is only cut while at most one item waits,
+its close adds at most two, and the window after it then brings at most one
+item a slot until it has a slot without one, so at most three items wait.
+The bound checker asserts in every test that no item is lost.
 
 Limits
 ------
@@ -260,19 +318,17 @@ Limits
 * A discovery response that starts less than 32 bits after the end of the
   previous one can be missed. On the line, responses are at least a guard
   time apart, and each has its preamble.
-* A window closed early, by an ``rx_start`` or by the time-out, loses the rest
-  of its burst, as described above. Its missing codewords are not sent one by
-  one as empty tokens. What goes down is exactly one item: the closing word of
-  zero samples when the close falls inside a codeword, or one empty token with
-  status missing when the burst was never found. The deframer learns that the
-  rest of the burst is gone from the next sequence number, and the count of
-  such closes is TIMED_OUT. One empty token per missing codeword would need
-  the cutter to stall the correlator for several cycles per close.
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
   delimiter can fall before its clipped window, and the burst is missing. Such
   a data window can also be shorter than 18 words, and its first word could
   then decide the burst missing in the slot where the previous window is
-  closed early. That case is not tested.
+  closed early. Both missing tokens go out, but MISSING counts only one of
+  them. That case is not tested.
+* A burst found while the stream is crowded (see *Stream order after a
+  close*) goes as a rest token although it arrived on time. It needs two
+  windows in a row closed early by the next ``rx_start``, the second found
+  in its first word and sent in consecutive cycles, and then a burst found in
+  the first word of the third.
 
 Verification
 ------------
@@ -287,14 +343,18 @@ the delimiter, and random reliabilities. The receiver sends words at line pace
 or, for a third of the random windows, one per cycle, and it ends one random
 data window in twenty early. About one random burst in seven follows the
 previous burst or quiet window by only 20 to 60 units, so its window is
-clipped. The model predicts every
-window command and its lead, status, offset, drift report, tag and sample,
-and every counter. The bound checker (``dv/checkers/cw_usa_checker.sv``)
+clipped. The receiver can also start a window in the cycle after the
+previous window's last word, or in the first slot after that window's
+time-out close, because the block measures offsets from word counts alone.
+The model predicts every window command and its lead, status, offset, drift
+report, tag and sample, the count of every empty token, and every counter,
+CLOSED_CW included. The bound checker (``dv/checkers/cw_usa_checker.sv``)
 asserts the descriptor handshake, window order without overlap (frame
-numbers compared modulo 2^16), at most 64 outstanding commands, and the
-codeword stream framing (sop and eop pairing, 160 samples on every word but
-the last, and exactly the words of the coded length in every codeword except
-one closed early).
+numbers compared modulo 2^16), at most 64 outstanding commands, the codeword
+stream framing (sop and eop pairing, 160 samples on every word but the last,
+and exactly the words of the coded length in every codeword except one ended
+by a closing word), burst tokens of count 0 and rest tokens of count 181 or
+less with their tag bits, and that no item is lost at the stream queue.
 
 Directed cases:
 
@@ -337,6 +397,21 @@ Directed cases:
   a discovery response; the same with an ``rx_start`` that no command
   explains; and, with a margin of 0, a late token in the next window's first
   word meeting the close;
+* a burst of four codewords (the last of 832 bytes) whose window ends before
+  the delimiter, with the delimiter in the last word, inside each of the four
+  codewords, in the last word of the first and at the edge after the second,
+  at both rates, eight windows closed by the time-out and eight by the next
+  window's ``rx_start`` with the time-out off, and a quiet window closed by
+  the time-out with a response found in its last word;
+* with a margin of 0, a window started in the first slot after a time-out
+  close, once deciding a late burst and once finding one on time in its
+  first word;
+* with a margin of 0, windows started in the cycle after the previous one's
+  last word: a burst found in its first word behind the previous window's
+  rest token, itself cut by a window whose first word decides a late burst
+  (three items wait), a close at a codeword edge meeting a late burst, and a
+  chain in which the third burst is found while three items would wait and
+  goes out as one rest token;
 * bursts one 37-unit overhead apart, so that each window is clipped: a pair
   at each combination of rates, ten in a row from one at the late threshold to
   one bit past it, with one early by the whole clipped margin, and delimiters
@@ -358,7 +433,9 @@ bursts that meet a late token run with the time-out off so that their window
 is still open when the next one starts, and the settings phase runs windows
 at line pace with a time-out of 20 cycles. The testbench also counts, inside
 the cutter, each way of closing a window early and fails if one of them was
-never reached, and fails if no window was closed by the time-out.
+never reached, and fails if no window was closed by the time-out. It fails
+too unless it saw at least ten rest tokens, three items waiting at once, a
+codeword word that waited in the queue, and exactly one crowded find.
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
 --assert``) and runs seed 1.
