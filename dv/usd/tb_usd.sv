@@ -113,13 +113,13 @@ module tb_usd;
       .usd_init_done   (usd_init_done)
   );
 
-  task automatic check(input bit condition, input string what);
+  function automatic void check(input bit condition, input string what);
     if (condition) passed++;
     else begin
       failed++;
       $error("%s", what);
     end
-  endtask
+  endfunction
 
   // stimulus queues
   typedef struct {
@@ -249,8 +249,10 @@ module tb_usd;
 
   // The decoder's output for a plan: every arrival as the decoder passes it
   // on, except the runs [run_first[i], run_last[i]], each of which leaves as
-  // one dropped item. The model reads the same items.
-  task automatic send_plan(usd_arrival plan[$], int run_first[$] = {}, int run_last[$] = {});
+  // one dropped item. The model reads the same items. A nonzero
+  // run_count[i] replaces the count of codewords that run i stands for.
+  task automatic send_plan(usd_arrival plan[$], int run_first[$] = {}, int run_last[$] = {},
+                           int run_count[$] = {});
     int run = 0;
     foreach (plan[i]) begin
       usd_arrival arrival = plan[i];
@@ -260,6 +262,7 @@ module tb_usd;
           int count = 0;
           logic [55:0] tag = arrival.tag;
           for (int k = run_first[run]; k <= i; k++) if (plan[k].seq == arrival.seq) count += plan[k].count;
+          if (run < run_count.size() && run_count[run] > 0) count = run_count[run];
           tag[15:0] = 16'(oldest);
           words.push_back(token_word(tag, {1'b1, 2'b00, 15'(count), 4'd0}));
           model.item(ITEM_DROPPED, arrival.seq, tag[30], 0, 1'b0, oldest, count);
@@ -1311,6 +1314,13 @@ module tb_usd;
     plan_burst(planned_burst(gen, 1, 40), plan);
     plan_burst(planned_burst(gen, 2, 40), plan);
     send_plan(plan, '{0, 2, 6, 8}, '{0, 2, 6, 8});
+
+    // a count past any burst: 575 codewords are 131,100 lanes, which must
+    // take the rest of the walked burst, not the 28 lanes left above 2^17
+    plan.delete();
+    plan_burst(planned_burst(gen, 3, 40), plan);
+    plan_burst(planned_burst(gen, 2, 40), plan);
+    send_plan(plan, '{1}, '{1}, '{575});
 
     drain(300);
     sweep_all();
