@@ -31,6 +31,8 @@ test-dec:
 	$(call dec_run,p8_overflow,8,25,1,100,--fixed --codewords 40 --seed 16 --channel hard --ber 1e-2 --lengths mixed --empty 1.0 --expect overflow,+stall_items=-1)
 	$(call dec_run,p8_short,8,25,0,80,--fixed --codewords 40 --seed 17 --channel soft --ber 2.1e-2 --lengths mixed --short 0.4 --empty 0.2 --gap 400)
 	$(call dec_run,p8_stall,8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
+	$(call dec_run,p8_rest,8,25,1,70,--fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7)
+	$(call dec_run,p8_runs,8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none)
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \

@@ -5,6 +5,7 @@ module cw_dec_checker (
     input logic         in_enable,
     input logic         usa_cw_valid,
     input logic         usa_cw_sop,
+    input logic [  7:0] usa_cw_count,
     input logic [ 55:0] usa_cw_tag,
     input logic         load_start,
     input logic         load_last,
@@ -35,6 +36,9 @@ module cw_dec_checker (
 );
 
   localparam int TAG_EMPTY = 29;
+  localparam int TAG_LAST = 30;
+  localparam int TAG_INFO_LEN_LO = 18;
+  localparam int TAG_SEQ_LO = 40;
   localparam int RES_DROPPED = 21;
   localparam int RES_CORR_LO = 4;
 
@@ -109,25 +113,74 @@ module cw_dec_checker (
   assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !now_extra)
   else $error("input buffer had three column writes in two cycles");
 
-  // output order equals arrival order
-  logic [55:0] order_tags[$];
+  // Output order equals arrival order. A rest token leaves as one word per
+  // codeword, and a dropped item stands for the run of arrivals from the one
+  // named by its offset up to the newest, whose burst it counts in corrected.
+  logic [55:0] arrival_tag[$];
+  int arrival_rest[$];
+  int rest_sent;
+
+  function automatic bit run_matches(logic [55:0] tag, int codewords);
+    logic [15:0] newest;
+    int counted;
+    newest = tag[TAG_SEQ_LO+:16];
+    counted = 0;
+    if (arrival_tag.size() == 0 || arrival_tag[0][TAG_SEQ_LO+:16] != tag[15:0]) return 0;
+    while (arrival_tag.size() != 0) begin
+      logic [55:0] head;
+      int weight;
+      head   = arrival_tag.pop_front();
+      weight = arrival_rest.pop_front();
+      if (weight == 0) weight = 1;
+      counted = (head[TAG_SEQ_LO+:16] == newest) ? counted + weight : 0;
+      if (counted == codewords && head[55:16] == tag[55:16]) return 1;
+      if (counted > codewords) return 0;
+    end
+    return 0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      order_tags.delete();
+      arrival_tag.delete();
+      arrival_rest.delete();
+      rest_sent = 0;
     end else begin
       if (dec_out_valid && dec_out_ready && dec_out_sop) begin
         if (dec_out_result[RES_DROPPED]) begin
-          repeat (int'(dec_out_result[RES_CORR_LO+:15])) begin
-            if (order_tags.size() != 0) void'(order_tags.pop_front());
+          dropped_run_in_order :
+          assert (rest_sent == 0 && run_matches(dec_out_tag, int'(dec_out_result[RES_CORR_LO+:15])))
+          else $error("dropped item %h (%0d codewords) matches no run of arrivals", dec_out_tag,
+                      dec_out_result[RES_CORR_LO+:15]);
+        end else begin
+          logic [55:0] expected;
+          bit last_word;
+          expected  = (arrival_tag.size() != 0) ? arrival_tag[0] : 'x;
+          last_word = arrival_rest.size() == 0 || rest_sent + 1 >= arrival_rest[0];
+          if (!last_word) begin
+            expected[TAG_INFO_LEN_LO+:11] = 11'd1824;
+            expected[TAG_LAST] = 1'b0;
+          end
+          order_in_sequence :
+          assert (arrival_tag.size() != 0 && expected == dec_out_tag)
+          else $error("decoder output tag %h out of arrival order", dec_out_tag);
+          empty_result_zero :
+          assert (!dec_out_tag[TAG_EMPTY] || dec_out_result == '0)
+          else $error("empty token %h left with result %h", dec_out_tag, dec_out_result);
+          if (last_word) begin
+            if (arrival_tag.size() != 0) begin
+              void'(arrival_tag.pop_front());
+              void'(arrival_rest.pop_front());
+            end
+            rest_sent = 0;
+          end else begin
+            rest_sent++;
           end
         end
-        order_in_sequence :
-        assert (order_tags.size() != 0 && order_tags[0] == dec_out_tag)
-        else $error("decoder output tag %h out of arrival order", dec_out_tag);
-        if (order_tags.size() != 0) void'(order_tags.pop_front());
       end
-      if (in_enable && usa_cw_valid && usa_cw_sop) order_tags.push_back(usa_cw_tag);
+      if (in_enable && usa_cw_valid && usa_cw_sop) begin
+        arrival_tag.push_back(usa_cw_tag);
+        arrival_rest.push_back(usa_cw_tag[TAG_EMPTY] ? int'(usa_cw_count) : 0);
+      end
     end
   end
 
@@ -139,6 +192,7 @@ bind cw_dec cw_dec_checker u_dec_checker (
     .in_enable     (dec_init_done),
     .usa_cw_valid  (usa_cw_valid),
     .usa_cw_sop    (usa_cw_sop),
+    .usa_cw_count  (usa_cw_count),
     .usa_cw_tag    (usa_cw_tag),
     .load_start    (load_start),
     .load_last     (u_in.load_last),

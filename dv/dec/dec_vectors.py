@@ -40,13 +40,46 @@ def pick_length(rng, lengths, index):
     return int(rng.integers(MIN_INFO, ldpc.K_BYTES + 1))
 
 
-def generate(args):
-    rng = np.random.default_rng(args.seed)
-    hard = args.channel == "hard"
+def noisy_codeword(rng, args, k_bytes, seq, first, last):
+    """Stimulus lines and record of one codeword through the channel."""
+    info = rng.integers(0, 256, size=(1, k_bytes), dtype=np.uint8)
+    line = ldpc.encode(info, k_bytes)[0]
+    bits = ldpc.bytes_to_bits(line)
+    if args.channel == "hard":
+        samples = ldpc.bsc_samples(bits, args.ber, rng)
+    else:
+        samples = ldpc.soft_samples(bits, args.ber, rng)
+    words = [samples[i:i + 160] for i in range(0, len(samples), 160)]
+    counts = [len(w) for w in words]
+    received = len(samples)
+    if args.short and rng.random() < args.short:
+        # cut as the aligner does: a closing word of zero samples replaces
+        # word c, with count 0 or the count that word would have had. In
+        # the last word only count 0 tells the decoder that it is short.
+        cut = int(rng.integers(1, len(words)))
+        received = 160 * cut
+        close_count = 0 if rng.random() < 0.5 or cut == len(words) - 1 else counts[cut]
+        words = words[:cut] + [np.zeros(0, dtype=np.uint8)]
+        counts = counts[:cut] + [close_count]
+    lines = [f"C {seq & 0xffff} {k_bytes} {len(words)} {int(first)} {int(last)}"]
+    for w, c in zip(words, counts):
+        lines.append(f"{c} {word_hex(w)}")
+    return lines, ("C", seq, k_bytes, info[0], samples, received)
+
+
+def generate_random(args, rng):
+    """Bursts of one to three codewords sharing a sequence number, some led by
+    a burst token of their own, some ended by a rest token."""
     records = []
     lines = []
     seq = 0
     burst_left = 0
+    rest_counts = [int(v) for v in args.rest_counts.split(":")] if args.rest else []
+    rest_index = 0
+    has_rest = False
+    burst_seq = 0
+    first = True
+    last_len = 0
     for index in range(args.codewords):
         if burst_left == 0:
             burst_left = int(rng.integers(1, 4))
@@ -56,71 +89,139 @@ def generate(args):
                 lines.append(f"E {seq & 0xffff}")
                 records.append(("E", seq))
                 seq += 1
+            has_rest = bool(args.rest) and rng.random() < args.rest
+            burst_seq = seq
+            seq += 1
+            first = True
         burst_left -= 1
         k_bytes = pick_length(rng, args.lengths, index)
-        info = rng.integers(0, 256, size=(1, k_bytes), dtype=np.uint8)
-        line = ldpc.encode(info, k_bytes)[0]
-        bits = ldpc.bytes_to_bits(line)
-        if hard:
-            samples = ldpc.bsc_samples(bits, args.ber, rng)
-        else:
-            samples = ldpc.soft_samples(bits, args.ber, rng)
-        words = [samples[i:i + 160] for i in range(0, len(samples), 160)]
-        counts = [len(w) for w in words]
-        received = len(samples)
-        if args.short and rng.random() < args.short:
-            # cut as the aligner does: a closing word of zero samples replaces
-            # word c, with count 0 or the count that word would have had. In
-            # the last word only count 0 tells the decoder that it is short.
-            cut = int(rng.integers(1, len(words)))
-            received = 160 * cut
-            close_count = 0 if rng.random() < 0.5 or cut == len(words) - 1 else counts[cut]
-            words = words[:cut] + [np.zeros(0, dtype=np.uint8)]
-            counts = counts[:cut] + [close_count]
-        lines.append(f"C {seq & 0xffff} {k_bytes} {len(words)}")
-        for w, c in zip(words, counts):
-            lines.append(f"{c} {word_hex(w)}")
-        records.append(("C", seq, k_bytes, info[0], samples, received))
-        seq += 1
+        last = burst_left == 0 and not has_rest
+        more, record = noisy_codeword(rng, args, k_bytes, burst_seq, first, last)
+        lines += more
+        records.append(record)
+        first = False
+        last_len = k_bytes
+        if burst_left == 0 and has_rest:
+            r = rest_counts[rest_index % len(rest_counts)]
+            rest_index += 1
+            lines.append(f"R {burst_seq & 0xffff} {r} {last_len}")
+            records.append(("R", burst_seq, r))
+    return records, lines
+
+
+def generate_runs(args, rng):
+    """Output held so that the order queue fills, then released one item at a
+    time. Each X line is the dropped item that the stream rules give for the
+    run before it: newest sequence number, oldest, codewords of the newest
+    burst."""
+    records = []
+    lines = ["H"]
+    full = ldpc.K_BYTES
+
+    def codeword(seq, first, last, k_bytes=full):
+        more, record = noisy_codeword(rng, args, k_bytes, seq, first, last)
+        lines.extend(more)
+        records.append(record)
+
+    def token(seq):
+        lines.append(f"E {seq}")
+        records.append(("E", seq))
+
+    def rest(seq, r, k_bytes):
+        lines.append(f"R {seq} {r} {k_bytes}")
+        records.append(("R", seq, r))
+
+    # four codewords in the output entries and four in the input slots
+    for n in range(8):
+        codeword(0, n == 0, n == 7, full if n < 7 else 400)
+    # then one finds the input buffer full
+    lines.append("G 300")
+    codeword(1, True, True, 600)
+    lines.append("X 1 1 1")
+    # burst tokens up to the 32 entries of the order queue
+    for seq in range(2, 25):
+        token(seq)
+    lines.append("G 20")
+    # across bursts, ending on a rest token: 2 codewords and 5
+    token(25)
+    codeword(26, True, False)
+    codeword(26, False, False)
+    rest(26, 5, 900)
+    lines += ["X 26 25 7", "W 1", "G 10"]
+    # within one burst
+    codeword(27, True, False)
+    codeword(27, False, False)
+    codeword(27, False, False)
+    lines += ["X 27 27 3", "W 1", "G 10"]
+    # the same burst, ending on its last codeword
+    codeword(27, False, False)
+    codeword(27, False, True, 100)
+    lines += ["X 27 27 2", "W 1", "G 10"]
+    # a burst token, then a whole burst
+    token(28)
+    codeword(29, True, False)
+    codeword(29, False, True, 8)
+    lines += ["X 29 28 2", "W 1", "G 10"]
+    # a codeword and a long rest token of one burst
+    codeword(30, True, False)
+    rest(30, 180, 1200)
+    lines += ["X 30 30 181", "W 1", "G 10", "U", "G 600"]
+    # traffic goes on normally after the runs
+    codeword(31, True, False)
+    rest(31, 3, 500)
+    codeword(32, True, True, 200)
+    return records, lines
+
+
+def generate(args):
+    rng = np.random.default_rng(args.seed)
+    if args.scenario == "runs":
+        records, lines = generate_runs(args, rng)
+    else:
+        records, lines = generate_random(args, rng)
     with open(os.path.join(args.out, args.name + ".stim"), "w") as f:
         f.write("\n".join(lines) + "\n")
     np.save(os.path.join(args.out, args.name + ".npy"),
-            np.array([(r[0], r[1], r[2] if r[0] == "C" else 0,
+            np.array([(r[0], r[1], r[2] if r[0] in ("C", "R") else 0,
                        r[3] if r[0] == "C" else None, r[4] if r[0] == "C" else None,
                        r[5] if r[0] == "C" else 0)
                       for r in records], dtype=object), allow_pickle=True)
-    print(f"{args.name}: {args.codewords} codewords, {len(records) - args.codewords} empty tokens, "
+    codewords = sum(1 for r in records if r[0] == "C")
+    tokens = sum(1 for r in records if r[0] == "E")
+    rests = sum(1 for r in records if r[0] == "R")
+    print(f"{args.name}: {codewords} codewords, {tokens} burst tokens, {rests} rest tokens, "
           f"{args.channel} channel at BER {args.ber}")
     return 0
 
 
 def read_output(path):
-    items = []
+    """Output items by arrival index, and the arrivals lost to a reset."""
+    items = {}
     lost = set()
     for line in open(path):
         parts = line.split()
         if parts and parts[0] == "L":
             lost.add(int(parts[1]))
-        # M: an arrival merged into a later overflow placeholder
+        # M: an older arrival of the run that a dropped item stands for
         if not parts or parts[0] not in ("O", "M"):
             continue
-        seq, empty, dropped, iters, corrected, ok, forced, nbytes = (int(v) for v in parts[1:9])
-        data = bytes.fromhex(parts[9]) if nbytes else b""
-        items.append(dict(seq=seq, empty=empty, dropped=dropped, merged=parts[0] == "M",
-                          iters=iters, corrected=corrected,
-                          ok=ok, forced=forced, data=np.frombuffer(data, dtype=np.uint8)))
+        index, seq, empty, dropped, iters, corrected, ok, forced, nbytes = (int(v) for v in parts[1:10])
+        data = bytes.fromhex(parts[10]) if nbytes else b""
+        items[index] = dict(seq=seq, empty=empty, dropped=dropped, merged=parts[0] == "M",
+                            iters=iters, corrected=corrected, ok=ok, forced=forced,
+                            data=np.frombuffer(data, dtype=np.uint8))
     return items, lost
 
 
 def score(args):
     hard = args.channel == "hard"
-    records = np.load(os.path.join(args.out, args.name + ".npy"), allow_pickle=True)
-    items, lost_in_reset = read_output(os.path.join(args.out, args.name + ".out"))
+    loaded = np.load(os.path.join(args.out, args.name + ".npy"), allow_pickle=True)
+    outputs, lost_in_reset = read_output(os.path.join(args.out, args.name + ".out"))
     if lost_in_reset:
-        # items in the unit at a reset are gone, and their sequence numbers are
-        # taken again by nothing, so they simply leave the comparison
+        # arrivals in the unit at a reset are gone and leave the comparison
         print(f"{args.name}: {len(lost_in_reset)} items lost to the reset")
-        records = np.array([r for r in records if (int(r[1]) & 0xffff) not in lost_in_reset], dtype=object)
+    # records by arrival index: kind, seq, length, information, samples, received
+    records = [(i, r) for i, r in enumerate(loaded) if i not in lost_in_reset]
     passed = failed = 0
 
     def check(condition, text):
@@ -131,20 +232,21 @@ def score(args):
             failed += 1
             print("FAIL", text)
 
-    check(len(items) == len(records), f"{len(items)} output items for {len(records)} inputs")
-    check([it["seq"] for it in items] == [int(r[1]) & 0xffff for r in records[:len(items)]],
-          "output order differs from input order")
+    check(len(outputs) == len(records), f"{len(outputs)} output items for {len(records)} inputs")
+    check(list(outputs) == [i for i, _ in records], "output items differ from the arrivals or their order")
+    for i, r in records:
+        out = outputs.get(i)
+        if out is not None:
+            check(out["seq"] == int(r[1]) & 0xffff, f"arrival {i}: sequence number {out['seq']}")
 
     # short codewords are compared with the fixed-point model only, because
     # the reference decoder has no erasures
-    short = [r for r in records if r[0] == "C" and int(r[5]) < len(r[4])]
-    short_seqs = {int(r[1]) for r in short}
+    short = [(i, r) for i, r in records if r[0] == "C" and int(r[5]) < len(r[4])]
+    short_index = {i for i, _ in short}
     short_good = short_clean = short_compared = 0
-    outputs_by_seq = {it["seq"]: it for it in items}
-    for r in short:
-        seq = int(r[1])
+    for i, r in short:
         k_bytes = int(r[2])
-        out = outputs_by_seq.get(seq & 0xffff)
+        out = outputs.get(i)
         if out is None or out["dropped"]:
             continue
         bits, f_iters, f_ok = dec_fixed.decode(r[4][None, :], k_bytes, hard=hard, received=[int(r[5])])
@@ -153,9 +255,9 @@ def score(args):
         if not out["forced"]:
             short_compared += 1
             check(out["iters"] == int(f_iters[0]) and same,
-                  f"short codeword {seq} ({int(r[5])} samples): {out['iters']} iterations, ok {out['ok']}; "
+                  f"short codeword {i} ({int(r[5])} samples): {out['iters']} iterations, ok {out['ok']}; "
                   f"fixed-point model {int(f_iters[0])}, ok {int(f_ok[0])}, bytes {'equal' if same else 'differ'}")
-        check(not out["ok"], f"short codeword {seq} left with ok set")
+        check(not out["ok"], f"short codeword {i} left with ok set")
         short_good += 1 if len(out["data"]) == k_bytes and (out["data"] == r[3]).all() else 0
         short_clean += 1 if f_ok[0] else 0
     if short:
@@ -163,35 +265,33 @@ def score(args):
               f"{short_good} with the bytes sent, {short_clean} ending with a zero syndrome in the model")
 
     # reference decoder on the same samples, grouped by length
-    codewords = [r for r in records if r[0] == "C" and int(r[1]) not in short_seqs]
+    codewords = [(i, r) for i, r in records if r[0] == "C" and i not in short_index]
     ref_ok = {}
     ref_iters = {}
     by_length = {}
-    for r in codewords:
-        by_length.setdefault(int(r[2]), []).append(r)
+    for i, r in codewords:
+        by_length.setdefault(int(r[2]), []).append((i, r))
     fixed = {}
     for k_bytes, group in by_length.items():
-        samples = np.stack([g[4] for g in group])
+        samples = np.stack([g[4] for _, g in group])
         bits, iters, _ = ldpc.decode(samples, k_bytes, hard=hard)
-        for g, b, it in zip(group, bits, iters):
+        for (i, g), b, it in zip(group, bits, iters):
             sent = ldpc.bytes_to_bits(g[3])
-            ref_ok[int(g[1])] = bool((b[:8 * k_bytes] == sent).all())
-            ref_iters[int(g[1])] = int(it)
+            ref_ok[i] = bool((b[:8 * k_bytes] == sent).all())
+            ref_iters[i] = int(it)
         if args.fixed:
             for first in range(0, len(group), 200):
                 part = group[first:first + 200]
                 bits, iters, ok = dec_fixed.decode(samples[first:first + 200], k_bytes, hard=hard)
-                for g, b, it, good in zip(part, bits, iters, ok):
-                    fixed[int(g[1])] = (ldpc.bits_to_bytes(b[:8 * k_bytes]), int(it), bool(good))
+                for (i, g), b, it, good in zip(part, bits, iters, ok):
+                    fixed[i] = (ldpc.bits_to_bytes(b[:8 * k_bytes]), int(it), bool(good))
 
-    outputs = {it["seq"]: it for it in items}
     dec_fail = ref_fail = undetected = dropped = forced = lost = 0
     iters = []
-    for r in codewords:
-        seq = int(r[1])
+    for i, r in codewords:
         k_bytes = int(r[2])
-        out = outputs.get(seq & 0xffff)
-        ref_fail += 0 if ref_ok[seq] else 1
+        out = outputs.get(i)
+        ref_fail += 0 if ref_ok[i] else 1
         if out is None:
             dec_fail += 1
             continue
@@ -200,10 +300,10 @@ def score(args):
             dec_fail += 1
             continue
         if args.fixed and not out["forced"]:
-            data, f_iters, f_ok = fixed[seq]
+            data, f_iters, f_ok = fixed[i]
             check(out["iters"] == f_iters and bool(out["ok"]) == f_ok
                   and len(out["data"]) == k_bytes and (out["data"] == data).all(),
-                  f"codeword {seq}: {out['iters']} iterations, ok {out['ok']}; "
+                  f"codeword {i}: {out['iters']} iterations, ok {out['ok']}; "
                   f"fixed-point model {f_iters}, ok {int(f_ok)}, bytes "
                   f"{'equal' if len(out['data']) == k_bytes and (out['data'] == data).all() else 'differ'}")
         forced += out["forced"]
@@ -219,15 +319,15 @@ def score(args):
             sent = ldpc.bytes_to_bits(r[3])
             channel = (r[4][:8 * k_bytes] >> 3) & 1
             check(out["corrected"] == int((sent != channel).sum()),
-                  f"codeword {seq}: corrected {out['corrected']}, channel flipped {(sent != channel).sum()}")
-        check(1 <= out["iters"] <= 12 or out["forced"], f"codeword {seq}: {out['iters']} iterations")
-    for it in items:
-        if it["empty"]:
-            check(len(it["data"]) == 0, f"empty token {it['seq']} carries data")
+                  f"codeword {i}: corrected {out['corrected']}, channel flipped {(sent != channel).sum()}")
+        check(1 <= out["iters"] <= 12 or out["forced"], f"codeword {i}: {out['iters']} iterations")
+    for i, out in outputs.items():
+        if out["empty"]:
+            check(len(out["data"]) == 0, f"empty token {i} carries data")
 
     limit = 1.5 * ref_fail + 2
     mean_dec = float(np.mean(iters)) if iters else 0.0
-    mean_ref = float(np.mean([ref_iters[int(r[1])] for r in codewords]))
+    mean_ref = float(np.mean([ref_iters[i] for i, _ in codewords]))
     print(f"{args.name}: {len(codewords)} codewords, decoder failures {dec_fail}, NumPy failures {ref_fail}, "
           f"limit {limit:.1f}, undetected {undetected}, dropped {dropped}, forced {forced}, lost {lost}")
     print(f"{args.name}: mean iterations decoder {mean_dec:.3f}, NumPy {mean_ref:.3f}")
@@ -237,7 +337,7 @@ def score(args):
     if args.no_lost:
         check(lost == 0 and dropped == 0, f"{lost} codewords lost to overflow, {dropped} dropped")
     if args.expect == "overflow":
-        merged = sum(1 for it in items if it["merged"])
+        merged = sum(1 for it in outputs.values() if it["merged"])
         print(f"{args.name}: {merged} arrivals merged into overflow placeholders")
         check(merged > 0, "no arrival met a full order queue")
     if args.expect == "nodrop":
@@ -259,6 +359,9 @@ def main():
     parser.add_argument("--empty", type=float, default=0.0)
     parser.add_argument("--gap", type=int, default=0)
     parser.add_argument("--short", type=float, default=0.0, help="fraction of codewords cut short")
+    parser.add_argument("--rest", type=float, default=0.0, help="fraction of bursts ended by a rest token")
+    parser.add_argument("--rest-counts", default="1:4:180", help="rest token counts, used in turn, colon-separated")
+    parser.add_argument("--scenario", choices=["random", "runs"], default="random")
     parser.add_argument("--no-lost", action="store_true")
     parser.add_argument("--fixed", action="store_true", help="also compare with the fixed-point model")
     parser.add_argument("--expect", choices=["ber", "nodrop", "none", "overflow"], default="ber")

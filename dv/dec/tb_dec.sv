@@ -33,38 +33,55 @@ package tb_dec_pkg;
 
   localparam int TAG_INFO_LEN_LO = 18;
   localparam int TAG_EMPTY = 29;
+  localparam int TAG_LAST = 30;
+  localparam int TAG_FIRST = 31;
   localparam int TAG_SEQ_LO = 40;
   localparam int RES_CORR_LO = 4;
   localparam int RES_OK = 19;
   localparam int RES_FORCED = 20;
   localparam int RES_DROPPED = 21;
+  localparam int FULL_INFO = 1824;
 
+  // one arrival: a codeword, a burst token (rest 0) or a rest token
   class dec_item;
+    int           index;
     bit           empty;
+    int           rest;
     int           seq;
     int           info_len;
+    bit           first;
+    bit           last;
     int           gap;
+    int           actions  [$];
     int           counts   [$];
     logic [639:0] words    [$];
     logic [ 55:0] tag;
 
-    function void make_tag(int onu);
+    function void make_tag(int onu, int offset);
       tag = '0;
       tag[TAG_SEQ_LO+:16] = seq[15:0];
       tag[32+:8] = onu[7:0];
+      tag[TAG_FIRST] = first;
+      tag[TAG_LAST] = last;
       tag[TAG_EMPTY] = empty;
       tag[TAG_INFO_LEN_LO+:11] = info_len[10:0];
       tag[16+:2] = empty ? 2'd2 : 2'd0;
+      tag[15:0] = empty ? 16'd0 : offset[15:0];
+    endfunction
+
+    // codewords of its burst that an arrival stands for
+    function int codewords();
+      return (empty && rest > 0) ? rest : 1;
     endfunction
   endclass
 
-  // scoreboard of what left the decoder
+  // Scoreboard: a model of the decoded stream rules, fed with the arrivals in
+  // order and checking every item that leaves
   class dec_scoreboard;
     int passed;
     int failed;
-    int expected_seq[$];
-    int expected_len[$];
-    bit expected_empty[$];
+    dec_item expected[$];
+    int rest_sent;
     int outputs;
     int codewords;
     int dropped;
@@ -73,6 +90,7 @@ package tb_dec_pkg;
     int uncorrectable;
     longint iterations;
     longint corrected;
+    string runs_seen[$];
     int fd;
 
     function new(string path);
@@ -89,17 +107,14 @@ package tb_dec_pkg;
     endfunction
 
     function void expect_item(dec_item item);
-      expected_seq.push_back(item.seq & 16'hffff);
-      expected_len.push_back(item.info_len);
-      expected_empty.push_back(item.empty);
+      expected.push_back(item);
     endfunction
 
     // a reset loses everything not yet out, and clears the unit's counters
     function void reset_flush();
-      foreach (expected_seq[i]) $fdisplay(fd, "L %0d", expected_seq[i]);
-      expected_seq.delete();
-      expected_len.delete();
-      expected_empty.delete();
+      foreach (expected[i]) $fdisplay(fd, "L %0d", expected[i].index);
+      expected.delete();
+      rest_sent = 0;
       codewords = 0;
       dropped = 0;
       forced = 0;
@@ -109,48 +124,95 @@ package tb_dec_pkg;
       corrected = 0;
     endfunction
 
-    function void take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
-      int seq;
-      int len;
-      bit empty;
-      int merged;
+    function void write_line(string kind, dec_item item, logic [55:0] tag, logic [21:0] result,
+                             byte unsigned data[$]);
       string text;
-      seq = tag[TAG_SEQ_LO+:16];
+      text = "";
+      foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
+      $fdisplay(fd, "%s %0d %0d %0d %0d %0d %0d %0d %0d %0d %s", kind, item.index, item.seq,
+                item.empty, result[RES_DROPPED], result[3:0], result[RES_CORR_LO+:15],
+                result[RES_OK], result[RES_FORCED], data.size(), text);
+    endfunction
 
-      // arrivals merged into an overflow placeholder leave no item of their own
-      merged = result[RES_DROPPED] ? int'(result[RES_CORR_LO+:15]) : 0;
-      check(merged <= expected_seq.size(), $sformatf(
-            "placeholder %0d stands for %0d arrivals, %0d expected", seq, merged, expected_seq.size()));
-      repeat (merged) begin
-        if (expected_seq.size() == 0) break;
-        $fdisplay(fd, "M %0d %0d 1 0 0 0 0 0 ", expected_seq[0], expected_empty[0]);
-        void'(expected_seq.pop_front());
-        void'(expected_len.pop_front());
-        void'(expected_empty.pop_front());
+    // A dropped item stands for the arrivals from the oldest, whose sequence
+    // number is in the offset field, to the newest, whose tag it carries
+    // otherwise. Its count is the newest burst's codewords in the run.
+    function void take_run(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
+      int newest;
+      int count;
+      int counted;
+      bit found;
+      dec_item run[$];
+      newest = tag[TAG_SEQ_LO+:16];
+      count = result[RES_CORR_LO+:15];
+      runs_seen.push_back($sformatf("%0d %0d %0d", newest, tag[15:0], count));
+      check(data.size() == 0 && result[3:0] == 0 && !result[RES_OK] && !result[RES_FORCED],
+            $sformatf("dropped item %0d carries data or a decoding result", newest));
+      check(rest_sent == 0, $sformatf("dropped item %0d inside a rest token", newest));
+      check(expected.size() != 0 && (expected[0].seq & 16'hffff) == tag[15:0], $sformatf(
+            "dropped item %0d starts at %0d, oldest arrival waiting is %0d", newest, tag[15:0],
+            expected.size() ? expected[0].seq & 16'hffff : -1));
+      counted = 0;
+      found = 0;
+      while (expected.size() != 0 && !found) begin
+        dec_item item = expected.pop_front();
+        run.push_back(item);
+        counted = ((item.seq & 16'hffff) == newest) ? counted + item.codewords() : 0;
+        if (counted >= count && (item.seq & 16'hffff) == newest) found = 1;
+      end
+      check(found && counted == count, $sformatf(
+            "dropped item %0d: no run ends with %0d codewords of its burst", newest, count));
+      if (run.size() != 0) begin
+        logic [55:0] want;
+        want = run[$].tag;
+        want[15:0] = tag[15:0];
+        check(tag == want, $sformatf("dropped item tag %h, newest arrival of its run %h", tag,
+                                     run[$].tag));
+      end
+      foreach (run[i]) begin
+        write_line(i == run.size() - 1 ? "O" : "M", run[i], tag, result, data);
         dropped++;
         outputs++;
       end
+    endfunction
 
-      if (expected_seq.size() == 0) begin
+    function void take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
+      dec_item item;
+      logic [55:0] want;
+      bit last_word;
+      int seq;
+      seq = tag[TAG_SEQ_LO+:16];
+      if (result[RES_DROPPED]) begin
+        take_run(tag, result, data);
+        return;
+      end
+      if (expected.size() == 0) begin
         check(0, $sformatf("output %0d with nothing expected", seq));
         return;
       end
-      check(seq == expected_seq[0], $sformatf("output seq %0d, expected %0d", seq, expected_seq[0]
-            ));
-      len   = expected_len.pop_front();
-      empty = expected_empty.pop_front();
-      void'(expected_seq.pop_front());
+      item = expected[0];
+      want = item.tag;
+      last_word = 1;
+      if (item.empty && item.rest > 1 && rest_sent < item.rest - 1) begin
+        last_word = 0;
+        want[TAG_INFO_LEN_LO+:11] = FULL_INFO;
+        want[TAG_LAST] = 0;
+      end
+      check(tag == want, $sformatf("output tag %h, expected %h", tag, want));
+      if (!last_word) begin
+        rest_sent++;
+        check(result == 0 && data.size() == 0, $sformatf("rest token %0d word came out wrong", seq));
+        return;
+      end
+      void'(expected.pop_front());
+      rest_sent = 0;
       outputs++;
-      if (result[RES_DROPPED]) begin
-        dropped++;
-        check(data.size() == 0 && tag[TAG_EMPTY] == empty, $sformatf(
-              "dropped placeholder %0d carries data or a wrong tag", seq));
-      end else if (empty) begin
-        check(tag[TAG_EMPTY] && data.size() == 0, $sformatf("empty token %0d came out wrong", seq));
+      if (item.empty) begin
+        check(result == 0 && data.size() == 0, $sformatf("empty token %0d came out wrong", seq));
       end else begin
         codewords++;
-        check(data.size() == len, $sformatf(
-              "codeword %0d: %0d bytes, expected %0d", seq, data.size(), len));
+        check(data.size() == item.info_len, $sformatf(
+              "codeword %0d: %0d bytes, expected %0d", seq, data.size(), item.info_len));
         check(result[3:0] >= 1 || result[RES_FORCED], $sformatf("codeword %0d: no iteration", seq));
         check(result[3:0] <= 12, $sformatf("codeword %0d: %0d iterations", seq, result[3:0]));
         iterations += result[3:0];
@@ -159,11 +221,7 @@ package tb_dec_pkg;
         if (result[RES_FORCED]) forced++;
         if (result[RES_FORCED] && !result[RES_OK]) lost++;
       end
-      text = "";
-      foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
-      $fdisplay(fd, "O %0d %0d %0d %0d %0d %0d %0d %0d %s", seq, tag[TAG_EMPTY],
-                result[RES_DROPPED], result[3:0], result[RES_CORR_LO+:15], result[RES_OK],
-                result[RES_FORCED], data.size(), text);
+      write_line("O", item, tag, result, data);
     endfunction
   endclass
 
@@ -182,6 +240,13 @@ package tb_dec_pkg;
     int lost_items;
     int stall_items;
     int driven;
+    // output hold from the stimulus: H holds, W n lets n items through, U ends it
+    bit hold;
+    int hold_allowed;
+    int items_out;
+    string runs_expected[$];
+    int final_actions[$];
+    int rest_bubbles;
 
     function new(virtual dec_if vif, string out_path);
       this.vif = vif;
@@ -191,8 +256,9 @@ package tb_dec_pkg;
     function void read_stim(string path);
       int fd;
       string kind;
-      int a, b, c;
+      int a, b, c, d, e;
       int gap;
+      int actions[$];
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot read %s", path);
       gap = 0;
@@ -205,19 +271,46 @@ package tb_dec_pkg;
           gap = a;
           continue;
         end
+        if (kind == "X") begin
+          void'($fscanf(fd, "%d %d %d", a, b, c));
+          runs_expected.push_back($sformatf("%0d %0d %0d", a, b, c));
+          continue;
+        end
+        if (kind == "H" || kind == "U") begin
+          actions.push_back(kind == "H" ? -1 : 0);
+          continue;
+        end
+        if (kind == "W") begin
+          void'($fscanf(fd, "%d", a));
+          actions.push_back(a);
+          continue;
+        end
         item = new();
         item.gap = gap;
+        item.actions = actions;
+        actions.delete();
         gap = 0;
         if (kind == "E") begin
           void'($fscanf(fd, "%d", a));
           item.empty = 1;
           item.seq = a;
+          item.first = 1;
+          item.last = 1;
           item.info_len = 0;
-        end else begin
+        end else if (kind == "R") begin
           void'($fscanf(fd, "%d %d %d", a, b, c));
+          item.empty = 1;
+          item.seq = a;
+          item.rest = b;
+          item.info_len = c;
+          item.last = 1;
+        end else begin
+          void'($fscanf(fd, "%d %d %d %d %d", a, b, c, d, e));
           item.empty = 0;
           item.seq = a;
           item.info_len = b;
+          item.first = d[0];
+          item.last = e[0];
           for (int w = 0; w < c; w++) begin
             int count;
             logic [639:0] data;
@@ -226,17 +319,40 @@ package tb_dec_pkg;
             item.words.push_back(data);
           end
         end
-        item.make_tag($urandom_range(127));
+        item.make_tag($urandom_range(127), $urandom_range(65535));
+        item.index = items.size();
         items.push_back(item);
       end
       $fclose(fd);
+      final_actions = actions;
     endfunction
+
+    task automatic apply_actions(int actions[$]);
+      foreach (actions[i]) begin
+        @(negedge vif.clk);
+        vif.cw_valid = 0;
+        if (actions[i] < 0) begin
+          hold = 1;
+          hold_allowed = items_out;
+        end else if (actions[i] == 0) begin
+          hold = 0;
+        end else begin
+          hold_allowed = items_out + actions[i];
+          while (items_out < hold_allowed) @(negedge vif.clk);
+          repeat (4) @(negedge vif.clk);
+        end
+      end
+    endtask
 
     task automatic drive();
       real credit;
       credit = 0.0;
       foreach (items[n]) begin
         dec_item item = items[n];
+        if (item.actions.size() != 0) begin
+          apply_actions(item.actions);
+          credit = 0.0;
+        end
         if (item.gap > 0) begin
           @(negedge vif.clk);
           vif.cw_valid = 0;
@@ -250,7 +366,7 @@ package tb_dec_pkg;
           vif.cw_valid = 1;
           vif.cw_sop   = 1;
           vif.cw_eop   = 1;
-          vif.cw_count = 0;
+          vif.cw_count = item.rest[7:0];
           vif.cw_data  = '0;
           vif.cw_tag   = item.tag;
           continue;
@@ -280,6 +396,7 @@ package tb_dec_pkg;
       end
       @(negedge vif.clk);
       vif.cw_valid = 0;
+      apply_actions(final_actions);
     endtask
 
     // reset in mid-codeword, then a register read and traffic in the first
@@ -290,7 +407,7 @@ package tb_dec_pkg;
       @(negedge vif.clk);
       vif.cw_valid = 0;
       vif.rst_n = 0;
-      lost_items = board.expected_seq.size();
+      lost_items = board.expected.size();
       board.reset_flush();
       repeat (3) @(negedge vif.clk);
       vif.rst_n = 1;
@@ -310,11 +427,14 @@ package tb_dec_pkg;
       byte unsigned data[$];
       forever begin
         @(posedge vif.clk);
+        // the words of a rest token follow each other while ready is high
+        if (board.rest_sent > 0 && vif.out_ready && !vif.out_valid) rest_bubbles++;
         if (vif.out_valid && vif.out_ready) begin
           if (vif.out_sop) data.delete();
           for (int b = 0; b < vif.out_bytes; b++) data.push_back(vif.out_data[8*b+:8]);
           last_progress = cycle;
           if (vif.out_eop) begin
+            items_out++;
             board.take(vif.out_tag, vif.out_result, data);
             last_out = cycle;
           end
@@ -325,8 +445,9 @@ package tb_dec_pkg;
     task automatic backpressure();
       forever begin
         @(negedge vif.clk);
-        vif.out_ready = ($urandom_range(99) < ready_pct) && 
-            (driven >= (stall_items < 0 ? items.size() : stall_items));
+        vif.out_ready = ($urandom_range(99) < ready_pct) &&
+            (driven >= (stall_items < 0 ? items.size() : stall_items)) &&
+            (!hold || items_out < hold_allowed);
       end
     endtask
 
@@ -389,6 +510,15 @@ package tb_dec_pkg;
       cfg_read(20'h028, value, error);
       board.check(value == 0, $sformatf("ITERATIONS %0d after the clear", value));
     endtask
+
+    // dropped items the stimulus names, in order
+    function void check_runs();
+      board.check(rest_bubbles == 0, $sformatf("%0d idle cycles inside rest tokens", rest_bubbles));
+      if (runs_expected.size() == 0) return;
+      board.check(board.runs_seen == runs_expected, $sformatf(
+                  "dropped items (newest, oldest, codewords) %p, expected %p", board.runs_seen,
+                  runs_expected));
+    endfunction
 
     task automatic cfg_write(input logic [19:0] addr, input logic [31:0] data, output bit error);
       @(negedge vif.clk);
@@ -556,6 +686,7 @@ module tb_dec;
     while (env.board.outputs + env.lost_items != env.items.size()) @(posedge clk);
     repeat (10) @(posedge clk);
     env.check_registers();
+    env.check_runs();
     $display(
         "tb_dec: P=%0d, %0d items, %0d codewords, %0d dropped, %0d forced, %0d lost, %0d uncorrectable",
         DEC_P, env.board.outputs, env.board.codewords, env.board.dropped, env.board.forced,

@@ -88,9 +88,10 @@ module cw_dec #(
   wire order_push;
   wire [DEC_KIND_W-1:0] order_kind;
   wire [CW_TAG_W-1:0] order_tag;
-  wire [CW_RES_CORR_W-1:0] order_merged;
+  wire [CW_RES_CORR_W-1:0] order_number;
   wire [5:0] order_count;
   wire in_force;
+  wire in_arrival_dropped;
   // the drop and order-full flags and the layer strobe are seen only by the
   // bound checker and the testbench
   /* verilator lint_off UNUSEDSIGNAL */
@@ -148,33 +149,34 @@ module cw_dec #(
   cw_dec_in #(
       .DEC_P(DEC_P)
   ) u_in (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_enable      (dec_init_done),
-      .usa_cw_valid   (usa_cw_valid),
-      .usa_cw_data    (usa_cw_data),
-      .usa_cw_count   (usa_cw_count),
-      .usa_cw_sop     (usa_cw_sop),
-      .usa_cw_eop     (usa_cw_eop),
-      .usa_cw_tag     (usa_cw_tag),
-      .load_start     (load_start),
-      .load_read      (load_read),
-      .load_place     (load_place),
-      .load_last      (load_last),
-      .load_samples   (load_samples),
-      .load_bound_col (load_bound_col),
-      .load_bound_fill(load_bound_fill),
-      .load_end_col   (load_end_col),
-      .load_end_pos   (load_end_pos),
-      .in_ready       (in_ready),
-      .in_used        (in_used),
-      .order_push     (order_push),
-      .order_kind     (order_kind),
-      .order_tag      (order_tag),
-      .order_merged   (order_merged),
-      .order_count    (order_count),
-      .in_force       (in_force),
-      .in_drop        (in_drop)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_enable         (dec_init_done),
+      .usa_cw_valid      (usa_cw_valid),
+      .usa_cw_data       (usa_cw_data),
+      .usa_cw_count      (usa_cw_count),
+      .usa_cw_sop        (usa_cw_sop),
+      .usa_cw_eop        (usa_cw_eop),
+      .usa_cw_tag        (usa_cw_tag),
+      .load_start        (load_start),
+      .load_read         (load_read),
+      .load_place        (load_place),
+      .load_last         (load_last),
+      .load_samples      (load_samples),
+      .load_bound_col    (load_bound_col),
+      .load_bound_fill   (load_bound_fill),
+      .load_end_col      (load_end_col),
+      .load_end_pos      (load_end_pos),
+      .in_ready          (in_ready),
+      .in_used           (in_used),
+      .order_push        (order_push),
+      .order_kind        (order_kind),
+      .order_tag         (order_tag),
+      .order_number      (order_number),
+      .order_count       (order_count),
+      .in_force          (in_force),
+      .in_drop           (in_drop),
+      .in_arrival_dropped(in_arrival_dropped)
   );
 
   cw_dec_core #(
@@ -223,7 +225,7 @@ module cw_dec #(
       .order_push     (order_push),
       .order_kind     (order_kind),
       .order_tag      (order_tag),
-      .order_merged   (order_merged),
+      .order_number   (order_number),
       .order_full     (order_full),
       .order_count    (order_count),
       .out_alloc      (load_start),
@@ -254,7 +256,7 @@ module cw_dec #(
       .dec_out_result (dec_out_result)
   );
 
-  // counters, taken at the first word of each output item
+  // counters, taken at the first word of each output item (DROPPED at the arrival)
   reg [CW_REG_W-1:0] cnt_codewords;
   reg [CW_REG_W-1:0] cnt_corrected;
   reg [CW_REG_W-1:0] cnt_uncorrectable;
@@ -275,11 +277,10 @@ module cw_dec #(
   // The clear and the output events are registered once before they reach
   // the counters, to keep the address decode and the output buffer's read
   // select off the counters' adders. Counts land one cycle after the event.
-  reg                     clear_q;
-  reg                     ev_codeword_q;
-  reg                     ev_ok_q;
-  reg                     ev_forced_q;
-  reg                     ev_dropped_q;
+  reg clear_q;
+  reg ev_codeword_q;
+  reg ev_ok_q;
+  reg ev_forced_q;
   reg [CW_RES_CORR_W-1:0] ev_corr_q;
   reg [CW_RES_ITER_W-1:0] ev_iter_q;
 
@@ -289,7 +290,6 @@ module cw_dec #(
       ev_codeword_q <= 1'b0;
       ev_ok_q       <= 1'b0;
       ev_forced_q   <= 1'b0;
-      ev_dropped_q  <= 1'b0;
       ev_corr_q     <= {CW_RES_CORR_W{1'b0}};
       ev_iter_q     <= {CW_RES_ITER_W{1'b0}};
     end else begin
@@ -297,7 +297,6 @@ module cw_dec #(
       ev_codeword_q <= out_codeword;
       ev_ok_q       <= out_ok;
       ev_forced_q   <= out_forced;
-      ev_dropped_q  <= out_first && dec_out_result[CW_RES_DROPPED];
       ev_corr_q     <= dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W];
       ev_iter_q     <= dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W];
     end
@@ -326,8 +325,8 @@ module cw_dec #(
       cnt_stalls        <= {CW_REG_W{1'b0}};
     end else begin
       if (ev_codeword_q) begin
-        cnt_codewords <= cnt_codewords + 1'b1;
-        cnt_corrected <= cnt_corrected + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, ev_corr_q};
+        cnt_codewords  <= cnt_codewords + 1'b1;
+        cnt_corrected  <= cnt_corrected + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, ev_corr_q};
         cnt_iterations <= cnt_iterations + {{(CW_REG_W - CW_RES_ITER_W) {1'b0}}, ev_iter_q};
         if (!ev_ok_q) begin
           cnt_uncorrectable <= cnt_uncorrectable + 1'b1;
@@ -339,9 +338,9 @@ module cw_dec #(
           cnt_lost <= cnt_lost + 1'b1;
         end
       end
-      // a placeholder counts itself and the arrivals merged into it
-      if (ev_dropped_q) begin
-        cnt_dropped <= cnt_dropped + 1'b1 + {{(CW_REG_W - CW_RES_CORR_W) {1'b0}}, ev_corr_q};
+      // drops count at the arrival, one per arrival of a run
+      if (in_arrival_dropped) begin
+        cnt_dropped <= cnt_dropped + 1'b1;
       end
       if (|core_slot_active) begin
         cnt_busy <= cnt_busy + 1'b1;

@@ -4,11 +4,10 @@
 // samples start again at column 38, so the known zeros of a shortened codeword
 // are never written. Columns are stored in the engine's bank order, so the
 // engine loads one place of every bank per cycle. A codeword that finds no
-// free slot is dropped whole. An
-// arrival that finds the arrival order queue full is held as an overflow
-// placeholder, and later arrivals merge into it until the queue has room. A
-// codeword that ends early records where its samples stopped, and everything
-// from there on is an erasure.
+// free slot is dropped whole. An arrival that finds the arrival order queue
+// full starts an overflow placeholder, and later arrivals merge into it until
+// the queue has room. A codeword that ends early records where its samples
+// stopped, and everything from there on is an erasure.
 module cw_dec_in #(
     parameter DEC_P = 8
 ) (
@@ -35,10 +34,11 @@ module cw_dec_in #(
     order_push,
     order_kind,
     order_tag,
-    order_merged,
+    order_number,
     order_count,
     in_force,
-    in_drop
+    in_drop,
+    in_arrival_dropped
 );
 
   `include "cw_params.vh"
@@ -83,10 +83,11 @@ module cw_dec_in #(
   output reg order_push;
   output reg [DEC_KIND_W-1:0] order_kind;
   output reg [CW_TAG_W-1:0] order_tag;
-  output reg [CW_RES_CORR_W-1:0] order_merged;
+  output reg [CW_RES_CORR_W-1:0] order_number;
   input wire [5:0] order_count;
   output reg in_force;
   output reg in_drop;
+  output reg in_arrival_dropped;
 
   // slot bookkeeping
   reg [DEC_IN_PTR_W-1:0] in_wr_ptr;
@@ -98,10 +99,10 @@ module cw_dec_in #(
   reg [DEC_POS_W-1:0] in_end_pos[0:DEC_IN_SLOTS-1];
   reg in_dropping;
 
-  // overflow placeholder
+  // overflow placeholder: newest tag with the oldest sequence number as offset
   reg ovf_valid;
   reg [CW_TAG_W-1:0] ovf_tag;
-  reg [CW_RES_CORR_W-1:0] ovf_merged;
+  reg [CW_RES_CORR_W-1:0] ovf_codewords;
 
   // accepted word, one cycle later
   reg a_valid;
@@ -170,7 +171,18 @@ module cw_dec_in #(
   wire take_arrival = arrival && order_room && !ovf_valid;
   wire accept_sop = take_arrival && !word_empty && slot_free;
   wire accept_word = word_in && !word_empty && (usa_cw_sop ? accept_sop : !in_dropping);
-  wire [CW_RES_CORR_W-1:0] merged_next = (&ovf_merged) ? ovf_merged : ovf_merged + 1'b1;
+
+  // what an arrival stands for: a rest token its count, anything else one codeword
+  wire [CW_SEQ_W-1:0] arrival_seq = usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
+  wire rest_token = word_empty && (usa_cw_count != 8'd0);
+  wire [7:0] arrival_codewords = rest_token ? usa_cw_count : 8'd1;
+  wire [7:0] rest_extra = rest_token ? usa_cw_count - 8'd1 : 8'd0;
+  wire [CW_TAG_W-1:0] run_start_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], arrival_seq};
+  wire [CW_TAG_W-1:0] run_merge_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], ovf_tag[CW_SEQ_W-1:0]};
+  wire same_burst = (arrival_seq == ovf_tag[CW_TAG_SEQ_LO+:CW_SEQ_W]);
+  wire [CW_RES_CORR_W:0] codewords_sum = {1'b0, ovf_codewords} + {8'd0, arrival_codewords};
+  wire [CW_RES_CORR_W-1:0] codewords_merged = codewords_sum[CW_RES_CORR_W] ? {CW_RES_CORR_W{1'b1}}
+      : codewords_sum[CW_RES_CORR_W-1:0];
 
   // a slot is offered once, then read out over the following cycles
   reg in_loading;
@@ -191,19 +203,20 @@ module cw_dec_in #(
   always @(posedge clk or negedge rst_n) begin : p_arrive
     integer s;
     if (!rst_n) begin
-      in_wr_ptr    <= {DEC_IN_PTR_W{1'b0}};
-      in_rd_ptr    <= {DEC_IN_PTR_W{1'b0}};
-      in_used      <= 3'd0;
-      in_dropping  <= 1'b0;
-      order_push   <= 1'b0;
-      order_kind   <= DEC_KIND_CODEWORD;
-      order_tag    <= {CW_TAG_W{1'b0}};
-      order_merged <= {CW_RES_CORR_W{1'b0}};
-      ovf_valid    <= 1'b0;
-      ovf_tag      <= {CW_TAG_W{1'b0}};
-      ovf_merged   <= {CW_RES_CORR_W{1'b0}};
-      in_force     <= 1'b0;
-      in_drop      <= 1'b0;
+      in_wr_ptr          <= {DEC_IN_PTR_W{1'b0}};
+      in_rd_ptr          <= {DEC_IN_PTR_W{1'b0}};
+      in_used            <= 3'd0;
+      in_dropping        <= 1'b0;
+      order_push         <= 1'b0;
+      order_kind         <= DEC_KIND_CODEWORD;
+      order_tag          <= {CW_TAG_W{1'b0}};
+      order_number       <= {CW_RES_CORR_W{1'b0}};
+      ovf_valid          <= 1'b0;
+      ovf_tag            <= {CW_TAG_W{1'b0}};
+      ovf_codewords      <= {CW_RES_CORR_W{1'b0}};
+      in_force           <= 1'b0;
+      in_drop            <= 1'b0;
+      in_arrival_dropped <= 1'b0;
       for (s = 0; s < DEC_IN_SLOTS; s = s + 1) begin
         in_bound_col[s]  <= {LDPC_COL_W{1'b0}};
         in_bound_fill[s] <= {DEC_POS_W{1'b0}};
@@ -218,30 +231,37 @@ module cw_dec_in #(
       order_push <= take_arrival || ovf_push;
       in_force   <= accept_sop && (in_used == DEC_IN_SLOTS[2:0] - 3'd1);
       in_drop    <= arrival && !word_empty && !accept_sop;
+      in_arrival_dropped <= arrival && !(take_arrival && (word_empty || slot_free));
+
+      // An empty token's entry holds the words it leaves as, less one, and a
+      // codeword dropped here is a run of one.
       if (ovf_push) begin
         order_kind   <= DEC_KIND_DROPPED;
         order_tag    <= ovf_tag;
-        order_merged <= ovf_merged;
-      end else begin
+        order_number <= ovf_codewords;
+      end else if (word_empty) begin
+        order_kind   <= DEC_KIND_EMPTY;
         order_tag    <= usa_cw_tag;
-        order_merged <= {CW_RES_CORR_W{1'b0}};
-        if (word_empty) begin
-          order_kind <= DEC_KIND_EMPTY;
-        end else if (slot_free) begin
-          order_kind <= DEC_KIND_CODEWORD;
-        end else begin
-          order_kind <= DEC_KIND_DROPPED;
-        end
+        order_number <= {{(CW_RES_CORR_W - 8) {1'b0}}, rest_extra};
+      end else if (slot_free) begin
+        order_kind   <= DEC_KIND_CODEWORD;
+        order_tag    <= usa_cw_tag;
+        order_number <= {CW_RES_CORR_W{1'b0}};
+      end else begin
+        order_kind   <= DEC_KIND_DROPPED;
+        order_tag    <= run_start_tag;
+        order_number <= {{(CW_RES_CORR_W - 1) {1'b0}}, 1'b1};
       end
 
-      // overflow: the newest arrival keeps its tag, older ones are counted
+      // overflow run: the codeword count restarts with each new burst
       if (arrival && !take_arrival) begin
         ovf_valid <= 1'b1;
-        ovf_tag   <= usa_cw_tag;
         if (ovf_valid && !ovf_push) begin
-          ovf_merged <= merged_next;
+          ovf_tag <= run_merge_tag;
+          ovf_codewords <= same_burst ? codewords_merged : {{(CW_RES_CORR_W - 8) {1'b0}}, arrival_codewords};
         end else begin
-          ovf_merged <= {CW_RES_CORR_W{1'b0}};
+          ovf_tag       <= run_start_tag;
+          ovf_codewords <= {{(CW_RES_CORR_W - 8) {1'b0}}, arrival_codewords};
         end
       end else if (ovf_push) begin
         ovf_valid <= 1'b0;

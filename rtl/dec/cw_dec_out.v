@@ -4,8 +4,8 @@
 // order. A column that no layer has written yet reads as its channel
 // decisions. The emitter follows the
 // arrival order queue: it first counts corrected bits over the entry, then
-// sends the information bytes, byte 0 first. Empty tokens and dropped
-// codewords leave as single words with no bytes.
+// sends the information bytes, byte 0 first. Empty tokens and dropped items
+// leave as words with no bytes, a rest token as one word per codeword.
 module cw_dec_out #(
     parameter DEC_P = 8
 ) (
@@ -14,7 +14,7 @@ module cw_dec_out #(
     order_push,
     order_kind,
     order_tag,
-    order_merged,
+    order_number,
     order_full,
     order_count,
     out_alloc,
@@ -68,13 +68,15 @@ module cw_dec_out #(
   localparam [64*5-1:0] COL_PLACE = (DEC_P == 8) ? DEC_P8_PLACE : (DEC_P == 4) ? DEC_P4_PLACE
       : DEC_P2_PLACE;
   localparam ENTRY_AW = DEC_OUT_PTR_W + PLACE_W;
+  localparam integer FULL_INFO_INT = CW_INFO_BYTES;
+  localparam [CW_INFO_LEN_W-1:0] FULL_INFO_LEN = FULL_INFO_INT[CW_INFO_LEN_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire order_push;
   input wire [DEC_KIND_W-1:0] order_kind;
   input wire [CW_TAG_W-1:0] order_tag;
-  input wire [CW_RES_CORR_W-1:0] order_merged;
+  input wire [CW_RES_CORR_W-1:0] order_number;
   output wire order_full;
   output wire [5:0] order_count;
   input wire out_alloc;
@@ -127,7 +129,7 @@ module cw_dec_out #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DEC_KIND_W-1:0] head_kind = order_head[CW_TAG_W+:DEC_KIND_W];
   wire [CW_TAG_W-1:0] head_tag = order_head[CW_TAG_W-1:0];
-  wire [CW_RES_CORR_W-1:0] head_merged = order_head[CW_TAG_W+DEC_KIND_W+:CW_RES_CORR_W];
+  wire [CW_RES_CORR_W-1:0] head_number = order_head[CW_TAG_W+DEC_KIND_W+:CW_RES_CORR_W];
 
   assign order_full = !order_in_ready;
 
@@ -139,7 +141,7 @@ module cw_dec_out #(
       .rst_n         (rst_n),
       .fifo_in_valid (order_push),
       .fifo_in_ready (order_in_ready),
-      .fifo_in_data  ({order_merged, order_kind, order_tag}),
+      .fifo_in_data  ({order_number, order_kind, order_tag}),
       .fifo_out_valid(order_valid),
       .fifo_out_ready(order_ready),
       .fifo_out_data (order_head),
@@ -176,6 +178,7 @@ module cw_dec_out #(
   wire send_issue;
   wire count_read;
   wire token_issue;
+  reg [7:0] token_word;
   wire [DEC_P*Z-1:0] dec_rdata;
   wire [DEC_P*Z-1:0] chan_rdata;
   wire col_read;
@@ -202,7 +205,17 @@ module cw_dec_out #(
   assign count_read = (emit_state == EMIT_COUNT) && !count_all_read;
   assign token_issue = (emit_state == EMIT_IDLE) && order_valid && (head_kind != DEC_KIND_CODEWORD)
       && out_space && !send_v1;
-  assign order_ready = token_issue || (send_issue && (emit_word == emit_words - 1'b1));
+  wire token_last = (head_kind != DEC_KIND_EMPTY) || (token_word == head_number[7:0]);
+  assign order_ready = (token_issue && token_last) || (send_issue && (emit_word == emit_words - 1'b1));
+
+  // words sent of a rest token
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_word <= 8'd0;
+    end else if (token_issue) begin
+      token_word <= token_last ? 8'd0 : token_word + 8'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin : p_emit
     integer e;
@@ -345,7 +358,9 @@ module cw_dec_out #(
   wire [4:0] read_place = COL_PLACE[read_col*5+:5];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LANE_W-1:0] read_lane = read_bank[LANE_W-1:0];
-  wire [DEC_OUT_PTR_W+LANE_W+PLACE_W-1:0] read_flag = {emit_entry, read_lane, read_place[PLACE_W-1:0]};
+  wire [DEC_OUT_PTR_W+LANE_W+PLACE_W-1:0] read_flag = {
+    emit_entry, read_lane, read_place[PLACE_W-1:0]
+  };
 
   always @(posedge clk) begin
     if (col_read) begin
@@ -456,6 +471,7 @@ module cw_dec_out #(
     reg [CW_WORD_W-1:0] data;
     reg [CW_BYTE_CNT_W-1:0] bytes;
     reg [CW_RES_W-1:0] result;
+    reg [CW_TAG_W-1:0] tag;
     // the second column of a pair is read for word 1, word 2 is its rest
     case (send_third_v1)
       2'd0: bits = data_col_v1[255:0];
@@ -482,9 +498,15 @@ module cw_dec_out #(
       out_fifo_in_data = {data, bytes, send_first_v1, send_last_v1, emit_tag, result};
     end else begin
       result = {CW_RES_W{1'b0}};
-      result[CW_RES_DROPPED] = (head_kind == DEC_KIND_DROPPED);
-      result[CW_RES_CORR_LO+:CW_RES_CORR_W] = head_merged;
-      out_fifo_in_data = {{CW_WORD_W{1'b0}}, {CW_BYTE_CNT_W{1'b0}}, 1'b1, 1'b1, head_tag, result};
+      tag = head_tag;
+      if (head_kind == DEC_KIND_DROPPED) begin
+        result[CW_RES_DROPPED] = 1'b1;
+        result[CW_RES_CORR_LO+:CW_RES_CORR_W] = head_number;
+      end else if (!token_last) begin
+        tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = FULL_INFO_LEN;
+        tag[CW_TAG_LAST] = 1'b0;
+      end
+      out_fifo_in_data = {{CW_WORD_W{1'b0}}, {CW_BYTE_CNT_W{1'b0}}, 1'b1, 1'b1, tag, result};
     end
   end
 
