@@ -8,16 +8,17 @@ Offset  Name             Type Description
                               a partial frame; 0 turns the age check off;
                               reset 8
 0x004   FREE_CELLS       RO   Reassembly cells not held by any frame
-0x008   BURSTS           RO   Codewords' bursts matched to a burst record
-0x00C   BH_BAD           RO   Burst headers not reported: bad HEC, ONU other
-                              than the record's, uncorrectable or lost
-                              codeword
+0x008   BURSTS           RO   Bursts matched to a burst record by a codeword,
+                              a burst token or a rest token
+0x00C   BH_BAD           RO   Burst headers of those bursts not reported: bad
+                              HEC, ONU other than the record's, uncorrectable
+                              codeword, or an empty token in its place
 0x010   HEC_CORRECTED    RO   Burst, allocation and encapsulation headers with
                               one bit corrected
 0x014   MSG_SENT         RO   Upstream messages forwarded
 0x018   MSG_DISCARDED    RO   Message slots in uncorrectable codewords
-0x01C   CW_UNMATCHED     RO   Codewords without a record, discovery responses
-                              included
+0x01C   CW_UNMATCHED     RO   Codewords and empty tokens without a record,
+                              discovery responses included
 0x020   AH_BAD           RO   Allocation headers with a bad HEC or an
                               allocation ID other than the record's
 0x024   RPT_SUPPRESSED   RO   Reports not sent because their codeword was
@@ -47,6 +48,11 @@ Offset Name              Description
 +0x4   SKIPPED_BYTES     Payload bytes of the allocation ID that were lost or
                          skipped
 ====== ================= ======================================================
+
+A burst that a dropped item enters or skips whole counts in neither BURSTS
+nor BH_BAD, and a dropped item whose newest arrival has no record does not
+count in CW_UNMATCHED. The allocations of such bursts count in LOSS and
+SKIPPED_BYTES like every allocation that loses lanes.
 
 Unused bits read as 0. The global counters are 32 bits, the per-port-ID
 counters 16 bits, and all wrap. Every counter is cleared by reset only. A

@@ -63,14 +63,12 @@ Parsing
 The splitter hands the parser one lane per cycle through a register slice,
 which keeps the parser's decision off the ``dec_out_ready`` path. Every lane
 has been through ``cw_hec_check`` on its way, so a lane that is a header
-arrives with its corrected value and a good or bad flag. A dropped codeword (result
-``dropped``) becomes one LOST token standing for ceil(info_len / 8) lanes and
-its words are ignored. An empty token stays one EMPTY token standing for the
-whole burst. Codewords tagged as discovery responses have no records and are
-dropped in the splitter and counted in CW_UNMATCHED.
+arrives with its corrected value and a good or bad flag. Codewords tagged as
+discovery responses have no records, so the splitter discards them and counts
+them in CW_UNMATCHED.
 
-At the first codeword of a burst the parser compares the tag's sequence
-number with the next record (a burst record), modulo 2^16:
+At the first item of a burst the parser compares the tag's sequence number
+with the next record (a burst record), modulo 2^16:
 
 * equal: the burst starts, sized by the record (information bytes / 8);
 * the record is older: its burst never came, so the record and its
@@ -83,11 +81,6 @@ the record has ``msg`` set, and for each allocation record its header lane and
 ``size`` payload lanes. Lanes past the burst record's size are pad. A codeword
 of another burst arriving before the last codeword of this one ends the burst
 early, and the missing rest is handled as lost lanes.
-
-Lost lanes (LOST and EMPTY tokens, the rest of a burst that ended early) are
-skipped one structure per cycle: the burst header, the message slot, an
-allocation header, or as much of an allocation's payload as is lost. A
-missing burst of *n* allocations therefore takes about 2 *n* cycles.
 
 ============================== ===============================================
 Lane                           Outcome
@@ -118,6 +111,78 @@ whole number of lanes, so reassembly never has to shift bytes. An ONU only
 cuts a frame at the end of an allocation, which is always on a lane boundary,
 so this costs nothing in normal traffic.
 
+Lost codewords
+~~~~~~~~~~~~~~
+
+Three one-word items stand for lanes that never came, and the splitter
+turns each into one token:
+
+============================== ======= =======================================
+Item                           Token   Lanes it stands for
+============================== ======= =======================================
+Burst token (``first`` set)    EMPTY   The whole burst
+Rest token (``first`` clear)   LOST    ceil(info_len / 8), one codeword
+Dropped item (``dropped`` set) DROP    The run of arrivals, see below
+============================== ======= =======================================
+
+The splitter looks at ``dropped`` first, because a dropped item carries the
+tag of its newest arrival, which can be an empty token or a discovery
+codeword. Only a discovery codeword that decoded goes on to ranging
+(``usd_disc_*``), so the offset field of a dropped item, which holds a
+sequence number, never reaches anything that reads arrival offsets.
+
+A rest token is the lanes of one lost codeword of the burst being walked. The
+walk skips them and goes on, and the token with ``last`` set ends the burst.
+A rest token is not a missing burst, so it adds nothing to BURSTS or BH_BAD
+and only its lanes are lost. The deframer has no missing-burst output of its
+own: ranging counts missing bursts from the aligner's tokens with ``first``
+set. When a window was cut before its first codeword, the first rest token
+finds no burst being walked. It then matches its record like a first
+codeword, and the burst starts with its header lost, which counts in BURSTS
+and BH_BAD as for a burst token.
+
+A dropped item has the newest arrival's sequence number *S* in its tag, the
+oldest one's *F* in the offset field and, in ``corrected``, the number *n* of
+codewords of burst *S* in the run. The parser never compares with *F*.
+Records come in sequence order, and every record older than *F* has been used
+by the time the item arrives, so the rule of the specification comes out of
+the walk:
+
+* If the burst being walked is *S* (so *F* = *S*), it loses *n* x 228 lanes
+  from its current lane and the walk goes on with its next codeword. With
+  ``last`` set in the tag it loses all its remaining lanes instead.
+* Otherwise the burst being walked, which is *F*, ends and loses its
+  remaining lanes, as for a codeword of another burst. The records older than
+  *S* are then drained like those of bursts that never came, which covers *F*
+  when its first codeword was in the run and every burst after it. Burst *S*
+  is entered at lane 0 and handled as in the first case. If *S* has no record
+  (a discovery codeword of a quiet window), the item is discarded once the
+  next record is newer.
+
+For example, burst 7 of four codewords is walked up to lane 228 when an item
+with *F* = 7, *S* = 9, *n* = 2 and ``last`` clear arrives. Burst 7 loses lanes
+228 onward, burst 8 is drained, and burst 9 loses lanes 0 to 455 and is walked
+on from lane 456 by its codeword 2. The splitter saturates *n* x 228 at
+2^17 - 1 lanes, which is more than a burst holds. Bursts entered or drained
+this way count in neither BURSTS nor BH_BAD, because they are not missing
+bursts. Every allocation that loses lanes counts as lost and adds its skipped
+bytes, and the frames it touched leave errored. The bound checker asserts
+that a burst still walked when a dropped item arrives is *F*, or *S* entered
+in the cycle before.
+
+Lost lanes (all three tokens, the rest of a burst that ended early) are
+skipped one structure per cycle: the burst header, the message slot, an
+allocation header, or as much of an allocation's payload as is lost, and one
+more cycle ends each allocation. A drained burst of *A* allocations costs
+1 + 2 *A* cycles, and an allocation lost in a walked burst three. Meanwhile
+the splitter takes the next word or two and then holds ``dec_out_ready`` low
+until the parser takes the token. In ``make test-usd`` a dropped item over
+the rest of a two-codeword burst, 16 whole bursts of three allocations and
+one codeword of the next burst took 126 cycles, 124 of them with
+``dec_out_ready`` low. The lanes of a run took no line time, so the decoder
+holds arriving codewords (one every 249 cycles at 25 Gb/s) while the
+deframer skips them.
+
 Loss counts
 ~~~~~~~~~~~
 
@@ -125,10 +190,10 @@ Each allocation ID has a 16-bit loss count and a 32-bit count of skipped
 payload bytes, kept in a RAM and read when an allocation starts. The loss
 count rises by one when an allocation ends that lost lanes, skipped lanes
 after a bad header, or had any lane (header included) in an uncorrectable
-codeword. It also rises by one for every allocation of a missing burst.
-Skipped bytes count every payload byte from the first lost or skipped lane to
-the end of the allocation, and the whole payload of a missing burst's
-allocations. Every fragment event carries the loss count as it was at the
+codeword. It also rises by one for every allocation of a drained burst
+(missing, or skipped whole by a dropped item). Skipped bytes count every
+payload byte from the first lost or skipped lane to the end of the
+allocation, and the whole payload of a drained burst's allocations. Every fragment event carries the loss count as it was at the
 start of its allocation.
 
 The RAM's read port reads the row of the record at the head of the record
@@ -351,10 +416,14 @@ Testbench
 ``dv/usd`` has a burst generator that fills allocations with random frames
 fragmented at allocation ends, a receiver model written from the rules above,
 and a scoreboard that checks every fabric frame against the model in order
-per port ID: the errored flag always, and for good frames every byte. Reports,
-burst-header events and messages are checked in order, and at the end of each
-case the per-port-ID and per-allocation-ID counters are read through the
-configuration port and compared with the model. ``cw_usd_checker`` is bound
+per port ID: the errored flag always, and for good frames every byte. A test
+plans the arrivals at the decoder (codewords, burst and rest tokens, discovery
+codewords) and the runs of them that leave as dropped items, and the model
+reads the resulting decoded stream by the specification's rule, marking the
+lanes each burst loses before it walks the burst. Reports, burst-header
+events and messages are checked in order, and at the end of each case the
+per-port-ID and per-allocation-ID counters, BURSTS, BH_BAD, CW_UNMATCHED and
+the number of discovery responses passed on are compared with the model. ``cw_usd_checker`` is bound
 to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
 frames of a port ID enter and leave the egress queue in the order in which
 they took their first cell, that the egress queue and free list never refuse,
@@ -362,10 +431,19 @@ the output handshakes, the shape of TKEEP, and that the ports stay closed
 until initialization ends, within 8,320 cycles. A second checker,
 ``cw_usd_write_checker``, checks that an allocation row is never read in the
 cycle in which its update is decided or while a register read holds the
-port, and that the port matches taken at S1 equal the compare at S2. Applied by hand to copies of
-the RTL, a free list that hands out the same cell twice made the ownership
-and order checks fire, and a missing second write-back register made the
-scoreboard fail the back-to-back case.
+port, and that the port matches taken at S1 equal the compare at S2. A third,
+``cw_usd_drop_checker``, checks the walked burst at a dropped item (above)
+and that a dropped item never reaches ``usd_disc_valid``.
+
+Applied by hand to copies of the RTL, a free list that hands out the same
+cell twice made the ownership and order checks fire, and a missing second
+write-back register made the scoreboard fail the back-to-back case. Eight
+faults in the token handling, each applied alone, made ``make test-usd``
+fail: a dropped item's ``last`` inverted, 224 lanes per codeword, rest tokens
+taken as burst tokens, the discovery check ahead of the dropped one, no
+saturation of the lane count, and dropped items counted in BURSTS, BH_BAD or
+CW_UNMATCHED. The dropped-run and cut cases also fail on a copy of the
+earlier deframer, which took a dropped item as one lost codeword.
 
 ==================================== =========================================
 Case                                 What it does
@@ -383,8 +461,9 @@ header errors                        One-bit errors in burst, allocation and
 lost fragments                       A 9,000-byte frame over four grants whose
                                      second is uncorrectable and third missing
 random errors                        40 bursts, each with one of: missing,
-                                     uncorrectable codeword, dropped codeword,
-                                     one-bit or two-bit header error
+                                     uncorrectable codeword, a codeword
+                                     dropped alone, one-bit or two-bit header
+                                     error
 age and ONU-down sweep               An abandoned partial frame closed by ONU
                                      down; with AGE_LIMIT 3 another stays open
                                      after two frames and leaves after the
@@ -404,11 +483,11 @@ frame limit                          Open frames of 8,000 bytes meet later
                                      a missing burst and one directly; both
                                      frames leave errored and the fragments
                                      are discarded
-bursts cut by the aligner            Three-codeword bursts cut inside codeword
-                                     1, inside codeword 2, at the edge after
-                                     codeword 0 (empty token with first clear
-                                     and last set) and before any codeword,
-                                     each followed by a whole burst
+bursts cut by the aligner            Five-codeword bursts cut inside codeword
+                                     1, 3 and 4 (rest tokens of three, one and
+                                     no codewords) and at the start of
+                                     codeword 0, 2 and 4, each followed by a
+                                     whole burst
 allocations of size 0                Size-0 allocations in a good burst, a
                                      missing burst and a dropped codeword
 burst-header errors                  A two-bit error (no event, BH_BAD) and a
@@ -423,6 +502,25 @@ header rules and exact fills         Encapsulation headers refused for a
                                      fragment that is not whole lanes and an
                                      item past its allocation; fragments that
                                      exactly fill their allocation
+dropped runs in and across bursts    Codewords 1 to 3 of six; from codeword 2
+                                     of a walked burst over a whole burst to
+                                     codeword 1 of a third; a run ending with
+                                     the last codeword of the next burst; runs
+                                     of one (first, middle and last codeword,
+                                     a one-codeword burst); a count of 575
+                                     codewords. Frames run from burst to burst
+                                     over two allocation IDs
+dropped runs with tokens and quiet   Runs over a burst token, ending with a
+windows                              burst token, ending with a rest token of
+                                     two codewords, a rest token alone; a run
+                                     over a quiet window with two discovery
+                                     codewords, and one whose newest arrival
+                                     is a discovery codeword
+random dropped runs                  40 random plans (missing, cut and
+                                     uncorrectable bursts, quiet windows) with
+                                     runs of one to six arrivals
+long dropped run                     One run over 16 whole bursts of three
+                                     allocations; reports its cycles
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
@@ -439,11 +537,13 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +146 ps, ideal clock
-default build (``make synth-unit``)                   +100 ps
-Setup slack, 1,024-cell layout build       >= 0 ps    +130 ps, ideal clock
-(``make synth-unit``)                                 +100 ps
-Shortest period, default build             2,778 ps   1,037 ps (1,080 ps for
+Cycles to skip one dropped item over 16    none       126 (``make test-usd``,
+whole bursts of three allocations          stated     all seeds)
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +45 ps layout estimate,
+default build (``make synth-unit``)                   +150 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +101 ps layout estimate,
+(``make synth-unit``)                                 +97 ps ideal clock
+Shortest period, default build             2,778 ps   1,050 ps (1,034 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
 
@@ -454,12 +554,12 @@ Known limits
 * Discovery responses are dropped here; they reach ranging by no path yet.
 * The setup slack above is small because synthesis spends spare time on
   area, not because the logic is deep: built for speed, the same RTL reaches
-  a period of 1,037 ps. We drove the RAM inputs of the parser and of
-  reassembly from registers, which moved the worst path from a RAM pin
-  (+18 ps before) to register paths in the burst walk and the reassembly
-  decision. Two further changes to the reassembly decision (length sums
-  ahead of the forwarding select, and sums taken at S1) came out at +17 and
-  +14 ps in the same synthesis, because it used the freed time for smaller
-  cells, so they were not kept. The synthesis runs used a run list
-  with the lines ``usd`` and ``usd_64k`` (``USR_CELLS=1024``).
+  a period of 1,050 ps. The worst path by the layout estimate runs from the
+  token slice's read pointer through the parser's decision to the event
+  registers, whose load enable has a fan-out of about 270. The same run on
+  the RTL before rest tokens and dropped runs gave +161 ps. That change adds
+  a term to the lost-lane count and to three count enables, not to the event
+  load, and we left the path as it is. The RAM inputs of the parser and of
+  reassembly are driven from registers. The synthesis runs are the lines
+  ``usd`` and ``usd_64k`` (``USR_CELLS=1024``) of the run list.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
