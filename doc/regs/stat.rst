@@ -55,11 +55,12 @@ ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
                          status missing
 2   LATE            3    Late bursts: aligner tokens with ``first`` set and
                          status late
-3   CODEWORDS       4    Codewords leaving the decoder, dropped placeholders
-                         included and empty tokens excluded
+3   CODEWORDS       4    Codewords leaving the decoder, empty tokens excluded;
+                         a dropped item counts once, for its tag's ONU,
+                         whatever its ``empty`` bit
 4   CORRECTED_BITS  4    Sum of the result's ``corrected`` field over those
-                         codewords
-5   UNCORRECTABLE   4    Those codewords with ``ok`` clear (dropped placeholders
+                         codewords, 0 for a dropped item
+5   UNCORRECTABLE   4    Those codewords with ``ok`` clear (dropped items
                          included)
 6   HEC_CORRECTED   5    Burst, allocation and encapsulation headers of the
                          ONU's bursts whose HEC corrected one bit (the

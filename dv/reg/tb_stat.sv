@@ -266,10 +266,11 @@ module tb_stat_env #(
         model.count(cycle, 10, usa_cw_tag[39:32], usa_cw_tag[17:16] == STATUS_LATE);
         model.events_sent[3]++;
       end
-      if (dec_out_valid && dec_out_ready && dec_out_sop && !dec_out_tag[29] &&
+      // a dropped item counts whatever its empty bit, with no corrected bits
+      if (dec_out_valid && dec_out_ready && dec_out_sop && (!dec_out_tag[29] || dec_out_result[21]) &&
           dec_out_tag[17:16] != STATUS_DISCOVERY && dec_out_tag[39:32] < ONU_COUNT) begin
         model.count(cycle, 11, dec_out_tag[39:32], 1);
-        model.count(cycle, 12, dec_out_tag[39:32], dec_out_result[18:4]);
+        model.count(cycle, 12, dec_out_tag[39:32], dec_out_result[21] ? 0 : dec_out_result[18:4]);
         model.count(cycle, 13, dec_out_tag[39:32], !dec_out_result[19]);
         model.events_sent[4]++;
       end
@@ -413,7 +414,12 @@ module tb_stat_env #(
       result[3:0] = 4'($urandom_range(12));
       result[18:4] = ($urandom_range(3) == 0) ? 15'($urandom()) : 15'($urandom_range(40));
       result[19] = ($urandom_range(5) != 0);
-      if ($urandom_range(15) == 0) result = 22'h20_0000;
+      // dropped item: corrected holds a codeword count, not corrected bits
+      if ($urandom_range(15) == 0) begin
+        result = '0;
+        result[21] = 1'b1;
+        result[18:4] = 15'($urandom_range(180, 1));
+      end
       dec_out_valid <= $urandom_range(3) != 0;
       dec_out_ready <= $urandom_range(3) != 0;
       dec_out_sop <= (dec_run < onu_run_limit) && ($urandom_range(1) == 0);

@@ -203,7 +203,10 @@ module cw_stat #(
   assign usa_first = usa_cw_valid && usa_cw_sop && usa_cw_tag[CW_TAG_FIRST];
   assign usa_status = usa_cw_tag[CW_TAG_STATUS_LO+:CW_STATUS_W];
   assign dec_status = dec_out_tag[CW_TAG_STATUS_LO+:CW_STATUS_W];
-  assign dec_codeword = dec_out_valid && dec_out_ready && dec_out_sop && !dec_out_tag[CW_TAG_EMPTY] &&
+  // A dropped item counts once whatever its empty bit, because it may stand
+  // for codewords behind a token; its corrected field is a codeword count.
+  assign dec_codeword = dec_out_valid && dec_out_ready && dec_out_sop &&
+      (!dec_out_tag[CW_TAG_EMPTY] || dec_out_result[CW_RES_DROPPED]) &&
       (dec_status != CW_STATUS_DISCOVERY);
   assign usa_onu_ok = ({1'b0, usa_cw_tag[CW_TAG_ONU_LO+:CW_ONU_W]} < ONU_LIMIT);
   assign dec_onu_ok = ({1'b0, dec_out_tag[CW_TAG_ONU_LO+:CW_ONU_W]} < ONU_LIMIT);
@@ -268,7 +271,7 @@ module cw_stat #(
         {(AMOUNT_W - 1) {1'b0}},
         !dec_out_result[CW_RES_OK],
         {(AMOUNT_W - CW_RES_CORR_W) {1'b0}},
-        dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W],
+        dec_out_result[CW_RES_DROPPED] ? {CW_RES_CORR_W{1'b0}} : dec_out_result[CW_RES_CORR_LO+:CW_RES_CORR_W],
         {(AMOUNT_W - 1) {1'b0}},
         1'b1
       };
