@@ -511,11 +511,13 @@ dropped runs in and across bursts    Codewords 1 to 3 of six; from codeword 2
                                      codewords. Frames run from burst to burst
                                      over two allocation IDs
 dropped runs with tokens and quiet   Runs over a burst token, ending with a
-windows                              burst token, ending with a rest token of
-                                     two codewords, a rest token alone; a run
-                                     over a quiet window with two discovery
-                                     codewords, and one whose newest arrival
-                                     is a discovery codeword
+windows                              burst token, starting with one while no
+                                     burst is walked, ending with a rest token
+                                     of two codewords, a rest token alone; a
+                                     run over a quiet window with two
+                                     discovery codewords, one whose newest
+                                     arrival is a discovery codeword and one
+                                     that starts with one
 random dropped runs                  40 random plans (missing, cut and
                                      uncorrectable bursts, quiet windows) with
                                      runs of one to six arrivals

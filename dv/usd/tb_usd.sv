@@ -261,7 +261,9 @@ module tb_usd;
           int oldest = plan[run_first[run]].seq;
           int count = 0;
           logic [55:0] tag = arrival.tag;
-          for (int k = run_first[run]; k <= i; k++) if (plan[k].seq == arrival.seq) count += plan[k].count;
+          // a discovery response counts 0
+          for (int k = run_first[run]; k <= i; k++)
+            if (plan[k].seq == arrival.seq && plan[k].kind != ITEM_DISCOVERY) count += plan[k].count;
           if (run < run_count.size() && run_count[run] > 0) count = run_count[run];
           tag[15:0] = 16'(oldest);
           words.push_back(token_word(tag, {1'b1, 2'b00, 15'(count), 4'd0}));
@@ -1349,6 +1351,12 @@ module tb_usd;
                planned_burst(gen, 2, 44)};
     send_run(bursts, 2, 3);
 
+    // a run from a burst token, with no burst walked, to codeword 1 of the
+    // next burst
+    bursts = '{planned_burst(gen, 2, 44), missing_burst(planned_burst(gen, 2, 44)),
+               planned_burst(gen, 3, 44)};
+    send_run(bursts, 2, 4);
+
     // a run ending with a rest token of two codewords
     bursts = '{planned_burst(gen, 3, 44), cut_burst(planned_burst(gen, 4, 44), 2, 1'b0),
                planned_burst(gen, 2, 44)};
@@ -1376,6 +1384,16 @@ module tb_usd;
     plan.push_back(plan_discovery(quiet));
     plan_burst(planned_burst(gen, 2, 44), plan);
     send_plan(plan, '{1}, '{3});
+
+    // a run from a discovery codeword, F being a quiet window, to codeword 0
+    // of the next burst
+    plan.delete();
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    quiet = gen.next_seq++;
+    plan.push_back(plan_discovery(quiet));
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    send_plan(plan, '{2}, '{3});
 
     drain(300);
     sweep_all();
