@@ -174,7 +174,8 @@ Lost lanes (all three tokens, the rest of a burst that ended early) are
 skipped one structure per cycle: the burst header, the message slot, an
 allocation header, or as much of an allocation's payload as is lost, and one
 more cycle ends each allocation. A drained burst of *A* allocations costs
-1 + 2 *A* cycles, and an allocation lost in a walked burst three. Meanwhile
+1 + 2 *A* cycles, and an allocation lost in a walked burst three (two at
+size 0, so a codeword of size-0 allocations takes 456 cycles). Meanwhile
 the splitter takes the next word or two and then holds ``dec_out_ready`` low
 until the parser takes the token. In ``make test-usd`` a dropped item over
 the rest of a two-codeword burst, 16 whole bursts of three allocations and
