@@ -292,8 +292,8 @@ oldest item each cycle and the others wait in a queue of three places, so a
 rest token follows its closing word directly, and the next window's items
 follow the rest token.
 
-Any other slot makes at most one item, and the words of a window up to its
-delimiter word make none. The queue therefore grows only at a close, by at
+Any other slot makes at most one item, and the words of a window make none
+until its burst is decided, nor does the word where it is found. The queue therefore grows only at a close, by at
 most two, and shrinks by one in every slot without a new item. It stays
 filled only while the next window's burst was found in its first word and
 the receiver sends each later word in the cycle after the one before. At line
