@@ -306,15 +306,20 @@ package usd_tb_pkg;
     int discovered;
     int plan_errors;
 
+    // a frame that closes with no payload is counted as discarded, not sent
     function void emit(int port, bit is_errored);
       usd_frame frame = new();
+      open[port] = 1'b0;
+      if (buffer[port].size() == 0) begin
+        count_discarded[port]++;
+        return;
+      end
       frame.port = port;
       frame.errored = is_errored;
       frame.data = buffer[port];
       expected[port].push_back(frame);
       if (is_errored) count_errored[port]++;
       else count_ok[port]++;
-      open[port] = 1'b0;
     endfunction
 
     function void touch_port(int port);
