@@ -84,6 +84,7 @@ module cw_usa_track (
   // Codewords in the burst, ceil(L / 2,160), as floor((L + 2,159) / 16)
   // divided by 135 through a constant reciprocal. The count is worked out on
   // every word, so it is ready in s5 even for a burst found in its first word.
+
   // only bits 20:4 of the sum and 29:22 of the product are needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire [20:0] usa_cws_num_s2;
