@@ -279,6 +279,11 @@ in CUT_SHORT. A word and the time-out never share a slot, so the close meets
 no new window there. With the reset value of 64 cycles a window delivered at
 line pace (a word every 2.3 or 5.8 cycles) is never closed early.
 
+A clipped data window can be shorter than 18 words, down to the single word
+of a window that lay inside the previous one. Its first word can then decide
+its burst missing in the slot where it closes a window still searching, and
+MISSING counts both bursts.
+
 Stream order after a close
 --------------------------
 
@@ -319,11 +324,7 @@ Limits
   previous one can be missed. On the line, responses are at least a guard
   time apart, and each has its preamble.
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
-  delimiter can fall before its clipped window, and the burst is missing. Such
-  a data window can also be shorter than 18 words, and its first word could
-  then decide the burst missing in the slot where the previous window is
-  closed early. Both missing tokens go out, but MISSING counts only one of
-  them. That case is not tested.
+  delimiter can fall before its clipped window, and the burst is missing.
 * A burst found while the stream is crowded (see *Stream order after a
   close*) goes as a rest token although it arrived on time. It needs two
   windows in a row closed early by the next ``rx_start``, the second found
@@ -403,6 +404,9 @@ Directed cases:
   at both rates, eight windows closed by the time-out and eight by the next
   window's ``rx_start`` with the time-out off, and a quiet window closed by
   the time-out with a response found in its last word;
+* a window ended before its delimiter and closed by a one-unit window inside
+  it whose only word decides a missing burst, so that two missing tokens come
+  from one slot;
 * with a margin of 0, a window started in the first slot after a time-out
   close, once deciding a late burst and once finding one on time in its
   first word;

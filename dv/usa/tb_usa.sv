@@ -979,6 +979,17 @@ module tb_usa;
     b.cut_words = (1000 + 63) / 160 + 1;
     schedule(b, 40);
     schedule(data_burst(1'b0, 400, 0, 189), 200);
+    // A window ended before its delimiter is closed by a one-unit window that
+    // lies inside it and whose only word decides its burst missing, so two
+    // missing tokens come from one slot.
+    b = data_burst(1'b1, 2000, 0, 187);
+    b.cut_words = 2;
+    schedule(b, 40);
+    b = data_burst(1'b1, 344 - PARITY_BYTES, 0, 188);
+    b.present = 1'b0;
+    b.follow = FOLLOW_WORD;
+    schedule_after(b, -100);
+    schedule(data_burst(1'b0, 400, 0, 186), 200);
     wait_idle("rest tokens by the time-out");
     check(model.timed_out - timed_before == REST_CASES + 1, $sformatf(
           "%0d windows timed out, expected %0d", model.timed_out - timed_before, REST_CASES + 1));

@@ -91,7 +91,7 @@ module cw_usa (
   wire [       CW_TAG_W-1:0] usa_close_tag_s5;
   wire                       usa_count_found;
   wire                       usa_count_late;
-  wire                       usa_count_missing;
+  wire [                1:0] usa_count_missing;
   wire                       usa_count_discovery;
   wire                       usa_count_cut_short;
   wire                       usa_count_closed;

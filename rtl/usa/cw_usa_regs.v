@@ -14,7 +14,7 @@ module cw_usa_regs (
     output reg         usa_cfg_error,
     input  wire        usa_count_found,
     input  wire        usa_count_late,
-    input  wire        usa_count_missing,
+    input  wire [ 1:0] usa_count_missing,
     input  wire        usa_count_discovery,
     input  wire        usa_count_cut_short,
     input  wire        usa_count_timed_out,
@@ -140,8 +140,8 @@ module cw_usa_regs (
       if (usa_count_late) begin
         usa_late <= usa_late + 1'b1;
       end
-      if (usa_count_missing) begin
-        usa_missing <= usa_missing + 1'b1;
+      if (usa_count_missing != 2'd0) begin
+        usa_missing <= usa_missing + {{(USA_COUNTER_W - 2) {1'b0}}, usa_count_missing};
       end
       if (usa_count_discovery) begin
         usa_discovery <= usa_discovery + 1'b1;

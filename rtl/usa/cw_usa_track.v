@@ -41,7 +41,7 @@ module cw_usa_track (
     output reg  [ 15:0] usa_drift_offset,
     output reg          usa_count_found,
     output reg          usa_count_late,
-    output reg          usa_count_missing,
+    output reg  [  1:0] usa_count_missing,
     output reg          usa_count_discovery,
     output reg          usa_count_cut_short,
     output reg          usa_count_timed_out
@@ -250,7 +250,7 @@ module cw_usa_track (
       usa_drift_valid <= 1'b0;
       usa_count_found <= 1'b0;
       usa_count_late <= 1'b0;
-      usa_count_missing <= 1'b0;
+      usa_count_missing <= 2'd0;
       usa_count_discovery <= 1'b0;
       usa_close_s5 <= 1'b0;
       usa_close_token_s5 <= 1'b0;
@@ -268,10 +268,9 @@ module cw_usa_track (
       usa_close_token_s5 <= usa_close_token_s4;
       usa_count_cut_short <= usa_close_s4 && !usa_expire_s4;
       usa_count_timed_out <= usa_expire_s4;
-      // A data window is at least 18 words long while the allocator leaves
-      // ALLOWANCE and the delimiter between bursts, so its first word never
-      // decides a missing burst in the slot where the previous one closes.
-      usa_count_missing <= usa_close_token_s4;
+      // A clipped window can be a single word, which decides a missing burst
+      // in the slot where it closes the window before it, so two can count.
+      usa_count_missing <= {1'b0, usa_close_token_s4};
       if (usa_close_s4) begin
         usa_searching <= 1'b0;
       end
@@ -306,7 +305,7 @@ module cw_usa_track (
         end else if (usa_last_s4 && usa_searching_now) begin
           usa_searching <= 1'b0;
           usa_token_s5 <= 1'b1;
-          usa_count_missing <= 1'b1;
+          usa_count_missing <= {1'b0, usa_close_token_s4} + 2'd1;
         end
       end
     end
