@@ -11,14 +11,15 @@ Offset  Name           Type Description
 0x008   CONTROL        WO   Bit 0: write 1 to clear every counter below; reads
                             return 0
 0x010   CODEWORDS      RO   Codewords sent on the output, without empty tokens
-                            and dropped placeholders
+                            and dropped items
 0x014   CORRECTED      RO   Sum of ``corrected`` over those codewords
 0x018   UNCORRECTABLE  RO   Codewords sent with ``ok`` clear
 0x01C   FORCED         RO   Codewords ended by a forced stop
 0x020   LOST           RO   Forced stops with ``ok`` clear (lost to overflow)
 0x024   DROPPED        RO   Arrivals dropped, for want of an input slot or of
-                            room in the order queue, including those merged
-                            into an overflow placeholder
+                            room in the order queue. Every arrival of a run
+                            counts 1, whatever it stands for, so a merged rest
+                            token counts 1 and not *r*
 0x028   ITERATIONS     RO   Sum of ``iterations`` over the codewords sent
 0x02C   BUSY           RO   Cycles in which the engine held a codeword
 0x030   STALLS         RO   Cycles in which the engine issued nothing while a
@@ -26,8 +27,9 @@ Offset  Name           Type Description
                             stop decision of its last iteration
 ======= ============== ==== ====================================================
 
-Counters count at the first output word of each item, wrap at 2^32 and are
-cleared by reset and by CONTROL bit 0. The clear takes effect in the cycle
+DROPPED counts in the second cycle after the arrival's first word. The other
+counters count at the first output word of each item. All wrap at 2^32 and
+are cleared by reset and by CONTROL bit 0. The clear takes effect in the cycle
 after the write is acknowledged, and wins over a count in that cycle. A write to any register other than CONTROL, and any access to an
 unmapped offset, answers with an error. ``cfg_hard`` (the global CONTROL
 register's hard-decision bit) passes one register and is then sampled when a

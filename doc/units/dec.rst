@@ -74,7 +74,9 @@ cycle in a holding register, because both can fall in one bank. The cycle
 after never has a column write of its own.
 
 An empty token takes no slot. It only enters the arrival order queue, like
-every codeword, so it leaves between the codewords it arrived between.
+every codeword, so it leaves between the codewords it arrived between. A rest
+token also takes a single entry, which keeps its count, and is expanded only
+at the output.
 
 Short codewords
 ~~~~~~~~~~~~~~~
@@ -240,8 +242,9 @@ P     Bound, cycles  Minimum tail codeword (344 B)  Longest seen in test-dec
 So with the output draining, no codeword finds the input buffer full. This
 holds only while an output entry is free when the halted codeword leaves: with
 the output stalled, the engine finishes its two codewords and then waits, the
-input buffer fills, and later codewords are dropped. A dropped codeword is
-counted and leaves as a placeholder with its tag.
+input buffer fills, and later codewords are dropped. A codeword dropped this
+way is counted and leaves as a dropped item that stands for itself alone (see
+Output).
 
 A halted codeword reports ``forced`` and the iterations of its last finished
 layer. Its ``ok`` comes from the row syndrome flags above. Otherwise it is
@@ -270,38 +273,70 @@ bits 8j to 8j + 7, the first in its top bit. Output words pass a four-word
 fifo, and with ``dec_out_ready`` low the emitter stops reading, so nothing is
 lost.
 
-================ ==============================================================
-Item             Output
-================ ==============================================================
-Codeword         ceil(info_len / 32) words, ``dropped`` 0, ``iterations``,
-                 ``corrected``, ``ok`` and ``forced`` as decoded
-Empty token      One word, 0 bytes, its tag, result all zero
-Dropped codeword One word, 0 bytes, its tag, ``dropped`` set and ``corrected``
-                 the number of earlier arrivals merged into it (see below)
-================ ==============================================================
+============ ==================================================================
+Item         Output
+============ ==================================================================
+Codeword     ceil(info_len / 32) words, ``dropped`` 0, ``iterations``,
+             ``corrected``, ``ok`` and ``forced`` as decoded
+Burst token  One word, 0 bytes, its tag, result all zero
+Rest token   *r* words of 0 bytes, result all zero. The first *r* - 1 carry the
+             input tag with ``info_len`` 1,824 and ``last`` clear, the last
+             carries the input tag unchanged
+Dropped item One word, 0 bytes, result with ``dropped`` set and ``corrected``
+             the codewords of the newest burst in the run. The tag is the
+             newest arrival's with ``offset`` replaced by the sequence number
+             of the oldest arrival
+============ ==================================================================
 
 ``corrected`` counts information bits (pad included) whose decoded value
 differs from the received hard decision. Tag and result are constant over the
 words of a codeword.
 
+A rest token's entry holds *r* - 1, and a word counter in the emitter sends
+one word per cycle until it reaches that value, so a rest token of 180 leaves
+in 180 cycles with ``dec_out_ready`` high. The words go through the same
+four-word fifo as codeword data.
+
+Dropped items
+~~~~~~~~~~~~~
+
+A dropped item stands for a run of arrivals that were not decoded. There are
+two ways to get one:
+
+* A codeword that finds the input buffer full (see Forced stop and drops) is a
+  run of one. Its item carries its own tag with ``offset`` set to its own
+  sequence number, and ``corrected`` is 1 (0 for a discovery response).
+* Arrivals that find the arrival order queue full merge into one overflow
+  placeholder, described below, which becomes a single dropped item.
+
+The item's ``corrected`` counts the codewords of the newest arrival's burst
+that are in the run. A codeword counts 1, a rest token its *r* and a burst
+token 1. A discovery response counts 0, because a quiet window has no records
+for the deframer to skip. The count starts again whenever an arrival with a
+new sequence number merges, and it saturates at 32,767.
+
+For example, with the queue full, a burst token of burst 25, the first two
+codewords of burst 26 and then a rest token of burst 26 with *r* = 5 make one
+item. It carries the rest token's tag with ``offset`` 25 and ``corrected``
+7. The deframer then drops the records of burst 25 and seven codewords of
+burst 26 (all of it, since the rest token has ``last`` set).
+
 Order queue overflow
 ~~~~~~~~~~~~~~~~~~~~
 
-The arrival order queue holds 32 items (codewords, empty tokens and
-placeholders) between arrival and output. Codewords in the unit are bounded
-by the four input slots and four output entries, but empty tokens and dropped
-placeholders are not, so a long enough ``dec_out_ready`` stall fills the queue
-(``p8_overflow`` in ``make test-dec`` fills it with 61 arrivals and the output
-stalled). An arrival is taken only while the queue has room for it, counting
-the entry already on its way. Otherwise the arrival, codeword or empty token,
-is held in one overflow placeholder, and a codeword's samples are not stored.
-Later arrivals merge into the placeholder: it keeps the newest tag and counts
-the older ones. Once the queue has room, the placeholder enters it as a
-dropped item, and the arrival after it can be taken again. So items still
-leave in arrival order, every arrival is counted in DROPPED, and a merged
-arrival is seen downstream as a gap in the sequence numbers before a
-placeholder whose ``corrected`` field gives the size of the gap. The count
-saturates at 32,767.
+The arrival order queue holds 32 items (codewords, empty tokens and dropped
+items) between arrival and output. Codewords in the unit are bounded by the
+four input slots and four output entries, but empty tokens and dropped items
+are not, so a long enough ``dec_out_ready`` stall fills the queue. An arrival
+is taken only while the queue has room for it, counting the entry already on
+its way. Otherwise the arrival, codeword or empty token, starts the overflow
+placeholder and a codeword's samples are not stored. The placeholder keeps the
+newest tag with the oldest sequence number in its ``offset`` field and the
+codeword count above. Later arrivals merge into it. Once the queue has room,
+the placeholder enters it as a dropped item, and the arrival after that can be
+taken again, or starts a new run if the queue is full once more. Items
+therefore still leave in arrival order, and each arrival of a run is counted
+in DROPPED as it arrives.
 
 Storage
 -------
@@ -397,10 +432,6 @@ Limits
 * A codeword that runs alone uses half of the engine, and a new codeword may
   wait up to 2L cycles for its first layer so that the other keeps its
   cadence.
-* An overflow placeholder still stands for its merged arrivals only through
-  its count in ``corrected``. The deframer takes a dropped placeholder as one
-  lost codeword of its own tag and does not yet skip the records of the
-  merged arrivals.
 * A short codeword never has ``ok`` set, even when its erasures are all
   recovered.
 * A closing word with a nonzero count in the last word slot of a codeword is
@@ -412,24 +443,37 @@ Limits
   stops and drops, which are counted. With half of the codewords cut at
   ``DEC_P`` = 2, the ``dec-p2-short`` run had 6 forced stops and 2 drops, so
   that run now cuts a quarter of them.
-* Arrivals merged into an overflow placeholder lose their own tags, including
-  the status of a merged empty token.
+* A dropped item keeps only the newest tag and the oldest sequence number.
+  The other tags of the run, including the status of a merged empty token,
+  are lost.
+* The bound checker matches a dropped item to its run by the codeword count.
+  When a run ends on the first of two discovery responses of one quiet window
+  (both count 0), the checker takes the shorter run and reports the next item
+  as out of order. No test has such a run.
 
 Verification
 ------------
 
 ``dv/dec`` holds the testbench. ``dec_vectors.py`` encodes random
 information with the NumPy model, sends it through a binary symmetric channel
-or the soft receiver quantizer, and writes receiver words. ``tb_dec`` streams
-them at 10 or 25 Gb/s pace, takes the output under random backpressure,
-checks order, framing and the counters against its own tally, and writes the
-decoded bytes. The scorer compares every codeword with what was sent and
+or the soft receiver quantizer, and writes receiver words. Codewords come in
+bursts of one to three that share a sequence number, with ``first`` and
+``last`` set as the aligner sets them, and a burst may be led by a burst token
+or ended by a rest token. ``tb_dec`` streams them at 10 or 25 Gb/s pace, takes
+the output under random backpressure, checks order, framing and the counters
+against its own tally, and writes the decoded bytes. Its scoreboard is a model
+of the decoded stream rules of the architecture document. It expands rest
+tokens word by word, and for a dropped item it walks the arrivals from the
+oldest one named by ``offset`` and checks that the run ends on an arrival of
+the item's tag with exactly ``corrected`` codewords of that burst. The scorer compares every codeword with what was sent and
 with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
 stop rule above, and every codeword that was not forced must match it exactly
 in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run. It
-checks the output handshake, arrival order (with merged arrivals skipped), no
+checks the output handshake, arrival order (rest tokens expanded and dropped
+items matched to their runs, as in the scoreboard), result zero on empty
+tokens, no
 silent drop at a full input buffer, an overflow placeholder for every arrival
 that finds the order queue full, an order queue that never overflows,
 codewords that never run past their last parity column, at most one held
@@ -458,6 +502,17 @@ p8_short    8      40 codewords, soft 2.1e-2, 40 % cut short at a random word
                    up to 400 cycles, 80 % ready
 p8_stall    8      Heavy noise, empty tokens, output ready 15 %: order and
                    progress only (drops allowed)
+p8_rest     8      36 codewords, hard 1e-2, half of the bursts ended by a rest
+                   token with *r* of 1, 4, 180, 2 and 7 in turn, 70 % ready.
+                   No idle cycle with ready high inside a rest token
+p8_runs     8      Output held, then released one item at a time: a codeword
+                   dropped at a full input buffer, then runs across three
+                   bursts ending on a rest token, within one burst, ending
+                   on a last codeword, a burst token and a whole burst, a
+                   codeword with a rest token of 180, and a last codeword
+                   with a discovery response. Every dropped item (newest and
+                   oldest sequence number, codewords) must equal the list
+                   that the generator wrote from the rules
 =========== ====== ===========================================================
 
 ``make dec-verilator`` builds the same testbench under Verilator with

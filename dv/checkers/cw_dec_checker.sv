@@ -36,6 +36,8 @@ module cw_dec_checker (
 );
 
   localparam int TAG_EMPTY = 29;
+  localparam int TAG_STATUS_LO = 16;
+  localparam logic [1:0] STATUS_DISCOVERY = 2'd3;
   localparam int TAG_LAST = 30;
   localparam int TAG_INFO_LEN_LO = 18;
   localparam int TAG_SEQ_LO = 40;
@@ -131,7 +133,8 @@ module cw_dec_checker (
       int weight;
       head   = arrival_tag.pop_front();
       weight = arrival_rest.pop_front();
-      if (weight == 0) weight = 1;
+      if (head[TAG_STATUS_LO+:2] == STATUS_DISCOVERY) weight = 0;
+      else if (weight == 0) weight = 1;
       counted = (head[TAG_SEQ_LO+:16] == newest) ? counted + weight : 0;
       if (counted == codewords && head[55:16] == tag[55:16]) return 1;
       if (counted > codewords) return 0;

@@ -40,7 +40,7 @@ def pick_length(rng, lengths, index):
     return int(rng.integers(MIN_INFO, ldpc.K_BYTES + 1))
 
 
-def noisy_codeword(rng, args, k_bytes, seq, first, last):
+def noisy_codeword(rng, args, k_bytes, seq, first, last, status=0):
     """Stimulus lines and record of one codeword through the channel."""
     info = rng.integers(0, 256, size=(1, k_bytes), dtype=np.uint8)
     line = ldpc.encode(info, k_bytes)[0]
@@ -61,7 +61,7 @@ def noisy_codeword(rng, args, k_bytes, seq, first, last):
         close_count = 0 if rng.random() < 0.5 or cut == len(words) - 1 else counts[cut]
         words = words[:cut] + [np.zeros(0, dtype=np.uint8)]
         counts = counts[:cut] + [close_count]
-    lines = [f"C {seq & 0xffff} {k_bytes} {len(words)} {int(first)} {int(last)}"]
+    lines = [f"C {seq & 0xffff} {k_bytes} {len(words)} {int(first)} {int(last)} {status}"]
     for w, c in zip(words, counts):
         lines.append(f"{c} {word_hex(w)}")
     return lines, ("C", seq, k_bytes, info[0], samples, received)
@@ -118,8 +118,8 @@ def generate_runs(args, rng):
     lines = ["H"]
     full = ldpc.K_BYTES
 
-    def codeword(seq, first, last, k_bytes=full):
-        more, record = noisy_codeword(rng, args, k_bytes, seq, first, last)
+    def codeword(seq, first, last, k_bytes=full, status=0):
+        more, record = noisy_codeword(rng, args, k_bytes, seq, first, last, status)
         lines.extend(more)
         records.append(record)
 
@@ -165,11 +165,15 @@ def generate_runs(args, rng):
     # a codeword and a long rest token of one burst
     codeword(30, True, False)
     rest(30, 180, 1200)
-    lines += ["X 30 30 181", "W 1", "G 10", "U", "G 600"]
+    lines += ["X 30 30 181", "W 1", "G 10"]
+    # the last codeword of a burst, then a discovery response, which counts 0
+    codeword(31, False, True, 300)
+    codeword(32, True, True, 32, status=3)
+    lines += ["X 32 31 0", "W 1", "G 10", "U", "G 600"]
     # traffic goes on normally after the runs
-    codeword(31, True, False)
-    rest(31, 3, 500)
-    codeword(32, True, True, 200)
+    codeword(33, True, False)
+    rest(33, 3, 500)
+    codeword(34, True, True, 200)
     return records, lines
 
 

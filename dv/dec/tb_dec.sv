@@ -51,6 +51,7 @@ package tb_dec_pkg;
     int           info_len;
     bit           first;
     bit           last;
+    int           status;
     int           gap;
     int           actions  [$];
     int           counts   [$];
@@ -65,12 +66,14 @@ package tb_dec_pkg;
       tag[TAG_LAST] = last;
       tag[TAG_EMPTY] = empty;
       tag[TAG_INFO_LEN_LO+:11] = info_len[10:0];
-      tag[16+:2] = empty ? 2'd2 : 2'd0;
+      tag[16+:2] = empty ? 2'd2 : status[1:0];
       tag[15:0] = empty ? 16'd0 : offset[15:0];
     endfunction
 
-    // codewords of its burst that an arrival stands for
+    // codewords of its burst that an arrival stands for, none for a
+    // discovery response
     function int codewords();
+      if (status == 3) return 0;
       return (empty && rest > 0) ? rest : 1;
     endfunction
   endclass
@@ -256,7 +259,7 @@ package tb_dec_pkg;
     function void read_stim(string path);
       int fd;
       string kind;
-      int a, b, c, d, e;
+      int a, b, c, d, e, f;
       int gap;
       int actions[$];
       fd = $fopen(path, "r");
@@ -305,8 +308,9 @@ package tb_dec_pkg;
           item.info_len = c;
           item.last = 1;
         end else begin
-          void'($fscanf(fd, "%d %d %d %d %d", a, b, c, d, e));
+          void'($fscanf(fd, "%d %d %d %d %d %d", a, b, c, d, e, f));
           item.empty = 0;
+          item.status = f;
           item.seq = a;
           item.info_len = b;
           item.first = d[0];

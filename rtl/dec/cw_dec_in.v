@@ -172,10 +172,12 @@ module cw_dec_in #(
   wire accept_sop = take_arrival && !word_empty && slot_free;
   wire accept_word = word_in && !word_empty && (usa_cw_sop ? accept_sop : !in_dropping);
 
-  // what an arrival stands for: a rest token its count, anything else one codeword
+  // Codewords an arrival stands for: a rest token its count, a discovery
+  // response none (a quiet window has no records), anything else one.
   wire [CW_SEQ_W-1:0] arrival_seq = usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
   wire rest_token = word_empty && (usa_cw_count != 8'd0);
-  wire [7:0] arrival_codewords = rest_token ? usa_cw_count : 8'd1;
+  wire discovery = (usa_cw_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] == CW_STATUS_DISCOVERY);
+  wire [7:0] arrival_codewords = discovery ? 8'd0 : rest_token ? usa_cw_count : 8'd1;
   wire [7:0] rest_extra = rest_token ? usa_cw_count - 8'd1 : 8'd0;
   wire [CW_TAG_W-1:0] run_start_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], arrival_seq};
   wire [CW_TAG_W-1:0] run_merge_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], ovf_tag[CW_SEQ_W-1:0]};
@@ -250,7 +252,7 @@ module cw_dec_in #(
       end else begin
         order_kind   <= DEC_KIND_DROPPED;
         order_tag    <= run_start_tag;
-        order_number <= {{(CW_RES_CORR_W - 1) {1'b0}}, 1'b1};
+        order_number <= {{(CW_RES_CORR_W - 8) {1'b0}}, arrival_codewords};
       end
 
       // overflow run: the codeword count restarts with each new burst
