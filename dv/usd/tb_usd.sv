@@ -1395,6 +1395,15 @@ module tb_usd;
     plan_burst(planned_burst(gen, 2, 44), plan);
     send_plan(plan, '{2}, '{3});
 
+    // runs ending in a quiet window with no grant after it, between discovery
+    // codewords that must still reach ranging; five such items fill the
+    // splitter and the register slice if the parser waits on them
+    plan.delete();
+    plan_burst(planned_burst(gen, 2, 44), plan);
+    quiet = gen.next_seq++;
+    repeat (12) plan.push_back(plan_discovery(quiet));
+    send_plan(plan, '{1, 4, 6, 8, 10}, '{2, 4, 6, 8, 10});
+
     drain(300);
     sweep_all();
     final_checks("dropped runs with tokens and quiet windows");
@@ -1422,7 +1431,7 @@ module tb_usd;
         if (pick == 1) b.missing = 1'b1;
         else if (pick == 2) begin
           b.cut_at = $urandom_range(0, b.codewords() - 1);
-          b.cut_inside = $urandom_range(0, 1);
+          b.cut_inside = 1'($urandom_range(0, 1));
         end else if (pick == 3) b.cw_status[$urandom_range(0, b.codewords() - 1)] = CW_UNCORRECTABLE;
         plan_burst(b, plan);
       end

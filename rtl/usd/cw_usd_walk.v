@@ -145,6 +145,7 @@ module cw_usd_walk #(
   // token fields
   wire [CW_SEQ_W-1:0] tok_seq = tok_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
   wire tok_cw_last = tok_tag[CW_TAG_LAST];
+  wire tok_quiet = tok_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] == CW_STATUS_DISCOVERY;
   wire [CW_SEQ_W-1:0] seq_diff = tok_seq - rec_seq;
 
   // encapsulation header fields (corrected structure)
@@ -438,6 +439,11 @@ module cw_usd_walk #(
       // codeword start outside a burst: find its record
     end else if (!bst_active) begin
       if (!tok_sop) begin
+        tok_ready = 1'b1;
+      end else if (!bwa_rec_valid && tok_kind == USD_TOK_DROP && tok_quiet) begin
+        // A run ending in a quiet window has no record of its own, and with the
+        // record queue empty every older record has been used. Waiting for the
+        // next grant here would hold back the discovery responses behind it.
         tok_ready = 1'b1;
       end else if (!bwa_rec_valid) begin
         stall = 1'b1;
