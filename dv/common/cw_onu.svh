@@ -38,6 +38,46 @@ class cw_line_burst;
   bit ranging;
   int offset_bits;
   int cw_info_errors[$];
+  int alloc_end[$];
+
+  // What became of each codeword on its way to the deframer, when a test
+  // knows it exactly: 0 decoded, CwShort uncorrectable, CwLost no lanes
+  localparam int CwShort = 1;
+  localparam int CwLost = 2;
+  int cw_state[$];
+
+  function bit any_loss();
+    foreach (cw_state[c]) if (cw_state[c] != 0) return 1;
+    return 0;
+  endfunction
+
+  function int cw_end(int c);
+    return c * CW_INFO_BYTES + cw_info[c];
+  endfunction
+
+  // First byte, from first on, of a codeword in the given state or worse
+  function int first_at(int first, int last, int state);
+    foreach (cw_state[c])
+    if (cw_state[c] >= state && cw_end(c) > first && c * CW_INFO_BYTES < last)
+      return c * CW_INFO_BYTES > first ? c * CW_INFO_BYTES : first;
+    return -1;
+  endfunction
+
+  // A fragment with a byte in a lost or uncorrectable codeword dooms its
+  // frame. The deframer skips an allocation's rest after lost lanes, so a
+  // later fragment of that allocation is at risk as well.
+  function void mark_states();
+    foreach (places[p]) begin
+      cw_fragment_place place = places[p];
+      int g = place.alloc_index;
+      int lost = first_at(alloc_start[g], alloc_end[g], CwLost);
+      if (first_at(place.first_byte, place.end_byte, CwShort) >= 0) begin
+        place.frame.at_risk = 1;
+        place.frame.doomed  = 1;
+      end
+      if (lost >= 0 && place.end_byte > lost) place.frame.at_risk = 1;
+    end
+  endfunction
 endclass
 
 // A downstream message as an ONU takes it from the message partition
@@ -714,6 +754,7 @@ class cw_onu;
       alloc_start.push_back(header_at);
       repeat (8) info.push_back(0);
       fill(queue, 8 * group[g].size, info, burst.places, g);
+      burst.alloc_end.push_back(info.size());
       report = queue.backlog_words();
       if (report > 24'hffffff) report = 24'hffffff;
       fields = {group[g].alloc, report[23:0], 15'd0};

@@ -11,10 +11,37 @@ class cw_window;
 endclass
 
 // Faults of the receiver itself: more codewords past correction, and words
-// that stop inside a codeword
+// that stop inside a codeword. With stop_words at 0 or more, the words stop
+// once the aligner has cut that many words of codeword stop_codeword (0 is
+// its leading edge); with stop_before_delimiter they stop before the word in
+// which the delimiter ends. With cut_by_next the next window starts at once,
+// so its rx_start closes the stopped one.
 class cw_rx_fault extends cw_burst_fault;
   int corrupt_more[$];
   int stop_codeword = -1;
+  int stop_words = -1;
+  bit stop_before_delimiter;
+  bit cut_by_next;
+endclass
+
+// Where the receiver stops a window, in the aligner's word grid. Codeword
+// word j of a burst is cut from receiver words c + j and c + 1 + j, where c
+// is the word in which the delimiter ends, so every codeword edge falls on a
+// receiver word whatever the burst's bit offset.
+class cw_close_plan;
+  localparam int FullWords = 108;
+  longint fec_bit;
+  bit rate;
+  int codeword;
+  int words;
+  bit before_delimiter;
+  bit cut_by_next;
+
+  function int last_word(longint base_bit);
+    int delimiter_word = int'((fec_bit - base_bit - 1) / 160);
+    if (before_delimiter) return delimiter_word - 1;
+    return delimiter_word + FullWords * codeword + words;
+  endfunction
 endclass
 
 class cw_rx_model;
@@ -59,6 +86,21 @@ class cw_rx_model;
   int burst_cut[$];
   longint stop_ps[$];
   int unsigned windows_stopped;
+
+  // Early closes as the aligner must count them. A stopped window is closed
+  // by the next rx_start if that comes within the time-out, else by the
+  // time-out; the cycle either side of the limit may go either way.
+  int window_timeout = 64;
+  cw_close_plan plans[$];
+  int unsigned closes_cut;
+  int unsigned closes_timed_out;
+  int unsigned closes_either;
+  int unsigned closed_codewords;
+  int unsigned closed_shorts;
+  int burst_decoded[$];
+  bit close_open;
+  longint close_last_word;
+  bit start_next;
 
   function new(virtual cw_rx_if rx_vif);
     vif = rx_vif;
@@ -107,6 +149,15 @@ class cw_rx_model;
       bit maybe = burst_arrival[i] < at_cycle;
       if (!burst_found[i]) begin
         if (burst.late && maybe) codewords_max += burst.cw_info.size();
+        continue;
+      end
+      if (burst_decoded[i] >= 0) begin
+        int shorts = 0;
+        foreach (burst.cw_state[c]) shorts += burst.cw_state[c] == burst.CwShort;
+        codewords_min += done ? burst_decoded[i] : 0;
+        codewords_max += maybe ? burst_decoded[i] : 0;
+        failed_min += done ? shorts : 0;
+        failed_max += maybe ? shorts : 0;
         continue;
       end
       if (burst_cut[i] >= 0) begin
@@ -238,7 +289,11 @@ class cw_rx_model;
     burst_forced.delete();
     burst_risky.delete();
     burst_cut.delete();
+    burst_decoded.delete();
     stop_ps.delete();
+    plans.delete();
+    close_open = 0;
+    start_next = 0;
     windows.delete();
     bursts.delete();
     t0_known = 0;
@@ -381,17 +436,29 @@ class cw_rx_model;
 
     // The receiver goes quiet halfway through a codeword, so that and every
     // later codeword of the burst never arrive
-    if (rx_fault != null && rx_fault.stop_codeword >= 0
+    if (rx_fault != null && rx_fault.stop_codeword >= 0 && rx_fault.stop_words < 0
         && rx_fault.stop_codeword < burst.cw_info.size() && !burst.missing) begin
       int c = rx_fault.stop_codeword;
       int stop_bit = fec_first + 8 * (burst.cw_first[c] + (burst.cw_info[c] + CW_PARITY_BYTES) / 2);
       cut = c;
+      closed_codewords += bad.size() - c - 1;
+      closed_shorts++;
       stop_ps.push_back((burst.abs_first_bit + stop_bit) * (burst.rate ? 40 : 100));
       for (int k = c; k < bad.size(); k++) bad[k] = 1;
       burst.uncorrectable = 1;
     end
     burst_cut.push_back(cut);
+    burst_decoded.push_back(-1);
+    if (rx_fault != null && !burst.missing
+        && (rx_fault.stop_words >= 0 || rx_fault.stop_before_delimiter)) begin
+      plan_close(burst, rx_fault, fec_first);
+      foreach (bad[c]) begin
+        bad[c] = 0;
+        doomed[c] = 0;
+      end
+    end
     onu.mark_risk(burst, bad, doomed);
+    if (burst.any_loss()) burst.mark_states();
     burst_arrival.push_back(arrival);
     burst_record.push_back(burst);
     burst_found.push_back(!burst.missing && !burst.late && !burst.lost && !burst.discovery);
@@ -403,6 +470,77 @@ class cw_rx_model;
       bursts.insert(at, burst);
     end
     bursts_placed++;
+  endfunction
+
+  // A close at a point of the aligner's grid decides every codeword: those
+  // before it decode, the one it falls in is short and uncorrectable (its
+  // closing word has count 0 even in the last word slot), and those that
+  // never started reach the deframer as one rest token.
+  function void plan_close(cw_line_burst burst, cw_rx_fault fault, int fec_first);
+    cw_close_plan plan = new;
+    int count = burst.cw_info.size();
+    int k = fault.stop_codeword;
+    int words;
+    plan.fec_bit = burst.abs_first_bit + fec_first;
+    plan.rate = burst.rate;
+    plan.codeword = k;
+    plan.words = fault.stop_words;
+    plan.before_delimiter = fault.stop_before_delimiter;
+    plan.cut_by_next = fault.cut_by_next;
+    plans.push_back(plan);
+    burst.cw_state.delete();
+    if (fault.stop_before_delimiter) begin
+      burst.lost = 1;
+      foreach (burst.cw_info[c]) burst.cw_state.push_back(burst.CwLost);
+      return;
+    end
+    if (k < 0 || k >= count) begin
+      error($sformatf("close in codeword %0d of a %0d-codeword burst", k, count));
+      return;
+    end
+    words = (8 * (burst.cw_info[k] + CW_PARITY_BYTES) + 159) / 160;
+    if (fault.stop_words >= words)
+      error($sformatf("close after %0d of the %0d words of codeword %0d", fault.stop_words, words,
+                      k));
+    foreach (burst.cw_info[c])
+      if (c < k) burst.cw_state.push_back(0);
+      else if (c == k && fault.stop_words > 0) burst.cw_state.push_back(burst.CwShort);
+      else burst.cw_state.push_back(burst.CwLost);
+    burst_decoded[burst_decoded.size()-1] = fault.stop_words > 0 ? k + 1 : k;
+    closed_codewords += fault.stop_words > 0 ? count - k - 1 : count - k;
+    closed_shorts += fault.stop_words > 0;
+    burst.uncorrectable = 1;
+  endfunction
+
+  // The close of a stopped window is classified when the next window's first
+  // word goes out, or at the end of the run
+  function void classify_close(longint unsigned now, bit final_check);
+    longint gap;
+    if (!close_open) return;
+    if (close_last_word < 0) begin
+      if (final_check) return;
+      closes_cut++;
+      close_open = 0;
+      return;
+    end
+    gap = longint'(now) - close_last_word;
+    if (gap < window_timeout) closes_cut++;
+    else if (gap > window_timeout + 1) closes_timed_out++;
+    else if (!final_check) closes_either++;
+    else return;
+    close_open = 0;
+  endfunction
+
+  function cw_close_plan find_plan(longint base_bit, int words, bit rate);
+    foreach (plans[i]) begin
+      cw_close_plan plan = plans[i];
+      if (plan.rate == rate && plan.fec_bit >= base_bit && plan.fec_bit < base_bit + 160 * words)
+      begin
+        plans.delete(i);
+        return plan;
+      end
+    end
+    return null;
   endfunction
 
   // Bursts on the line, in time order, must keep the guard time between them.
@@ -555,19 +693,37 @@ class cw_rx_model;
       @(posedge vif.clk);
       vif.rx_valid <= 0;
       vif.rx_start <= 0;
-      if (windows.size() != 0 && (cycle + 1) * 1000 >= windows[0].open_millicycle) begin
+      if (windows.size() != 0
+          && (start_next || (cycle + 1) * 1000 >= windows[0].open_millicycle)) begin
         cw_window window = windows.pop_front();
         int bpu = bits_per_unit(window.rate);
         int words = (window.length * bpu + 159) / 160;
         longint unsigned word_millicycles = window.rate ? 2304 : 5760;
         longint base_bit = (longint'(window.frame) * CW_US_UNITS_PER_FRAME + window.start) * bpu;
+        longint unsigned open = window.open_millicycle;
+        cw_close_plan plan;
+        int stop_after = words - 1;
+        longint last_word = -1;
+        if (start_next && open > cycle * 1000) open = cycle * 1000;
+        start_next = 0;
         windows_delivered++;
         drop_old_bursts(base_bit, window.rate);
         sample_cursor = 0;
+        plan = find_plan(base_bit, words, window.rate);
+        if (plan != null) begin
+          stop_after = plan.last_word(base_bit);
+          if (stop_after >= words - 1) error("planned close past the window's last word");
+        end
         for (int k = 0; k < words; k++) begin
           bit [639:0] data;
-          longint unsigned due = window.open_millicycle + (k + 1) * word_millicycles;
-          if (stopped_before(base_bit, k, window.rate)) break;
+          longint unsigned due = open + (k + 1) * word_millicycles;
+          if (k > stop_after || stopped_before(base_bit, k, window.rate)) begin
+            if (k > stop_after) windows_stopped++;
+            close_open = 1;
+            close_last_word = last_word;
+            start_next = plan != null && plan.cut_by_next;
+            break;
+          end
           while ((cycle + 1) * 1000 < due) begin
             @(posedge vif.clk);
             vif.rx_valid <= 0;
@@ -575,9 +731,11 @@ class cw_rx_model;
           end
           for (int i = 0; i < 160; i++)
           data[4*i+:4] = sample_at(base_bit + 160 * k + i, window.rate);
+          if (k == 0) classify_close(cycle, 0);
           vif.rx_valid <= 1;
           vif.rx_start <= k == 0;
           vif.rx_data  <= data;
+          last_word = cycle;
           words_delivered++;
           if (k != words - 1) begin
             @(posedge vif.clk);

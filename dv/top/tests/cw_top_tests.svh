@@ -20,6 +20,8 @@ typedef class cw_timeout_test;
 typedef class cw_noise_target;
 typedef class cw_ds_random_target;
 typedef class cw_ds_rate_target;
+typedef class cw_closes_test;
+typedef class cw_overflow_test;
 
 class cw_top_test;
   cw_env env;
@@ -109,6 +111,14 @@ class cw_top_test;
       end
       "timeout": begin
         cw_timeout_test t = new(test_env, test_name);
+        return t;
+      end
+      "closes": begin
+        cw_closes_test t = new(test_env, test_name);
+        return t;
+      end
+      "overflow": begin
+        cw_overflow_test t = new(test_env, test_name);
         return t;
       end
       "us_target": begin
@@ -305,7 +315,8 @@ class cw_top_test;
     int codewords_min, codewords_max, failed_min, failed_max;
     env.rx.expected_decoder(env.cycle, codewords_min, codewords_max, failed_min, failed_max);
     for (int i = 0; i < 9; i++) env.regs.read(CW_UNIT_DEC, 20'h010 + 4 * i, value[i], slverr[i]);
-    foreach (slverr[i]) env.check(!slverr[i], $sformatf("decoder register 0x%03h refused", 16 + 4 * i));
+    foreach (slverr[i])
+      env.check(!slverr[i], $sformatf("decoder register 0x%03h refused", 16 + 4 * i));
     decoder_codewords = value[0];
     decoder_uncorrectable = value[2];
     decoder_forced = value[3];
@@ -1263,9 +1274,10 @@ endclass
 // The receiver's words stop halfway through the third codeword of one burst
 // and do not come back before the next window. The aligner must close the
 // window after WINDOW_TIMEOUT cycles (64 from reset), count it in TIMED_OUT
-// and not in CUT_SHORT, and end the burst on the codeword stream, so that
-// the deframer loses only that burst's rest and counts it against the
-// allocation. Every later burst and frame must come through.
+// and not in CUT_SHORT, and end the burst on the codeword stream, with a
+// rest token for the codewords that never started (counted in CLOSED_CW),
+// so that the deframer loses only that burst's rest and counts it against
+// the allocation. Every later burst and frame must come through.
 class cw_timeout_test extends cw_top_test;
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -1291,6 +1303,10 @@ class cw_timeout_test extends cw_top_test;
               "aligner TIMED_OUT %0d, %0d windows stopped", value, env.rx.windows_stopped));
     env.regs.read(CW_UNIT_USA, 20'h024, value, slverr);
     env.check(!slverr && value == 0, $sformatf("aligner CUT_SHORT %0d, expected 0", value));
+    env.regs.read(CW_UNIT_USA, 20'h030, value, slverr);
+    env.check(!slverr && value == env.rx.closed_codewords, $sformatf(
+              "aligner CLOSED_CW %0d%s, expected %0d", value, slverr ? " with PSLVERR" : "",
+              env.rx.closed_codewords));
     env.regs.read(CW_UNIT_USD, 20'h20000 + 8 * 12'h040, value, slverr);
     env.check(!slverr && value[15:0] != 0, $sformatf(
               "deframer LOSS of allocation 64 is %0d after a cut burst", value[15:0]));
@@ -1298,5 +1314,582 @@ class cw_timeout_test extends cw_top_test;
     env.check(!slverr && value != 0, $sformatf(
               "deframer SKIPPED_BYTES of allocation 64 is %0d after a cut burst", value));
     $display("upstream: %0d window stopped, TIMED_OUT read back", env.rx.windows_stopped);
+  endtask
+endclass
+
+// Lane losses the deframer must show, from the model's codeword states:
+// per allocation ID the loss count and skipped bytes, per port ID the frame
+// counters, and no missing-burst effect beyond the bursts really missing
+class cw_loss_test extends cw_top_test;
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+  endfunction
+
+  task read_stat(bit [19:0] offset, output longint unsigned value, output bit slverr);
+    bit [31:0] low, high;
+    bit error_low, error_high;
+    env.regs.read(CW_UNIT_STAT, offset, low, error_low);
+    env.regs.read(CW_UNIT_STAT, offset + 4, high, error_high);
+    value  = {high, low};
+    slverr = error_low || error_high;
+  endtask
+
+  // Every allocation that meets a lost or uncorrectable codeword counts
+  // once. Skipped bytes run from the first lost lane to the allocation's end;
+  // garbage headers in an uncorrectable codeword can only add to them.
+  task check_allocations();
+    int loss[int];
+    longint skipped_min[int];
+    longint skipped_max[int];
+    bit [31:0] value;
+    bit slverr;
+    foreach (env.grants[i]) begin
+      loss[env.grants[i].alloc] = 0;
+      skipped_min[env.grants[i].alloc] = 0;
+      skipped_max[env.grants[i].alloc] = 0;
+    end
+    foreach (env.rx.burst_record[i]) begin
+      cw_line_burst burst = env.rx.burst_record[i];
+      if (!burst.any_loss()) continue;
+      foreach (burst.report_allocs[g]) begin
+        int alloc = burst.report_allocs[g];
+        int payload = burst.alloc_start[g] + 8;
+        int lost = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost);
+        int bad = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwShort);
+        if (bad < 0) continue;
+        loss[alloc]++;
+        if (lost >= 0) skipped_min[alloc] += burst.alloc_end[g] - (lost > payload ? lost : payload);
+        skipped_max[alloc] += burst.alloc_end[g] - (bad > payload ? bad : payload);
+      end
+    end
+    foreach (loss[alloc]) begin
+      env.regs.read(CW_UNIT_USD, 20'h20000 + 8 * alloc, value, slverr);
+      env.check(!slverr && value[15:0] == loss[alloc], $sformatf(
+                "deframer LOSS of allocation %0d is %0d, the model has %0d", alloc, value[15:0],
+                loss[alloc]));
+      env.regs.read(CW_UNIT_USD, 20'h20004 + 8 * alloc, value, slverr);
+      env.check(!slverr && value >= skipped_min[alloc] && value <= skipped_max[alloc], $sformatf(
+                "deframer SKIPPED_BYTES of allocation %0d is %0d, the model has %0d to %0d", alloc,
+                value, skipped_min[alloc], skipped_max[alloc]));
+    end
+  endtask
+
+  // How a fragment header fares: 0 parsed, 1 maybe garbage, 2 never parsed
+  function int header_fate(cw_line_burst burst, cw_fragment_place place);
+    int g = place.alloc_index;
+    int lost = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost);
+    int bad = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwShort);
+    if (lost >= 0 && lost < place.first_byte + 8) return 2;
+    if (bad >= 0 && bad < place.first_byte + 8) return 1;
+    return 0;
+  endfunction
+
+  // Discards the deframer must count on one port ID, walking its fragments
+  // in line order. A later fragment joins whatever frame is open, and only
+  // with nothing open is it discarded. A frame that closes with no payload
+  // counts as a discard too. The specification leaves open whether a frame
+  // whose last fragment lost lanes stays open, and what a header in an
+  // uncorrectable codeword holds, so the walk takes either choice of each.
+  function int discards(cw_line_burst bursts[$], cw_fragment_place places[$], bit first[$],
+                        bit last[$], bit garbage_lost, bit cut_stays_open, output bit empty_open);
+    bit open = 0;
+    bit payload = 0;
+    int count = 0;
+    foreach (places[i]) begin
+      cw_line_burst burst = bursts[i];
+      cw_fragment_place place = places[i];
+      int g = place.alloc_index;
+      int fate = burst.cw_state.size() ? header_fate(burst, place) : 0;
+      int lost = burst.cw_state.size()
+          ? burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost) : -1;
+      bit cut = lost >= 0 && lost < place.end_byte;
+      bit got = !cut || lost > place.first_byte + 8;
+      if (fate == 2 || fate == 1 && garbage_lost) continue;
+      if (first[i]) begin
+        if (open && !payload) count++;
+        payload = got;
+      end else if (!open) begin
+        count++;
+        continue;
+      end else payload |= got;
+      open = !last[i] || cut && cut_stays_open;
+    end
+    empty_open = open && !payload;
+    return count;
+  endfunction
+
+  // Per port ID: good and errored frames as the scoreboard saw them, none
+  // dropped, and the discards of the walk above
+  task check_ports();
+    cw_line_burst port_bursts[int][$];
+    cw_fragment_place port_places[int][$];
+    bit port_first[int][$];
+    bit port_last[int][$];
+    int fragments[int];
+    int seen[int];
+    bit [31:0] value[4];
+    bit slverr;
+    foreach (env.rx.burst_record[i])
+      foreach (env.rx.burst_record[i].places[p])
+        fragments[env.rx.burst_record[i].places[p].frame.id]++;
+    foreach (env.rx.burst_record[i]) begin
+      cw_line_burst burst = env.rx.burst_record[i];
+      foreach (burst.places[p]) begin
+        cw_fragment_place place = burst.places[p];
+        int id = place.frame.id;
+        int port = place.frame.port;
+        seen[id]++;
+        port_bursts[port].push_back(burst);
+        port_places[port].push_back(place);
+        port_first[port].push_back(seen[id] == 1);
+        port_last[port].push_back(seen[id] == fragments[id]);
+      end
+    end
+    foreach (env.scoreboard.us_port_sent[port]) begin
+      int sent = env.scoreboard.us_port_sent[port];
+      int good = env.scoreboard.us_port_good.exists(port) ? env.scoreboard.us_port_good[port] : 0;
+      int errored = env.scoreboard.us_port_errored.exists(
+          port
+      ) ? env.scoreboard.us_port_errored[port] : 0;
+      int low = 0, high = 0;
+      if (port_places.exists(port)) begin
+        low = -1;
+        for (int choice = 0; choice < 4; choice++) begin
+          bit empty_open;
+          int count = discards(port_bursts[port], port_places[port], port_first[port],
+                               port_last[port], choice[0], choice[1], empty_open);
+          if (low < 0 || count < low) low = count;
+          if (count + empty_open > high) high = count + empty_open;
+        end
+      end
+      for (int i = 0; i < 4; i++) begin
+        env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
+        env.check(!slverr, $sformatf("port %0d counter %0d refused", port, i));
+      end
+      env.check(value[0] == good && value[1] == errored && value[2] == 0, $sformatf(
+                "port %0d: %0d sent, %0d good, %0d errored; FRAMES_GOOD %0d, FRAMES_ERRORED %0d, FRAMES_DROPPED %0d",
+                port, sent, good, errored, value[0], value[1], value[2]));
+      env.check(value[3] >= low && value[3] <= high, $sformatf(
+                "port %0d FRAGS_DISCARDED %0d, the model has %0d to %0d", port, value[3], low, high
+                ));
+      $display("upstream: port %0d sent %0d, good %0d, errored %0d, %0d fragments discarded",
+               port, sent, good, errored, value[3]);
+    end
+  endtask
+
+  // Only a burst that was never found is missing: no rest token and no
+  // dropped codeword may count as one, nor may a codeword lack its record
+  task check_missing(bit overflow_expected);
+    bit [31:0] value;
+    bit slverr;
+    longint unsigned count;
+    foreach (env.onus[o]) begin
+      int missing = 0;
+      foreach (env.rx.burst_record[i])
+        if (env.rx.burst_record[i].onu == env.onus[o].onu_id && env.rx.burst_missing[i])
+          missing++;
+      read_stat(20'h80000 + 64 * env.onus[o].onu_id + 8, count, slverr);
+      env.check(!slverr && count == missing, $sformatf(
+                "statistics MISSING of ONU %0d is %0d, %0d bursts never found",
+                env.onus[o].onu_id, count, missing));
+    end
+    env.regs.read(CW_UNIT_USD, 20'h01C, value, slverr);
+    env.check(!slverr && value == 0, $sformatf("deframer CW_UNMATCHED %0d", value));
+    env.regs.read(CW_UNIT_GLOBAL, 20'h020, value, slverr);
+    env.check(!slverr && value[1:0] == 0, $sformatf(
+              "global ALARM 0x%02h: loss of signal or of burst", value));
+    env.check(value[5] == overflow_expected, $sformatf(
+              "global ALARM 0x%02h: decoder overflow bit should be %0d", value, overflow_expected
+              ));
+  endtask
+endclass
+
+// Windows closed early at each point the aligner tells apart, in burst 0 of
+// ONU 5 (five codewords) in consecutive frames: inside codeword 1, at the
+// leading edge of codeword 3, inside the last codeword, before the delimiter,
+// inside codeword 2 with the next window started at once so that its rx_start
+// cuts this one, right after the delimiter, and in the last word slot of
+// codeword 1. The codewords that never started reach the deframer as rest
+// tokens and are counted in CLOSED_CW.
+class cw_closes_test extends cw_loss_test;
+  int stops[7][3] = '{
+      '{1, 30, 0},
+      '{3, 0, 0},
+      '{4, 20, 0},
+      '{-1, 0, 0},
+      '{2, 50, 1},
+      '{0, 0, 0},
+      '{1, 107, 0}
+  };
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 30;
+    us_max_length = 3000;
+    run_frames = 10;
+  endfunction
+
+  virtual function void setup();
+    super.setup();
+    env.grants[0].size = 700;
+    env.grants[1].size = 300;
+  endfunction
+
+  virtual function void add_faults();
+    foreach (stops[i]) begin
+      cw_rx_fault fault = new;
+      fault.frame = 2 + i;
+      fault.burst_index = 0;
+      fault.stop_codeword = stops[i][0];
+      fault.stop_words = stops[i][1];
+      fault.stop_before_delimiter = stops[i][0] < 0;
+      fault.cut_by_next = stops[i][2];
+      env.onus[0].faults.push_back(fault);
+    end
+  endfunction
+
+  virtual task check_more();
+    bit [31:0] value;
+    bit slverr;
+    int unsigned cut, timed_out;
+    env.rx.classify_close(env.rx.cycle, 1);
+    $display(
+        "upstream: %0d windows stopped, %0d cut and %0d timed out by the model (%0d either), %0d codewords closed, %0d short",
+        env.rx.windows_stopped, env.rx.closes_cut, env.rx.closes_timed_out, env.rx.closes_either,
+        env.rx.closed_codewords, env.rx.closed_shorts);
+    env.check(env.rx.windows_stopped == 7 && env.rx.closes_cut == 1
+                && env.rx.closes_timed_out == 6,
+              "the receiver model did not close the seven windows as planned");
+    env.regs.read(CW_UNIT_USA, 20'h024, cut, slverr);
+    env.check(!slverr && cut >= env.rx.closes_cut
+                && cut <= env.rx.closes_cut + env.rx.closes_either, $sformatf(
+              "aligner CUT_SHORT %0d, expected %0d", cut, env.rx.closes_cut));
+    env.regs.read(CW_UNIT_USA, 20'h02C, timed_out, slverr);
+    env.check(!slverr && timed_out >= env.rx.closes_timed_out && cut + timed_out
+                == env.rx.closes_cut + env.rx.closes_timed_out + env.rx.closes_either, $sformatf(
+              "aligner TIMED_OUT %0d, expected %0d", timed_out, env.rx.closes_timed_out));
+    env.regs.read(CW_UNIT_USA, 20'h030, value, slverr);
+    env.check(!slverr && value == env.rx.closed_codewords, $sformatf(
+              "aligner CLOSED_CW %0d%s, expected %0d", value, slverr ? " with PSLVERR" : "",
+              env.rx.closed_codewords));
+    check_allocations();
+    check_ports();
+    check_missing(0);
+  endtask
+endclass
+
+// Decoded stream stall: dec_out_ready between decoder and deframer is held
+// low by the testbench. The deframer never stalls this long at the line
+// rates, so the force stands for a stall the block cannot make by itself.
+bit dec_out_stall;
+
+always @(dec_out_stall)
+  if (dec_out_stall) force u_olt.dec_out_ready = 1'b0;
+  else release u_olt.dec_out_ready;
+
+// One arrival on the codeword stream, with the line burst it belongs to
+class cw_arrival;
+  bit [CW_TAG_W-1:0] tag;
+  longint unsigned cycle;
+  int count;
+  cw_line_burst burst;
+  int codeword;
+
+  function bit [15:0] seq();
+    return tag[CW_TAG_SEQ_LO+:16];
+  endfunction
+
+  function bit empty();
+    return tag[CW_TAG_EMPTY];
+  endfunction
+
+  // Codewords of its burst that the arrival stands for
+  function int span();
+    if (!empty()) return 1;
+    return count == 0 ? burst.cw_info.size() : count;
+  endfunction
+endclass
+
+// Decoder output against the aligner's arrivals, by the rules of the decoded
+// stream: items leave in arrival order, a rest token as one word per
+// codeword, and a dropped item stands for the run from its oldest sequence
+// number up to the counted codewords of its own burst. The run's codewords
+// are lost to the deframer, which the line bursts record.
+class cw_dec_stream_check;
+  cw_env env;
+  cw_arrival arrivals[$];
+  cw_line_burst seq_burst[int];
+  int next_codeword[int];
+  bit matched[int];
+  int rest_left;
+  int unsigned errors;
+  int unsigned codewords_out;
+  int unsigned dropped_arrivals;
+  int unsigned dropped_items;
+  int unsigned merged_items;
+  int unsigned longest_run;
+  int unsigned rest_dropped;
+  int unsigned codewords_lost;
+  int unsigned failed_out;
+
+  function new(cw_env test_env);
+    env = test_env;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= 20) $error("decoded stream: %s", text);
+  endfunction
+
+  // The earliest line burst of the ONU not yet matched to a sequence number
+  function cw_line_burst burst_for(int onu);
+    int best = -1;
+    foreach (env.rx.burst_record[i]) begin
+      cw_line_burst burst = env.rx.burst_record[i];
+      if (burst.onu != onu || burst.discovery || matched.exists(i)) continue;
+      if (best < 0 || burst.abs_first_bit < env.rx.burst_record[best].abs_first_bit) best = i;
+    end
+    if (best < 0) return null;
+    matched[best] = 1;
+    return env.rx.burst_record[best];
+  endfunction
+
+  function void take_arrival(bit [CW_TAG_W-1:0] tag, int count);
+    cw_arrival arrival = new;
+    int seq = tag[CW_TAG_SEQ_LO+:16];
+    arrival.tag = tag;
+    arrival.count = count;
+    arrival.cycle = env.cycle;
+    if (tag[CW_TAG_STATUS_LO+:2] == CW_STATUS_DISCOVERY) return;
+    if (!seq_burst.exists(seq)) begin
+      cw_line_burst burst = burst_for(tag[CW_TAG_ONU_LO+:8]);
+      if (burst == null) begin
+        error($sformatf("arrival of ONU %0d with no burst on the line", tag[CW_TAG_ONU_LO+:8]));
+        return;
+      end
+      seq_burst[seq] = burst;
+      next_codeword[seq] = 0;
+      if (burst.cw_state.size() == 0) foreach (burst.cw_info[c]) burst.cw_state.push_back(0);
+    end
+    arrival.burst = seq_burst[seq];
+    arrival.codeword = next_codeword[seq];
+    next_codeword[seq] += arrival.span();
+    if (!arrival.empty()) begin
+      int c = arrival.codeword;
+      int n = arrival.burst.cw_info.size();
+      if (c >= n || tag[CW_TAG_INFO_LEN_LO+:11] != arrival.burst.cw_info[c]
+          || tag[CW_TAG_FIRST] != (c == 0) || tag[CW_TAG_LAST] != (c == n - 1))
+        error($sformatf("arrival seq %0d codeword %0d of %0d: tag 0x%014h does not fit the line burst",
+                        seq, c, n, tag));
+    end
+    arrivals.push_back(arrival);
+  endfunction
+
+  function void take_item(bit [CW_TAG_W-1:0] tag, bit [CW_RES_W-1:0] result);
+    cw_arrival head;
+    if (tag[CW_TAG_STATUS_LO+:2] == CW_STATUS_DISCOVERY && !result[CW_RES_DROPPED]) return;
+    if (arrivals.size() == 0) begin
+      error($sformatf("item with tag 0x%014h and no arrival", tag));
+      return;
+    end
+    head = arrivals[0];
+    if (result[CW_RES_DROPPED]) begin
+      take_dropped(tag, result);
+      return;
+    end
+    if (head.empty() && head.count != 0) begin
+      bit [CW_TAG_W-1:0] expected = head.tag;
+      if (rest_left == 0) rest_left = head.count;
+      if (rest_left > 1) begin
+        expected[CW_TAG_INFO_LEN_LO+:11] = CW_INFO_BYTES;
+        expected[CW_TAG_LAST] = 0;
+      end
+      if (tag != expected || result != 0)
+        error($sformatf("rest token item 0x%014h result 0x%06h, expected 0x%014h", tag, result,
+                        expected));
+      rest_left--;
+      if (rest_left == 0) void'(arrivals.pop_front());
+      return;
+    end
+    if (tag != head.tag)
+      error($sformatf("item tag 0x%014h, the next arrival has 0x%014h", tag, head.tag));
+    if (head.empty() && result != 0)
+      error($sformatf("burst token 0x%014h with result 0x%06h", tag, result));
+    if (!head.empty()) begin
+      bit cut_short = head.burst.cw_state[head.codeword] == head.burst.CwShort;
+      codewords_out++;
+      if (cut_short && result[CW_RES_OK])
+        error($sformatf("codeword 0x%014h cut short by a close left with ok set", tag));
+      if (!result[CW_RES_OK]) begin
+        failed_out++;
+        if (!result[CW_RES_FORCED] && !cut_short)
+          error($sformatf("codeword 0x%014h failed without a forced stop on a clean line", tag));
+        head.burst.cw_state[head.codeword] = head.burst.CwShort;
+        head.burst.mark_states();
+      end
+    end
+    void'(arrivals.pop_front());
+  endfunction
+
+  function void take_dropped(bit [CW_TAG_W-1:0] tag, bit [CW_RES_W-1:0] result);
+    int oldest = tag[CW_TAG_OFFSET_LO+:16];
+    int newest = tag[CW_TAG_SEQ_LO+:16];
+    int counted = result[CW_RES_CORR_LO+:CW_RES_CORR_W];
+    int seen = 0;
+    int run = 0;
+    cw_line_burst touched[$];
+    dropped_items++;
+    if (rest_left != 0) error("dropped item inside a rest token's words");
+    if (arrivals[0].seq() != oldest)
+      error($sformatf("dropped item names oldest seq %0d, the next arrival has %0d", oldest,
+                      arrivals[0].seq()));
+    while (arrivals.size() != 0) begin
+      cw_arrival arrival = arrivals.pop_front();
+      int lost = arrival.span();
+      run++;
+      if (arrival.empty() && arrival.count != 0) rest_dropped++;
+      for (int c = arrival.codeword; c < arrival.codeword + lost; c++)
+      if (c < arrival.burst.cw_state.size()) begin
+        arrival.burst.cw_state[c] = arrival.burst.CwLost;
+        codewords_lost++;
+      end
+      touched.push_back(arrival.burst);
+      if (arrival.seq() == newest)
+        seen += arrival.empty() && arrival.count != 0 ? arrival.count : 1;
+      if (arrival.seq() == newest && seen >= counted) begin
+        bit [CW_TAG_W-1:0] expected = arrival.tag;
+        expected[CW_TAG_OFFSET_LO+:16] = oldest;
+        if (seen != counted || tag != expected)
+          error($sformatf("dropped item 0x%014h counting %0d ends a run at 0x%014h with %0d counted",
+                          tag, counted, arrival.tag, seen));
+        break;
+      end
+    end
+    if (seen < counted)
+      error($sformatf("dropped item 0x%014h counting %0d: only %0d arrivals of seq %0d", tag,
+                      counted, seen, newest));
+    dropped_arrivals += run;
+    if (run > 1) merged_items++;
+    if (run > longest_run) longest_run = run;
+    foreach (touched[i]) touched[i].mark_states();
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge tb_top.clk);
+      if (tb_top.reset_if.rst_n !== 1'b1) continue;
+      if (tb_top.u_olt.usa_cw_valid === 1'b1 && tb_top.u_olt.usa_cw_sop === 1'b1)
+        take_arrival(tb_top.u_olt.usa_cw_tag, tb_top.u_olt.usa_cw_count);
+      if (tb_top.u_olt.dec_out_valid === 1'b1 && tb_top.u_olt.dec_out_ready === 1'b1
+          && tb_top.u_olt.dec_out_sop === 1'b1)
+        take_item(tb_top.u_olt.dec_out_tag, tb_top.u_olt.dec_out_result);
+    end
+  endtask
+endclass
+
+// Decoder order queue overflow: 16 ONUs with four-codeword bursts, and the
+// decoded stream stalled for 60,000 cycles from the third frame, long
+// enough that the input slots and the 32-entry order queue fill and later
+// arrivals merge into placeholders. Four windows, one a frame, time out
+// inside codeword 1 around the stall, so rest tokens can join a run. Every frame with bytes in
+// a dropped codeword must leave errored or not at all, everything else
+// exactly, and the deframer must stay in step with the records.
+class cw_overflow_test extends cw_loss_test;
+  cw_dec_stream_check stream;
+  int stall_cycles = 60000;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    us_frames = 40;
+    us_max_length = 3000;
+    ds_frames = 20;
+    run_frames = 9;
+    stream = new(test_env);
+  endfunction
+
+  virtual function void setup();
+    int count = onu_count < 16 ? onu_count : 16;
+    for (int o = 0; o < count; o++) begin
+      cw_onu_setup   onu = new;
+      cw_grant_setup grant = new;
+      onu.onu_id = o;
+      onu.rate = us_rate;
+      onu.guard_units = 16;
+      onu.allocs = '{12'h040 + o};
+      onu.us_ports = '{12'h900 + o};
+      if (o == 0) begin
+        onu.ds_ports = '{12'h010, 12'h011};
+        ds_ports = onu.ds_ports;
+      end
+      void'(add_quiet_onu(onu));
+      grant.alloc = onu.allocs[0];
+      grant.onu_id = o;
+      grant.size = 900;
+      env.grants.push_back(grant);
+    end
+  endfunction
+
+  virtual function void add_faults();
+    for (int i = 0; i < 4; i++) begin
+      cw_rx_fault fault = new;
+      fault.frame = 2 + i;
+      fault.burst_index = 0;
+      fault.stop_codeword = 1;
+      fault.stop_words = 40;
+      env.onus[2+i].faults.push_back(fault);
+    end
+  endfunction
+
+  virtual task body();
+    queue_ds_traffic(ds_frames);
+    queue_us_traffic(us_frames);
+    fork
+      stream.run();
+    join_none
+    wait_frames(3);
+    tb_top.dec_out_stall = 1;
+    repeat (stall_cycles) @(posedge env.ds_vif.clk);
+    tb_top.dec_out_stall = 0;
+    $display("decoder: output stalled for %0d cycles", stall_cycles);
+    wait_frames(run_frames - 3 - stall_cycles / CW_FRAME_CYCLES);
+  endtask
+
+  // Idle bursts still flow while the registers are read, so the stream's
+  // counts are taken on both sides of the reads
+  virtual task check_decoder();
+    bit [31:0] value[9];
+    bit slverr[9];
+    int unsigned codewords_before = stream.codewords_out;
+    for (int i = 0; i < 9; i++) env.regs.read(CW_UNIT_DEC, 20'h010 + 4 * i, value[i], slverr[i]);
+    foreach (slverr[i]) env.check(!slverr[i], $sformatf("decoder register 0x%03h refused", 16 + 4 * i));
+    $display(
+        "decoder: %0d codewords, %0d uncorrectable, %0d forced, %0d lost, %0d dropped; the stream showed %0d codewords, %0d failed, %0d dropped items (%0d merged, longest run %0d) for %0d arrivals (%0d rest tokens) and %0d codewords",
+        value[0], value[2], value[3], value[4], value[5], stream.codewords_out, stream.failed_out,
+        stream.dropped_items, stream.merged_items, stream.longest_run, stream.dropped_arrivals,
+        stream.rest_dropped, stream.codewords_lost);
+    env.check(stream.errors == 0, $sformatf("%0d decoded stream errors", stream.errors));
+    env.check(stream.arrivals.size() == 0 || stream.arrivals[0].cycle + 20000 > env.cycle,
+              $sformatf("%0d arrivals still in the decoder, the oldest from cycle %0d",
+                        stream.arrivals.size(),
+                        stream.arrivals.size() ? stream.arrivals[0].cycle : 0));
+    env.check(stream.merged_items > 0, "the order queue never overflowed: no arrivals merged");
+    env.check(value[0] >= codewords_before && value[0] <= stream.codewords_out
+                && value[2] == stream.failed_out, $sformatf(
+              "decoder CODEWORDS %0d and UNCORRECTABLE %0d, %0d and %0d on its output", value[0],
+              value[2], stream.codewords_out, stream.failed_out));
+    env.check(value[5] == stream.dropped_arrivals, $sformatf(
+              "decoder DROPPED %0d, %0d arrivals dropped", value[5], stream.dropped_arrivals));
+  endtask
+
+  virtual task check_more();
+    bit [31:0] value;
+    bit slverr;
+    env.regs.read(CW_UNIT_USA, 20'h030, value, slverr);
+    env.check(!slverr && value == env.rx.closed_codewords, $sformatf(
+              "aligner CLOSED_CW %0d%s, expected %0d", value, slverr ? " with PSLVERR" : "",
+              env.rx.closed_codewords));
+    check_allocations();
+    check_ports();
+    check_missing(1);
   endtask
 endclass
