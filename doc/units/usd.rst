@@ -157,7 +157,9 @@ the walk:
   when its first codeword was in the run and every burst after it. Burst *S*
   is entered at lane 0 and handled as in the first case. If *S* has no record
   (a discovery codeword of a quiet window), the item is discarded once the
-  next record is newer.
+  next record is newer, or at once when the record queue is empty. Every
+  older record has then been used, and waiting for the next grant would
+  hold back the discovery responses behind the item.
 
 For example, burst 7 of four codewords is walked up to lane 228 when an item
 with *F* = 7, *S* = 9, *n* = 2 and ``last`` clear arrives. Burst 7 loses lanes
@@ -518,7 +520,9 @@ windows                              burst token, starting with one while no
                                      run over a quiet window with two
                                      discovery codewords, one whose newest
                                      arrival is a discovery codeword and one
-                                     that starts with one
+                                     that starts with one; five runs ending
+                                     in a quiet window with no grant after
+                                     them, between discovery codewords
 random dropped runs                  40 random plans (missing, cut and
                                      uncorrectable bursts, quiet windows) with
                                      runs of one to six arrivals
@@ -542,27 +546,25 @@ Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
 Cycles to skip one dropped item over 16    none       126 (``make test-usd``,
 whole bursts of three allocations          stated     all seeds)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +45 ps layout estimate,
-default build (``make synth-unit``)                   +150 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +101 ps layout estimate,
-(``make synth-unit``)                                 +97 ps ideal clock
-Shortest period, default build             2,778 ps   1,050 ps (1,034 ps for
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +192 ps layout estimate,
+default build (``make synth-unit``)                   +179 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +87 ps layout estimate,
+(``make synth-unit``)                                 +143 ps ideal clock
+Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
 
 Known limits
 ------------
 
-* The upstream AES pipeline is not built; payload is passed unchanged.
-* Discovery responses are dropped here; they reach ranging by no path yet.
 * The setup slack above is small because synthesis spends spare time on
   area, not because the logic is deep: built for speed, the same RTL reaches
-  a period of 1,050 ps. The worst path by the layout estimate runs from the
-  token slice's read pointer through the parser's decision to the event
-  registers, whose load enable has a fan-out of about 270. The same run on
-  the RTL before rest tokens and dropped runs gave +161 ps. That change adds
-  a term to the lost-lane count and to three count enables, not to the event
-  load, and we left the path as it is. The RAM inputs of the parser and of
-  reassembly are driven from registers. The synthesis runs are the lines
-  ``usd`` and ``usd_64k`` (``USR_CELLS=1024``) of the run list.
+  a period of 1,060 ps. The worst path of the layout build by the layout
+  estimate runs from the token slice's read pointer through the parser's
+  decision to the event registers, whose load enable has a fan-out of about
+  270. Its slack moves with small changes: the default build gave +45 ps on
+  it one commit earlier and +192 ps after a one-term change to the parser's
+  record wait. The RAM inputs of the parser and of reassembly are driven from
+  registers. The figures are from an export of commit ``6252709``, with the
+  lines ``usd`` and ``usd_64k`` (``USR_CELLS=1024``) of the run list.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
