@@ -64,18 +64,18 @@ class cw_line_burst;
   endfunction
 
   // A fragment with a byte in a lost or uncorrectable codeword dooms its
-  // frame. The deframer skips an allocation's rest after lost lanes, so a
-  // later fragment of that allocation is at risk as well.
+  // frame, and so does one that the deframer skips because lanes before it
+  // in the same allocation were lost
   function void mark_states();
     foreach (places[p]) begin
       cw_fragment_place place = places[p];
       int g = place.alloc_index;
       int lost = first_at(alloc_start[g], alloc_end[g], CwLost);
-      if (first_at(place.first_byte, place.end_byte, CwShort) >= 0) begin
+      if (first_at(place.first_byte, place.end_byte, CwShort) >= 0
+          || lost >= 0 && place.end_byte > lost) begin
         place.frame.at_risk = 1;
         place.frame.doomed  = 1;
       end
-      if (lost >= 0 && place.end_byte > lost) place.frame.at_risk = 1;
     end
   endfunction
 endclass

@@ -1419,8 +1419,10 @@ class cw_loss_test extends cw_top_test;
   endfunction
 
   // Per port ID: good and errored frames as the scoreboard saw them, none
-  // dropped, and the discards of the walk above
+  // dropped, every frame good that no loss touched, and the discards of the
+  // walk above
   task check_ports();
+    int doomed[int];
     cw_line_burst port_bursts[int][$];
     cw_fragment_place port_places[int][$];
     bit port_first[int][$];
@@ -1439,6 +1441,7 @@ class cw_loss_test extends cw_top_test;
         int id = place.frame.id;
         int port = place.frame.port;
         seen[id]++;
+        if (seen[id] == fragments[id] && place.frame.doomed) doomed[port]++;
         port_bursts[port].push_back(burst);
         port_places[port].push_back(place);
         port_first[port].push_back(seen[id] == 1);
@@ -1466,6 +1469,9 @@ class cw_loss_test extends cw_top_test;
         env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
         env.check(!slverr, $sformatf("port %0d counter %0d refused", port, i));
       end
+      env.check(good == sent - (doomed.exists(port) ? doomed[port] : 0), $sformatf(
+                "port %0d: %0d of %0d frames good, %0d doomed by lost or uncorrectable lanes", port,
+                good, sent, doomed.exists(port) ? doomed[port] : 0));
       env.check(value[0] == good && value[1] == errored && value[2] == 0, $sformatf(
                 "port %0d: %0d sent, %0d good, %0d errored; FRAMES_GOOD %0d, FRAMES_ERRORED %0d, FRAMES_DROPPED %0d",
                 port, sent, good, errored, value[0], value[1], value[2]));
