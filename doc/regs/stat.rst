@@ -81,6 +81,12 @@ beat to the framer, with the frame's length in bytes. Frames dropped by the
 reassembly buffer are counted by the deframer (*Upstream deframer registers*),
 not here.
 
+A burst whose window closes right after its delimiter word, or that the
+aligner finds while its stream is crowded by an earlier close, goes out as
+one rest token (``first`` clear) and no first codeword. The aligner's FOUND
+counts it, but BURSTS does not, and loss of signal sees it as neither found
+nor missing. A rest token never counts as a missing burst.
+
 Reading a counter
 ^^^^^^^^^^^^^^^^^
 
