@@ -33,8 +33,8 @@ Bit  Alarm               Input high while
                          its first beat (a pulse per frame)
 4    Reassembly overflow The deframer drops a frame because its cell buffer is
                          full (a pulse per frame)
-5    Decoder overflow    A dropped placeholder leaves the decoder (a pulse per
-                         placeholder)
+5    Decoder overflow    A dropped item leaves the decoder (a pulse per
+                         item)
 6    Unit timeout        A unit access ends in a timeout (a pulse)
 7    Statistics lost     The statistics unit drops an event (a pulse)
 ==== =================== ======================================================

@@ -136,7 +136,7 @@ and the ``irq`` equation. The same target also compiles the register header
 
 ``tb_stat`` drives every event stream of ``cw_stat`` with random traffic
 (hot port IDs and ONUs, out-of-range ONUs, discovery tags, empty tokens and
-dropped placeholders) and keeps, for each counter, the running totals and the
+dropped items with codeword counts) and keeps, for each counter, the running totals and the
 cycle of each event, written from the register map. A 64-bit read (low word,
 then high word) must return one of the totals between the cycle in which its
 request rose and its acknowledgment, and must be exact once traffic stops.
