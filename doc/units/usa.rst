@@ -18,8 +18,10 @@ Module           Job
 ``cw_usa``       Top, initialization flag
 ``cw_usa_cmd``   Time base, descriptor pipeline, window commands, pending windows
 ``cw_usa_corr``  Window word tracking and the delimiter correlator (s0 to s2)
-``cw_usa_track`` First hit, offset and the per-window decision (s3 to s5)
-``cw_usa_cut``   Realignment, descrambling and codeword cutting
+``cw_usa_track`` First hit, offset, codeword count and the per-window
+                 decision (s3 to s5)
+``cw_usa_cut``   Realignment, descrambling, codeword cutting, rest tokens and
+                 the stream queue
 ``cw_usa_regs``  Registers and counters
 ================ ===============================================================
 
