@@ -417,7 +417,8 @@ Directed cases:
   rest token, itself cut by a window whose first word decides a late burst
   (three items wait), a close at a codeword edge meeting a late burst, and a
   chain in which the third burst is found while three items would wait and
-  goes out as one rest token;
+  goes out as one rest token, and the same chain ending in a quiet window
+  whose response, found in its first word, is dropped;
 * bursts one 37-unit overhead apart, so that each window is clipped: a pair
   at each combination of rates, ten in a row from one at the late threshold to
   one bit past it, with one early by the whole clipped margin, and delimiters

@@ -1080,9 +1080,26 @@ module tb_usa;
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
     schedule(b, 0);
+    // the same chain ending in a quiet window, whose response found in its
+    // first word is dropped
+    b = data_burst(1'b0, 3 * INFO_BYTES, 0, 203);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 10;
+    schedule(b, 40);
+    b = data_burst(1'b1, 2 * INFO_BYTES + 200, 5, 204);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 40;
+    schedule(b, 0);
+    positions = '{10, 5000};
+    b = quiet_window(1'b1, 300, positions);
+    b.responses[0].crowded = 1'b1;
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    schedule(data_burst(1'b1, 600, 0, 205), 0);
     wait_idle("windows at once after a close");
-    check(model.cut_short - cut_before == 6, $sformatf(
-          "%0d windows cut short, expected 6", model.cut_short - cut_before));
+    check(model.cut_short - cut_before == 8, $sformatf(
+          "%0d windows cut short, expected 8", model.cut_short - cut_before));
     check_counters("rest tokens");
   endtask
 

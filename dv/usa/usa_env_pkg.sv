@@ -105,6 +105,8 @@ package usa_env_pkg;
     int preamble_bytes = 8;
     // an ONU's data burst where only discovery responses belong
     bit data_delimiter = 0;
+    // found while the codeword stream is crowded, so it is dropped
+    bit crowded = 0;
     byte coded[];
   endclass
 
@@ -525,8 +527,9 @@ package usa_env_pkg;
             continue;
           if (word_index >= words) break;
           if (!fits(w, position, DR_BYTES)) break;
-          cut(w, position, b.responses[r].coded, b.seq, 0, STATUS_DISCOVERY, nominal[15:0],
-              nominal[23:16], words, items);
+          if (!b.responses[r].crowded)
+            cut(w, position, b.responses[r].coded, b.seq, 0, STATUS_DISCOVERY, nominal[15:0],
+                nominal[23:16], words, items);
           discovery++;
           armed = 1;
           resume_word = word_index + 19;
