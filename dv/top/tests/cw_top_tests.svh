@@ -22,6 +22,7 @@ typedef class cw_ds_random_target;
 typedef class cw_ds_rate_target;
 typedef class cw_closes_test;
 typedef class cw_overflow_test;
+typedef class cw_closes_ranged_test;
 
 class cw_top_test;
   cw_env env;
@@ -119,6 +120,10 @@ class cw_top_test;
       end
       "overflow": begin
         cw_overflow_test t = new(test_env, test_name);
+        return t;
+      end
+      "closes_ranged": begin
+        cw_closes_ranged_test t = new(test_env, test_name);
         return t;
       end
       "us_target": begin
@@ -1388,13 +1393,18 @@ class cw_loss_test extends cw_top_test;
   // in line order. A later fragment joins whatever frame is open, and only
   // with nothing open is it discarded. A frame that closes with no payload
   // counts as a discard too. The specification leaves open whether a frame
-  // whose last fragment lost lanes stays open, and what a header in an
-  // uncorrectable codeword holds, so the walk takes either choice of each.
+  // whose last fragment lost lanes stays open, and a header in an
+  // uncorrectable codeword may or may not be parsed, so the walk is run for
+  // every choice of both. Bit n of garbage says whether the n-th such
+  // header is lost. The last flag tells whether a frame is still open at the
+  // end of the walk.
   function int discards(cw_line_burst bursts[$], cw_fragment_place places[$], bit first[$],
-                        bit last[$], bit garbage_lost, bit cut_stays_open, output bit empty_open);
+                        bit last[$], longint unsigned garbage, bit cut_stays_open,
+                        output bit empty_open);
     bit open = 0;
     bit payload = 0;
     int count = 0;
+    int uncertain = 0;
     foreach (places[i]) begin
       cw_line_burst burst = bursts[i];
       cw_fragment_place place = places[i];
@@ -1404,7 +1414,8 @@ class cw_loss_test extends cw_top_test;
           ? burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost) : -1;
       bit cut = lost >= 0 && lost < place.end_byte;
       bit got = !cut || lost > place.first_byte + 8;
-      if (fate == 2 || fate == 1 && garbage_lost) continue;
+      if (fate == 1 && garbage[uncertain++]) continue;
+      if (fate == 2) continue;
       if (first[i]) begin
         if (open && !payload) count++;
         payload = got;
@@ -1415,6 +1426,13 @@ class cw_loss_test extends cw_top_test;
       open = !last[i] || cut && cut_stays_open;
     end
     empty_open = open && !payload;
+    return count;
+  endfunction
+
+  function int uncertain_headers(cw_line_burst bursts[$], cw_fragment_place places[$]);
+    int count = 0;
+    foreach (places[i])
+      if (bursts[i].cw_state.size() && header_fate(bursts[i], places[i]) == 1) count++;
     return count;
   endfunction
 
@@ -1456,14 +1474,19 @@ class cw_loss_test extends cw_top_test;
       ) ? env.scoreboard.us_port_errored[port] : 0;
       int low = 0, high = 0;
       if (port_places.exists(port)) begin
+        int headers = uncertain_headers(port_bursts[port], port_places[port]);
+        env.check(headers <= 12, $sformatf(
+                  "port %0d has %0d headers in uncorrectable codewords, too many to walk", port,
+                  headers));
         low = -1;
-        for (int choice = 0; choice < 4; choice++) begin
-          bit empty_open;
-          int count = discards(port_bursts[port], port_places[port], port_first[port],
-                               port_last[port], choice[0], choice[1], empty_open);
-          if (low < 0 || count < low) low = count;
-          if (count + empty_open > high) high = count + empty_open;
-        end
+        for (longint unsigned garbage = 0; garbage < (64'd1 << headers); garbage++)
+          for (int open = 0; open < 2; open++) begin
+            bit empty_open;
+            int count = discards(port_bursts[port], port_places[port], port_first[port],
+                                 port_last[port], garbage, open, empty_open);
+            if (low < 0 || count < low) low = count;
+            if (count + empty_open > high) high = count + empty_open;
+          end
       end
       for (int i = 0; i < 4; i++) begin
         env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
@@ -1499,8 +1522,13 @@ class cw_loss_test extends cw_top_test;
                 "statistics MISSING of ONU %0d is %0d, %0d bursts never found",
                 env.onus[o].onu_id, count, missing));
     end
-    env.regs.read(CW_UNIT_USD, 20'h01C, value, slverr);
-    env.check(!slverr && value == 0, $sformatf("deframer CW_UNMATCHED %0d", value));
+    begin
+      int responses = 0;
+      foreach (env.rx.burst_record[i]) responses += env.rx.burst_record[i].discovery;
+      env.regs.read(CW_UNIT_USD, 20'h01C, value, slverr);
+      env.check(!slverr && value == responses, $sformatf(
+                "deframer CW_UNMATCHED %0d, %0d discovery responses", value, responses));
+    end
     env.regs.read(CW_UNIT_GLOBAL, 20'h020, value, slverr);
     env.check(!slverr && value[1:0] == 0, $sformatf(
               "global ALARM 0x%02h: loss of signal or of burst", value));
@@ -1897,5 +1925,194 @@ class cw_overflow_test extends cw_loss_test;
     check_allocations();
     check_ports();
     check_missing(1);
+  endtask
+endclass
+
+// Rest tokens against ranging: one ONU is activated through discovery and
+// ranging, and then six of its windows in a row close early after its burst
+// was found (right after the delimiter, at codeword edges and inside
+// codewords). Ranging must count none of the rest tokens as a missing
+// burst: the ONU's entry, read just after each close, stays in operation
+// with a missing count of 0, and neither loss of burst nor LOSS_OF_BURST is
+// raised.
+class cw_closes_ranged_test extends cw_loss_test;
+  localparam bit [19:0] RngControl = 20'h000;
+  localparam bit [19:0] RngQuietPeriod = 20'h004;
+  localparam bit [19:0] RngQuietUnits = 20'h008;
+  localparam bit [19:0] RngOnuSelect = 20'h028;
+  localparam bit [19:0] RngOnuStatus = 20'h02C;
+  localparam bit [19:0] RngRanged = 20'h08C;
+  localparam bit [19:0] RngLossOfBurst = 20'h0A0;
+  localparam int QuietUnits = 30000;
+  localparam int ActivationFrames = 40;
+  int stops[6][2] = '{'{0, 0}, '{1, 0}, '{0, 40}, '{1, 60}, '{2, 0}, '{0, 0}};
+  cw_grant_setup id_grants[$];
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    ds_frames = 0;
+    us_frames = 40;
+    us_max_length = 2000;
+    if (tb_top.watchdog_cycles < 80 * CW_FRAME_CYCLES) tb_top.watchdog_cycles = 80 * CW_FRAME_CYCLES;
+  endfunction
+
+  virtual function void setup();
+    cw_onu_setup setup = new;
+    cw_onu onu;
+    env.scoreboard.idle_watcher = -1;
+    env.cpu.closed = 0;
+    setup.onu_id = 200;
+    setup.rate = CW_RATE_10G;
+    setup.map_ports = 0;
+    onu = env.add_onu(setup);
+    onu.activation = 1;
+    onu.onu_id = cw_onu::Unassigned;
+    onu.serial = 64'h4357_4f4e_0000_0001;
+    onu.rtt_bits = 2000;
+    onu.distance_cycles = onu.rtt_bits / 55;
+    onu.max_delay_bits = QuietUnits * 16 - onu.rtt_bits - 4000;
+    onu.id_alloc_base = 12'h060;
+    onu.id_us_port_base = 12'h200;
+    onu.id_ds_port_base = 12'h400;
+  endfunction
+
+  // Every ONU ID gets a 10 Gb/s profile and a 500-word allocation (three
+  // codewords a burst), so the ONU has its grant whichever ID it is given
+  task provision();
+    bit slverr;
+    for (int id = 0; id < 16; id++) begin
+      cw_grant_setup grant = new;
+      env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, CW_RATE_10G, 8'd0, 4'd0, 12'd44},
+                     slverr);
+      env.check(!slverr, "ONU profile write refused");
+      grant.alloc = 12'h060 + id;
+      grant.onu_id = id;
+      grant.size = 500;
+      env.regs.add_grant(grant, env);
+      id_grants.push_back(grant);
+    end
+    env.regs.commit(env);
+  endtask
+
+  // Ranging is enabled before the grants are committed, so that no ONU ID
+  // is granted before it is in operation
+  task enable_ranging();
+    bit slverr;
+    env.regs.write(CW_UNIT_BWA, 20'h02C, 40000, slverr);
+    env.check(!slverr, "allocator QUIET_START write refused");
+    env.regs.write(CW_UNIT_RNG, RngQuietUnits, QuietUnits, slverr);
+    env.check(!slverr, "QUIET_UNITS write refused");
+    env.regs.write(CW_UNIT_RNG, RngQuietPeriod, 8, slverr);
+    env.check(!slverr, "QUIET_PERIOD write refused");
+    env.regs.write(CW_UNIT_RNG, RngControl, 32'h3, slverr);
+    env.check(!slverr, "ranging CONTROL write refused");
+  endtask
+
+  task activate(output bit ranged);
+    bit [31:0] value;
+    bit slverr;
+    ranged = 0;
+    for (int f = 0; f < ActivationFrames && !ranged; f++) begin
+      wait_frames(1);
+      env.regs.read(CW_UNIT_RNG, RngRanged, value, slverr);
+      ranged = !slverr && value == 1 && env.onus[0].onu_id != cw_onu::Unassigned;
+    end
+    env.check(ranged, "the ONU never entered operation");
+    env.regs.write(CW_UNIT_RNG, RngControl, 32'h1, slverr);
+    env.check(!slverr, "ranging CONTROL write refused");
+  endtask
+
+  virtual task body();
+    bit ranged;
+    cw_onu onu = env.onus[0];
+    enable_ranging();
+    provision();
+    activate(ranged);
+    if (!ranged) return;
+    wait_frames(2);
+    queue_us_traffic(us_frames);
+    foreach (stops[i]) begin
+      cw_rx_fault fault = new;
+      fault.frame = onu.parser.frame_counter + 3 + i - onu.first_frame;
+      fault.burst_index = 0;
+      fault.stop_codeword = stops[i][0];
+      fault.stop_words = stops[i][1];
+      onu.faults.push_back(fault);
+    end
+
+    // The ONU's entry just after each close, before its next burst
+    for (int i = 0; i < $size(stops); i++) begin
+      int waited = 0;
+      while (env.rx.windows_stopped <= i && waited < 3 * CW_FRAME_CYCLES) begin
+        @(posedge env.ds_vif.clk);
+        waited++;
+      end
+      repeat (3000) @(posedge env.ds_vif.clk);
+      check_entry($sformatf("after close %0d", i));
+    end
+    wait_frames(4);
+  endtask
+
+  task check_entry(string when);
+    bit [31:0] value;
+    bit slverr;
+    env.regs.write(CW_UNIT_RNG, RngOnuSelect, env.onus[0].onu_id, slverr);
+    repeat (1000) @(posedge env.ds_vif.clk);
+    env.regs.read(CW_UNIT_RNG, RngOnuStatus, value, slverr);
+    env.check(!slverr && value[31] && value[2:0] == 3 && value[4] == 0 && value[11:8] == 0,
+              $sformatf("%s: ONU ID %0d ONU_STATUS 0x%08h, expected operation, no alarm, no misses",
+                        when, env.onus[0].onu_id, value));
+  endtask
+
+  virtual task check_more();
+    bit [31:0] value;
+    bit slverr;
+    cw_onu onu = env.onus[0];
+    env.rx.classify_close(env.rx.cycle, 1);
+    $display("upstream: %0d windows stopped, %0d timed out, %0d codewords closed",
+             env.rx.windows_stopped, env.rx.closes_timed_out, env.rx.closed_codewords);
+    env.check(env.rx.windows_stopped == 6 && env.rx.closes_timed_out == 6,
+              "the receiver model did not close the six windows as planned");
+    env.regs.read(CW_UNIT_USA, 20'h02C, value, slverr);
+    env.check(!slverr && value == env.rx.closes_timed_out, $sformatf(
+              "aligner TIMED_OUT %0d, expected %0d", value, env.rx.closes_timed_out));
+    env.regs.read(CW_UNIT_USA, 20'h030, value, slverr);
+    env.check(!slverr && value == env.rx.closed_codewords, $sformatf(
+              "aligner CLOSED_CW %0d, expected %0d", value, env.rx.closed_codewords));
+    check_entry("at the end");
+    env.regs.read(CW_UNIT_RNG, RngLossOfBurst, value, slverr);
+    env.check(!slverr && value == 0, $sformatf("ranging LOSS_OF_BURST %0d", value));
+    env.check(onu.deactivations == 0, $sformatf("%0d deactivate messages", onu.deactivations));
+    env.grants = id_grants;
+    check_allocations();
+    check_ports();
+    check_missing(0);
+  endtask
+
+  virtual function void final_checks();
+    env.check(env.scoreboard.us_delivered > 0, "no upstream frame delivered");
+  endfunction
+
+  // Grants exist only once ranging has put the ONU in operation, so the map
+  // and static register checks of the other tests do not apply
+  virtual task run();
+    bit ready;
+    setup();
+    add_faults();
+    env.start_agents();
+    env.reset_and_wait(ready);
+    if (!ready) begin
+      env.final_report(env.cycle);
+      $fatal(1, "%s failed: the block never became ready", name);
+    end
+    env.configure();
+    body();
+    drain();
+    env.close_scoreboard(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
+    final_checks();
+    check_more();
+    env.final_report(env.cycle);
+    if (env.failed != 0) $fatal(1, "%s failed", name);
+    $finish;
   endtask
 endclass
