@@ -250,6 +250,10 @@ Last lane of the last fragment The frame leaves, errored if any lane came from
                                an uncorrectable codeword, a fragment was cut by
                                lost lanes, or the loss count or allocation ID
                                differs from the one taken at the first fragment
+Cut (lost lanes in a fragment) The frame is marked errored. If the fragment is
+                               the frame's last, the frame leaves at once (or
+                               counts in FRAGS_DISCARDED with no payload), so
+                               a later fragment of the port finds nothing open
 ============================== ===============================================
 
 A frame that closes with no payload is counted in FRAGS_DISCARDED and not
