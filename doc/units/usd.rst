@@ -571,4 +571,10 @@ Known limits
   record wait. The RAM inputs of the parser and of reassembly are driven from
   registers. The figures are from an export of commit ``6252709``, with the
   lines ``usd`` and ``usd_64k`` (``USR_CELLS=1024``) of the run list.
+* Lost lanes cost the same cycles as walked ones, but a rest token comes
+  with no line time behind it. A burst whose allocations all have size 0
+  costs 456 cycles per codeword, so when such a burst of a full map (2,048
+  structures, about 4,000 cycles) is cut after its first codeword, the
+  decoder can fill meanwhile and drop later codewords, which it counts in
+  DROPPED. No test drives this case.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
