@@ -1396,8 +1396,8 @@ class cw_loss_test extends cw_top_test;
   // whose last fragment lost lanes stays open, and a header in an
   // uncorrectable codeword may or may not be parsed, so the walk is run for
   // every choice of both. Bit n of garbage says whether the n-th such
-  // header is lost. The last flag tells whether a frame is still open at the
-  // end of the walk.
+  // header is lost. A frame left open with no payload at the end may still
+  // be closed by the sweep, which empty_open reports.
   function int discards(cw_line_burst bursts[$], cw_fragment_place places[$], bit first[$],
                         bit last[$], longint unsigned garbage, bit cut_stays_open,
                         output bit empty_open);
@@ -1414,7 +1414,11 @@ class cw_loss_test extends cw_top_test;
           ? burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost) : -1;
       bit cut = lost >= 0 && lost < place.end_byte;
       bit got = !cut || lost > place.first_byte + 8;
-      if (fate == 1 && garbage[uncertain++]) continue;
+      if (fate == 1) begin
+        bit header_lost = garbage[uncertain];
+        uncertain++;
+        if (header_lost) continue;
+      end
       if (fate == 2) continue;
       if (first[i]) begin
         if (open && !payload) count++;
