@@ -408,8 +408,10 @@ by 8% and 1% over whole runs. At 25 Gb/s and ``DEC_P`` = 8 both slots decode
 together only a fifth of the time, because a codeword usually finishes before
 the next one arrives, so the changes weigh more there.
 
-All runs above are on the RTL of commit ``992b521``, which later commits only
-reformat.
+All runs above are on the RTL of commit ``992b521``. After the rest tokens
+and dropped runs were added, ``dec-p8-hard-2000`` was repeated at ``35c869b``
+and gave the same figures (no failure, 5.23 / 5.20 iterations, 30.1 cycles
+per iteration).
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the

@@ -125,7 +125,7 @@ module cw_dec_checker (
   function automatic bit run_matches(logic [55:0] tag, int codewords);
     logic [15:0] newest;
     int counted;
-    newest = tag[TAG_SEQ_LO+:16];
+    newest  = tag[TAG_SEQ_LO+:16];
     counted = 0;
     if (arrival_tag.size() == 0 || arrival_tag[0][TAG_SEQ_LO+:16] != tag[15:0]) return 0;
     while (arrival_tag.size() != 0) begin
@@ -152,8 +152,12 @@ module cw_dec_checker (
         if (dec_out_result[RES_DROPPED]) begin
           dropped_run_in_order :
           assert (rest_sent == 0 && run_matches(dec_out_tag, int'(dec_out_result[RES_CORR_LO+:15])))
-          else $error("dropped item %h (%0d codewords) matches no run of arrivals", dec_out_tag,
-                      dec_out_result[RES_CORR_LO+:15]);
+          else
+            $error(
+                "dropped item %h (%0d codewords) matches no run of arrivals",
+                dec_out_tag,
+                dec_out_result[RES_CORR_LO+:15]
+            );
         end else begin
           logic [55:0] expected;
           bit last_word;
