@@ -121,7 +121,7 @@ Fabric to queue manager         TREADY         Frame dropped at its first beat
 Framer to serializer            ready/valid    Never underruns once started
 Receiver to decoder input       none           Forced stop frees a slot; a
                                                codeword with no slot becomes a
-                                               tagged placeholder, counted
+                                               dropped item, counted
 Decoder to deframer to fabric   ready/valid    The decoder engine pauses when
                                                its output buffer is full
 Reassembly to fabric            TREADY         Buffer full drops the arriving
@@ -316,8 +316,10 @@ Signal         Width Meaning
 ============== ===== ==========================================================
 usa_cw_valid   1
 usa_cw_data    640   160 descrambled samples, sample 0 earliest
-usa_cw_count   8     Valid samples in this word, 1 to 160; in an empty token
-                     0 or the codewords it stands for (see below)
+usa_cw_count   8     Valid samples in this word, 1 to 160; 0 in the closing
+                     word (``eop`` without ``sop``) that ends a codeword cut
+                     by an early close; in an empty token 0 or the codewords
+                     it stands for (see below)
 usa_cw_sop     1     First word of a codeword
 usa_cw_eop     1     Last word of a codeword
 usa_cw_tag     56    Tag, valid with sop

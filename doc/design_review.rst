@@ -8,7 +8,9 @@ the design (or the reason for none) and the test or run that covers it. A row
 whose covering test does not exist yet says so. A later review of the
 control-plane units (allocator classes, ranging, messages, encryption and
 statistics), done the same way from the documents alone, added the cases R16
-to R36.
+to R36. The rules for codewords lost on the upstream path (rest tokens after
+a window closed early, and runs of arrivals in one dropped decoder item) were
+read the same way and added R37 onward.
 
 .. list-table::
    :header-rows: 1
@@ -446,3 +448,165 @@ to R36.
        and the aligner descrambles every response with that seed.
      - ``make test-usa`` (responses in sub-windows at random frames and
        starts); the top-level ONU agent still has to follow it
+   * - R37
+     - *Decoded stream* (architecture) and *Missing codewords*. One codeword
+       of burst 7 is dropped at a full input buffer while burst 7 is being
+       walked, so *F* = *S* = 7. The text said both that the walked burst
+       *F* loses its remaining lanes and that burst *S* loses 228 lanes, and
+       the first reading throws away its good last codeword. A run from the
+       burst token of burst 10 to the first codeword of 11 named no rule for
+       burst 10, which is neither being walked nor after *F*.
+     - serious
+     - Fixed (d920d08, deframer 4ae3e69 and ebf8571). Every record from *F*
+       up to but not including *S* that has not been used loses its
+       remaining lanes, then burst *S* loses ``corrected`` x 228 lanes, or
+       the rest of it with ``last`` set. A run spans far fewer than 2^15
+       sequence numbers. The text gives both cases as examples.
+     - ``make test-usd`` (dropped runs in and across bursts, runs of one,
+       runs from a burst token with no burst walked)
+   * - R38
+     - *Decoded stream*, dropped item. The order queue is full while the
+       last codeword of burst 20 and then a discovery response of quiet
+       sub-window 21 arrive. The item takes the response's tag (status
+       discovery, position bits in ``onu``), its ``corrected`` has no burst
+       to count, and the deframer discarded discovery-tagged items before
+       the parser, so the records of burst 20 were never skipped.
+     - serious
+     - Fixed (d920d08, decoder 35c869b, deframer 4ae3e69 and 6252709). A
+       discovery response counts 0 codewords, and the deframer takes every
+       item with ``dropped`` set as a dropped item whatever its status. An
+       item that ends in a quiet window is discarded once the next record
+       is newer, or at once when the record queue is empty.
+     - ``make test-dec`` (``p8_runs``, a run ending on a response);
+       ``make test-usd`` (runs over and ending in quiet windows)
+   * - R39
+     - *Missing codewords* and *Codeword stream*. Burst 30 of four codewords
+       is found with its delimiter in the last word delivered and is then
+       cut. The drift report and FOUND count it, but no first codeword goes
+       out, only a rest token with *r* = 4 and ``first`` clear. The deframer
+       started bursts only on a first codeword, the statistics BURSTS count
+       misses the burst, and loss of signal sees it neither found nor
+       missing. A quiet window cut the same way would send a rest token with
+       status missing and a position in ``onu``.
+     - serious
+     - Fixed (aligner 0b2ea74 and d061a7c, deframer 4ae3e69, statistics
+       41c564b). The rest token may stand for the whole burst, the deframer
+       starts the burst on it with its header lost, a quiet window sends no
+       rest token, and *Statistics registers* states what BURSTS and loss of
+       signal see. The matching text in *Missing codewords* is edited but
+       not yet committed.
+     - ``make test-usa`` (delimiter in the last word, at both rates, and a
+       quiet window with a response in its last word); ``make test-usd``
+       (burst cut at the start of codeword 0)
+   * - R40
+     - *Receiver windows* and *Missing codewords*. With the receiver sending
+       a word every cycle, a burst cut inside a codeword by the next
+       ``rx_start`` needs two slots on the valid-only codeword stream (the
+       closing word and the rest token), and with MARGIN 0 the next window's
+       late token or first codeword word wants the second one. A series of
+       short cut windows gives one item more than receiver words per close.
+     - serious
+     - Fixed (112cce9, 0b2ea74). Items leave in order through a queue of
+       three places. A burst found while three items would wait is not cut
+       and goes as one rest token of its *n* codewords, so at most three
+       wait and none is lost. That burst is lost although it came on time,
+       which needs two windows in a row closed early by ``rx_start`` with
+       words in consecutive cycles. This remains a limit of the aligner.
+     - ``make test-usa`` (three items waiting, the crowded chain, and the
+       checker's no-loss assertion in every test)
+   * - R41
+     - *Codeword stream* and *Upstream burst aligner registers*. The rest
+       token's count is 8 bits (*r* up to 255), but a 20-bit burst length
+       allows 486 codewords and the spec gave no longest burst. CLOSED_CW,
+       where the aligner counts *r*, was missing from the register table.
+     - minor
+     - Fixed (d061a7c). CLOSED_CW is at offset 0x030 and does not count the
+       cut codeword. A burst lies inside one upstream frame, so *r* is at
+       most 181 at 25 Gb/s and 73 at 10 Gb/s. That sentence in *Missing
+       codewords* is edited but not yet committed.
+     - ``make test-usa`` (CLOSED_CW in the model, the checker bounds every
+       count by 181)
+   * - R42
+     - *Statistics registers* and *LDPC decoder registers*. A dropped item
+       now always has ``corrected`` of 1 or more, and ONU counter
+       CORRECTED_BITS added it as corrected bits. An item whose newest
+       arrival was a token carries ``empty`` and was skipped by the ONU
+       counters. DROPPED did not say whether a merged rest token counts 1 or
+       *r*, and the order queue depth, which decides where a run starts, was
+       not in the spec.
+     - minor
+     - Fixed (d920d08, decoder 35c869b, statistics 8070554). A dropped item
+       counts once in CODEWORDS and UNCORRECTABLE of its tag's ONU and adds
+       nothing to CORRECTED_BITS. DROPPED counts arrivals. The queue holds
+       32 items, and a test checks an item against the arrivals it names
+       instead of predicting the run. A run over several ONUs still counts
+       once, for the newest.
+     - ``make test-dec`` (``p8_runs``, DROPPED of 15); the statistics
+       counters for dropped items are not named in a test here
+   * - R43
+     - *Fabric upstream* loss-count list and *Upstream deframer registers*.
+       The list names missing and late bursts and dropped codewords, but
+       not the bursts that a dropped item skips whole, and BURSTS, BH_BAD
+       and SKIPPED_BYTES did not say how such a burst counts.
+     - minor
+     - Fixed (ebf8571). The deframer registers state the counts of rest
+       tokens and of bursts a dropped item enters or skips, and the
+       loss-count list in *Fabric upstream* names a burst that a dropped
+       item skips whole (edited, not yet committed). The codewords of a
+       rest token fall under lost payload.
+     - ``make test-usd`` (BURSTS, BH_BAD and CW_UNMATCHED against the
+       model)
+   * - R44
+     - *Receiver windows* and the deframer's skip of one structure per
+       cycle. A burst whose allocations all have size 0 is cut by an early
+       ``rx_start`` after its first codeword. Each lost codeword of it costs
+       456 cycles to skip, as it would to walk, but a rest token comes with
+       no line time behind it, so a map's worth of such codewords (2,048
+       structures, about 4,000 cycles) arrives at once while the next
+       bursts' codewords keep coming every 249 cycles. The decoder holds
+       about eight codewords, so later good codewords can be dropped.
+     - minor
+     - Open, kept as a limit of the deframer (d2ad5fc), which gives the
+       cost of 456 cycles per codeword of size-0 allocations and the outcome
+       (later codewords dropped at the decoder input, counted in DROPPED).
+     - not yet covered, as the deframer document says
+   * - R45
+     - *Upstream burst aligner* limits. A data window shorter than 18 words
+       is decided missing in the slot where the previous window closes
+       early. Both missing tokens went out, but the aligner's MISSING
+       counted only one, while the ONU MISSING statistics counter counts
+       both.
+     - minor
+     - Fixed (d2ca363). MISSING adds two in that slot.
+     - ``make test-usa`` (a window ended before its delimiter and closed by
+       a one-unit window with no burst)
+   * - R46
+     - *AES-CTR* unit document, upstream table. The 128-entry table of burst
+       descriptors was said to hold because about 80 bursts at most lie
+       between the aligner and the deframer. The decoder's order queue also
+       holds 32 items that take no input slot, and quiet sub-windows use
+       sequence numbers too, so 64 commands, nine pipeline stages and 32
+       tokens reach 105. A dropped run at a full order queue adds one per
+       descriptor it spans, and past about 23 the bursts still queued are
+       not decrypted (US_UNMATCHED, frames errored).
+     - minor
+     - Fixed in the document (2f7fbc9), which now counts the order queue and
+       states the long-stall case and its outcome. The table stays at 128
+       entries, so the decoded bursts of such a case are still lost as
+       errored frames.
+     - not yet covered
+   * - R47
+     - *Codeword stream* (architecture). The closing word that ends a cut
+       codeword has ``eop``, no ``sop`` and count 0, as the aligner and
+       decoder documents say, but the count row allowed 1 to 160 outside an
+       empty token and 0 only in one. A checker written from the table
+       would flag every closing word, and one written from the old text of
+       the aligner would expect the count the word would have had, which
+       the decoder cannot see in the codeword's last word slot.
+     - minor
+     - Fixed. The count row names the closing word (``eop`` without
+       ``sop``) and its count of 0 (edited, not yet committed). The
+       decoder's limit on a nonzero closing count now only restates that
+       rule.
+     - ``make test-usa`` (the bound checker asserts count 0 on every closing
+       word)

@@ -98,6 +98,10 @@ A frame leaves with the errored flag set when any of these holds:
 * the loss count of its allocation ID changed between its first and last
   fragment, or its fragments came from two allocation IDs;
 * one of its fragments came from an uncorrectable codeword;
+* one of its fragments lost lanes. If that fragment's header has ``last``
+  set, the frame leaves errored at the cut (or, with no payload yet, is
+  counted as discarded), and a later fragment of its port ID finds no open
+  frame. Otherwise the frame stays open for its later fragments;
 * a new first fragment arrived for its port ID while it was open (the open
   frame leaves errored, and the new one starts);
 * a fragment would take it past 9,600 bytes (the open frame leaves errored and
@@ -108,12 +112,12 @@ A frame leaves with the errored flag set when any of these holds:
 
 An allocation's loss count rises at the end of any allocation that lost or
 skipped payload, or touched an uncorrectable codeword, and for every
-allocation of a missing or late burst or of a dropped codeword. An
-encapsulation header is bad when its HEC cannot be corrected, its length is
-over 9,600, its padded fragment does not fit the rest of the allocation, or
-a fragment without ``last`` has a length that is not a multiple of 8. A bad
-header costs the rest of its allocation, counted as skipped bytes of that
-allocation ID.
+allocation of a missing or late burst or of a burst that a dropped item
+skips whole. An encapsulation header is bad when its HEC cannot be
+corrected, its length is over 9,600, its padded fragment does not fit the
+rest of the allocation, or a fragment without ``last`` has a length that is
+not a multiple of 8. A bad header costs the rest of its allocation, counted
+as skipped bytes of that allocation ID.
 
 A frame is dropped only when it needs a cell and none is free. The cells it
 holds are then freed, its later fragments are discarded, and it is counted
@@ -227,6 +231,23 @@ in its place: the first *r* - 1 with ``info_len`` 1,824 and ``last`` clear,
 the last with the burst's last ``info_len`` and ``last`` set. All have
 ``first`` clear and status missing. The deframer takes each as the lanes of
 one lost codeword, and the aligner counts the *r* in CLOSED_CW.
+
+The rest token is the stream item right after the closing word of the cut
+codeword, or comes alone when the close falls at a codeword boundary. When
+the window closes right after the delimiter word, no codeword has started, so
+*r* is the burst's whole codeword count *n* and ``first`` is still clear. A
+quiet window sends no rest token. A burst lies within one upstream frame, so
+*r* is at most 181 at 25 Gb/s and 73 at 10 Gb/s. The codeword cut by the
+close is not counted in CLOSED_CW.
+
+The aligner sends at most one item a cycle, in the order of the receiver
+words that made them, so the items of a close come before those of the next
+window. A burst found while three or more items, the close items of the same
+word included, still wait to go out is not cut. Its *n* codewords go as one
+rest token, as if its window had closed right after the delimiter word, and
+FOUND and the drift report count it as found. This takes two windows in a
+row closed early by an ``rx_start`` with their words in consecutive cycles,
+and never happens while the receiver delivers whole windows.
 
 When the decoder must drop arrivals (see *Decoded stream* in the
 architecture document), one dropped item stands for a run of them, and it

@@ -153,15 +153,45 @@ Test              Stimulus and checks
                   every map must equal the model's
 ``timeout``       The receiver's words stop inside the third codeword of one
                   burst; TIMED_OUT must read 1, CUT_SHORT 0, WINDOW_TIMEOUT its
-                  reset value of 64, and the deframer's LOSS and SKIPPED_BYTES
-                  of the allocation must be nonzero, with every later frame
-                  intact
+                  reset value of 64, CLOSED_CW the two codewords that never
+                  started, and the deframer's LOSS and SKIPPED_BYTES of the
+                  allocation must be nonzero, with every later frame intact
+``closes``        Seven windows of a five-codeword burst close early, one a
+                  frame: inside a codeword, at a codeword edge, inside the
+                  last codeword, in a codeword's last word slot, before the
+                  delimiter, right after it, and once cut by the next
+                  window's ``rx_start``. The receiver model stops each window
+                  in the aligner's word grid, so it knows which codewords
+                  decode, which one is short and how many a rest token
+                  stands for. TIMED_OUT, CUT_SHORT and CLOSED_CW must match
+                  it, LOSS per allocation exactly and SKIPPED_BYTES within
+                  the garbage a short codeword can add, every frame with a
+                  byte in a short or lost codeword (or skipped after lost
+                  lanes) must leave errored or not at all and every other
+                  frame good, FRAGS_DISCARDED per port ID must fall in the
+                  model's band, and only the burst never found may count as
+                  missing in the statistics
+``closes_ranged`` One ONU is activated through discovery and ranging, then
+                  six of its windows in a row close early after its burst was
+                  found. Its ranging entry, read after each close, must stay
+                  in operation with a missing count of 0, and neither loss of
+                  burst nor LOSS_OF_BURST may rise
+``overflow``      16 ONUs with four-codeword bursts, and ``dec_out_ready``
+                  forced low for 60,000 cycles (a stall the deframer cannot
+                  make at these rates), so the order queue fills and arrivals
+                  merge. A monitor checks every decoder output item against
+                  the aligner's arrivals (order, rest-token words, the run and
+                  count of each dropped item) and marks the codewords of each
+                  run lost; DROPPED, LOSS, the frames and the ports are then
+                  checked as in ``closes``, and the decoder overflow alarm
+                  must be set
 ================= =============================================================
 
-Every test also reads the decoder's counters: CODEWORDS must match the
-codewords of the bursts found, UNCORRECTABLE the codewords the receiver model
-forced past correction (with a band for codewords the channel made doubtful),
-DROPPED must be 0 and LOST no larger than the codewords that could fail.
+Every test but ``overflow`` also reads the decoder's counters: CODEWORDS must
+match the codewords of the bursts found, UNCORRECTABLE the codewords the
+receiver model forced past correction or a close cut short (with a band for
+codewords the channel made doubtful), DROPPED must be 0 and LOST no larger
+than the codewords that could fail.
 
 Other builds run in ``make test`` as well:
 
@@ -169,7 +199,8 @@ Other builds run in ``make test`` as well:
 Target                 Runs
 ====================== ========================================================
 ``test-top-p8``        ``DEC_P`` = 8 with the first ONU at 25 Gb/s: smoke,
-                       traffic, uncorrectable, reset, itercap
+                       traffic, uncorrectable, reset, itercap, closes,
+                       overflow (every ONU at 25 Gb/s)
 ``test-top-p4``        ``DEC_P`` = 4 at 10 Gb/s: smoke, traffic, itercap
 ``test-top-builds``    traffic with 256 ONUs, and with 2,048 allocation IDs
 ``test-top-mixed``     ``mixed`` in the default build and with 256 ONUs and
