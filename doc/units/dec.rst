@@ -101,10 +101,11 @@ settle on a wrong codeword with a zero syndrome. For example, a 1,824-byte
 codeword cut after 40 words has samples 0 to 6,399 and 11,200 erasures (all
 the rest of its information and all 2,688 parity samples).
 
-A closing word in the slot of the codeword's last word must have count 0 to
-be seen. With the count that word would have had, the codeword looks
-complete and that word is decoded as samples of value 0 (hard decision 0,
-least reliable).
+The codeword stream gives the closing word count 0. The decoder also takes a
+closing word with the count of the word it replaces in any other slot, but in
+the slot of the codeword's last word such a word would make the codeword look
+complete, and its samples would be decoded as value 0 (hard decision 0, least
+reliable).
 
 Engine
 ------
@@ -409,15 +410,30 @@ together only a fifth of the time, because a codeword usually finishes before
 the next one arrives, so the changes weigh more there.
 
 All runs above are on the RTL of commit ``992b521``. After the rest tokens
-and dropped runs were added, ``dec-p8-hard-2000`` was repeated at ``35c869b``
-and gave the same figures (no failure, 5.23 / 5.20 iterations, 30.1 cycles
-per iteration).
+and dropped runs were added, ``dec-p8-hard-2000`` and ``dec-p2-hard-2000``
+were repeated on the decoder RTL of ``35c869b`` and gave the same figures as
+the table (no failure, 5.23 / 5.20 and 5.25 / 5.22 iterations, 30.1 and
+113.1 cycles per iteration).
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
-fixed-point model. The runs past the specified error rates
-(``dec-p8-hard-edge``, ``dec-p8-soft-edge``) have not been repeated on the
-banked decoder.
+fixed-point model.
+
+The runs past the specified error rates, paced at 10 Gb/s so that every
+codeword gets its twelve iterations, were repeated on the banked decoder,
+``dec-p8-hard-edge`` at ``01b321e`` and ``dec-p8-soft-edge`` on the decoder
+RTL of ``35c869b``. Both stay inside the limit, with no undetected error,
+forced stop or drop.
+
+================= ======= ========= ======== ======== ===== ===============
+Run               Channel Codewords Decoder  NumPy    Limit Mean iterations
+                                    failures failures       (dec. / NumPy)
+================= ======= ========= ======== ======== ===== ===============
+p8_hard_edge      hard    300       50       44       68    9.08 / 8.96
+                  1.3e-2
+p8_soft_edge      soft    300       108      88       134   10.25 / 10.03
+                  2.6e-2
+================= ======= ========= ======== ======== ===== ===============
 
 Before the hold for the stop decision was added, ``p2_hard_2000`` had 33
 forced stops and 6 lost codewords, 2 of them with wrong bytes (the limit is
@@ -436,8 +452,6 @@ Limits
   cadence.
 * A short codeword never has ``ok`` set, even when its erasures are all
   recovered.
-* A closing word with a nonzero count in the last word slot of a codeword is
-  not recognized (see Short codewords).
 * A short codeword with many erasures rarely settles and usually runs to the
   iteration cap. A codeword cut after a few words also arrives in a few
   cycles, shorter than the minimum tail codeword that the forced-stop bound
