@@ -179,6 +179,9 @@ module cw_dec_in #(
   wire discovery = (usa_cw_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] == CW_STATUS_DISCOVERY);
   wire [7:0] arrival_codewords = discovery ? 8'd0 : rest_token ? usa_cw_count : 8'd1;
   wire [7:0] rest_extra = rest_token ? usa_cw_count - 8'd1 : 8'd0;
+
+  // A run's tag carries the oldest sequence number in the offset field, which
+  // is the tag's low field and exactly as wide as a sequence number.
   wire [CW_TAG_W-1:0] run_start_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], arrival_seq};
   wire [CW_TAG_W-1:0] run_merge_tag = {usa_cw_tag[CW_TAG_W-1:CW_SEQ_W], ovf_tag[CW_SEQ_W-1:0]};
   wire same_burst = (arrival_seq == ovf_tag[CW_TAG_SEQ_LO+:CW_SEQ_W]);
