@@ -1218,7 +1218,7 @@ built                                        encapsulation header the framer
                                              builds; every fragment is
                                              encrypted as its own header's key
                                              field says
-Queue report against the start of a map     A report taken before the cycle in
+Queue report against the start of a map      A report taken before the cycle in
                                              which a map starts counts in that
                                              map, one taken in it or later in
                                              the next; of several reports for
