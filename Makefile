@@ -28,6 +28,7 @@ test:
 # breaks the tools; the check keeps the two in step.
 lint:
 	$(PYTHON) dv/check_filelists.py rtl/top/olt.f $(filter-out rtl/top/%,$(wildcard rtl/*/*.f))
+	$(PYTHON) dv/check_docs.py
 	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
 
 elab:
