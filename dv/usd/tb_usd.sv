@@ -1409,6 +1409,25 @@ module tb_usd;
     final_checks("dropped runs with tokens and quiet windows");
   endtask
 
+  // a run across the sequence number wrap: from codeword 1 of burst 65,534
+  // over 65,535 and 0 to codeword 1 of burst 1, which is walked on from its
+  // codeword 2
+  task automatic test_wrap_run();
+    usd_gen gen = new(11, 65533);
+    usd_burst bursts[$];
+    reset_dut();
+    valid_percent = 80;
+    ready_percent = 90;
+    gen.max_frame = 2500;
+    bursts = '{planned_burst(gen, 2, 52), planned_burst(gen, 2, 52), planned_burst(gen, 2, 52),
+               planned_burst(gen, 2, 52), planned_burst(gen, 4, 52), planned_burst(gen, 2, 52)};
+    check(bursts[1].seq == 65534 && bursts[4].seq == 1, "the run crosses the wrap");
+    send_run(bursts, 3, 9);
+    drain(300);
+    sweep_all();
+    final_checks("dropped run across the sequence wrap");
+  endtask
+
   // random plans: missing, cut and uncorrectable bursts, quiet windows, and
   // dropped runs of one to six arrivals
   task automatic test_random_runs();
@@ -1497,6 +1516,7 @@ module tb_usd;
     test_header_rules();
     test_dropped_runs();
     test_dropped_tokens();
+    test_wrap_run();
     test_random_runs();
     test_long_run();
     $display("initialization: %0d cycles", init_cycles);
