@@ -527,7 +527,7 @@ windows                              burst token, starting with one while no
                                      that starts with one; five runs ending
                                      in a quiet window with no grant after
                                      them, between discovery codewords
-dropped run across the sequence     From codeword 1 of burst 65,534 over
+dropped run across the sequence      From codeword 1 of burst 65,534 over
 wrap                                 65,535 and 0 to codeword 1 of burst 1
 random dropped runs                  40 random plans (missing, cut and
                                      uncorrectable bursts, quiet windows) with
