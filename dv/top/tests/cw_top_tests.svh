@@ -1391,16 +1391,14 @@ class cw_loss_test extends cw_top_test;
 
   // Discards the deframer must count on one port ID, walking its fragments
   // in line order. A later fragment joins whatever frame is open, and only
-  // with nothing open is it discarded. A frame that closes with no payload
-  // counts as a discard too. The specification leaves open whether a frame
-  // whose last fragment lost lanes stays open, and a header in an
-  // uncorrectable codeword may or may not be parsed, so the walk is run for
-  // every choice of both. Bit n of garbage says whether the n-th such
-  // header is lost. A frame left open with no payload at the end may still
-  // be closed by the sweep, which empty_open reports.
+  // with nothing open is it discarded. A last fragment that lost lanes
+  // closes its frame at the cut. A frame that closes with no payload counts
+  // as a discard too. A header in an uncorrectable codeword may or may not
+  // be parsed, so the walk is run for every choice: bit n of garbage says
+  // whether the n-th such header is lost. A frame left open with no payload
+  // at the end may still be closed by the sweep, which empty_open reports.
   function int discards(cw_line_burst bursts[$], cw_fragment_place places[$], bit first[$],
-                        bit last[$], longint unsigned garbage, bit cut_stays_open,
-                        output bit empty_open);
+                        bit last[$], longint unsigned garbage, output bit empty_open);
     bit open = 0;
     bit payload = 0;
     int count = 0;
@@ -1427,7 +1425,8 @@ class cw_loss_test extends cw_top_test;
         count++;
         continue;
       end else payload |= got;
-      open = !last[i] || cut && cut_stays_open;
+      open = !last[i];
+      if (last[i] && cut && !payload) count++;
     end
     empty_open = open && !payload;
     return count;
@@ -1483,14 +1482,13 @@ class cw_loss_test extends cw_top_test;
                   "port %0d has %0d headers in uncorrectable codewords, too many to walk", port,
                   headers));
         low = -1;
-        for (longint unsigned garbage = 0; garbage < (64'd1 << headers); garbage++)
-          for (int open = 0; open < 2; open++) begin
-            bit empty_open;
-            int count = discards(port_bursts[port], port_places[port], port_first[port],
-                                 port_last[port], garbage, open, empty_open);
-            if (low < 0 || count < low) low = count;
-            if (count + empty_open > high) high = count + empty_open;
-          end
+        for (longint unsigned garbage = 0; garbage < (64'd1 << headers); garbage++) begin
+          bit empty_open;
+          int count = discards(port_bursts[port], port_places[port], port_first[port],
+                               port_last[port], garbage, empty_open);
+          if (low < 0 || count < low) low = count;
+          if (count + empty_open > high) high = count + empty_open;
+        end
       end
       for (int i = 0; i < 4; i++) begin
         env.regs.read(CW_UNIT_USD, 20'h10000 + 16 * port + 4 * i, value[i], slverr);
@@ -1505,8 +1503,9 @@ class cw_loss_test extends cw_top_test;
       env.check(value[3] >= low && value[3] <= high, $sformatf(
                 "port %0d FRAGS_DISCARDED %0d, the model has %0d to %0d", port, value[3], low, high
                 ));
-      $display("upstream: port %0d sent %0d, good %0d, errored %0d, %0d fragments discarded",
-               port, sent, good, errored, value[3]);
+      $display(
+          "upstream: port %0d sent %0d, good %0d, errored %0d, %0d fragments discarded (model %0d to %0d)",
+          port, sent, good, errored, value[3], low, high);
     end
   endtask
 
