@@ -4,14 +4,14 @@ TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
-	threshold hold itercap mapcap timeout
+	threshold hold itercap mapcap timeout closes closes_ranged overflow
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 
 # Builds beside the default (P = 2, 16 ONUs, 128 allocation IDs, 10 Gb/s)
 TOP_P8 := -GDEC_P=8 +US_RATE=25
 TOP_P4 := -GDEC_P=4
-TOP_P8_TESTS := smoke traffic uncorrectable reset itercap
+TOP_P8_TESTS := smoke traffic uncorrectable reset itercap closes overflow
 TOP_P4_TESTS := smoke traffic itercap
 TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
