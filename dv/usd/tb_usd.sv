@@ -1294,17 +1294,25 @@ module tb_usd;
     gen.max_frame = 2500;
 
     // within one burst: codewords 1 to 3 of 6, the walk resumes at 4
-    bursts = '{planned_burst(gen, 6, 40), planned_burst(gen, 2, 40)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 6, 40));
+    bursts.push_back(planned_burst(gen, 2, 40));
     send_run(bursts, 1, 3);
 
     // across three bursts: from codeword 2 of the walked burst through the
     // middle burst to codeword 1 of the third, which resumes at codeword 2
-    bursts = '{planned_burst(gen, 4, 40), planned_burst(gen, 3, 40), planned_burst(gen, 5, 40),
-               planned_burst(gen, 2, 40)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 4, 40));
+    bursts.push_back(planned_burst(gen, 3, 40));
+    bursts.push_back(planned_burst(gen, 5, 40));
+    bursts.push_back(planned_burst(gen, 2, 40));
     send_run(bursts, 2, 8);
 
     // ending with the last codeword of the second burst
-    bursts = '{planned_burst(gen, 3, 40), planned_burst(gen, 3, 40), planned_burst(gen, 2, 40)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 3, 40));
+    bursts.push_back(planned_burst(gen, 3, 40));
+    bursts.push_back(planned_burst(gen, 2, 40));
     send_run(bursts, 1, 5);
 
     // runs of one: a first, a middle and a last codeword, and a whole
@@ -1342,28 +1350,38 @@ module tb_usd;
     gen.max_frame = 2500;
 
     // a burst token inside the run, which ends at codeword 0 of the next burst
-    bursts = '{planned_burst(gen, 3, 44), missing_burst(planned_burst(gen, 2, 44)),
-               planned_burst(gen, 3, 44)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 3, 44));
+    bursts.push_back(missing_burst(planned_burst(gen, 2, 44)));
+    bursts.push_back(planned_burst(gen, 3, 44));
     send_run(bursts, 1, 4);
 
     // a run ending with a burst token
-    bursts = '{planned_burst(gen, 3, 44), missing_burst(planned_burst(gen, 2, 44)),
-               planned_burst(gen, 2, 44)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 3, 44));
+    bursts.push_back(missing_burst(planned_burst(gen, 2, 44)));
+    bursts.push_back(planned_burst(gen, 2, 44));
     send_run(bursts, 2, 3);
 
     // a run from a burst token, with no burst walked, to codeword 1 of the
     // next burst
-    bursts = '{planned_burst(gen, 2, 44), missing_burst(planned_burst(gen, 2, 44)),
-               planned_burst(gen, 3, 44)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 2, 44));
+    bursts.push_back(missing_burst(planned_burst(gen, 2, 44)));
+    bursts.push_back(planned_burst(gen, 3, 44));
     send_run(bursts, 2, 4);
 
     // a run ending with a rest token of two codewords
-    bursts = '{planned_burst(gen, 3, 44), cut_burst(planned_burst(gen, 4, 44), 2, 1'b0),
-               planned_burst(gen, 2, 44)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 3, 44));
+    bursts.push_back(cut_burst(planned_burst(gen, 4, 44), 2, 1'b0));
+    bursts.push_back(planned_burst(gen, 2, 44));
     send_run(bursts, 1, 5);
 
     // a rest token alone, after a cut inside codeword 1
-    bursts = '{cut_burst(planned_burst(gen, 4, 44), 1, 1'b1), planned_burst(gen, 2, 44)};
+    bursts.delete();
+    bursts.push_back(cut_burst(planned_burst(gen, 4, 44), 1, 1'b1));
+    bursts.push_back(planned_burst(gen, 2, 44));
     send_run(bursts, 2, 2);
 
     // a quiet window with two discovery codewords inside a run
@@ -1419,8 +1437,13 @@ module tb_usd;
     valid_percent = 80;
     ready_percent = 90;
     gen.max_frame = 2500;
-    bursts = '{planned_burst(gen, 2, 52), planned_burst(gen, 2, 52), planned_burst(gen, 2, 52),
-               planned_burst(gen, 2, 52), planned_burst(gen, 4, 52), planned_burst(gen, 2, 52)};
+    bursts.delete();
+    bursts.push_back(planned_burst(gen, 2, 52));
+    bursts.push_back(planned_burst(gen, 2, 52));
+    bursts.push_back(planned_burst(gen, 2, 52));
+    bursts.push_back(planned_burst(gen, 2, 52));
+    bursts.push_back(planned_burst(gen, 4, 52));
+    bursts.push_back(planned_burst(gen, 2, 52));
     check(bursts[1].seq == 65534 && bursts[4].seq == 1, "the run crosses the wrap");
     send_run(bursts, 3, 9);
     drain(300);
