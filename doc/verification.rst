@@ -267,15 +267,22 @@ flips in the NumPy layered min-sum, and the block's UNCORRECTABLE count must
 be at most 1.5 times the NumPy failures plus two.
 
 ================================ =================================== ==========
-Figure (seed 1)                  Result                              Required
+Figure (seed 1, at ``7f857ab``)  Result                              Required
 ================================ =================================== ==========
-Codewords decoded                2,505 (192 per frame, 234.4 cycles  2,000
+Codewords decoded                2,504 (192 per frame, 234.4 cycles  2,000
                                  apart)
 Forced, lost to overflow,        0, 0, 0                             0 lost
 dropped
-Mean iterations                  4.838 (ITERATIONS / CODEWORDS)      reported
-Decoder failures                 0, NumPy 0                          at most 2
+Mean iterations                  4.843 (ITERATIONS / CODEWORDS)      reported
+Decoder failures                 2, NumPy 0                          at most 2
+Frames                           750 sent, 748 delivered good, 2     reported
+                                 errored
 ================================ =================================== ==========
+
+An earlier run on the RTL before rest tokens and dropped runs, with the
+testbench of that time, decoded 2,505 codewords with no failure. The two
+failures of this run sit exactly at the bound, so the margin of this target
+is small.
 
 ``make target-top-noise`` runs the ``traffic`` set-up with channel errors on
 every burst: ``hard_noise`` at a hard-decision BER of 1e-2 with CONTROL's
