@@ -493,8 +493,7 @@ read the same way and added R37 onward.
        41c564b). The rest token may stand for the whole burst, the deframer
        starts the burst on it with its header lost, a quiet window sends no
        rest token, and *Statistics registers* states what BURSTS and loss of
-       signal see. The matching text in *Missing codewords* is edited but
-       not yet committed.
+       signal see. *Missing codewords* gives the rule (2863c1b).
      - ``make test-usa`` (delimiter in the last word, at both rates, and a
        quiet window with a response in its last word); ``make test-usd``
        (burst cut at the start of codeword 0)
@@ -522,8 +521,8 @@ read the same way and added R37 onward.
      - minor
      - Fixed (d061a7c). CLOSED_CW is at offset 0x030 and does not count the
        cut codeword. A burst lies inside one upstream frame, so *r* is at
-       most 181 at 25 Gb/s and 73 at 10 Gb/s. That sentence in *Missing
-       codewords* is edited but not yet committed.
+       most 181 at 25 Gb/s and 73 at 10 Gb/s (*Missing codewords*,
+       2863c1b).
      - ``make test-usa`` (CLOSED_CW in the model, the checker bounds every
        count by 181)
    * - R42
@@ -549,11 +548,11 @@ read the same way and added R37 onward.
        not the bursts that a dropped item skips whole, and BURSTS, BH_BAD
        and SKIPPED_BYTES did not say how such a burst counts.
      - minor
-     - Fixed (ebf8571). The deframer registers state the counts of rest
-       tokens and of bursts a dropped item enters or skips, and the
+     - Fixed (ebf8571, 2863c1b). The deframer registers state the counts
+       of rest tokens and of bursts a dropped item enters or skips, and the
        loss-count list in *Fabric upstream* names a burst that a dropped
-       item skips whole (edited, not yet committed). The codewords of a
-       rest token fall under lost payload.
+       item skips whole. The codewords of a rest token fall under lost
+       payload.
      - ``make test-usd`` (BURSTS, BH_BAD and CW_UNMATCHED against the
        model)
    * - R44
@@ -604,9 +603,20 @@ read the same way and added R37 onward.
        the aligner would expect the count the word would have had, which
        the decoder cannot see in the codeword's last word slot.
      - minor
-     - Fixed. The count row names the closing word (``eop`` without
-       ``sop``) and its count of 0 (edited, not yet committed). The
-       decoder's limit on a nonzero closing count now only restates that
-       rule.
+     - Fixed (2863c1b). The count row names the closing word (``eop``
+       without ``sop``) and its count of 0, and the decoder document states
+       the count as the stream gives it (21fec81).
      - ``make test-usa`` (the bound checker asserts count 0 on every closing
        word)
+   * - R48
+     - *Decoded stream*, sequence numbers. The deframer compares *F* and *S*
+       modulo 2^16, and a run may start at 65,535 and end at 0 or later. No
+       case in ``make test-usd`` named a run across the wrap, so an unsigned
+       compare in the parser would have passed every test.
+     - minor
+     - Fixed (e16dfe1). The test runs from codeword 1 of burst 65,534 to
+       codeword 1 of burst 1, and a copy with an unsigned compare hangs
+       there and is stopped by the cycle watchdog. The decoder only tests
+       sequence numbers for equality when it counts a run, so the wrap does
+       not reach it.
+     - ``make test-usd`` (dropped run across the sequence number wrap)
