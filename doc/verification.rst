@@ -282,7 +282,15 @@ Frames                           750 sent, 748 delivered good, 2     reported
 An earlier run on the RTL before rest tokens and dropped runs, with the
 testbench of that time, decoded 2,505 codewords with no failure. The two
 failures of this run sit exactly at the bound, so the margin of this target
-is small.
+is small. Both were traced: a rerun that logged every decoder input and
+output showed the inputs equal to the dump with its flips bit for bit, and
+every output equal to the decoder's fixed-point model (``dv/dec/dec_fixed.py``)
+in iterations, corrected bits, ``ok`` and bytes. The model fails on exactly
+the same two codewords (224 and 189 flips, the first the most of the run),
+which it would decode in 13 and 14 iterations, while the NumPy decoder needs
+10 and 11. On 8,000 further codewords at the same rate both had no failure.
+The mean of 4.843 is read from ITERATIONS and CODEWORDS one at a time while
+codewords still leave; the mean over the 2,504 codewords is 4.8415.
 
 ``make target-top-noise`` runs the ``traffic`` set-up with channel errors on
 every burst: ``hard_noise`` at a hard-decision BER of 1e-2 with CONTROL's
