@@ -40,7 +40,7 @@ module cw_dec #(
 
   localparam Z = LDPC_Z;
   localparam COL_BITS = Z * CW_SAMPLE_W;
-  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  `include "cw_dec_select.vh"
   localparam integer P_INT = DEC_P;
   localparam [7:0] P_VALUE = P_INT[7:0];
 

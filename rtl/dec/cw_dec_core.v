@@ -61,16 +61,10 @@ module cw_dec_core #(
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
   localparam PLACES = DEC_BANK_PLACES / DEC_P;
-  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  `include "cw_dec_select.vh"
   localparam BANK_DEPTH = 1 << PLACE_W;
   localparam integer PLACE_LAST_INT = PLACES - 1;
   localparam [PLACE_W-1:0] PLACE_LAST = PLACE_LAST_INT[PLACE_W-1:0];
-  localparam [256*LDPC_COL_W-1:0] SCHED_COL = (DEC_P == 8) ? DEC_P8_SCHED_COL
-      : (DEC_P == 4) ? DEC_P4_SCHED_COL : DEC_P2_SCHED_COL;
-  localparam [256*5-1:0] SCHED_PLACE = (DEC_P == 8) ? DEC_P8_SCHED_PLACE
-      : (DEC_P == 4) ? DEC_P4_SCHED_PLACE : DEC_P2_SCHED_PLACE;
-  localparam [DEC_BANK_PLACES*LDPC_COL_W-1:0] BANK_COL = (DEC_P == 8) ? DEC_P8_BANK_COL
-      : (DEC_P == 4) ? DEC_P4_BANK_COL : DEC_P2_BANK_COL;
   localparam [LDPC_COL_W-1:0] NO_COL = DEC_BANK_NONE[LDPC_COL_W-1:0];
   localparam [LDPC_COL_W-1:0] INFO_END = ICOLS[LDPC_COL_W-1:0];
 

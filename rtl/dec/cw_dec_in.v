@@ -54,10 +54,7 @@ module cw_dec_in #(
   localparam WIDE_BITS = COL_BITS + WORD_BITS;
   localparam [LDPC_COL_W-1:0] FIRST_PARITY_COL = LDPC_INFO_COLS[LDPC_COL_W-1:0];
   localparam [DEC_POS_W:0] Z_WIDE = LDPC_Z[DEC_POS_W:0];
-  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
-  localparam [64*3-1:0] COL_BANK = (DEC_P == 8) ? DEC_P8_BANK : (DEC_P == 4) ? DEC_P4_BANK : DEC_P2_BANK;
-  localparam [64*5-1:0] COL_PLACE = (DEC_P == 8) ? DEC_P8_PLACE : (DEC_P == 4) ? DEC_P4_PLACE
-      : DEC_P2_PLACE;
+  `include "cw_dec_select.vh"
   localparam BANK_AW = DEC_IN_PTR_W + PLACE_W;
 
   input wire clk;

@@ -48,11 +48,7 @@ module cw_dec_layer #(
   localparam QPTR_W = $clog2(QD);
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
-  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
-  localparam [256*5-1:0] SCHED_PLACE = (DEC_P == 8) ? DEC_P8_SCHED_PLACE
-      : (DEC_P == 4) ? DEC_P4_SCHED_PLACE : DEC_P2_SCHED_PLACE;
-  localparam [256*LDPC_SHIFT_W-1:0] SCHED_SHIFT = (DEC_P == 8) ? DEC_P8_SCHED_SHIFT
-      : (DEC_P == 4) ? DEC_P4_SCHED_SHIFT : DEC_P2_SCHED_SHIFT;
+  `include "cw_dec_select.vh"
 
   input wire clk;
   input wire rst_n;

@@ -61,12 +61,9 @@ module cw_dec_out #(
   localparam [1:0] EMIT_SEND = 2'd2;
   localparam integer COLUMN_BYTES_INT = LDPC_Z / 8;
   localparam [CW_INFO_LEN_W:0] COLUMN_BYTES = COLUMN_BYTES_INT[CW_INFO_LEN_W:0];
-  localparam PLACE_W = (DEC_P == 8) ? DEC_P8_PLACE_W : (DEC_P == 4) ? DEC_P4_PLACE_W : DEC_P2_PLACE_W;
+  `include "cw_dec_select.vh"
   localparam PLACE_N = 1 << PLACE_W;
   localparam LANE_W = (DEC_P > 1) ? $clog2(DEC_P) : 1;
-  localparam [64*3-1:0] COL_BANK = (DEC_P == 8) ? DEC_P8_BANK : (DEC_P == 4) ? DEC_P4_BANK : DEC_P2_BANK;
-  localparam [64*5-1:0] COL_PLACE = (DEC_P == 8) ? DEC_P8_PLACE : (DEC_P == 4) ? DEC_P4_PLACE
-      : DEC_P2_PLACE;
   localparam ENTRY_AW = DEC_OUT_PTR_W + PLACE_W;
   localparam integer FULL_INFO_INT = CW_INFO_BYTES;
   localparam [CW_INFO_LEN_W-1:0] FULL_INFO_LEN = FULL_INFO_INT[CW_INFO_LEN_W-1:0];
