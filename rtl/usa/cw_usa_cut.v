@@ -62,6 +62,30 @@ module cw_usa_cut (
     end
   endfunction
 
+  // tag of a burst token: the whole burst missing or late
+  function automatic [CW_TAG_W-1:0] burst_token_tag(input [CW_TAG_W-1:0] tag);
+    begin
+      burst_token_tag = tag;
+      burst_token_tag[CW_TAG_FIRST] = 1'b1;
+      burst_token_tag[CW_TAG_LAST] = 1'b1;
+      burst_token_tag[CW_TAG_EMPTY] = 1'b1;
+    end
+  endfunction
+
+  // tag of a rest token: the codewords of a burst that never started
+  function automatic [CW_TAG_W-1:0] rest_token_tag(input [CW_TAG_W-1:0] tag,
+                                                   input [CW_INFO_LEN_W-1:0] last_info);
+    begin
+      rest_token_tag = tag;
+      rest_token_tag[CW_TAG_FIRST] = 1'b0;
+      rest_token_tag[CW_TAG_LAST] = 1'b1;
+      rest_token_tag[CW_TAG_EMPTY] = 1'b1;
+      rest_token_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = last_info;
+      rest_token_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] = CW_STATUS_MISSING;
+      rest_token_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W] = {CW_OFFSET_W{1'b0}};
+    end
+  endfunction
+
   // c0: burst state and coarse shift
   reg                               usa_active;
   reg                               usa_cw_start;
@@ -229,13 +253,7 @@ module cw_usa_cut (
     usa_word_tag[CW_TAG_EMPTY] = 1'b0;
     usa_word_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = usa_info_now;
 
-    usa_rest_tag = usa_burst_tag;
-    usa_rest_tag[CW_TAG_FIRST] = 1'b0;
-    usa_rest_tag[CW_TAG_LAST] = 1'b1;
-    usa_rest_tag[CW_TAG_EMPTY] = 1'b1;
-    usa_rest_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = usa_last_info;
-    usa_rest_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] = CW_STATUS_MISSING;
-    usa_rest_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W] = {CW_OFFSET_W{1'b0}};
+    usa_rest_tag = rest_token_tag(usa_burst_tag, usa_last_info);
   end
 
   // c1: the word's own item, the close item and the rest token after it
@@ -286,18 +304,9 @@ module cw_usa_cut (
     usa_tag_c1 <= usa_word_tag;
     usa_token_count_c1 <= usa_found_rest ? usa_cws_s5 : 8'd0;
     if (usa_token_in) begin
-      usa_tag_c1 <= usa_tag_s5;
-      usa_tag_c1[CW_TAG_FIRST] <= 1'b1;
-      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
-      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+      usa_tag_c1 <= burst_token_tag(usa_tag_s5);
     end else if (usa_found_rest) begin
-      usa_tag_c1 <= usa_tag_s5;
-      usa_tag_c1[CW_TAG_FIRST] <= 1'b0;
-      usa_tag_c1[CW_TAG_LAST] <= 1'b1;
-      usa_tag_c1[CW_TAG_EMPTY] <= 1'b1;
-      usa_tag_c1[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] <= usa_last_info_s5;
-      usa_tag_c1[CW_TAG_STATUS_LO+:CW_STATUS_W] <= CW_STATUS_MISSING;
-      usa_tag_c1[CW_TAG_OFFSET_LO+:CW_OFFSET_W] <= {CW_OFFSET_W{1'b0}};
+      usa_tag_c1 <= rest_token_tag(usa_tag_s5, usa_last_info_s5);
     end
 
     usa_close_sop_c1   <= !usa_close_word;
@@ -307,10 +316,7 @@ module cw_usa_cut (
     end else if (usa_close_empty) begin
       usa_close_tag_c1 <= usa_rest_tag;
     end else begin
-      usa_close_tag_c1 <= usa_close_tag_s5;
-      usa_close_tag_c1[CW_TAG_FIRST] <= 1'b1;
-      usa_close_tag_c1[CW_TAG_LAST] <= 1'b1;
-      usa_close_tag_c1[CW_TAG_EMPTY] <= 1'b1;
+      usa_close_tag_c1 <= burst_token_tag(usa_close_tag_s5);
     end
 
     usa_rest_count_c1 <= usa_rest;
