@@ -1143,6 +1143,8 @@ Unit   Block
 
 .. include:: regs/dsf.rst
 
+.. include:: regs/enc.rst
+
 .. include:: regs/usa.rst
 
 .. include:: regs/dec.rst

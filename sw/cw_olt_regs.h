@@ -22,6 +22,7 @@
 #define CW_GLOBAL_BASE CW_UNIT_BASE(CW_UNIT_GLOBAL)
 #define CW_DSQ_BASE CW_UNIT_BASE(CW_UNIT_DSQ)
 #define CW_DSF_BASE CW_UNIT_BASE(CW_UNIT_DSF)
+#define CW_ENC_BASE CW_UNIT_BASE(CW_UNIT_ENC)
 #define CW_USA_BASE CW_UNIT_BASE(CW_UNIT_USA)
 #define CW_DEC_BASE CW_UNIT_BASE(CW_UNIT_DEC)
 #define CW_USD_BASE CW_UNIT_BASE(CW_UNIT_USD)
@@ -95,6 +96,11 @@
 
 #define CW_DSF_PROFILE_MASK 0x000000FFu
 #define CW_DSF_STATUS_UNDERRUN 0x00000001u
+
+/* LDPC encoder (unit 3): 64-bit counters, low word first, then the high word */
+#define CW_ENC_CODEWORDS 0x000u
+#define CW_ENC_SHORTENED 0x008u
+#define CW_ENC_HIGH_WORD 0x004u
 
 /* Upstream burst aligner (unit 4) */
 #define CW_USA_MISMATCH 0x000u

@@ -12,7 +12,9 @@ The parameter ``UNITS_PRESENT`` has one bit per unit number. Bit 0 is
 ignored because the global registers are always there. The default,
 0x00FE, has units 1 to 7. An access to a unit without its bit set answers
 PSLVERR, and that unit's ``init_done`` is not waited for. The top level sets
-bit 11 for the statistics unit ``cw_stat`` described below.
+0x0FFE, so every unit from 1 to 11 has its own port, the statistics unit
+``cw_stat`` described below included. The encoder has no initialization and
+its ``init_done`` is tied high.
 
 Access timing
 -------------

@@ -76,6 +76,13 @@ module tb_enc;
   logic           enc_frame_first;
   logic           enc_frame_last;
   logic   [ 50:0] enc_frame;
+  logic           enc_cfg_req = 1'b0;
+  logic           enc_cfg_write = 1'b0;
+  logic   [ 19:0] enc_cfg_addr = '0;
+  logic   [ 31:0] enc_cfg_wdata = '0;
+  logic           enc_cfg_ack;
+  logic   [ 31:0] enc_cfg_rdata;
+  logic           enc_cfg_error;
 
   int             passed = 0;
   int             failed = 0;
@@ -87,6 +94,7 @@ module tb_enc;
   int             sent_fd;
   int             codewords_seen = 0;
   int             codewords_sent = 0;
+  int             shortened_sent = 0;
   longint         cw_end_cycle       [$];
 
   always #1 clk = ~clk;
@@ -107,7 +115,14 @@ module tb_enc;
       .enc_cw_last    (enc_cw_last),
       .enc_frame_first(enc_frame_first),
       .enc_frame_last (enc_frame_last),
-      .enc_frame      (enc_frame)
+      .enc_frame      (enc_frame),
+      .enc_cfg_req    (enc_cfg_req),
+      .enc_cfg_write  (enc_cfg_write),
+      .enc_cfg_addr   (enc_cfg_addr),
+      .enc_cfg_wdata  (enc_cfg_wdata),
+      .enc_cfg_ack    (enc_cfg_ack),
+      .enc_cfg_rdata  (enc_cfg_rdata),
+      .enc_cfg_error  (enc_cfg_error)
   );
 
   function automatic void check(input bit condition, input string what);
@@ -256,8 +271,44 @@ module tb_enc;
       if (!item.randomize()) $fatal(1, "frame randomization failed");
       send_frame(item);
       codewords_sent += item.full_count + 1;
+      if (item.short_words < INFO_WORDS) shortened_sent++;
       frame++;
     end
+  endtask
+
+  // one configuration port access, held until its acknowledgment
+  task automatic cfg_access(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    int wait_cycles = 0;
+    @(negedge clk);
+    enc_cfg_req   = 1'b1;
+    enc_cfg_write = write;
+    enc_cfg_addr  = addr;
+    enc_cfg_wdata = wdata;
+    @(negedge clk);
+    while (enc_cfg_ack !== 1'b1 && wait_cycles < 12) begin
+      wait_cycles++;
+      @(negedge clk);
+    end
+    check(enc_cfg_ack === 1'b1, $sformatf("no acknowledgment for address 0x%05h", addr));
+    rdata = enc_cfg_rdata;
+    error = enc_cfg_error;
+    enc_cfg_req = 1'b0;
+  endtask
+
+  // CODEWORDS and SHORTENED against the codewords the testbench completed,
+  // each read low word first
+  task automatic check_counters(input longint codewords, input longint shortened);
+    logic [31:0] low, high;
+    bit error_low, error_high;
+    cfg_access(0, 20'h00000, '0, low, error_low);
+    cfg_access(0, 20'h00004, '0, high, error_high);
+    check(!error_low && !error_high && {high, low} == codewords, $sformatf(
+          "CODEWORDS 0x%08h_%08h, expected %0d", high, low, codewords));
+    cfg_access(0, 20'h00008, '0, low, error_low);
+    cfg_access(0, 20'h0000C, '0, high, error_high);
+    check(!error_low && !error_high && {high, low} == shortened, $sformatf(
+          "SHORTENED 0x%08h_%08h, expected %0d", high, low, shortened));
   endtask
 
   task automatic drain();
@@ -274,6 +325,9 @@ module tb_enc;
     logic [50:0] frame;
     enc_frame_item cut;
     int start;
+    int base_seen;
+    longint count_base;
+    longint short_base;
     int full_frame;
     longint first_end, last_end;
     real per_cw;
@@ -303,6 +357,16 @@ module tb_enc;
     send_frames(6, 0, frame);
     drain();
     $display("input gaps only: %0d codewords", codewords_seen - start);
+    check_counters(codewords_sent, shortened_sent);
+    begin
+      logic [31:0] value;
+      bit error;
+      cfg_access(1, 20'h00000, 32'h1, value, error);
+      check(error, "a write to CODEWORDS answered without an error");
+      cfg_access(0, 20'h00010, '0, value, error);
+      check(error && value == 0, "an unmapped read answered without an error");
+    end
+    check_counters(codewords_sent, shortened_sent);
     gap_pct   = 30;
     stall_pct = 40;
 
@@ -325,12 +389,23 @@ module tb_enc;
     repeat (3) @(negedge clk);
     codewords_sent = codewords_seen;
     rst_n = 1'b1;
+    base_seen = codewords_seen;
+    shortened_sent = 0;
     frame++;
     start = codewords_seen;
     send_frames(2, 0, frame);
     drain();
     check(codewords_seen > start, "no codeword after reset");
     $display("after reset: %0d codewords", codewords_seen - start);
+    check_counters(codewords_seen - base_seen, shortened_sent);
+
+    // Counters are set just below 2^32 so that the full-rate run carries
+    // them into the high word while the first low read is taken.
+    @(negedge clk);
+    u_dut.u_regs.enc_codewords = 64'h0000_0000_FFFF_FFF8;
+    u_dut.u_regs.enc_shortened = 64'h0000_0000_FFFF_FFFF;
+    count_base = 64'h0000_0000_FFFF_FFF8 - (codewords_seen - base_seen);
+    short_base = 64'h0000_0000_FFFF_FFFF - shortened_sent;
 
     // full rate, no backpressure: steady-state cycles per codeword
     gap_pct   = 0;
@@ -344,6 +419,7 @@ module tb_enc;
     $display("full rate: %0d codewords, %0.2f cycles per full codeword", codewords_seen - start,
              per_cw);
     check(per_cw <= 124.0, $sformatf("%0.2f cycles per codeword, over 124", per_cw));
+    check_counters(count_base + (codewords_seen - base_seen), short_base + shortened_sent);
 
     $fclose(out_fd);
     $fclose(sent_fd);

@@ -9,6 +9,7 @@ CW_CHECK(global_alarm_address, CW_GLOBAL_BASE + CW_GLOBAL_ALARM == 0x000020ul);
 CW_CHECK(dsq_port_map_address, CW_DSQ_BASE + CW_DSQ_PORT_MAP(4095) == 0x123FFCul);
 CW_CHECK(usa_short_lead_address, CW_USA_BASE + CW_USA_SHORT_LEAD == 0x400020ul);
 CW_CHECK(dsf_status_address, CW_DSF_BASE + CW_DSF_STATUS == 0x200010ul);
+CW_CHECK(enc_shortened_high, CW_ENC_BASE + CW_ENC_SHORTENED + CW_ENC_HIGH_WORD == 0x30000Cul);
 CW_CHECK(dec_stalls_address, CW_DEC_BASE + CW_DEC_STALLS == 0x500030ul);
 CW_CHECK(usd_port_address, CW_USD_BASE + CW_USD_PORT(2) + CW_USD_PORT_FRAMES_DROPPED == 0x610028ul);
 CW_CHECK(usd_alloc_address, CW_USD_BASE + CW_USD_ALLOC(3) + CW_USD_ALLOC_SKIPPED_BYTES == 0x62001Cul);

@@ -20,7 +20,14 @@ module cw_enc (
     output wire         enc_cw_last,
     output wire         enc_frame_first,
     output wire         enc_frame_last,
-    output wire [ 50:0] enc_frame
+    output wire [ 50:0] enc_frame,
+    input  wire         enc_cfg_req,
+    input  wire         enc_cfg_write,
+    input  wire [ 19:0] enc_cfg_addr,
+    input  wire [ 31:0] enc_cfg_wdata,
+    output wire         enc_cfg_ack,
+    output wire [ 31:0] enc_cfg_rdata,
+    output wire         enc_cfg_error
 );
 
   `include "cw_params.vh"
@@ -76,6 +83,8 @@ module cw_enc (
 
   reg [50:0] enc_pend_frame;
   reg enc_pend_frame_last;
+  reg enc_pend_short;
+  reg enc_par_short;
   reg enc_par_full;
   reg [ENC_PARITY_W-1:0] enc_par_data;
   reg [50:0] enc_par_frame;
@@ -181,18 +190,22 @@ module cw_enc (
     if (!rst_n) begin
       enc_pend_frame      <= 51'd0;
       enc_pend_frame_last <= 1'b0;
+      enc_pend_short      <= 1'b0;
       enc_par_full        <= 1'b0;
       enc_par_frame       <= 51'd0;
       enc_par_frame_last  <= 1'b0;
+      enc_par_short       <= 1'b0;
     end else begin
       if (enc_in_take && enc_in_cw_last) begin
         enc_pend_frame      <= tc_frame;
         enc_pend_frame_last <= tc_last;
+        enc_pend_short      <= enc_word_count != ENC_LAST_INFO_WORD;
       end
       if (enc_parity_valid) begin
         enc_par_full       <= 1'b1;
         enc_par_frame      <= enc_pend_frame;
         enc_par_frame_last <= enc_pend_frame_last;
+        enc_par_short      <= enc_pend_short;
       end else if (enc_out_take && enc_out_tail) begin
         enc_par_full <= 1'b0;
       end
@@ -260,5 +273,20 @@ module cw_enc (
   assign enc_frame_first = enc_pipe_out[CW_WORD_W+CW_BYTE_CNT_W+1];
   assign enc_frame_last = enc_pipe_out[CW_WORD_W+CW_BYTE_CNT_W+2];
   assign enc_frame = enc_pipe_out[CW_WORD_W+CW_BYTE_CNT_W+3+:CW_FRAME_CNT_W];
+
+  // codeword counters, taken as the last parity word enters the output slice
+  cw_enc_regs u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enc_cfg_req  (enc_cfg_req),
+      .enc_cfg_write(enc_cfg_write),
+      .enc_cfg_addr (enc_cfg_addr),
+      .enc_cfg_wdata(enc_cfg_wdata),
+      .enc_cfg_ack  (enc_cfg_ack),
+      .enc_cfg_rdata(enc_cfg_rdata),
+      .enc_cfg_error(enc_cfg_error),
+      .enc_cw_done  (enc_out_take && enc_out_tail),
+      .enc_cw_short (enc_par_short)
+  );
 
 endmodule

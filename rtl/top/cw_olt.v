@@ -76,7 +76,7 @@ module cw_olt #(
   `include "cw_params.vh"
 
   // unit numbers with a configuration port in this build
-  localparam [15:0] UNITS_PRESENT = 16'h0ff6;
+  localparam [15:0] UNITS_PRESENT = 16'h0ffe;
 
   wire olt_rst_n;
   wire olt_ready;
@@ -135,14 +135,13 @@ module cw_olt #(
   wire [31:0] bwa_cfg_rdata;
   wire        bwa_cfg_error;
   wire        bwa_init_done;
-  // The encoder has no registers; the register unit answers its addresses
-  // with PSLVERR.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire        enc_cfg_req;
   wire        enc_cfg_write;
   wire [19:0] enc_cfg_addr;
   wire [31:0] enc_cfg_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire        enc_cfg_ack;
+  wire [31:0] enc_cfg_rdata;
+  wire        enc_cfg_error;
   wire        rng_cfg_req;
   wire        rng_cfg_write;
   wire [19:0] rng_cfg_addr;
@@ -378,9 +377,9 @@ module cw_olt #(
       .enc_cfg_write     (enc_cfg_write),
       .enc_cfg_addr      (enc_cfg_addr),
       .enc_cfg_wdata     (enc_cfg_wdata),
-      .enc_cfg_ack       (1'b0),
-      .enc_cfg_rdata     (32'd0),
-      .enc_cfg_error     (1'b0),
+      .enc_cfg_ack       (enc_cfg_ack),
+      .enc_cfg_rdata     (enc_cfg_rdata),
+      .enc_cfg_error     (enc_cfg_error),
       .enc_init_done     (1'b1),
       .usa_cfg_req       (usa_cfg_req),
       .usa_cfg_write     (usa_cfg_write),
@@ -541,7 +540,14 @@ module cw_olt #(
       .enc_cw_last    (enc_cw_last),
       .enc_frame_first(enc_frame_first),
       .enc_frame_last (enc_frame_last),
-      .enc_frame      (enc_frame)
+      .enc_frame      (enc_frame),
+      .enc_cfg_req    (enc_cfg_req),
+      .enc_cfg_write  (enc_cfg_write),
+      .enc_cfg_addr   (enc_cfg_addr),
+      .enc_cfg_wdata  (enc_cfg_wdata),
+      .enc_cfg_ack    (enc_cfg_ack),
+      .enc_cfg_rdata  (enc_cfg_rdata),
+      .enc_cfg_error  (enc_cfg_error)
   );
 
   // PSBd, scrambler and gearbox

@@ -28,6 +28,7 @@
 ../enc/cw_enc_rotate.v
 ../enc/cw_enc_regroup.v
 ../enc/cw_enc_accum.v
+../enc/cw_enc_regs.v
 ../enc/cw_enc.v
 ../bwa/cw_bwa_len.v
 ../bwa/cw_bwa_min8.v
