@@ -18,9 +18,10 @@ TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
+UNIT_TESTS += test-top-usd-skip test-top-enc_counters
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	test-top-backlog test-top-usd-skip target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -81,6 +82,10 @@ test-top-mixed-default:
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:
 	$(call top_run,backlog,backlog,-GUSR_CELLS=1024)
+
+# Design review R44: a cut burst of size-0 allocations ahead of 25 Gb/s bursts
+test-top-usd-skip:
+	$(call top_run,usd_skip,usd_skip,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=1000000)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate
