@@ -565,10 +565,18 @@ read the same way and added R37 onward.
        bursts' codewords keep coming every 249 cycles. The decoder holds
        about eight codewords, so later good codewords can be dropped.
      - minor
-     - Open, kept as a limit of the deframer (d2ad5fc), which gives the
-       cost of 456 cycles per codeword of size-0 allocations and the outcome
-       (later codewords dropped at the decoder input, counted in DROPPED).
-     - not yet covered, as the deframer document says
+     - Fixed. The deframer keeps its records in a table of 2 x ALLOC_COUNT
+       with the index of each burst's last record beside it, skips the
+       rest of a burst in one step and counts the skipped allocations
+       behind the walk, holding back only bursts of the same ONU. A rest
+       token costs at most five cycles, asserted in the bound checker.
+       Size-0 allocations are now walked at one lane per cycle, which the
+       test also needed: with the skip alone the decoder still dropped 21
+       codewords.
+     - ``make test-top-usd-skip`` (2,040 size-0 allocations cut after
+       codeword 0 in three frames, 25 Gb/s, P = 8: DROPPED 30 before the
+       fix, 0 after, longest ``dec_out_ready`` hold 4 cycles) and
+       ``make test-usd`` (skip runs)
    * - R45
      - *Upstream burst aligner* limits. A data window shorter than 18 words
        is decided missing in the slot where the previous window closes

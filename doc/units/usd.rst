@@ -20,7 +20,8 @@ Module            Job
                   decryption point, free list, egress queue, cell and link
                   RAMs, registers
 ``cw_usd_split``  Words to 8-byte lanes, HEC check and correction per lane
-``cw_usd_parse``  Parser: the three modules below
+``cw_usd_parse``  Parser: the four modules below
+``cw_usd_rtab``   Record table, burst ends and the count of skipped records
 ``cw_usd_walk``   Record matching and the burst walk
 ``cw_usd_loss``   Loss and skipped-byte counts per allocation ID
 ``cw_usd_emit``   Event registers, report and message queues, event counts
@@ -172,19 +173,69 @@ bytes, and the frames it touched leave errored. The bound checker asserts
 that a burst still walked when a dropped item arrives is *F*, or *S* entered
 in the cycle before.
 
-Lost lanes (all three tokens, the rest of a burst that ended early) are
-skipped one structure per cycle: the burst header, the message slot, an
-allocation header, or as much of an allocation's payload as is lost, and one
-more cycle ends each allocation. A drained burst of *A* allocations costs
-1 + 2 *A* cycles, and an allocation lost in a walked burst three (two at
-size 0, so a codeword of size-0 allocations takes 456 cycles). Meanwhile
-the splitter takes the next word or two and then holds ``dec_out_ready`` low
-until the parser takes the token. In ``make test-usd`` a dropped item over
-the rest of a two-codeword burst, 16 whole bursts of three allocations and
-one codeword of the next burst took 126 cycles, 124 of them with
-``dec_out_ready`` low. The lanes of a run took no line time, so the decoder
-holds arriving codewords (one every 249 cycles at 25 Gb/s) while the
-deframer skips them.
+Skipping lost lanes
+~~~~~~~~~~~~~~~~~~~
+
+Most lost lanes run to the end of their burst: those of a rest token (a
+closed window loses every codeword after it, so the first rest token stands
+for the whole rest), a burst token, a dropped item with ``last`` set, and
+the rest of a burst that a codeword of another burst ended early. The walk
+skips them in a fixed number of cycles, whatever the number of structures
+left. It gives one cycle to the lost part of the allocation it is in and
+one to that allocation's end (a cut fragment is marked as before), one each
+to a lost burst header and message slot, and then one cycle in which it
+drops every remaining record of the burst at once. A further rest token of
+the same burst then takes two cycles.
+
+This works because the records stay in a record table (``cw_usd_rtab``)
+from their arrival until the walk has passed them. The table holds
+2 x ALLOC_COUNT records, and a FIFO beside it holds the table index of
+every burst's last record. A skip moves the walk's head to the record after
+the burst's last one, refills the three-record read-ahead from there, and
+puts the range of records it passed over in a queue of eight ranges. An
+engine reads each range from a second copy of the table (allocation ID,
+size and kind) and counts every allocation in it in the loss RAM, exactly
+as the walk would have: the loss count rises by one and the skipped bytes by
+8 x size. It reads its rows from a second copy of the loss RAM and writes
+both copies in cycles that the walk leaves free, three cycles per
+allocation. Bursts that never came, and bursts that a dropped item covers
+whole, are dropped the same way, one skip per burst.
+
+Until the engine has written them, the walk must not start an allocation
+whose row may still change. An allocation ID belongs to one ONU, so the
+table compares the ONU of the record at the walk's head with the ONUs of the
+queued ranges and of the range being counted, and the walk waits at that
+allocation header while one matches. Bursts of other ONUs go on at once.
+For example, a burst of ONU 0 with 2,040 size-0 allocations cut after its
+first codeword leaves about 1,800 records to count, about 5,500 cycles of
+engine time, and the eight bursts of other ONUs behind it are walked
+meanwhile.
+
+The bound checker asserts that a rest token of the walked burst waits at
+most four cycles at the parser before it is taken, so it costs at most five
+cycles. Cycles in which the skip waits for the table are not counted: the
+burst's last record has not yet arrived, or eight ranges are queued. Nor
+are cycles in which a cut fragment waits for reassembly or a register read
+holds the loss RAM. ``make test-usd`` measures at most four waiting cycles.
+If a burst does not fit in the table, so that its last record cannot
+arrive, the walk skips it one structure per cycle as before.
+
+A dropped item without ``last`` for the burst being walked is followed by
+more codewords of that burst, so its lanes are still skipped one structure
+per cycle: the burst header, the message slot, an allocation header, or as
+much of an allocation's payload as is lost, and one more cycle ends each
+allocation. Meanwhile the splitter takes the next word or two and then holds
+``dec_out_ready`` low until the parser takes the token.
+
+In ``make test-usd`` a dropped item over the rest of a two-codeword burst,
+16 whole bursts of three allocations and one codeword of the next burst took
+252 cycles, 250 of them with ``dec_out_ready`` low. All those bursts belong
+to the ONU of the last one, which therefore waits until the engine has
+counted the 48 skipped allocations.
+
+A walked allocation of size 0 ends with its header lane: its row is written
+in the next cycle while the walk goes on, so a burst of size-0 allocations
+is walked at one lane per cycle, as fast as the line brings it.
 
 Loss counts
 ~~~~~~~~~~~
@@ -196,8 +247,10 @@ after a bad header, or had any lane (header included) in an uncorrectable
 codeword. It also rises by one for every allocation of a drained burst
 (missing, or skipped whole by a dropped item). Skipped bytes count every
 payload byte from the first lost or skipped lane to the end of the
-allocation, and the whole payload of a drained burst's allocations. Every fragment event carries the loss count as it was at the
-start of its allocation.
+allocation, and the whole payload of a drained burst's allocations. Every
+fragment event carries the loss count as it was at the start of its
+allocation. The allocations that a skip passes over are counted by the
+record table's engine (see *Skipping lost lanes*), and the rest by the walk.
 
 The RAM's read port reads the row of the record at the head of the record
 queue in every cycle that has one, and the parser takes the data in the cycle
@@ -440,7 +493,12 @@ until initialization ends, within 8,320 cycles. A second checker,
 cycle in which its update is decided or while a register read holds the
 port, and that the port matches taken at S1 equal the compare at S2. A third,
 ``cw_usd_drop_checker``, checks the walked burst at a dropped item (above)
-and that a dropped item never reaches ``usd_disc_valid``.
+and that a dropped item never reaches ``usd_disc_valid``. A fourth,
+``cw_usd_skip_checker``, bounds the wait of a rest token, checks that
+taking a burst's last record pops its own entry of the burst-end FIFO, that
+a skip never goes backwards, and that no loss row is read while its ONU has
+skipped allocations pending. It also counts the skips and those over the
+table's end for the testbench.
 
 Applied by hand to copies of the RTL, a free list that hands out the same
 cell twice made the ownership and order checks fire, and a missing second
@@ -450,7 +508,11 @@ fail: a dropped item's ``last`` inverted, 224 lanes per codeword, rest tokens
 taken as burst tokens, the discovery check ahead of the dropped one, no
 saturation of the lane count, and dropped items counted in BURSTS, BH_BAD or
 CW_UNMATCHED. The dropped-run and cut cases also fail on a copy of the
-earlier deframer, which took a dropped item as one lost codeword.
+earlier deframer, which took a dropped item as one lost codeword. For the
+record table, a copy whose engine left out the last allocation of each
+range failed the lost-fragment case, and a copy without the hold on the
+ONU failed the lost-fragment and random-error cases with frames that left
+unmarked.
 
 ==================================== =========================================
 Case                                 What it does
@@ -534,6 +596,13 @@ random dropped runs                  40 random plans (missing, cut and
                                      runs of one to six arrivals
 long dropped run                     One run over 16 whole bursts of three
                                      allocations; reports its cycles
+skip runs                            Sixteen bursts cut at or inside codeword
+                                     1 or 2 twenty lanes into a run of 65
+                                     allocations (size 0, or 0 to 6 words),
+                                     each followed by a burst of another ONU
+                                     and one of its own; at least eight skips
+                                     and one over the table's end are
+                                     required
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
@@ -550,12 +619,18 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Cycles to skip one dropped item over 16    none       126 (``make test-usd``,
-whole bursts of three allocations          stated     all seeds)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +192 ps layout estimate,
-default build (``make synth-unit``)                   +179 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +87 ps layout estimate,
-(``make synth-unit``)                                 +143 ps ideal clock
+Cycles to skip one dropped item over 16    none       252 (``make test-usd``,
+whole bursts of three allocations of the   stated     all seeds)
+next burst's ONU
+Waiting cycles of a rest token at the      none       at most 4 in skip runs
+parser (the bound checker asserts 4)       stated     (``make test-usd``)
+Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
+size-0 allocations cut after codeword 0,   dropped    DROPPED 0
+eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +84 ps layout estimate,
+default build (``make synth-unit``)                   +114 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +73 ps layout estimate,
+(``make synth-unit``)                                 +11 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -564,19 +639,24 @@ Known limits
 ------------
 
 * The setup slack above is small because synthesis spends spare time on
-  area, not because the logic is deep: built for speed, the same RTL reaches
-  a period of 1,060 ps. The worst path of the layout build by the layout
-  estimate runs from the token slice's read pointer through the parser's
-  decision to the event registers, whose load enable has a fan-out of about
-  270. Its slack moves with small changes: the default build gave +45 ps on
-  it one commit earlier and +192 ps after a one-term change to the parser's
-  record wait. The RAM inputs of the parser and of reassembly are driven from
-  registers. The figures are from an export of commit ``6252709``, with the
-  lines ``usd`` and ``usd_64k`` (``USR_CELLS=1024``) of the run list.
-* Lost lanes cost the same cycles as walked ones, but a rest token comes
-  with no line time behind it. A burst whose allocations all have size 0
-  costs 456 cycles per codeword, so when such a burst of a full map (2,048
-  structures, about 4,000 cycles) is cut after its first codeword, the
-  decoder can fill meanwhile and drop later codewords, which it counts in
-  DROPPED. No test drives this case.
+  area, not because the logic is deep: built for speed, the RTL before the
+  record table reached a period of 1,060 ps (not run again since). The worst
+  paths are reassembly's write-back compare into the working register
+  (+11 ps under an ideal clock in the layout build) and, by the layout
+  estimate, the token slice's read pointer through the parser's decision to
+  the record table's range queue (+84 ps) and to reassembly (+73 ps). The
+  RAM inputs of the parser, the record table and reassembly are driven from
+  registers. The figures are from the working tree of the commit that added
+  the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
+* The skip waits for the engine only at an allocation of an ONU that still
+  has skipped allocations being counted, three cycles each. A burst right
+  behind a skipped burst of its own ONU therefore waits up to three cycles
+  per skipped allocation, and the long dropped run above, all of one ONU,
+  takes 252 cycles where the walk alone took 126.
+* The hold on an ONU relies on every allocation ID belonging to one ONU. If
+  software moves an allocation ID to another ONU while records of both are
+  in flight, a frame of that ID could miss the errored flag. No test
+  covers it.
+* A dropped item that ends inside the burst being walked, without ``last``,
+  is still skipped one structure per cycle.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.

@@ -174,12 +174,15 @@ bind cw_usd cw_usd_checker #(
 
 // Registered RAM writes of the parser and reassembly: the forwarding they rely on
 module cw_usd_write_checker #(
-    parameter CW_PORT_W = 12
+    parameter CW_PORT_W = 12,
+    parameter ALLOC_AW  = 10
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 loss_read,
     input logic                 loss_write,
+    input logic [ALLOC_AW-1:0]  loss_raddr,
+    input logic [ALLOC_AW-1:0]  loss_waddr,
     input logic                 loss_hold,
     input logic [CW_PORT_W-1:0] s2_port,
     input logic [CW_PORT_W-1:0] wb1_port,
@@ -195,7 +198,8 @@ module cw_usd_write_checker #(
   // a row is never read in the cycle its update is decided, since that read
   // would miss both the RAM and the forwarding register
   loss_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(loss_read && loss_write))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(loss_read && loss_write && loss_raddr == loss_waddr))
   else $error("allocation row read and updated in one cycle");
 
   loss_hold_read :
@@ -220,11 +224,15 @@ module cw_usd_write_checker #(
 
 endmodule
 
-bind cw_usd cw_usd_write_checker u_write_checker (
+bind cw_usd cw_usd_write_checker #(
+    .ALLOC_AW($clog2(ALLOC_COUNT))
+) u_write_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .loss_read   (u_parse.loss_read),
     .loss_write  (u_parse.loss_write),
+    .loss_raddr  (u_parse.loss_raddr),
+    .loss_waddr  (u_parse.loss_waddr),
     .loss_hold   (u_parse.loss_hold),
     .s2_port     (u_rsm.s2_port),
     .wb1_port    (u_rsm.wb1_port),
@@ -291,4 +299,119 @@ bind cw_usd cw_usd_drop_checker u_drop_checker (
     .lost_busy     (u_parse.u_walk.lost_busy),
     .bst_seq       (u_parse.u_walk.bst_seq),
     .bst_lane      (u_parse.u_walk.bst_lane)
+);
+
+// Record table and the skip of lost lanes
+module cw_usd_skip_checker #(
+    parameter PTR_W = 12,
+    parameter TABLE_DEPTH = 2048,
+    parameter SKIP_BOUND = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             parse_enable,
+    input logic             rec_valid,
+    input logic             rec_ready,
+    input logic             rec_last,
+    input logic             rec_pending,
+    input logic             loss_read,
+    input logic             skip,
+    input logic             skip_ready,
+    input logic             bend_valid,
+    input logic [PTR_W-1:0] bend_ptr,
+    input logic [PTR_W-1:0] head_ptr,
+    input logic             tok_valid,
+    input logic             tok_ready,
+    input logic [      1:0] tok_kind,
+    input logic [     15:0] tok_seq,
+    input logic             bst_active,
+    input logic             bst_ending,
+    input logic [     15:0] bst_seq,
+    input logic             ev_hold,
+    input logic             loss_hold
+);
+
+  int unsigned rest_wait;
+  int unsigned rest_wait_max;
+  int unsigned skips;
+  int unsigned skips_wrapped;
+
+  // what the testbench reports: skips, skips over the table's end, longest wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skips <= 0;
+      skips_wrapped <= 0;
+      rest_wait_max <= 0;
+    end else begin
+      if (skip && skip_ready) begin
+        skips <= skips + 1;
+        if (head_ptr[PTR_W-2:0] > bend_ptr[PTR_W-2:0]) skips_wrapped <= skips_wrapped + 1;
+      end
+      if (rest_wait > rest_wait_max) rest_wait_max <= rest_wait;
+    end
+  end
+
+  // A rest token of the walked burst waits at most SKIP_BOUND cycles. Cycles
+  // in which the skip waits for the table, a cut event waits for reassembly
+  // or a register read holds the loss RAM are not counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rest_wait <= 0;
+    else if (!(tok_valid && tok_kind == 2'd1 && bst_active && !bst_ending && bst_seq == tok_seq)
+             || tok_ready)
+      rest_wait <= 0;
+    else if (parse_enable && skip_ready && !ev_hold && !loss_hold) rest_wait <= rest_wait + 1;
+  end
+
+  rest_token_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rest_wait <= SKIP_BOUND)
+  else $error("a rest token waited %0d cycles", $sampled(rest_wait));
+
+  // taking a burst's last record pops exactly its entry of the burst-end FIFO
+  burst_end_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec_ready && rec_last |-> bend_valid && bend_ptr == head_ptr)
+  else $error("burst end %0d popped at head %0d", bend_ptr, head_ptr);
+
+  // a skip never goes back, and never meets a record take
+  logic [PTR_W-1:0] skip_span;
+  assign skip_span = bend_ptr - head_ptr;
+
+  skip_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip && skip_ready |-> !(rec_valid && rec_ready) && skip_span < TABLE_DEPTH)
+  else $error("skip to %0d from head %0d", $sampled(bend_ptr), $sampled(head_ptr));
+
+  // no loss row is read while skipped allocations of its ONU are counted
+  pending_read :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_read |-> !rec_pending)
+  else $error("loss row read while its ONU has skipped allocations pending");
+
+endmodule
+
+bind cw_usd cw_usd_skip_checker #(
+    .PTR_W      ($clog2(2 * ALLOC_COUNT) + 1),
+    .TABLE_DEPTH(2 * ALLOC_COUNT)
+) u_skip_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .parse_enable(usd_init_done),
+    .rec_valid   (u_parse.rec_valid),
+    .rec_ready   (u_parse.rec_ready),
+    .rec_last    (u_parse.rec_data[1]),
+    .rec_pending (u_parse.rec_pending),
+    .loss_read   (u_parse.loss_read),
+    .skip        (u_parse.skip),
+    .skip_ready  (u_parse.skip_ready),
+    .bend_valid  (u_parse.u_rtab.bend_valid),
+    .bend_ptr    (u_parse.u_rtab.bend_ptr),
+    .head_ptr    (u_parse.u_rtab.tab_head_ptr),
+    .tok_valid   (u_parse.u_walk.tok_valid),
+    .tok_ready   (u_parse.u_walk.tok_ready),
+    .tok_kind    (u_parse.u_walk.tok_kind),
+    .tok_seq     (u_parse.u_walk.tok_tag[55:40]),
+    .bst_active  (u_parse.u_walk.bst_active),
+    .bst_ending  (u_parse.u_walk.bst_ending),
+    .bst_seq     (u_parse.u_walk.bst_seq),
+    .ev_hold     (u_parse.u_walk.ev_hold),
+    .loss_hold   (u_parse.loss_hold)
 );

@@ -1517,6 +1517,76 @@ module tb_usd;
     final_checks("long dropped run");
   endtask
 
+  // Bursts of ONU 9 cut at or inside codeword 1 or 2 twenty lanes into a run
+  // of 65 small allocations (all of size 0 in even rounds, 0 to 6 words in
+  // odd ones). Each is followed by a burst of ONU 10 and a burst of ONU 9.
+  // The rest of a cut burst is skipped at once and its allocations are
+  // counted behind the walk, so the second burst of ONU 9 may wait for them.
+  // Bursts cut at the start of a codeword always leave records to skip. A
+  // round is 75 records, so over sixteen rounds the 256-record table wraps
+  // and some skips run over its end.
+  task automatic test_skip_runs();
+    usd_gen gen = new(9, 12000);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    int skips_before;
+    int wrapped_before;
+    int cut_lane;
+    reset_dut();
+    valid_percent = 90;
+    ready_percent = 90;
+    gen.max_frame = 1200;
+    skips_before = dut.u_skip_checker.skips;
+    wrapped_before = dut.u_skip_checker.skips_wrapped;
+    for (int round = 0; round < 16; round++) begin
+      bit with_msg = round % 3 == 0;
+      cut_lane = CW_LANES * (1 + round % 2);
+      ids.delete();
+      sizes.delete();
+      ids.push_back(60);
+      sizes.push_back(cut_lane - 20 - (with_msg ? 7 : 1) - 1);
+      for (int a = 0; a < 65; a++) begin
+        ids.push_back(61 + a);
+        sizes.push_back((round % 2 == 0) ? 0 : $urandom_range(0, 6));
+      end
+      ids.push_back(50);
+      sizes.push_back(300);
+      b = gen.burst(ids, sizes, with_msg);
+      b.build();
+      b.cut_at = 1 + round % 2;
+      b.cut_inside = (round % 4) >= 2;
+      send_burst(b);
+      ids.delete();
+      sizes.delete();
+      ids.push_back(20);
+      ids.push_back(21);
+      sizes.push_back($urandom_range(0, 40));
+      sizes.push_back($urandom_range(0, 40));
+      b = gen.burst(ids, sizes, 1'b0);
+      b.onu = 10;
+      send_burst(b);
+      ids.delete();
+      sizes.delete();
+      ids.push_back(60);
+      ids.push_back(61);
+      ids.push_back(50);
+      sizes.push_back(10);
+      sizes.push_back(0);
+      sizes.push_back(20);
+      send_burst(gen.burst(ids, sizes, 1'b0));
+    end
+    drain(400);
+    $display("skip runs: %0d skips, %0d over the table's end, rest tokens waited at most %0d cycles",
+             dut.u_skip_checker.skips - skips_before,
+             dut.u_skip_checker.skips_wrapped - wrapped_before,
+             dut.u_skip_checker.rest_wait_max);
+    check(dut.u_skip_checker.skips - skips_before >= 8, "fewer skips than bursts cut at a codeword");
+    check(dut.u_skip_checker.skips_wrapped != wrapped_before, "no skip over the table's end");
+    sweep_all();
+    final_checks("skip runs");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1542,6 +1612,7 @@ module tb_usd;
     test_wrap_run();
     test_random_runs();
     test_long_run();
+    test_skip_runs();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

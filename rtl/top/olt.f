@@ -56,6 +56,7 @@
 ../dec/cw_dec.v
 ../usd/cw_usd_split.v
 ../usd/cw_usd_disc.v
+../usd/cw_usd_rtab.v
 ../usd/cw_usd_walk.v
 ../usd/cw_usd_loss.v
 ../usd/cw_usd_emit.v

@@ -16,6 +16,11 @@ module cw_usd_loss #(
     loss_lanes,
     loss_now,
     loss_hold,
+    lost_valid,
+    lost_ready,
+    lost_alloc,
+    lost_size,
+    lost_busy,
     alloc_cfg_req,
     alloc_cfg_addr,
     alloc_cfg_ack,
@@ -41,6 +46,12 @@ module cw_usd_loss #(
   input wire [USD_LANE_CNT_W-1:0] loss_lanes;
   output wire [USD_LOSS_W-1:0] loss_now;
   output reg loss_hold;
+  // allocations of skipped records
+  input wire lost_valid;
+  output wire lost_ready;
+  input wire [ALLOC_AW-1:0] lost_alloc;
+  input wire [CW_AS_SIZE_W-1:0] lost_size;
+  output wire lost_busy;
   // register reads
   input wire alloc_cfg_req;
   input wire [ALLOC_AW-1:0] alloc_cfg_addr;
@@ -62,6 +73,20 @@ module cw_usd_loss #(
   wire [ALLOC_RAM_W-1:0] ram_rdata;
   wire [ALLOC_RAM_W-1:0] read_row;
   wire [USD_SKIP_W-1:0] skip_now;
+  reg [1:0] lost_state;
+  reg [ALLOC_AW-1:0] lost_addr;
+  reg [CW_AS_SIZE_W-1:0] lost_lanes;
+  reg [ALLOC_RAM_W-1:0] lost_row;
+  wire [ALLOC_RAM_W-1:0] lost_rdata;
+  wire lost_write;
+  wire ram_write;
+  wire [ALLOC_AW-1:0] ram_waddr;
+  wire [ALLOC_RAM_W-1:0] ram_wdata;
+
+  localparam [1:0] LOST_IDLE = 2'd0;
+  localparam [1:0] LOST_READ = 2'd1;
+  localparam [1:0] LOST_ADD = 2'd2;
+  localparam [1:0] LOST_WRITE = 2'd3;
 
   // the row read for the current allocation, held after its read cycle
   assign read_row = forward_s1 ? forward_data_s1 : ram_rdata;
@@ -109,6 +134,56 @@ module cw_usd_loss #(
     end
   end
 
+  // Skipped allocations are counted one at a time in the write port's free
+  // cycles, with reads from a second copy of the RAM. The record table keeps
+  // the parser off their ONU meanwhile, so no parser access meets one.
+  // the next allocation is taken in the cycle its predecessor is written,
+  // so its read comes after that write
+  assign lost_ready = (lost_state == LOST_IDLE) || lost_write;
+  assign lost_busy  = lost_state != LOST_IDLE;
+  assign lost_write = (lost_state == LOST_WRITE) && !write_s1 && !init_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_state <= LOST_IDLE;
+      lost_addr  <= {ALLOC_AW{1'b0}};
+      lost_lanes <= {CW_AS_SIZE_W{1'b0}};
+      lost_row   <= {ALLOC_RAM_W{1'b0}};
+    end else begin
+      case (lost_state)
+        LOST_IDLE: begin
+          if (lost_valid) begin
+            lost_state <= LOST_READ;
+            lost_addr  <= lost_alloc;
+            lost_lanes <= lost_size;
+          end
+        end
+        LOST_READ: begin
+          lost_state <= LOST_ADD;
+        end
+        LOST_ADD: begin
+          lost_state <= LOST_WRITE;
+          lost_row <= {
+            lost_rdata[USD_SKIP_W+:USD_LOSS_W] + {{(USD_LOSS_W - 1) {1'b0}}, 1'b1},
+            lost_rdata[USD_SKIP_W-1:0] +
+                {{(USD_SKIP_W - CW_AS_SIZE_W - 3) {1'b0}}, lost_lanes, 3'b000}
+          };
+        end
+        default: begin
+          if (lost_write) begin
+            lost_state <= lost_valid ? LOST_READ : LOST_IDLE;
+            lost_addr  <= lost_alloc;
+            lost_lanes <= lost_size;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign ram_write = write_s1 || init_clear || lost_write;
+  assign ram_waddr = init_clear ? init_addr : write_s1 ? write_addr_s1 : lost_addr;
+  assign ram_wdata = init_clear ? {ALLOC_RAM_W{1'b0}} : write_s1 ? write_data_s1 : lost_row;
+
   cw_ram_1r1w #(
       .WIDTH(ALLOC_RAM_W),
       .DEPTH(ALLOC_COUNT)
@@ -117,9 +192,22 @@ module cw_usd_loss #(
       .ram_read (loss_rvalid || loss_hold),
       .ram_raddr(loss_hold ? alloc_cfg_addr : loss_raddr),
       .ram_rdata(ram_rdata),
-      .ram_write(write_s1 || init_clear),
-      .ram_waddr(init_clear ? init_addr : write_addr_s1),
-      .ram_wdata(init_clear ? {ALLOC_RAM_W{1'b0}} : write_data_s1)
+      .ram_write(ram_write),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(ALLOC_RAM_W),
+      .DEPTH(ALLOC_COUNT)
+  ) u_lost_ram (
+      .clk      (clk),
+      .ram_read (lost_state == LOST_READ),
+      .ram_raddr(lost_addr),
+      .ram_rdata(lost_rdata),
+      .ram_write(ram_write),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -150,6 +150,44 @@ module cw_usd_parse #(
   output wire cnt_hec_failed;
 
 
+  // record table to walk and counters
+  wire rec_valid;
+  wire rec_ready;
+  wire [CW_REC_W-1:0] rec_data;
+  wire rec_pending;
+  wire skip_ready;
+  wire skip_stuck;
+  wire skip;
+  wire [CW_ONU_W-1:0] skip_onu;
+  wire lost_valid;
+  wire lost_ready;
+  wire [ALLOC_AW-1:0] lost_alloc;
+  wire [CW_AS_SIZE_W-1:0] lost_size;
+  wire lost_busy;
+
+  cw_usd_rtab #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_rtab (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (bwa_rec_valid),
+      .in_ready   (bwa_rec_ready),
+      .in_data    (bwa_rec_data),
+      .rec_valid  (rec_valid),
+      .rec_ready  (rec_ready),
+      .rec_data   (rec_data),
+      .rec_pending(rec_pending),
+      .skip_ready (skip_ready),
+      .skip_stuck (skip_stuck),
+      .skip       (skip),
+      .skip_onu   (skip_onu),
+      .lost_valid (lost_valid),
+      .lost_ready (lost_ready),
+      .lost_alloc (lost_alloc),
+      .lost_size  (lost_size),
+      .lost_busy  (lost_busy)
+  );
+
   // walk to counters and outputs
   wire loss_read;
   wire [ALLOC_AW-1:0] loss_raddr;
@@ -207,9 +245,14 @@ module cw_usd_parse #(
       .tok_eop         (tok_eop),
       .tok_tag         (tok_tag),
       .tok_count       (tok_count),
-      .bwa_rec_valid   (bwa_rec_valid),
-      .bwa_rec_ready   (bwa_rec_ready),
-      .bwa_rec_data    (bwa_rec_data),
+      .bwa_rec_valid   (rec_valid),
+      .bwa_rec_ready   (rec_ready),
+      .bwa_rec_data    (rec_data),
+      .rec_pending     (rec_pending),
+      .skip_ready      (skip_ready),
+      .skip_stuck      (skip_stuck),
+      .skip            (skip),
+      .skip_onu        (skip_onu),
       .loss_read       (loss_read),
       .loss_raddr      (loss_raddr),
       .loss_write      (loss_write),
@@ -257,7 +300,7 @@ module cw_usd_parse #(
       .init_clear    (init_clear),
       .init_addr     (init_addr),
       .loss_read     (loss_read),
-      .loss_rvalid   (bwa_rec_valid),
+      .loss_rvalid   (rec_valid),
       .loss_raddr    (loss_raddr),
       .loss_write    (loss_write),
       .loss_waddr    (loss_waddr),
@@ -265,6 +308,11 @@ module cw_usd_parse #(
       .loss_lanes    (loss_lanes),
       .loss_now      (loss_now),
       .loss_hold     (loss_hold),
+      .lost_valid    (lost_valid),
+      .lost_ready    (lost_ready),
+      .lost_alloc    (lost_alloc),
+      .lost_size     (lost_size),
+      .lost_busy     (lost_busy),
       .alloc_cfg_req (alloc_cfg_req),
       .alloc_cfg_addr(alloc_cfg_addr),
       .alloc_cfg_ack (alloc_cfg_ack),

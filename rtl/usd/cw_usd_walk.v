@@ -27,6 +27,11 @@ module cw_usd_walk #(
     bwa_rec_valid,
     bwa_rec_ready,
     bwa_rec_data,
+    rec_pending,
+    skip_ready,
+    skip_stuck,
+    skip,
+    skip_onu,
     loss_read,
     loss_raddr,
     loss_write,
@@ -90,6 +95,12 @@ module cw_usd_walk #(
   input wire bwa_rec_valid;
   output reg bwa_rec_ready;
   input wire [CW_REC_W-1:0] bwa_rec_data;
+  input wire rec_pending;
+  // skip to the next burst's last record
+  input wire skip_ready;
+  input wire skip_stuck;
+  output reg skip;
+  output reg [CW_ONU_W-1:0] skip_onu;
   // allocation counters
   output reg loss_read;
   output wire [ALLOC_AW-1:0] loss_raddr;
@@ -176,6 +187,7 @@ module cw_usd_walk #(
   reg msg_forward;
   reg lost_busy;
   reg [USD_LANE_CNT_W-1:0] lost_left;
+  reg lost_end;
   reg alloc_active;
   reg [CW_ALLOC_W-1:0] alloc_id;
   reg alloc_lost;
@@ -186,6 +198,7 @@ module cw_usd_walk #(
   reg [CW_PORT_W-1:0] frag_port;
   reg frag_last;
   reg [1:0] frag_key;
+  reg zero_end;
 
   // next state
   reg [1:0] mode_n;
@@ -206,6 +219,7 @@ module cw_usd_walk #(
   reg msg_forward_n;
   reg lost_busy_n;
   reg [USD_LANE_CNT_W-1:0] lost_left_n;
+  reg lost_end_n;
   reg alloc_active_n;
   reg [CW_ALLOC_W-1:0] alloc_id_n;
   reg alloc_lost_n;
@@ -216,10 +230,14 @@ module cw_usd_walk #(
   reg [CW_PORT_W-1:0] frag_port_n;
   reg frag_last_n;
   reg [1:0] frag_key_n;
+  reg zero_end_n;
 
   reg stall;
   reg [USD_LANE_CNT_W-1:0] chunk;
   reg [USD_LANE_CNT_W-1:0] avail;
+
+  // lost lanes that run to the end of the burst
+  wire lost_to_end = bst_ending || lost_end;
 
   wire                        frag_ok = eh_len <= CW_FRAME_MAX_BYTES[CW_FRAME_LEN_W-1:0] &&
       (eh_last || eh_len[2:0] == 3'd0) && {6'd0, eh_lanes} < item_left;
@@ -261,6 +279,7 @@ module cw_usd_walk #(
     msg_forward_n = msg_forward;
     lost_busy_n = lost_busy;
     lost_left_n = lost_left;
+    lost_end_n = lost_end;
     alloc_active_n = alloc_active;
     alloc_id_n = alloc_id;
     alloc_lost_n = alloc_lost;
@@ -271,9 +290,12 @@ module cw_usd_walk #(
     frag_port_n = frag_port;
     frag_last_n = frag_last;
     frag_key_n = frag_key;
+    zero_end_n = 1'b0;
 
     tok_ready = 1'b0;
     bwa_rec_ready = 1'b0;
+    skip = 1'b0;
+    skip_onu = bst_onu;
     loss_read = 1'b0;
     loss_write = 1'b0;
     loss_waddr = alloc_id[ALLOC_AW-1:0];
@@ -291,7 +313,7 @@ module cw_usd_walk #(
     bh_fire = 1'b0;
     stall = 1'b0;
     chunk = {USD_LANE_CNT_W{1'b0}};
-    avail = bst_ending ? bst_left : lost_left;
+    avail = lost_to_end ? bst_left : lost_left;
     c_burst = 1'b0;
     c_bh_bad = 1'b0;
     c_msg_sent = 1'b0;
@@ -316,7 +338,7 @@ module cw_usd_walk #(
           mode_n = USD_MODE_RUN;
         end
       end else if (bwa_rec_valid && rec_is_alloc) begin
-        if (!loss_hold) begin
+        if (!loss_hold && !rec_pending) begin
           bwa_rec_ready = 1'b1;
           loss_read = 1'b1;
           drain_write_n = 1'b1;
@@ -351,7 +373,8 @@ module cw_usd_walk #(
       tok_ready = 1'b1;
       bst_ending_n = tok_cw_last || tok_kind == USD_TOK_EMPTY;
 
-      // lost lanes: whole structures per cycle
+      // Lost lanes: whole structures per cycle, or to the end of the burst at
+      // once by a skip of its remaining records.
     end else if (bst_active && (bst_ending ? bst_left != {USD_LANE_CNT_W{1'b0}} : lost_busy)) begin
       case (item)
         USD_ITEM_BH: begin
@@ -371,7 +394,15 @@ module cw_usd_walk #(
         USD_ITEM_AH: begin
           if (bst_recs_done) begin
             item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid || loss_hold) begin
+          end else if (lost_to_end && !skip_stuck) begin
+            if (!skip_ready) begin
+              stall = 1'b1;
+            end else begin
+              skip = 1'b1;
+              bst_recs_done_n = 1'b1;
+              item_n = USD_ITEM_PAD;
+            end
+          end else if (!bwa_rec_valid || loss_hold || rec_pending) begin
             stall = 1'b1;
           end else begin
             chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
@@ -412,8 +443,8 @@ module cw_usd_walk #(
       bst_left_n = (item == USD_ITEM_PAD) ? {USD_LANE_CNT_W{1'b0}} : bst_left - chunk;
       bst_lane_n = bst_lane + chunk;
       if (!bst_ending) begin
-        lost_left_n = lost_left - chunk;
-        if (lost_left == chunk && !stall) begin
+        lost_left_n = lost_to_end ? lost_left : lost_left - chunk;
+        if ((lost_to_end ? item == USD_ITEM_PAD : lost_left == chunk) && !stall) begin
           lost_busy_n = 1'b0;
           tok_ready   = 1'b1;
           if (tok_cw_last || tok_kind == USD_TOK_EMPTY) begin
@@ -465,10 +496,18 @@ module cw_usd_walk #(
         enc_n = USD_ENC_HDR;
       end else if (!seq_diff[CW_SEQ_W-1]) begin
         // the record is older than the codeword: its burst never came
-        bwa_rec_ready = 1'b1;
-        if (!rec_last) begin
-          mode_n = USD_MODE_DRAIN;
-          drain_done_n = 1'b0;
+        // A burst longer than the record table is drained record by record.
+        if (rec_last || skip_stuck) begin
+          bwa_rec_ready = 1'b1;
+          if (!rec_last) begin
+            mode_n = USD_MODE_DRAIN;
+            drain_done_n = 1'b0;
+          end
+        end else if (skip_ready) begin
+          skip = 1'b1;
+          skip_onu = rec_onu;
+        end else begin
+          stall = 1'b1;
         end
       end else begin
         tok_ready   = 1'b1;
@@ -487,6 +526,8 @@ module cw_usd_walk #(
       lost_busy_n = 1'b1;
       lost_left_n = (tok_kind == USD_TOK_EMPTY || (tok_kind == USD_TOK_DROP && tok_cw_last)) ?
           bst_left : tok_count;
+      // A rest token means the window closed, so the burst is lost from here.
+      lost_end_n = tok_kind != USD_TOK_DROP || tok_cw_last;
 
       // one lane
     end else begin
@@ -522,7 +563,7 @@ module cw_usd_walk #(
         USD_ITEM_AH: begin
           if (bst_recs_done) begin
             item_n = USD_ITEM_PAD;
-          end else if (!bwa_rec_valid || loss_hold || (!rpt_room && !tok_cw_bad)) begin
+          end else if (!bwa_rec_valid || loss_hold || rec_pending || (!rpt_room && !tok_cw_bad)) begin
             stall = 1'b1;
           end else begin
             bwa_rec_ready = 1'b1;
@@ -534,6 +575,14 @@ module cw_usd_walk #(
             alloc_lost_n = 1'b0;
             alloc_hit_n = tok_cw_bad;
             item_n = USD_ITEM_PAY;
+            // A size-0 allocation ends with its header, and its row is
+            // written in the next cycle while the walk goes on.
+            if (rec_size == {CW_AS_SIZE_W{1'b0}}) begin
+              alloc_active_n = 1'b0;
+              zero_end_n = 1'b1;
+              item_n = (bst_left == {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1}) ? USD_ITEM_PAD :
+                  USD_ITEM_AH;
+            end
             item_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
             enc_n = USD_ENC_HDR;
             if (!tok_hec_good || tok_struct[CW_AH_ALLOC_LO+:CW_ALLOC_W] != rec_alloc) begin
@@ -625,6 +674,7 @@ module cw_usd_walk #(
       msg_forward_n = msg_forward;
       lost_busy_n = lost_busy;
       lost_left_n = lost_left;
+      lost_end_n = lost_end;
       alloc_active_n = alloc_active;
       alloc_id_n = alloc_id;
       alloc_lost_n = alloc_lost;
@@ -637,6 +687,7 @@ module cw_usd_walk #(
       frag_key_n = frag_key;
       tok_ready = 1'b0;
       bwa_rec_ready = 1'b0;
+      skip = 1'b0;
       loss_read = 1'b0;
       loss_write = 1'b0;
       ev_load = 1'b0;
@@ -649,6 +700,12 @@ module cw_usd_walk #(
       c_ah_bad = 1'b0;
       c_rpt_suppressed = 1'b0;
       c_eh_bad = 1'b0;
+      zero_end_n = 1'b0;
+    end
+
+    // the deferred write of a size-0 allocation meets no other write
+    if (zero_end) begin
+      loss_write = 1'b1;
     end
   end
 
@@ -672,6 +729,7 @@ module cw_usd_walk #(
       msg_forward <= 1'b0;
       lost_busy <= 1'b0;
       lost_left <= {USD_LANE_CNT_W{1'b0}};
+      lost_end <= 1'b0;
       alloc_active <= 1'b0;
       alloc_id <= {CW_ALLOC_W{1'b0}};
       alloc_lost <= 1'b0;
@@ -682,6 +740,7 @@ module cw_usd_walk #(
       frag_port <= {CW_PORT_W{1'b0}};
       frag_last <= 1'b0;
       frag_key <= 2'b00;
+      zero_end <= 1'b0;
     end else begin
       mode <= mode_n;
       drain_write <= drain_write_n;
@@ -701,6 +760,7 @@ module cw_usd_walk #(
       msg_forward <= msg_forward_n;
       lost_busy <= lost_busy_n;
       lost_left <= lost_left_n;
+      lost_end <= lost_end_n;
       alloc_active <= alloc_active_n;
       alloc_id <= alloc_id_n;
       alloc_lost <= alloc_lost_n;
@@ -711,6 +771,7 @@ module cw_usd_walk #(
       frag_port <= frag_port_n;
       frag_last <= frag_last_n;
       frag_key <= frag_key_n;
+      zero_end <= zero_end_n;
     end
   end
 

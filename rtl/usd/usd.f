@@ -2,6 +2,7 @@
 +incdir+.
 cw_usd_split.v
 cw_usd_disc.v
+cw_usd_rtab.v
 cw_usd_walk.v
 cw_usd_loss.v
 cw_usd_emit.v
