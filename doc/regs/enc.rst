@@ -11,9 +11,10 @@ Offset  Name       Type Description
 0x00C              RO   High word of the counter last read at a low word
 ======= ========== ==== ========================================================
 
-A codeword counts when its last parity word enters the encoder's output
-register, one cycle before that word can be offered on ``enc_*`` and well
-ahead of the line, since the PSBd stage and the gearbox hold further words.
+A codeword counts in the cycle after its last parity word enters the
+encoder's output register, which is when that word can first be offered on
+``enc_*``, and well ahead of the line, since the PSBd stage and the gearbox
+hold further words.
 A full TC frame gives one shortened codeword (35 information words), so in
 steady traffic SHORTENED rises by one per frame and CODEWORDS by 362.
 

@@ -21,18 +21,27 @@ module cw_enc_regs (
   reg [ENC_COUNT_W-1:0] enc_codewords;
   reg [ENC_COUNT_W-1:0] enc_shortened;
   reg [CW_REG_W-1:0] enc_count_high;
+  reg enc_done_q;
+  reg enc_short_q;
   wire enc_access;
 
   assign enc_access = enc_cfg_req && !enc_cfg_ack;
 
-  // counters
+  // Counters, a cycle behind the event so that the output handshake and the
+  // 64-bit carry do not share a cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      enc_done_q <= 1'b0;
+      enc_short_q <= 1'b0;
       enc_codewords <= {ENC_COUNT_W{1'b0}};
       enc_shortened <= {ENC_COUNT_W{1'b0}};
-    end else if (enc_cw_done) begin
-      enc_codewords <= enc_codewords + 1'b1;
-      if (enc_cw_short) begin
+    end else begin
+      enc_done_q  <= enc_cw_done;
+      enc_short_q <= enc_cw_done && enc_cw_short;
+      if (enc_done_q) begin
+        enc_codewords <= enc_codewords + 1'b1;
+      end
+      if (enc_short_q) begin
         enc_shortened <= enc_shortened + 1'b1;
       end
     end
