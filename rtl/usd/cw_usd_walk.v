@@ -1,10 +1,11 @@
 // Burst walk of the upstream deframer parser. It matches each codeword to its
 // burst record, then walks the burst one lane per cycle: burst header,
 // message slot, and for each allocation record its header and encapsulated
-// fragments. Lost lanes (empty tokens, dropped runs, a short burst) are skipped
-// a whole structure per cycle, and every allocation they touch has its loss
-// count raised when it ends. Bursts that a dropped run covers whole are
-// drained from the record queue like bursts that never came.
+// fragments. Lost lanes that run to the burst's end finish the allocation they
+// cut and then skip the burst's remaining records in one step, which the
+// record table counts as lost. Other lost lanes are skipped a whole structure
+// per cycle. Bursts that never came, or that a dropped run covers whole, are
+// skipped the same way.
 module cw_usd_walk #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT)
