@@ -219,7 +219,23 @@ Target                 Runs
                        FRAMES_ERRORED and FRAMES_DROPPED must equal the frames
                        that arrived good, arrived errored and never arrived;
                        at least one frame must be dropped
+``test-top-usd-skip``  Design review R44 with 2,048 allocation IDs and
+                       ``DEC_P`` = 8: ONU 0 at 25 Gb/s has 2,040 fixed size-0
+                       allocations in one burst of nine codewords, and eight
+                       25 Gb/s ONUs with 900-word grants follow it back to
+                       back. In frames 2 to 4 the window of ONU 0 closes at
+                       the leading edge of its codeword 1. DROPPED must be 0,
+                       the decoder overflow alarm clear, and LOSS,
+                       SKIPPED_BYTES and the port counters as in ``closes``;
+                       the longest ``dec_out_ready`` hold is reported
 ====================== ========================================================
+
+``make test-top-enc_counters`` runs the ``traffic`` stimulus in the default
+build and then reads the encoder's CODEWORDS and SHORTENED. They must lead
+the codewords and TC frames that the line parser found by at most four
+codewords and one frame, which is what the encoder's output register, the
+PSBd stage and the gearbox hold, and a write to CODEWORDS must answer
+PSLVERR.
 
 ``make target-top-ds`` runs the downstream targets in the default build (128
 ONUs, 1,024 allocation IDs, ``DEC_P`` = 8) with a realistic map: 128 ONUs at
