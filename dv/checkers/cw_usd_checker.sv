@@ -174,15 +174,11 @@ bind cw_usd cw_usd_checker #(
 
 // Registered RAM writes of the parser and reassembly: the forwarding they rely on
 module cw_usd_write_checker #(
-    parameter CW_PORT_W = 12,
-    parameter ALLOC_AW  = 10
+    parameter CW_PORT_W = 12
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 loss_read,
-    input logic                 loss_write,
-    input logic [ALLOC_AW-1:0]  loss_raddr,
-    input logic [ALLOC_AW-1:0]  loss_waddr,
     input logic                 loss_hold,
     input logic [CW_PORT_W-1:0] s2_port,
     input logic [CW_PORT_W-1:0] wb1_port,
@@ -194,13 +190,6 @@ module cw_usd_write_checker #(
     input logic                 s2_match_wb2,
     input logic                 s2_match_wb3
 );
-
-  // a row is never read in the cycle its update is decided, since that read
-  // would miss both the RAM and the forwarding register
-  loss_read_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(loss_read && loss_write && loss_raddr == loss_waddr))
-  else $error("allocation row read and updated in one cycle");
 
   loss_hold_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(loss_hold && loss_read))
@@ -224,15 +213,10 @@ module cw_usd_write_checker #(
 
 endmodule
 
-bind cw_usd cw_usd_write_checker #(
-    .ALLOC_AW($clog2(ALLOC_COUNT))
-) u_write_checker (
+bind cw_usd cw_usd_write_checker u_write_checker (
     .clk         (clk),
     .rst_n       (rst_n),
     .loss_read   (u_parse.loss_read),
-    .loss_write  (u_parse.loss_write),
-    .loss_raddr  (u_parse.loss_raddr),
-    .loss_waddr  (u_parse.loss_waddr),
     .loss_hold   (u_parse.loss_hold),
     .s2_port     (u_rsm.s2_port),
     .wb1_port    (u_rsm.wb1_port),

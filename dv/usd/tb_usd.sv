@@ -1522,6 +1522,8 @@ module tb_usd;
   // odd ones). Each is followed by a burst of ONU 10 and a burst of ONU 9.
   // The rest of a cut burst is skipped at once and its allocations are
   // counted behind the walk, so the second burst of ONU 9 may wait for them.
+  // Two allocation IDs appear twice in the skipped part of each run, which
+  // the allocator never does but the deframer must count all the same.
   // Bursts cut at the start of a codeword always leave records to skip. A
   // round is 75 records, so over sixteen rounds the 256-record table wraps
   // and some skips run over its end.
@@ -1550,6 +1552,10 @@ module tb_usd;
         ids.push_back(61 + a);
         sizes.push_back((round % 2 == 0) ? 0 : $urandom_range(0, 6));
       end
+      // Allocation IDs repeated one and two records apart, past every cut,
+      // so that the counting of skipped records forwards its own updates.
+      ids[42] = ids[41];
+      ids[46] = ids[44];
       ids.push_back(50);
       sizes.push_back(300);
       b = gen.burst(ids, sizes, with_msg);

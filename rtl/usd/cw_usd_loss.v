@@ -69,27 +69,31 @@ module cw_usd_loss #(
   reg [ALLOC_AW-1:0] write_addr_s1;
   reg [ALLOC_RAM_W-1:0] write_data_s1;
   reg forward_s1;
+  reg decide_s1;
   reg [ALLOC_RAM_W-1:0] forward_data_s1;
   wire [ALLOC_RAM_W-1:0] ram_rdata;
   wire [ALLOC_RAM_W-1:0] read_row;
   wire [USD_SKIP_W-1:0] skip_now;
-  reg [1:0] lost_state;
-  reg [ALLOC_AW-1:0] lost_addr;
-  reg [CW_AS_SIZE_W-1:0] lost_lanes;
-  reg [ALLOC_RAM_W-1:0] lost_row;
+  reg lost_s1_valid;
+  reg [ALLOC_AW-1:0] lost_s1_addr;
+  reg [CW_AS_SIZE_W-1:0] lost_s1_lanes;
+  reg lost_s2_valid;
+  reg [ALLOC_AW-1:0] lost_s2_addr;
+  reg [ALLOC_RAM_W-1:0] lost_s2_row;
+  reg lost_last_valid;
+  reg [ALLOC_AW-1:0] lost_last_addr;
+  reg [ALLOC_RAM_W-1:0] lost_last_row;
+  wire lost_s1_move;
+  wire [ALLOC_RAM_W-1:0] lost_base;
   wire [ALLOC_RAM_W-1:0] lost_rdata;
   wire lost_write;
   wire ram_write;
   wire [ALLOC_AW-1:0] ram_waddr;
   wire [ALLOC_RAM_W-1:0] ram_wdata;
 
-  localparam [1:0] LOST_IDLE = 2'd0;
-  localparam [1:0] LOST_READ = 2'd1;
-  localparam [1:0] LOST_ADD = 2'd2;
-  localparam [1:0] LOST_WRITE = 2'd3;
 
   // the row read for the current allocation, held after its read cycle
-  assign read_row = forward_s1 ? forward_data_s1 : ram_rdata;
+  assign read_row = decide_s1 ? write_data_s1 : forward_s1 ? forward_data_s1 : ram_rdata;
   assign loss_now = alloc_read_s1 ? read_row[USD_SKIP_W+:USD_LOSS_W] : alloc_loss;
   assign skip_now = alloc_read_s1 ? read_row[USD_SKIP_W-1:0] : alloc_skip;
 
@@ -105,6 +109,7 @@ module cw_usd_loss #(
       write_addr_s1 <= {ALLOC_AW{1'b0}};
       write_data_s1 <= {ALLOC_RAM_W{1'b0}};
       forward_s1 <= 1'b0;
+      decide_s1 <= 1'b0;
       forward_data_s1 <= {ALLOC_RAM_W{1'b0}};
     end else begin
       alloc_read_s1 <= loss_read;
@@ -130,59 +135,70 @@ module cw_usd_loss #(
         };
       end
       forward_s1 <= write_s1 && write_addr_s1 == loss_raddr;
+      // A row read in the cycle its update is decided (a size-0 allocation
+      // followed by its own ID) takes the update from the write register.
+      decide_s1 <= loss_write && loss_waddr == loss_raddr;
       forward_data_s1 <= write_data_s1;
     end
   end
 
-  // Skipped allocations are counted one at a time in the write port's free
-  // cycles, with reads from a second copy of the RAM. The record table keeps
-  // the parser off their ONU meanwhile, so no parser access meets one.
-  // the next allocation is taken in the cycle its predecessor is written,
-  // so its read comes after that write
-  assign lost_ready = (lost_state == LOST_IDLE) || lost_write;
-  assign lost_busy  = lost_state != LOST_IDLE;
-  assign lost_write = (lost_state == LOST_WRITE) && !write_s1 && !init_clear;
+  // Skipped allocations are counted one per cycle in the write port's free
+  // cycles, with reads from a second copy of the RAM. The row read for an
+  // allocation misses the write made in its read cycle and the one waiting
+  // in stage 2, so both are forwarded. The record table keeps the parser off
+  // their ONU meanwhile, so no parser access meets one.
+  assign lost_write = lost_s2_valid && !write_s1 && !init_clear;
+  assign lost_s1_move = lost_s1_valid && (!lost_s2_valid || lost_write);
+  assign lost_ready = !lost_s1_valid || lost_s1_move;
+  assign lost_busy = lost_s1_valid || lost_s2_valid;
+  assign lost_base = (lost_s2_valid && lost_s2_addr == lost_s1_addr) ? lost_s2_row :
+      (lost_last_valid && lost_last_addr == lost_s1_addr) ? lost_last_row : lost_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_state <= LOST_IDLE;
-      lost_addr  <= {ALLOC_AW{1'b0}};
-      lost_lanes <= {CW_AS_SIZE_W{1'b0}};
-      lost_row   <= {ALLOC_RAM_W{1'b0}};
+      lost_s1_valid <= 1'b0;
+      lost_s1_addr <= {ALLOC_AW{1'b0}};
+      lost_s1_lanes <= {CW_AS_SIZE_W{1'b0}};
+      lost_s2_valid <= 1'b0;
+      lost_s2_addr <= {ALLOC_AW{1'b0}};
+      lost_s2_row <= {ALLOC_RAM_W{1'b0}};
+      lost_last_valid <= 1'b0;
+      lost_last_addr <= {ALLOC_AW{1'b0}};
+      lost_last_row <= {ALLOC_RAM_W{1'b0}};
     end else begin
-      case (lost_state)
-        LOST_IDLE: begin
-          if (lost_valid) begin
-            lost_state <= LOST_READ;
-            lost_addr  <= lost_alloc;
-            lost_lanes <= lost_size;
-          end
-        end
-        LOST_READ: begin
-          lost_state <= LOST_ADD;
-        end
-        LOST_ADD: begin
-          lost_state <= LOST_WRITE;
-          lost_row <= {
-            lost_rdata[USD_SKIP_W+:USD_LOSS_W] + {{(USD_LOSS_W - 1) {1'b0}}, 1'b1},
-            lost_rdata[USD_SKIP_W-1:0] +
-                {{(USD_SKIP_W - CW_AS_SIZE_W - 3) {1'b0}}, lost_lanes, 3'b000}
-          };
-        end
-        default: begin
-          if (lost_write) begin
-            lost_state <= lost_valid ? LOST_READ : LOST_IDLE;
-            lost_addr  <= lost_alloc;
-            lost_lanes <= lost_size;
-          end
-        end
-      endcase
+      if (lost_valid && lost_ready) begin
+        lost_s1_valid <= 1'b1;
+        lost_s1_addr  <= lost_alloc;
+        lost_s1_lanes <= lost_size;
+      end else if (lost_s1_move) begin
+        lost_s1_valid <= 1'b0;
+      end
+      if (lost_s1_move) begin
+        lost_s2_valid <= 1'b1;
+        lost_s2_addr <= lost_s1_addr;
+        lost_s2_row <= {
+          lost_base[USD_SKIP_W+:USD_LOSS_W] + {{(USD_LOSS_W - 1) {1'b0}}, 1'b1},
+          lost_base[USD_SKIP_W-1:0] +
+              {{(USD_SKIP_W - CW_AS_SIZE_W - 3) {1'b0}}, lost_s1_lanes, 3'b000}
+        };
+      end else if (lost_write) begin
+        lost_s2_valid <= 1'b0;
+      end
+      // The last write is forgotten once the stages are empty, so that a row
+      // the parser has written since is never overtaken by an old copy.
+      if (lost_write) begin
+        lost_last_valid <= 1'b1;
+        lost_last_addr  <= lost_s2_addr;
+        lost_last_row   <= lost_s2_row;
+      end else if (!lost_s1_valid && !lost_s2_valid) begin
+        lost_last_valid <= 1'b0;
+      end
     end
   end
 
   assign ram_write = write_s1 || init_clear || lost_write;
-  assign ram_waddr = init_clear ? init_addr : write_s1 ? write_addr_s1 : lost_addr;
-  assign ram_wdata = init_clear ? {ALLOC_RAM_W{1'b0}} : write_s1 ? write_data_s1 : lost_row;
+  assign ram_waddr = init_clear ? init_addr : write_s1 ? write_addr_s1 : lost_s2_addr;
+  assign ram_wdata = init_clear ? {ALLOC_RAM_W{1'b0}} : write_s1 ? write_data_s1 : lost_s2_row;
 
   cw_ram_1r1w #(
       .WIDTH(ALLOC_RAM_W),
@@ -202,8 +218,8 @@ module cw_usd_loss #(
       .DEPTH(ALLOC_COUNT)
   ) u_lost_ram (
       .clk      (clk),
-      .ram_read (lost_state == LOST_READ),
-      .ram_raddr(lost_addr),
+      .ram_read (lost_valid && lost_ready),
+      .ram_raddr(lost_alloc),
       .ram_rdata(lost_rdata),
       .ram_write(ram_write),
       .ram_waddr(ram_waddr),

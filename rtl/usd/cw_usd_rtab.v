@@ -111,7 +111,8 @@ module cw_usd_rtab #(
   reg [PTR_W-1:0] eng_ptr;
   reg [PTR_W-1:0] eng_end;
   reg [CW_ONU_W-1:0] eng_onu;
-  reg eng_read_s1;
+  reg eng_have;
+  wire eng_move;
   wire eng_read;
   wire [LOST_W-1:0] eng_rdata;
   wire [LOST_W-1:0] eng_wdata;
@@ -250,7 +251,8 @@ module cw_usd_rtab #(
       skip_stuck <= !in_ready && !bend_valid;
     end
   end
-  assign eng_busy   = eng_active || eng_read_s1 || lost_valid || lost_busy;
+
+  assign eng_busy   = eng_active || eng_have || lost_valid || lost_busy;
   assign range_load = !eng_busy && (range_count != {RANGE_CNT_W{1'b0}});
   // a new range goes behind the others, below RANGE_DEPTH since skip_ready
   assign range_slot = range_count - {{(RANGE_CNT_W - 1) {1'b0}}, range_load};
@@ -281,8 +283,11 @@ module cw_usd_rtab #(
     end
   end
 
-  // engine: one record per read, an allocation waits in the output register
-  assign eng_read = eng_active && !eng_read_s1 && !lost_valid;
+  // Engine: one read per cycle. A record read stays in the RAM's output
+  // register until the output register is free, and no read is made
+  // meanwhile.
+  assign eng_move = eng_have && (!lost_valid || lost_ready);
+  assign eng_read = eng_active && (!eng_have || eng_move);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,24 +295,28 @@ module cw_usd_rtab #(
       eng_ptr <= {PTR_W{1'b0}};
       eng_end <= {PTR_W{1'b0}};
       eng_onu <= {CW_ONU_W{1'b0}};
-      eng_read_s1 <= 1'b0;
+      eng_have <= 1'b0;
       lost_valid <= 1'b0;
       lost_alloc <= {ALLOC_AW{1'b0}};
       lost_size <= {CW_AS_SIZE_W{1'b0}};
     end else begin
-      eng_read_s1 <= eng_read;
       if (range_load) begin
         eng_active <= 1'b1;
         eng_ptr <= range_start[0];
         eng_end <= range_end[0];
         eng_onu <= range_onu[0];
-      end else if (eng_read_s1) begin
+      end else if (eng_read) begin
         eng_ptr <= eng_ptr + PTR_ONE;
         if (eng_ptr == eng_end) begin
           eng_active <= 1'b0;
         end
       end
-      if (eng_read_s1 && eng_rdata[LOST_W-1]) begin
+      if (eng_read) begin
+        eng_have <= 1'b1;
+      end else if (eng_move) begin
+        eng_have <= 1'b0;
+      end
+      if (eng_move && eng_rdata[LOST_W-1]) begin
         lost_valid <= 1'b1;
         lost_size  <= eng_rdata[ALLOC_AW+:CW_AS_SIZE_W];
         lost_alloc <= eng_rdata[ALLOC_AW-1:0];
