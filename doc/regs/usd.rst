@@ -67,8 +67,8 @@ the allocation.
 The allocations that the deframer skips without walking them (the rest of a
 burst after a rest token, a burst token or a dropped item with ``last``,
 and bursts that never came or that a dropped item covers whole) are added
-to LOSS and SKIPPED_BYTES in the background, three cycles per allocation in
-the order of the skips. A read soon after such a skip can therefore return a
+to LOSS and SKIPPED_BYTES in the background, one allocation per cycle in the
+order of the skips. A read soon after such a skip can therefore return a
 value without some of them. The errored flag of a frame does not depend on
 this, because the deframer waits for them before it starts another
 allocation of the same ONU.

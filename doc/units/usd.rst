@@ -197,9 +197,12 @@ engine reads each range from a second copy of the table (allocation ID,
 size and kind) and counts every allocation in it in the loss RAM, exactly
 as the walk would have: the loss count rises by one and the skipped bytes by
 8 x size. It reads its rows from a second copy of the loss RAM and writes
-both copies in cycles that the walk leaves free, three cycles per
-allocation. Bursts that never came, and bursts that a dropped item covers
-whole, are dropped the same way, one skip per burst.
+both copies in cycles that the walk leaves free, one allocation per cycle.
+A row read while the update of the same row waits to be written, or in the
+cycle it is written, takes that update by forwarding (the allocator never
+repeats an allocation ID in a burst, but a test does). Bursts that never
+came, and bursts that a dropped item covers whole, are dropped the same
+way, one skip per burst.
 
 Until the engine has written them, the walk must not start an allocation
 whose row may still change. An allocation ID belongs to one ONU, so the
@@ -207,7 +210,7 @@ table compares the ONU of the record at the walk's head with the ONUs of the
 queued ranges and of the range being counted, and the walk waits at that
 allocation header while one matches. Bursts of other ONUs go on at once.
 For example, a burst of ONU 0 with 2,040 size-0 allocations cut after its
-first codeword leaves about 1,800 records to count, about 5,500 cycles of
+first codeword leaves about 1,800 records to count, about 1,900 cycles of
 engine time, and the eight bursts of other ONUs behind it are walked
 meanwhile.
 
@@ -229,9 +232,10 @@ allocation. Meanwhile the splitter takes the next word or two and then holds
 
 In ``make test-usd`` a dropped item over the rest of a two-codeword burst,
 16 whole bursts of three allocations and one codeword of the next burst took
-252 cycles, 250 of them with ``dec_out_ready`` low. All those bursts belong
+156 cycles, 154 of them with ``dec_out_ready`` low. All those bursts belong
 to the ONU of the last one, which therefore waits until the engine has
-counted the 48 skipped allocations.
+counted the 48 skipped allocations, and the engine starts each range only
+when the previous one is written.
 
 A walked allocation of size 0 ends with its header lane: its row is written
 in the next cycle while the walk goes on, so a burst of size-0 allocations
@@ -258,7 +262,11 @@ after it consumes that record. A register read holds the parser's record
 reads for one cycle and takes the port then. An updated row is written a cycle after the parser
 decides it, from registers, so neither a parser decision nor an adder reaches
 the RAM pins. A read of the same row in that write cycle would return the old
-word, so the new word is forwarded to it.
+word, so the new word is forwarded to it. So is the update to a read made in
+the very cycle the update is decided, which happens when a size-0 allocation
+is followed by its own ID: that allocation ends with its header, so its
+update is decided in the next cycle, while the walk already reads the next
+row.
 
 Reassembly
 ----------
@@ -489,9 +497,8 @@ frames of a port ID enter and leave the egress queue in the order in which
 they took their first cell, that the egress queue and free list never refuse,
 the output handshakes, the shape of TKEEP, and that the ports stay closed
 until initialization ends, within 8,320 cycles. A second checker,
-``cw_usd_write_checker``, checks that an allocation row is never read in the
-cycle in which its update is decided or while a register read holds the
-port, and that the port matches taken at S1 equal the compare at S2. A third,
+``cw_usd_write_checker``, checks that the parser never reads an allocation
+row while a register read holds the port, and that the port matches taken at S1 equal the compare at S2. A third,
 ``cw_usd_drop_checker``, checks the walked burst at a dropped item (above)
 and that a dropped item never reaches ``usd_disc_valid``. A fourth,
 ``cw_usd_skip_checker``, bounds the wait of a rest token, checks that
@@ -619,7 +626,7 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Cycles to skip one dropped item over 16    none       252 (``make test-usd``,
+Cycles to skip one dropped item over 16    none       156 (``make test-usd``,
 whole bursts of three allocations of the   stated     all seeds)
 next burst's ONU
 Waiting cycles of a rest token at the      none       at most 4 in skip runs
@@ -627,10 +634,10 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +84 ps layout estimate,
-default build (``make synth-unit``)                   +114 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +73 ps layout estimate,
-(``make synth-unit``)                                 +11 ps ideal clock
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +65 ps layout estimate,
+default build (``make synth-unit``)                   +178 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +40 ps layout estimate,
+(``make synth-unit``)                                 +110 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -641,18 +648,19 @@ Known limits
 * The setup slack above is small because synthesis spends spare time on
   area, not because the logic is deep: built for speed, the RTL before the
   record table reached a period of 1,060 ps (not run again since). The worst
-  paths are reassembly's write-back compare into the working register
-  (+11 ps under an ideal clock in the layout build) and, by the layout
-  estimate, the token slice's read pointer through the parser's decision to
-  the record table's range queue (+84 ps) and to reassembly (+73 ps). The
-  RAM inputs of the parser, the record table and reassembly are driven from
+  path by the layout estimate runs from the token slice's read pointer
+  through the parser's decision to the record table's range queue (+65 ps,
+  +40 ps in the layout build), and under an ideal clock it is reassembly's
+  write-back compare into its working register (+178 and +110 ps). The RAM
+  inputs of the parser, the record table and reassembly are driven from
   registers. The figures are from the working tree of the commit that added
   the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
 * The skip waits for the engine only at an allocation of an ONU that still
-  has skipped allocations being counted, three cycles each. A burst right
-  behind a skipped burst of its own ONU therefore waits up to three cycles
-  per skipped allocation, and the long dropped run above, all of one ONU,
-  takes 252 cycles where the walk alone took 126.
+  has skipped allocations being counted, one cycle each, and ranges are
+  counted one after another with a few cycles between them. A burst right
+  behind a skipped burst of its own ONU therefore waits, and the long
+  dropped run above, all of one ONU, takes 156 cycles where the walk alone
+  took 126.
 * The hold on an ONU relies on every allocation ID belonging to one ONU. If
   software moves an allocation ID to another ONU while records of both are
   in flight, a frame of that ID could miss the errored flag. No test
