@@ -565,14 +565,14 @@ read the same way and added R37 onward.
        bursts' codewords keep coming every 249 cycles. The decoder holds
        about eight codewords, so later good codewords can be dropped.
      - minor
-     - Fixed. The deframer keeps its records in a table of 2 x ALLOC_COUNT
-       with the index of each burst's last record beside it, skips the
-       rest of a burst in one step and counts the skipped allocations
-       behind the walk, holding back only bursts of the same ONU. A rest
-       token costs at most five cycles, asserted in the bound checker.
-       Size-0 allocations are now walked at one lane per cycle, which the
-       test also needed: with the skip alone the decoder still dropped 21
-       codewords.
+     - Fixed (3cdbabe, 17bfc61). The deframer keeps its records in a
+       table of 2 x ALLOC_COUNT with the index of each burst's last record
+       beside it, skips the rest of a burst in one step and counts the
+       skipped allocations behind the walk, holding back only bursts of
+       the same ONU. A rest token costs at most five cycles, asserted in
+       the bound checker. Size-0 allocations are now walked at one lane
+       per cycle, which the test also needed: with the skip alone the
+       decoder still dropped 21 codewords.
      - ``make test-top-usd-skip`` (2,040 size-0 allocations cut after
        codeword 0 in three frames, 25 Gb/s, P = 8: DROPPED 30 before the
        fix, 0 after, longest ``dec_out_ready`` hold 4 cycles) and

@@ -357,9 +357,10 @@ After reset the port-ID state and allocation counter RAMs are cleared, one
 row of each per cycle, so at the default sizes the 4,096 port IDs set the
 time: ``usd_init_done`` rises about 4,100 cycles after the release, well
 inside the specification's 8,320. Until then ``dec_out_ready``, ``bwa_rec_ready`` and
-``m_us_tvalid`` are low. Records go through a four-entry prefetch FIFO, so
-``bwa_rec_ready`` is high from the first cycle after initialization whether
-or not a codeword is waiting.
+``m_us_tvalid`` are low. Records go through a four-entry prefetch FIFO into
+the record table, so ``bwa_rec_ready`` is high from the first cycle after
+initialization whether or not a codeword is waiting, and stays high while
+the table has room.
 
 Decryption point
 ----------------
