@@ -227,7 +227,9 @@ A dropped item without ``last`` for the burst being walked is followed by
 more codewords of that burst, so its lanes are still skipped one structure
 per cycle: the burst header, the message slot, an allocation header, or as
 much of an allocation's payload as is lost, and one more cycle ends each
-allocation. Meanwhile the splitter takes the next word or two and then holds
+allocation but one of size 0, which ends with its header. A codeword of
+size-0 allocations therefore costs 228 cycles, a little less than its line
+time at 25 Gb/s. Meanwhile the splitter takes the next word or two and then holds
 ``dec_out_ready`` low until the parser takes the token.
 
 In ``make test-usd`` a dropped item over the rest of a two-codeword burst,

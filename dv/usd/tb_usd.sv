@@ -1519,13 +1519,14 @@ module tb_usd;
 
   // Bursts of ONU 9 cut at or inside codeword 1 or 2 twenty lanes into a run
   // of 65 small allocations (all of size 0 in even rounds, 0 to 6 words in
-  // odd ones). Each is followed by a burst of ONU 10 and a burst of ONU 9.
+  // odd ones). In the last four rounds that codeword is dropped alone
+  // instead, so the walk skips it one structure at a time and goes on. Each is followed by a burst of ONU 10 and a burst of ONU 9.
   // The rest of a cut burst is skipped at once and its allocations are
   // counted behind the walk, so the second burst of ONU 9 may wait for them.
   // Two allocation IDs appear twice in the skipped part of each run, which
   // the allocator never does but the deframer must count all the same.
   // Bursts cut at the start of a codeword always leave records to skip. A
-  // round is 75 records, so over sixteen rounds the 256-record table wraps
+  // round is 75 records, so over twenty rounds the 256-record table wraps
   // and some skips run over its end.
   task automatic test_skip_runs();
     usd_gen gen = new(9, 12000);
@@ -1541,7 +1542,7 @@ module tb_usd;
     gen.max_frame = 1200;
     skips_before = dut.u_skip_checker.skips;
     wrapped_before = dut.u_skip_checker.skips_wrapped;
-    for (int round = 0; round < 16; round++) begin
+    for (int round = 0; round < 20; round++) begin
       bit with_msg = round % 3 == 0;
       cut_lane = CW_LANES * (1 + round % 2);
       ids.delete();
@@ -1560,8 +1561,12 @@ module tb_usd;
       sizes.push_back(300);
       b = gen.burst(ids, sizes, with_msg);
       b.build();
-      b.cut_at = 1 + round % 2;
-      b.cut_inside = (round % 4) >= 2;
+      if (round < 16) begin
+        b.cut_at = 1 + round % 2;
+        b.cut_inside = (round % 4) >= 2;
+      end else begin
+        b.cw_status[1+round%2] = CW_DROPPED;
+      end
       send_burst(b);
       ids.delete();
       sizes.delete();
@@ -1587,7 +1592,8 @@ module tb_usd;
              dut.u_skip_checker.skips - skips_before,
              dut.u_skip_checker.skips_wrapped - wrapped_before,
              dut.u_skip_checker.rest_wait_max);
-    check(dut.u_skip_checker.skips - skips_before >= 8, "fewer skips than bursts cut at a codeword");
+    check(dut.u_skip_checker.skips - skips_before >= 8,
+          "fewer skips than bursts cut at a codeword");
     check(dut.u_skip_checker.skips_wrapped != wrapped_before, "no skip over the table's end");
     sweep_all();
     final_checks("skip runs");

@@ -418,6 +418,12 @@ module cw_usd_walk #(
             item_n = USD_ITEM_PAY;
             item_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
             enc_n = USD_ENC_HDR;
+            if (rec_size == {CW_AS_SIZE_W{1'b0}}) begin
+              alloc_active_n = 1'b0;
+              zero_end_n = 1'b1;
+              item_n = (bst_left == {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1}) ? USD_ITEM_PAD :
+                  USD_ITEM_AH;
+            end
           end
         end
         USD_ITEM_PAY: begin
