@@ -522,7 +522,10 @@ earlier deframer, which took a dropped item as one lost codeword. For the
 record table, a copy whose engine left out the last allocation of each
 range failed the lost-fragment case, and a copy without the hold on the
 ONU failed the lost-fragment and random-error cases with frames that left
-unmarked.
+unmarked. Copies without any one of the three forwards of the loss counts
+(the update waiting to be written, the one just written, and the one
+decided in the read cycle), and one in which a lost size-0 allocation wrote
+no update, failed the skip-run case.
 
 ==================================== =========================================
 Case                                 What it does
@@ -608,11 +611,13 @@ long dropped run                     One run over 16 whole bursts of three
                                      allocations; reports its cycles
 skip runs                            Sixteen bursts cut at or inside codeword
                                      1 or 2 twenty lanes into a run of 65
-                                     allocations (size 0, or 0 to 6 words),
-                                     each followed by a burst of another ONU
-                                     and one of its own; at least eight skips
-                                     and one over the table's end are
-                                     required
+                                     allocations (size 0, or 0 to 6 words,
+                                     two IDs repeated in the skipped part),
+                                     and four with that codeword dropped
+                                     alone, each followed by a burst of
+                                     another ONU and one of its own; at
+                                     least eight skips and one over the
+                                     table's end are required
 ==================================== =========================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
