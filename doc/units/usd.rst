@@ -642,10 +642,10 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +65 ps layout estimate,
-default build (``make synth-unit``)                   +178 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +40 ps layout estimate,
-(``make synth-unit``)                                 +110 ps ideal clock
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +63 ps layout estimate,
+default build (``make synth-unit``)                   +209 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +31 ps layout estimate,
+(``make synth-unit``)                                 +80 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -657,9 +657,9 @@ Known limits
   area, not because the logic is deep: built for speed, the RTL before the
   record table reached a period of 1,060 ps (not run again since). The worst
   path by the layout estimate runs from the token slice's read pointer
-  through the parser's decision to the record table's range queue (+65 ps,
-  +40 ps in the layout build), and under an ideal clock it is reassembly's
-  write-back compare into its working register (+178 and +110 ps). The RAM
+  through the parser's decision to the record table's range queue (+63 ps,
+  +31 ps in the layout build), and under an ideal clock it is reassembly's
+  write-back compare into its working register (+209 and +80 ps). The RAM
   inputs of the parser, the record table and reassembly are driven from
   registers. The figures are from the working tree of the commit that added
   the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
