@@ -61,6 +61,7 @@ module cw_usd_rtab #(
   localparam LOST_W = 1 + CW_AS_SIZE_W + ALLOC_AW;
   localparam RANGE_CNT_W = $clog2(RANGE_DEPTH + 1);
   localparam RANGE_AW = $clog2(RANGE_DEPTH);
+  localparam RANGE_LAST = RANGE_DEPTH - 1;
   localparam [PTR_W-1:0] TABLE_FULL = TABLE_DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [1:0] OUT_DEPTH = 2'd3;
@@ -100,11 +101,16 @@ module cw_usd_rtab #(
   reg [CW_ONU_W-1:0] range_onu[0:RANGE_DEPTH-1];
   reg [RANGE_CNT_W-1:0] range_count;
   wire range_load;
+  reg push_valid;
+  reg [PTR_W-1:0] push_start;
+  reg [PTR_W-1:0] push_end;
+  reg [CW_ONU_W-1:0] push_onu;
   // the top bit is always 0 where a slot is written
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RANGE_CNT_W-1:0] range_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [RANGE_DEPTH-1:0] range_match;
+  wire [CW_ONU_W-1:0] head_onu;
 
   // engine
   reg eng_active;
@@ -122,7 +128,7 @@ module cw_usd_rtab #(
 
   // table
   assign tab_tail_ptr = eng_active ? eng_ptr : (range_count != {RANGE_CNT_W{1'b0}}) ?
-      range_start[0] : tab_head_ptr;
+      range_start[0] : push_valid ? push_start : tab_head_ptr;
   assign in_ready = (tab_wr_ptr - tab_tail_ptr) != TABLE_FULL;
   assign tab_write = in_valid && in_ready;
 
@@ -240,7 +246,10 @@ module cw_usd_rtab #(
   );
 
   // ranges
-  assign skip_ready = bend_valid && (range_count != RANGE_DEPTH[RANGE_CNT_W-1:0]);
+  // A skip's range is held for one cycle before it joins the queue, which
+  // keeps the walk's decision off the queue's slot select.
+  assign skip_ready = bend_valid && (range_count != RANGE_DEPTH[RANGE_CNT_W-1:0]) &&
+      !(push_valid && range_count == RANGE_LAST[RANGE_CNT_W-1:0]);
   // The table is full and the burst's end is not in it. A cycle late is
   // safe both ways: the walk waits one cycle more or skips one structure
   // the slow way.
@@ -259,6 +268,22 @@ module cw_usd_rtab #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      push_valid <= 1'b0;
+      push_start <= {PTR_W{1'b0}};
+      push_end   <= {PTR_W{1'b0}};
+      push_onu   <= {CW_ONU_W{1'b0}};
+    end else begin
+      push_valid <= skip_take;
+      if (skip_take) begin
+        push_start <= tab_head_ptr;
+        push_end   <= bend_ptr;
+        push_onu   <= skip_onu;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       range_count <= {RANGE_CNT_W{1'b0}};
       for (i = 0; i < RANGE_DEPTH; i = i + 1) begin
         range_start[i] <= {PTR_W{1'b0}};
@@ -273,12 +298,12 @@ module cw_usd_rtab #(
           range_onu[i]   <= range_onu[i+1];
         end
       end
-      if (skip_take) begin
-        range_start[range_slot[RANGE_AW-1:0]] <= tab_head_ptr;
-        range_end[range_slot[RANGE_AW-1:0]]   <= bend_ptr;
-        range_onu[range_slot[RANGE_AW-1:0]]   <= skip_onu;
+      if (push_valid) begin
+        range_start[range_slot[RANGE_AW-1:0]] <= push_start;
+        range_end[range_slot[RANGE_AW-1:0]]   <= push_end;
+        range_onu[range_slot[RANGE_AW-1:0]]   <= push_onu;
       end
-      range_count <= range_count + {{(RANGE_CNT_W - 1) {1'b0}}, skip_take} -
+      range_count <= range_count + {{(RANGE_CNT_W - 1) {1'b0}}, push_valid} -
           {{(RANGE_CNT_W - 1) {1'b0}}, range_load};
     end
   end
@@ -331,10 +356,12 @@ module cw_usd_rtab #(
   // last write, so a row that the walk reads afterwards is up to date.
   always @(*) begin
     for (i = 0; i < RANGE_DEPTH; i = i + 1) begin
-      range_match[i] = (i < range_count) && (range_onu[i] == rec_data[CW_REC_ONU_LO+:CW_ONU_W]);
+      range_match[i] = (i < range_count) && (range_onu[i] == head_onu);
     end
   end
 
-  assign rec_pending = (|range_match) || (eng_busy && eng_onu == rec_data[CW_REC_ONU_LO+:CW_ONU_W]);
+  assign head_onu = rec_data[CW_REC_ONU_LO+:CW_ONU_W];
+  assign rec_pending = (|range_match) || (push_valid && push_onu == head_onu) ||
+      (eng_busy && eng_onu == head_onu);
 
 endmodule
