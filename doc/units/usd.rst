@@ -234,7 +234,7 @@ time at 25 Gb/s. Meanwhile the splitter takes the next word or two and then hold
 
 In ``make test-usd`` a dropped item over the rest of a two-codeword burst,
 16 whole bursts of three allocations and one codeword of the next burst took
-156 cycles, 154 of them with ``dec_out_ready`` low. All those bursts belong
+157 cycles, 155 of them with ``dec_out_ready`` low. All those bursts belong
 to the ONU of the last one, which therefore waits until the engine has
 counted the 48 skipped allocations, and the engine starts each range only
 when the previous one is written.
@@ -634,7 +634,7 @@ Cycles per three-codeword 25 Gb/s burst    702        596 (``make test-usd``,
 (64 ONUs back to back)                                seed 1)
 Cycles from reset release to               8,320      4,098 (``make test-usd``,
 ``usd_init_done``                                     seed 1)
-Cycles to skip one dropped item over 16    none       156 (``make test-usd``,
+Cycles to skip one dropped item over 16    none       157 (``make test-usd``,
 whole bursts of three allocations of the   stated     all seeds)
 next burst's ONU
 Waiting cycles of a rest token at the      none       at most 4 in skip runs
@@ -642,10 +642,10 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +63 ps layout estimate,
-default build (``make synth-unit``)                   +209 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +31 ps layout estimate,
-(``make synth-unit``)                                 +80 ps ideal clock
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +32 ps layout estimate,
+default build (``make synth-unit``)                   +126 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +120 ps layout estimate,
+(``make synth-unit``)                                 +173 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -657,17 +657,19 @@ Known limits
   area, not because the logic is deep: built for speed, the RTL before the
   record table reached a period of 1,060 ps (not run again since). The worst
   path by the layout estimate runs from the token slice's read pointer
-  through the parser's decision to the record table's range queue (+63 ps,
-  +31 ps in the layout build), and under an ideal clock it is reassembly's
-  write-back compare into its working register (+209 and +80 ps). The RAM
-  inputs of the parser, the record table and reassembly are driven from
-  registers. The figures are from the working tree of the commit that added
+  through the parser's decision to its lane count (+32 ps in the default
+  build, +120 ps in the layout build, where the record table's head queue is
+  the end point), and under an ideal clock it is reassembly's write-back
+  compare into its working register (+126 and +173 ps). These paths trade
+  places from one run to the next: the commit before this one gave +63 and
+  +31 ps by the estimate. The RAM inputs of the parser, the record table and
+  reassembly are driven from registers. The figures are from the working tree of the commit that added
   the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
 * The skip waits for the engine only at an allocation of an ONU that still
   has skipped allocations being counted, one cycle each, and ranges are
   counted one after another with a few cycles between them. A burst right
   behind a skipped burst of its own ONU therefore waits, and the long
-  dropped run above, all of one ONU, takes 156 cycles where the walk alone
+  dropped run above, all of one ONU, takes 157 cycles where the walk alone
   took 126.
 * The hold on an ONU relies on every allocation ID belonging to one ONU. If
   software moves an allocation ID to another ONU while records of both are
