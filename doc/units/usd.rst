@@ -201,7 +201,7 @@ both copies in cycles that the walk leaves free, one allocation per cycle.
 A row read while the update of the same row waits to be written, or in the
 cycle it is written, takes that update by forwarding (the allocator never
 repeats an allocation ID in a burst, but a test does). Bursts that never
-came, and bursts that a dropped item covers whole, are dropped the same
+came, and bursts that a dropped item covers whole, are skipped the same
 way, one skip per burst.
 
 Until the engine has written them, the walk must not start an allocation
@@ -229,8 +229,8 @@ per cycle: the burst header, the message slot, an allocation header, or as
 much of an allocation's payload as is lost, and one more cycle ends each
 allocation but one of size 0, which ends with its header. A codeword of
 size-0 allocations therefore costs 228 cycles, a little less than its line
-time at 25 Gb/s. Meanwhile the splitter takes the next word or two and then holds
-``dec_out_ready`` low until the parser takes the token.
+time at 25 Gb/s. Meanwhile the splitter takes the next word or two and then
+holds ``dec_out_ready`` low until the parser takes the token.
 
 In ``make test-usd`` a dropped item over the rest of a two-codeword burst,
 16 whole bursts of three allocations and one codeword of the next burst took
