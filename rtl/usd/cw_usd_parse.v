@@ -155,6 +155,7 @@ module cw_usd_parse #(
   wire rec_ready;
   wire [CW_REC_W-1:0] rec_data;
   wire rec_pending;
+  wire rec_empty;
   wire skip_ready;
   wire skip_stuck;
   wire skip;
@@ -177,6 +178,7 @@ module cw_usd_parse #(
       .rec_ready  (rec_ready),
       .rec_data   (rec_data),
       .rec_pending(rec_pending),
+      .rec_empty  (rec_empty),
       .skip_ready (skip_ready),
       .skip_stuck (skip_stuck),
       .skip       (skip),
@@ -249,6 +251,7 @@ module cw_usd_parse #(
       .bwa_rec_ready   (rec_ready),
       .bwa_rec_data    (rec_data),
       .rec_pending     (rec_pending),
+      .rec_empty       (rec_empty),
       .skip_ready      (skip_ready),
       .skip_stuck      (skip_stuck),
       .skip            (skip),

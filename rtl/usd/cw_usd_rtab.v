@@ -20,6 +20,7 @@ module cw_usd_rtab #(
     rec_ready,
     rec_data,
     rec_pending,
+    rec_empty,
     skip_ready,
     skip_stuck,
     skip,
@@ -45,6 +46,7 @@ module cw_usd_rtab #(
   input wire rec_ready;
   output wire [CW_REC_W-1:0] rec_data;
   output wire rec_pending;
+  output wire rec_empty;
   // skip of every record up to the next burst's last one
   output wire skip_ready;
   output reg skip_stuck;
@@ -130,6 +132,9 @@ module cw_usd_rtab #(
   assign tab_tail_ptr = eng_active ? eng_ptr : (range_count != {RANGE_CNT_W{1'b0}}) ?
       range_start[0] : push_valid ? push_start : tab_head_ptr;
   assign in_ready = (tab_wr_ptr - tab_tail_ptr) != TABLE_FULL;
+
+  // no record past the head, here or on its way in
+  assign rec_empty = (tab_head_ptr == tab_wr_ptr) && !in_valid;
   assign tab_write = in_valid && in_ready;
 
   cw_ram_1r1w #(

@@ -29,6 +29,7 @@ module cw_usd_walk #(
     bwa_rec_ready,
     bwa_rec_data,
     rec_pending,
+    rec_empty,
     skip_ready,
     skip_stuck,
     skip,
@@ -97,6 +98,7 @@ module cw_usd_walk #(
   output reg bwa_rec_ready;
   input wire [CW_REC_W-1:0] bwa_rec_data;
   input wire rec_pending;
+  input wire rec_empty;
   // skip to the next burst's last record
   input wire skip_ready;
   input wire skip_stuck;
@@ -478,10 +480,12 @@ module cw_usd_walk #(
     end else if (!bst_active) begin
       if (!tok_sop) begin
         tok_ready = 1'b1;
-      end else if (!bwa_rec_valid && tok_kind == USD_TOK_DROP && tok_quiet) begin
+      end else if (rec_empty && tok_kind == USD_TOK_DROP && tok_quiet) begin
         // A run ending in a quiet window has no record of its own, and with the
         // record queue empty every older record has been used. Waiting for the
         // next grant here would hold back the discovery responses behind it.
+        // The head can be invalid for a moment after a skip, so the table is
+        // asked whether it is empty.
         tok_ready = 1'b1;
       end else if (!bwa_rec_valid) begin
         stall = 1'b1;
