@@ -158,9 +158,10 @@ the walk:
   when its first codeword was in the run and every burst after it. Burst *S*
   is entered at lane 0 and handled as in the first case. If *S* has no record
   (a discovery codeword of a quiet window), the item is discarded once the
-  next record is newer, or at once when the record queue is empty. Every
-  older record has then been used, and waiting for the next grant would
-  hold back the discovery responses behind the item.
+  next record is newer, or at once when the record queue is empty (the
+  record table holds nothing past the walk's head and nothing waits to
+  enter it). Every older record has then been used, and waiting for the
+  next grant would hold back the discovery responses behind the item.
 
 For example, burst 7 of four codewords is walked up to lane 228 when an item
 with *F* = 7, *S* = 9, *n* = 2 and ``last`` clear arrives. Burst 7 loses lanes
