@@ -643,10 +643,10 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +32 ps layout estimate,
-default build (``make synth-unit``)                   +126 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +120 ps layout estimate,
-(``make synth-unit``)                                 +173 ps ideal clock
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +178 ps layout estimate,
+default build (``make synth-unit``)                   +127 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +101 ps layout estimate,
+(``make synth-unit``)                                 +46 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -656,15 +656,14 @@ Known limits
 
 * The setup slack above is small because synthesis spends spare time on
   area, not because the logic is deep: built for speed, the RTL before the
-  record table reached a period of 1,060 ps (not run again since). The worst
-  path by the layout estimate runs from the token slice's read pointer
-  through the parser's decision to its lane count (+32 ps in the default
-  build, +120 ps in the layout build, where the record table's head queue is
-  the end point), and under an ideal clock it is reassembly's write-back
-  compare into its working register (+126 and +173 ps). These paths trade
-  places from one run to the next: the commit before this one gave +63 and
-  +31 ps by the estimate. The RAM inputs of the parser, the record table and
-  reassembly are driven from registers. The figures are from the working tree of the commit that added
+  record table reached a period of 1,060 ps (not run again since). The
+  worst path on both figures is reassembly's write-back compare into its
+  working register, and the parser's decision to its lane count follows.
+  These paths trade places from one run to the next: three earlier commits
+  of the record table gave between +31 and +65 ps by the estimate, on the
+  path from the token slice's read pointer through the parser's decision.
+  The RAM inputs of the parser, the record table and reassembly are driven
+  from registers. The figures are from the working tree of the commit that added
   the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
 * The skip waits for the engine only at an allocation of an ONU that still
   has skipped allocations being counted, one cycle each, and ranges are
