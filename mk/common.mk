@@ -1,5 +1,5 @@
 # shared RTL: its own lint tops and self-test
-LINT_TOPS += cw_fifo:rtl/common/common.f cw_fifo_ram:rtl/common/common.f cw_hec_check:rtl/common/common.f cw_hec_gen:rtl/common/common.f cw_pipe:rtl/common/common.f cw_rst_sync:rtl/common/common.f
+LINT_TOPS += cw_fifo:rtl/common/common.f cw_fifo_ram:rtl/common/common.f cw_hec_check:rtl/common/common.f cw_hec_gen:rtl/common/common.f cw_pipe:rtl/common/common.f cw_skid:rtl/common/common.f cw_rst_sync:rtl/common/common.f
 UNIT_TESTS += test-common
 
 test-common:

@@ -1,4 +1,5 @@
-// Self-test of the shared RTL: HEC generator and checker, flop and RAM FIFOs
+// Self-test of the shared RTL: HEC generator and checker, flop and RAM FIFOs,
+// skid buffer
 module tb_common;
 
   logic clk = 1'b0;
@@ -68,7 +69,8 @@ module tb_common;
   logic in_valid, out_ready;
   logic [WIDTH-1:0] in_data;
   logic flop_in_ready, flop_out_valid, ram_in_ready, ram_out_valid;
-  logic [WIDTH-1:0] flop_out_data, ram_out_data;
+  logic skid_in_ready, skid_out_valid;
+  logic [WIDTH-1:0] flop_out_data, ram_out_data, skid_out_data;
   logic [3:0] flop_count;
   logic [5:0] ram_count;
 
@@ -102,16 +104,35 @@ module tb_common;
       .fifo_count    (ram_count[4:0])
   );
 
+  // The skid buffer's outputs are registers: ready may only change at a clock
+  // edge, and it holds at most two words.
+  cw_skid #(
+      .WIDTH(WIDTH)
+  ) u_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (in_valid),
+      .skid_in_ready (skid_in_ready),
+      .skid_in_data  (in_data),
+      .skid_out_valid(skid_out_valid),
+      .skid_out_ready(out_ready),
+      .skid_out_data (skid_out_data)
+  );
+
   logic [WIDTH-1:0] flop_model[$];
   logic [WIDTH-1:0] ram_model[$];
+  logic [WIDTH-1:0] skid_model[$];
   int flop_pops;
   int ram_pops;
+  int skid_pops;
+  int skid_full_cycles;
 
   // both FIFOs see the same stimulus and are checked every cycle
   task automatic run_fifo(input int cycles, input int push_pct, input int pop_pct);
     logic [WIDTH-1:0] expected;
     flop_pops = 0;
     ram_pops  = 0;
+    skid_pops = 0;
     @(posedge clk);
     #0.1;
     for (int cycle = 0; cycle < cycles; cycle++) begin
@@ -129,8 +150,17 @@ module tb_common;
         check(ram_out_data === expected, "RAM FIFO data out of order");
         ram_pops++;
       end
+      check(skid_out_valid === (skid_model.size() != 0), "skid buffer valid differs from its words");
+      check(skid_in_ready === (skid_model.size() < 2), "skid buffer ready differs from its room");
+      if (skid_model.size() == 2) skid_full_cycles++;
+      if (skid_out_valid && out_ready) begin
+        expected = (skid_model.size() != 0) ? skid_model.pop_front() : 'x;
+        check(skid_out_data === expected, "skid buffer data out of order");
+        skid_pops++;
+      end
       if (in_valid && flop_in_ready) flop_model.push_back(in_data);
       if (in_valid && ram_in_ready) ram_model.push_back(in_data);
+      if (in_valid && skid_in_ready) skid_model.push_back(in_data);
       @(posedge clk);
       #0.1;
     end
@@ -139,6 +169,7 @@ module tb_common;
     if (push_pct > 0 && pop_pct > 0) begin
       check(flop_pops > cycles / 10, $sformatf("flop FIFO moved too little data (%0d pops)", flop_pops));
       check(ram_pops > cycles / 10, $sformatf("RAM FIFO moved too little data (%0d pops)", ram_pops));
+      check(skid_pops > cycles / 10, $sformatf("skid buffer moved too little data (%0d pops)", skid_pops));
     end
   endtask
 
@@ -146,6 +177,7 @@ module tb_common;
     rst_n = 1'b0;
     flop_model.delete();
     ram_model.delete();
+    skid_model.delete();
     repeat (2) @(posedge clk);
     #0.1;
     rst_n = 1'b1;
@@ -171,6 +203,8 @@ module tb_common;
     run_fifo(2000, 0, 100);
     check(flop_model.size() == 0 && !flop_out_valid, "flop FIFO not empty after draining");
     check(ram_model.size() == 0 && !ram_out_valid, "RAM FIFO not empty after draining");
+    check(skid_model.size() == 0 && !skid_out_valid, "skid buffer not empty after draining");
+    check(skid_full_cycles > 0, "skid buffer never held two words");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "common RTL self-test failed");
     $finish;

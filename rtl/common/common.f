@@ -5,5 +5,6 @@ cw_ram_1r1w.v
 cw_fifo.v
 cw_fifo_ram.v
 cw_pipe.v
+cw_skid.v
 cw_hec_gen.v
 cw_hec_check.v
