@@ -230,16 +230,22 @@ module cw_aes_us #(
     end
   end
 
-  // Event FIFO. Reassembly expects no event in the cycle after it raised
-  // usd_ev_hold, so the FIFO keeps its head back then.
-  reg               ev_hold_q;
-  reg  [HELD_W-1:0] us_held;
-  wire              us_pop = aes_dcr_valid;
-  wire              fifo_valid;
+  // Event FIFO and output register. Reassembly expects no event in the cycle
+  // after it raised usd_ev_hold, so the output register shows none then and
+  // keeps its event. The outputs come straight from registers, so that
+  // reassembly's logic and ours never meet on one path.
+  reg                    out_valid_q;
+  reg                    head_valid_q;
+  reg  [EVENT_W+64:0]    head_q;
+  reg  [   HELD_W-1:0]   us_held;
+  wire                   us_pop = out_valid_q;
+  wire                   head_free = !head_valid_q || us_pop;
+  wire                   fifo_valid;
+  wire [EVENT_W+64:0]    fifo_head;
   // room is counted at the input
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              fifo_room;
-  wire [HELD_W-1:0] fifo_count;
+  wire                   fifo_room;
+  wire [   HELD_W-1:0]   fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cw_fifo_ram #(
@@ -252,23 +258,33 @@ module cw_aes_us #(
       .fifo_in_ready (fifo_room),
       .fifo_in_data  ({out_bad, out_data, pipe_side[EVENT_W-1:0]}),
       .fifo_out_valid(fifo_valid),
-      .fifo_out_ready(us_pop),
-      .fifo_out_data ({aes_dcr_bad, aes_dcr_data, aes_dcr_event}),
+      .fifo_out_ready(head_free),
+      .fifo_out_data (fifo_head),
       .fifo_count    (fifo_count)
   );
 
-  assign aes_dcr_valid = fifo_valid && !ev_hold_q;
+  always @(posedge clk) begin
+    if (head_free && fifo_valid) begin
+      head_q <= fifo_head;
+    end
+  end
 
+  assign {aes_dcr_bad, aes_dcr_data, aes_dcr_event} = head_q;
+  assign aes_dcr_valid = out_valid_q;
+
+  // events inside the unit, from the input to the output register
   wire [HELD_W-1:0] us_held_next = us_held + {{(HELD_W - 1) {1'b0}}, usd_dcr_valid} -
       {{(HELD_W - 1) {1'b0}}, us_pop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_hold_q <= 1'b0;
+      head_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
       us_held <= {HELD_W{1'b0}};
       aes_dcr_hold <= 1'b0;
     end else begin
-      ev_hold_q <= usd_ev_hold;
+      head_valid_q <= head_free ? fifo_valid : head_valid_q;
+      out_valid_q <= (head_free ? fifo_valid : head_valid_q) && !usd_ev_hold;
       us_held <= us_held_next;
       aes_dcr_hold <= us_held_next >= HOLD_LEVEL;
     end
