@@ -1,11 +1,15 @@
 // Register unit: APB4 slave that serves the global registers itself and
 // forwards every other unit's accesses over that unit's configuration port,
-// one access at a time. A unit that does not acknowledge within 12 cycles
-// gets its request withdrawn, and the access ends with PSLVERR and a count.
+// one access at a time. A unit that does not acknowledge within ACK_LIMIT
+// cycles gets its request withdrawn, and the access ends with PSLVERR and a
+// count. The top sets ACK_LIMIT to 13, since its register on the request adds
+// a cycle to the units' 12.
 // Until every present unit reports init_done, only STATUS can be read.
 module cw_reg #(
     // bit n set: unit n has a configuration port (bit 0, the global unit, is ignored)
-    parameter [15:0] UNITS_PRESENT = 16'h00fe
+    parameter [15:0] UNITS_PRESENT = 16'h00fe,
+    // cycles from the request's rise to the acknowledgment at most
+    parameter ACK_LIMIT = 12
 ) (
     input wire clk,
     input wire rst_n,
@@ -156,7 +160,7 @@ module cw_reg #(
   localparam CONTROL_HARD_BIT = 8;
 
   // a unit must acknowledge within this many cycles after its request rises
-  localparam [3:0] REG_ACK_LIMIT = 4'd12;
+  localparam [3:0] REG_ACK_LIMIT = ACK_LIMIT[3:0];
 
   localparam [1:0] REG_IDLE = 2'd0;
   localparam [1:0] REG_WAIT = 2'd1;

@@ -312,11 +312,8 @@ module cw_olt #(
   wire [  7:0] usd_msg_onu;
   wire         usd_msg_last;
 
-  // Every port stays closed until all units have cleared their tables.
-  assign olt_ready = dsq_init_done && usa_init_done && dec_init_done &&
-      usd_init_done && bwa_init_done && aes_init_done && stat_init_done && rng_init_done &&
-      msg_init_done;
-
+  // Every port stays closed until all units have cleared their tables
+  // (olt_ready, below).
   assign dsq_in_valid = s_ds_tvalid && olt_ready;
   assign s_ds_tready = dsq_in_ready && olt_ready;
   assign ser_valid = phy_ser_valid && olt_ready;
@@ -330,9 +327,567 @@ module cw_olt #(
   assign s_cpu_tready = msg_s_cpu_tready && olt_ready;
   assign m_cpu_tvalid = msg_m_cpu_tvalid && olt_ready;
 
+  // ranging and activation signals
+  wire                 rng_quiet_req;
+  wire [         17:0] rng_quiet_units;
+  wire                 rng_quiet_rate;
+  wire                 bwa_quiet_ack;
+  wire [         15:0] bwa_quiet_frame;
+  wire [         16:0] bwa_quiet_start;
+  wire                 rng_range_req;
+  wire [          7:0] rng_range_onu;
+  wire                 rng_range_rate;
+  wire                 bwa_range_ack;
+  wire [ONU_COUNT-1:0] rng_onu_active;
+  wire [ONU_COUNT-1:0] rng_onu_down;
+  wire                 rng_msg_valid;
+  wire                 rng_msg_ready;
+  wire [          7:0] rng_msg_onu;
+  wire [          7:0] rng_msg_type;
+  wire [         95:0] rng_msg_payload;
+  wire                 usd_disc_valid;
+  wire [         15:0] usd_disc_seq;
+  wire [         23:0] usd_disc_position;
+  wire [         63:0] usd_disc_serial;
+  wire [         31:0] usd_disc_delay;
+  wire                 usd_disc_rate;
+
+  // -------------------------------------------------------------------------
+  // Registers between units
+  //
+  // Every signal from one unit to another leaves a register before it is read,
+  // so that no path runs through the logic of two units: each unit is built
+  // and timed against the port budgets of syn/constraints.sdc, and the block
+  // then meets as a whole (syn/README.rst, "Whole block"). Streams whose
+  // sender drives valid, data or ready from logic pass a skid buffer; other
+  // signals that come from logic get one register. Signals that a unit
+  // already drives from a register pass straight. Where a unit watches a
+  // stream between two others, it sees a registered copy of the handshake.
+  // Each unit gets its own copy of the frame sync and of the configuration
+  // request, which reach many registers. The latencies that these registers
+  // add, and how the rules between units hold with them, are in
+  // doc/architecture.rst, "Registers between units".
+
+  // Ready of the block. The statistics unit drives init_done from logic, so
+  // it passes a register; the other units drive it from registers. The
+  // register unit sees the same init_done signals as olt_ready_q, so the ports
+  // open in the cycle in which its STATUS ready bit rises.
+  reg stat_init_done_r;
+  reg olt_ready_q;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      stat_init_done_r <= 1'b0;
+      olt_ready_q <= 1'b0;
+    end else begin
+      stat_init_done_r <= stat_init_done;
+      olt_ready_q <= dsq_init_done && usa_init_done && dec_init_done && usd_init_done &&
+          bwa_init_done && aes_init_done && stat_init_done_r && rng_init_done && msg_init_done;
+    end
+  end
+
+  // The synchronized reset closes the ports as well, as the reset of the
+  // ready register does: in simulation a register whose reset finds it low
+  // from the start keeps its first value until the first clock edge.
+  assign olt_ready = olt_ready_q && olt_rst_n;
+
+  // Frame sync, one copy for each unit that reads it. The serializer's
+  // handshake makes dsf_sync late in its cycle, so every unit sees the frame
+  // sync one cycle after the serializer takes the PSBd word; the
+  // configuration requests below are one cycle late as well, so a write still
+  // counts against the same frame sync.
+  localparam SYNC_COPIES = 10;
+  localparam SYNC_AES = 0, SYNC_BWA = 1, SYNC_DSF = 2, SYNC_DSQ = 3, SYNC_MSG = 4;
+  localparam SYNC_REG = 5, SYNC_RNG = 6, SYNC_STAT = 7, SYNC_USA = 8, SYNC_USD = 9;
+  (* keep = "true" *) reg [SYNC_COPIES-1:0] dsf_sync_r;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      dsf_sync_r <= {SYNC_COPIES{1'b0}};
+    end else begin
+      dsf_sync_r <= {SYNC_COPIES{dsf_sync}};
+    end
+  end
+
+  // Configuration requests, one register set for each unit. A request falls
+  // in the cycle after the unit's acknowledgment, as the register unit drops
+  // it in that cycle too.
+  localparam CFG_COPIES = 10;
+  localparam CFG_DSQ = 0, CFG_DSF = 1, CFG_USA = 2, CFG_DEC = 3, CFG_USD = 4;
+  localparam CFG_BWA = 5, CFG_RNG = 6, CFG_MSG = 7, CFG_AES = 8, CFG_STAT = 9;
+  wire [CFG_COPIES-1:0] cfg_req = {stat_cfg_req, aes_cfg_req, msg_cfg_req, rng_cfg_req,
+      bwa_cfg_req, usd_cfg_req, dec_cfg_req, usa_cfg_req, dsf_cfg_req, dsq_cfg_req};
+  wire [CFG_COPIES-1:0] cfg_ack = {stat_cfg_ack, aes_cfg_ack, msg_cfg_ack, rng_cfg_ack,
+      bwa_cfg_ack, usd_cfg_ack, dec_cfg_ack, usa_cfg_ack, dsf_cfg_ack, dsq_cfg_ack};
+  // the register unit drives one address, data and direction to every unit
+  wire [CFG_COPIES-1:0] cfg_write = {stat_cfg_write, aes_cfg_write, msg_cfg_write,
+      rng_cfg_write, bwa_cfg_write, usd_cfg_write, dec_cfg_write, usa_cfg_write, dsf_cfg_write,
+      dsq_cfg_write};
+  wire [20*CFG_COPIES-1:0] cfg_addr = {stat_cfg_addr, aes_cfg_addr, msg_cfg_addr, rng_cfg_addr,
+      bwa_cfg_addr, usd_cfg_addr, dec_cfg_addr, usa_cfg_addr, dsf_cfg_addr, dsq_cfg_addr};
+  wire [32*CFG_COPIES-1:0] cfg_wdata = {stat_cfg_wdata, aes_cfg_wdata, msg_cfg_wdata,
+      rng_cfg_wdata, bwa_cfg_wdata, usd_cfg_wdata, dec_cfg_wdata, usa_cfg_wdata, dsf_cfg_wdata,
+      dsq_cfg_wdata};
+  (* keep = "true" *) reg [CFG_COPIES-1:0] cfg_req_r;
+  (* keep = "true" *) reg [CFG_COPIES-1:0] cfg_write_r;
+  (* keep = "true" *) reg [20*CFG_COPIES-1:0] cfg_addr_r;
+  (* keep = "true" *) reg [32*CFG_COPIES-1:0] cfg_wdata_r;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      cfg_req_r <= {CFG_COPIES{1'b0}};
+    end else begin
+      cfg_req_r <= cfg_req & ~cfg_ack;
+    end
+  end
+
+  always @(posedge clk) begin
+    cfg_write_r <= cfg_write;
+    cfg_addr_r  <= cfg_addr;
+    cfg_wdata_r <= cfg_wdata;
+  end
+
+  // queue manager to framer: frames, the backlog level and a copy of the
+  // handshake for the statistics unit
+  localparam DSQ_DS_W = 256 + 1 + 12 + 14 + 8 + 1;
+  wire         dsq_ds_valid_r;
+  wire         dsq_ds_ready_r;
+  wire [255:0] dsq_ds_data_r;
+  wire         dsq_ds_last_r;
+  wire [ 11:0] dsq_ds_port_r;
+  wire [ 13:0] dsq_ds_length_r;
+  wire [  7:0] dsq_ds_onu_r;
+  wire         dsq_ds_crypt_r;
+  reg          dsq_backlog_r;
+  reg          dsq_ds_valid_m;
+  reg          dsq_ds_ready_m;
+  reg          dsq_ds_last_m;
+  reg  [ 11:0] dsq_ds_port_m;
+  reg  [ 13:0] dsq_ds_length_m;
+
+  cw_skid #(
+      .WIDTH(DSQ_DS_W)
+  ) u_dsq_ds_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (dsq_ds_valid),
+      .skid_in_ready (dsq_ds_ready),
+      .skid_in_data  ({dsq_ds_data, dsq_ds_last, dsq_ds_port, dsq_ds_length, dsq_ds_onu,
+                       dsq_ds_crypt}),
+      .skid_out_valid(dsq_ds_valid_r),
+      .skid_out_ready(dsq_ds_ready_r),
+      .skid_out_data ({dsq_ds_data_r, dsq_ds_last_r, dsq_ds_port_r, dsq_ds_length_r,
+                       dsq_ds_onu_r, dsq_ds_crypt_r})
+  );
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      dsq_backlog_r  <= 1'b0;
+      dsq_ds_valid_m <= 1'b0;
+      dsq_ds_ready_m <= 1'b0;
+    end else begin
+      dsq_backlog_r  <= dsq_backlog;
+      dsq_ds_valid_m <= dsq_ds_valid_r;
+      dsq_ds_ready_m <= dsq_ds_ready_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    dsq_ds_last_m   <= dsq_ds_last_r;
+    dsq_ds_port_m   <= dsq_ds_port_r;
+    dsq_ds_length_m <= dsq_ds_length_r;
+  end
+
+  // allocator to framer: maps
+  wire        bwa_map_valid_r;
+  wire        bwa_map_ready_r;
+  wire [63:0] bwa_map_data_r;
+  wire        bwa_map_last_r;
+  wire        bwa_map_empty_r;
+
+  cw_skid #(
+      .WIDTH(64 + 2)
+  ) u_bwa_map_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (bwa_map_valid),
+      .skid_in_ready (bwa_map_ready),
+      .skid_in_data  ({bwa_map_data, bwa_map_last, bwa_map_empty}),
+      .skid_out_valid(bwa_map_valid_r),
+      .skid_out_ready(bwa_map_ready_r),
+      .skid_out_data ({bwa_map_data_r, bwa_map_last_r, bwa_map_empty_r})
+  );
+
+  // Message engine to framer. The framer takes exactly msg_ds_count messages
+  // into a TC frame, so the count it sees adds the whole messages in the skid
+  // buffer to the engine's. Messages that leave the engine are taken off at
+  // once, and those it adds count a cycle later, so the count never names a
+  // message that is not there.
+  wire         msg_ds_valid_r;
+  wire         msg_ds_ready_r;
+  wire [255:0] msg_ds_data_r;
+  reg  [  7:0] msg_ds_count_r;
+  reg          msg_ds_in_second;
+  reg          msg_ds_out_second;
+  reg  [  1:0] msg_ds_skid_count;
+  wire         msg_ds_in_end = msg_ds_valid && msg_ds_ready && msg_ds_in_second;
+  wire         msg_ds_out_end = msg_ds_valid_r && msg_ds_ready_r && msg_ds_out_second;
+  wire [  1:0] msg_ds_skid_next = msg_ds_skid_count + {1'b0, msg_ds_in_end} -
+      {1'b0, msg_ds_out_end};
+
+  cw_skid #(
+      .WIDTH(256)
+  ) u_msg_ds_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (msg_ds_valid),
+      .skid_in_ready (msg_ds_ready),
+      .skid_in_data  (msg_ds_data),
+      .skid_out_valid(msg_ds_valid_r),
+      .skid_out_ready(msg_ds_ready_r),
+      .skid_out_data (msg_ds_data_r)
+  );
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      msg_ds_in_second <= 1'b0;
+      msg_ds_out_second <= 1'b0;
+      msg_ds_skid_count <= 2'd0;
+      msg_ds_count_r <= 8'd0;
+    end else begin
+      if (msg_ds_valid && msg_ds_ready) msg_ds_in_second <= !msg_ds_in_second;
+      if (msg_ds_valid_r && msg_ds_ready_r) msg_ds_out_second <= !msg_ds_out_second;
+      msg_ds_skid_count <= msg_ds_skid_next;
+      msg_ds_count_r <= msg_ds_count - {7'd0, msg_ds_in_end} + {6'd0, msg_ds_skid_next};
+    end
+  end
+
+  // framer to AES unit: the TC stream
+  localparam TC_W = 256 + 2 + 51 + 4 + 16 + 2;
+  wire         dsf_tc_valid_r;
+  wire         dsf_tc_ready_r;
+  wire [255:0] dsf_tc_data_r;
+  wire         dsf_tc_first_r;
+  wire         dsf_tc_last_r;
+  wire [ 50:0] dsf_tc_frame_r;
+  wire [  3:0] dsf_tc_crypt_r;
+  wire [ 15:0] dsf_tc_onu_r;
+  wire [  1:0] dsf_tc_key_r;
+
+  cw_skid #(
+      .WIDTH(TC_W)
+  ) u_dsf_tc_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (dsf_tc_valid),
+      .skid_in_ready (dsf_tc_ready),
+      .skid_in_data  ({dsf_tc_data, dsf_tc_first, dsf_tc_last, dsf_tc_frame, dsf_tc_crypt,
+                       dsf_tc_onu, dsf_tc_key}),
+      .skid_out_valid(dsf_tc_valid_r),
+      .skid_out_ready(dsf_tc_ready_r),
+      .skid_out_data ({dsf_tc_data_r, dsf_tc_first_r, dsf_tc_last_r, dsf_tc_frame_r,
+                       dsf_tc_crypt_r, dsf_tc_onu_r, dsf_tc_key_r})
+  );
+
+  // AES unit to encoder
+  wire         aes_tc_valid_r;
+  wire         aes_tc_ready_r;
+  wire [255:0] aes_tc_data_r;
+  wire         aes_tc_first_r;
+  wire         aes_tc_last_r;
+  wire [ 50:0] aes_tc_frame_r;
+
+  cw_skid #(
+      .WIDTH(256 + 2 + 51)
+  ) u_aes_tc_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (aes_tc_valid),
+      .skid_in_ready (aes_tc_ready),
+      .skid_in_data  ({aes_tc_data, aes_tc_first, aes_tc_last, aes_tc_frame}),
+      .skid_out_valid(aes_tc_valid_r),
+      .skid_out_ready(aes_tc_ready_r),
+      .skid_out_data ({aes_tc_data_r, aes_tc_first_r, aes_tc_last_r, aes_tc_frame_r})
+  );
+
+  // encoder to framer PHY
+  wire         enc_valid_r;
+  wire         enc_ready_r;
+  wire [255:0] enc_data_r;
+  wire [  5:0] enc_bytes_r;
+  wire         enc_cw_last_r;
+  wire         enc_frame_first_r;
+  wire         enc_frame_last_r;
+  wire [ 50:0] enc_frame_r;
+
+  cw_skid #(
+      .WIDTH(256 + 6 + 3 + 51)
+  ) u_enc_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (enc_valid),
+      .skid_in_ready (enc_ready),
+      .skid_in_data  ({enc_data, enc_bytes, enc_cw_last, enc_frame_first, enc_frame_last,
+                       enc_frame}),
+      .skid_out_valid(enc_valid_r),
+      .skid_out_ready(enc_ready_r),
+      .skid_out_data ({enc_data_r, enc_bytes_r, enc_cw_last_r, enc_frame_first_r,
+                       enc_frame_last_r, enc_frame_r})
+  );
+
+  // Allocator to aligner: burst descriptors. Ranging and the AES unit watch
+  // the descriptors that the aligner takes, one cycle later.
+  wire        bwa_desc_valid_r;
+  wire        bwa_desc_ready_r;
+  wire [80:0] bwa_desc_data_r;
+  reg         bwa_desc_valid_m;
+  reg         bwa_desc_ready_m;
+  reg  [80:0] bwa_desc_data_m;
+
+  cw_skid #(
+      .WIDTH(81)
+  ) u_bwa_desc_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (bwa_desc_valid),
+      .skid_in_ready (bwa_desc_ready),
+      .skid_in_data  (bwa_desc_data),
+      .skid_out_valid(bwa_desc_valid_r),
+      .skid_out_ready(bwa_desc_ready_r),
+      .skid_out_data (bwa_desc_data_r)
+  );
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      bwa_desc_valid_m <= 1'b0;
+      bwa_desc_ready_m <= 1'b0;
+    end else begin
+      bwa_desc_valid_m <= bwa_desc_valid_r;
+      bwa_desc_ready_m <= bwa_desc_ready_r;
+    end
+  end
+
+  always @(posedge clk) begin
+    bwa_desc_data_m <= bwa_desc_data_r;
+  end
+
+  // allocator to deframer: allocation records
+  wire        bwa_rec_valid_r;
+  wire        bwa_rec_ready_r;
+  wire [55:0] bwa_rec_data_r;
+
+  cw_skid #(
+      .WIDTH(56)
+  ) u_bwa_rec_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (bwa_rec_valid),
+      .skid_in_ready (bwa_rec_ready),
+      .skid_in_data  (bwa_rec_data),
+      .skid_out_valid(bwa_rec_valid_r),
+      .skid_out_ready(bwa_rec_ready_r),
+      .skid_out_data (bwa_rec_data_r)
+  );
+
+  // Decoder to deframer. The testbench watches the decoder's side of the
+  // buffer (dec_out_*), and the statistics unit a registered copy of it.
+  localparam DEC_OUT_W = 256 + 6 + 2 + 56 + 22;
+  wire         dec_out_valid_r;
+  wire         dec_out_ready_r;
+  wire [255:0] dec_out_data_r;
+  wire [  5:0] dec_out_bytes_r;
+  wire         dec_out_sop_r;
+  wire         dec_out_eop_r;
+  wire [ 55:0] dec_out_tag_r;
+  wire [ 21:0] dec_out_result_r;
+  reg          dec_out_valid_m;
+  reg          dec_out_ready_m;
+  reg          dec_out_sop_m;
+  reg  [ 55:0] dec_out_tag_m;
+  reg  [ 21:0] dec_out_result_m;
+
+  cw_skid #(
+      .WIDTH(DEC_OUT_W)
+  ) u_dec_out_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (dec_out_valid),
+      .skid_in_ready (dec_out_ready),
+      .skid_in_data  ({dec_out_data, dec_out_bytes, dec_out_sop, dec_out_eop, dec_out_tag,
+                       dec_out_result}),
+      .skid_out_valid(dec_out_valid_r),
+      .skid_out_ready(dec_out_ready_r),
+      .skid_out_data ({dec_out_data_r, dec_out_bytes_r, dec_out_sop_r, dec_out_eop_r,
+                       dec_out_tag_r, dec_out_result_r})
+  );
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      dec_out_valid_m <= 1'b0;
+      dec_out_ready_m <= 1'b0;
+    end else begin
+      dec_out_valid_m <= dec_out_valid;
+      dec_out_ready_m <= dec_out_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    dec_out_sop_m    <= dec_out_sop;
+    dec_out_tag_m    <= dec_out_tag;
+    dec_out_result_m <= dec_out_result;
+  end
+
+  // deframer to allocator: queue reports
+  wire        usd_rpt_valid_r;
+  wire        usd_rpt_ready_r;
+  wire [11:0] usd_rpt_alloc_r;
+  wire [23:0] usd_rpt_words_r;
+
+  cw_skid #(
+      .WIDTH(12 + 24)
+  ) u_usd_rpt_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (usd_rpt_valid),
+      .skid_in_ready (usd_rpt_ready),
+      .skid_in_data  ({usd_rpt_alloc, usd_rpt_words}),
+      .skid_out_valid(usd_rpt_valid_r),
+      .skid_out_ready(usd_rpt_ready_r),
+      .skid_out_data ({usd_rpt_alloc_r, usd_rpt_words_r})
+  );
+
+  // deframer to message engine: upstream messages
+  wire        usd_msg_valid_r;
+  wire        usd_msg_ready_r;
+  wire [63:0] usd_msg_data_r;
+  wire [ 7:0] usd_msg_onu_r;
+  wire        usd_msg_last_r;
+
+  cw_skid #(
+      .WIDTH(64 + 8 + 1)
+  ) u_usd_msg_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (usd_msg_valid),
+      .skid_in_ready (usd_msg_ready),
+      .skid_in_data  ({usd_msg_data, usd_msg_onu, usd_msg_last}),
+      .skid_out_valid(usd_msg_valid_r),
+      .skid_out_ready(usd_msg_ready_r),
+      .skid_out_data ({usd_msg_data_r, usd_msg_onu_r, usd_msg_last_r})
+  );
+
+  // ranging to message engine
+  wire        rng_msg_valid_r;
+  wire        rng_msg_ready_r;
+  wire [ 7:0] rng_msg_onu_r;
+  wire [ 7:0] rng_msg_type_r;
+  wire [95:0] rng_msg_payload_r;
+
+  cw_skid #(
+      .WIDTH(8 + 8 + 96)
+  ) u_rng_msg_skid (
+      .clk           (clk),
+      .rst_n         (olt_rst_n),
+      .skid_in_valid (rng_msg_valid),
+      .skid_in_ready (rng_msg_ready),
+      .skid_in_data  ({rng_msg_onu, rng_msg_type, rng_msg_payload}),
+      .skid_out_valid(rng_msg_valid_r),
+      .skid_out_ready(rng_msg_ready_r),
+      .skid_out_data ({rng_msg_onu_r, rng_msg_type_r, rng_msg_payload_r})
+  );
+
+  // Ranging's burst request to the allocator, held until the acknowledgment;
+  // it falls in the cycle after the acknowledgment, as ranging drops it then.
+  reg rng_range_req_r;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      rng_range_req_r <= 1'b0;
+    end else begin
+      rng_range_req_r <= rng_range_req && !bwa_range_ack;
+    end
+  end
+
+  // Deframer to AES unit: events at the decryption point. The AES unit counts
+  // them at its input for its hold, and the register adds one event in flight
+  // to the four its FIFO keeps spare.
+  reg                    usd_dcr_valid_r;
+  reg                    usd_dcr_payload_r;
+  reg  [            1:0] usd_dcr_key_r;
+  reg  [            7:0] usd_dcr_onu_r;
+  reg  [           16:0] usd_dcr_lane_r;
+  reg  [           15:0] usd_dcr_seq_r;
+  reg  [           63:0] usd_dcr_data_r;
+  reg                    usd_dcr_bad_r;
+  reg  [AES_EVENT_W-1:0] usd_dcr_event_r;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      usd_dcr_valid_r <= 1'b0;
+    end else begin
+      usd_dcr_valid_r <= usd_dcr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    usd_dcr_payload_r <= usd_dcr_payload;
+    usd_dcr_key_r     <= usd_dcr_key;
+    usd_dcr_onu_r     <= usd_dcr_onu;
+    usd_dcr_lane_r    <= usd_dcr_lane;
+    usd_dcr_seq_r     <= usd_dcr_seq;
+    usd_dcr_data_r    <= usd_dcr_data;
+    usd_dcr_bad_r     <= usd_dcr_bad;
+    usd_dcr_event_r   <= usd_dcr_event;
+  end
+
+  // Events for the statistics unit and the alarms: drops, header errors, and
+  // registered copies of the upstream fabric port and the receiver windows.
+  reg         dsq_drop_valid_r;
+  reg  [11:0] dsq_drop_port_r;
+  reg         usd_hec_valid_r;
+  reg  [ 7:0] usd_hec_onu_r;
+  reg         usd_hec_fixed_r;
+  reg         usd_hec_failed_r;
+  reg         m_us_tvalid_m;
+  reg         m_us_tready_m;
+  reg  [31:0] m_us_tkeep_m;
+  reg         m_us_tlast_m;
+  reg  [12:0] m_us_tuser_m;
+  reg         win_valid_m;
+  reg  [15:0] win_frame_m;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      dsq_drop_valid_r <= 1'b0;
+      usd_hec_valid_r  <= 1'b0;
+      m_us_tvalid_m    <= 1'b0;
+      m_us_tready_m    <= 1'b0;
+      win_valid_m      <= 1'b0;
+    end else begin
+      dsq_drop_valid_r <= dsq_drop_valid;
+      usd_hec_valid_r  <= usd_hec_valid;
+      m_us_tvalid_m    <= m_us_tvalid;
+      m_us_tready_m    <= m_us_tready;
+      win_valid_m      <= win_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dsq_drop_port_r  <= dsq_drop_port;
+    usd_hec_onu_r    <= usd_hec_onu;
+    usd_hec_fixed_r  <= usd_hec_fixed;
+    usd_hec_failed_r <= usd_hec_failed;
+    m_us_tkeep_m     <= m_us_tkeep;
+    m_us_tlast_m     <= m_us_tlast;
+    m_us_tuser_m     <= m_us_tuser;
+    win_frame_m      <= win_frame;
+  end
+  // -------------------------------------------------------------------------
+
   // registers
   cw_reg #(
-      .UNITS_PRESENT(UNITS_PRESENT)
+      .UNITS_PRESENT(UNITS_PRESENT),
+      .ACK_LIMIT    (13)
   ) u_reg (
       .clk               (clk),
       .rst_n             (olt_rst_n),
@@ -348,13 +903,13 @@ module cw_olt #(
       .pslverr           (pslverr),
       .cfg_teqd          (cfg_teqd),
       .cfg_hard          (cfg_hard),
-      .dsf_sync          (dsf_sync),
+      .dsf_sync          (dsf_sync_r[SYNC_REG]),
       .dsf_sync_frame    (dsf_sync_frame),
       .irq               (irq),
       .stat_los_alarm    (stat_los_alarm),
       .rng_lob_alarm     (rng_lob_alarm),
       .bwa_deadline_alarm(bwa_deadline_alarm),
-      .dsq_overflow_alarm(dsq_drop_valid),
+      .dsq_overflow_alarm(dsq_drop_valid_r),
       .usd_overflow_alarm(usd_overflow),
       .dec_overflow_alarm(stat_dec_overflow_alarm),
       .stat_lost_alarm   (stat_lost_alarm),
@@ -445,7 +1000,7 @@ module cw_olt #(
       .stat_cfg_ack      (stat_cfg_ack),
       .stat_cfg_rdata    (stat_cfg_rdata),
       .stat_cfg_error    (stat_cfg_error),
-      .stat_init_done    (stat_init_done)
+      .stat_init_done    (stat_init_done_r)
   );
 
   // downstream queue manager
@@ -471,13 +1026,13 @@ module cw_olt #(
       .dsq_ds_onu   (dsq_ds_onu),
       .dsq_ds_crypt (dsq_ds_crypt),
       .dsq_backlog  (dsq_backlog),
-      .dsf_sync     (dsf_sync),
+      .dsf_sync     (dsf_sync_r[SYNC_DSQ]),
       .dsq_drop_valid(dsq_drop_valid),
       .dsq_drop_port(dsq_drop_port),
-      .dsq_cfg_req  (dsq_cfg_req),
-      .dsq_cfg_write(dsq_cfg_write),
-      .dsq_cfg_addr (dsq_cfg_addr),
-      .dsq_cfg_wdata(dsq_cfg_wdata),
+      .dsq_cfg_req  (cfg_req_r[CFG_DSQ]),
+      .dsq_cfg_write(cfg_write_r[CFG_DSQ]),
+      .dsq_cfg_addr (cfg_addr_r[20*CFG_DSQ+:20]),
+      .dsq_cfg_wdata(cfg_wdata_r[32*CFG_DSQ+:32]),
       .dsq_cfg_ack  (dsq_cfg_ack),
       .dsq_cfg_rdata(dsq_cfg_rdata),
       .dsq_cfg_error(dsq_cfg_error),
@@ -491,24 +1046,24 @@ module cw_olt #(
   ) u_dsf_build (
       .clk             (clk),
       .rst_n           (olt_rst_n),
-      .dsq_ds_valid    (dsq_ds_valid),
-      .dsq_ds_ready    (dsq_ds_ready),
-      .dsq_ds_data     (dsq_ds_data),
-      .dsq_ds_last     (dsq_ds_last),
-      .dsq_ds_port     (dsq_ds_port),
-      .dsq_ds_length   (dsq_ds_length),
-      .dsq_ds_onu      (dsq_ds_onu),
-      .dsq_ds_crypt    (dsq_ds_crypt),
-      .dsq_backlog     (dsq_backlog),
-      .bwa_map_valid   (bwa_map_valid),
-      .bwa_map_ready   (bwa_map_ready),
-      .bwa_map_data    (bwa_map_data),
-      .bwa_map_last    (bwa_map_last),
-      .bwa_map_empty   (bwa_map_empty),
-      .msg_ds_valid    (msg_ds_valid),
-      .msg_ds_ready    (msg_ds_ready),
-      .msg_ds_data     (msg_ds_data),
-      .msg_ds_count    (msg_ds_count),
+      .dsq_ds_valid    (dsq_ds_valid_r),
+      .dsq_ds_ready    (dsq_ds_ready_r),
+      .dsq_ds_data     (dsq_ds_data_r),
+      .dsq_ds_last     (dsq_ds_last_r),
+      .dsq_ds_port     (dsq_ds_port_r),
+      .dsq_ds_length   (dsq_ds_length_r),
+      .dsq_ds_onu      (dsq_ds_onu_r),
+      .dsq_ds_crypt    (dsq_ds_crypt_r),
+      .dsq_backlog     (dsq_backlog_r),
+      .bwa_map_valid   (bwa_map_valid_r),
+      .bwa_map_ready   (bwa_map_ready_r),
+      .bwa_map_data    (bwa_map_data_r),
+      .bwa_map_last    (bwa_map_last_r),
+      .bwa_map_empty   (bwa_map_empty_r),
+      .msg_ds_valid    (msg_ds_valid_r),
+      .msg_ds_ready    (msg_ds_ready_r),
+      .msg_ds_data     (msg_ds_data_r),
+      .msg_ds_count    (msg_ds_count_r),
       .aes_key_slot    (aes_key_slot),
       .dsf_crypt_enable(dsf_crypt_enable),
       .dsf_build_frame (dsf_build_frame),
@@ -528,12 +1083,12 @@ module cw_olt #(
   cw_enc u_enc (
       .clk            (clk),
       .rst_n          (olt_rst_n),
-      .tc_valid       (aes_tc_valid),
-      .tc_ready       (aes_tc_ready),
-      .tc_data        (aes_tc_data),
-      .tc_first       (aes_tc_first),
-      .tc_last        (aes_tc_last),
-      .tc_frame       (aes_tc_frame),
+      .tc_valid       (aes_tc_valid_r),
+      .tc_ready       (aes_tc_ready_r),
+      .tc_data        (aes_tc_data_r),
+      .tc_first       (aes_tc_first_r),
+      .tc_last        (aes_tc_last_r),
+      .tc_frame       (aes_tc_frame_r),
       .enc_valid      (enc_valid),
       .enc_ready      (enc_ready),
       .enc_data       (enc_data),
@@ -548,14 +1103,14 @@ module cw_olt #(
   cw_dsf_phy u_dsf_phy (
       .clk            (clk),
       .rst_n          (olt_rst_n),
-      .enc_valid      (enc_valid),
-      .enc_ready      (enc_ready),
-      .enc_data       (enc_data),
-      .enc_bytes      (enc_bytes),
-      .enc_cw_last    (enc_cw_last),
-      .enc_frame_first(enc_frame_first),
-      .enc_frame_last (enc_frame_last),
-      .enc_frame      (enc_frame),
+      .enc_valid      (enc_valid_r),
+      .enc_ready      (enc_ready_r),
+      .enc_data       (enc_data_r),
+      .enc_bytes      (enc_bytes_r),
+      .enc_cw_last    (enc_cw_last_r),
+      .enc_frame_first(enc_frame_first_r),
+      .enc_frame_last (enc_frame_last_r),
+      .enc_frame      (enc_frame_r),
       .dsf_pon_id     (dsf_pon_id),
       .dsf_profile    (dsf_profile),
       .ser_valid      (phy_ser_valid),
@@ -569,44 +1124,19 @@ module cw_olt #(
   cw_dsf_regs u_dsf_regs (
       .clk           (clk),
       .rst_n         (olt_rst_n),
-      .dsf_cfg_req   (dsf_cfg_req),
-      .dsf_cfg_write (dsf_cfg_write),
-      .dsf_cfg_addr  (dsf_cfg_addr),
-      .dsf_cfg_wdata (dsf_cfg_wdata),
+      .dsf_cfg_req   (cfg_req_r[CFG_DSF]),
+      .dsf_cfg_write (cfg_write_r[CFG_DSF]),
+      .dsf_cfg_addr  (cfg_addr_r[20*CFG_DSF+:20]),
+      .dsf_cfg_wdata (cfg_wdata_r[32*CFG_DSF+:32]),
       .dsf_cfg_ack   (dsf_cfg_ack),
       .dsf_cfg_rdata (dsf_cfg_rdata),
       .dsf_cfg_error (dsf_cfg_error),
-      .dsf_sync      (dsf_sync),
+      .dsf_sync      (dsf_sync_r[SYNC_DSF]),
       .dsf_idle_lanes(dsf_idle_lanes),
       .dsf_underrun  (dsf_underrun),
       .dsf_pon_id    (dsf_pon_id),
       .dsf_profile   (dsf_profile)
   );
-
-  // ranging and activation signals
-  wire                 rng_quiet_req;
-  wire [         17:0] rng_quiet_units;
-  wire                 rng_quiet_rate;
-  wire                 bwa_quiet_ack;
-  wire [         15:0] bwa_quiet_frame;
-  wire [         16:0] bwa_quiet_start;
-  wire                 rng_range_req;
-  wire [          7:0] rng_range_onu;
-  wire                 rng_range_rate;
-  wire                 bwa_range_ack;
-  wire [ONU_COUNT-1:0] rng_onu_active;
-  wire [ONU_COUNT-1:0] rng_onu_down;
-  wire                 rng_msg_valid;
-  wire                 rng_msg_ready;
-  wire [          7:0] rng_msg_onu;
-  wire [          7:0] rng_msg_type;
-  wire [         95:0] rng_msg_payload;
-  wire                 usd_disc_valid;
-  wire [         15:0] usd_disc_seq;
-  wire [         23:0] usd_disc_position;
-  wire [         63:0] usd_disc_serial;
-  wire [         31:0] usd_disc_delay;
-  wire                 usd_disc_rate;
 
   // bandwidth allocator
   cw_bwa #(
@@ -615,10 +1145,10 @@ module cw_olt #(
   ) u_bwa (
       .clk               (clk),
       .rst_n             (olt_rst_n),
-      .bwa_cfg_req       (bwa_cfg_req),
-      .bwa_cfg_write     (bwa_cfg_write),
-      .bwa_cfg_addr      (bwa_cfg_addr),
-      .bwa_cfg_wdata     (bwa_cfg_wdata),
+      .bwa_cfg_req       (cfg_req_r[CFG_BWA]),
+      .bwa_cfg_write     (cfg_write_r[CFG_BWA]),
+      .bwa_cfg_addr      (cfg_addr_r[20*CFG_BWA+:20]),
+      .bwa_cfg_wdata     (cfg_wdata_r[32*CFG_BWA+:32]),
       .bwa_cfg_ack       (bwa_cfg_ack),
       .bwa_cfg_rdata     (bwa_cfg_rdata),
       .bwa_cfg_error     (bwa_cfg_error),
@@ -629,12 +1159,12 @@ module cw_olt #(
       .bwa_quiet_ack     (bwa_quiet_ack),
       .bwa_quiet_frame   (bwa_quiet_frame),
       .bwa_quiet_start   (bwa_quiet_start),
-      .rng_range_req     (rng_range_req),
+      .rng_range_req     (rng_range_req_r),
       .rng_range_onu     (rng_range_onu),
       .rng_range_rate    (rng_range_rate),
       .bwa_range_ack     (bwa_range_ack),
       .rng_onu_active    (rng_onu_active),
-      .dsf_sync          (dsf_sync),
+      .dsf_sync          (dsf_sync_r[SYNC_BWA]),
       .dsf_sync_frame    (dsf_sync_frame),
       .bwa_map_valid     (bwa_map_valid),
       .bwa_map_ready     (bwa_map_ready),
@@ -647,10 +1177,10 @@ module cw_olt #(
       .bwa_rec_valid     (bwa_rec_valid),
       .bwa_rec_ready     (bwa_rec_ready),
       .bwa_rec_data      (bwa_rec_data),
-      .usd_rpt_valid     (usd_rpt_valid),
-      .usd_rpt_ready     (usd_rpt_ready),
-      .usd_rpt_alloc     (usd_rpt_alloc),
-      .usd_rpt_words     (usd_rpt_words),
+      .usd_rpt_valid     (usd_rpt_valid_r),
+      .usd_rpt_ready     (usd_rpt_ready_r),
+      .usd_rpt_alloc     (usd_rpt_alloc_r),
+      .usd_rpt_words     (usd_rpt_words_r),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
       .usd_bh_pending    (usd_bh_pending),
@@ -658,13 +1188,15 @@ module cw_olt #(
   );
 
   // upstream burst aligner
-  cw_usa u_usa (
+  cw_usa #(
+      .SYNC_LAG(1)
+  ) u_usa (
       .clk             (clk),
       .rst_n           (olt_rst_n),
-      .bwa_desc_valid  (bwa_desc_valid),
-      .bwa_desc_ready  (bwa_desc_ready),
-      .bwa_desc_data   (bwa_desc_data),
-      .dsf_sync        (dsf_sync),
+      .bwa_desc_valid  (bwa_desc_valid_r),
+      .bwa_desc_ready  (bwa_desc_ready_r),
+      .bwa_desc_data   (bwa_desc_data_r),
+      .dsf_sync        (dsf_sync_r[SYNC_USA]),
       .dsf_sync_frame  (dsf_sync_frame),
       .cfg_teqd        (cfg_teqd),
       .win_valid       (usa_win_valid),
@@ -685,10 +1217,10 @@ module cw_olt #(
       .usa_drift_valid (usa_drift_valid),
       .usa_drift_onu   (usa_drift_onu),
       .usa_drift_offset(usa_drift_offset),
-      .usa_cfg_req     (usa_cfg_req),
-      .usa_cfg_write   (usa_cfg_write),
-      .usa_cfg_addr    (usa_cfg_addr),
-      .usa_cfg_wdata   (usa_cfg_wdata),
+      .usa_cfg_req     (cfg_req_r[CFG_USA]),
+      .usa_cfg_write   (cfg_write_r[CFG_USA]),
+      .usa_cfg_addr    (cfg_addr_r[20*CFG_USA+:20]),
+      .usa_cfg_wdata   (cfg_wdata_r[32*CFG_USA+:32]),
       .usa_cfg_ack     (usa_cfg_ack),
       .usa_cfg_rdata   (usa_cfg_rdata),
       .usa_cfg_error   (usa_cfg_error),
@@ -702,10 +1234,10 @@ module cw_olt #(
       .clk              (clk),
       .rst_n            (olt_rst_n),
       .cfg_teqd         (cfg_teqd),
-      .dsf_sync         (dsf_sync),
-      .bwa_desc_valid   (bwa_desc_valid),
-      .bwa_desc_ready   (bwa_desc_ready),
-      .bwa_desc_data    (bwa_desc_data),
+      .dsf_sync         (dsf_sync_r[SYNC_RNG]),
+      .bwa_desc_valid   (bwa_desc_valid_m),
+      .bwa_desc_ready   (bwa_desc_ready_m),
+      .bwa_desc_data    (bwa_desc_data_m),
       .rng_quiet_req    (rng_quiet_req),
       .rng_quiet_units  (rng_quiet_units),
       .rng_quiet_rate   (rng_quiet_rate),
@@ -736,10 +1268,10 @@ module cw_olt #(
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
       .rng_lob_alarm    (rng_lob_alarm),
-      .rng_cfg_req      (rng_cfg_req),
-      .rng_cfg_write    (rng_cfg_write),
-      .rng_cfg_addr     (rng_cfg_addr),
-      .rng_cfg_wdata    (rng_cfg_wdata),
+      .rng_cfg_req      (cfg_req_r[CFG_RNG]),
+      .rng_cfg_write    (cfg_write_r[CFG_RNG]),
+      .rng_cfg_addr     (cfg_addr_r[20*CFG_RNG+:20]),
+      .rng_cfg_wdata    (cfg_wdata_r[32*CFG_RNG+:32]),
       .rng_cfg_ack      (rng_cfg_ack),
       .rng_cfg_rdata    (rng_cfg_rdata),
       .rng_cfg_error    (rng_cfg_error),
@@ -767,10 +1299,10 @@ module cw_olt #(
       .dec_out_eop   (dec_out_eop),
       .dec_out_tag   (dec_out_tag),
       .dec_out_result(dec_out_result),
-      .dec_cfg_req   (dec_cfg_req),
-      .dec_cfg_write (dec_cfg_write),
-      .dec_cfg_addr  (dec_cfg_addr),
-      .dec_cfg_wdata (dec_cfg_wdata),
+      .dec_cfg_req   (cfg_req_r[CFG_DEC]),
+      .dec_cfg_write (cfg_write_r[CFG_DEC]),
+      .dec_cfg_addr  (cfg_addr_r[20*CFG_DEC+:20]),
+      .dec_cfg_wdata (cfg_wdata_r[32*CFG_DEC+:32]),
       .dec_cfg_ack   (dec_cfg_ack),
       .dec_cfg_rdata (dec_cfg_rdata),
       .dec_cfg_error (dec_cfg_error),
@@ -787,17 +1319,17 @@ module cw_olt #(
   ) u_usd (
       .clk           (clk),
       .rst_n         (olt_rst_n),
-      .dec_out_valid (dec_out_valid),
-      .dec_out_ready (dec_out_ready),
-      .dec_out_data  (dec_out_data),
-      .dec_out_bytes (dec_out_bytes),
-      .dec_out_sop   (dec_out_sop),
-      .dec_out_eop   (dec_out_eop),
-      .dec_out_tag   (dec_out_tag),
-      .dec_out_result(dec_out_result),
-      .bwa_rec_valid (bwa_rec_valid),
-      .bwa_rec_ready (bwa_rec_ready),
-      .bwa_rec_data  (bwa_rec_data),
+      .dec_out_valid (dec_out_valid_r),
+      .dec_out_ready (dec_out_ready_r),
+      .dec_out_data  (dec_out_data_r),
+      .dec_out_bytes (dec_out_bytes_r),
+      .dec_out_sop   (dec_out_sop_r),
+      .dec_out_eop   (dec_out_eop_r),
+      .dec_out_tag   (dec_out_tag_r),
+      .dec_out_result(dec_out_result_r),
+      .bwa_rec_valid (bwa_rec_valid_r),
+      .bwa_rec_ready (bwa_rec_ready_r),
+      .bwa_rec_data  (bwa_rec_data_r),
       .usd_rpt_valid (usd_rpt_valid),
       .usd_rpt_ready (usd_rpt_ready),
       .usd_rpt_alloc (usd_rpt_alloc),
@@ -845,11 +1377,11 @@ module cw_olt #(
       .m_us_tkeep    (m_us_tkeep),
       .m_us_tlast    (m_us_tlast),
       .m_us_tuser    (m_us_tuser),
-      .dsf_sync      (dsf_sync),
-      .usd_cfg_req   (usd_cfg_req),
-      .usd_cfg_write (usd_cfg_write),
-      .usd_cfg_addr  (usd_cfg_addr),
-      .usd_cfg_wdata (usd_cfg_wdata),
+      .dsf_sync      (dsf_sync_r[SYNC_USD]),
+      .usd_cfg_req   (cfg_req_r[CFG_USD]),
+      .usd_cfg_write (cfg_write_r[CFG_USD]),
+      .usd_cfg_addr  (cfg_addr_r[20*CFG_USD+:20]),
+      .usd_cfg_wdata (cfg_wdata_r[32*CFG_USD+:32]),
       .usd_cfg_ack   (usd_cfg_ack),
       .usd_cfg_rdata (usd_cfg_rdata),
       .usd_cfg_error (usd_cfg_error),
@@ -862,43 +1394,43 @@ module cw_olt #(
   ) u_stat (
       .clk                    (clk),
       .rst_n                  (olt_rst_n),
-      .stat_cfg_req           (stat_cfg_req),
-      .stat_cfg_write         (stat_cfg_write),
-      .stat_cfg_addr          (stat_cfg_addr),
-      .stat_cfg_wdata         (stat_cfg_wdata),
+      .stat_cfg_req           (cfg_req_r[CFG_STAT]),
+      .stat_cfg_write         (cfg_write_r[CFG_STAT]),
+      .stat_cfg_addr          (cfg_addr_r[20*CFG_STAT+:20]),
+      .stat_cfg_wdata         (cfg_wdata_r[32*CFG_STAT+:32]),
       .stat_cfg_ack           (stat_cfg_ack),
       .stat_cfg_rdata         (stat_cfg_rdata),
       .stat_cfg_error         (stat_cfg_error),
       .stat_init_done         (stat_init_done),
-      .dsf_sync               (dsf_sync),
+      .dsf_sync               (dsf_sync_r[SYNC_STAT]),
       .dsf_sync_frame         (dsf_sync_frame),
       .cfg_teqd               (cfg_teqd),
-      .m_us_tvalid            (m_us_tvalid),
-      .m_us_tready            (m_us_tready),
-      .m_us_tkeep             (m_us_tkeep),
-      .m_us_tlast             (m_us_tlast),
-      .m_us_tuser             (m_us_tuser),
-      .dsq_ds_valid           (dsq_ds_valid),
-      .dsq_ds_ready           (dsq_ds_ready),
-      .dsq_ds_last            (dsq_ds_last),
-      .dsq_ds_port            (dsq_ds_port),
-      .dsq_ds_length          (dsq_ds_length),
-      .dsq_drop_valid         (dsq_drop_valid),
-      .dsq_drop_port          (dsq_drop_port),
+      .m_us_tvalid            (m_us_tvalid_m),
+      .m_us_tready            (m_us_tready_m),
+      .m_us_tkeep             (m_us_tkeep_m),
+      .m_us_tlast             (m_us_tlast_m),
+      .m_us_tuser             (m_us_tuser_m),
+      .dsq_ds_valid           (dsq_ds_valid_m),
+      .dsq_ds_ready           (dsq_ds_ready_m),
+      .dsq_ds_last            (dsq_ds_last_m),
+      .dsq_ds_port            (dsq_ds_port_m),
+      .dsq_ds_length          (dsq_ds_length_m),
+      .dsq_drop_valid         (dsq_drop_valid_r),
+      .dsq_drop_port          (dsq_drop_port_r),
       .usa_cw_valid           (usa_cw_valid),
       .usa_cw_sop             (usa_cw_sop),
       .usa_cw_tag             (usa_cw_tag),
-      .dec_out_valid          (dec_out_valid),
-      .dec_out_ready          (dec_out_ready),
-      .dec_out_sop            (dec_out_sop),
-      .dec_out_tag            (dec_out_tag),
-      .dec_out_result         (dec_out_result),
-      .usd_hec_valid          (usd_hec_valid),
-      .usd_hec_onu            (usd_hec_onu),
-      .usd_hec_fixed          (usd_hec_fixed),
-      .usd_hec_failed         (usd_hec_failed),
-      .win_valid              (win_valid),
-      .win_frame              (win_frame),
+      .dec_out_valid          (dec_out_valid_m),
+      .dec_out_ready          (dec_out_ready_m),
+      .dec_out_sop            (dec_out_sop_m),
+      .dec_out_tag            (dec_out_tag_m),
+      .dec_out_result         (dec_out_result_m),
+      .usd_hec_valid          (usd_hec_valid_r),
+      .usd_hec_onu            (usd_hec_onu_r),
+      .usd_hec_fixed          (usd_hec_fixed_r),
+      .usd_hec_failed         (usd_hec_failed_r),
+      .win_valid              (win_valid_m),
+      .win_frame              (win_frame_m),
       .rx_valid               (rx_valid && olt_ready),
       .stat_los_alarm         (stat_los_alarm),
       .stat_lost_alarm        (stat_lost_alarm),
@@ -913,47 +1445,47 @@ module cw_olt #(
   ) u_aes (
       .clk             (clk),
       .rst_n           (olt_rst_n),
-      .aes_cfg_req     (aes_cfg_req),
-      .aes_cfg_write   (aes_cfg_write),
-      .aes_cfg_addr    (aes_cfg_addr),
-      .aes_cfg_wdata   (aes_cfg_wdata),
+      .aes_cfg_req     (cfg_req_r[CFG_AES]),
+      .aes_cfg_write   (cfg_write_r[CFG_AES]),
+      .aes_cfg_addr    (cfg_addr_r[20*CFG_AES+:20]),
+      .aes_cfg_wdata   (cfg_wdata_r[32*CFG_AES+:32]),
       .aes_cfg_ack     (aes_cfg_ack),
       .aes_cfg_rdata   (aes_cfg_rdata),
       .aes_cfg_error   (aes_cfg_error),
       .aes_init_done   (aes_init_done),
       .cfg_teqd        (cfg_teqd),
-      .dsf_sync        (dsf_sync),
+      .dsf_sync        (dsf_sync_r[SYNC_AES]),
       .dsf_sync_frame  (dsf_sync_frame),
       .dsf_build_frame (dsf_build_frame),
       .aes_key_slot    (aes_key_slot),
       .dsf_crypt_enable(dsf_crypt_enable),
-      .dsf_tc_valid    (dsf_tc_valid),
-      .dsf_tc_ready    (dsf_tc_ready),
-      .dsf_tc_data     (dsf_tc_data),
-      .dsf_tc_first    (dsf_tc_first),
-      .dsf_tc_last     (dsf_tc_last),
-      .dsf_tc_frame    (dsf_tc_frame),
-      .dsf_tc_crypt    (dsf_tc_crypt),
-      .dsf_tc_onu      (dsf_tc_onu),
-      .dsf_tc_key      (dsf_tc_key),
+      .dsf_tc_valid    (dsf_tc_valid_r),
+      .dsf_tc_ready    (dsf_tc_ready_r),
+      .dsf_tc_data     (dsf_tc_data_r),
+      .dsf_tc_first    (dsf_tc_first_r),
+      .dsf_tc_last     (dsf_tc_last_r),
+      .dsf_tc_frame    (dsf_tc_frame_r),
+      .dsf_tc_crypt    (dsf_tc_crypt_r),
+      .dsf_tc_onu      (dsf_tc_onu_r),
+      .dsf_tc_key      (dsf_tc_key_r),
       .aes_tc_valid    (aes_tc_valid),
       .aes_tc_ready    (aes_tc_ready),
       .aes_tc_data     (aes_tc_data),
       .aes_tc_first    (aes_tc_first),
       .aes_tc_last     (aes_tc_last),
       .aes_tc_frame    (aes_tc_frame),
-      .bwa_desc_valid  (bwa_desc_valid),
-      .bwa_desc_ready  (bwa_desc_ready),
-      .bwa_desc_data   (bwa_desc_data),
-      .usd_dcr_valid   (usd_dcr_valid),
-      .usd_dcr_payload (usd_dcr_payload),
-      .usd_dcr_key     (usd_dcr_key),
-      .usd_dcr_onu     (usd_dcr_onu),
-      .usd_dcr_lane    (usd_dcr_lane),
-      .usd_dcr_seq     (usd_dcr_seq),
-      .usd_dcr_data    (usd_dcr_data),
-      .usd_dcr_bad     (usd_dcr_bad),
-      .usd_dcr_event   (usd_dcr_event),
+      .bwa_desc_valid  (bwa_desc_valid_m),
+      .bwa_desc_ready  (bwa_desc_ready_m),
+      .bwa_desc_data   (bwa_desc_data_m),
+      .usd_dcr_valid   (usd_dcr_valid_r),
+      .usd_dcr_payload (usd_dcr_payload_r),
+      .usd_dcr_key     (usd_dcr_key_r),
+      .usd_dcr_onu     (usd_dcr_onu_r),
+      .usd_dcr_lane    (usd_dcr_lane_r),
+      .usd_dcr_seq     (usd_dcr_seq_r),
+      .usd_dcr_data    (usd_dcr_data_r),
+      .usd_dcr_bad     (usd_dcr_bad_r),
+      .usd_dcr_event   (usd_dcr_event_r),
       .aes_dcr_hold    (aes_dcr_hold),
       .usd_ev_hold     (usd_ev_hold),
       .aes_dcr_valid   (aes_dcr_valid),
@@ -980,32 +1512,32 @@ module cw_olt #(
       .msg_ds_ready     (msg_ds_ready),
       .msg_ds_data      (msg_ds_data),
       .msg_ds_count     (msg_ds_count),
-      .dsf_sync         (dsf_sync),
+      .dsf_sync         (dsf_sync_r[SYNC_MSG]),
       .dsf_sync_frame   (dsf_sync_frame),
       .usd_bh_valid     (usd_bh_valid),
       .usd_bh_onu       (usd_bh_onu),
       .usd_bh_ack       (usd_bh_ack),
       .usd_bh_ack_valid (usd_bh_ack_valid),
-      .usd_msg_valid    (usd_msg_valid),
-      .usd_msg_ready    (usd_msg_ready),
-      .usd_msg_data     (usd_msg_data),
-      .usd_msg_onu      (usd_msg_onu),
-      .usd_msg_last     (usd_msg_last),
+      .usd_msg_valid    (usd_msg_valid_r),
+      .usd_msg_ready    (usd_msg_ready_r),
+      .usd_msg_data     (usd_msg_data_r),
+      .usd_msg_onu      (usd_msg_onu_r),
+      .usd_msg_last     (usd_msg_last_r),
       .usd_disc_valid   (usd_disc_valid),
       .usd_disc_seq     (usd_disc_seq),
       .usd_disc_position(usd_disc_position),
       .usd_disc_serial  (usd_disc_serial),
       .usd_disc_delay   (usd_disc_delay),
       .usd_disc_rate    (usd_disc_rate),
-      .rng_msg_valid    (rng_msg_valid),
-      .rng_msg_ready    (rng_msg_ready),
-      .rng_msg_onu      (rng_msg_onu),
-      .rng_msg_type     (rng_msg_type),
-      .rng_msg_payload  (rng_msg_payload),
-      .msg_cfg_req      (msg_cfg_req),
-      .msg_cfg_write    (msg_cfg_write),
-      .msg_cfg_addr     (msg_cfg_addr),
-      .msg_cfg_wdata    (msg_cfg_wdata),
+      .rng_msg_valid    (rng_msg_valid_r),
+      .rng_msg_ready    (rng_msg_ready_r),
+      .rng_msg_onu      (rng_msg_onu_r),
+      .rng_msg_type     (rng_msg_type_r),
+      .rng_msg_payload  (rng_msg_payload_r),
+      .msg_cfg_req      (cfg_req_r[CFG_MSG]),
+      .msg_cfg_write    (cfg_write_r[CFG_MSG]),
+      .msg_cfg_addr     (cfg_addr_r[20*CFG_MSG+:20]),
+      .msg_cfg_wdata    (cfg_wdata_r[32*CFG_MSG+:32]),
       .msg_cfg_ack      (msg_cfg_ack),
       .msg_cfg_rdata    (msg_cfg_rdata),
       .msg_cfg_error    (msg_cfg_error),

@@ -2,7 +2,12 @@
 // and the receiver's words are searched for the delimiter of each window.
 // Found bursts are realigned, descrambled and cut into codewords for the
 // decoder; late and missing bursts leave an empty token in their place.
-module cw_usa (
+// SYNC_LAG is the number of cycles by which dsf_sync reaches the unit after
+// the serializer takes the frame's first PSBd word, so that the time base
+// still starts at that word (T0).
+module cw_usa #(
+    parameter SYNC_LAG = 0
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         bwa_desc_valid,
@@ -123,7 +128,9 @@ module cw_usa (
       .usa_window_timeout (usa_window_timeout)
   );
 
-  cw_usa_cmd u_cmd (
+  cw_usa_cmd #(
+      .SYNC_LAG(SYNC_LAG)
+  ) u_cmd (
       .clk           (clk),
       .rst_n         (rst_n),
       .usa_enable    (usa_init_done),

@@ -3,7 +3,10 @@
 // needs, then leaves as one window command and one entry of the pending
 // window FIFO. The FIFO count is the number of commands whose window has not
 // started yet, so the pipeline holds a command while 64 are outstanding.
-module cw_usa_cmd (
+// The time base counts from T0, SYNC_LAG cycles before dsf_sync arrives.
+module cw_usa_cmd #(
+    parameter SYNC_LAG = 0
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         usa_enable,
@@ -52,9 +55,9 @@ module cw_usa_cmd (
       if (dsf_sync && usa_enable) begin
         usa_tb_valid <= 1'b1;
         usa_tb_frame <= dsf_sync_frame[USA_CTX_FRAME_W-1:0];
-        usa_tb_cycle <= 16'd1;
-        usa_tb_tick <= USA_LEAD_TICKS + USA_TICKS_PER_CYCLE;
-        usa_tb_tick_prev <= {1'b0, USA_LEAD_TICKS + USA_TICKS_PER_CYCLE} -
+        usa_tb_cycle <= 16'd1 + SYNC_LAG[15:0];
+        usa_tb_tick <= USA_LEAD_TICKS + USA_TICKS_PER_CYCLE * (SYNC_LAG[24:0] + 25'd1);
+        usa_tb_tick_prev <= {1'b0, USA_LEAD_TICKS + USA_TICKS_PER_CYCLE * (SYNC_LAG[24:0] + 25'd1)} -
             {1'b0, USA_TICKS_PER_FRAME};
       end
     end else if (usa_tb_cycle == USA_FRAME_CYCLES - 16'd1) begin
