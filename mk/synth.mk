@@ -82,44 +82,73 @@ synth-table:
 	@cat $(SYN_BUILD)/table.txt
 
 # Whole block at the default size, or with SYN_OLT_PARAMS (for example
-# DEC_P=2). Each unit instantiated in cw_olt is kept apart, so the report
-# gives its cells, registers and RAM boxes; the timing is that of the whole
-# block. RAM bits come from the elaborated RTL, as WIDTH x DEPTH of every RAM
-# wrapper below each unit. At DEC_P=8 the decoder alone took 18 minutes and
-# 15 GB.
+# DEC_P=2), built as a chip team builds it: each unit instantiated in cw_olt
+# is synthesized alone, with the parameters of its instance and the port
+# budgets of the constraints, and the top's own logic (the registers between
+# the units) with the units as boxes. OpenSTA then times the stitched netlist
+# as one design, with every path that crosses a unit border. RAM bits come
+# from the elaborated RTL, as WIDTH x DEPTH of every RAM wrapper below each
+# unit. At DEC_P=8 the decoder's run takes the most time and memory (about
+# 4.5 GB), and the stitched timing about as much.
 SYN_OLT_PARAMS ?=
 SYN_OLT_UNITS = $(sort $(shell sed -n -E 's/^  (cw_[a-z0-9_]+) ([^ a-z]|u_).*/\1/p' $(SYN_SRC)/rtl/top/cw_olt.v))
+# the reset synchronizer stays in the top's own run
+SYN_OLT_BLOCKS = $(filter-out cw_rst_sync,$(SYN_OLT_UNITS))
+empty :=
+space := $(empty) $(empty)
 SYN_OLT_DIR = $(SYN_BUILD)/olt
 VERILATOR ?= verilator
+STA ?= sta
 
 synth: synth-check-platform
-	@test -n "$(SYN_OLT_UNITS)" || { echo "no unit instances found in rtl/top/cw_olt.v"; exit 1; }
+	@test -n "$(SYN_OLT_BLOCKS)" || { echo "no unit instances found in rtl/top/cw_olt.v"; exit 1; }
 	@rm -rf $(SYN_OLT_DIR)
 	@mkdir -p $(SYN_OLT_DIR)
-	@echo "synthesis: cw_olt ($(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)), units kept apart: $(SYN_OLT_UNITS)"
+	@echo "synthesis: cw_olt ($(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)), each unit alone: $(SYN_OLT_BLOCKS)"
 	@$(VERILATOR) --json-only -Wno-fatal -Wno-lint -Wno-style -I$(SYN_SRC)/rtl/include -F $(SYN_SRC)/rtl/top/olt.f \
 		--top-module cw_olt $(addprefix -G,$(SYN_OLT_PARAMS)) --Mdir $(SYN_OLT_DIR)/tree > $(SYN_OLT_DIR)/tree.log 2>&1 \
 		|| { tail -20 $(SYN_OLT_DIR)/tree.log; exit 1; }
 	@$(PYTHON) $(CW_ROOT)/syn/ram_bits.py $(SYN_OLT_DIR)/tree cw_olt > $(SYN_OLT_DIR)/ram_bits.txt
+	@$(PYTHON) $(CW_ROOT)/syn/olt_units.py $(SYN_OLT_DIR)/tree cw_olt $(SYN_OLT_BLOCKS) > $(SYN_OLT_DIR)/instances.txt
 	@start=$$(date +%s); \
-		$(call SYNTH_RUN,cw_olt,$(SYN_SRC)/rtl/top/olt.f,$(SYN_OLT_DIR),$(SYN_OLT_PARAMS),$(SYN_OLT_UNITS)) \
-		> $(SYN_OLT_DIR)/synth.log 2>&1 || { tail -20 $(SYN_OLT_DIR)/synth.log; exit 1; }; \
-		echo "seconds $$(( $$(date +%s) - start ))" >> $(SYN_OLT_DIR)/summary.txt
-	@test -s $(SYN_OLT_DIR)/summary.txt || { echo "synthesis of cw_olt wrote no summary"; exit 1; }
-	@$(PYTHON) $(CW_ROOT)/tools/synth_units.py $(SYN_OLT_DIR)/cells.rpt cw_olt $(SYN_OLT_UNITS) > $(SYN_OLT_DIR)/units.txt
+		while read module instance params; do \
+			echo "synthesis: $$instance ($$module $$params)"; \
+			mkdir -p $(SYN_OLT_DIR)/$$instance; \
+			$(call SYNTH_RUN,$$module,$(SYN_SRC)/rtl/top/olt.f,$(SYN_OLT_DIR)/$$instance,$$params) \
+				> $(SYN_OLT_DIR)/$$instance/synth.log 2>&1 || { tail -20 $(SYN_OLT_DIR)/$$instance/synth.log; exit 1; }; \
+		done < $(SYN_OLT_DIR)/instances.txt; \
+		echo "synthesis: top (cw_olt, units as boxes)"; \
+		mkdir -p $(SYN_OLT_DIR)/top; \
+		$(call SYNTH_RUN,cw_olt,$(SYN_SRC)/rtl/top/olt.f,$(SYN_OLT_DIR)/top,$(SYN_OLT_PARAMS),,,$(SYN_OLT_BLOCKS)) \
+			> $(SYN_OLT_DIR)/top/synth.log 2>&1 || { tail -20 $(SYN_OLT_DIR)/top/synth.log; exit 1; }; \
+		echo "timing: the stitched netlist"; \
+		sed -E 's/^(  )($(subst $(space),|,$(SYN_OLT_BLOCKS)))__[0-9a-f]+ /\1\2 /' $(SYN_OLT_DIR)/top/cw_olt.v > $(SYN_OLT_DIR)/top.v; \
+		STA_LIBS="$(SYN_LIBS)" STA_SDC=$(SYN_SDC) STA_TOP=cw_olt STA_OUT=$(SYN_OLT_DIR) \
+		STA_NETLISTS="$(SYN_OLT_DIR)/top.v $$(awk '{printf "$(SYN_OLT_DIR)/%s/%s.v ", $$2, $$1}' $(SYN_OLT_DIR)/instances.txt)" \
+			$(STA) -no_init -exit $(CW_ROOT)/tools/sta_olt.tcl > $(SYN_OLT_DIR)/sta.log 2>&1 \
+			|| { tail -20 $(SYN_OLT_DIR)/sta.log; exit 1; }; \
+		echo "seconds $$(( $$(date +%s) - start ))" > $(SYN_OLT_DIR)/seconds.txt
+	@test -s $(SYN_OLT_DIR)/sta_summary.txt || { echo "the stitched timing wrote no summary"; tail -20 $(SYN_OLT_DIR)/sta.log; exit 1; }
+	@$(PYTHON) $(CW_ROOT)/syn/olt_timing.py $(SYN_OLT_DIR) $(SYN_OLT_DIR)/top/summary.txt \
+		$$(awk '{printf "$(SYN_OLT_DIR)/%s/summary.txt ", $$2}' $(SYN_OLT_DIR)/instances.txt) > $(SYN_OLT_DIR)/summary.txt
+	@cat $(SYN_OLT_DIR)/seconds.txt >> $(SYN_OLT_DIR)/summary.txt
 	@awk '$$1 == "path" {paths = paths sprintf("\n    %6s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5); next} \
-		{value[$$1] = $$2} \
-		END {printf "cw_olt (%s): cells %s  registers %s  slack %s ps (ideal clock %s ps)  RAM pins %s  %s s%s\n", \
+		{value[$$1] = $$2; if ($$1 == "crossing") crossing = sprintf("\n    worst path between units: %s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5)} \
+		END {printf "cw_olt (%s): cells %s  registers %s  slack %s ps by the estimate (%s)  ideal clock %s ps (%s; stitched netlist %s ps)  RAM pins %s  %s s%s%s\n", \
 			"$(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)", value["cells"], value["registers"], \
-			value["slack_estimate"], value["slack_ideal"], ("ram_slack" in value) ? value["ram_slack"] " ps" : "none", \
-			value["seconds"], paths}' $(SYN_OLT_DIR)/summary.txt > $(SYN_OLT_DIR)/table.txt
-	@awk 'FNR == NR {bits[$$2] = $$3; rams[$$2] = $$4; next} \
-		FNR == 1 {printf "%-14s %10s %10s %12s %5s\n", "unit", "cells", "registers", "RAM bits", "RAMs"} \
-		{name = $$2; unit_bits = (name in bits) ? bits[name] : 0; \
-		 if ((name in rams) ? rams[name] != $$5 : $$5 != 0) {printf "RAM count of %s differs: %s boxes, %s wrappers\n", name, $$5, rams[name]; failed = 1} \
-		 printf "%-14s %10s %10s %12s %5s\n", name, $$3, $$4, unit_bits, $$5; \
-		 cells += $$3; registers += $$4; total_bits += unit_bits; boxes += $$5} \
-		END {printf "%-14s %10s %10s %12s %5s\n", "total", cells, registers, total_bits, boxes; exit failed}' \
-		$(SYN_OLT_DIR)/ram_bits.txt $(SYN_OLT_DIR)/units.txt >> $(SYN_OLT_DIR)/table.txt \
-		|| { cat $(SYN_OLT_DIR)/table.txt; exit 1; }
+			value["slack_estimate"], value["slack_estimate_run"], value["slack_ideal"], value["slack_ideal_run"], \
+			value["slack_stitched"], ("ram_slack" in value) ? value["ram_slack"] " ps" : "none", \
+			value["seconds"], crossing, paths}' $(SYN_OLT_DIR)/summary.txt > $(SYN_OLT_DIR)/table.txt
+	@printf "%-14s %10s %10s %12s %5s %9s %9s\n" unit cells registers "RAM bits" RAMs "estimate" "ideal" >> $(SYN_OLT_DIR)/table.txt
+	@awk 'FNR == 1 {file++} file == 1 {bits[$$2] = $$3; rams[$$2] = $$4; next} \
+		file == 2 {module[$$2] = $$1; next} \
+		FNR == 1 {split(FILENAME, parts, "/"); inst = parts[length(parts) - 1]} \
+		{value[inst, $$1] = $$2} \
+		END {for (i in module) {m = module[i]; \
+			printf "%-14s %10s %10s %12s %5s %9s %9s\n", m, value[i, "cells"], value[i, "registers"], bits[m], \
+				value[i, "ram_boxes"], value[i, "slack_estimate"], value[i, "slack_ideal"] | "sort"}}' \
+		$(SYN_OLT_DIR)/ram_bits.txt $(SYN_OLT_DIR)/instances.txt \
+		$$(awk '{printf "$(SYN_OLT_DIR)/%s/summary.txt ", $$2}' $(SYN_OLT_DIR)/instances.txt) >> $(SYN_OLT_DIR)/table.txt
+	@awk '{value[$$1] = $$2} END {printf "%-14s %10s %10s %12s %5s %9s %9s\n", "top", value["cells"], value["registers"], 0, \
+		value["ram_boxes"], value["slack_estimate"], value["slack_ideal"]}' $(SYN_OLT_DIR)/top/summary.txt >> $(SYN_OLT_DIR)/table.txt
 	@cat $(SYN_OLT_DIR)/table.txt
