@@ -92,8 +92,9 @@ synth-table:
 # 4.5 GB), and the stitched timing about as much.
 SYN_OLT_PARAMS ?=
 SYN_OLT_UNITS = $(sort $(shell sed -n -E 's/^  (cw_[a-z0-9_]+) ([^ a-z]|u_).*/\1/p' $(SYN_SRC)/rtl/top/cw_olt.v))
-# the reset synchronizer stays in the top's own run
-SYN_OLT_BLOCKS = $(filter-out cw_rst_sync,$(SYN_OLT_UNITS))
+# shared modules at the top (reset synchronizer, skid buffers) stay in the
+# top's own run
+SYN_OLT_BLOCKS = $(filter-out cw_rst_sync cw_skid,$(SYN_OLT_UNITS))
 empty :=
 space := $(empty) $(empty)
 SYN_OLT_DIR = $(SYN_BUILD)/olt
