@@ -99,7 +99,6 @@ empty :=
 space := $(empty) $(empty)
 SYN_OLT_DIR = $(SYN_BUILD)/olt
 VERILATOR ?= verilator
-STA ?= sta
 
 synth: synth-check-platform
 	@test -n "$(SYN_OLT_BLOCKS)" || { echo "no unit instances found in rtl/top/cw_olt.v"; exit 1; }
@@ -124,9 +123,8 @@ synth: synth-check-platform
 			> $(SYN_OLT_DIR)/top/synth.log 2>&1 || { tail -20 $(SYN_OLT_DIR)/top/synth.log; exit 1; }; \
 		echo "timing: the stitched netlist"; \
 		sed -E 's/^(  )($(subst $(space),|,$(SYN_OLT_BLOCKS)))__[0-9a-f]+ /\1\2 /' $(SYN_OLT_DIR)/top/cw_olt.v > $(SYN_OLT_DIR)/top.v; \
-		STA_LIBS="$(SYN_LIBS)" STA_SDC=$(SYN_SDC) STA_TOP=cw_olt STA_OUT=$(SYN_OLT_DIR) \
-		STA_NETLISTS="$(SYN_OLT_DIR)/top.v $$(awk '{printf "$(SYN_OLT_DIR)/%s/%s.v ", $$2, $$1}' $(SYN_OLT_DIR)/instances.txt)" \
-			$(STA) -no_init -exit $(CW_ROOT)/tools/sta_olt.tcl > $(SYN_OLT_DIR)/sta.log 2>&1 \
+		netlists="$(SYN_OLT_DIR)/top.v $$(awk '{printf "$(SYN_OLT_DIR)/%s/%s.v ", $$2, $$1}' $(SYN_OLT_DIR)/instances.txt)"; \
+		$(call STA_RUN,cw_olt,$$netlists,$(SYN_OLT_DIR)) > $(SYN_OLT_DIR)/sta.log 2>&1 \
 			|| { tail -20 $(SYN_OLT_DIR)/sta.log; exit 1; }; \
 		echo "seconds $$(( $$(date +%s) - start ))" > $(SYN_OLT_DIR)/seconds.txt
 	@test -s $(SYN_OLT_DIR)/sta_summary.txt || { echo "the stitched timing wrote no summary"; tail -20 $(SYN_OLT_DIR)/sta.log; exit 1; }
