@@ -515,3 +515,61 @@ cfg_error      1     With ack: unmapped address or refused write
 
 Each unit also drives ``<unit>_init_done``, high from the end of its
 initialization until the next reset.
+
+Registers between units
+-----------------------
+
+Every signal that goes from one unit to another leaves a register before the
+other unit reads it. Each unit is synthesized alone against port budgets that
+give the sending unit and the receiving unit 70% of the cycle each, so a path
+that ran through logic in both could take 140% of the cycle. The top adds
+these registers where the sending unit drives the signal from logic:
+
+* The streams ``dsq_ds_*``, ``bwa_map_*``, ``msg_ds_*``, the TC stream between
+  the framer, the AES unit and the encoder, ``enc_*``, ``bwa_desc_*``,
+  ``bwa_rec_*``, ``dec_out_*``, ``usd_rpt_*``, ``usd_msg_*`` and ``rng_msg_*``
+  pass a skid buffer (``cw_skid``). Its valid, data and ready all come from
+  registers, and it keeps full throughput. A word takes one more cycle.
+* ``dsf_sync``, the configuration requests (``<unit>_cfg_req``, ``_write``,
+  ``_addr``, ``_wdata``), ``dsq_backlog``, ``rng_range_req``, the
+  decryption-point events ``usd_dcr_*``, ``stat_init_done`` and the event
+  ports ``dsq_drop_*`` and ``usd_hec_*`` get one register.
+* The statistics unit watches ``dsq_ds_*``, ``dec_out_*``, the upstream fabric
+  port and the receiver windows through a registered copy of their
+  handshakes. Ranging and the AES unit watch the descriptors that the aligner
+  takes one cycle after it takes them.
+
+The AES unit drives ``aes_dcr_*`` from an output register of its own, so that
+reassembly's hold still stops the event in the next cycle. Signals that a unit
+already drives from a register pass straight, such as ``dsf_sync_frame``,
+``cfg_teqd``, the acknowledgments and read data of the configuration ports,
+``usa_cw_*`` and ``rng_onu_active``. Each unit gets its own copy of the frame
+sync register and of the configuration request registers, because both reach
+many registers inside the units.
+
+The added cycles keep every rule between the units:
+
+* Every unit sees ``dsf_sync`` one cycle after the serializer takes the word
+  that holds byte 0 of the PSBd. The configuration requests reach the units
+  one cycle later too, in A + 2 of the register unit's access timing, so a
+  COMMIT, KEY_WRITE, SWITCH_ARM or SWITCH_FRAME write meets the frame sync in
+  the same order as before, and the rules in the *Clearwater-OLT interface
+  specification* (*Shadow tables*, *Encryption*) hold as written.
+* The aligner's time base starts at T0 all the same. The top sets the
+  aligner's SYNC_LAG to 1, so its cycle count starts at 2 in the cycle after
+  the late ``dsf_sync``.
+* A configuration request falls in the cycle after the acknowledgment, as
+  before, because its register clears on the acknowledgment. The register
+  unit allows 13 cycles for an acknowledgment at the top (ACK_LIMIT), one
+  more than a unit may take, so PREADY still comes within 16 cycles of the
+  access phase. ``rng_range_req`` is cleared on ``bwa_range_ack`` the same
+  way.
+* The framer takes exactly ``msg_ds_count`` messages. The count that it sees
+  adds the whole messages in the skid buffer to the engine's count, and takes
+  a message off in the cycle that it leaves the engine, so the count never
+  names a message that is not there.
+* The AES unit counts upstream events at its input for ``aes_dcr_hold``. The
+  register before it adds one event in flight, and the unit's FIFO keeps four
+  entries spare over the hold level.
+* The ports open when the register unit's STATUS ready bit rises, in the same
+  cycle, because both follow the same ``init_done`` signals.

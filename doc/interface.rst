@@ -608,11 +608,11 @@ handed to the serializer. Upstream bursts of frames up to *S'* - 1 may still
 carry its key index until then. A KEY_WRITE to a locked slot answers PSLVERR
 and changes nothing. Teqd is the value when the switch takes effect.
 
-A KEY_WRITE, SWITCH_ARM or SWITCH_FRAME write counts in the cycle its request
-reaches the AES unit, the cycle after the first cycle of its APB access phase
-(cycle A + 1 in the register unit's access timing), as a COMMIT does. A
-KEY_WRITE that counts in the frame sync cycle of *S'* + Teqd + 2 or earlier
-finds the slot locked, and one that counts in a later cycle finds it free.
+A KEY_WRITE, SWITCH_ARM or SWITCH_FRAME write counts as of the cycle after
+the first cycle of its APB access phase (cycle A + 1 in the register unit's
+access timing), as a COMMIT does. A KEY_WRITE that counts in the frame sync
+cycle of *S'* + Teqd + 2 or earlier finds the slot locked, and one that counts
+in a later cycle finds it free.
 
 After a reset, the frame counter and so every counter block start again from
 frame 0. Software must therefore load new keys after every reset. A key used
@@ -1171,12 +1171,11 @@ frame sync, where the unit checks the shadow bank and, if it passes, swaps
 the banks for the frame after that sync.
 
 The frame sync of a frame is the cycle in which the serializer takes the
-word that holds byte 0 of its PSBd. A COMMIT write counts in the cycle its
-request reaches the unit, which is the cycle after the first cycle of its
-APB access phase (cycle A + 1 in the register unit's access timing). So a
-COMMIT whose access phase begins two or more cycles before a frame sync
-takes effect at that sync, and one whose access phase begins one cycle
-before it, in it or later waits for the next. A refused commit leaves both banks
+word that holds byte 0 of its PSBd. A COMMIT write counts as of the cycle
+after the first cycle of its APB access phase (cycle A + 1 in the register
+unit's access timing). So a COMMIT whose access phase begins two or more
+cycles before a frame sync takes effect at that sync, and one whose access
+phase begins one cycle before it, in it or later waits for the next. A refused commit leaves both banks
 as they were and sets the unit's refused status bit, which the next COMMIT
 write clears. While a commit is pending, accesses to the shadow bank answer
 PSLVERR. The allocator's check and status bits are in *Bandwidth allocator

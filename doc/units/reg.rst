@@ -31,7 +31,11 @@ request rises
 Unit that does not acknowledge by *d* = 12    A + 14, with PSLVERR
 ============================================= ================================
 
-So PREADY is never later than 14 cycles into the access phase. The request to
+So PREADY is never later than 14 cycles into the access phase. In the block,
+a register at the top delays each request by a cycle, so the unit sees it in
+A + 2, and the top sets the parameter ACK_LIMIT to 13 in place of 12. PREADY
+then comes in A + 3 + *d*, or in A + 15 with PSLVERR, within the 16 cycles of
+the specification. The request to
 the unit rises in cycle A + 1, with the address (PADDR[19:2] and two zero
 bits), the write flag and the write data held until the acknowledgment. Only
 one request is outstanding at a time. On a timeout the request is withdrawn,

@@ -114,7 +114,10 @@ visible at the output of the pending window FIFO, so a receiver can start the
 window in the cycle after ``win_valid``. This matters only for a late map
 whose window has already opened, which the receiver then starts at once. The
 time base starts at the first ``dsf_sync`` after reset (T0) and from there
-counts 45,000 cycles per frame on its own, so later syncs do not move it. At
+counts 45,000 cycles per frame on its own, so later syncs do not move it.
+The parameter SYNC_LAG (1 in the block, 0 alone) is the number of cycles by
+which ``dsf_sync`` reaches the unit after the serializer's handshake; the
+count starts that many cycles on, so T0 stays the serializer's cycle. At
 issue we compare the opening time, (frame + Teqd) x 45,000 + 0.576 x start
 cycles after T0, with the cycle of ``win_valid``, in units of 1/125 cycle. A
 command with less than 2,000 cycles of lead still goes out and is counted in
