@@ -20,6 +20,17 @@ foreach netlist $::env(STA_NETLISTS) {
 link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
+# Reset release. The synchronized reset reaches every register of the block
+# over a net that has no buffer tree before placement, so its paths are left
+# to layout, as the constraints leave those of the reset input.
+if {![info exists ::env(TIME_RESET)]} {
+  set reset_sync [get_cells -quiet -hierarchical *rst_sync*]
+  if {[llength $reset_sync] == 0} {
+    error "sta_olt.tcl: no reset synchronizer found"
+  }
+  set_false_path -from $reset_sync
+}
+
 set out $::env(STA_OUT)
 report_checks -path_delay max -group_path_count 2000 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out/sta_paths.rpt
