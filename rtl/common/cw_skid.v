@@ -24,7 +24,7 @@ module cw_skid #(
 
   // the output register takes a new word whenever it is empty or read
   wire out_load = !out_valid_q || skid_out_ready;
-  wire in_take = skid_in_valid && in_ready_q;
+  wire in_take = skid_in_valid && skid_in_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
