@@ -132,7 +132,7 @@ synth: synth-check-platform
 		$$(awk '{printf "$(SYN_OLT_DIR)/%s/summary.txt ", $$2}' $(SYN_OLT_DIR)/instances.txt) > $(SYN_OLT_DIR)/summary.txt
 	@cat $(SYN_OLT_DIR)/seconds.txt >> $(SYN_OLT_DIR)/summary.txt
 	@awk '$$1 == "path" {paths = paths sprintf("\n    %6s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5); next} \
-		{value[$$1] = $$2; if ($$1 == "crossing") crossing = sprintf("\n    worst path between units: %s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5)} \
+		{value[$$1] = $$2; if ($$1 == "crossing") crossing = sprintf("\n    worst path across a unit border: %s ps  %s -> %s  (depth %s)", $$2, $$3, $$4, $$5)} \
 		END {printf "cw_olt (%s): cells %s  registers %s  slack %s ps by the estimate (%s)  ideal clock %s ps (%s; stitched netlist %s ps)  RAM pins %s  %s s%s%s\n", \
 			"$(if $(SYN_OLT_PARAMS),$(SYN_OLT_PARAMS),default size)", value["cells"], value["registers"], \
 			value["slack_estimate"], value["slack_estimate_run"], value["slack_ideal"], value["slack_ideal_run"], \
