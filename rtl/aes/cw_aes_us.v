@@ -234,18 +234,18 @@ module cw_aes_us #(
   // after it raised usd_ev_hold, so the output register shows none then and
   // keeps its event. The outputs come straight from registers, so that
   // reassembly's logic and ours never meet on one path.
-  reg                    out_valid_q;
-  reg                    head_valid_q;
-  reg  [EVENT_W+64:0]    head_q;
-  reg  [   HELD_W-1:0]   us_held;
-  wire                   us_pop = out_valid_q;
-  wire                   head_free = !head_valid_q || us_pop;
-  wire                   fifo_valid;
-  wire [EVENT_W+64:0]    fifo_head;
+  reg                 out_valid_q;
+  reg                 head_valid_q;
+  reg  [EVENT_W+64:0] head_q;
+  reg  [  HELD_W-1:0] us_held;
+  wire                us_pop = out_valid_q;
+  wire                head_free = !head_valid_q || us_pop;
+  wire                fifo_valid;
+  wire [EVENT_W+64:0] fifo_head;
   // room is counted at the input
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   fifo_room;
-  wire [   HELD_W-1:0]   fifo_count;
+  wire                fifo_room;
+  wire [  HELD_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cw_fifo_ram #(

@@ -16,15 +16,15 @@ module cw_skid #(
     output wire [WIDTH-1:0] skid_out_data
 );
 
-  reg             out_valid_q;
-  reg [WIDTH-1:0] out_data_q;
-  reg             spare_valid_q;
-  reg [WIDTH-1:0] spare_data_q;
-  reg             in_ready_q;
+  reg              out_valid_q;
+  reg  [WIDTH-1:0] out_data_q;
+  reg              spare_valid_q;
+  reg  [WIDTH-1:0] spare_data_q;
+  reg              in_ready_q;
 
   // the output register takes a new word whenever it is empty or read
-  wire out_load = !out_valid_q || skid_out_ready;
-  wire in_take = skid_in_valid && skid_in_ready;
+  wire             out_load = !out_valid_q || skid_out_ready;
+  wire             in_take = skid_in_valid && skid_in_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

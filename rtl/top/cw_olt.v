@@ -355,23 +355,12 @@ module cw_olt #(
   // -------------------------------------------------------------------------
   // Registers between units
   //
-  // Every signal from one unit to another leaves a register before it is read,
-  // so that no path runs through the logic of two units: each unit is built
-  // and timed against the port budgets of syn/constraints.sdc, and the block
-  // then meets as a whole (syn/README.rst, "Whole block"). Streams whose
-  // sender drives valid, data or ready from logic pass a skid buffer; other
-  // signals that come from logic get one register. Signals that a unit
-  // already drives from a register pass straight. Where a unit watches a
-  // stream between two others, it sees a registered copy of the handshake.
-  // Each unit gets its own copy of the frame sync and of the configuration
-  // request, which reach many registers. The latencies that these registers
-  // add, and how the rules between units hold with them, are in
-  // doc/architecture.rst, "Registers between units".
+  // Every signal that a unit drives from logic passes a register, or a skid
+  // buffer on a stream, before another unit reads it. Each unit is timed
+  // alone against port budgets of 70% of the cycle on both sides, and a path
+  // through the logic of two units would need up to 140%.
 
-  // Ready of the block. The statistics unit drives init_done from logic, so
-  // it passes a register; the other units drive it from registers. The
-  // register unit sees the same init_done signals as olt_ready_q, so the ports
-  // open in the cycle in which its STATUS ready bit rises.
+  // block ready
   reg stat_init_done_r;
   reg olt_ready_q;
 
@@ -386,16 +375,13 @@ module cw_olt #(
     end
   end
 
-  // The synchronized reset closes the ports as well, as the reset of the
-  // ready register does: in simulation a register whose reset finds it low
-  // from the start keeps its first value until the first clock edge.
+  // The synchronized reset closes the ports too. In simulation a register
+  // whose reset is low from time 0 keeps its first value until a clock edge.
   assign olt_ready = olt_ready_q && olt_rst_n;
 
-  // Frame sync, one copy for each unit that reads it. The serializer's
-  // handshake makes dsf_sync late in its cycle, so every unit sees the frame
-  // sync one cycle after the serializer takes the PSBd word; the
-  // configuration requests below are one cycle late as well, so a write still
-  // counts against the same frame sync.
+  // Frame sync, a copy for each unit. Every unit sees it a cycle after the
+  // serializer's handshake, and the configuration requests are a cycle late
+  // too, so a write still counts against the same frame sync.
   localparam SYNC_COPIES = 10;
   localparam SYNC_AES = 0, SYNC_BWA = 1, SYNC_DSF = 2, SYNC_DSQ = 3, SYNC_MSG = 4;
   localparam SYNC_REG = 5, SYNC_RNG = 6, SYNC_STAT = 7, SYNC_USA = 8, SYNC_USD = 9;
@@ -409,9 +395,8 @@ module cw_olt #(
     end
   end
 
-  // Configuration requests, one register set for each unit. A request falls
-  // in the cycle after the unit's acknowledgment, as the register unit drops
-  // it in that cycle too.
+  // Configuration requests, a copy for each unit. The acknowledgment clears
+  // the request, which then falls in the same cycle as before.
   localparam CFG_COPIES = 10;
   localparam CFG_DSQ = 0, CFG_DSF = 1, CFG_USA = 2, CFG_DEC = 3, CFG_USD = 4;
   localparam CFG_BWA = 5, CFG_RNG = 6, CFG_MSG = 7, CFG_AES = 8, CFG_STAT = 9;
@@ -419,7 +404,6 @@ module cw_olt #(
       bwa_cfg_req, usd_cfg_req, dec_cfg_req, usa_cfg_req, dsf_cfg_req, dsq_cfg_req};
   wire [CFG_COPIES-1:0] cfg_ack = {stat_cfg_ack, aes_cfg_ack, msg_cfg_ack, rng_cfg_ack,
       bwa_cfg_ack, usd_cfg_ack, dec_cfg_ack, usa_cfg_ack, dsf_cfg_ack, dsq_cfg_ack};
-  // the register unit drives one address, data and direction to every unit
   wire [CFG_COPIES-1:0] cfg_write = {stat_cfg_write, aes_cfg_write, msg_cfg_write,
       rng_cfg_write, bwa_cfg_write, usd_cfg_write, dec_cfg_write, usa_cfg_write, dsf_cfg_write,
       dsq_cfg_write};
@@ -447,8 +431,7 @@ module cw_olt #(
     cfg_wdata_r <= cfg_wdata;
   end
 
-  // queue manager to framer: frames, the backlog level and a copy of the
-  // handshake for the statistics unit
+  // queue manager to framer
   localparam DSQ_DS_W = 256 + 1 + 12 + 14 + 8 + 1;
   wire         dsq_ds_valid_r;
   wire         dsq_ds_ready_r;
@@ -498,7 +481,7 @@ module cw_olt #(
     dsq_ds_length_m <= dsq_ds_length_r;
   end
 
-  // allocator to framer: maps
+  // allocator to framer
   wire        bwa_map_valid_r;
   wire        bwa_map_ready_r;
   wire [63:0] bwa_map_data_r;
@@ -518,11 +501,10 @@ module cw_olt #(
       .skid_out_data ({bwa_map_data_r, bwa_map_last_r, bwa_map_empty_r})
   );
 
-  // Message engine to framer. The framer takes exactly msg_ds_count messages
-  // into a TC frame, so the count it sees adds the whole messages in the skid
-  // buffer to the engine's. Messages that leave the engine are taken off at
-  // once, and those it adds count a cycle later, so the count never names a
-  // message that is not there.
+  // Message engine to framer. The framer takes exactly msg_ds_count
+  // messages, so its count adds the whole messages in the skid buffer. A
+  // message leaving the engine is taken off at once and a new one counts a
+  // cycle later, to avoid naming a message that is not there.
   wire         msg_ds_valid_r;
   wire         msg_ds_ready_r;
   wire [255:0] msg_ds_data_r;
@@ -562,7 +544,7 @@ module cw_olt #(
     end
   end
 
-  // framer to AES unit: the TC stream
+  // framer to AES unit
   localparam TC_W = 256 + 2 + 51 + 4 + 16 + 2;
   wire         dsf_tc_valid_r;
   wire         dsf_tc_ready_r;
@@ -635,8 +617,7 @@ module cw_olt #(
                        enc_frame_last_r, enc_frame_r})
   );
 
-  // Allocator to aligner: burst descriptors. Ranging and the AES unit watch
-  // the descriptors that the aligner takes, one cycle later.
+  // allocator to aligner, watched by ranging and the AES unit
   wire        bwa_desc_valid_r;
   wire        bwa_desc_ready_r;
   wire [80:0] bwa_desc_data_r;
@@ -671,7 +652,7 @@ module cw_olt #(
     bwa_desc_data_m <= bwa_desc_data_r;
   end
 
-  // allocator to deframer: allocation records
+  // allocator to deframer
   wire        bwa_rec_valid_r;
   wire        bwa_rec_ready_r;
   wire [55:0] bwa_rec_data_r;
@@ -689,8 +670,7 @@ module cw_olt #(
       .skid_out_data (bwa_rec_data_r)
   );
 
-  // Decoder to deframer. The testbench watches the decoder's side of the
-  // buffer (dec_out_*), and the statistics unit a registered copy of it.
+  // decoder to deframer, watched by the statistics unit
   localparam DEC_OUT_W = 256 + 6 + 2 + 56 + 22;
   wire         dec_out_valid_r;
   wire         dec_out_ready_r;
@@ -737,7 +717,7 @@ module cw_olt #(
     dec_out_result_m <= dec_out_result;
   end
 
-  // deframer to allocator: queue reports
+  // deframer to allocator
   wire        usd_rpt_valid_r;
   wire        usd_rpt_ready_r;
   wire [11:0] usd_rpt_alloc_r;
@@ -756,7 +736,7 @@ module cw_olt #(
       .skid_out_data ({usd_rpt_alloc_r, usd_rpt_words_r})
   );
 
-  // deframer to message engine: upstream messages
+  // deframer to message engine
   wire        usd_msg_valid_r;
   wire        usd_msg_ready_r;
   wire [63:0] usd_msg_data_r;
@@ -796,8 +776,7 @@ module cw_olt #(
       .skid_out_data ({rng_msg_onu_r, rng_msg_type_r, rng_msg_payload_r})
   );
 
-  // Ranging's burst request to the allocator, held until the acknowledgment;
-  // it falls in the cycle after the acknowledgment, as ranging drops it then.
+  // ranging burst request, cleared by the acknowledgment
   reg rng_range_req_r;
 
   always @(posedge clk or negedge olt_rst_n) begin
@@ -808,9 +787,8 @@ module cw_olt #(
     end
   end
 
-  // Deframer to AES unit: events at the decryption point. The AES unit counts
-  // them at its input for its hold, and the register adds one event in flight
-  // to the four its FIFO keeps spare.
+  // Deframer to AES unit. The register adds one event in flight to the four
+  // that the AES unit's FIFO keeps spare above its hold level.
   reg                    usd_dcr_valid_r;
   reg                    usd_dcr_payload_r;
   reg  [            1:0] usd_dcr_key_r;
@@ -840,8 +818,7 @@ module cw_olt #(
     usd_dcr_event_r   <= usd_dcr_event;
   end
 
-  // Events for the statistics unit and the alarms: drops, header errors, and
-  // registered copies of the upstream fabric port and the receiver windows.
+  // statistics events and watched ports
   reg         dsq_drop_valid_r;
   reg  [11:0] dsq_drop_port_r;
   reg         usd_hec_valid_r;
