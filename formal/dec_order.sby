@@ -1,0 +1,23 @@
+[options]
+mode prove
+depth 6
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top cw_dec_in_formal -I . cw_dec_in_formal.sv cw_dec_in.v cw_dec_ram.v cw_ram_1r1w.v
+prep -top cw_dec_in_formal
+
+[files]
+cw_dec_in_formal.sv
+../rtl/dec/cw_dec_in.v
+../rtl/dec/cw_dec_ram.v
+../rtl/common/cw_ram_1r1w.v
+../rtl/dec/cw_dec_params.vh
+../rtl/dec/cw_dec_banks.vh
+../rtl/dec/cw_dec_select.vh
+../rtl/include/cw_params.vh
+../rtl/include/cw_formats.vh
+../rtl/include/cw_ldpc_table.vh

@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 16
+timeout 300
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top cw_usa_cut_formal -I . cw_usa_cut_formal.sv cw_usa_track.v cw_usa_cut.v
+prep -top cw_usa_cut_formal
+
+[files]
+cw_usa_cut_formal.sv
+../rtl/usa/cw_usa_cut.v
+../rtl/usa/cw_usa_track.v
+../rtl/usa/cw_usa.vh
+../rtl/include/cw_params.vh
+../rtl/include/cw_formats.vh

@@ -1,0 +1,8 @@
+# SymbiYosys proofs; each .sby holds its own time limit
+FORMAL_PROOFS := formal/fifo.sby:flop formal/fifo.sby:ram formal/reg_apb.sby
+FORMAL_PROOFS += formal/usa_queue.sby formal/dec_order.sby formal/dsq_cells.sby
+
+.PHONY: formal
+
+formal:
+	$(PYTHON) formal/run.py --known dv/known_failures.txt --out $(BUILD)/formal $(FORMAL_PROOFS)
