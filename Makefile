@@ -14,12 +14,12 @@ ELAB_TOPS = $(LINT_TOPS)
 
 include $(sort $(wildcard mk/*.mk))
 
-.PHONY: all check lint test elab mutants model clean
+.PHONY: all check lint test elab mutants model formal clean
 
 all: check
 
 # what CI runs
-check: lint test elab mutants
+check: lint test elab mutants formal
 
 test:
 	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(UNIT_TESTS)
@@ -29,6 +29,7 @@ test:
 lint:
 	$(PYTHON) dv/check_filelists.py rtl/top/olt.f $(filter-out rtl/top/%,$(wildcard rtl/*/*.f))
 	$(PYTHON) dv/check_docs.py
+	$(PYTHON) dv/check_review.py
 	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
 
 elab:
