@@ -37,7 +37,10 @@ module cw_reg_formal (
 
   assign unit_req = {stat_cfg_req, aes_cfg_req, msg_cfg_req, rng_cfg_req, bwa_cfg_req, usd_cfg_req, dec_cfg_req, usa_cfg_req, enc_cfg_req, dsf_cfg_req, dsq_cfg_req};
 
-  cw_reg u_dut (
+  // the top's unit set, in which unit 3 is absent
+  cw_reg #(
+      .UNITS_PRESENT(16'h0ff6)
+  ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
       .paddr             (paddr),

@@ -28,6 +28,7 @@ module cw_dsq_checker #(
     input logic              fl_free_valid,
     input logic [CELL_W-1:0] fl_free_cell,
     input logic [FREE_W-1:0] fl_free_count,
+    input logic [       2:0] fl_alloc_count,
     input logic              cell_write,
     input logic              cell_read,
     input logic              read_slot,
@@ -161,19 +162,24 @@ module cw_dsq_checker #(
       cell_used <= '0;
       in_use <= 0;
     end else begin
-      if (fl_alloc_take) begin
-        if (cell_used[fl_alloc_cell]) $error("cell %0d allocated twice", fl_alloc_cell);
-        cell_used[fl_alloc_cell] <= 1'b1;
-      end
-      if (fl_free_valid) begin
-        if (!cell_used[fl_free_cell]) $error("cell %0d freed while free", fl_free_cell);
-        cell_used[fl_free_cell] <= 1'b0;
-      end
-      if (fl_alloc_take && fl_free_valid && fl_alloc_cell == fl_free_cell)
-        $error("cell %0d allocated and freed in one cycle", fl_free_cell);
+      if (fl_alloc_take) cell_used[fl_alloc_cell] <= 1'b1;
+      if (fl_free_valid) cell_used[fl_free_cell] <= 1'b0;
       in_use <= in_use + (fl_alloc_take ? 1 : 0) - (fl_free_valid ? 1 : 0);
     end
   end
+
+  taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_alloc_take |-> !cell_used[fl_alloc_cell])
+  else $error("cell %0d allocated twice", fl_alloc_cell);
+
+  freed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_free_valid |-> cell_used[fl_free_cell])
+  else $error("cell %0d freed while free", fl_free_cell);
+
+  not_taken_and_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fl_alloc_take && fl_free_valid |-> fl_alloc_cell != fl_free_cell)
+  else $error("cell %0d allocated and freed in one cycle", fl_free_cell);
 
   free_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) fl_free_count <= CELLS)
@@ -182,6 +188,19 @@ module cw_dsq_checker #(
   free_accounted :
   assert property (@(posedge clk) disable iff (!rst_n) fl_free_count + in_use == CELLS)
   else $error("free cells %0d plus cells in use %0d differ from %0d", fl_free_count, in_use, CELLS);
+
+  // a free cell reaches the ready buffer within four cycles
+  int unsigned starved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) starved <= 0;
+    else if (fl_alloc_count == 0 && fl_free_count != 0 && !fl_free_valid) starved <= starved + 1;
+    else starved <= 0;
+  end
+
+  free_cell_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) starved < 5)
+  else $error("free cells but none ready for %0d cycles", starved);
 
   // cell RAM slots
   write_in_write_slot :
@@ -278,6 +297,7 @@ bind cw_dsq cw_dsq_checker #(
     .fl_free_valid(fl_free_valid),
     .fl_free_cell (fl_free_cell),
     .fl_free_count(fl_free_count),
+    .fl_alloc_count(fl_alloc_count),
     .cell_write   (wq_pop),
     .cell_read    (rd_read),
     .read_slot    (read_slot),

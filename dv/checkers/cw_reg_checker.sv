@@ -21,6 +21,7 @@ module cw_reg_checker (
 );
 
   int access_cycles;
+  logic access_open;
 
   // cycles spent in the current access phase
   always_ff @(posedge clk or negedge rst_n) begin
@@ -28,6 +29,21 @@ module cw_reg_checker (
     else if (psel && penable && !pready) access_cycles <= access_cycles + 1;
     else access_cycles <= 0;
   end
+
+  // an access phase is open from its first cycle until its PREADY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) access_open <= 1'b0;
+    else if (pready) access_open <= 1'b0;
+    else if (psel && penable) access_open <= 1'b1;
+  end
+
+  pready_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> access_open)
+  else $error("pready without an open access, or twice for one access");
+
+  request_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_req_q != 0 |-> access_open)
+  else $error("unit request with no APB access open");
 
   pready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
