@@ -104,8 +104,11 @@ module cw_fifo_formal #(
   count_matches :
   assert property (@(posedge clk) !rst_n || start || count == held[COUNT_W-1:0]);
 
-  ready_when_room :
-  assert property (@(posedge clk) !rst_n || start || in_ready == (held < DEPTH) || (RAM != 0));
+  // the flop FIFO takes a word whenever it has a free place
+  if (RAM == 0) begin : g_ready
+    ready_when_room :
+    assert property (@(posedge clk) !rst_n || start || in_ready == (held < DEPTH));
+  end
 
   no_underflow :
   assert property (@(posedge clk) !rst_n || start || !out_valid || held != 8'd0);
