@@ -38,20 +38,20 @@ module cw_dec_in_formal (
   always_comb if (start) assume (!rst_n);
 
   // ghost state: arrivals seen, the newest ones, and the entry boundary
-  logic [ 7:0] next_id;
+  logic [7:0] next_id;
   logic [15:0] last_seq;
   logic [15:0] last_total;
-  logic        any_arrival;
-  logic [ 7:0] pending;
-  logic [ 7:0] done_id;
-  logic        done_any;
+  logic any_arrival;
+  logic [7:0] pending;
+  logic [7:0] done_id;
+  logic done_any;
   logic [15:0] done_seq;
   logic [15:0] done_total;
   logic [15:0] first_seq;
-  logic        hist_valid     [0:HISTORY-1];
-  logic [ 7:0] hist_id        [0:HISTORY-1];
-  logic [15:0] hist_seq       [0:HISTORY-1];
-  logic [15:0] hist_total     [0:HISTORY-1];
+  logic hist_valid[0:HISTORY-1];
+  logic [7:0] hist_id[0:HISTORY-1];
+  logic [15:0] hist_seq[0:HISTORY-1];
+  logic [15:0] hist_total[0:HISTORY-1];
 
   // the arrival on the port now
   wire arrival = cw_valid && cw_sop;
@@ -107,12 +107,12 @@ module cw_dec_in_formal (
 
   // The order queue, as a count. It may hold entries from before the reset,
   // so that short traces reach a full queue.
-  logic                      order_push;
-  logic [    DEC_KIND_W-1:0] order_kind;
-  logic [      CW_TAG_W-1:0] order_tag;
-  logic [ CW_RES_CORR_W-1:0] order_number;
-  logic [               5:0] order_count;
-  logic                      order_taken;
+  logic                     order_push;
+  logic [   DEC_KIND_W-1:0] order_kind;
+  logic [     CW_TAG_W-1:0] order_tag;
+  logic [CW_RES_CORR_W-1:0] order_number;
+  logic [              5:0] order_count;
+  logic                     order_taken;
 
   assign order_taken = order_pop && (order_count != 6'd0);
 
@@ -155,17 +155,17 @@ module cw_dec_in_formal (
   );
 
   // the entry pushed now: its newest arrival, and where it sits in the history
-  wire [7:0] entry_id = order_tag[CW_TAG_ONU_LO+:CW_ONU_W];
-  wire [15:0] entry_seq = order_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
-  wire [7:0] entry_span = entry_id - done_id;
-  wire entry_dropped = (order_kind == DEC_KIND_DROPPED);
-  wire entry_empty = order_tag[CW_TAG_EMPTY];
+  wire    [ 7:0] entry_id = order_tag[CW_TAG_ONU_LO+:CW_ONU_W];
+  wire    [15:0] entry_seq = order_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
+  wire    [ 7:0] entry_span = entry_id - done_id;
+  wire           entry_dropped = (order_kind == DEC_KIND_DROPPED);
+  wire           entry_empty = order_tag[CW_TAG_EMPTY];
 
-  logic             entry_known;
-  logic [15:0]      entry_total;
-  logic             after_known;
-  logic [15:0]      after_seq;
-  integer           place;
+  logic          entry_known;
+  logic   [15:0] entry_total;
+  logic          after_known;
+  logic   [15:0] after_seq;
+  integer        place;
 
   always_comb begin
     entry_known = 1'b0;

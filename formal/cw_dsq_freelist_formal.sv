@@ -41,7 +41,7 @@ module cw_dsq_freelist_formal #(
   always_comb if (start) assume (!rst_n);
 
   // cells out of the free list, as a set and as a count
-  logic [CELLS-1:0] held;
+  logic [ CELLS-1:0] held;
   logic [FREE_W-1:0] held_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,7 +72,8 @@ module cw_dsq_freelist_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) starved <= 3'd0;
-    else if (alloc_count == 3'd0 && held_count != CELLS && !give) starved <= starved + ((starved == 3'd7) ? 3'd0 : 3'd1);
+    else if (alloc_count == 3'd0 && held_count != CELLS && !give)
+      starved <= starved + ((starved == 3'd7) ? 3'd0 : 3'd1);
     else starved <= 3'd0;
   end
 

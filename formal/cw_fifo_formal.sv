@@ -79,8 +79,8 @@ module cw_fifo_formal #(
   logic [      7:0] watch_ahead;
   logic [WIDTH-1:0] watch_data;
 
-  wire watch_start = push && watch_pick && !watch_on;
-  wire watch_leaves = watch_on && pop && (watch_ahead == 8'd0);
+  wire              watch_start = push && watch_pick && !watch_on;
+  wire              watch_leaves = watch_on && pop && (watch_ahead == 8'd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +124,8 @@ module cw_fifo_formal #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) offer_wait <= 2'd0;
-    else if (held != 8'd0 && !out_valid) offer_wait <= offer_wait + ((offer_wait == 2'd3) ? 2'd0 : 2'd1);
+    else if (held != 8'd0 && !out_valid)
+      offer_wait <= offer_wait + ((offer_wait == 2'd3) ? 2'd0 : 2'd1);
     else offer_wait <= 2'd0;
   end
 

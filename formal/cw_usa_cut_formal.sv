@@ -31,10 +31,10 @@ module cw_usa_cut_formal (
   logic         active;
   logic [157:0] ctx;
 
-  wire open = rx_valid && rx_start && pend_valid;
-  wire expire = active && !rx_valid && time_out;
-  wire close = (rx_valid && rx_start && active) || expire;
-  wire take = rx_valid && (open || (active && !rx_start));
+  wire          open = rx_valid && rx_start && pend_valid;
+  wire          expire = active && !rx_valid && time_out;
+  wire          close = (rx_valid && rx_start && active) || expire;
+  wire          take = rx_valid && (open || (active && !rx_start));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
@@ -45,7 +45,7 @@ module cw_usa_cut_formal (
 
   always_ff @(posedge clk) if (open) ctx <= pend_ctx;
 
-  wire [157:0] word_ctx = open ? pend_ctx : ctx;
+  wire  [157:0] word_ctx = open ? pend_ctx : ctx;
 
   // decision and cutting
   logic         valid_s5;

@@ -293,3 +293,114 @@ bind cw_dec_core cw_dec_core_checker #(
     .w3_write   (w3_write),
     .w3_slot    (w3_slot)
 );
+
+// Arrival side: every arrival is named by exactly one order queue entry, in
+// arrival order. A codeword or token entry carries its arrival's tag, and a
+// dropped item names the run from the arrival of its offset to its newest,
+// whose burst it counts in its number.
+module cw_dec_in_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        in_enable,
+    input logic        usa_cw_valid,
+    input logic        usa_cw_sop,
+    input logic [ 7:0] usa_cw_count,
+    input logic [55:0] usa_cw_tag,
+    input logic        order_push,
+    input logic [ 1:0] order_kind,
+    input logic [55:0] order_tag,
+    input logic [14:0] order_number,
+    input logic [ 5:0] order_count
+);
+
+  localparam int TAG_EMPTY = 29;
+  localparam int TAG_STATUS_LO = 16;
+  localparam int TAG_SEQ_LO = 40;
+  localparam logic [1:0] STATUS_DISCOVERY = 2'd3;
+  localparam logic [1:0] KIND_EMPTY = 2'd1;
+  localparam logic [1:0] KIND_DROPPED = 2'd2;
+
+  logic [55:0] arrival_tag[$];
+  int arrival_codewords[$];
+  int named;
+
+  // arrivals named by the entry now on its way, 0 if it names none rightly
+  function automatic int entry_span();
+    int counted;
+    if (arrival_tag.size() == 0) return 0;
+    if (order_kind != KIND_DROPPED) begin
+      if (arrival_tag[0] !== order_tag) return 0;
+      if ((order_kind == KIND_EMPTY) != order_tag[TAG_EMPTY]) return 0;
+      if (order_kind == KIND_EMPTY && int'(order_number) + 1 != arrival_codewords[0]) return 0;
+      return 1;
+    end
+    if (arrival_tag[0][TAG_SEQ_LO+:16] != order_tag[15:0]) return 0;
+    counted = 0;
+    for (int index = 0; index < arrival_tag.size(); index++) begin
+      counted = (arrival_tag[index][TAG_SEQ_LO+:16] == order_tag[TAG_SEQ_LO+:16]) ?
+          counted + arrival_codewords[index] : 0;
+      if (counted == int'(order_number) && arrival_tag[index][55:16] == order_tag[55:16])
+        return index + 1;
+      if (counted > int'(order_number)) return 0;
+    end
+    return 0;
+  endfunction
+
+  always_comb named = order_push ? entry_span() : 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_tag.delete();
+      arrival_codewords.delete();
+    end else begin
+      for (int index = 0; index < named; index++) begin
+        void'(arrival_tag.pop_front());
+        void'(arrival_codewords.pop_front());
+      end
+      if (in_enable && usa_cw_valid && usa_cw_sop) begin
+        arrival_tag.push_back(usa_cw_tag);
+        arrival_codewords.push_back(
+            (usa_cw_tag[TAG_STATUS_LO+:2] == STATUS_DISCOVERY) ? 0 :
+            (usa_cw_tag[TAG_EMPTY] && usa_cw_count != 0) ? int'(usa_cw_count) : 1);
+      end
+    end
+  end
+
+  entry_names_arrivals :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> named != 0)
+  else
+    $error(
+        "order entry %h (kind %0d, number %0d) names no run of waiting arrivals",
+        order_tag,
+        order_kind,
+        order_number
+    );
+
+  // with room in the order queue, no arrival waits three cycles for its entry
+  int room_run;
+
+  always @(posedge clk) begin
+    if (!rst_n || (in_enable && usa_cw_valid && usa_cw_sop) || order_count >= 6'd30) room_run <= 0;
+    else if (room_run < 3) room_run <= room_run + 1;
+  end
+
+  arrivals_named :
+  assert property (@(posedge clk) disable iff (!rst_n) room_run == 3 |-> arrival_tag.size() == 0)
+  else $error("%0d arrivals wait for an order entry", arrival_tag.size());
+
+endmodule
+
+bind cw_dec_in cw_dec_in_checker u_dec_in_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_enable   (in_enable),
+    .usa_cw_valid(usa_cw_valid),
+    .usa_cw_sop  (usa_cw_sop),
+    .usa_cw_count(usa_cw_count),
+    .usa_cw_tag  (usa_cw_tag),
+    .order_push  (order_push),
+    .order_kind  (order_kind),
+    .order_tag   (order_tag),
+    .order_number(order_number),
+    .order_count (order_count)
+);

@@ -1,7 +1,7 @@
 // FIFO bookkeeping: count tracks pushes and pops, words leave once and in order
 module cw_fifo_checker #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 4,
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 4,
     parameter COUNT_W = 3
 ) (
     input logic               clk,
@@ -19,11 +19,23 @@ module cw_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= DEPTH)
   else $error("fifo count %0d over depth %0d", fifo_count, DEPTH);
 
+  // A push offered in the last cycle of reset is not taken, so the count is
+  // followed only from the second cycle after the release.
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1 |=> fifo_count == $past(fifo_count)
-          + ($past(fifo_in_valid && fifo_in_ready) ? 1 : 0)
-          - ($past(fifo_out_valid && fifo_out_ready) ? 1 : 0))
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |=> fifo_count == $past(
+      fifo_count
+  ) + ($past(
+      fifo_in_valid && fifo_in_ready
+  ) ? 1 : 0) - ($past(
+      fifo_out_valid && fifo_out_ready
+  ) ? 1 : 0))
   else $error("fifo count does not track pushes and pops");
 
   empty_not_valid :
@@ -35,7 +47,7 @@ module cw_fifo_checker #(
   else $error("fifo ready disagrees with count");
 
   // model of the words held
-  logic [WIDTH-1:0] held_words[$];
+  logic [WIDTH-1:0] held_words   [$];
   logic             head_matches;
 
   always_comb head_matches = (held_words.size() != 0) && (fifo_out_data === held_words[0]);
@@ -58,8 +70,8 @@ endmodule
 // RAM FIFO: count in range, words in order, the prefetch never refuses a
 // word in flight, and a held word is offered within three cycles
 module cw_fifo_ram_checker #(
-    parameter WIDTH = 32,
-    parameter DEPTH = 4,
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 4,
     parameter COUNT_W = 3
 ) (
     input logic               clk,
@@ -79,11 +91,21 @@ module cw_fifo_ram_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= DEPTH + 3)
   else $error("ram fifo count %0d over depth %0d plus prefetch", fifo_count, DEPTH);
 
+  logic out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset <= 1'b0;
+    else out_of_reset <= 1'b1;
+  end
+
   count_tracks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      1 |=> fifo_count == $past(fifo_count)
-          + ($past(fifo_in_valid && fifo_in_ready) ? 1 : 0)
-          - ($past(fifo_out_valid && fifo_out_ready) ? 1 : 0))
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |=> fifo_count == $past(
+      fifo_count
+  ) + ($past(
+      fifo_in_valid && fifo_in_ready
+  ) ? 1 : 0) - ($past(
+      fifo_out_valid && fifo_out_ready
+  ) ? 1 : 0))
   else $error("ram fifo count does not track pushes and pops");
 
   prefetch_takes :
@@ -95,7 +117,7 @@ module cw_fifo_ram_checker #(
       (fifo_count != 0) && !fifo_out_valid |-> ##[1:2] fifo_out_valid)
   else $error("ram fifo holds a word but does not offer it");
 
-  logic [WIDTH-1:0] held_words[$];
+  logic [WIDTH-1:0] held_words   [$];
   logic             head_matches;
 
   always_comb head_matches = (held_words.size() != 0) && (fifo_out_data === held_words[0]);

@@ -20,7 +20,7 @@ module cw_reg_checker (
     input logic        irq
 );
 
-  int access_cycles;
+  int   access_cycles;
   logic access_open;
 
   // cycles spent in the current access phase
@@ -59,8 +59,15 @@ module cw_reg_checker (
 
   request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (reg_req_q != 0) && !sel_ack && !cfg_timeout |=> $stable(reg_req_q)
-          && $stable(reg_cfg_addr_q) && $stable(reg_cfg_wdata_q) && $stable(reg_cfg_write_q))
+      (reg_req_q != 0) && !sel_ack && !cfg_timeout |=> $stable(
+      reg_req_q
+  ) && $stable(
+      reg_cfg_addr_q
+  ) && $stable(
+      reg_cfg_wdata_q
+  ) && $stable(
+      reg_cfg_write_q
+  ))
   else $error("unit request changed before its acknowledgment");
 
   request_ends :
