@@ -512,7 +512,9 @@ read the same way and added R37 onward.
        which needs two windows in a row closed early by ``rx_start`` with
        words in consecutive cycles. This remains a limit of the aligner.
      - ``make test-usa`` (three items waiting, the crowded chain, and the
-       checker's no-loss assertion in every test)
+       checker's no-loss assertion in every test); ``make formal``
+       (``formal-usa_queue``: at most three items wait, for any receiver
+       timing)
    * - R41
      - *Codeword stream* and *Upstream burst aligner registers*. The rest
        token's count is 8 bits (*r* up to 255), but a 20-bit burst length
@@ -540,8 +542,10 @@ read the same way and added R37 onward.
        32 items, and a test checks an item against the arrivals it names
        instead of predicting the run. A run over several ONUs still counts
        once, for the newest.
-     - ``make test-dec`` (``p8_runs``, DROPPED of 15); the statistics
-       counters for dropped items are not named in a test here
+     - ``make test-dec`` (``p8_runs``, DROPPED of 15); ``make formal``
+       (``formal-dec_order``: each arrival in exactly one order entry, a
+       dropped item's count of its newest burst); the statistics counters
+       for dropped items are not named in a test here
    * - R43
      - *Fabric upstream* loss-count list and *Upstream deframer registers*.
        The list names missing and late bursts and dropped codewords, but

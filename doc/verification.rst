@@ -472,6 +472,127 @@ keeps its reset value, so every window is a 10 Gb/s window. Two rules are not
 checked at the ports: that ranging hands over at most two assign messages per
 frame, and that one ONU is ranged at a time.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the rules that random simulation reaches
+least often: a word or cell lost or handed out twice, items out of order, a
+queue pushed past its places and an access left without an answer. Each proof
+has a harness in ``formal/`` that instantiates the RTL at a small size, drives
+its inputs freely within the rules of its neighbours, and keeps ghost state
+(shadow counts, a watched word, serial numbers) for the properties. Yosys reads
+the harness with ``read_slang``, which takes a clocked ``assert property`` of
+one expression only, so every formal property is written that way. Reset may
+come in any cycle after the first. The same rules are written as concurrent
+assertions in the bound checkers of ``dv/checkers``, which the unit
+testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
+``prefetch_takes`` and ``offered`` in ``cw_fifo_checker`` and
+``cw_fifo_ram_checker``, ``pready_bounded``, ``pready_once`` and
+``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
+``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
+``cw_dec_in_checker``, and ``taken_once``, ``free_accounted`` and
+``free_cell_ready`` in ``cw_dsq_checker``.
+
+Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
+inductive invariant and so proves the property for every reachable state with
+no depth bound. The decoder proof is a k-induction with Yices through
+``smtbmc``, at k = 6, strengthened by helper assertions that tie the ghost
+state to the RTL's overflow placeholder (``ovf_valid``, ``ovf_tag``,
+``ovf_codewords``). No proof is bounded.
+
+================= ======================= ======================================
+Proof             RTL and size            Properties
+================= ======================= ======================================
+``fifo_flop``     ``cw_fifo``, 4-bit      The count equals pushes less pops and
+                  words, depth 3          stays within the depth, ready and
+                                          valid follow it, and a word picked
+                                          freely at its push leaves with the
+                                          same data after exactly the words
+                                          ahead of it
+``fifo_ram``      ``cw_fifo_ram``, 4-bit  As above with the three-word prefetch,
+                  words, depth 4          and a held word is offered within
+                                          three cycles
+``reg_apb``       ``cw_reg`` with the     Under the APB4 master rules, PREADY
+                  top's units (unit 3     comes only in an access phase, once
+                  absent),                per access and at most 16 cycles after
+                  acknowledgments free    it begins. At most one unit request is
+                                          open, and only during an access. An
+                                          error response reads zero
+``usa_queue``     ``cw_usa_track`` and    The cutter's stream never holds more
+                  ``cw_usa_cut``          than three waiting items beside the
+                                          one leaving (``usa_total`` at most 4),
+                                          for any receiver timing
+``dec_order``     ``cw_dec_in``, P = 2    Every arrival is named by exactly one
+                                          order queue entry, in arrival order. A
+                                          codeword or token entry names one
+                                          arrival and keeps its kind. A dropped
+                                          item names the oldest sequence number
+                                          of its run and the codewords of its
+                                          newest burst, and a rest token's entry
+                                          holds *r* - 1. The order queue never
+                                          overflows, and with room in it no
+                                          arrival waits three cycles
+``dsq_cells``     ``cw_dsq_freelist``, 4  No cell is handed out while it is
+                  cells                   held, the free count plus the cells
+                                          held is always 4, and while a cell is
+                                          free the ready buffer is empty for at
+                                          most four cycles
+================= ======================= ======================================
+
+The harnesses abstract the neighbours as follows.
+
+* ``usa_queue`` replaces the correlator by its window rules: an
+  ``rx_start`` opens the next commanded window and closes the open one, a
+  window ends at any word or with a time-out in a cycle without a word, and
+  hits, word positions and window contexts are free. The receiver may send a
+  word in every cycle. Mutants that raise USA_CROWDED to 4 or remove the
+  crowded-find rule fail in 13 and 15 cycles.
+* ``dec_order`` numbers the arrivals in their ``onu`` field and carries the
+  running codeword count of each burst in ``info_len``, fields that the order
+  logic passes through. Sequence numbers rise by 0 or 1 per arrival, a token
+  is one word and never a discovery response, a burst has at most 181
+  codewords (*Missing codewords*) and a run has fewer than 128 arrivals. The
+  order queue count starts at any value up to 32 after reset, so that short
+  traces reach a full queue. The engine loads only an offered slot.
+* ``dsq_cells`` lets the rest of the queue manager take a ready cell in any
+  cycle and give back any cell it holds, in any order and at any time, which
+  covers every order of enqueue, dequeue, tail drop, over-length discard and
+  table commit. It does not model the queues themselves.
+* ``reg_apb`` assumes an APB4 master: a setup cycle before every access
+  phase, address and data held until PREADY, and no access phase in the cycle
+  after PREADY.
+
+The results below are from ``make formal`` on 2026-12-20 with three proofs
+side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
+shared machine at a load of about 40 on 8 cores, so the times are upper
+bounds. Each proof has a time limit of 240 s in its ``.sby`` file, and a proof that
+hits it, or ends undecided, fails the target.
+
+=============== ======================== ============== ========
+Proof           Depth                    Engine         Time
+=============== ======================== ============== ========
+``fifo_flop``   unbounded (PDR)          abc pdr        4 s
+``fifo_ram``    unbounded (PDR)          abc pdr        69 s
+``reg_apb``     unbounded (PDR)          abc pdr        11 s
+``usa_queue``   unbounded (PDR)          abc pdr        13 s
+``dec_order``   k-induction, k = 6       smtbmc yices   107 s
+``dsq_cells``   unbounded (PDR)          abc pdr        143 s
+=============== ======================== ============== ========
+
+The whole target took 160 s.
+
+Three rules of the plan have no proof yet. The queue manager's queues are
+chains in the link and frame-record RAMs behind a 150-cell admission reserve
+that is a fixed value, so the unit admits nothing at a size small enough to
+prove. Only its free cell list is proved, and the queues rely on the
+simulation checks. The reassembly order per port ID and the message engine's
+pool ownership and acknowledgment bound are not proved: both units have
+pipelines over RAM tables of fixed size (a 256-slot pool filled over 256
+cycles after reset in the message engine), and both were being changed while
+the proofs were written. The Murphi models of ``make model`` cover their
+protocols. The decoder proof stops at the order queue entries, and that the
+output follows the order queue is checked in simulation only.
+
 Not yet covered
 ---------------
 

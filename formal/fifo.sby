@@ -5,7 +5,7 @@ ram
 [options]
 mode prove
 depth 12
-timeout 120
+timeout 240
 
 [engines]
 flop: abc pdr
