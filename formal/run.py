@@ -76,10 +76,12 @@ def run_proof(entry, out_dir):
     work = os.path.join(out_dir, name)
     log_path = os.path.join(out_dir, name + ".log")
     command = ["sby", "-f", "-d", work, os.path.basename(path)] + ([task] if task else [])
+    # ABC can hang with a long TMPDIR and no terminal, as in CI, so keep it short.
+    env = dict(os.environ, TMPDIR="/tmp")
     start = time.time()
     with open(log_path, "w") as log:
         try:
-            result = subprocess.run(command, cwd=os.path.dirname(os.path.abspath(path)),
+            result = subprocess.run(command, cwd=os.path.dirname(os.path.abspath(path)), env=env,
                                     stdout=log, stderr=subprocess.STDOUT, timeout=limit + 60)
             code = result.returncode
         except subprocess.TimeoutExpired:
