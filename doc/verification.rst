@@ -572,14 +572,14 @@ hits it, or ends undecided, fails the target.
 Proof           Depth                    Engine         Time
 =============== ======================== ============== ========
 ``fifo_flop``   unbounded (PDR)          abc pdr        4 s
-``fifo_ram``    unbounded (PDR)          abc pdr        69 s
-``reg_apb``     unbounded (PDR)          abc pdr        11 s
-``usa_queue``   unbounded (PDR)          abc pdr        13 s
-``dec_order``   k-induction, k = 6       smtbmc yices   107 s
-``dsq_cells``   unbounded (PDR)          abc pdr        143 s
+``fifo_ram``    unbounded (PDR)          abc pdr        59 s
+``reg_apb``     unbounded (PDR)          abc pdr        9 s
+``usa_queue``   unbounded (PDR)          abc pdr        15 s
+``dec_order``   k-induction, k = 6       smtbmc yices   90 s
+``dsq_cells``   unbounded (PDR)          abc pdr        146 s
 =============== ======================== ============== ========
 
-The whole target took 160 s.
+The whole target took 165 s.
 
 Three rules of the plan have no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Check the design review table: every row names a make target, a test that a
-target runs or a proof, or says why it has none, and every name exists."""
+"""Check that every test the design review table names exists in make."""
 import argparse
 import os
 import re

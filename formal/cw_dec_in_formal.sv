@@ -1,9 +1,4 @@
-// Proof harness for the decoder's arrival side: every arrival at the
-// codeword port is named by exactly one order queue entry, in arrival order,
-// and a dropped item carries the oldest sequence number of its run and the
-// codewords of its newest burst. Each arrival carries an 8-bit serial number
-// in its onu field and its burst's running codeword count in info_len,
-// which the order logic passes through untouched.
+// Proof of the decoder arrival order: one order queue entry per arrival
 module cw_dec_in_formal (
     input logic        clk,
     input logic        rst_n,
@@ -61,6 +56,9 @@ module cw_dec_in_formal (
   wire [15:0] arrival_total = ((any_arrival && !cw_new_burst) ? last_total : 16'd0) +
       {8'd0, arrival_codewords};
 
+  // Each arrival carries its serial number in the onu field and its burst's
+  // running codeword count in info_len. The order logic passes both through,
+  // so an entry tells which arrivals it names.
   logic [CW_TAG_W-1:0] cw_tag;
 
   always_comb begin

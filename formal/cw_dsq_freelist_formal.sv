@@ -1,8 +1,4 @@
-// Proof harness for the queue manager's free cells. The rest of the unit is
-// free: ingress takes a ready cell whenever it likes, and any cell that it
-// holds (in a frame being built, a queue, the reader or the chain walker)
-// can come back in any order. No cell may be handed out twice, the free
-// count must be exact, and a free cell must reach the ready buffer.
+// Proof of the queue manager free cells: none handed out twice or lost
 module cw_dsq_freelist_formal #(
     parameter CELLS = 4
 ) (
@@ -55,6 +51,8 @@ module cw_dsq_freelist_formal #(
     end
   end
 
+  // The rest of the unit holds cells in frames being built, queues, the
+  // reader and the chain walker, so any held cell may come back at any time.
   // only a ready cell is taken, and only a held cell comes back
   always_comb begin
     if (take) assume (alloc_count != 3'd0);

@@ -1,5 +1,4 @@
-// Proof harness for the flop FIFO and the RAM FIFO: count, no overflow or
-// underflow, and every word leaves once and in order
+// Proof of the flop and RAM FIFOs: count, overflow, underflow and word order
 module cw_fifo_formal #(
     parameter RAM   = 0,
     parameter WIDTH = 4,

@@ -1,5 +1,4 @@
-// Proof harness for the APB side of the register unit: every access gets
-// exactly one PREADY, within the bound, and at most one unit request is open
+// Proof of the APB side of the register unit: one PREADY per access, in time
 module cw_reg_formal (
     input logic        clk,
     input logic        rst_n,

@@ -1,7 +1,4 @@
-// Proof harness for the aligner's stream queue behind the cutter. The
-// receiver and window commands are free, the correlator is replaced by its
-// window rules with free hits, and the decision and cutting stages are the
-// RTL. No item may ever be pushed past the three waiting places.
+// Proof of the aligner stream queue: never more than three items waiting
 module cw_usa_cut_formal (
     input logic         clk,
     input logic         rst_n,
@@ -25,9 +22,9 @@ module cw_usa_cut_formal (
 
   always_comb if (start) assume (!rst_n);
 
-  // window rules of the correlator: an rx_start opens the next commanded
-  // window and closes the open one, and a window ends at its last word or a
-  // time-out in a cycle without a word
+  // The correlator is replaced by its window rules, with free hits. An
+  // rx_start opens the next commanded window and closes the open one, and a
+  // window ends at any word or with a time-out in a cycle without a word.
   logic         active;
   logic [157:0] ctx;
 

@@ -295,9 +295,7 @@ bind cw_dec_core cw_dec_core_checker #(
 );
 
 // Arrival side: every arrival is named by exactly one order queue entry, in
-// arrival order. A codeword or token entry carries its arrival's tag, and a
-// dropped item names the run from the arrival of its offset to its newest,
-// whose burst it counts in its number.
+// arrival order, and a dropped item names its run as the output does
 module cw_dec_in_checker (
     input logic        clk,
     input logic        rst_n,
