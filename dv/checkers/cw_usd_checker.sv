@@ -292,3 +292,77 @@ bind cw_usd cw_usd_drop_checker u_drop_checker (
     .bst_seq       (u_parse.u_walk.bst_seq),
     .bst_lane      (u_parse.u_walk.bst_lane)
 );
+
+// Reassembly: every frame of a port ID that took a cell leaves the egress
+// queue once, and a new frame closes the one before it within two cycles
+module cw_usd_rsm_checker #(
+    parameter CELL_W = 16,
+    parameter EGQ_W  = 58
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             cell_take,
+    input logic             cell_frame_start,
+    input logic [     11:0] cell_port,
+    input logic             egq_push,
+    input logic [EGQ_W-1:0] egq_data
+);
+
+  localparam int PORT_LO = CELL_W + 14;
+
+  int open_frames[int];
+  int overlap[int];
+  logic [11:0] leave_port;
+  logic left_once;
+  logic none_lost;
+
+  always_comb begin
+    leave_port = egq_data[PORT_LO+:12];
+    left_once = !egq_push ||
+        (open_frames.exists(int'(leave_port)) && open_frames[int'(leave_port)] > 0) ||
+        (cell_take && cell_frame_start && cell_port == leave_port);
+    none_lost = 1'b1;
+    foreach (open_frames[port]) begin
+      if (open_frames[port] > 2 || (overlap.exists(port) && overlap[port] >= 3)) none_lost = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_frames.delete();
+      overlap.delete();
+    end else begin
+      if (cell_take && cell_frame_start) begin
+        if (!open_frames.exists(int'(cell_port))) open_frames[int'(cell_port)] = 0;
+        open_frames[int'(cell_port)]++;
+      end
+      if (egq_push) begin
+        if (!open_frames.exists(int'(leave_port))) open_frames[int'(leave_port)] = 0;
+        open_frames[int'(leave_port)]--;
+      end
+      foreach (open_frames[port]) overlap[port] = (open_frames[port] >= 2) ? overlap[port] + 1 : 0;
+    end
+  end
+
+  frame_left_once :
+  assert property (@(posedge clk) disable iff (!rst_n) left_once)
+  else $error("a frame of port ID %0d left that was not open", leave_port);
+
+  frame_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) none_lost)
+  else $error("a frame was left open behind a newer one of its port ID");
+
+endmodule
+
+bind cw_usd_rsm cw_usd_rsm_checker #(
+    .CELL_W(CELL_W),
+    .EGQ_W (EGQ_W)
+) u_rsm_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cell_take       (cell_take),
+    .cell_frame_start(cell_frame_start),
+    .cell_port       (cell_port),
+    .egq_push        (egq_push),
+    .egq_data        (egq_data)
+);
