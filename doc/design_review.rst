@@ -58,7 +58,9 @@ read the same way and added R37 onward.
        first fragment on an open frame closes it as errored.
      - ``make test-top`` (uncorrectable: codewords at 20% errors
        inside fragmented frames); ``make test-usd`` (lost middle and
-       last fragments, new first fragment on an open frame)
+       last fragments, new first fragment on an open frame); ``make formal``
+       (``formal-usd_order_check``, bounded at 18 cycles: the open frame
+       leaves when a new first fragment comes)
    * - R4
      - 128 ONUs each leave one random frame open, about 410 KB, which
        overflows a 256 KiB reassembly buffer in ordinary traffic.

@@ -490,15 +490,25 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``cw_fifo_ram_checker``, ``pready_bounded``, ``pready_once`` and
 ``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
 ``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
-``cw_dec_in_checker``, and ``taken_once``, ``free_accounted`` and
-``free_cell_ready`` in ``cw_dsq_checker``.
+``cw_dec_in_checker``, ``taken_once``, ``free_accounted`` and
+``free_cell_ready`` in ``cw_dsq_checker``, and ``frame_left_once`` and
+``frame_none_lost`` in ``cw_usd_rsm_checker``.
 
 Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
 inductive invariant and so proves the property for every reachable state with
 no depth bound. The decoder proof is a k-induction with Yices through
 ``smtbmc``, at k = 6, strengthened by helper assertions that tie the ghost
 state to the RTL's overflow placeholder (``ovf_valid``, ``ovf_tag``,
-``ovf_codewords``). No proof is bounded.
+``ovf_codewords``). The reassembly check is bounded: PDR did not finish
+in 240 s, and a k-induction would need invariants over the packed port-ID
+state in the RAM, the three write-back registers and the working register,
+which we have not written. It runs 18 cycles from reset with Yices, which
+covers the clearing of the state RAM, several fragments of one port ID back
+to back inside the three-event forwarding window, a sweep visit and the
+age and ONU-down closes. A cover task of the same harness must reach, within
+the same 18 cycles, a frame leaving at its last lane, one closed by a new
+first fragment and one closed by a sweep. A planted fault that drops the
+errored close of an open frame fails at cycle 12.
 
 ================= ======================= ======================================
 Proof             RTL and size            Properties
@@ -537,6 +547,11 @@ Proof             RTL and size            Properties
                                           held is always 4, and while a cell is
                                           free the ready buffer is empty for at
                                           most four cycles
+``usd_order``     ``cw_usd_rsm``, 2 port  Every frame of a port ID that took a
+                  IDs, 4 cells            cell leaves the egress queue once,
+                                          never a frame that did not start, and
+                                          a new frame of the port ID closes the
+                                          one before it within two cycles
 ================= ======================= ======================================
 
 The harnesses abstract the neighbours as follows.
@@ -558,40 +573,49 @@ The harnesses abstract the neighbours as follows.
   cycle and give back any cell it holds, in any order and at any time, which
   covers every order of enqueue, dequeue, tail drop, over-length discard and
   table commit. It does not model the queues themselves.
+* ``usd_order`` drives parser events as the parser makes them: a header,
+  then one lane per 8 bytes with ``fin`` on the last (or a header with
+  ``fin`` for an empty fragment), lost lanes ending a fragment with a cut,
+  and nothing while ``ev_hold`` is high. Free cells, ages, ONU-down flags
+  and register reads are free. Frames are told apart by port ID only, so the
+  check does not follow cell contents.
 * ``reg_apb`` assumes an APB4 master: a setup cycle before every access
   phase, address and data held until PREADY, and no access phase in the cycle
   after PREADY.
 
 The results below are from ``make formal`` on 2026-12-20 with three proofs
 side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
-shared machine at a load of about 40 on 8 cores, so the times are upper
-bounds. Each proof has a time limit of 240 s in its ``.sby`` file, and a proof that
-hits it, or ends undecided, fails the target.
+shared machine at a load of 10 to 40 on 8 cores, so the times are upper
+bounds. Each proof has a time limit in its ``.sby`` file, 240 s for all but
+``dsq_cells``, whose PDR run took 129 to 189 s here and has 420 s. A proof
+that hits its limit, or ends undecided, fails the target.
 
 =============== ======================== ============== ========
 Proof           Depth                    Engine         Time
 =============== ======================== ============== ========
-``fifo_flop``   unbounded (PDR)          abc pdr        4 s
-``fifo_ram``    unbounded (PDR)          abc pdr        59 s
-``reg_apb``     unbounded (PDR)          abc pdr        9 s
-``usa_queue``   unbounded (PDR)          abc pdr        15 s
-``dec_order``   k-induction, k = 6       smtbmc yices   90 s
-``dsq_cells``   unbounded (PDR)          abc pdr        146 s
+``fifo_flop``   unbounded (PDR)          abc pdr        6 s
+``fifo_ram``    unbounded (PDR)          abc pdr        34 s
+``reg_apb``     unbounded (PDR)          abc pdr        8 s
+``usa_queue``   unbounded (PDR)          abc pdr        8 s
+``dec_order``   k-induction, k = 6       smtbmc yices   39 s
+``dsq_cells``   unbounded (PDR)          abc pdr        189 s
+``usd_order``   bounded, depth 18        smtbmc yices   47 s
+(cover task)    all three covers reached smtbmc yices   22 s
 =============== ======================== ============== ========
 
-The whole target took 165 s.
+The whole target took 204 s.
 
-Three rules of the plan have no proof yet. The queue manager's queues are
+Two rules of the plan have no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve
 that is a fixed value, so the unit admits nothing at a size small enough to
 prove. Only its free cell list is proved, and the queues rely on the
-simulation checks. The reassembly order per port ID and the message engine's
-pool ownership and acknowledgment bound are not proved: both units have
-pipelines over RAM tables of fixed size (a 256-slot pool filled over 256
-cycles after reset in the message engine), and both were being changed while
-the proofs were written. The Murphi models of ``make model`` cover their
-protocols. The decoder proof stops at the order queue entries, and that the
-output follows the order queue is checked in simulation only.
+simulation checks. The message engine's pool ownership and acknowledgment
+bound are not proved: its pool has a fixed 256 slots, filled over 256 cycles
+after reset and linked in RAM, and the unit was being changed while the
+proofs were written. The Murphi models of ``make model`` cover its protocol.
+The reassembly check is bounded, as above, and does not cover frame data.
+The decoder proof stops at the order queue entries, and that the output
+follows the order queue is checked in simulation only.
 
 Not yet covered
 ---------------

@@ -56,7 +56,7 @@ module cw_dsq_freelist_formal #(
   // only a ready cell is taken, and only a held cell comes back
   always_comb begin
     if (take) assume (alloc_count != 3'd0);
-    if (give) assume (held[give_cell] && !(take && alloc_cell == give_cell));
+    if (give) assume (give_cell < CELLS && held[give_cell] && !(take && alloc_cell == give_cell));
   end
 
   taken_once :

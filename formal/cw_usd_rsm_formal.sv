@@ -172,4 +172,14 @@ module cw_usd_rsm_formal #(
   none_lost :
   assert property (@(posedge clk) !rst_n || start || (open_frames <= 3'd2 && overlap < 2'd3));
 
+  // the bounded check must reach each way a frame leaves
+  leaves_last :
+  cover property (@(posedge clk) rst_n && frame_leaves && open_frames == 3'd1);
+
+  leaves_on_new_first :
+  cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_HDR && u_dut.push_n);
+
+  leaves_on_sweep :
+  cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_SWEEP && u_dut.push_n);
+
 endmodule

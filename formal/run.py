@@ -64,6 +64,8 @@ def describe(path, task):
         depth = "unbounded (PDR)"
     elif options["mode"] == "prove":
         depth = f"k-induction, k = {options.get('depth', '20')}"
+    elif options["mode"] == "cover":
+        depth = f"cover, depth {options.get('depth', '20')}"
     else:
         depth = f"bounded, depth {options.get('depth', '20')}"
     return depth, engine, int(options["timeout"])

@@ -1,5 +1,10 @@
+[tasks]
+check
+cover
+
 [options]
-mode bmc
+check: mode bmc
+cover: mode cover
 depth 18
 timeout 240
 
