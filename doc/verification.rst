@@ -499,15 +499,15 @@ inductive invariant and so proves the property for every reachable state with
 no depth bound. The decoder proof is a k-induction with Yices through
 ``smtbmc``, at k = 6, strengthened by helper assertions that tie the ghost
 state to the RTL's overflow placeholder (``ovf_valid``, ``ovf_tag``,
-``ovf_codewords``). The reassembly check is bounded: PDR did not finish
-in 240 s, and a k-induction would need invariants over the packed port-ID
-state in the RAM, the three write-back registers and the working register,
-which we have not written. It runs 18 cycles from reset with Yices, which
-covers the clearing of the state RAM, several fragments of one port ID back
-to back inside the three-event forwarding window, a sweep visit and the
-age and ONU-down closes. A cover task of the same harness must reach, within
-the same 18 cycles, a frame leaving at its last lane, one closed by a new
-first fragment and one closed by a sweep. A planted fault that drops the
+``ovf_codewords``). The reassembly check is bounded: PDR did not finish in 240
+s, and a k-induction would need invariants over the packed port-ID state in the
+RAM, the three write-back registers and the working register, which we have not
+written. It runs 18 cycles from reset with Yices, which covers the clearing of
+the state RAM, several fragments of one port ID back to back inside the three-
+event forwarding window and a sweep visit that closes a frame, but not two
+sweep visits of one port ID. A cover task of the same harness must reach,
+within the same 18 cycles, a frame leaving at its last lane, one closed by a
+new first fragment and one closed by a sweep. A planted fault that drops the
 errored close of an open frame fails at cycle 12.
 
 ================= ======================= ======================================
