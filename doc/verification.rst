@@ -585,25 +585,25 @@ The harnesses abstract the neighbours as follows.
 
 The results below are from ``make formal`` on 2026-12-20 with three proofs
 side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
-shared machine at a load of 10 to 40 on 8 cores, so the times are upper
+shared machine at a load of about 10 to 40 on 8 cores, so the times are upper
 bounds. Each proof has a time limit in its ``.sby`` file, 240 s for all but
-``dsq_cells``, whose PDR run took 129 to 189 s here and has 420 s. A proof
+``dsq_cells``, whose PDR run took 97 to 189 s over our runs and has 420 s. A proof
 that hits its limit, or ends undecided, fails the target.
 
 =============== ======================== ============== ========
 Proof           Depth                    Engine         Time
 =============== ======================== ============== ========
-``fifo_flop``   unbounded (PDR)          abc pdr        6 s
-``fifo_ram``    unbounded (PDR)          abc pdr        34 s
-``reg_apb``     unbounded (PDR)          abc pdr        8 s
-``usa_queue``   unbounded (PDR)          abc pdr        8 s
-``dec_order``   k-induction, k = 6       smtbmc yices   39 s
-``dsq_cells``   unbounded (PDR)          abc pdr        189 s
-``usd_order``   bounded, depth 18        smtbmc yices   47 s
-(cover task)    all three covers reached smtbmc yices   22 s
+``fifo_flop``   unbounded (PDR)          abc pdr        3 s
+``fifo_ram``    unbounded (PDR)          abc pdr        30 s
+``reg_apb``     unbounded (PDR)          abc pdr        4 s
+``usa_queue``   unbounded (PDR)          abc pdr        6 s
+``dec_order``   k-induction, k = 6       smtbmc yices   41 s
+``dsq_cells``   unbounded (PDR)          abc pdr        97 s
+``usd_order``   bounded, depth 18        smtbmc yices   45 s
+(cover task)    all three covers reached smtbmc yices   20 s
 =============== ======================== ============== ========
 
-The whole target took 204 s.
+The whole target took 106 s.
 
 Two rules of the plan have no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve
