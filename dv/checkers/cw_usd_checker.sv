@@ -312,41 +312,45 @@ module cw_usd_rsm_checker #(
 
   int open_frames[int];
   int overlap[int];
-  logic [11:0] leave_port;
   logic left_once;
   logic none_lost;
 
-  always_comb begin
-    leave_port = egq_data[PORT_LO+:12];
-    left_once = !egq_push ||
-        (open_frames.exists(int'(leave_port)) && open_frames[int'(leave_port)] > 0) ||
-        (cell_take && cell_frame_start && cell_port == leave_port);
-    none_lost = 1'b1;
-    foreach (open_frames[port]) begin
-      if (open_frames[port] > 2 || (overlap.exists(port) && overlap[port] >= 3)) none_lost = 1'b0;
-    end
-  end
-
+  // The verdicts are registered, so each assertion judges the cycle before,
+  // which keeps the model out of combinational logic.
   always @(posedge clk) begin
+    int leave_port;
+    bit start_here;
     if (!rst_n) begin
       open_frames.delete();
       overlap.delete();
+      left_once <= 1'b1;
+      none_lost <= 1'b1;
     end else begin
-      if (cell_take && cell_frame_start) begin
+      leave_port = int'(egq_data[PORT_LO+:12]);
+      start_here = cell_take && cell_frame_start;
+      left_once <= !egq_push || (open_frames.exists(
+          leave_port
+      ) && open_frames[leave_port] > 0) || (start_here && int'(cell_port) == leave_port);
+      if (start_here) begin
         if (!open_frames.exists(int'(cell_port))) open_frames[int'(cell_port)] = 0;
         open_frames[int'(cell_port)]++;
       end
       if (egq_push) begin
-        if (!open_frames.exists(int'(leave_port))) open_frames[int'(leave_port)] = 0;
-        open_frames[int'(leave_port)]--;
+        if (!open_frames.exists(leave_port)) open_frames[leave_port] = 0;
+        open_frames[leave_port]--;
       end
-      foreach (open_frames[port]) overlap[port] = (open_frames[port] >= 2) ? overlap[port] + 1 : 0;
+      none_lost <= 1'b1;
+      foreach (open_frames[port]) begin
+        if (!overlap.exists(port)) overlap[port] = 0;
+        overlap[port] = (open_frames[port] >= 2) ? overlap[port] + 1 : 0;
+        if (open_frames[port] > 2 || overlap[port] >= 3) none_lost <= 1'b0;
+      end
     end
   end
 
   frame_left_once :
   assert property (@(posedge clk) disable iff (!rst_n) left_once)
-  else $error("a frame of port ID %0d left that was not open", leave_port);
+  else $error("a frame left reassembly that was not open");
 
   frame_none_lost :
   assert property (@(posedge clk) disable iff (!rst_n) none_lost)
