@@ -560,8 +560,7 @@ The harnesses abstract the neighbours as follows.
   ``rx_start`` opens the next commanded window and closes the open one, a
   window ends at any word or with a time-out in a cycle without a word, and
   hits, word positions and window contexts are free. The receiver may send a
-  word in every cycle. Mutants that raise USA_CROWDED to 4 or remove the
-  crowded-find rule fail in 13 and 15 cycles.
+  word in every cycle.
 * ``dec_order`` numbers the arrivals in their ``onu`` field and carries the
   running codeword count of each burst in ``info_len``, fields that the order
   logic passes through. Sequence numbers rise by 0 or 1 per arrival, a token
