@@ -586,15 +586,15 @@ Each proof was also run once on a copy of the RTL with a planted fault, and
 each made the target fail: a FIFO that takes a word while full whenever its
 output is ready (``fifo_flop``), an acknowledgment limit of 15 cycles
 (``reg_apb``, at cycle 19), USA_CROWDED of 4 and a cutter without the
-crowded-find rule (``usa_queue``), a placeholder that keeps its old codeword
-count, one that takes the newest sequence number as its oldest and an order
-room test one entry too generous (``dec_order``), a watermark that also moves
-when a returned cell is used (``dsq_cells``) and a new first fragment that
-closes an open frame without sending it (``usd_order``). The last fault, and a
-FIFO that reads at its write pointer, also fail the bound checkers in ``make
-test-usd`` and ``make test-common``, and a placeholder with the wrong oldest
-sequence number fails ``cw_dec_in_checker`` in the decoder's ``p8_runs`` run.
-These copies are not kept.
+crowded-find rule (``usa_queue``, at cycles 13 and 15), a placeholder that
+keeps its old codeword count, one that takes the newest sequence number as its
+oldest and an order room test one entry too generous (``dec_order``), a
+watermark that also moves when a returned cell is used (``dsq_cells``) and a
+new first fragment that closes an open frame without sending it
+(``usd_order``). The last fault, and a FIFO that reads at its write pointer,
+also fail the bound checkers in ``make test-usd`` and ``make test-common``, and
+a placeholder with the wrong oldest sequence number fails ``cw_dec_in_checker``
+in the decoder's ``p8_runs`` run. These copies are not kept.
 
 The results below are from ``make formal`` on 2026-12-20 with three proofs
 side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
