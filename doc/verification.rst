@@ -569,9 +569,10 @@ The harnesses abstract the neighbours as follows.
   order queue count starts at any value up to 32 after reset, so that short
   traces reach a full queue. The engine loads only an offered slot.
 * ``dsq_cells`` lets the rest of the queue manager take a ready cell in any
-  cycle and give back any cell it holds, in any order and at any time, which
-  covers every order of enqueue, dequeue, tail drop, over-length discard and
-  table commit. It does not model the queues themselves.
+  cycle and give back cells in any order and at any time, which covers every
+  order of enqueue, dequeue, tail drop, over-length discard and table commit.
+  It follows one cell, picked freely, which may come back only while held,
+  and counts the others. It does not model the queues themselves.
 * ``usd_order`` drives parser events as the parser makes them: a header,
   then one lane per 8 bytes with ``fin`` on the last (or a header with
   ``fin`` for an empty fragment), lost lanes ending a fragment with a cut,
@@ -599,9 +600,10 @@ in the decoder's ``p8_runs`` run. These copies are not kept.
 The results below are from ``make formal`` on 2026-12-20 with three proofs
 side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
 shared machine at a load of about 10 to 40 on 8 cores, so the times are upper
-bounds. Each proof has a time limit in its ``.sby`` file, 240 s for all but
-``dsq_cells``, whose PDR run took 97 to 189 s over our runs and has 420 s. A proof
-that hits its limit, or ends undecided, fails the target.
+bounds. Each proof has a time limit of 240 s in its ``.sby`` file, and a proof that
+hits it, or ends undecided, fails the target. An earlier form of
+``dsq_cells`` that followed every cell at once took 97 s to over 420 s with
+PDR from run to run, so the proof now follows one cell.
 
 =============== ======================== ============== ========
 Proof           Depth                    Engine         Time

@@ -6,7 +6,8 @@ module cw_dsq_freelist_formal #(
     input logic                     rst_n,
     input logic                     take,
     input logic                     give,
-    input logic [$clog2(CELLS)-1:0] give_cell
+    input logic [$clog2(CELLS)-1:0] give_cell,
+    input logic [$clog2(CELLS)-1:0] watch_cell
 );
 
   localparam CELL_W = $clog2(CELLS);
@@ -36,31 +37,37 @@ module cw_dsq_freelist_formal #(
 
   always_comb if (start) assume (!rst_n);
 
-  // cells out of the free list, as a set and as a count
-  logic [ CELLS-1:0] held;
+  // One cell, picked freely in the first cycle, is followed. The others are
+  // only counted.
+  logic [CELL_W-1:0] watched;
+  logic held;
   logic [FREE_W-1:0] held_count;
+
+  always_ff @(posedge clk) if (start) watched <= watch_cell;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= {CELLS{1'b0}};
+      held <= 1'b0;
       held_count <= {FREE_W{1'b0}};
     end else begin
-      if (give) held[give_cell] <= 1'b0;
-      if (take) held[alloc_cell] <= 1'b1;
+      if (give && give_cell == watched) held <= 1'b0;
+      if (take && alloc_cell == watched) held <= 1'b1;
       held_count <= held_count + {{CELL_W{1'b0}}, take} - {{CELL_W{1'b0}}, give};
     end
   end
 
-  // The rest of the unit holds cells in frames being built, queues, the
-  // reader and the chain walker, so any held cell may come back at any time.
-  // only a ready cell is taken, and only a held cell comes back
+  // The rest of the unit takes a ready cell when it likes and gives back the
+  // cells it holds (in frames being built, queues, the reader and the chain
+  // walker) in any order and at any time.
   always_comb begin
     if (take) assume (alloc_count != 3'd0);
-    if (give) assume (give_cell < CELLS && held[give_cell] && !(take && alloc_cell == give_cell));
+    if (give)
+      assume (give_cell < CELLS && held_count != {FREE_W{1'b0}} && !(take && alloc_cell == give_cell));
+    if (give && give_cell == watched) assume (held);
   end
 
   taken_once :
-  assert property (@(posedge clk) !rst_n || start || !take || !held[alloc_cell]);
+  assert property (@(posedge clk) !rst_n || start || !take || alloc_cell != watched || !held);
 
   count_exact :
   assert property (@(posedge clk) !rst_n || start || free_count + held_count == CELLS);

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 12
-timeout 420
+timeout 240
 
 [engines]
 abc pdr
