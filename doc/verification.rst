@@ -599,7 +599,7 @@ in the decoder's ``p8_runs`` run. These copies are not kept.
 
 The results below are from ``make formal`` on 2026-12-20 with three proofs
 side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
-shared machine at a load of about 10 to 40 on 8 cores, so the times are upper
+shared machine at a load of about 15 to 20 on 8 cores, so the times are upper
 bounds. Each proof has a time limit of 240 s in its ``.sby`` file, and a proof that
 hits it, or ends undecided, fails the target. An earlier form of
 ``dsq_cells`` that followed every cell at once took 97 s to over 420 s with
@@ -608,17 +608,17 @@ PDR from run to run, so the proof now follows one cell.
 =============== ======================== ============== ========
 Proof           Depth                    Engine         Time
 =============== ======================== ============== ========
-``fifo_flop``   unbounded (PDR)          abc pdr        3 s
-``fifo_ram``    unbounded (PDR)          abc pdr        30 s
-``reg_apb``     unbounded (PDR)          abc pdr        4 s
-``usa_queue``   unbounded (PDR)          abc pdr        6 s
-``dec_order``   k-induction, k = 6       smtbmc yices   41 s
-``dsq_cells``   unbounded (PDR)          abc pdr        97 s
-``usd_order``   bounded, depth 18        smtbmc yices   45 s
-(cover task)    all three covers reached smtbmc yices   20 s
+``fifo_flop``   unbounded (PDR)          abc pdr        2 s
+``fifo_ram``    unbounded (PDR)          abc pdr        28 s
+``reg_apb``     unbounded (PDR)          abc pdr        7 s
+``usa_queue``   unbounded (PDR)          abc pdr        9 s
+``dec_order``   k-induction, k = 6       smtbmc yices   40 s
+``dsq_cells``   unbounded (PDR)          abc pdr        44 s
+``usd_order``   bounded, depth 18        smtbmc yices   46 s
+(cover task)    all three covers reached smtbmc yices   22 s
 =============== ======================== ============== ========
 
-The whole target took 106 s.
+The whole target took 74 s.
 
 Two rules of the plan have no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve
