@@ -399,3 +399,81 @@ bind cw_usd cw_usd_skip_checker #(
     .ev_hold     (u_parse.u_walk.ev_hold),
     .loss_hold   (u_parse.loss_hold)
 );
+
+// Reassembly: every frame of a port ID that took a cell leaves the egress
+// queue once, and a new frame closes the one before it within two cycles
+module cw_usd_rsm_checker #(
+    parameter CELL_W = 16,
+    parameter EGQ_W  = 58
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             cell_take,
+    input logic             cell_frame_start,
+    input logic [     11:0] cell_port,
+    input logic             egq_push,
+    input logic [EGQ_W-1:0] egq_data
+);
+
+  localparam int PORT_LO = CELL_W + 14;
+
+  int open_frames[int];
+  int overlap[int];
+  logic left_once;
+  logic none_lost;
+
+  // The verdicts are registered, so each assertion judges the cycle before,
+  // which keeps the model out of combinational logic.
+  always @(posedge clk) begin
+    int leave_port;
+    bit start_here;
+    if (!rst_n) begin
+      open_frames.delete();
+      overlap.delete();
+      left_once <= 1'b1;
+      none_lost <= 1'b1;
+    end else begin
+      leave_port = int'(egq_data[PORT_LO+:12]);
+      start_here = cell_take && cell_frame_start;
+      left_once <= !egq_push || (open_frames.exists(
+          leave_port
+      ) && open_frames[leave_port] > 0) || (start_here && int'(cell_port) == leave_port);
+      if (start_here) begin
+        if (!open_frames.exists(int'(cell_port))) open_frames[int'(cell_port)] = 0;
+        open_frames[int'(cell_port)]++;
+      end
+      if (egq_push) begin
+        if (!open_frames.exists(leave_port)) open_frames[leave_port] = 0;
+        open_frames[leave_port]--;
+      end
+      none_lost <= 1'b1;
+      foreach (open_frames[port]) begin
+        if (!overlap.exists(port)) overlap[port] = 0;
+        overlap[port] = (open_frames[port] >= 2) ? overlap[port] + 1 : 0;
+        if (open_frames[port] > 2 || overlap[port] >= 3) none_lost <= 1'b0;
+      end
+    end
+  end
+
+  frame_left_once :
+  assert property (@(posedge clk) disable iff (!rst_n) left_once)
+  else $error("a frame left reassembly that was not open");
+
+  frame_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) none_lost)
+  else $error("a frame was left open behind a newer one of its port ID");
+
+endmodule
+
+bind cw_usd_rsm cw_usd_rsm_checker #(
+    .CELL_W(CELL_W),
+    .EGQ_W (EGQ_W)
+) u_rsm_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cell_take       (cell_take),
+    .cell_frame_start(cell_frame_start),
+    .cell_port       (cell_port),
+    .egq_push        (egq_push),
+    .egq_data        (egq_data)
+);
