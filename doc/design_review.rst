@@ -581,7 +581,7 @@ read the same way and added R37 onward.
        decoder still dropped 21 codewords.
      - ``make test-top-usd-skip`` (2,040 size-0 allocations cut after
        codeword 0 in three frames, 25 Gb/s, P = 8: DROPPED 30 before the
-       fix, 0 after, longest ``dec_out_ready`` hold 4 cycles) and
+       fix, 0 after, the decoder's output held at most 4 cycles) and
        ``make test-usd`` (skip runs)
    * - R45
      - *Upstream burst aligner* limits. A data window shorter than 18 words
