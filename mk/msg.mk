@@ -18,10 +18,12 @@ define msg_run
 
 endef
 
-# the last run starts the design from a random state
+# the third run starts the design from a random state; the last is the
+# 256-ONU build, whose tests need ONU 255
 test-msg:
 	$(foreach seed,$(MSG_SEEDS),$(call msg_run,$(seed)))
 	$(call msg_run,3,$(call SIM_RANDOM_INIT,3,cw_msg),_random_start)
+	$(call msg_run,4,-GONU_COUNT=256,_256)
 
 .PHONY: msg-verilator
 

@@ -44,6 +44,7 @@ package msg_tb_pkg;
     int id;
     int onu;
     bit ranging;
+    bit bcast;
     byte unsigned bytes[48];
     int transmissions;
     int last_frame;

@@ -1,8 +1,9 @@
 // Message engine testbench
-module tb_msg;
+module tb_msg #(
+    parameter int ONU_COUNT = 16
+);
   import msg_tb_pkg::*;
 
-  localparam int ONU_COUNT = 16;
   localparam int FRAME = 600;
   localparam int RTT = 2;
   localparam int WATCHDOG = 3000000;
@@ -67,6 +68,10 @@ module tb_msg;
   logic [63:0] usd_disc_serial = '0;
   logic [31:0] usd_disc_delay = '0;
   logic usd_disc_rate = 1'b0;
+  logic msg_rng_valid;
+  logic [7:0] msg_rng_onu;
+  logic [1:0] msg_rng_event;
+  logic [3:0] msg_rng_age;
   logic rng_msg_valid = 1'b0;
   logic rng_msg_ready;
   logic [7:0] rng_msg_onu = '0;
@@ -120,6 +125,10 @@ module tb_msg;
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .msg_cfg_req      (msg_cfg_req),
       .msg_cfg_write    (msg_cfg_write),
       .msg_cfg_addr     (msg_cfg_addr),
@@ -160,6 +169,9 @@ module tb_msg;
   msg_transfer events[$];
   msg_transfer uplinks[$];
   msg_transfer discoveries[$];
+  // events to ranging about its delay messages, per ONU and kind
+  int rng_events[ONU_COUNT][4];
+  bit sync_off;
 
   typedef struct {
     int frame;
@@ -180,7 +192,7 @@ module tb_msg;
   initial begin
     forever begin
       repeat (FRAME - 1) @(posedge clk);
-      if (rst_n) begin
+      if (rst_n && !sync_off) begin
         dsf_sync <= 1'b1;
         dsf_sync_frame <= 51'(frame_no);
         @(posedge clk);
@@ -242,7 +254,7 @@ module tb_msg;
     onu = b[0];
     seq = b[2];
     restart_flag = b[3][0];
-    check(b[3][7:1] == 0, "unused flag bits set");
+    check(b[3][7:2] == 0, "unused flag bits set");
     id = {b[7], b[6], b[5], b[4]};
     if (!items.exists(id)) begin
       check(1'b0, $sformatf("message with unknown id %0d", id));
@@ -258,8 +270,9 @@ module tb_msg;
       end
     end
     check(b[1] == item.bytes[1], "message type changed");
-    if (item.onu == 8'hff) begin
-      check(onu == 8'hff && seq == 0 && b[3] == 0, "broadcast header fields");
+    check(b[3][1] == item.bcast, $sformatf("id %0d broadcast flag %0d", id, b[3][1]));
+    if (item.bcast) begin
+      check(onu == 8'hff && seq == 0 && b[3] == 8'h02, "broadcast header fields");
       check(item.transmissions == 0, "broadcast sent twice");
       item.transmissions++;
       item.delivered = 1'b1;
@@ -343,6 +356,15 @@ module tb_msg;
     end
   end
 
+  // events to ranging: only for ranging's delay messages
+  always @(negedge clk) begin
+    if (rst_n && msg_rng_valid) begin
+      check(msg_rng_onu < ONU_COUNT, $sformatf("ranging event for ONU %0d", msg_rng_onu));
+      check(msg_rng_event == 2'd1 || msg_rng_age == 0, "age on an event other than an acknowledgment");
+      if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
+    end
+  end
+
   // transfers to the CPU
   initial begin
     msg_transfer t;
@@ -377,7 +399,7 @@ module tb_msg;
         for (int i = 1; i < 7; i++) check(t.beats[i] == 0, "event data beat not zero");
         onu = t.onu();
         if (t.kind() == 8'h83) begin
-          refused_seen[(onu == 8'hff) ? ONU_COUNT : onu]++;
+          refused_seen[t.status()[4] ? ONU_COUNT : onu]++;
         end else if (t.kind() == 8'h84 && t.status()[2]) begin
           // given up before its first transmission: the oldest still queued
           int oldest = 0;
@@ -421,15 +443,17 @@ module tb_msg;
 
   // CPU driver: mode 0 good, 1 short, 2 long, 3 tlast on header
   task automatic cpu_send(input int onu, input int mode = 0, input logic [7:0] kind = 8'h01,
-                          input bit zero_type = 1'b0);
+                          input bit zero_type = 1'b0, input bit to_255 = 1'b0);
     msg_item item;
     int beats;
     bit taken;
     logic [63:0] data[$];
     item = new(next_id, onu);
+    item.bcast = (onu == 8'hff) && !to_255;
+    if (to_255) item.onu = 255;
     if (zero_type) item.bytes[1] = 0;
     next_id++;
-    data.push_back({kind, 8'(onu), 48'd0});
+    data.push_back({kind, 8'(onu), 15'd0, to_255, 32'd0});
     for (int k = 0; k < 6; k++) begin
       logic [63:0] w;
       for (int i = 0; i < 8; i++) w[8*i+:8] = item.bytes[8*k+i];
@@ -440,7 +464,7 @@ module tb_msg;
       data.push_back(64'h2);
     end
     beats = (mode == 1) ? 5 : (mode == 3) ? 1 : data.size();
-    if (mode == 0 && kind == 8'h01 && !zero_type && (onu < ONU_COUNT || onu == 8'hff)) begin
+    if (mode == 0 && kind == 8'h01 && !zero_type && (item.bcast || item.onu < ONU_COUNT)) begin
       items[item.id] = item;
       sent_count++;
     end else begin
@@ -473,6 +497,7 @@ module tb_msg;
     item = new(next_id, onu);
     next_id++;
     item.ranging = 1'b1;
+    item.bcast = (onu == 8'hff) && kind != 8'h42 && kind != 8'h43;
     item.bytes[1] = kind;
     for (int i = 0; i < 12; i++) item.bytes[4+i] = payload[8*i+:8];
     {item.bytes[7], item.bytes[6], item.bytes[5], item.bytes[4]} = item.id;
@@ -578,7 +603,8 @@ module tb_msg;
     failed_count = 0;
     for (int n = 0; n < ONU_COUNT; n++) begin
       onus[n] = new();
-      bursting[n] = 1'b1;
+      // a large build keeps the header stream to the ONUs its tests use
+      bursting[n] = (ONU_COUNT <= 16) || (n < 8) || (n == ONU_COUNT - 1);
       mute_down[n] = 1'b0;
       mute_up[n] = 1'b0;
       restart_due[n] = 1'b1;
@@ -587,7 +613,9 @@ module tb_msg;
       flight_acked[n] = 1'b0;
       last_delivered[n] = 0;
       for (int s = 0; s < 256; s++) seq_owner[n][s] = 0;
+      for (int k = 0; k < 4; k++) rng_events[n][k] = 0;
     end
+    sync_off = 1'b0;
     foreach (refused_seen[n]) refused_seen[n] = 0;
     rst_n <= 1'b1;
     @(negedge clk);
@@ -609,11 +637,13 @@ module tb_msg;
     int start = frame_no;
     bit open;
     do begin
+      int bcast_open = 0;
       repeat (FRAME) @(posedge clk);
       open = (unresolved() > 0);
       foreach (items[id]) begin
-        if (items[id].onu == 8'hff && !items[id].delivered) open = 1;
+        if (items[id].bcast && !items[id].delivered) bcast_open++;
       end
+      if (bcast_open > refused_seen[ONU_COUNT]) open = 1;
     end while (open && frame_no - start < max_frames);
     check(!open, "messages still open at the end of the wait");
     repeat (4 * FRAME) @(posedge clk);
@@ -629,7 +659,7 @@ module tb_msg;
       ended_per_onu[n] = 0;
     end
     foreach (items[id]) begin
-      int q = (items[id].onu == 8'hff) ? ONU_COUNT : items[id].onu;
+      int q = items[id].bcast ? ONU_COUNT : items[id].onu;
       sent_per_onu[q]++;
       if (items[id].fate != 0 || (q == ONU_COUNT && items[id].delivered)) ended_per_onu[q]++;
     end
@@ -640,6 +670,22 @@ module tb_msg;
     end
     for (int n = 0; n < ONU_COUNT; n++) begin
       check(onus[n].errors == 0, $sformatf("ONU %0d protocol errors", n));
+    end
+    // one sent event per delay put on the line, one end event per delay
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      int sent = 0, acked = 0, failed = 0, total = 0;
+      foreach (items[id]) begin
+        if (!items[id].ranging || items[id].bytes[1] != 8'h42 || items[id].onu != n) continue;
+        total++;
+        if (items[id].transmissions > 0) sent++;
+        if (items[id].fate == 8'h85) acked++;
+        if (items[id].fate == 8'h84) failed++;
+      end
+      check(rng_events[n][0] == sent && rng_events[n][1] == acked && rng_events[n][2] == failed &&
+            rng_events[n][1] + rng_events[n][2] + rng_events[n][3] == total, $sformatf(
+            "ONU %0d ranging events sent %0d acked %0d failed %0d refused %0d for %0d delays (%0d sent, %0d acked, %0d failed)",
+            n, rng_events[n][0], rng_events[n][1], rng_events[n][2], rng_events[n][3], total, sent,
+            acked, failed));
     end
     if (counters) begin
       int refused_total = 0;
@@ -668,9 +714,9 @@ module tb_msg;
   function automatic int queued_left();
     int left = 0;
     foreach (items[id]) begin
-      if (items[id].onu != 8'hff && items[id].fate == 0 && items[id].transmissions == 0) left++;
+      if (!items[id].bcast && items[id].fate == 0 && items[id].transmissions == 0) left++;
     end
-    foreach (refused_seen[n]) left -= refused_seen[n];
+    for (int n = 0; n < ONU_COUNT; n++) left -= refused_seen[n];
     return left;
   endfunction
 
@@ -724,8 +770,8 @@ module tb_msg;
 
   function automatic int unresolved();
     int open = 0;
-    foreach (items[id]) if (items[id].fate == 0 && items[id].onu != 8'hff) open++;
-    foreach (refused_seen[n]) open -= refused_seen[n];
+    foreach (items[id]) if (items[id].fate == 0 && !items[id].bcast) open++;
+    for (int n = 0; n < ONU_COUNT; n++) open -= refused_seen[n];
     return open;
   endfunction
 
@@ -1041,6 +1087,64 @@ module tb_msg;
     final_checks("upstream_backpressure");
   endtask
 
+
+  // CPU transfers leave MSG_KEPT_SLOTS (16) slots to ranging: with no sweep
+  // running, the CPU fills the pool to 16 free slots and is refused there,
+  // while a ranging delay still finds a slot
+  task automatic test_kept_slots();
+    logic [31:0] value;
+    int offered;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    offered = 0;
+    for (int n = 0; n < ONU_COUNT - 1 && offered < 256 - 16; n++) begin
+      for (int m = 0; m < 15 && offered < 256 - 16; m++) begin
+        cpu_send(n);
+        offered++;
+      end
+    end
+    // broadcasts too, until the pool's last 16 slots are reached
+    while (offered < 256 - 16) begin
+      cpu_send(8'hff);
+      offered++;
+    end
+    repeat (50) @(posedge clk);
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 16, $sformatf("FREE_SLOTS %0d after 240 CPU messages", value));
+    cpu_send(8'hff);
+    cpu_send(ONU_COUNT - 1);
+    repeat (50) @(posedge clk);
+    check(refused_seen[ONU_COUNT] == 1 && refused_seen[ONU_COUNT - 1] == 1, $sformatf(
+          "CPU messages past the kept slots: %0d and %0d refused, 1 each expected",
+          refused_seen[ONU_COUNT], refused_seen[ONU_COUNT - 1]));
+    rng_send(ONU_COUNT - 1, 8'h42, {64'd0, 32'd1234});
+    repeat (50) @(posedge clk);
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 15, $sformatf("FREE_SLOTS %0d after a ranging delay in a kept slot", value));
+    check(rng_events[ONU_COUNT - 1][3] == 0, "ranging delay refused with kept slots free");
+    sync_off = 1'b0;
+    wait_settled(80);
+    final_checks("kept_slots");
+  endtask
+
+  // In the 256-ONU build ONU 255 is reached by a CPU transfer to 0xFF with
+  // header bit 32 set and by ranging's delay; broadcasts carry flag bit 1
+  task automatic test_onu_255();
+    reset_dut();
+    cpu_send(8'hff, 0, 8'h01, 1'b0, 1'b1);
+    cpu_send(8'hff);
+    rng_send(255, 8'h42, {64'd0, 32'd777});
+    rng_send(8'hff, 8'h40, {88'd0, 8'd1});
+    cpu_send(8'hff, 0, 8'h01, 1'b0, 1'b1);
+    wait_settled(40);
+    check(onus[255].delivered_ids.size() == 3, $sformatf(
+          "ONU 255 took %0d unicast messages, 3 expected", onus[255].delivered_ids.size()));
+    check(rng_events[255][1] == 1, "ranging delay to ONU 255 not acknowledged");
+    final_checks("onu_255");
+  endtask
+
   task automatic test_registers();
     logic [31:0] value;
     bit error;
@@ -1066,6 +1170,12 @@ module tb_msg;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     test_registers();
+    if (ONU_COUNT == 256) begin
+      // the large build runs the tests that need its ID range
+      test_onu_255();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
     test_round_trip();
     test_bad_transfers();
     test_full_queue();
@@ -1077,6 +1187,7 @@ module tb_msg;
     test_assign_order();
     test_upstream_backpressure();
     test_reset_mid_traffic();
+    test_kept_slots();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -44,6 +44,10 @@ module cw_msg #(
     input  wire [  7:0] rng_msg_onu,
     input  wire [  7:0] rng_msg_type,
     input  wire [ 95:0] rng_msg_payload,
+    output wire         msg_rng_valid,
+    output wire [  7:0] msg_rng_onu,
+    output wire [  1:0] msg_rng_event,
+    output wire [  3:0] msg_rng_age,
     input  wire         msg_cfg_req,
     input  wire         msg_cfg_write,
     input  wire [ 19:0] msg_cfg_addr,
@@ -149,6 +153,8 @@ module cw_msg #(
   wire       msg_enq_ranging;
   wire       msg_enq_assign;
   wire       msg_enq_urgent;
+  wire       msg_enq_bcast;
+  wire       msg_enq_delay;
   wire [7:0] msg_enq_assign_onu;
 
   cw_msg_ingress #(
@@ -168,6 +174,7 @@ module cw_msg #(
       .rng_msg_type      (rng_msg_type),
       .rng_msg_payload   (rng_msg_payload),
       .msg_free_valid    (msg_free_valid),
+      .msg_free_count    (msg_free_count),
       .msg_free_pop      (msg_free_pop),
       .msg_free_slot     (msg_free_slot),
       .msg_pool_write    (msg_pool_write),
@@ -182,6 +189,8 @@ module cw_msg #(
       .msg_enq_ranging   (msg_enq_ranging),
       .msg_enq_assign    (msg_enq_assign),
       .msg_enq_urgent    (msg_enq_urgent),
+      .msg_enq_bcast     (msg_enq_bcast),
+      .msg_enq_delay     (msg_enq_delay),
       .msg_enq_assign_onu(msg_enq_assign_onu)
   );
 
@@ -194,7 +203,7 @@ module cw_msg #(
   wire [              7:0] msg_tx_flags;
   wire [EVENT_COUNT_W-1:0] msg_ev_count;
   wire                     msg_ev_valid;
-  wire [             53:0] msg_ev_data;
+  wire [     MSG_EV_W-1:0] msg_ev_data;
 
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),
@@ -220,6 +229,8 @@ module cw_msg #(
       .msg_enq_ranging   (msg_enq_ranging),
       .msg_enq_assign    (msg_enq_assign),
       .msg_enq_urgent    (msg_enq_urgent),
+      .msg_enq_bcast     (msg_enq_bcast),
+      .msg_enq_delay     (msg_enq_delay),
       .msg_enq_assign_onu(msg_enq_assign_onu),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
@@ -238,6 +249,10 @@ module cw_msg #(
       .msg_ev_count      (msg_ev_count),
       .msg_ev_valid      (msg_ev_valid),
       .msg_ev_data       (msg_ev_data),
+      .msg_rng_valid     (msg_rng_valid),
+      .msg_rng_onu       (msg_rng_onu),
+      .msg_rng_event     (msg_rng_event),
+      .msg_rng_age       (msg_rng_age),
       .msg_room          (msg_room),
       .msg_cnt_refused   (msg_cnt_refused),
       .msg_cnt_failed    (msg_cnt_failed),

@@ -12,7 +12,7 @@ module cw_msg_cpu_out #(
     input  wire                     msg_ready,
     input  wire [             31:0] msg_frame,
     input  wire                     msg_ev_valid,
-    input  wire [             53:0] msg_ev_data,
+    input  wire [             54:0] msg_ev_data,
     output wire [EVENT_COUNT_W-1:0] msg_ev_count,
     input  wire                     usd_msg_valid,
     output wire                     usd_msg_ready,
@@ -44,7 +44,7 @@ module cw_msg_cpu_out #(
   // engine events
   wire        ev_out_valid;
   wire        ev_pop;
-  wire [53:0] ev_head;
+  wire [54:0] ev_head;
   /* verilator lint_off UNUSEDSIGNAL */
   wire        ev_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -258,10 +258,10 @@ module cw_msg_cpu_out #(
     if (out_beat == 3'd0) begin
       case (out_class)
         CLASS_EVENT: begin
-          m_cpu_tdata[63:56] = MSG_TYPE_REFUSED + {6'd0, ev_head[53:52]};
-          m_cpu_tdata[55:48] = ev_head[51:44];
-          m_cpu_tdata[47:40] = ev_head[43:36];
-          m_cpu_tdata[39:32] = {4'd0, ev_head[35:32]};
+          m_cpu_tdata[63:56] = MSG_TYPE_REFUSED + {6'd0, ev_head[54:53]};
+          m_cpu_tdata[55:48] = ev_head[52:45];
+          m_cpu_tdata[47:40] = ev_head[44:37];
+          m_cpu_tdata[39:32] = {3'd0, ev_head[36:32]};
           m_cpu_tdata[31:0]  = ev_head[31:0];
         end
         CLASS_DISC: begin

@@ -7,6 +7,8 @@ localparam MSG_SLOT_W = 8;
 localparam MSG_SLOT_WORDS = 6;
 localparam MSG_POOL_ADDR_W = MSG_SLOT_W + 3;
 localparam MSG_FREE_DELAY = 20;
+// slots that CPU transfers leave free for ranging's messages
+localparam MSG_KEPT_SLOTS = 16;
 
 // buffers
 localparam MSG_STAGE = 16;
@@ -29,7 +31,7 @@ localparam [7:0] MSG_TYPE_DEACTIVATE = 8'h43;
 localparam [7:0] MSG_ONU_ALL = 8'hff;
 
 // event entry: code, ONU, sequence number, status, frame
-localparam MSG_EV_W = 54;
+localparam MSG_EV_W = 55;
 localparam MSG_EVENT_DEPTH = 2 * MSG_POOL_SLOTS;
 localparam [1:0] MSG_EV_REFUSED = 2'd0;
 localparam [1:0] MSG_EV_FAILED = 2'd1;
@@ -40,6 +42,18 @@ localparam MSG_STATUS_RANGING = 0;
 localparam MSG_STATUS_RESET = 1;
 localparam MSG_STATUS_UNSENT = 2;
 localparam MSG_STATUS_SUPERSEDED = 3;
+localparam MSG_STATUS_BCAST = 4;
+localparam MSG_STATUS_W = 5;
+
+// downstream flags (byte 3)
+localparam MSG_FLAG_RESTART = 0;
+localparam MSG_FLAG_BCAST = 1;
+
+// events to ranging about its equalization-delay messages
+localparam [1:0] MSG_RNG_SENT = 2'd0;
+localparam [1:0] MSG_RNG_ACKED = 2'd1;
+localparam [1:0] MSG_RNG_FAILED = 2'd2;
+localparam [1:0] MSG_RNG_REFUSED = 2'd3;
 
 // per-queue state word
 localparam MSG_COUNT_W = 4;

@@ -20,6 +20,7 @@ module cw_msg_ingress #(
     input  wire [ 7:0] rng_msg_type,
     input  wire [95:0] rng_msg_payload,
     input  wire        msg_free_valid,
+    input  wire [ 8:0] msg_free_count,
     output wire        msg_free_pop,
     input  wire [ 7:0] msg_free_slot,
     output reg         msg_pool_write,
@@ -34,12 +35,15 @@ module cw_msg_ingress #(
     output reg         msg_enq_ranging,
     output reg         msg_enq_assign,
     output reg         msg_enq_urgent,
+    output reg         msg_enq_bcast,
+    output reg         msg_enq_delay,
     output reg  [ 7:0] msg_enq_assign_onu
 );
 
   `include "cw_msg_defs.vh"
 
   localparam [8:0] ONU_LIMIT = ONU_COUNT[8:0];
+  localparam [8:0] KEPT = MSG_KEPT_SLOTS[8:0];
 
   localparam [1:0] ING_IDLE = 2'd0;
   localparam [1:0] ING_CPU = 2'd1;
@@ -61,6 +65,10 @@ module cw_msg_ingress #(
   wire        ing_onu_ok_cpu;
   wire        ing_onu_ok_rng;
   wire        ing_assign;
+  wire        ing_bcast_cpu;
+  wire        ing_bcast_rng;
+  wire        ing_unicast_rng;
+  wire        ing_cpu_slot;
 
   assign ing_open = msg_ready && (ing_state == ING_IDLE) && !msg_enq_valid && msg_room;
   assign ing_take_rng = ing_open && rng_msg_valid;
@@ -70,14 +78,21 @@ module cw_msg_ingress #(
   assign ing_cpu_beat = s_cpu_tvalid && s_cpu_tready;
   assign ing_take_cpu = ing_cpu_beat && (ing_state == ING_IDLE);
 
-  assign ing_onu_ok_cpu = (s_cpu_tdata[55:48] == MSG_ONU_ALL) ||
-      ({1'b0, s_cpu_tdata[55:48]} < ONU_LIMIT);
-  assign ing_onu_ok_rng = (rng_msg_onu == MSG_ONU_ALL) || ({1'b0, rng_msg_onu} < ONU_LIMIT);
+  // ONU 0xFF is the broadcast address unless header bit 32 asks for ONU 255;
+  // ranging's delay and deactivate are always unicast
+  assign ing_bcast_cpu = (s_cpu_tdata[55:48] == MSG_ONU_ALL) && !s_cpu_tdata[32];
+  assign ing_unicast_rng = (rng_msg_type == MSG_TYPE_DELAY) || (rng_msg_type == MSG_TYPE_DEACTIVATE);
+  assign ing_bcast_rng = (rng_msg_onu == MSG_ONU_ALL) && !ing_unicast_rng;
+  assign ing_onu_ok_cpu = ing_bcast_cpu || ({1'b0, s_cpu_tdata[55:48]} < ONU_LIMIT);
+  assign ing_onu_ok_rng = ing_bcast_rng || ({1'b0, rng_msg_onu} < ONU_LIMIT);
   assign ing_assign = (rng_msg_type == MSG_TYPE_ASSIGN) &&
       ({1'b0, rng_msg_payload[71:64]} < ONU_LIMIT);
 
-  // a slot is taken at the header of every transfer and ranging message
-  assign msg_free_pop = msg_free_valid && (ing_take_cpu || (ing_take_rng && ing_onu_ok_rng));
+  // A slot is taken at the header of every transfer and ranging message. A
+  // CPU transfer leaves the last MSG_KEPT_SLOTS free slots to ranging.
+  assign ing_cpu_slot = (msg_free_count > KEPT);
+  assign msg_free_pop = msg_free_valid && ((ing_take_cpu && ing_cpu_slot) ||
+      (ing_take_rng && ing_onu_ok_rng));
 
   // transfer state
   always @(posedge clk or negedge rst_n) begin
@@ -161,8 +176,9 @@ module cw_msg_ingress #(
       msg_enq_bad <= 1'b0;
       msg_enq_ranging <= 1'b1;
       msg_enq_assign <= ing_assign && ing_onu_ok_rng;
-      msg_enq_urgent <= ((rng_msg_type == MSG_TYPE_DELAY) || (rng_msg_type == MSG_TYPE_DEACTIVATE)) &&
-          (rng_msg_onu != MSG_ONU_ALL);
+      msg_enq_urgent <= ing_unicast_rng;
+      msg_enq_bcast <= ing_bcast_rng;
+      msg_enq_delay <= (rng_msg_type == MSG_TYPE_DELAY);
       msg_enq_assign_onu <= rng_msg_payload[71:64];
       ing_rng_payload <= rng_msg_payload;
       ing_rng_type <= rng_msg_type;
@@ -174,6 +190,8 @@ module cw_msg_ingress #(
       msg_enq_ranging <= 1'b0;
       msg_enq_assign <= 1'b0;
       msg_enq_urgent <= 1'b0;
+      msg_enq_bcast <= ing_bcast_cpu;
+      msg_enq_delay <= 1'b0;
     end else if ((ing_state == ING_CPU) && ing_cpu_beat && s_cpu_tlast) begin
       msg_enq_bad <= !(ing_ok && (ing_beat == 3'd6));
     end else if ((ing_state == ING_DRAIN) && ing_cpu_beat && s_cpu_tlast) begin

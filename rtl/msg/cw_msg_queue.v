@@ -30,6 +30,8 @@ module cw_msg_queue #(
     input  wire                     msg_enq_ranging,
     input  wire                     msg_enq_assign,
     input  wire                     msg_enq_urgent,
+    input  wire                     msg_enq_bcast,
+    input  wire                     msg_enq_delay,
     input  wire [              7:0] msg_enq_assign_onu,
     input  wire                     usd_bh_valid,
     input  wire [              7:0] usd_bh_onu,
@@ -47,7 +49,11 @@ module cw_msg_queue #(
     output reg  [              7:0] msg_tx_flags,
     input  wire [EVENT_COUNT_W-1:0] msg_ev_count,
     output reg                      msg_ev_valid,
-    output reg  [             53:0] msg_ev_data,
+    output reg  [             54:0] msg_ev_data,
+    output reg                      msg_rng_valid,
+    output reg  [              7:0] msg_rng_onu,
+    output reg  [              1:0] msg_rng_event,
+    output reg  [              3:0] msg_rng_age,
     output reg                      msg_room,
     output reg                      msg_cnt_refused,
     output reg                      msg_cnt_failed,
@@ -151,9 +157,9 @@ module cw_msg_queue #(
   reg  [QUEUE_W-1:0] op_queue_s2;
   reg  [       15:0] op_arg_s1;
   reg  [       15:0] op_arg_s2;
-  reg  [        4:0] op_flags_s1;
+  reg  [        5:0] op_flags_s1;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [        4:0] op_flags_s2;
+  reg  [        5:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                assign_pending;
   wire               bcast_more;
@@ -170,7 +176,7 @@ module cw_msg_queue #(
   reg  [        1:0] issue_kind;
   reg  [QUEUE_W-1:0] issue_queue;
   reg  [       15:0] issue_arg;
-  reg  [        4:0] issue_flags;
+  reg  [        5:0] issue_flags;
   wire [QUEUE_W-1:0] enq_queue;
 
   // The state write lands one cycle after the decision, so the next
@@ -199,13 +205,13 @@ module cw_msg_queue #(
   assign ack_onu_wide = {1'b0, ack_data[7:0]};
   assign reset_onu_wide = {1'b0, msg_reset_onu};
   assign assign_onu_wide = {1'b0, assign_onu};
-  assign enq_queue = (msg_enq_onu == MSG_ONU_ALL) ? QUEUE_BCAST : enq_onu_wide[QUEUE_W-1:0];
+  assign enq_queue = msg_enq_bcast ? QUEUE_BCAST : enq_onu_wide[QUEUE_W-1:0];
 
   always @(*) begin
     issue_kind  = MSG_OP_SWEEP;
     issue_queue = sweep_queue;
     issue_arg   = 16'd0;
-    issue_flags = 5'd0;
+    issue_flags = 6'd0;
     if (msg_reset_valid) begin
       issue_kind  = MSG_OP_RESET;
       issue_queue = reset_onu_wide[QUEUE_W-1:0];
@@ -213,16 +219,18 @@ module cw_msg_queue #(
       issue_kind  = MSG_OP_ACK;
       issue_queue = ack_onu_wide[QUEUE_W-1:0];
       issue_arg   = {8'd0, ack_data[15:8]};
-      issue_flags = {4'd0, ack_data[16]};
+      issue_flags = {5'd0, ack_data[16]};
     end else if (assign_pending) begin
       issue_kind  = MSG_OP_RESET;
       issue_queue = assign_onu_wide[QUEUE_W-1:0];
-      issue_flags = 5'b10000;
+      issue_flags = 6'b010000;
     end else if (msg_enq_valid) begin
       issue_kind  = MSG_OP_ENQ;
       issue_queue = enq_queue;
       issue_arg   = {msg_enq_assign_onu, msg_enq_slot};
-      issue_flags = {msg_enq_urgent, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot};
+      issue_flags = {
+        msg_enq_delay, msg_enq_urgent, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot
+      };
     end
   end
 
@@ -315,7 +323,9 @@ module cw_msg_queue #(
 
   // source of each queued message, for the event status
   reg [MSG_POOL_SLOTS-1:0] slot_ranging;
+  reg [MSG_POOL_SLOTS-1:0] slot_delay;
   reg                      head_ranging_s2;
+  reg                      head_delay_s2;
   reg [   MSG_STATE_W-1:0] state_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -342,6 +352,7 @@ module cw_msg_queue #(
       op_flags_s2 <= op_flags_s1;
       state_s2 <= state_rdata;
       head_ranging_s2 <= slot_ranging[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
+      head_delay_s2 <= slot_delay[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
     end
   end
 
@@ -366,6 +377,9 @@ module cw_msg_queue #(
   wire                   enq_ranging;
   wire                   enq_assign;
   wire                   enq_urgent;
+  wire                   enq_delay;
+  wire [            7:0] age_full;
+  wire [            3:0] age;
   wire [MSG_COUNT_W-1:0] depth_limit;
   wire                   st_wait;
   wire [ MSG_SLOT_W-1:0] enq_slot;
@@ -391,7 +405,10 @@ module cw_msg_queue #(
   assign depth_limit = depth_eff + {3'd0, enq_ranging && (depth_eff != 4'd15)};
   assign bcast_more = (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST) &&
       (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
-  assign {enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2;
+  assign {enq_delay, enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2;
+  // frame syncs since the sweep of the last transmission, for ranging
+  assign age_full = msg_frame[7:0] - st_stamp;
+  assign age = (age_full > 8'd15) ? 4'd15 : age_full[3:0];
   assign enq_slot = op_arg_s2[7:0];
 
   reg [MSG_STATE_W-1:0] next_state;
@@ -400,7 +417,9 @@ module cw_msg_queue #(
   reg                   do_event;
   reg [            1:0] event_code;
   reg [            7:0] event_seq;
-  reg [            3:0] event_status;
+  reg [ MSG_STATUS_W-1:0] event_status;
+  reg                   do_rng;
+  reg [            1:0] rng_event;
   reg                   do_tx;
   reg [            7:0] tx_seq;
   reg [            7:0] tx_flags;
@@ -425,7 +444,9 @@ module cw_msg_queue #(
     do_event = 1'b0;
     event_code = MSG_EV_REFUSED;
     event_seq = 8'd0;
-    event_status = 4'd0;
+    event_status = {MSG_STATUS_W{1'b0}};
+    do_rng = 1'b0;
+    rng_event = MSG_RNG_REFUSED;
     do_tx = 1'b0;
     tx_seq = st_fseq;
     tx_flags = {7'd0, st_frestart};
@@ -456,7 +477,10 @@ module cw_msg_queue #(
           do_event = 1'b1;
           event_code = MSG_EV_REFUSED;
           event_status[MSG_STATUS_RANGING] = enq_ranging;
+          event_status[MSG_STATUS_BCAST] = (op_queue_s2 == QUEUE_BCAST);
           cnt_refused = 1'b1;
+          do_rng = enq_delay;
+          rng_event = MSG_RNG_REFUSED;
         end else if (enq_urgent) begin
           // A delay or deactivate from ranging goes to the head of the
           // queue and supersedes a message in flight, which may never be
@@ -482,6 +506,8 @@ module cw_msg_queue #(
             event_status[MSG_STATUS_RANGING] = head_ranging_s2;
             event_status[MSG_STATUS_SUPERSEDED] = 1'b1;
             cnt_failed = 1'b1;
+            do_rng = head_delay_s2;
+            rng_event = MSG_RNG_FAILED;
             queued_down = 1'b1;
             next_state[MSG_ST_RESTART] = 1'b1;
           end else begin
@@ -509,6 +535,8 @@ module cw_msg_queue #(
           event_seq = st_fseq;
           event_status[MSG_STATUS_RANGING] = head_ranging_s2;
           cnt_acked = 1'b1;
+          do_rng = head_delay_s2;
+          rng_event = MSG_RNG_ACKED;
         end
       end
 
@@ -521,6 +549,8 @@ module cw_msg_queue #(
           event_status[MSG_STATUS_RANGING] = head_ranging_s2;
           event_status[MSG_STATUS_RESET] = 1'b1;
           cnt_failed = 1'b1;
+          do_rng = head_delay_s2;
+          rng_event = MSG_RNG_FAILED;
         end else if (op_flags_s2[4] && (st_count != {MSG_COUNT_W{1'b0}})) begin
           // an ID assignment also gives up the messages still queued
           do_pop = 1'b1;
@@ -530,6 +560,8 @@ module cw_msg_queue #(
           event_status[MSG_STATUS_RESET] = 1'b1;
           event_status[MSG_STATUS_UNSENT] = 1'b1;
           cnt_failed = 1'b1;
+          do_rng = head_delay_s2;
+          rng_event = MSG_RNG_FAILED;
         end
         flush_more = op_flags_s2[4] && (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
         next_state[MSG_ST_HELD] = 1'b0;
@@ -552,6 +584,7 @@ module cw_msg_queue #(
             do_tx = 1'b1;
             tx_seq = 8'd0;
             tx_flags = 8'd0;
+            tx_flags[MSG_FLAG_BCAST] = 1'b1;
             do_pop = 1'b1;
             cnt_sent = 1'b1;
           end
@@ -573,6 +606,8 @@ module cw_msg_queue #(
               event_status[MSG_STATUS_RANGING] = head_ranging_s2;
               cnt_failed = 1'b1;
               next_state[MSG_ST_HELD] = 1'b1;
+              do_rng = head_delay_s2;
+              rng_event = MSG_RNG_FAILED;
             end
           end
         end else if (st_count != {MSG_COUNT_W{1'b0}}) begin
@@ -580,6 +615,8 @@ module cw_msg_queue #(
           tx_seq = st_nseq;
           tx_flags = {7'd0, st_restart};
           cnt_sent = 1'b1;
+          do_rng = head_delay_s2;
+          rng_event = MSG_RNG_SENT;
           next_state[MSG_ST_FLIGHT] = 1'b1;
           next_state[MSG_ST_FSEQ+:8] = st_nseq;
           next_state[MSG_ST_FRESTART] = st_restart;
@@ -609,6 +646,7 @@ module cw_msg_queue #(
       link_write <= 1'b0;
       msg_ev_valid <= 1'b0;
       msg_tx_valid <= 1'b0;
+      msg_rng_valid <= 1'b0;
       queued_total <= 9'd0;
       assign_pending <= 1'b0;
       msg_cnt_refused <= 1'b0;
@@ -621,6 +659,7 @@ module cw_msg_queue #(
       link_write   <= op_valid_s2 && do_link;
       msg_ev_valid <= op_valid_s2 && do_event;
       msg_tx_valid <= op_valid_s2 && do_tx;
+      msg_rng_valid <= op_valid_s2 && do_rng;
       queued_total <= queued_total + (op_valid_s2 && queued_up) - (op_valid_s2 && queued_down);
       if (op_valid_s2 && (do_assign || flush_more)) begin
         assign_pending <= 1'b1;
@@ -646,6 +685,9 @@ module cw_msg_queue #(
       msg_tx_onu   <= op_onu;
       msg_tx_seq   <= tx_seq;
       msg_tx_flags <= tx_flags;
+      msg_rng_onu  <= op_onu;
+      msg_rng_event <= rng_event;
+      msg_rng_age  <= (rng_event == MSG_RNG_ACKED) ? age : 4'd0;
       if (do_assign) begin
         assign_onu <= op_arg_s2[15:8];
       end
@@ -655,8 +697,10 @@ module cw_msg_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_ranging <= {MSG_POOL_SLOTS{1'b0}};
+      slot_delay <= {MSG_POOL_SLOTS{1'b0}};
     end else if (op_valid_s2 && (op_kind_s2 == MSG_OP_ENQ) && !enq_bad && !enq_noslot) begin
       slot_ranging[enq_slot] <= enq_ranging;
+      slot_delay[enq_slot] <= enq_delay;
     end
   end
 

@@ -31,6 +31,7 @@ localparam [7:0] RNG_REG_STOPPED = 8'h9c;
 localparam [7:0] RNG_REG_LOSS_OF_BURST = 8'ha0;
 localparam [7:0] RNG_REG_QUIET_WINDOWS = 8'ha4;
 localparam [7:0] RNG_REG_EVENT_OVERFLOW = 8'ha8;
+localparam [7:0] RNG_REG_KNOWN = 8'hac;
 
 // register widths and reset values
 localparam RNG_PERIOD_W = 16;
@@ -50,7 +51,7 @@ localparam [1:0] RNG_RATE_25G = 2'd1;
 localparam [17:0] RNG_QUIET_UNITS_RESET = 18'd156250;
 localparam [RNG_THR_W-1:0] RNG_THR1_RESET = 16'd8;
 localparam [RNG_THR_W-1:0] RNG_THR2_RESET = 16'd48;
-localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd6;
+localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd8;
 localparam [RNG_TIMEOUT_W-1:0] RNG_TIMEOUT_RESET = 8'd8;
 localparam [RNG_RETRIES_W-1:0] RNG_RETRIES_RESET = 4'd3;
 localparam [RNG_DELAY_W-1:0] RNG_DELAY_RESET = 4'd3;

@@ -4,6 +4,7 @@ module cw_rng_regs #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire [ 1:0] cfg_teqd,
     input  wire        rng_cfg_req,
     input  wire        rng_cfg_write,
     // byte lanes are ignored and registers are at most 18 bits wide
@@ -52,6 +53,7 @@ module cw_rng_regs #(
     input  wire        rng_count_stopped,
     input  wire        rng_count_lob,
     input  wire        rng_count_quiet,
+    input  wire        rng_count_known,
     input  wire        rng_count_drift_overflow,
     input  wire        rng_count_miss_overflow
 );
@@ -70,6 +72,7 @@ module cw_rng_regs #(
   reg  [RNG_COUNTER_W-1:0] rng_lob;
   reg  [RNG_COUNTER_W-1:0] rng_quiet;
   reg  [RNG_COUNTER_W-1:0] rng_overflow;
+  reg  [RNG_COUNTER_W-1:0] rng_known;
   reg                      rng_snap_ready;
   reg  [              2:0] rng_snap_state_q;
   reg                      rng_snap_alarm_q;
@@ -179,6 +182,7 @@ module cw_rng_regs #(
       RNG_REG_LOSS_OF_BURST: rng_read = rng_lob;
       RNG_REG_QUIET_WINDOWS: rng_read = rng_quiet;
       RNG_REG_EVENT_OVERFLOW: rng_read = rng_overflow;
+      RNG_REG_KNOWN: rng_read = rng_known;
       default: rng_mapped = 1'b0;
     endcase
   end
@@ -221,9 +225,14 @@ module cw_rng_regs #(
           rng_cfg_error <= 1'b1;
         end else if (rng_cfg_write) begin
           case (rng_offset)
+            // activation cannot work at Teqd 0, so ENABLE is refused there
             RNG_REG_CONTROL: begin
-              rng_enable <= rng_cfg_wdata[0];
-              rng_discovery <= rng_cfg_wdata[1];
+              if (rng_cfg_wdata[0] && (cfg_teqd == 2'd0)) begin
+                rng_cfg_error <= 1'b1;
+              end else begin
+                rng_enable <= rng_cfg_wdata[0];
+                rng_discovery <= rng_cfg_wdata[1];
+              end
             end
             RNG_REG_QUIET_PERIOD: rng_quiet_period <= rng_cfg_wdata[RNG_PERIOD_W-1:0];
             RNG_REG_QUIET_RATE: rng_quiet_mode <= rng_cfg_wdata[1:0];
@@ -300,6 +309,7 @@ module cw_rng_regs #(
       rng_lob <= {RNG_COUNTER_W{1'b0}};
       rng_quiet <= {RNG_COUNTER_W{1'b0}};
       rng_overflow <= {RNG_COUNTER_W{1'b0}};
+      rng_known <= {RNG_COUNTER_W{1'b0}};
     end else begin
       if (rng_count_responses) begin
         rng_responses <= rng_responses + 1'b1;
@@ -330,6 +340,9 @@ module cw_rng_regs #(
       end
       if (rng_count_quiet) begin
         rng_quiet <= rng_quiet + 1'b1;
+      end
+      if (rng_count_known) begin
+        rng_known <= rng_known + 1'b1;
       end
       rng_overflow <= rng_overflow + {{(RNG_COUNTER_W - 2) {1'b0}},
           {rng_count_drift_overflow & rng_count_miss_overflow,
