@@ -132,7 +132,7 @@ bind cw_rng cw_rng_checker #(
     .rng_cfg_ack    (rng_cfg_ack),
     .rng_mq_push    (u_ctl.rng_mq_push),
     .rng_mq_ready   (u_ctl.rng_mq_ready),
-    .rng_dq_push    (u_ctl.rng_dq_push),
+    .rng_dq_push    (u_ctl.rng_write && u_ctl.rng_w_dq_push),
     .rng_dq_ready   (u_ctl.rng_dq_ready),
     .rng_job_active (u_ctl.rng_job_active),
     .rng_phase      (u_ctl.rng_phase),

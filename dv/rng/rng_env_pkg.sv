@@ -13,6 +13,11 @@ package rng_env_pkg;
   localparam bit [7:0] MSG_EQD = 8'h42;
   localparam bit [7:0] MSG_DEACTIVATE = 8'h43;
   localparam bit [7:0] MSG_DISABLE = 8'h44;
+  localparam int EV_SENT = 0;
+  localparam int EV_ACKED = 1;
+  localparam int EV_FAILED = 2;
+  localparam int EV_REFUSED = 3;
+  localparam int DELAYS_MAX = 16;
 
   // register values the model works with
   class rng_settings;
@@ -22,7 +27,7 @@ package rng_env_pkg;
     int quiet_units = 156250;
     int threshold1 = 8;
     int threshold2 = 48;
-    int hold = 6;
+    int hold = 8;
     int range_timeout = 8;
     int range_retries = 3;
     int range_delay = 3;
@@ -91,6 +96,16 @@ package rng_env_pkg;
     int ctx_onu;
     int ctx_timer;
     int ctx_retries;
+    bit ctx_sent;
+    bit ctx_acked;
+    int ctx_last;
+    int ctx_asked;
+    bit ctx_held;
+    int ctx_offset;
+    // delay messages out, and whether the engine plays them at once
+    bit delay_out[256];
+    bit auto_ack = 1;
+    int auto_pending[$];
     // quiet windows
     bit quiet_req;
     bit quiet_rate;
@@ -118,7 +133,9 @@ package rng_env_pkg;
         alarm[i] = 0;
         aged[i] = 0;
         sub_valid[i] = 0;
+        delay_out[i] = 0;
       end
+      auto_pending.delete();
       discovered.delete();
       pending_seq.delete();
       pending_position.delete();
@@ -140,9 +157,101 @@ package rng_env_pkg;
       foreach (names[i]) counters[names[i]] = 0;
     endfunction
 
-    static string names[11] = '{
+    static string names[12] = '{
         "RESPONSES", "DROPPED", "RANGE_ERROR", "RANGED", "RANGE_RETRY", "RANGE_FAILED",
-        "CORRECTIONS", "STOPPED", "LOSS_OF_BURST", "QUIET_WINDOWS", "EVENT_OVERFLOW"};
+        "CORRECTIONS", "STOPPED", "LOSS_OF_BURST", "QUIET_WINDOWS", "EVENT_OVERFLOW", "KNOWN"};
+
+    function int delays_out();
+      delays_out = 0;
+      foreach (delay_out[i]) if (delay_out[i]) delays_out++;
+    endfunction
+
+    // A delay message is out until the engine ends it; in auto mode the
+    // engine sends and acknowledges it at once.
+    function void hand_delay(int onu);
+      send(onu, MSG_EQD, 0, 4, eqd[onu]);
+      delay_out[onu] = 1;
+      if (auto_ack) auto_pending.push_back(onu);
+    endfunction
+
+    function void request();
+      ctx = 2;
+      ctx_asked = frame_count & 255;
+      ctx_held = 0;
+    endfunction
+
+    function void start_delay(bit sent);
+      ctx = 1;
+      ctx_sent = sent;
+      ctx_timer = settings.range_delay;
+      if (!sent) ctx_acked = 0;
+      if (sent && ctx_timer == 0) request();
+    endfunction
+
+    // first transmission of a delay
+    function void engine_sent(int onu);
+      if (ctx == 1 && ctx_onu == onu && !ctx_sent) start_delay(1);
+    endfunction
+
+    // the end of a delay message: acknowledged, failed or refused
+    function void engine_end(int onu, int kind, int age);
+      if (!delay_out[onu]) return;
+      delay_out[onu] = 0;
+      if (state[onu] == STATE_OPERATION) begin
+        hold[onu] = 1;
+        if (kind == EV_ACKED) begin
+          stamp[onu] = (frame_count - age) & 255;
+        end else begin
+          stamp[onu] = frame_count & 255;
+          hand_delay(onu);
+        end
+      end else if (state[onu] == STATE_RANGING && ctx != 0 && ctx_onu == onu) begin
+        if (kind == EV_ACKED) begin
+          ctx_acked = 1;
+          ctx_last  = (frame_count - age) & 255;
+          if (ctx_held && ctx == 3) judge(ctx_offset);
+        end else if (ctx_retries >= settings.range_retries) begin
+          fail_ranging();
+        end else begin
+          hand_delay(onu);
+          start_delay(0);
+          ctx_retries++;
+          counters["RANGE_RETRY"]++;
+        end
+      end
+      settle();
+    endfunction
+
+    // a ranging burst counts when its grant was asked for RANGE_DELAY
+    // frames or more after the delay's last transmission
+    function void judge(int o);
+      int onu = ctx_onu;
+      int after = (ctx_asked - ctx_last) & 255;
+      if (after >= 128 || after < settings.range_delay) begin
+        if (ctx_retries >= settings.range_retries) begin
+          fail_ranging();
+        end else begin
+          start_delay(1);
+          ctx_retries++;
+          counters["RANGE_RETRY"]++;
+        end
+      end else if (o <= settings.threshold1 && o >= -settings.threshold1) begin
+        state[onu] = STATE_OPERATION;
+        acc[onu] = 0;
+        miss[onu] = 0;
+        hold[onu] = 0;
+        counters["RANGED"]++;
+        ctx = 0;
+      end else if (eqd[onu] - o < 0 || ctx_retries >= settings.range_retries) begin
+        fail_ranging();
+      end else begin
+        eqd[onu] -= o;
+        hand_delay(onu);
+        ctx_retries++;
+        counters["RANGE_RETRY"]++;
+        start_delay(0);
+      end
+    endfunction
 
     function void send(bit [7:0] onu, bit [7:0] kind, int first = 0, int count = 0,
                        longint unsigned value = 0, int extra_at = -1, bit [7:0] extra = 0);
@@ -172,24 +281,40 @@ package rng_env_pkg;
     endfunction
 
     function void fail_ranging();
+      ctx_held = 0;
       send(ctx_onu, MSG_DEACTIVATE);
       state[ctx_onu] = STATE_FREE;
       counters["RANGE_FAILED"]++;
       ctx = 0;
     endfunction
 
-    // delay message for the next discovered ONU
+    // delay message for the next discovered ONU, once no older delay of
+    // that ONU is out
     function void settle();
+      while (auto_pending.size() != 0) begin
+        int onu = auto_pending.pop_front();
+        engine_sent(onu);
+        if (!delay_out[onu]) continue;
+        delay_out[onu] = 0;
+        if (state[onu] == STATE_OPERATION) begin
+          hold[onu] = 1;
+          stamp[onu] = frame_count & 255;
+        end else if (state[onu] == STATE_RANGING && ctx != 0 && ctx_onu == onu) begin
+          ctx_acked = 1;
+          ctx_last  = frame_count & 255;
+        end
+      end
       while (settings.enable && ctx == 0 && discovered.size() > 0) begin
-        int onu = discovered.pop_front();
+        int onu = discovered[0];
+        if (delay_out[onu] || delays_out() >= DELAYS_MAX) break;
+        void'(discovered.pop_front());
         if (state[onu] != STATE_DISCOVERED) continue;
         state[onu] = STATE_RANGING;
-        send(onu, MSG_EQD, 0, 4, eqd[onu]);
-        ctx = 1;
         ctx_onu = onu;
-        ctx_timer = settings.range_delay;
         ctx_retries = 0;
-        if (ctx_timer == 0) ctx = 2;
+        hand_delay(onu);
+        start_delay(0);
+        settle();
       end
     endfunction
 
@@ -216,6 +341,7 @@ package rng_env_pkg;
         return;
       end
       ctx = 3;
+      ctx_held = 0;
       ctx_timer = settings.range_timeout;
       if (ctx_timer == 0) timeout();
       settle();
@@ -225,7 +351,7 @@ package rng_env_pkg;
       if (ctx_retries < settings.range_retries) begin
         ctx_retries++;
         counters["RANGE_RETRY"]++;
-        ctx = 2;
+        request();
       end else begin
         fail_ranging();
       end
@@ -277,6 +403,29 @@ package rng_env_pkg;
     endfunction
 
     function void take(longint unsigned sn, longint eqd_bits, bit r);
+      // an ONU already known is never given a second ID
+      for (int onu = 0; onu < onu_count; onu++) begin
+        if (state[onu] != STATE_FREE && serial[onu] == sn) begin
+          counters["KNOWN"]++;
+          case (state[onu])
+            STATE_DISCOVERED, STATE_RANGING: begin
+              send(8'hff, MSG_ASSIGN, 0, 8, sn, 8, onu);
+              assigns++;
+            end
+            STATE_OPERATION: begin
+              state[onu] = STATE_LOST;
+              aged[onu]  = 0;
+              send(onu, MSG_DEACTIVATE);
+            end
+            STATE_DISABLED: begin
+              send(8'hff, MSG_DISABLE, 0, 8, sn, 8, 1);
+              assigns++;
+            end
+            default: ;
+          endcase
+          return;
+        end
+      end
       for (int onu = 0; onu < onu_count; onu++) begin
         if (state[onu] == STATE_FREE) begin
           if (discovered.size() >= 8) break;
@@ -305,7 +454,7 @@ package rng_env_pkg;
       if (state[onu] == STATE_OPERATION) begin
         miss[onu] = 0;
         // inside the hold an offset is only checked alone against the second threshold
-        if (hold[onu] && ((frame_count - stamp[onu]) & 255) < settings.hold) begin
+        if (delay_out[onu] || hold[onu] && ((frame_count - stamp[onu]) & 255) < settings.hold) begin
           int e = o >>> 3;
           if (e > settings.threshold2 || e < -settings.threshold2) begin
             stop(onu);
@@ -322,35 +471,23 @@ package rng_env_pkg;
           if (over2 || (over1 && eqd[onu] - e < 0)) begin
             stop(onu);
             counters["STOPPED"]++;
-          end else if (over1) begin
+          end else if (over1 && delays_out() < DELAYS_MAX - 1) begin
             eqd[onu] -= e;
             acc[onu] = 0;
             hold[onu] = 1;
             stamp[onu] = frame_count & 255;
-            send(onu, MSG_EQD, 0, 4, eqd[onu]);
+            hand_delay(onu);
             counters["CORRECTIONS"]++;
           end else begin
             acc[onu] = a;
           end
         end
       end else if (state[onu] == STATE_RANGING && ctx == 3 && ctx_onu == onu) begin
-        if (o <= settings.threshold1 && o >= -settings.threshold1) begin
-          state[onu] = STATE_OPERATION;
-          acc[onu] = 0;
-          miss[onu] = 0;
-          hold[onu] = 0;
-          counters["RANGED"]++;
-          ctx = 0;
-        end else if (eqd[onu] - o < 0 || ctx_retries >= settings.range_retries) begin
-          fail_ranging();
+        if (!ctx_acked) begin
+          ctx_held = 1;
+          ctx_offset = o;
         end else begin
-          eqd[onu] -= o;
-          send(onu, MSG_EQD, 0, 4, eqd[onu]);
-          ctx_retries++;
-          counters["RANGE_RETRY"]++;
-          ctx = 1;
-          ctx_timer = settings.range_delay;
-          if (ctx_timer == 0) ctx = 2;
+          judge(o);
         end
       end
       settle();
@@ -397,9 +534,9 @@ package rng_env_pkg;
       // and a context it starts counts from the next frame sync.
       ctx_idle = (ctx == 0);
       drain(1);
-      if (!ctx_idle && ctx == 1) begin
+      if (!ctx_idle && ctx == 1 && ctx_sent) begin
         if (ctx_timer > 0) ctx_timer--;
-        if (ctx_timer == 0) ctx = 2;
+        if (ctx_timer == 0) request();
       end else if (!ctx_idle && ctx == 3) begin
         if (ctx_timer > 0) ctx_timer--;
         if (ctx_timer == 0) timeout();

@@ -67,6 +67,10 @@ module tb_rng #(
   logic [          7:0] rng_msg_onu;
   logic [          7:0] rng_msg_type;
   logic [         95:0] rng_msg_payload;
+  logic                 msg_rng_valid = 1'b0;
+  logic [          7:0] msg_rng_onu = '0;
+  logic [          1:0] msg_rng_event = '0;
+  logic [          3:0] msg_rng_age = '0;
   logic                 rng_lob_alarm;
   logic                 rng_cfg_req = 1'b0;
   logic                 rng_cfg_write = 1'b0;
@@ -135,6 +139,10 @@ module tb_rng #(
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .rng_lob_alarm    (rng_lob_alarm),
       .rng_cfg_req      (rng_cfg_req),
       .rng_cfg_write    (rng_cfg_write),
@@ -178,15 +186,53 @@ module tb_rng #(
     end
   end
 
-  // message engine: random ready, every message recorded
+  // Message engine: random ready, every message recorded. Unless a test
+  // plays the engine's events itself, each delay message is sent at once
+  // and acknowledged in the same frame.
+  typedef struct {
+    longint due;
+    int onu;
+    int kind;
+    int age;
+  } engine_event_t;
+  engine_event_t engine_events[$];
+  bit engine_auto = 1'b1;
+  int delays_taken[256];
+
   always @(posedge clk) begin
     rng_msg_ready <= ($urandom_range(99) < ready_pct);
     if (rst_n && rng_msg_valid && rng_msg_ready) begin
       automatic rng_message m = new(rng_msg_onu, rng_msg_type);
       foreach (m.bytes[i]) m.bytes[i] = rng_msg_payload[8*i+:8];
       seen.push_back(m);
+      if (rng_msg_type == MSG_EQD) begin
+        delays_taken[rng_msg_onu]++;
+        if (engine_auto) begin
+          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0});
+          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0});
+        end
+      end
     end
   end
+
+  always @(posedge clk) begin
+    msg_rng_valid <= 1'b0;
+    if (!rst_n) begin
+      engine_events.delete();
+    end else if (engine_events.size() != 0 && engine_events[0].due <= cycle) begin
+      engine_event_t e = engine_events.pop_front();
+      msg_rng_valid <= 1'b1;
+      msg_rng_onu   <= e.onu[7:0];
+      msg_rng_event <= e.kind[1:0];
+      msg_rng_age   <= e.age[3:0];
+    end
+  end
+
+  // an event from the engine, as a test plays it
+  task automatic engine_event(int onu, int kind, int age = 0);
+    engine_events.push_back('{cycle, onu, kind, age});
+    settle("message engine event");
+  endtask
 
   // configuration port
   task automatic cfg_access(input bit write, input int address, input int data, output int read_data,
@@ -235,6 +281,7 @@ module tb_rng #(
       @(posedge clk);
       // a response held for the next frame's assign budget counts as idle
       if (u_dut.u_ctl.rng_job_active || rng_msg_valid || usd_disc_valid ||
+          engine_events.size() != 0 || msg_rng_valid ||
           ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
            !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
         still = 0;
@@ -514,7 +561,7 @@ module tb_rng #(
     check_register(REG_QUIET_UNITS, 156250, "QUIET_UNITS");
     check_register(REG_THRESHOLD1, 8, "DRIFT_THRESHOLD1");
     check_register(REG_THRESHOLD2, 48, "DRIFT_THRESHOLD2");
-    check_register(REG_HOLD, 6, "DRIFT_HOLD");
+    check_register(REG_HOLD, 8, "DRIFT_HOLD");
     check_register(REG_TIMEOUT, 8, "RANGE_TIMEOUT");
     check_register(REG_RETRIES, 3, "RANGE_RETRIES");
     check_register(REG_DELAY, 3, "RANGE_DELAY");
@@ -527,6 +574,14 @@ module tb_rng #(
     write_reg(REG_COUNTERS, 1, 1);
     write_reg('h48, 1, 1);
     check_register(REG_QUIET_RATE, 0, "QUIET_RATE");
+    // ENABLE is refused at Teqd 0
+    cfg_teqd = 2'd0;
+    write_reg(REG_CONTROL, 3, 1);
+    check_register(REG_CONTROL, 0, "CONTROL after ENABLE at Teqd 0");
+    write_reg(REG_CONTROL, 2);
+    check_register(REG_CONTROL, 2, "CONTROL with DISCOVERY alone at Teqd 0");
+    write_reg(REG_CONTROL, 0);
+    cfg_teqd = 2'(settings.teqd);
     cfg_access(1'b0, 'h200, 0, data, error);
     check(error && data == 0, "unmapped read");
     write_reg(REG_COMMAND, 0, 1);

@@ -41,6 +41,10 @@ module cw_rng #(
     output wire [          7:0] rng_msg_onu,
     output wire [          7:0] rng_msg_type,
     output wire [         95:0] rng_msg_payload,
+    input  wire                 msg_rng_valid,
+    input  wire [          7:0] msg_rng_onu,
+    input  wire [          1:0] msg_rng_event,
+    input  wire [          3:0] msg_rng_age,
     output wire                 rng_lob_alarm,
     input  wire                 rng_cfg_req,
     input  wire                 rng_cfg_write,
@@ -100,6 +104,7 @@ module cw_rng #(
   wire        rng_count_stopped;
   wire        rng_count_lob;
   wire        rng_count_quiet;
+  wire        rng_count_known;
   wire        rng_count_drift_overflow;
   wire        rng_count_miss_overflow;
   reg         rng_miss_valid;
@@ -134,6 +139,7 @@ module cw_rng #(
   ) u_regs (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .cfg_teqd                (cfg_teqd),
       .rng_cfg_req             (rng_cfg_req),
       .rng_cfg_write           (rng_cfg_write),
       .rng_cfg_addr            (rng_cfg_addr),
@@ -179,6 +185,7 @@ module cw_rng #(
       .rng_count_stopped       (rng_count_stopped),
       .rng_count_lob           (rng_count_lob),
       .rng_count_quiet         (rng_count_quiet),
+      .rng_count_known         (rng_count_known),
       .rng_count_drift_overflow(rng_count_drift_overflow),
       .rng_count_miss_overflow (rng_count_miss_overflow)
   );
@@ -267,6 +274,10 @@ module cw_rng #(
       .rng_msg_onu             (rng_msg_onu),
       .rng_msg_type            (rng_msg_type),
       .rng_msg_payload         (rng_msg_payload),
+      .msg_rng_valid           (msg_rng_valid),
+      .msg_rng_onu             (msg_rng_onu),
+      .msg_rng_event           (msg_rng_event),
+      .msg_rng_age             (msg_rng_age),
       .rng_onu_active          (rng_onu_active),
       .rng_onu_down            (rng_onu_down),
       .rng_lob_alarm           (rng_lob_alarm),
@@ -279,6 +290,7 @@ module cw_rng #(
       .rng_count_stopped       (rng_count_stopped),
       .rng_count_lob           (rng_count_lob),
       .rng_count_quiet         (rng_count_quiet),
+      .rng_count_known         (rng_count_known),
       .rng_count_drift_overflow(rng_count_drift_overflow),
       .rng_count_miss_overflow (rng_count_miss_overflow)
   );

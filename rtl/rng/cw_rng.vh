@@ -94,6 +94,25 @@ localparam RNG_E_HOLD = 121;
 localparam RNG_E_STAMP_LO = 122;
 localparam RNG_ENTRY_W = 130;
 
+// serial number look-up and delay messages outstanding
+localparam RNG_FOLD_W = 12;
+localparam RNG_DELAYS_MAX = 16;
+localparam RNG_EVENT_W = 14;
+
+// events from the message engine about delay messages
+localparam [1:0] RNG_EV_SENT = 2'd0;
+localparam [1:0] RNG_EV_ACKED = 2'd1;
+localparam [1:0] RNG_EV_FAILED = 2'd2;
+localparam [1:0] RNG_EV_REFUSED = 2'd3;
+
+// ranging context
+localparam RNG_CTX_W = 3;
+localparam [RNG_CTX_W-1:0] RNG_CTX_IDLE = 3'd0;
+localparam [RNG_CTX_W-1:0] RNG_CTX_DELAY = 3'd1;
+localparam [RNG_CTX_W-1:0] RNG_CTX_REQUEST = 3'd2;
+localparam [RNG_CTX_W-1:0] RNG_CTX_WAIT = 3'd3;
+localparam [RNG_CTX_W-1:0] RNG_CTX_TIMEOUT = 3'd4;
+
 // discovery arithmetic
 localparam RNG_POSITION_W = 24;
 localparam RNG_DELAY_BITS_W = 32;

@@ -1,8 +1,10 @@
 // ONU table and the job sequencer that owns it. Commands, arrival offsets,
-// missing bursts, snapshots, the ranging context, new discoveries, the lost
-// ONU sweep and quiet window requests each become a job; one job runs at a
-// time through read, three compute stages and write, so the table never sees
-// two updates at once. Messages leave through a four-entry queue.
+// missing bursts, the message engine's events about delay messages,
+// snapshots, the ranging context, new discoveries, the lost ONU sweep and
+// quiet window requests each become a job. One job runs at a time through
+// read, three compute stages and write, so the table never sees two updates
+// at once, and every job sends at most one message through a four-entry
+// queue.
 module cw_rng_ctl #(
     parameter ONU_COUNT = 128
 ) (
@@ -46,19 +48,23 @@ module cw_rng_ctl #(
     output reg  [          3:0] rng_snap_miss,
     output reg  [         63:0] rng_snap_serial,
     output reg  [         31:0] rng_snap_eqd,
-    output reg                  rng_quiet_req,
-    output reg                  rng_quiet_rate,
+    output wire                 rng_quiet_req,
+    output wire                 rng_quiet_rate,
     output wire [         17:0] rng_quiet_units,
     input  wire                 bwa_quiet_ack,
     output wire                 rng_range_req,
     output wire [          7:0] rng_range_onu,
-    output reg                  rng_range_rate,
+    output wire                 rng_range_rate,
     input  wire                 bwa_range_ack,
     output wire                 rng_msg_valid,
     input  wire                 rng_msg_ready,
     output wire [          7:0] rng_msg_onu,
     output wire [          7:0] rng_msg_type,
     output wire [         95:0] rng_msg_payload,
+    input  wire                 msg_rng_valid,
+    input  wire [          7:0] msg_rng_onu,
+    input  wire [          1:0] msg_rng_event,
+    input  wire [          3:0] msg_rng_age,
     output reg  [ONU_COUNT-1:0] rng_onu_active,
     output reg  [ONU_COUNT-1:0] rng_onu_down,
     output reg                  rng_lob_alarm,
@@ -70,7 +76,8 @@ module cw_rng_ctl #(
     output reg                  rng_count_corrections,
     output reg                  rng_count_stopped,
     output reg                  rng_count_lob,
-    output reg                  rng_count_quiet,
+    output wire                 rng_count_quiet,
+    output reg                  rng_count_known,
     output reg                  rng_count_drift_overflow,
     output reg                  rng_count_miss_overflow
 );
@@ -79,10 +86,9 @@ module cw_rng_ctl #(
   `include "cw_rng.vh"
 
   localparam ONU_ADDR_W = (ONU_COUNT > 1) ? $clog2(ONU_COUNT) : 1;
-  localparam GROUP_SIZE = 16;
-  localparam GROUPS = ONU_COUNT / GROUP_SIZE;
   localparam integer ONU_LAST_INT = ONU_COUNT - 1;
   localparam [7:0] ONU_LAST = ONU_LAST_INT[7:0];
+  localparam [4:0] DELAYS_MAX = RNG_DELAYS_MAX[4:0];
 
   // jobs
   localparam JOB_W = 4;
@@ -95,6 +101,7 @@ module cw_rng_ctl #(
   localparam [JOB_W-1:0] JOB_DISCOVERY = 4'd6;
   localparam [JOB_W-1:0] JOB_SWEEP = 4'd7;
   localparam [JOB_W-1:0] JOB_QUIET = 4'd8;
+  localparam [JOB_W-1:0] JOB_EVENT = 4'd9;
 
   // job phases
   localparam PHASE_W = 3;
@@ -106,27 +113,23 @@ module cw_rng_ctl #(
   localparam [PHASE_W-1:0] PH_WRITE = 3'd5;
   localparam [PHASE_W-1:0] PH_GAP = 3'd6;
 
-  // ranging context
-  localparam CTX_W = 3;
-  localparam [CTX_W-1:0] CTX_IDLE = 3'd0;
-  localparam [CTX_W-1:0] CTX_DELAY = 3'd1;
-  localparam [CTX_W-1:0] CTX_REQUEST = 3'd2;
-  localparam [CTX_W-1:0] CTX_WAIT = 3'd3;
-  localparam [CTX_W-1:0] CTX_TIMEOUT = 3'd4;
+  // decision fields, in the order they are registered for the write
+  localparam W_BITS = 30;
 
   // ONU state in flops
   reg         [ONU_COUNT*RNG_STATE_W-1:0] rng_state;
   reg         [            ONU_COUNT-1:0] rng_alarm;
   reg         [            ONU_COUNT-1:0] rng_aged;
+  reg         [            ONU_COUNT-1:0] rng_delay_out;
+  reg         [                      4:0] rng_delay_count;
   wire        [            ONU_COUNT-1:0] rng_free;
 
-  // free ID search
-  reg         [               GROUPS-1:0] rng_group_any;
-  reg         [             GROUPS*4-1:0] rng_group_first;
-  reg                                     rng_free_valid;
-  reg         [                      7:0] rng_free_id;
-  reg                                     rng_free_found;
-  reg         [                      7:0] rng_free_pick;
+  // searches
+  wire                                    rng_free_valid;
+  wire        [                      7:0] rng_free_id;
+  wire                                    rng_cand_valid;
+  wire        [                      7:0] rng_cand_id;
+  wire                                    rng_look_ready;
 
   // event queues
   wire                                    rng_drift_ready;
@@ -138,23 +141,26 @@ module cw_rng_ctl #(
   wire                                    rng_dq_ready;
   wire                                    rng_dq_head_valid;
   wire        [                      7:0] rng_dq_head;
-  reg                                     rng_dq_push;
+  wire                                    rng_ev_head_valid;
+  wire        [          RNG_EVENT_W-1:0] rng_ev_head;
+  wire                                    rng_ev_in;
   wire                                    rng_drift_in;
   wire                                    rng_drift_known;
   wire                                    rng_miss_known;
   wire                                    rng_miss_in;
-
-  // message queue; room for two messages is checked before a job starts
   /* verilator lint_off UNUSEDSIGNAL */
   wire                                    rng_mq_ready;
+  wire                                    rng_ev_ready;
   wire        [                      2:0] rng_drift_count;
   wire        [                      2:0] rng_miss_count;
   wire        [                      3:0] rng_dq_count;
+  wire        [                      4:0] rng_ev_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // message queue; room for a message is checked before a job starts
   wire        [                      2:0] rng_mq_count;
   wire        [            RNG_MSG_W-1:0] rng_mq_data;
-  reg                                     rng_mq_push;
-  reg         [            RNG_MSG_W-1:0] rng_mq_in;
+  wire                                    rng_mq_push;
   wire                                    rng_msg_room;
 
   // sequencer
@@ -163,8 +169,12 @@ module cw_rng_ctl #(
   reg         [                JOB_W-1:0] rng_job;
   reg         [                      7:0] rng_job_onu;
   reg signed  [                     15:0] rng_job_offset;
+  reg         [                      1:0] rng_job_event;
+  reg         [                      3:0] rng_job_age;
+  reg                                     rng_job_cand;
   reg         [          RNG_STATE_W-1:0] rng_job_state;
   reg                                     rng_job_aged;
+  reg                                     rng_job_delay_out;
   reg         [          RNG_ENTRY_W-1:0] rng_entry;
   wire        [          RNG_ENTRY_W-1:0] rng_ram_rdata;
   wire                                    rng_any;
@@ -173,6 +183,9 @@ module cw_rng_ctl #(
   reg         [                      7:0] rng_select_onu;
   reg signed  [                     15:0] rng_select_offset;
   wire                                    rng_can_start;
+  wire                                    rng_assign_ok;
+  wire                                    rng_discovery_ok;
+  wire                                    rng_write;
 
   // compute stage 1
   reg signed  [            RNG_ACC_W-1:0] rng_x1_acc;
@@ -181,12 +194,15 @@ module cw_rng_ctl #(
   reg                                     rng_x1_offset_small;
   reg         [           RNG_MISS_W-1:0] rng_x1_miss;
   reg                                     rng_x1_lob;
+  reg                                     rng_x1_serial_eq;
   wire signed [            RNG_ACC_W-1:0] rng_acc_old;
   wire signed [            RNG_ACC_W-1:0] rng_acc_offset;
   wire        [          RNG_STAMP_W-1:0] rng_stamp_age;
   wire        [           RNG_MISS_W-1:0] rng_lob_limit;
+  reg signed  [                     16:0] rng_thr1_low;
+  reg signed  [                     16:0] rng_thr2_low;
 
-  // compute stage 2 and the write it prepares
+  // compute stage 2
   wire signed [            RNG_ACC_W-1:0] rng_drift;
   wire signed [            RNG_RTT_W-1:0] rng_eqd_corrected;
   wire                                    rng_over1;
@@ -195,74 +211,37 @@ module cw_rng_ctl #(
   reg                                     rng_x2_over1;
   reg                                     rng_x2_over2;
   reg                                     rng_x2_stop;
-  wire                                    rng_ctx_match;
-  reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
-  reg                                     rng_w_entry_we;
-  reg         [                      7:0] rng_w_onu;
-  reg                                     rng_w_state_we;
-  reg         [          RNG_STATE_W-1:0] rng_w_state;
-  reg                                     rng_w_alarm_we;
-  reg                                     rng_w_alarm;
-  reg                                     rng_w_aged_we;
-  reg                                     rng_w_aged;
-  reg                                     rng_w_msg1;
-  reg         [            RNG_MSG_W-1:0] rng_w_msg1_data;
-  reg                                     rng_w_ctx_we;
-  reg         [                CTX_W-1:0] rng_w_ctx;
-  reg                                     rng_w_ctx_abort;
-  reg                                     rng_w_retry;
-  reg                                     rng_w_dq_push;
-  reg                                     rng_w_quiet;
-  reg                                     rng_w_ranged;
-  reg                                     rng_w_failed;
-  reg                                     rng_w_corrected;
-  reg                                     rng_w_stopped;
-  reg                                     rng_w_lob;
-  reg                                     rng_w_responses;
-  reg                                     rng_w_job_drop;
-  reg         [          RNG_ENTRY_W-1:0] rng_n_entry;
-  reg                                     rng_n_entry_we;
-  reg         [                      7:0] rng_n_onu;
-  reg                                     rng_n_state_we;
-  reg         [          RNG_STATE_W-1:0] rng_n_state;
-  reg                                     rng_n_alarm_we;
-  reg                                     rng_n_alarm;
-  reg                                     rng_n_aged_we;
-  reg                                     rng_n_aged;
-  reg                                     rng_n_msg1;
-  reg         [            RNG_MSG_W-1:0] rng_n_msg1_data;
-  reg                                     rng_n_ctx_we;
-  reg         [                CTX_W-1:0] rng_n_ctx;
-  reg                                     rng_n_ctx_abort;
-  reg                                     rng_n_retry;
-  reg                                     rng_n_dq_push;
-  reg                                     rng_n_quiet;
-  reg                                     rng_n_ranged;
-  reg                                     rng_n_failed;
-  reg                                     rng_n_corrected;
-  reg                                     rng_n_stopped;
-  reg                                     rng_n_lob;
-  reg                                     rng_n_responses;
-  reg                                     rng_n_job_drop;
 
-  // context, timers, frame count
-  reg         [                CTX_W-1:0] rng_ctx;
-  reg         [                      7:0] rng_ctx_onu;
-  reg         [                      7:0] rng_ctx_timer;
-  reg         [        RNG_RETRIES_W-1:0] rng_ctx_retries;
-  reg                                     rng_ctx_abort;
-  reg         [          RNG_STAMP_W-1:0] rng_frame_count;
-  reg         [         RNG_PERIOD_W-1:0] rng_quiet_count;
-  reg                                     rng_quiet_due;
-  reg                                     rng_quiet_wait;
-  reg         [                      1:0] rng_quiet_lead;
-  reg                                     rng_quiet_next;
-  reg         [                      1:0] rng_assign_count;
+  // decision and its registered copy
+  wire        [          RNG_ENTRY_W-1:0] rng_n_entry;
+  wire        [                      7:0] rng_n_onu;
+  wire        [          RNG_STATE_W-1:0] rng_n_state;
+  wire        [            RNG_MSG_W-1:0] rng_n_msg_data;
+  wire        [            RNG_CTX_W-1:0] rng_n_ctx;
+  wire        [                      7:0] rng_n_ctx_ack_frame;
+  wire        [               W_BITS-1:0] rng_n_bits;
+  reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
+  reg         [                      7:0] rng_w_onu;
+  reg         [          RNG_STATE_W-1:0] rng_w_state;
+  reg         [            RNG_MSG_W-1:0] rng_w_msg_data;
+  reg         [            RNG_CTX_W-1:0] rng_w_ctx;
+  reg         [                      7:0] rng_w_ctx_ack_frame;
+  reg         [               W_BITS-1:0] rng_w_bits;
+
+  // context and frame-counted work
+  wire        [            RNG_CTX_W-1:0] rng_ctx;
+  wire        [                      7:0] rng_ctx_onu;
+  wire        [                      3:0] rng_ctx_retries;
+  wire                                    rng_ctx_acked;
+  wire        [                      7:0] rng_ctx_last_sent;
+  wire        [                      7:0] rng_ctx_asked;
+  wire                                    rng_ctx_held;
+  wire        [                     15:0] rng_ctx_offset;
+  wire        [          RNG_STAMP_W-1:0] rng_frame_count;
+  wire                                    rng_sweep_due;
+  wire        [                      7:0] rng_sweep_onu;
+  wire                                    rng_quiet_due;
   wire                                    rng_assign_room;
-  reg                                     rng_sweep_due;
-  reg         [                      7:0] rng_sweep_onu;
-  reg signed  [                     16:0] rng_thr1_low;
-  reg signed  [                     16:0] rng_thr2_low;
 
   // entry fields
   wire        [         RNG_SERIAL_W-1:0] rng_e_serial;
@@ -273,50 +252,19 @@ module cw_rng_ctl #(
 
   integer                                 i;
 
-  // byte order of message fields
-  function [63:0] swap8;
-    input [63:0] value;
-    integer k;
-    begin
-      for (k = 0; k < 8; k = k + 1) begin
-        swap8[8*k+:8] = value[56-8*k+:8];
-      end
-    end
-  endfunction
+  // decision flags by name
+  wire rng_w_entry_we, rng_w_state_we, rng_w_alarm_we, rng_w_alarm, rng_w_aged_we, rng_w_aged, rng_w_msg, rng_w_delay;
+  wire rng_w_delay_clear, rng_w_ctx_set, rng_w_ctx_start, rng_w_ctx_new_delay, rng_w_ctx_abort, rng_w_retry;
+  wire rng_w_ctx_store, rng_w_ctx_ack, rng_w_dq_push, rng_w_quiet, rng_w_assign, rng_w_take, rng_w_check, rng_w_fold;
+  wire rng_w_ranged, rng_w_failed, rng_w_corrected, rng_w_stopped, rng_w_lob, rng_w_responses, rng_w_job_drop, rng_w_known;
 
-  function [31:0] swap4;
-    input [31:0] value;
-    integer k;
-    begin
-      for (k = 0; k < 4; k = k + 1) begin
-        swap4[8*k+:8] = value[24-8*k+:8];
-      end
-    end
-  endfunction
+  assign {rng_w_entry_we, rng_w_state_we, rng_w_alarm_we, rng_w_alarm, rng_w_aged_we, rng_w_aged, rng_w_msg, rng_w_delay,
+          rng_w_delay_clear, rng_w_ctx_set, rng_w_ctx_start, rng_w_ctx_new_delay, rng_w_ctx_abort, rng_w_retry,
+          rng_w_ctx_store, rng_w_ctx_ack, rng_w_dq_push, rng_w_quiet, rng_w_assign, rng_w_take, rng_w_check, rng_w_fold,
+          rng_w_ranged, rng_w_failed, rng_w_corrected, rng_w_stopped, rng_w_lob, rng_w_responses, rng_w_job_drop, rng_w_known} =
+      rng_w_bits;
 
-  function [RNG_MSG_W-1:0] message;
-    input [7:0] onu;
-    input [7:0] kind;
-    input [RNG_PAYLOAD_W-1:0] payload;
-    begin
-      message = {onu, kind, payload};
-    end
-  endfunction
-
-  function [RNG_ENTRY_W-1:0] entry;
-    input [RNG_STAMP_W-1:0] stamp;
-    input hold;
-    input rate;
-    input [RNG_MISS_W-1:0] miss;
-    input [RNG_ACC_W-1:0] acc;
-    input [RNG_EQD_W-1:0] eqd;
-    input [RNG_SERIAL_W-1:0] serial;
-    begin
-      entry = {stamp, hold, rate, miss, acc, eqd, serial};
-    end
-  endfunction
-
-  // free vector and two-stage search
+  // free vector
   genvar g;
   generate
     for (g = 0; g < ONU_COUNT; g = g + 1) begin : g_free
@@ -324,40 +272,26 @@ module cw_rng_ctl #(
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin : free_search
-    integer grp;
-    integer bit_index;
-    if (!rst_n) begin
-      rng_group_any <= {GROUPS{1'b0}};
-      rng_group_first <= {(GROUPS * 4) {1'b0}};
-      rng_free_valid <= 1'b0;
-      rng_free_id <= 8'd0;
-    end else begin
-      for (grp = 0; grp < GROUPS; grp = grp + 1) begin
-        rng_group_any[grp] <= |rng_free[grp*GROUP_SIZE+:GROUP_SIZE];
-        rng_group_first[grp*4+:4] <= 4'd0;
-        for (bit_index = GROUP_SIZE - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-          if (rng_free[grp*GROUP_SIZE+bit_index]) begin
-            rng_group_first[grp*4+:4] <= bit_index[3:0];
-          end
-        end
-      end
-      rng_free_valid <= rng_free_found;
-      rng_free_id <= rng_free_pick;
-    end
-  end
-
-  always @* begin : free_pick
-    integer grp;
-    rng_free_found = 1'b0;
-    rng_free_pick  = 8'd0;
-    for (grp = GROUPS - 1; grp >= 0; grp = grp - 1) begin
-      if (rng_group_any[grp]) begin
-        rng_free_found = 1'b1;
-        rng_free_pick  = grp[7:0] * 8'd16 + {4'd0, rng_group_first[grp*4+:4]};
-      end
-    end
-  end
+  cw_rng_look #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_look (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rng_free       (rng_free),
+      .rng_res_valid  (rng_res_valid),
+      .rng_res_serial (rng_res_serial),
+      .rng_res_done   (rng_res_ready),
+      .rng_table_write(rng_write && rng_w_state_we),
+      .rng_fold_write (rng_write && rng_w_fold),
+      .rng_fold_onu   (rng_w_onu),
+      .rng_check_write(rng_write && rng_w_check),
+      .rng_check_onu  (rng_w_onu),
+      .rng_free_valid (rng_free_valid),
+      .rng_free_id    (rng_free_id),
+      .rng_cand_valid (rng_cand_valid),
+      .rng_cand_id    (rng_cand_id),
+      .rng_look_ready (rng_look_ready)
+  );
 
   // event queues
   generate
@@ -409,7 +343,7 @@ module cw_rng_ctl #(
   ) u_discovered (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (rng_dq_push),
+      .fifo_in_valid (rng_write && rng_w_dq_push),
       .fifo_in_ready (rng_dq_ready),
       .fifo_in_data  (rng_w_onu),
       .fifo_out_valid(rng_dq_head_valid),
@@ -417,6 +351,27 @@ module cw_rng_ctl #(
       .fifo_out_data (rng_dq_head),
       .fifo_count    (rng_dq_count)
   );
+
+  // The message engine ends every delay message with one event, and at most
+  // RNG_DELAYS_MAX delays are out at once, so this queue never fills.
+  assign rng_ev_in = msg_rng_valid && (msg_rng_event != RNG_EV_SENT);
+
+  cw_fifo #(
+      .WIDTH(RNG_EVENT_W),
+      .DEPTH(RNG_DELAYS_MAX)
+  ) u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (rng_ev_in),
+      .fifo_in_ready (rng_ev_ready),
+      .fifo_in_data  ({msg_rng_onu, msg_rng_event, msg_rng_age}),
+      .fifo_out_valid(rng_ev_head_valid),
+      .fifo_out_ready(rng_start && rng_select == JOB_EVENT),
+      .fifo_out_data (rng_ev_head),
+      .fifo_count    (rng_ev_count)
+  );
+
+  assign rng_mq_push = rng_write && rng_w_msg;
 
   cw_fifo #(
       .WIDTH(RNG_MSG_W),
@@ -426,7 +381,7 @@ module cw_rng_ctl #(
       .rst_n         (rst_n),
       .fifo_in_valid (rng_mq_push),
       .fifo_in_ready (rng_mq_ready),
-      .fifo_in_data  (rng_mq_in),
+      .fifo_in_data  (rng_w_msg_data),
       .fifo_out_valid(rng_msg_valid),
       .fifo_out_ready(rng_msg_ready),
       .fifo_out_data (rng_mq_data),
@@ -439,10 +394,15 @@ module cw_rng_ctl #(
   assign rng_msg_room = (rng_mq_count <= 3'd3);
 
   // job selection, highest priority first
+  // A new context waits until no older delay of its ONU is out, and a
+  // response waits for the look-up to settle.
+  assign rng_assign_ok = rng_ctx == RNG_CTX_IDLE && rng_dq_head_valid &&
+      !rng_delay_out[rng_dq_head[ONU_ADDR_W-1:0]] && (rng_delay_count < DELAYS_MAX);
+  assign rng_discovery_ok = rng_res_valid && rng_assign_room && rng_look_ready;
   assign rng_can_start = !rng_job_active && rng_msg_room;
   assign rng_any = rng_snap_req || (rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
-      rng_miss_head_valid || rng_ctx == CTX_TIMEOUT || (rng_ctx == CTX_IDLE && rng_dq_head_valid) ||
-      (rng_res_valid && rng_assign_room) || rng_sweep_due || rng_quiet_due));
+      rng_miss_head_valid || rng_ev_head_valid || rng_ctx == RNG_CTX_TIMEOUT || rng_assign_ok ||
+      rng_discovery_ok || rng_sweep_due || rng_quiet_due));
   assign rng_start = rng_can_start && rng_any;
 
   always @* begin
@@ -459,18 +419,22 @@ module cw_rng_ctl #(
     end else if (rng_enable && rng_miss_head_valid) begin
       rng_select = JOB_MISS;
       rng_select_onu = rng_miss_head;
+    end else if (rng_enable && rng_ev_head_valid) begin
+      rng_select = JOB_EVENT;
+      rng_select_onu = rng_ev_head[RNG_EVENT_W-1-:8];
+      rng_select_offset = rng_ctx_offset;
     end else if (rng_snap_req) begin
       rng_select = JOB_SNAPSHOT;
       rng_select_onu = rng_snap_onu;
-    end else if (rng_ctx == CTX_TIMEOUT) begin
+    end else if (rng_ctx == RNG_CTX_TIMEOUT) begin
       rng_select = JOB_TIMEOUT;
       rng_select_onu = rng_ctx_onu;
-    end else if (rng_ctx == CTX_IDLE && rng_dq_head_valid) begin
+    end else if (rng_assign_ok) begin
       rng_select = JOB_ASSIGN;
       rng_select_onu = rng_dq_head;
-    end else if (rng_res_valid && rng_assign_room) begin
+    end else if (rng_discovery_ok) begin
       rng_select = JOB_DISCOVERY;
-      rng_select_onu = 8'd0;
+      rng_select_onu = rng_cand_valid ? rng_cand_id : 8'd0;
     end else if (rng_sweep_due) begin
       rng_select = JOB_SWEEP;
       rng_select_onu = rng_sweep_onu;
@@ -481,6 +445,8 @@ module cw_rng_ctl #(
   end
 
   // sequencer phases
+  assign rng_write = rng_job_active && rng_phase == PH_WRITE;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_job_active <= 1'b0;
@@ -488,8 +454,12 @@ module cw_rng_ctl #(
       rng_job <= JOB_SNAPSHOT;
       rng_job_onu <= 8'd0;
       rng_job_offset <= 16'sd0;
+      rng_job_event <= RNG_EV_SENT;
+      rng_job_age <= 4'd0;
+      rng_job_cand <= 1'b0;
       rng_job_state <= RNG_FREE;
       rng_job_aged <= 1'b0;
+      rng_job_delay_out <= 1'b0;
       rng_entry <= {RNG_ENTRY_W{1'b0}};
     end else begin
       if (rng_start) begin
@@ -498,6 +468,9 @@ module cw_rng_ctl #(
         rng_job <= rng_select;
         rng_job_onu <= rng_select_onu;
         rng_job_offset <= rng_select_offset;
+        rng_job_event <= rng_ev_head[5:4];
+        rng_job_age <= rng_ev_head[3:0];
+        rng_job_cand <= rng_cand_valid;
       end else if (rng_job_active) begin
         rng_phase <= rng_phase + 1'b1;
         if (rng_phase == PH_GAP) begin
@@ -508,6 +481,7 @@ module cw_rng_ctl #(
         rng_entry <= rng_ram_rdata;
         rng_job_state <= rng_state[rng_job_onu[ONU_ADDR_W-1:0]*RNG_STATE_W+:RNG_STATE_W];
         rng_job_aged <= rng_aged[rng_job_onu[ONU_ADDR_W-1:0]];
+        rng_job_delay_out <= rng_delay_out[rng_job_onu[ONU_ADDR_W-1:0]];
       end
     end
   end
@@ -518,7 +492,7 @@ module cw_rng_ctl #(
       .DEPTH(ONU_COUNT)
   ) u_table (
       .clk(clk),
-      .ram_en   ((rng_job_active && rng_phase == PH_READ) || (rng_job_active && rng_phase == PH_WRITE && rng_w_entry_we)),
+      .ram_en((rng_job_active && rng_phase == PH_READ) || (rng_write && rng_w_entry_we)),
       .ram_write(rng_phase == PH_WRITE),
       .ram_addr(rng_phase == PH_WRITE ? rng_w_onu[ONU_ADDR_W-1:0] : rng_job_onu[ONU_ADDR_W-1:0]),
       .ram_wdata(rng_w_entry),
@@ -568,8 +542,12 @@ module cw_rng_ctl #(
       rng_x1_offset_small <= 1'b0;
       rng_x1_miss <= {RNG_MISS_W{1'b0}};
       rng_x1_lob <= 1'b0;
+      rng_x1_serial_eq <= 1'b0;
     end else if (rng_phase == PH_EX1) begin
-      rng_x1_hold_active <= rng_e_hold && (rng_stamp_age < {4'd0, rng_hold});
+      // a correction holds offsets until its delay is acknowledged and
+      // DRIFT_HOLD frames have passed since its last transmission
+      rng_x1_hold_active <= rng_job_delay_out || (rng_e_hold && (rng_stamp_age < {4'd0, rng_hold}));
+      rng_x1_serial_eq <= (rng_e_serial == rng_res_serial);
       rng_x1_offset_small <= ($signed(
           {rng_job_offset[15], rng_job_offset}
       ) <= $signed(
@@ -612,277 +590,106 @@ module cw_rng_ctl #(
     end
   end
 
+
   // compute stage 3: decisions
-  assign rng_ctx_match = (rng_ctx_onu == rng_job_onu) && (rng_ctx == CTX_WAIT || rng_ctx == CTX_TIMEOUT);
-
-  always @* begin
-    rng_n_entry = rng_entry;
-    rng_n_entry_we = 1'b0;
-    rng_n_onu = rng_job_onu;
-    rng_n_state_we = 1'b0;
-    rng_n_state = rng_job_state;
-    rng_n_alarm_we = 1'b0;
-    rng_n_alarm = 1'b0;
-    rng_n_aged_we = 1'b0;
-    rng_n_aged = 1'b0;
-    rng_n_msg1 = 1'b0;
-    rng_n_msg1_data = message(rng_job_onu, RNG_MSG_DEACTIVATE, {RNG_PAYLOAD_W{1'b0}});
-    rng_n_ctx_we = 1'b0;
-    rng_n_ctx = CTX_IDLE;
-    rng_n_ctx_abort = 1'b0;
-    rng_n_retry = 1'b0;
-    rng_n_dq_push = 1'b0;
-    rng_n_quiet = 1'b0;
-    rng_n_ranged = 1'b0;
-    rng_n_failed = 1'b0;
-    rng_n_corrected = 1'b0;
-    rng_n_stopped = 1'b0;
-    rng_n_lob = 1'b0;
-    rng_n_responses = 1'b0;
-    rng_n_job_drop = 1'b0;
-    case (rng_job)
-      JOB_COMMAND: begin
-        if (rng_cmd_op == RNG_CMD_DISABLE) begin
-          if (rng_job_state != RNG_FREE && rng_job_state != RNG_DISABLED) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_DISABLED;
-            rng_n_alarm_we = 1'b1;
-            rng_n_msg1 = 1'b1;
-            rng_n_msg1_data =
-                message(CW_ONU_BROADCAST, RNG_MSG_DISABLE, {24'd0, 8'd1, swap8(rng_e_serial)});
-            if (rng_ctx != CTX_IDLE && rng_ctx_onu == rng_job_onu) begin
-              rng_n_ctx_abort = 1'b1;
-            end
-          end
-        end else if (rng_job_state == RNG_DISABLED) begin
-          rng_n_state_we = 1'b1;
-          rng_n_state = RNG_FREE;
-          rng_n_msg1 = 1'b1;
-          rng_n_msg1_data =
-              message(CW_ONU_BROADCAST, RNG_MSG_DISABLE, {24'd0, 8'd0, swap8(rng_e_serial)});
-        end
-      end
-
-      JOB_OFFSET: begin
-        if (rng_job_state == RNG_OPERATION) begin
-          rng_n_entry_we = 1'b1;
-          rng_n_entry[RNG_E_MISS_LO+:RNG_MISS_W] = {RNG_MISS_W{1'b0}};
-          // The accumulator stays clear through a hold, so an offset taken
-          // then is checked alone against the second threshold and a step
-          // just after a correction still stops the ONU.
-          if (rng_x1_hold_active) begin
-            if (rng_x2_over2) begin
-              rng_n_state_we = 1'b1;
-              rng_n_state = RNG_LOST;
-              rng_n_aged_we = 1'b1;
-              rng_n_msg1 = 1'b1;
-              rng_n_stopped = 1'b1;
-            end
-          end else begin
-            rng_n_entry[RNG_E_HOLD] = 1'b0;
-            if (rng_x2_stop) begin
-              rng_n_state_we = 1'b1;
-              rng_n_state = RNG_LOST;
-              rng_n_aged_we = 1'b1;
-              rng_n_msg1 = 1'b1;
-              rng_n_stopped = 1'b1;
-            end else if (rng_x2_over1) begin
-              rng_n_entry[RNG_E_EQD_LO+:RNG_EQD_W] = rng_x2_eqd_corrected;
-              rng_n_entry[RNG_E_ACC_LO+:RNG_ACC_W] = {RNG_ACC_W{1'b0}};
-              rng_n_entry[RNG_E_HOLD] = 1'b1;
-              rng_n_entry[RNG_E_STAMP_LO+:RNG_STAMP_W] = rng_frame_count;
-              rng_n_msg1 = 1'b1;
-              rng_n_msg1_data =
-                  message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_x2_eqd_corrected)});
-              rng_n_corrected = 1'b1;
-            end else begin
-              rng_n_entry[RNG_E_ACC_LO+:RNG_ACC_W] = rng_x1_acc;
-            end
-          end
-        end else if (rng_job_state == RNG_RANGING && rng_ctx_match) begin
-          rng_n_ctx_we = 1'b1;
-          if (rng_x1_offset_small) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_OPERATION;
-            rng_n_entry_we = 1'b1;
-            rng_n_entry[RNG_E_ACC_LO+:RNG_ACC_W] = {RNG_ACC_W{1'b0}};
-            rng_n_entry[RNG_E_MISS_LO+:RNG_MISS_W] = {RNG_MISS_W{1'b0}};
-            rng_n_entry[RNG_E_HOLD] = 1'b0;
-            rng_n_ranged = 1'b1;
-          end else if (rng_x1_eqd_less_offset[RNG_RTT_W-1] || rng_ctx_retries >= rng_retries) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_FREE;
-            rng_n_msg1 = 1'b1;
-            rng_n_failed = 1'b1;
-          end else begin
-            rng_n_entry_we = 1'b1;
-            rng_n_entry[RNG_E_EQD_LO+:RNG_EQD_W] = rng_x1_eqd_less_offset[RNG_EQD_W-1:0];
-            rng_n_msg1 = 1'b1;
-            rng_n_msg1_data = message(rng_job_onu, RNG_MSG_EQD,
-                                      {64'd0, swap4(rng_x1_eqd_less_offset[RNG_EQD_W-1:0])});
-            rng_n_ctx = CTX_DELAY;
-            rng_n_retry = 1'b1;
-          end
-        end
-      end
-
-      JOB_MISS: begin
-        if (rng_job_state == RNG_OPERATION) begin
-          rng_n_entry_we = 1'b1;
-          rng_n_entry[RNG_E_MISS_LO+:RNG_MISS_W] = rng_x1_miss;
-          if (rng_x1_lob) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_LOST;
-            rng_n_alarm_we = 1'b1;
-            rng_n_alarm = 1'b1;
-            rng_n_aged_we = 1'b1;
-            rng_n_msg1 = 1'b1;
-            rng_n_lob = 1'b1;
-          end
-        end
-      end
-
-      JOB_ASSIGN: begin
-        if (rng_job_state == RNG_DISCOVERED) begin
-          rng_n_state_we = 1'b1;
-          rng_n_state = RNG_RANGING;
-          rng_n_msg1 = 1'b1;
-          rng_n_msg1_data = message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_e_eqd)});
-          rng_n_ctx_we = 1'b1;
-          rng_n_ctx = CTX_DELAY;
-        end
-      end
-
-      JOB_TIMEOUT: begin
-        rng_n_ctx_we = 1'b1;
-        if (rng_ctx_retries < rng_retries) begin
-          rng_n_ctx   = CTX_REQUEST;
-          rng_n_retry = 1'b1;
-        end else begin
-          rng_n_state_we = 1'b1;
-          rng_n_state = RNG_FREE;
-          rng_n_msg1 = 1'b1;
-          rng_n_failed = 1'b1;
-        end
-      end
-
-      JOB_DISCOVERY: begin
-        if (rng_free_valid && rng_dq_ready) begin
-          rng_n_onu = rng_free_id;
-          rng_n_entry_we = 1'b1;
-          rng_n_entry = entry(
-            {RNG_STAMP_W{1'b0}},
-            1'b0,
-            rng_res_rate,
-            {RNG_MISS_W{1'b0}},
-            {RNG_ACC_W{1'b0}},
-            rng_res_eqd,
-            rng_res_serial
-          );
-          rng_n_state_we = 1'b1;
-          rng_n_state = RNG_DISCOVERED;
-          rng_n_msg1 = 1'b1;
-          rng_n_msg1_data = message(CW_ONU_BROADCAST, RNG_MSG_ASSIGN,
-                                    {24'd0, rng_free_id, swap8(rng_res_serial)});
-          rng_n_dq_push = 1'b1;
-          rng_n_responses = 1'b1;
-        end else begin
-          rng_n_job_drop = 1'b1;
-        end
-      end
-
-      JOB_SWEEP: begin
-        if (rng_job_state == RNG_LOST) begin
-          rng_n_aged_we = 1'b1;
-          rng_n_aged = !rng_job_aged;
-          if (rng_job_aged) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_FREE;
-            rng_n_alarm_we = 1'b1;
-          end
-        end
-      end
-
-      JOB_QUIET: begin
-        rng_n_msg1 = 1'b1;
-        rng_n_msg1_data = message(CW_ONU_BROADCAST, RNG_MSG_PARAMS, {88'd0, 6'd0, cfg_teqd});
-        rng_n_quiet = 1'b1;
-      end
-
-      default: ;
-    endcase
-  end
+  cw_rng_decide u_decide (
+      .rng_job               (rng_job),
+      .rng_job_onu           (rng_job_onu),
+      .rng_job_state         (rng_job_state),
+      .rng_job_aged          (rng_job_aged),
+      .rng_job_cand          (rng_job_cand),
+      .rng_job_event         (rng_job_event),
+      .rng_job_age           (rng_job_age),
+      .rng_job_delay_out     (rng_job_delay_out),
+      .rng_entry             (rng_entry),
+      .rng_x1_hold_active    (rng_x1_hold_active),
+      .rng_x1_offset_small   (rng_x1_offset_small),
+      .rng_x1_eqd_less_offset(rng_x1_eqd_less_offset),
+      .rng_x1_acc            (rng_x1_acc),
+      .rng_x1_miss           (rng_x1_miss),
+      .rng_x1_lob            (rng_x1_lob),
+      .rng_x1_serial_eq      (rng_x1_serial_eq),
+      .rng_x2_eqd_corrected  (rng_x2_eqd_corrected),
+      .rng_x2_over1          (rng_x2_over1),
+      .rng_x2_over2          (rng_x2_over2),
+      .rng_x2_stop           (rng_x2_stop),
+      .rng_cmd_op            (rng_cmd_op),
+      .rng_ctx               (rng_ctx),
+      .rng_ctx_onu           (rng_ctx_onu),
+      .rng_ctx_retries       (rng_ctx_retries),
+      .rng_ctx_acked         (rng_ctx_acked),
+      .rng_ctx_last_sent     (rng_ctx_last_sent),
+      .rng_ctx_asked         (rng_ctx_asked),
+      .rng_ctx_held          (rng_ctx_held),
+      .rng_retries           (rng_retries),
+      .rng_delay             (rng_delay),
+      .rng_frame_count       (rng_frame_count),
+      .cfg_teqd              (cfg_teqd),
+      .rng_res_serial        (rng_res_serial),
+      .rng_res_rate          (rng_res_rate),
+      .rng_res_eqd           (rng_res_eqd),
+      .rng_free_valid        (rng_free_valid),
+      .rng_free_id           (rng_free_id),
+      .rng_dq_ready          (rng_dq_ready),
+      .rng_delays_room       (rng_delay_count < DELAYS_MAX - 5'd1),
+      .rng_n_entry           (rng_n_entry),
+      .rng_n_entry_we        (rng_n_bits[29]),
+      .rng_n_onu             (rng_n_onu),
+      .rng_n_state_we        (rng_n_bits[28]),
+      .rng_n_state           (rng_n_state),
+      .rng_n_alarm_we        (rng_n_bits[27]),
+      .rng_n_alarm           (rng_n_bits[26]),
+      .rng_n_aged_we         (rng_n_bits[25]),
+      .rng_n_aged            (rng_n_bits[24]),
+      .rng_n_msg             (rng_n_bits[23]),
+      .rng_n_msg_data        (rng_n_msg_data),
+      .rng_n_delay           (rng_n_bits[22]),
+      .rng_n_delay_clear     (rng_n_bits[21]),
+      .rng_n_ctx_set         (rng_n_bits[20]),
+      .rng_n_ctx             (rng_n_ctx),
+      .rng_n_ctx_start       (rng_n_bits[19]),
+      .rng_n_ctx_new_delay   (rng_n_bits[18]),
+      .rng_n_ctx_abort       (rng_n_bits[17]),
+      .rng_n_retry           (rng_n_bits[16]),
+      .rng_n_ctx_store       (rng_n_bits[15]),
+      .rng_n_ctx_ack         (rng_n_bits[14]),
+      .rng_n_ctx_ack_frame   (rng_n_ctx_ack_frame),
+      .rng_n_dq_push         (rng_n_bits[13]),
+      .rng_n_quiet           (rng_n_bits[12]),
+      .rng_n_assign          (rng_n_bits[11]),
+      .rng_n_take            (rng_n_bits[10]),
+      .rng_n_check           (rng_n_bits[9]),
+      .rng_n_fold            (rng_n_bits[8]),
+      .rng_n_ranged          (rng_n_bits[7]),
+      .rng_n_failed          (rng_n_bits[6]),
+      .rng_n_corrected       (rng_n_bits[5]),
+      .rng_n_stopped         (rng_n_bits[4]),
+      .rng_n_lob             (rng_n_bits[3]),
+      .rng_n_responses       (rng_n_bits[2]),
+      .rng_n_job_drop        (rng_n_bits[1]),
+      .rng_n_known           (rng_n_bits[0])
+  );
 
   // decisions registered for the write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_w_entry <= {RNG_ENTRY_W{1'b0}};
-      rng_w_entry_we <= 1'b0;
       rng_w_onu <= 8'd0;
-      rng_w_state_we <= 1'b0;
       rng_w_state <= RNG_FREE;
-      rng_w_alarm_we <= 1'b0;
-      rng_w_alarm <= 1'b0;
-      rng_w_aged_we <= 1'b0;
-      rng_w_aged <= 1'b0;
-      rng_w_msg1 <= 1'b0;
-      rng_w_msg1_data <= {RNG_MSG_W{1'b0}};
-      rng_w_ctx_we <= 1'b0;
-      rng_w_ctx <= CTX_IDLE;
-      rng_w_ctx_abort <= 1'b0;
-      rng_w_retry <= 1'b0;
-      rng_w_dq_push <= 1'b0;
-      rng_w_quiet <= 1'b0;
-      rng_w_ranged <= 1'b0;
-      rng_w_failed <= 1'b0;
-      rng_w_corrected <= 1'b0;
-      rng_w_stopped <= 1'b0;
-      rng_w_lob <= 1'b0;
-      rng_w_responses <= 1'b0;
-      rng_w_job_drop <= 1'b0;
+      rng_w_msg_data <= {RNG_MSG_W{1'b0}};
+      rng_w_ctx <= RNG_CTX_IDLE;
+      rng_w_ctx_ack_frame <= 8'd0;
+      rng_w_bits <= {W_BITS{1'b0}};
     end else if (rng_job_active && rng_phase == PH_EX3) begin
       rng_w_entry <= rng_n_entry;
-      rng_w_entry_we <= rng_n_entry_we;
       rng_w_onu <= rng_n_onu;
-      rng_w_state_we <= rng_n_state_we;
       rng_w_state <= rng_n_state;
-      rng_w_alarm_we <= rng_n_alarm_we;
-      rng_w_alarm <= rng_n_alarm;
-      rng_w_aged_we <= rng_n_aged_we;
-      rng_w_aged <= rng_n_aged;
-      rng_w_msg1 <= rng_n_msg1;
-      rng_w_msg1_data <= rng_n_msg1_data;
-      rng_w_ctx_we <= rng_n_ctx_we;
+      rng_w_msg_data <= rng_n_msg_data;
       rng_w_ctx <= rng_n_ctx;
-      rng_w_ctx_abort <= rng_n_ctx_abort;
-      rng_w_retry <= rng_n_retry;
-      rng_w_dq_push <= rng_n_dq_push;
-      rng_w_quiet <= rng_n_quiet;
-      rng_w_ranged <= rng_n_ranged;
-      rng_w_failed <= rng_n_failed;
-      rng_w_corrected <= rng_n_corrected;
-      rng_w_stopped <= rng_n_stopped;
-      rng_w_lob <= rng_n_lob;
-      rng_w_responses <= rng_n_responses;
-      rng_w_job_drop <= rng_n_job_drop;
+      rng_w_ctx_ack_frame <= rng_n_ctx_ack_frame;
+      rng_w_bits <= rng_n_bits;
     end else if (rng_phase != PH_WRITE) begin
-      rng_w_entry_we <= 1'b0;
-      rng_w_state_we <= 1'b0;
-      rng_w_alarm_we <= 1'b0;
-      rng_w_aged_we <= 1'b0;
-      rng_w_msg1 <= 1'b0;
-      rng_w_ctx_we <= 1'b0;
-      rng_w_ctx_abort <= 1'b0;
-      rng_w_retry <= 1'b0;
-      rng_w_dq_push <= 1'b0;
-      rng_w_quiet <= 1'b0;
-      rng_w_ranged <= 1'b0;
-      rng_w_failed <= 1'b0;
-      rng_w_corrected <= 1'b0;
-      rng_w_stopped <= 1'b0;
-      rng_w_lob <= 1'b0;
-      rng_w_responses <= 1'b0;
-      rng_w_job_drop <= 1'b0;
+      rng_w_bits <= {W_BITS{1'b0}};
     end
   end
 
@@ -892,7 +699,7 @@ module cw_rng_ctl #(
       rng_state <= {(ONU_COUNT * RNG_STATE_W) {1'b0}};
       rng_alarm <= {ONU_COUNT{1'b0}};
       rng_aged  <= {ONU_COUNT{1'b0}};
-    end else if (rng_job_active && rng_phase == PH_WRITE) begin
+    end else if (rng_write) begin
       if (rng_w_state_we) begin
         rng_state[rng_w_onu[ONU_ADDR_W-1:0]*RNG_STATE_W+:RNG_STATE_W] <= rng_w_state;
       end
@@ -905,16 +712,18 @@ module cw_rng_ctl #(
     end
   end
 
-  // message pushes and handshakes
-  always @* begin
-    rng_mq_push = 1'b0;
-    rng_mq_in   = rng_w_msg1_data;
-    if (rng_job_active && rng_phase == PH_WRITE && rng_w_msg1) begin
-      rng_mq_push = 1'b1;
+  // delay messages out, one per ONU at most
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_delay_out   <= {ONU_COUNT{1'b0}};
+      rng_delay_count <= 5'd0;
+    end else if (rng_write && (rng_w_delay || rng_w_delay_clear)) begin
+      rng_delay_out[rng_w_onu[ONU_ADDR_W-1:0]] <= rng_w_delay;
+      rng_delay_count <= rng_delay_count + {4'd0, rng_w_delay} - {4'd0, rng_w_delay_clear};
     end
-    rng_dq_push = rng_job_active && rng_phase == PH_WRITE && rng_w_dq_push;
   end
 
+  // handshakes and counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_res_ready <= 1'b0;
@@ -935,10 +744,11 @@ module cw_rng_ctl #(
       rng_count_corrections <= 1'b0;
       rng_count_stopped <= 1'b0;
       rng_count_lob <= 1'b0;
+      rng_count_known <= 1'b0;
       rng_count_drift_overflow <= 1'b0;
       rng_count_miss_overflow <= 1'b0;
     end else begin
-      rng_res_ready <= rng_job_active && rng_phase == PH_EX2 && rng_job == JOB_DISCOVERY;
+      rng_res_ready <= rng_write && rng_w_take;
       rng_cmd_taken <= rng_job_active && rng_phase == PH_EX2 && rng_job == JOB_COMMAND;
       rng_snap_done <= rng_job_active && rng_phase == PH_EX2 && rng_job == JOB_SNAPSHOT;
       rng_snap_done_onu <= rng_job_onu;
@@ -955,165 +765,88 @@ module cw_rng_ctl #(
         rng_snap_serial <= rng_e_serial;
         rng_snap_eqd <= rng_e_eqd;
       end
-      rng_count_job_drop <= rng_phase == PH_WRITE && rng_w_job_drop;
-      rng_count_responses <= rng_phase == PH_WRITE && rng_w_responses;
-      rng_count_ranged <= rng_phase == PH_WRITE && rng_w_ranged;
-      rng_count_retry <= rng_phase == PH_WRITE && rng_w_retry;
-      rng_count_failed <= rng_phase == PH_WRITE && rng_w_failed;
-      rng_count_corrections <= rng_phase == PH_WRITE && rng_w_corrected;
-      rng_count_stopped <= rng_phase == PH_WRITE && rng_w_stopped;
-      rng_count_lob <= rng_phase == PH_WRITE && rng_w_lob;
+      rng_count_job_drop <= rng_write && rng_w_job_drop;
+      rng_count_responses <= rng_write && rng_w_responses;
+      rng_count_ranged <= rng_write && rng_w_ranged;
+      rng_count_retry <= rng_write && rng_w_retry;
+      rng_count_failed <= rng_write && rng_w_failed;
+      rng_count_corrections <= rng_write && rng_w_corrected;
+      rng_count_stopped <= rng_write && rng_w_stopped;
+      rng_count_lob <= rng_write && rng_w_lob;
+      rng_count_known <= rng_write && rng_w_known;
       rng_count_drift_overflow <= rng_drift_in && !rng_drift_ready;
       rng_count_miss_overflow <= rng_miss_in && !rng_miss_ready;
     end
   end
 
   // ranging context
-  assign rng_range_req = (rng_ctx == CTX_REQUEST);
-  assign rng_range_onu = rng_ctx_onu;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_ctx <= CTX_IDLE;
-      rng_ctx_onu <= 8'd0;
-      rng_range_rate <= 1'b0;
-      rng_ctx_timer <= 8'd0;
-      rng_ctx_retries <= {RNG_RETRIES_W{1'b0}};
-      rng_ctx_abort <= 1'b0;
-    end else if (rng_job_active && rng_phase == PH_WRITE && (rng_w_ctx_we || rng_w_ctx_abort)) begin
-      if (rng_w_ctx_abort) begin
-        if (rng_ctx == CTX_REQUEST) begin
-          rng_ctx_abort <= 1'b1;
-        end else begin
-          rng_ctx <= CTX_IDLE;
-        end
-      end else begin
-        rng_ctx <= rng_w_ctx;
-        rng_ctx_onu <= rng_w_onu;
-        if (rng_job == JOB_ASSIGN) begin
-          rng_range_rate <= rng_entry[RNG_E_RATE];
-        end
-        rng_ctx_timer <= {4'd0, rng_delay};
-        if (rng_job == JOB_ASSIGN) begin
-          rng_ctx_retries <= {RNG_RETRIES_W{1'b0}};
-        end else if (rng_w_retry) begin
-          rng_ctx_retries <= rng_ctx_retries + 1'b1;
-        end
-      end
-    end else if (rng_enable) begin
-      case (rng_ctx)
-        CTX_DELAY: begin
-          if (rng_ctx_timer == 8'd0) begin
-            rng_ctx <= CTX_REQUEST;
-          end else if (rng_frame_tick) begin
-            rng_ctx_timer <= rng_ctx_timer - 1'b1;
-          end
-        end
-        CTX_REQUEST: begin
-          if (bwa_range_ack) begin
-            rng_ctx <= rng_ctx_abort ? CTX_IDLE : CTX_WAIT;
-            rng_ctx_abort <= 1'b0;
-            rng_ctx_timer <= rng_timeout;
-          end
-        end
-        CTX_WAIT: begin
-          if (rng_ctx_timer == 8'd0) begin
-            rng_ctx <= CTX_TIMEOUT;
-          end else if (rng_frame_tick) begin
-            rng_ctx_timer <= rng_ctx_timer - 1'b1;
-          end
-        end
-        default: ;
-      endcase
-    end else if (rng_ctx == CTX_REQUEST && bwa_range_ack) begin
-      rng_ctx <= rng_ctx_abort ? CTX_IDLE : CTX_WAIT;
-      rng_ctx_abort <= 1'b0;
-      rng_ctx_timer <= rng_timeout;
-    end
-  end
-
-  // The message engine keeps only a few broadcasts between two sweeps, so
-  // at most two assign messages are handed over per frame.
-  assign rng_assign_room = (rng_assign_count < RNG_ASSIGNS_PER_FRAME);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_assign_count <= 2'd0;
-    end else if (rng_frame_tick) begin
-      rng_assign_count <= 2'd0;
-    end else if (rng_dq_push) begin
-      rng_assign_count <= rng_assign_count + 1'b1;
-    end
-  end
+  cw_rng_ctx u_ctx (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rng_enable          (rng_enable),
+      .rng_frame_tick      (rng_frame_tick),
+      .rng_delay           (rng_delay),
+      .rng_timeout         (rng_timeout),
+      .rng_frame_count     (rng_frame_count),
+      .msg_rng_valid       (msg_rng_valid),
+      .msg_rng_onu         (msg_rng_onu),
+      .msg_rng_event       (msg_rng_event),
+      .bwa_range_ack       (bwa_range_ack),
+      .rng_ctx_write       (rng_write),
+      .rng_ctx_set         (rng_w_ctx_set),
+      .rng_ctx_next        (rng_w_ctx),
+      .rng_ctx_next_onu    (rng_w_onu),
+      .rng_ctx_next_rate   (rng_entry[RNG_E_RATE]),
+      .rng_ctx_start       (rng_w_ctx_start),
+      .rng_ctx_new_delay   (rng_w_ctx_new_delay),
+      .rng_ctx_abort_in    (rng_w_ctx_abort),
+      .rng_ctx_retry       (rng_w_retry),
+      .rng_ctx_store       (rng_w_ctx_store),
+      .rng_ctx_store_offset(rng_job_offset),
+      .rng_ctx_ack         (rng_w_ctx_ack),
+      .rng_ctx_ack_frame   (rng_w_ctx_ack_frame),
+      .rng_ctx             (rng_ctx),
+      .rng_ctx_onu         (rng_ctx_onu),
+      .rng_range_rate      (rng_range_rate),
+      .rng_ctx_retries     (rng_ctx_retries),
+      .rng_ctx_acked       (rng_ctx_acked),
+      .rng_ctx_last_sent   (rng_ctx_last_sent),
+      .rng_ctx_asked       (rng_ctx_asked),
+      .rng_ctx_held        (rng_ctx_held),
+      .rng_ctx_offset      (rng_ctx_offset),
+      .rng_range_req       (rng_range_req),
+      .rng_range_onu       (rng_range_onu)
+  );
 
   // frame count, sweep and quiet windows
-  assign rng_quiet_units = rng_quiet_length;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_frame_count <= {RNG_STAMP_W{1'b0}};
-      rng_sweep_due   <= 1'b0;
-      rng_sweep_onu   <= 8'd0;
-      rng_quiet_count <= {RNG_PERIOD_W{1'b0}};
-      rng_quiet_due   <= 1'b0;
-      rng_quiet_wait  <= 1'b0;
-      rng_quiet_lead  <= 2'd0;
-      rng_quiet_req   <= 1'b0;
-      rng_quiet_rate  <= 1'b0;
-      rng_quiet_next  <= 1'b0;
-      rng_count_quiet <= 1'b0;
-    end else begin
-      rng_count_quiet <= rng_quiet_req && bwa_quiet_ack;
-      if (rng_frame_tick) begin
-        rng_frame_count <= rng_frame_count + 1'b1;
-      end
-
-      if (rng_start && rng_select == JOB_SWEEP) begin
-        rng_sweep_due <= 1'b0;
-      end else if (rng_frame_tick && rng_enable) begin
-        rng_sweep_due <= 1'b1;
-      end
-      if (rng_job_active && rng_phase == PH_WRITE && rng_job == JOB_SWEEP) begin
-        rng_sweep_onu <= (rng_sweep_onu == ONU_LAST) ? 8'd0 : rng_sweep_onu + 1'b1;
-      end
-
-      if (!(rng_enable && rng_discovery)) begin
-        rng_quiet_count <= {RNG_PERIOD_W{1'b0}};
-      end else if (rng_frame_tick) begin
-        if (rng_quiet_count == {RNG_PERIOD_W{1'b0}}) begin
-          rng_quiet_count <= ((rng_quiet_period < RNG_PERIOD_MIN) ? RNG_PERIOD_MIN : rng_quiet_period) - 1'b1;
-          if (!rng_quiet_req && !rng_quiet_wait && !(rng_job_active && rng_job == JOB_QUIET)) begin
-            rng_quiet_due <= 1'b1;
-          end
-        end else begin
-          rng_quiet_count <= rng_quiet_count - 1'b1;
-        end
-      end
-      if (rng_start && rng_select == JOB_QUIET) begin
-        rng_quiet_due <= 1'b0;
-      end
-
-      // The request waits three frame syncs after the parameters message, so
-      // that the message is on the line ahead of the window's first map.
-      if (rng_job_active && rng_phase == PH_WRITE && rng_w_quiet) begin
-        rng_quiet_wait <= 1'b1;
-        rng_quiet_lead <= RNG_QUIET_LEAD;
-      end else if (!(rng_enable && rng_discovery)) begin
-        rng_quiet_wait <= 1'b0;
-      end else if (rng_quiet_wait && rng_frame_tick) begin
-        rng_quiet_lead <= rng_quiet_lead - 1'b1;
-        if (rng_quiet_lead == 2'd1) begin
-          rng_quiet_wait <= 1'b0;
-          rng_quiet_req  <= 1'b1;
-          rng_quiet_rate <= rng_quiet_mode[1] ? rng_quiet_next : rng_quiet_mode[0];
-          rng_quiet_next <= rng_quiet_mode[1] && !rng_quiet_next;
-        end
-      end
-      if (bwa_quiet_ack) begin
-        rng_quiet_req <= 1'b0;
-      end
-    end
-  end
+  cw_rng_quiet #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_quiet (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rng_enable      (rng_enable),
+      .rng_discovery   (rng_discovery),
+      .rng_quiet_period(rng_quiet_period),
+      .rng_quiet_mode  (rng_quiet_mode),
+      .rng_quiet_length(rng_quiet_length),
+      .rng_frame_tick  (rng_frame_tick),
+      .bwa_quiet_ack   (bwa_quiet_ack),
+      .rng_sweep_start (rng_start && rng_select == JOB_SWEEP),
+      .rng_sweep_done  (rng_write && rng_job == JOB_SWEEP),
+      .rng_quiet_start (rng_start && rng_select == JOB_QUIET),
+      .rng_quiet_busy  (rng_job_active && rng_job == JOB_QUIET),
+      .rng_quiet_sent  (rng_write && rng_w_quiet),
+      .rng_assign_sent (rng_write && rng_w_assign),
+      .rng_frame_count (rng_frame_count),
+      .rng_sweep_due   (rng_sweep_due),
+      .rng_sweep_onu   (rng_sweep_onu),
+      .rng_quiet_due   (rng_quiet_due),
+      .rng_quiet_req   (rng_quiet_req),
+      .rng_quiet_rate  (rng_quiet_rate),
+      .rng_quiet_units (rng_quiet_units),
+      .rng_count_quiet (rng_count_quiet),
+      .rng_assign_room (rng_assign_room)
+  );
 
   // output levels
   always @(posedge clk or negedge rst_n) begin

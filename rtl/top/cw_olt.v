@@ -601,6 +601,10 @@ module cw_olt #(
   wire [          7:0] rng_msg_onu;
   wire [          7:0] rng_msg_type;
   wire [         95:0] rng_msg_payload;
+  wire                 msg_rng_valid;
+  wire [          7:0] msg_rng_onu;
+  wire [          1:0] msg_rng_event;
+  wire [          3:0] msg_rng_age;
   wire                 usd_disc_valid;
   wire [         15:0] usd_disc_seq;
   wire [         23:0] usd_disc_position;
@@ -735,6 +739,10 @@ module cw_olt #(
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .rng_lob_alarm    (rng_lob_alarm),
       .rng_cfg_req      (rng_cfg_req),
       .rng_cfg_write    (rng_cfg_write),
@@ -1002,6 +1010,10 @@ module cw_olt #(
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .msg_cfg_req      (msg_cfg_req),
       .msg_cfg_write    (msg_cfg_write),
       .msg_cfg_addr     (msg_cfg_addr),

@@ -64,6 +64,10 @@
 ../usd/cw_usd.v
 ../rng/cw_rng_regs.v
 ../rng/cw_rng_disc.v
+../rng/cw_rng_look.v
+../rng/cw_rng_ctx.v
+../rng/cw_rng_quiet.v
+../rng/cw_rng_decide.v
 ../rng/cw_rng_ctl.v
 ../rng/cw_rng.v
 ../aes/cw_aes_sbox.v
