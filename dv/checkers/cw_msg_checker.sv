@@ -36,7 +36,13 @@ module cw_msg_checker #(
     input logic         op_s1,
     input logic         op_s2,
     input logic         op_s3,
-    input logic [  8:0] queued_total
+    input logic [  8:0] queued_total,
+    input logic         msg_rng_valid,
+    input logic [  7:0] msg_rng_onu,
+    input logic [  1:0] msg_rng_event,
+    input logic [  3:0] msg_rng_age,
+    input logic         cpu_slot_pop,
+    input logic [  8:0] free_count
 );
 
   cw_stream_checker #(
@@ -127,6 +133,22 @@ module cw_msg_checker #(
     end
   end
 
+  // events to ranging come from queue operations, for known ONUs
+  rng_event_from_op :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_rng_valid |-> $past(op_s2))
+  else $error("msg: ranging event without a queue operation");
+
+  rng_event_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_rng_valid |-> msg_rng_onu < ONU_COUNT && (msg_rng_event == 2'd1 || msg_rng_age == 4'd0))
+  else $error("msg: ranging event for ONU %0d, kind %0d, age %0d", msg_rng_onu, msg_rng_event,
+              msg_rng_age);
+
+  // CPU transfers leave the last 16 slots to ranging
+  kept_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) cpu_slot_pop |-> free_count > 16)
+  else $error("msg: CPU transfer took one of the slots kept for ranging");
+
   // slot ownership: a slot leaves the free list once and comes back once
   bit slot_free[256];
   always @(posedge clk or negedge rst_n) begin
@@ -182,5 +204,11 @@ bind cw_msg cw_msg_checker #(
     .op_s1         (u_queue.op_valid_s1),
     .op_s2         (u_queue.op_valid_s2),
     .op_s3         (u_queue.state_write),
-    .queued_total  (u_queue.queued_total)
+    .queued_total  (u_queue.queued_total),
+    .msg_rng_valid (msg_rng_valid),
+    .msg_rng_onu   (msg_rng_onu),
+    .msg_rng_event (msg_rng_event),
+    .msg_rng_age   (msg_rng_age),
+    .cpu_slot_pop  (u_ingress.msg_free_pop && u_ingress.ing_take_cpu),
+    .free_count    (u_queue.msg_free_count)
 );

@@ -29,7 +29,15 @@ module cw_rng_checker #(
     input logic                 rng_res_valid,
     input logic                 rng_res_ready,
     input logic [        130:0] rng_res_bits,
-    input logic                 rng_init_done
+    input logic                 rng_init_done,
+    input logic                 msg_rng_valid,
+    input logic [          1:0] msg_rng_event,
+    input logic                 rng_ev_push,
+    input logic                 rng_ev_ready,
+    input logic [          4:0] rng_delay_count,
+    input logic [ONU_COUNT-1:0] rng_delay_out,
+    input logic                 rng_res_take,
+    input logic                 rng_res_check
 );
 
   // requests are held until their acknowledgment
@@ -109,6 +117,30 @@ module cw_rng_checker #(
   ))
   else $error("unknown control output");
 
+  // events from the message engine about delay messages
+  delay_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_ev_push |-> rng_ev_ready)
+  else $error("delay event pushed into a full queue");
+
+  delay_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_delay_count <= 16 && rng_delay_count == $countones(rng_delay_out))
+  else $error("delay messages out: count %0d, %0d ONUs", rng_delay_count, $countones(rng_delay_out));
+
+  delay_event_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(msg_rng_valid) && (!msg_rng_valid || !$isunknown(msg_rng_event)))
+  else $error("unknown delay event");
+
+  // a response is either taken or its candidate ID marked checked
+  response_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rng_res_take && rng_res_check))
+  else $error("response taken and checked in one job");
+
+  response_taken_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_res_take |-> rng_res_valid)
+  else $error("response taken while none is waiting");
+
 endmodule
 
 bind cw_rng cw_rng_checker #(
@@ -141,5 +173,13 @@ bind cw_rng cw_rng_checker #(
     .rng_res_valid  (rng_res_valid),
     .rng_res_ready  (rng_res_ready),
     .rng_res_bits   ({rng_res_serial, rng_res_rate, rng_res_eqd, 34'd0}),
-    .rng_init_done  (rng_init_done)
+    .rng_init_done  (rng_init_done),
+    .msg_rng_valid  (msg_rng_valid),
+    .msg_rng_event  (msg_rng_event),
+    .rng_ev_push    (u_ctl.rng_ev_in),
+    .rng_ev_ready   (u_ctl.rng_ev_ready),
+    .rng_delay_count(u_ctl.rng_delay_count),
+    .rng_delay_out  (u_ctl.rng_delay_out),
+    .rng_res_take   (u_ctl.rng_write && u_ctl.rng_w_take),
+    .rng_res_check  (u_ctl.rng_write && u_ctl.rng_w_check)
 );

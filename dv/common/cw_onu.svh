@@ -98,6 +98,11 @@ class cw_ds_message;
     return body[CW_MSG_SEQ_BYTE];
   endfunction
 
+  // flag bit 1 marks a message for every ONU
+  function bit broadcast();
+    return body[CW_MSG_FLAGS_BYTE][1];
+  endfunction
+
   function bit [63:0] field64(int first);
     bit [63:0] value = '0;
     for (int i = 0; i < 8; i++) value = {value[55:0], body[first+i]};
@@ -414,14 +419,14 @@ class cw_onu;
       message.cycle = cycle;
       for (int i = 0; i < CW_MSG_BYTES; i++) message.body[i] = tc[offset+CW_MSG_BYTES*m+i];
       if (message.kind() == 0) error($sformatf("idle message sent downstream in frame %0d", frame));
-      if (message.onu() != 8'hff && (message.onu() != onu_id || onu_id == Unassigned)) continue;
+      if (!message.broadcast() && (message.onu() != onu_id || onu_id == Unassigned)) continue;
       if (disabled && message.kind() != MsgDisable) continue;
-      if (drop_messages > 0 && message.onu() != 8'hff) begin
+      if (drop_messages > 0 && !message.broadcast()) begin
         drop_messages--;
         messages_dropped++;
         continue;
       end
-      if (message.onu() != 8'hff && !take_sequence(message)) continue;
+      if (!message.broadcast() && !take_sequence(message)) continue;
       messages.push_back(message);
       if (activation) take_ranging(message);
     end

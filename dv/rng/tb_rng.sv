@@ -220,7 +220,7 @@ module tb_rng #(
     if (!rst_n) begin
       engine_events.delete();
     end else if (engine_events.size() != 0 && engine_events[0].due <= cycle) begin
-      engine_event_t e = engine_events.pop_front();
+      automatic engine_event_t e = engine_events.pop_front();
       msg_rng_valid <= 1'b1;
       msg_rng_onu   <= e.onu[7:0];
       msg_rng_event <= e.kind[1:0];
@@ -231,6 +231,8 @@ module tb_rng #(
   // an event from the engine, as a test plays it
   task automatic engine_event(int onu, int kind, int age = 0);
     engine_events.push_back('{cycle, onu, kind, age});
+    if (kind == EV_SENT) model.engine_sent(onu);
+    else model.engine_end(onu, kind, age);
     settle("message engine event");
   endtask
 
@@ -719,6 +721,120 @@ module tb_rng #(
     check_counters("drift step in the hold");
   endtask
 
+
+  function automatic int onu_of(longint unsigned serial);
+    for (int n = 0; n < ONU_COUNT; n++)
+      if (model.serial[n] == serial && model.state[n] != STATE_FREE) return n;
+    return -1;
+  endfunction
+
+  // a discovered ONU answers once and takes its ID to ranging
+  task automatic discover(longint unsigned serial, output int onu);
+    int s;
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, serial, 1000, 0);
+    onu = onu_of(serial);
+    check(onu >= 0, $sformatf("serial %0h given no ID", serial));
+  endtask
+
+  // The message engine ends the ranging delay late, lost, refused or failed.
+  // Ranging uses an offset only when its grant followed the delay's last
+  // transmission by RANGE_DELAY frames and the delay is acknowledged.
+  task automatic test_delay_events();
+    int onu;
+    int delays;
+    engine_auto = 1'b0;
+    model.auto_ack = 0;
+
+    // lost and sent again late: the first burst comes under the old delay
+    discover(64'h7a7a_0001, onu);
+    if (onu < 0) return;
+    tick();
+    engine_event(onu, EV_SENT);
+    grant_ranging(onu);
+    offset(onu, 200);
+    check(model.ctx_held && model.state[onu] == STATE_RANGING,
+          "an offset before the acknowledgment was used");
+    tick(2);
+    engine_event(onu, EV_ACKED, 0);
+    delays = delays_taken[onu];
+    grant_ranging(onu);
+    offset(onu, 2);
+    check(model.state[onu] == STATE_OPERATION && delays_taken[onu] == delays,
+          "a burst under the old delay corrected the new one");
+    snapshot(onu);
+
+    // refused: the same delay is handed over again
+    discover(64'h7a7a_0002, onu);
+    if (onu < 0) return;
+    tick();
+    delays = delays_taken[onu];
+    engine_event(onu, EV_REFUSED);
+    check(delays_taken[onu] == delays + 1, "a refused delay was not handed over again");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_ACKED, 0);
+    grant_ranging(onu);
+    offset(onu, -3);
+    snapshot(onu);
+
+    // a correction in operation that fails is sent again, and the hold runs
+    // until its acknowledgment, here 3 frames after its last transmission
+    for (int i = 0; i < 6 && !model.delay_out[onu]; i++) offset(onu, 40);
+    check(model.delay_out[onu], "no correction for a 40-bit drift");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_FAILED);
+    tick(settings.hold + 2);
+    offset(onu, 300);
+    engine_event(onu, EV_SENT);
+    tick(3);
+    engine_event(onu, EV_ACKED, 3);
+    offset(onu, 300);
+    tick(settings.hold);
+    offset(onu, 0);
+    snapshot(onu);
+    check_counters("delay events");
+    engine_auto = 1'b1;
+    model.auto_ack = 1;
+  endtask
+
+  // A response from a serial number that already has an ID is never given
+  // a second one
+  task automatic test_known_serial();
+    int onu, again, known;
+    int s;
+    known = model.counters["KNOWN"];
+    discover(64'h5e5e_0001, onu);
+    if (onu < 0) return;
+    // the assign was missed: the ONU answers again and gets the same ID
+    descriptor(1, frame, 1000, s);
+    response(s, 6000, 64'h5e5e_0001, 2000, 0);
+    again = 0;
+    for (int n = 0; n < ONU_COUNT; n++) if (model.serial[n] == 64'h5e5e_0001 && model.state[n] != STATE_FREE) again++;
+    check(again == 1, $sformatf("serial known under %0d IDs", again));
+    tick();
+    grant_ranging(onu);
+    offset(onu, 1);
+    // in operation it answers again: it has lost its ID and is stopped
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0001, 1000, 0);
+    snapshot(onu);
+    check(!rng_onu_active[onu] && rng_onu_down[onu], "known ONU in operation not stopped");
+    // lost: the response is dropped
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0001, 1000, 0);
+    // disabled: it is sent the disable again
+    discover(64'h5e5e_0002, onu);
+    if (onu < 0) return;
+    command(onu, 1);
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0002, 1000, 0);
+    snapshot(onu);
+    command(onu, 2);
+    tick();
+    check(model.counters["KNOWN"] == known + 4, "KNOWN in the model");
+    check_counters("known serial");
+  endtask
+
   task automatic test_loss_of_burst();
     int lost_at;
     // ONU 1: three missing, one found, then four missing
@@ -1032,6 +1148,8 @@ module tb_rng #(
     test_drift();
     test_loss_of_burst();
     test_drift_step_in_hold();
+    test_delay_events();
+    test_known_serial();
     test_overflow();
     test_freeze();
     test_window_rules();

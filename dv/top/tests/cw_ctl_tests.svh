@@ -1115,7 +1115,7 @@ class cw_ctl_activation_test extends cw_ctl_test;
   localparam bit [19:0] RngLossOfBurst = 20'h0A0;
 
   localparam int RangeDelayReset = 3;
-  localparam int DriftHoldReset = 6;
+  localparam int DriftHoldReset = 8;
   localparam int QuietPeriod = 8;
 
   int onu_count = 16;
