@@ -102,6 +102,7 @@ package rng_env_pkg;
     int ctx_asked;
     bit ctx_held;
     int ctx_offset;
+    bit ctx_resend;
     // delay messages out, and whether the engine plays them at once
     bit delay_out[256];
     bit auto_ack = 1;
@@ -175,12 +176,14 @@ package rng_env_pkg;
     endfunction
 
     function void request();
+      ctx_resend = 0;
       ctx = 2;
       ctx_asked = frame_count & 255;
       ctx_held = 0;
     endfunction
 
     function void start_delay(bit sent);
+      ctx_resend = 0;
       ctx = 1;
       ctx_sent = sent;
       ctx_timer = settings.range_delay;
@@ -210,13 +213,13 @@ package rng_env_pkg;
           ctx_acked = 1;
           ctx_last  = (frame_count - age) & 255;
           if (ctx_held && ctx == 3) judge(ctx_offset);
-        end else if (ctx_retries >= settings.range_retries) begin
-          fail_ranging();
         end else begin
-          hand_delay(onu);
-          start_delay(0);
-          ctx_retries++;
-          counters["RANGE_RETRY"]++;
+          // sent again after RANGE_TIMEOUT
+          ctx = 3;
+          ctx_resend = 1;
+          ctx_held = 0;
+          ctx_timer = settings.range_timeout;
+          if (ctx_timer == 0) timeout();
         end
       end
       settle();
@@ -348,7 +351,12 @@ package rng_env_pkg;
     endfunction
 
     function void timeout();
-      if (ctx_retries < settings.range_retries) begin
+      if (ctx_retries < settings.range_retries && ctx_resend) begin
+        ctx_retries++;
+        counters["RANGE_RETRY"]++;
+        hand_delay(ctx_onu);
+        start_delay(0);
+      end else if (ctx_retries < settings.range_retries) begin
         ctx_retries++;
         counters["RANGE_RETRY"]++;
         request();

@@ -770,6 +770,8 @@ module tb_rng #(
     tick();
     delays = delays_taken[onu];
     engine_event(onu, EV_REFUSED);
+    check(delays_taken[onu] == delays, "a refused delay was handed over again at once");
+    tick(settings.range_timeout);
     check(delays_taken[onu] == delays + 1, "a refused delay was not handed over again");
     engine_event(onu, EV_SENT);
     engine_event(onu, EV_ACKED, 0);

@@ -144,6 +144,8 @@ module cw_rng_ctl #(
   wire                                    rng_ev_head_valid;
   wire        [          RNG_EVENT_W-1:0] rng_ev_head;
   wire                                    rng_ev_in;
+  wire                                    rng_ev_ok;
+  reg                                     rng_ev_token;
   wire                                    rng_drift_in;
   wire                                    rng_drift_known;
   wire                                    rng_miss_known;
@@ -219,6 +221,8 @@ module cw_rng_ctl #(
   wire        [            RNG_MSG_W-1:0] rng_n_msg_data;
   wire        [            RNG_CTX_W-1:0] rng_n_ctx;
   wire        [                      7:0] rng_n_ctx_ack_frame;
+  wire                                    rng_n_resend;
+  reg                                     rng_w_resend;
   wire        [               W_BITS-1:0] rng_n_bits;
   reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
   reg         [                      7:0] rng_w_onu;
@@ -236,6 +240,7 @@ module cw_rng_ctl #(
   wire        [                      7:0] rng_ctx_last_sent;
   wire        [                      7:0] rng_ctx_asked;
   wire                                    rng_ctx_held;
+  wire                                    rng_ctx_resend;
   wire        [                     15:0] rng_ctx_offset;
   wire        [          RNG_STAMP_W-1:0] rng_frame_count;
   wire                                    rng_sweep_due;
@@ -371,6 +376,21 @@ module cw_rng_ctl #(
       .fifo_count    (rng_ev_count)
   );
 
+  // A failed or refused delay is sent again at once in operation, so at most
+  // one such event is taken per frame to keep a full queue from being
+  // hammered.
+  assign rng_ev_ok = rng_ev_head_valid && (rng_ev_head[5:4] == RNG_EV_ACKED || rng_ev_token);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_ev_token <= 1'b1;
+    end else if (rng_frame_tick) begin
+      rng_ev_token <= 1'b1;
+    end else if (rng_start && rng_select == JOB_EVENT && rng_ev_head[5:4] != RNG_EV_ACKED) begin
+      rng_ev_token <= 1'b0;
+    end
+  end
+
   assign rng_mq_push = rng_write && rng_w_msg;
 
   cw_fifo #(
@@ -401,7 +421,7 @@ module cw_rng_ctl #(
   assign rng_discovery_ok = rng_res_valid && rng_assign_room && rng_look_ready;
   assign rng_can_start = !rng_job_active && rng_msg_room;
   assign rng_any = rng_snap_req || (rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
-      rng_miss_head_valid || rng_ev_head_valid || rng_ctx == RNG_CTX_TIMEOUT || rng_assign_ok ||
+      rng_miss_head_valid || rng_ev_ok || rng_ctx == RNG_CTX_TIMEOUT || rng_assign_ok ||
       rng_discovery_ok || rng_sweep_due || rng_quiet_due));
   assign rng_start = rng_can_start && rng_any;
 
@@ -419,7 +439,7 @@ module cw_rng_ctl #(
     end else if (rng_enable && rng_miss_head_valid) begin
       rng_select = JOB_MISS;
       rng_select_onu = rng_miss_head;
-    end else if (rng_enable && rng_ev_head_valid) begin
+    end else if (rng_enable && rng_ev_ok) begin
       rng_select = JOB_EVENT;
       rng_select_onu = rng_ev_head[RNG_EVENT_W-1-:8];
       rng_select_offset = rng_ctx_offset;
@@ -621,6 +641,7 @@ module cw_rng_ctl #(
       .rng_ctx_last_sent     (rng_ctx_last_sent),
       .rng_ctx_asked         (rng_ctx_asked),
       .rng_ctx_held          (rng_ctx_held),
+      .rng_ctx_resend        (rng_ctx_resend),
       .rng_retries           (rng_retries),
       .rng_delay             (rng_delay),
       .rng_frame_count       (rng_frame_count),
@@ -649,6 +670,7 @@ module cw_rng_ctl #(
       .rng_n_ctx             (rng_n_ctx),
       .rng_n_ctx_start       (rng_n_bits[19]),
       .rng_n_ctx_new_delay   (rng_n_bits[18]),
+      .rng_n_ctx_resend      (rng_n_resend),
       .rng_n_ctx_abort       (rng_n_bits[17]),
       .rng_n_retry           (rng_n_bits[16]),
       .rng_n_ctx_store       (rng_n_bits[15]),
@@ -679,8 +701,10 @@ module cw_rng_ctl #(
       rng_w_msg_data <= {RNG_MSG_W{1'b0}};
       rng_w_ctx <= RNG_CTX_IDLE;
       rng_w_ctx_ack_frame <= 8'd0;
+      rng_w_resend <= 1'b0;
       rng_w_bits <= {W_BITS{1'b0}};
     end else if (rng_job_active && rng_phase == PH_EX3) begin
+      rng_w_resend <= rng_n_resend;
       rng_w_entry <= rng_n_entry;
       rng_w_onu <= rng_n_onu;
       rng_w_state <= rng_n_state;
@@ -799,6 +823,7 @@ module cw_rng_ctl #(
       .rng_ctx_next_rate   (rng_entry[RNG_E_RATE]),
       .rng_ctx_start       (rng_w_ctx_start),
       .rng_ctx_new_delay   (rng_w_ctx_new_delay),
+      .rng_ctx_resend_in   (rng_w_resend),
       .rng_ctx_abort_in    (rng_w_ctx_abort),
       .rng_ctx_retry       (rng_w_retry),
       .rng_ctx_store       (rng_w_ctx_store),
@@ -813,6 +838,7 @@ module cw_rng_ctl #(
       .rng_ctx_last_sent   (rng_ctx_last_sent),
       .rng_ctx_asked       (rng_ctx_asked),
       .rng_ctx_held        (rng_ctx_held),
+      .rng_ctx_resend      (rng_ctx_resend),
       .rng_ctx_offset      (rng_ctx_offset),
       .rng_range_req       (rng_range_req),
       .rng_range_onu       (rng_range_onu)

@@ -24,6 +24,7 @@ module cw_rng_ctx (
     input  wire       rng_ctx_next_rate,
     input  wire       rng_ctx_start,
     input  wire       rng_ctx_new_delay,
+    input  wire       rng_ctx_resend_in,
     input  wire       rng_ctx_abort_in,
     input  wire       rng_ctx_retry,
     input  wire       rng_ctx_store,
@@ -38,6 +39,7 @@ module cw_rng_ctx (
     output reg  [7:0] rng_ctx_last_sent,
     output reg  [7:0] rng_ctx_asked,
     output reg        rng_ctx_held,
+    output reg        rng_ctx_resend,
     output reg  [15:0] rng_ctx_offset,
     output wire       rng_range_req,
     output wire [7:0] rng_range_onu
@@ -66,6 +68,7 @@ module cw_rng_ctx (
       rng_ctx_abort <= 1'b0;
       rng_ctx_sent <= 1'b0;
       rng_ctx_asked <= 8'd0;
+      rng_ctx_resend <= 1'b0;
     end else if (rng_ctx_write && rng_ctx_abort_in) begin
       if (rng_ctx == RNG_CTX_REQUEST) begin
         rng_ctx_abort <= 1'b1;
@@ -75,7 +78,8 @@ module cw_rng_ctx (
     end else if (rng_ctx_write && rng_ctx_set) begin
       rng_ctx <= rng_ctx_next;
       rng_ctx_onu <= rng_ctx_next_onu;
-      rng_ctx_timer <= {4'd0, rng_delay};
+      rng_ctx_timer <= (rng_ctx_next == RNG_CTX_WAIT) ? rng_timeout : {4'd0, rng_delay};
+      rng_ctx_resend <= rng_ctx_resend_in;
       rng_ctx_sent <= !rng_ctx_new_delay;
       if (rng_ctx_start) begin
         rng_range_rate  <= rng_ctx_next_rate;

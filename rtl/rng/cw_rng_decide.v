@@ -30,6 +30,7 @@ module cw_rng_decide (
     input  wire [  7:0] rng_ctx_last_sent,
     input  wire [  7:0] rng_ctx_asked,
     input  wire         rng_ctx_held,
+    input  wire         rng_ctx_resend,
     input  wire [  3:0] rng_retries,
     input  wire [  3:0] rng_delay,
     input  wire [  7:0] rng_frame_count,
@@ -58,6 +59,7 @@ module cw_rng_decide (
     output reg  [  2:0] rng_n_ctx,
     output reg          rng_n_ctx_start,
     output reg          rng_n_ctx_new_delay,
+    output reg          rng_n_ctx_resend,
     output reg          rng_n_ctx_abort,
     output reg          rng_n_retry,
     output reg          rng_n_ctx_store,
@@ -162,6 +164,7 @@ module cw_rng_decide (
     rng_n_ctx = RNG_CTX_IDLE;
     rng_n_ctx_start = 1'b0;
     rng_n_ctx_new_delay = 1'b0;
+    rng_n_ctx_resend = 1'b0;
     rng_n_ctx_abort = 1'b0;
     rng_n_retry = 1'b0;
     rng_n_ctx_store = 1'b0;
@@ -259,20 +262,11 @@ module cw_rng_decide (
           end
         end else if (rng_job == JOB_EVENT && rng_job_delay_out && rng_ctx_here &&
                      rng_job_event != RNG_EV_ACKED) begin
-          // a lost or refused delay is sent again as a new attempt
+          // A lost or refused delay is sent again after RANGE_TIMEOUT, which
+          // gives a full queue time to drain.
           rng_n_ctx_set = 1'b1;
-          if (rng_ctx_retries >= rng_retries) begin
-            rng_n_state_we = 1'b1;
-            rng_n_state = RNG_FREE;
-            rng_n_msg = 1'b1;
-            rng_n_failed = 1'b1;
-          end else begin
-            rng_n_msg = 1'b1;
-            rng_n_msg_data = message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_e_eqd)});
-            rng_n_ctx = RNG_CTX_DELAY;
-            rng_n_ctx_new_delay = 1'b1;
-            rng_n_retry = 1'b1;
-          end
+          rng_n_ctx = RNG_CTX_WAIT;
+          rng_n_ctx_resend = 1'b1;
         end else if ((rng_job == JOB_OFFSET && rng_ctx_match && !rng_ctx_acked) ||
                      (rng_job == JOB_EVENT && rng_job_delay_out && rng_ctx_here)) begin
           // an offset waits for the acknowledgment, which also brings the
@@ -353,7 +347,13 @@ module cw_rng_decide (
 
       JOB_TIMEOUT: begin
         rng_n_ctx_set = 1'b1;
-        if (rng_ctx_retries < rng_retries) begin
+        if (rng_ctx_retries < rng_retries && rng_ctx_resend) begin
+          rng_n_msg = 1'b1;
+          rng_n_msg_data = message(rng_job_onu, RNG_MSG_EQD, {64'd0, swap4(rng_e_eqd)});
+          rng_n_ctx = RNG_CTX_DELAY;
+          rng_n_ctx_new_delay = 1'b1;
+          rng_n_retry = 1'b1;
+        end else if (rng_ctx_retries < rng_retries) begin
           rng_n_ctx   = RNG_CTX_REQUEST;
           rng_n_retry = 1'b1;
         end else begin
