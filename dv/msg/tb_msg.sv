@@ -1145,6 +1145,33 @@ module tb_msg #(
     final_checks("onu_255");
   endtask
 
+
+  // a ranging delay is refused only for want of a slot, never for depth
+  task automatic test_delay_past_depth();
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 2);
+    set_protocol(2, 1);
+    bursting[6] = 1'b0;
+    cpu_send(6);
+    cpu_send(6);
+    cpu_send(6);
+    rng_send(6, 8'h42, {64'd0, 32'd4321});
+    repeat (FRAME) @(posedge clk);
+    check(refused_seen[6] == 1 && rng_events[6][3] == 0, $sformatf(
+          "%0d CPU messages refused, delay refused %0d times, at a depth of 2",
+          refused_seen[6], rng_events[6][3]));
+    bursting[6] = 1'b1;
+    begin
+      int seen = 0;
+      for (int f = 0; f < 60 && unresolved() > 0; f++) begin
+        repeat (FRAME) @(posedge clk);
+        reset_failed(seen);
+      end
+    end
+    wait_settled(60);
+    final_checks("delay_past_depth");
+  endtask
+
   task automatic test_registers();
     logic [31:0] value;
     bit error;
@@ -1188,6 +1215,7 @@ module tb_msg #(
     test_upstream_backpressure();
     test_reset_mid_traffic();
     test_kept_slots();
+    test_delay_past_depth();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -56,21 +56,21 @@ localparam [1:0] MSG_RNG_FAILED = 2'd2;
 localparam [1:0] MSG_RNG_REFUSED = 2'd3;
 
 // per-queue state word
-localparam MSG_COUNT_W = 4;
+localparam MSG_COUNT_W = 5;
 localparam MSG_RETRY_W = 4;
-localparam MSG_STATE_W = 53;
+localparam MSG_STATE_W = 54;
 localparam MSG_ST_HEAD = 0;
 localparam MSG_ST_TAIL = 8;
 localparam MSG_ST_COUNT = 16;
-localparam MSG_ST_FLIGHT = 20;
-localparam MSG_ST_FSEQ = 21;
-localparam MSG_ST_FRESTART = 29;
-localparam MSG_ST_RETRIES = 30;
-localparam MSG_ST_STAMP = 34;
-localparam MSG_ST_NSEQ = 42;
-localparam MSG_ST_RESTART = 50;
-localparam MSG_ST_HELD = 51;
-localparam MSG_ST_WAIT = 52;
+localparam MSG_ST_FLIGHT = 21;
+localparam MSG_ST_FSEQ = 22;
+localparam MSG_ST_FRESTART = 30;
+localparam MSG_ST_RETRIES = 31;
+localparam MSG_ST_STAMP = 35;
+localparam MSG_ST_NSEQ = 43;
+localparam MSG_ST_RESTART = 51;
+localparam MSG_ST_HELD = 52;
+localparam MSG_ST_WAIT = 53;
 
 // queue operations
 localparam [1:0] MSG_OP_ENQ = 2'd0;

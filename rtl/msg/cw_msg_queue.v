@@ -371,7 +371,7 @@ module cw_msg_queue #(
   wire [            7:0] op_onu;
   wire [            7:0] elapsed;
   wire [            7:0] timeout_eff;
-  wire [MSG_COUNT_W-1:0] depth_eff;
+  wire [            3:0] depth_eff;
   wire                   enq_noslot;
   wire                   enq_bad;
   wire                   enq_ranging;
@@ -402,7 +402,7 @@ module cw_msg_queue #(
   assign elapsed = sweep_frame - st_stamp;
   assign timeout_eff = (msg_timeout == 8'd0) ? 8'd1 : msg_timeout;
   assign depth_eff = (msg_queue_depth == 4'd0) ? 4'd1 : msg_queue_depth;
-  assign depth_limit = depth_eff + {3'd0, enq_ranging && (depth_eff != 4'd15)};
+  assign depth_limit = {1'b0, depth_eff} + {4'd0, enq_ranging};
   assign bcast_more = (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST) &&
       (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
   assign {enq_delay, enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2;
@@ -471,7 +471,7 @@ module cw_msg_queue #(
           do_free   = !enq_noslot;
           free_slot = enq_slot;
           cnt_bad   = 1'b1;
-        end else if (enq_noslot || (st_count >= depth_limit)) begin
+        end else if (enq_noslot || (!enq_urgent && (st_count >= depth_limit))) begin
           do_free = !enq_noslot;
           free_slot = enq_slot;
           do_event = 1'b1;
