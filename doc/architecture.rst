@@ -457,10 +457,20 @@ usd_disc_delay            32    Random delay in bits (response bytes 8 to 11)
 usd_disc_rate             1     Rate (response byte 12)
 rng_msg_valid             1     Ranging message to the message engine
 rng_msg_ready             1
-rng_msg_onu               8     Destination ONU, 0xFF for every ONU
+rng_msg_onu               8     Destination ONU; 0xFF with types 0x40, 0x41
+                                and 0x44 for every ONU
 rng_msg_type              8     Message type (byte 1)
 rng_msg_payload           96    Message bytes 4 to 15, byte 4 in bits 7:0; the
                                 rest of the payload is zero
+msg_rng_valid             1     Pulse, no ready: an event about one of
+                                ranging's delay messages (0x42)
+msg_rng_onu               8     The delay's ONU
+msg_rng_event             2     0 first transmission, 1 acknowledged, 2
+                                failed (retry limit, ONU reset, assignment or
+                                superseded), 3 refused
+msg_rng_age               4     Acknowledged: frame syncs from the sweep of the
+                                last transmission to the acknowledgment,
+                                saturating at 15; otherwise 0
 usd_bh_*                        Burst-header events (see the deframer): the
                                 message engine takes ``ack``, the allocator
                                 ``pending``

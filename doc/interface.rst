@@ -315,7 +315,8 @@ Bits  Field   Meaning
 55:48 onu     ONU ID
 47:40 seq     Message sequence number (block to CPU)
 39:32 status  Block to CPU: event status bits (see *Message protocol*);
-              CPU to block: ignored
+              CPU to block: bit 32 set with ONU 0xFF addresses ONU 255,
+              the other bits are ignored
 31:0  frame   Block to CPU: downstream frame counter, low 32 bits
 ===== ======= =================================================================
 
@@ -427,9 +428,12 @@ Bits    Field        Meaning
 12:0    hec
 ======= ============ ==========================================================
 
-Message partition. A downstream message is 48 bytes: byte 0 ONU ID (0xFF for
-all ONUs), byte 1 type, byte 2 sequence number, byte 3 flags, bytes 4 to 47
-payload. Type 0 is an idle message, which is never sent downstream.
+Message partition. A downstream message is 48 bytes: byte 0 ONU ID, byte 1
+type, byte 2 sequence number, byte 3 flags, bytes 4 to 47 payload. A message
+for every ONU has flag bit 1 (``broadcast``) set and 0xFF in byte 0. Every
+ONU ID from 0 to 255 can therefore be addressed alone, and an ONU takes a
+message as its own only when ``broadcast`` is clear and byte 0 equals its ID.
+Type 0 is an idle message, which is never sent downstream.
 
 Encapsulation. Each frame, or fragment of a frame, is an 8-byte header followed
 by its payload, padded with zero bytes to a multiple of 8 bytes.
@@ -650,8 +654,9 @@ Ranging messages
 
 Ranging sends the messages below through the message engine. They use the
 downstream message format (byte 0 ONU ID, byte 1 type, byte 2 sequence number,
-byte 3 flags). Payload bytes not listed are zero, and multi-byte fields are
-sent most significant byte first.
+byte 3 flags). The messages with 0xFF in byte 0 below are broadcasts and
+carry the ``broadcast`` flag. Payload bytes not listed are zero, and
+multi-byte fields are sent most significant byte first.
 
 ===== ================= ====== ===================== ===========================
 Type  Name              Byte 0 Payload               ONU action
@@ -730,10 +735,32 @@ its delimiter's first bit *p* bits after the sub-window's nominal first unit
 * equalization delay *EqD* = Teqd x 78,125 x *b* - *RTT*
 
 A response whose *RTT* is negative or larger than Teqd x 78,125 x *b* is
-discarded and counted (RANGE_ERROR). Any other response is given the lowest
-free ONU ID and is sent the assign message, unless no ID is free or eight
-ONUs already wait for ranging, in which case it is dropped and counted
-(DROPPED). So every ONU found in a window stops answering quiet windows, even
+discarded and counted (RANGE_ERROR). The serial number of any other response
+is then looked up among the ONU IDs that are not free. A serial number that
+is not found is given the lowest free ONU ID and is sent the assign message,
+unless no ID is free or eight ONUs already wait for ranging, in which case
+the response is dropped and counted (DROPPED). A serial number that is found
+is never given a second ID. The response is counted in KNOWN and handled by
+the state of the ID that holds it:
+
+=========== ===================================================================
+State       Outcome
+=========== ===================================================================
+discovered  The ONU missed its assign message: the assign message for the
+ranging     same ID is sent again, and ranging goes on. A delay message the
+            ONU could not take is given up by the message engine (see *ONU
+            reset*) and sent again by ranging
+operation   The ONU has lost its ID, for example by a restart: it is stopped
+            as for loss of burst (lost, deactivate message, ``rng_onu_down``)
+            without the alarm. It gets an ID again from a window after the
+            sweep has freed the old one
+lost        The response is dropped
+disabled    The disable message for its serial number is sent again
+=========== ===================================================================
+
+For example, an ONU that misses its assign message answers the next window
+with the same serial number and is sent the assign message with the ID it
+was first given. So every ONU found in a window stops answering quiet windows, even
 while it waits for its turn to be ranged. At most two assign messages are
 handed to the message engine per frame, because its broadcast queue takes
 only QUEUE_DEPTH + 1 ranging messages between two sweeps. Two frames of
@@ -743,9 +770,9 @@ for the next frame sync. Five responses can wait, and one that finds them all
 waiting is dropped (DROPPED). Responses are handled in the order
 they leave the deframer.
 
-Activation needs Teqd of at least 1. With Teqd 0 every response has a
-round-trip time above 0 and is discarded, so Teqd 0 suits only set-ups
-without activation. For example, at 25 Gb/s with Teqd of 1
+Activation needs Teqd of at least 1, because with Teqd 0 every response has
+a round-trip time above 0 and would be discarded. A CONTROL write that sets
+ENABLE while Teqd is 0 is therefore refused with PSLVERR. For example, at 25 Gb/s with Teqd of 1
 frame (3,125,000 bits), a window at unit 1,000 of frame 100, and a response
 found 52,340 bits into the sub-window that starts at unit 5,000 of frame 100
 with *D* = 12,000: *A* = 4,000 x 40 + 52,340 = 212,340, *RTT* = 200,340 and
@@ -764,20 +791,33 @@ at 10 Gb/s and 345 at 25 Gb/s (one pad byte). Its descriptor has kind 2, and
 its allocation records are the burst record alone. An ONU that has its ONU ID
 but no equalization delay yet sends nothing on a ranging grant.
 
-Ranging asks for the grant RANGE_DELAY frame syncs after it hands the delay
-message to the message engine. A message handed over in frame *k* is on the
-line by TC frame *k* + 3 and applies from upstream frame *k* + 4, and a
-request raised after the third sync is placed in map *k* + 4 at the earliest.
-RANGE_DELAY must therefore be at least 3 (its reset value), or the ranging
-burst can still be sent under the old delay.
+The message engine reports to ranging the first transmission of each delay
+message, its acknowledgment with the frame syncs since its last
+transmission, its failure and its refusal. Ranging asks for the grant
+RANGE_DELAY frame syncs after the delay's first transmission. A message sent
+by the sweep of frame *t* is on the line by TC frame *t* + 2, or *t* + 3 when
+the message partition was full, and applies from the upstream frame after
+it, while a request raised after the sync of frame *j* is placed in map
+*j* + 1 at the earliest. RANGE_DELAY must therefore be at least 3 (its reset
+value).
 
-The aligner measures the ranging burst's arrival offset like any other. When
-its magnitude is at most DRIFT_THRESHOLD1 (a ranging register), the ONU goes
-into operation. Otherwise ranging subtracts the offset from the equalization
-delay, sends the new delay and asks for another grant. A ranging grant that
-finds no burst within RANGE_TIMEOUT frames is also asked for again. After
-RANGE_RETRIES further attempts the ONU is sent a deactivate message and its
-ONU ID is freed.
+The aligner measures the ranging burst's arrival offset like any other. The
+offset is used only once the delay is acknowledged, and only when the grant
+was asked for at least RANGE_DELAY frame syncs after the delay's last
+transmission. An offset that arrives before the acknowledgment is held until
+it comes. A burst that fails the second rule may have been sent under the
+older delay (the message was lost and sent again late), so its offset is
+dropped and the grant is asked for again RANGE_DELAY frame syncs later. When
+the offset's magnitude is at most DRIFT_THRESHOLD1 (a ranging register), the
+ONU goes into operation. Otherwise ranging subtracts the offset from the
+equalization delay, sends the new delay and asks for another grant. A ranging
+grant that finds no burst within RANGE_TIMEOUT frames is also asked for again.
+A delay message that fails or is refused is sent again, with the same value,
+RANGE_TIMEOUT frame syncs later. Each new request and each delay sent again
+counts one retry, and when one more is needed after RANGE_RETRIES of them
+the ONU is sent a deactivate message and its ONU ID is freed. So every delay
+and every offset is applied exactly once, whatever message or acknowledgment
+is lost.
 
 Operation
 ~~~~~~~~~
@@ -789,15 +829,23 @@ ONU enters operation, and computes *a* = *a* - (*a* >>> 3) + *o* and the drift
 DRIFT_THRESHOLD2, the ONU is stopped: it leaves operation at once, is sent a
 deactivate message and is lost. Otherwise, when \|*e*\| exceeds
 DRIFT_THRESHOLD1, ranging subtracts *e* from the ONU's equalization delay,
-sends the new delay, clears *a*, and holds the ONU's offsets for the next
-DRIFT_HOLD frames, while the ONU applies the new delay. A held offset is not
-filtered, but its own drift *o* >>> 3 is still compared with DRIFT_THRESHOLD2,
-and the ONU is stopped when it is exceeded, so that a step just after a
-correction cannot make two bursts overlap. The delay reaches the
-ONU's bursts Teqd + 3 frames after the decision at the latest, so DRIFT_HOLD
-should be at least Teqd + 3 (its reset value of 6 covers Teqd 3). A corrected delay
-below zero, in operation or in ranging, is never sent: the ONU is stopped in
-operation and its ranging fails at once otherwise.
+sends the new delay, clears *a*, and holds the ONU's offsets while the ONU
+applies the new delay. The hold lasts until the delay is acknowledged and
+DRIFT_HOLD frames have passed since its last transmission. A held offset is
+not filtered, but its own drift *o* >>> 3 is still compared with
+DRIFT_THRESHOLD2, and the ONU is stopped when it is exceeded, so that a step
+just after a correction cannot make two bursts overlap. A delay sent by the
+sweep of frame *t* reaches the ONU's bursts by frame *t* + Teqd + 3, or one
+frame later when it goes out one TC frame late, so DRIFT_HOLD should be at
+least Teqd + 4. Its reset value of 8 covers Teqd 3 with one frame to spare.
+A correction that fails or is refused is sent again with the same value at
+once, at most one such message per frame for all ONUs, and the hold goes
+on. At most 16 delay messages are out at once (sent and not yet acknowledged,
+failed or refused). A correction in operation that would be the sixteenth
+waits, the accumulator still filtering, so that one is always left for the
+ONU being ranged. A corrected delay below zero, in operation or in ranging,
+is never sent: the ONU is stopped in operation and its ranging fails at once
+otherwise.
 
 Every missing burst of an ONU in operation (an empty token with status missing
 and ``first`` set) adds one to its missing count, and every burst found clears
@@ -841,9 +889,12 @@ Queues
 
 A message for ONU *n* joins the tail of ONU *n*'s queue. It is refused when
 the queue already holds QUEUE_DEPTH messages (the one in flight included) or
-when the shared pool of 256 messages has no free slot. A message from
-ranging is refused only at QUEUE_DEPTH + 1 messages, so that ranging is not
-refused by a queue that the CPU has filled. A refused message from
+when the shared pool of 256 messages has no free slot it may take. A CPU
+transfer may not take the last 16 free slots, which are kept for ranging's
+messages. A broadcast from ranging is refused only at QUEUE_DEPTH + 1
+messages, and a delay or deactivate from ranging is never refused for the
+depth of its queue, only for want of a slot, so that CPU messages cannot
+hold up activation. A refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
@@ -881,7 +932,8 @@ the first transmission. An ONU reset does not change the number.
 Byte 3 of a downstream message holds the flags. Bit 0 (``restart``) is set on
 every transmission of the first message of an ONU after ``rst_n``, after an
 ONU reset and after a held or superseded message, and clear on all others.
-The other bits are 0.
+Bit 1 (``broadcast``) is set on broadcast messages only. The other bits are
+0.
 
 After ``rst_n`` every ONU has restarted too, because the downstream signal
 was lost, and bursts granted before the reset are not parsed, so no
@@ -908,7 +960,7 @@ Message                          ONU action
 any other *s*                    Protocol error
 ================================ ==============================================
 
-Broadcast messages (byte 0 is 0xFF) carry no sequence state. Which ONUs act
+Broadcast messages (flag bit 1 set) carry no sequence state. Which ONUs act
 on one is given per message type in *Ranging messages*; the engine only
 sends it.
 
@@ -1037,6 +1089,9 @@ cycle order events, discovery responses, upstream messages, starting after
 the class just sent, so no class waits for more than two transfers of the
 others. The order between classes is otherwise free.
 
+A refused broadcast carries ONU 0xFF and status bit 4, which tells it from a
+refused message for ONU 255.
+
 Events are never dropped. Every message that the engine accepts ends in
 exactly one 0x85 or 0x84 event, except broadcast messages, and every refusal
 is one 0x83 event. The event buffer holds 512 events, and each accepted
@@ -1052,7 +1107,8 @@ Type   Meaning                                 seq           status
 ====== ======================================= ============= ================
 0x81   Upstream message, data beats as sent    0             0
 0x82   Discovery response                      0             0
-0x83   Refused, queue or pool full             0             bit 0: ranging
+0x83   Refused, queue or pool full             0             bit 0: ranging;
+                                                             bit 4: broadcast
 0x84   Failed, retry limit, ONU reset or       message's, or bit 0: ranging;
        superseded                              0 if never    bit 1: ONU reset;
                                                sent          bit 2: never sent;
@@ -1230,6 +1286,22 @@ software at one map start                    the software request waits for the
                                              end of that window
 Message for a full ONU queue                 Refused: the CPU receives a 0x83
                                              event; the channel never blocks
+CPU transfer against the last 16 free pool   Refused with a 0x83 event; the
+slots                                        slots stay for ranging's messages
+Ranging delay or deactivate for a queue the  Accepted while a pool slot is
+CPU has filled                               free, at the head of the queue
+Offset of a ranging burst against the        Either order: an offset that
+acknowledgment of the delay                  comes first is held until the
+                                             acknowledgment
+Delay retransmission against the ranging     The offset is used only when the
+grant                                        grant was asked for RANGE_DELAY
+                                             frame syncs after the last
+                                             transmission; otherwise the grant
+                                             is asked for again
+Response of a known serial number against    The assign message is sent again
+its ID's ranging                             and ranging goes on; the delay
+                                             given up by the assignment is
+                                             sent again
 Acknowledgment against an ONU reset,         Exactly one event: 0x85 if the
 assignment or superseding ranging message    acknowledgment is taken first,
 of the same ONU                              otherwise 0x84; a reset written in

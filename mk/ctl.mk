@@ -5,8 +5,10 @@ CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
 CTL_TESTS := counters alarms shadow crypt messages reset
 CTL_LONG := activation_small collide drift
+ACT_TESTS := reassign lost_delay refused teqd rate25
+ACT_LONG := mixed pool
 
-UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS)) $(addprefix test-act-,$(ACT_TESTS))
 
 .PHONY: test-ctl target-ctl target-ctl-activation
 
@@ -39,8 +41,33 @@ test-ctl-%:
 
 test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
 
+# activation with a missed assign, lost and refused messages, a full pool,
+# Teqd 3 and 25 Gb/s ONUs
+define act_run
+	@mkdir -p $(CTL_BUILD)
+	@rm -f $(CTL_BUILD)/act_$(1)_cw.txt
+	@echo "activation test $(1), seed $(CTL_SEED)"
+	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) $(2) \
+		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=act_$(1) +DUMP=$(CTL_BUILD)/act_$(1)_cw.txt \
+		> $(CTL_BUILD)/act_$(1).log 2>&1; status=$$?; \
+		grep -E "^(downstream|upstream|line|activation):|passed, .* failed" $(CTL_BUILD)/act_$(1).log; \
+		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/act_$(1).log && test $$status -eq 0 || \
+		{ grep -m 20 -E "ERROR|FATAL|error" $(CTL_BUILD)/act_$(1).log; exit 1; }
+	@$(PYTHON) dv/top/check_codewords.py $(CTL_BUILD)/act_$(1)_cw.txt --min-ds 362
+endef
+
+# CPU messages for IDs up to 48 need the 128-ONU build
+test-act-pool:
+	$(call act_run,pool,-GONU_COUNT=128)
+
+test-act-%:
+	$(call act_run,$*)
+
+.PHONY: test-act
+test-act: $(addprefix test-act-,$(ACT_TESTS))
+
 # Activation runs take 50 to 100 frames each and stay out of the CI set
-target-ctl: $(addprefix test-ctl-,$(CTL_LONG))
+target-ctl: $(addprefix test-ctl-,$(CTL_LONG)) $(addprefix test-act-,$(ACT_LONG))
 
 # Sixteen ONUs at their own distances, found and ranged by the block
 target-ctl-activation:

@@ -5,7 +5,8 @@ Ranging registers (unit 8)
 Offset  Name             Type Description
 ======= ================ ==== ==================================================
 0x000   CONTROL          RW   Bit 0 ENABLE: activation on. Bit 1 DISCOVERY:
-                              ask for quiet windows. Reset 0
+                              ask for quiet windows. A write that sets ENABLE
+                              while Teqd is 0 is refused. Reset 0
 0x004   QUIET_PERIOD     RW   Bits 15:0: frames between quiet window requests;
                               values below 8 act as 8. Reset 16
 0x008   QUIET_UNITS      RW   Bits 17:0: quiet window length in units, at most
@@ -15,16 +16,17 @@ Offset  Name             Type Description
                               accepted. Reset 8
 0x010   DRIFT_THRESHOLD2 RW   Bits 15:0: drift in bits beyond which the ONU is
                               stopped. Reset 48
-0x014   DRIFT_HOLD       RW   Bits 3:0: frames after a corrected delay during
-                              which an offset is not filtered and only stops
-                              the ONU past DRIFT_THRESHOLD2; at least
-                              Teqd + 3. Reset 6
+0x014   DRIFT_HOLD       RW   Bits 3:0: frames after the last transmission of
+                              an acknowledged corrected delay during which an
+                              offset is not filtered and only stops the ONU
+                              past DRIFT_THRESHOLD2; at least Teqd + 4.
+                              Reset 8
 0x018   RANGE_TIMEOUT    RW   Bits 7:0: frames after the ranging grant is placed
                               before it is asked for again. Reset 8
 0x01C   RANGE_RETRIES    RW   Bits 3:0: ranging grants asked for after the
                               first before the ONU ID is freed. Reset 3
-0x020   RANGE_DELAY      RW   Bits 3:0: frames from handing the delay message
-                              to the message engine to asking for the ranging
+0x020   RANGE_DELAY      RW   Bits 3:0: frame syncs from the delay message's
+                              first transmission to asking for the ranging
                               grant; at least 3. Reset 3
 0x024   LOB_COUNT        RW   Bits 3:0: consecutive missing bursts that raise
                               loss of burst; 0 acts as 1. Reset 4
@@ -59,6 +61,8 @@ Offset  Name             Type Description
                               request was up
 0x0A8   EVENT_OVERFLOW   RO   Offsets and missing bursts lost to a full event
                               queue
+0x0AC   KNOWN            RO   Discovery responses whose serial number already
+                              held an ONU ID
 ======= ================ ==== ==================================================
 
 Unused bits read as 0. Counters wrap at 2^32 and are cleared only by reset.
@@ -77,7 +81,7 @@ With ENABLE and DISCOVERY set, the ranging parameters message is handed over
 at the first frame sync after they were set and then at every
 QUIET_PERIOD-th frame sync, unless the previous request is still waiting for
 its acknowledgment. The quiet window request follows three frame syncs after
-each message. Activation needs Teqd of at least 1. The ranging
+each message. Activation needs Teqd of at least 1, and ENABLE is refused at Teqd 0. The ranging
 context and the sweep count frame syncs too.
 
 Clearing ENABLE freezes the unit. Offsets, missing bursts and responses are

@@ -17,8 +17,13 @@ Module             Job
 ``cw_rng``         Top: frame count, event inputs, output levels
 ``cw_rng_disc``    Sub-window table, discovery queue, round-trip and delay
                    pipeline
-``cw_rng_ctl``     ONU table, job sequencer, ranging context, quiet window
-                   requests, message queue
+``cw_rng_ctl``     ONU table, job sequencer, event and message queues, first
+                   two compute stages
+``cw_rng_decide``  Third compute stage: what each job does
+``cw_rng_look``    Free ID search and serial number look-up
+``cw_rng_ctx``     Ranging context: grant request, timers, acknowledgment
+``cw_rng_quiet``   Frame count, lost ONU sweep, quiet window requests, assign
+                   budget
 ``cw_rng_regs``    Registers, command and snapshot handshake, counters
 ================== ============================================================
 
@@ -45,8 +50,8 @@ hold        1     Offsets are being ignored after a corrected delay
 stamp       8     Low 8 bits of the frame count when the delay was corrected
 =========== ===== =============================================================
 
-The states (3 bits per ONU), the loss-of-burst alarms and the sweep's aged
-bits sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
+The states (3 bits per ONU), the loss-of-burst alarms, the sweep's aged bits
+and the bits that mark a delay message as out sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
 ID search need all of them every cycle. The two level vectors are registered
 from the states. While CONTROL.ENABLE is clear they are all ones and all
 zeros, and no job runs.
@@ -56,6 +61,19 @@ groups of 16 at the default size, first free group then first free ID in it),
 so its answer trails a state change by two cycles. Jobs are separated by one
 idle cycle, and the discovery job reads the answer in its fifth cycle, so it
 always sees the states left by the job before it.
+
+Serial numbers are looked up the same way. Each ID keeps a 12-bit fold of its
+serial number (the XOR of its 12-bit pieces) in flops, written when the ID is
+given out. All folds of IDs that are not free are compared with the waiting
+response's fold in one cycle, and a second encoder picks the lowest match
+that the sequencer has not yet checked. The discovery job reads that ID's
+entry and compares the whole serial number. A match is a known ONU. A false
+match marks the ID as checked and leaves the response waiting, so the next
+discovery job tries the next candidate; with 128 IDs in use a new serial
+number meets a false match about once in 32 responses. The job waits until
+the compare and encoder stages have seen the response and the last table
+write (three cycles). The folds cost 12 flops per ID (1,536 at the default
+size).
 
 The RAM is not cleared after reset. Its entries are written when an ID is
 given out, and a snapshot of a free ONU shows zeros instead of the RAM word.
@@ -78,13 +96,15 @@ offset         An arrival offset from the aligner (``usa_drift_*``)
 missing        A missing burst from the aligner's empty tokens
 snapshot       Copy one entry for the ONU_* registers
 context        Ranging context steps: delay message, time-out, failure
+event          The message engine's event about a delay message
 discovery      Give a new ONU an ID from a computed response and send it
                the assign message
 sweep          One ONU per frame: lost ONUs are aged, then freed
 quiet          Ranging parameters message before a quiet window request
 ============== ================================================================
 
-Offsets and missing bursts each wait in a four-entry queue. The aligner sends
+Offsets and missing bursts each wait in a four-entry queue, and the message
+engine's events about delay messages in a 16-entry queue. The aligner sends
 at most one of each per receiver window, and a data window lasts at least 18
 words, so at seven cycles per job the queues only fill if the message engine
 holds ``rng_msg_ready`` low. An event that finds its queue full is counted in
@@ -119,14 +139,37 @@ the next frame sync.
 
 When the context is idle it takes the next ONU from the queue (one that has
 meanwhile been disabled is skipped), sends its equalization delay, and moves
-the ONU to ranging. The ranging request carries the ONU's rate from its
-response (``rng_range_rate``). It then waits RANGE_DELAY frame syncs,
-raises ``rng_range_req`` until ``bwa_range_ack``, and counts RANGE_TIMEOUT
-frame syncs. An offset report for the ONU in this wait ends it: within
-DRIFT_THRESHOLD1 the ONU goes into operation, otherwise the delay is corrected
-and sent and the grant is asked for again after RANGE_DELAY frames. A time-out
-asks again at once. Each new request counts one retry. When a retry is needed
-after RANGE_RETRIES of them, the ONU is sent deactivate and freed.
+the ONU to ranging. It waits while a delay message of an earlier holder of
+that ID is still out. The ranging request carries the ONU's rate from its
+response (``rng_range_rate``).
+
+The context then waits for the message engine's event that the delay has
+been put on the line (``msg_rng_event`` 0), counts RANGE_DELAY frame syncs
+from there, raises ``rng_range_req`` until ``bwa_range_ack`` and counts
+RANGE_TIMEOUT frame syncs. It keeps the frame count of the request and, once
+the delay is acknowledged, the frame count of its last transmission (the
+count at the acknowledgment less ``msg_rng_age``). An offset for the ONU in
+this wait is judged only when the delay is acknowledged, so an offset that
+arrives first is held in the context. A burst whose grant was asked for less
+than RANGE_DELAY frame syncs after the last transmission may have come under
+the older delay, because the message was lost and sent again late (review
+case R20). Its offset is dropped and the grant is asked for again RANGE_DELAY
+frames later. Otherwise, within DRIFT_THRESHOLD1 the ONU goes into operation,
+and beyond it the delay is corrected and sent and the context starts over.
+
+A delay that fails or is refused leaves the context waiting RANGE_TIMEOUT
+frames, after which the same delay is sent again. A time-out asks for the
+grant again. Each new request and each delay sent again counts one retry,
+and when a retry is needed after RANGE_RETRIES of them, the ONU is sent
+deactivate and freed.
+
+For example, at Teqd 1 with the reset values, a delay sent by the sweep of
+frame 11 is asked for in frame 14. If the message is lost, the burst of that
+grant comes under the older delay and is not acknowledged, so its offset is
+held. The retransmission goes out with the sweep of frame 19, the time-out
+asks for the grant again in frame 22 and drops the held offset, and the
+burst of the new grant, under the new delay, is acknowledged and judged
+(22 - 19 = 3).
 
 A disable command, or clearing ENABLE, aborts the context. A request that is
 up stays up until its acknowledgment, as the interface requires, and the
@@ -172,14 +215,37 @@ delay and the range check, and the hand-off to the sequencer's discovery job.
 A sequence number that misses in the table, or a full queue, drops the
 response into DROPPED.
 
+Delay messages
+--------------
+
+Every delay message that ranging hands over ends in exactly one event from
+the message engine (acknowledged, failed or refused), and a first
+transmission event comes before the first two. Ranging marks an ONU's bit
+when it hands over a delay and clears it at the end event, so it never has
+two delays out for one ONU, and it ignores an end event whose ONU has no bit
+set. At most 16 bits are set at once: a correction in operation that would
+set the sixteenth waits (the filter keeps running and the next offset tries
+again), which leaves one for the context. The event queue of 16 entries can
+therefore never overflow, and the message engine needs no ready.
+
+In operation the bit is part of the hold. The acknowledgment writes the
+frame of the last transmission into the entry's stamp, so DRIFT_HOLD counts
+from there. A correction that fails or is refused is sent again at once with
+the value in the entry. Only one failed or refused event is taken per frame,
+so that a queue that refuses is not hit every job.
+
+Known serial numbers
+--------------------
+
+A response whose serial number holds an ID is handled by the rule of the
+interface specification: the assign message again in discovered and ranging,
+a stop without the alarm in operation, nothing in lost and the disable
+message again in disabled. KNOWN counts them. An assign or disable sent
+again counts against the two broadcasts per frame.
+
 Limits
 ------
 
-* A discovery response is accepted without looking for its serial number in
-  the table, because that would mean searching it. An ONU that missed its
-  assign message answers again and gets a second ONU ID. The first one fails
-  its ranging and is freed. A disabled ONU that missed its disable message can
-  likewise come back under a new ID.
 * The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
   correction can have up to DRIFT_HOLD frames of offsets held later, where
   only the second threshold applies.
@@ -187,12 +253,16 @@ Limits
   sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
   when the first ranging burst needs a correction. Sixteen ONUs found
   together therefore need 100 to 200 frames.
-* The offset of a ranging burst is used without checking that the burst
-  header acknowledges the newest delay message. If that message is lost and
-  sent again only after the message engine's TIMEOUT, the burst still comes
-  under the older delay and the correction is applied twice. Fixing this
-  needs the message engine to report which TC frame carried the delay and
-  whether it was acknowledged.
+* The outcome of a deactivate message is not reported to ranging. An ONU
+  that is lost or disabled is not granted, so its deactivate is never
+  acknowledged and fails after the message engine's retries.
+* Refusals of ranging's broadcasts (parameters, assign, disable) are not
+  reported. A refused assign is recovered when the ONU answers the next
+  window, and a refused parameters message when the next window is asked
+  for.
+* The frame counts of the context are 8 bits wide, so a grant asked for more
+  than 127 frames after the delay's last transmission is taken for one asked
+  before it and asked again.
 
 Verification
 ------------

@@ -161,7 +161,8 @@ class cw_cpu_agent;
     foreach (message.body[i]) if (message.body[i] != 0) empty_body = 0;
     case (message.kind)
       CW_CPU_UP_MESSAGE, CW_CPU_DISCOVERY: allowed = 8'h00;
-      CW_CPU_REFUSED, CW_CPU_ACKED: allowed = 8'h01;
+      CW_CPU_REFUSED: allowed = 8'h11;
+      CW_CPU_ACKED: allowed = 8'h01;
       CW_CPU_FAILED: allowed = 8'h0f;
       default: begin
         error($sformatf("%s: unknown type", message.describe()));

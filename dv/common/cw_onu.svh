@@ -227,6 +227,8 @@ class cw_onu;
   int unsigned eqd_messages;
   int unsigned deactivations;
   int unsigned assignments;
+  int drop_assigns;
+  int assign_ids[$];
 
   // what an ONU ID brings with it: allocation and port IDs at these bases
   int id_alloc_base = -1;
@@ -467,7 +469,11 @@ class cw_onu;
         parameters_frame = message.frame;
       end
       MsgAssign:
-      if (message.field64(4) == serial && onu_id == Unassigned) begin
+      if (message.field64(4) == serial && onu_id == Unassigned && drop_assigns > 0) begin
+        assign_ids.push_back(message.body[12]);
+        drop_assigns--;
+      end else if (message.field64(4) == serial && onu_id == Unassigned) begin
+        assign_ids.push_back(message.body[12]);
         onu_id = message.body[12];
         assignments++;
         ack_valid = 0;

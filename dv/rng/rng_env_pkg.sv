@@ -103,6 +103,7 @@ package rng_env_pkg;
     bit ctx_held;
     int ctx_offset;
     bit ctx_resend;
+    int ctx_stale;
     // delay messages out, and whether the engine plays them at once
     bit delay_out[256];
     bit auto_ack = 1;
@@ -137,6 +138,7 @@ package rng_env_pkg;
         delay_out[i] = 0;
       end
       auto_pending.delete();
+      ctx_stale = 0;
       discovered.delete();
       pending_seq.delete();
       pending_position.delete();
@@ -171,6 +173,8 @@ package rng_env_pkg;
     // engine sends and acknowledges it at once.
     function void hand_delay(int onu);
       send(onu, MSG_EQD, 0, 4, eqd[onu]);
+      // the engine ends a delay still out before the one that replaces it
+      if (delay_out[onu]) ctx_stale++;
       delay_out[onu] = 1;
       if (auto_ack) auto_pending.push_back(onu);
     endfunction
@@ -179,7 +183,6 @@ package rng_env_pkg;
       ctx_resend = 0;
       ctx = 2;
       ctx_asked = frame_count & 255;
-      ctx_held = 0;
     endfunction
 
     function void start_delay(bit sent);
@@ -198,6 +201,10 @@ package rng_env_pkg;
 
     // the end of a delay message: acknowledged, failed or refused
     function void engine_end(int onu, int kind, int age);
+      if (ctx_stale > 0 && ctx_onu == onu) begin
+        ctx_stale--;
+        return;
+      end
       if (!delay_out[onu]) return;
       delay_out[onu] = 0;
       if (state[onu] == STATE_OPERATION) begin
@@ -212,12 +219,10 @@ package rng_env_pkg;
         if (kind == EV_ACKED) begin
           ctx_acked = 1;
           ctx_last  = (frame_count - age) & 255;
-          if (ctx_held && ctx == 3) judge(ctx_offset);
         end else begin
           // sent again after RANGE_TIMEOUT
           ctx = 3;
           ctx_resend = 1;
-          ctx_held = 0;
           ctx_timer = settings.range_timeout;
           if (ctx_timer == 0) timeout();
         end
@@ -230,7 +235,7 @@ package rng_env_pkg;
     function void judge(int o);
       int onu = ctx_onu;
       int after = (ctx_asked - ctx_last) & 255;
-      if (after >= 128 || after < settings.range_delay) begin
+      if (ctx_acked && (after >= 128 || after < settings.range_delay)) begin
         if (ctx_retries >= settings.range_retries) begin
           fail_ranging();
         end else begin
@@ -253,6 +258,8 @@ package rng_env_pkg;
         ctx_retries++;
         counters["RANGE_RETRY"]++;
         start_delay(0);
+        ctx_held = 1;
+        ctx_offset = o;
       end
     endfunction
 
@@ -315,6 +322,7 @@ package rng_env_pkg;
         state[onu] = STATE_RANGING;
         ctx_onu = onu;
         ctx_retries = 0;
+        ctx_held = 0;
         hand_delay(onu);
         start_delay(0);
         settle();
@@ -344,7 +352,6 @@ package rng_env_pkg;
         return;
       end
       ctx = 3;
-      ctx_held = 0;
       ctx_timer = settings.range_timeout;
       if (ctx_timer == 0) timeout();
       settle();
@@ -491,12 +498,12 @@ package rng_env_pkg;
           end
         end
       end else if (state[onu] == STATE_RANGING && ctx == 3 && ctx_onu == onu) begin
-        if (!ctx_acked) begin
-          ctx_held = 1;
-          ctx_offset = o;
-        end else begin
-          judge(o);
-        end
+        // after a correction and without an acknowledgment, an offset nearer
+        // the last correction's offset than zero came under the older delay
+        int moved = o - ctx_offset;
+        bit old_delay = ctx_held && !ctx_acked &&
+            (moved < 0 ? -moved : moved) <= (o < 0 ? -o : o);
+        if (!old_delay) judge(o);
       end
       settle();
     endfunction

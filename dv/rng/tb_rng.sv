@@ -746,22 +746,29 @@ module tb_rng #(
     engine_auto = 1'b0;
     model.auto_ack = 0;
 
-    // lost and sent again late: the first burst comes under the old delay
+    // The correction is lost and sent again late: the next burst comes
+    // under the old delay, and its offset must not correct the new one.
     discover(64'h7a7a_0001, onu);
     if (onu < 0) return;
     tick();
     engine_event(onu, EV_SENT);
     grant_ranging(onu);
     offset(onu, 200);
-    check(model.ctx_held && model.state[onu] == STATE_RANGING,
-          "an offset before the acknowledgment was used");
-    tick(2);
-    engine_event(onu, EV_ACKED, 0);
+    check(model.ctx_held && model.state[onu] == STATE_RANGING, "no correction for 200 bits");
+    // the engine gives up the first delay for the correction, then loses it
+    engine_event(onu, EV_FAILED);
+    engine_event(onu, EV_SENT);
     delays = delays_taken[onu];
+    grant_ranging(onu);
+    offset(onu, 198);
+    check(delays_taken[onu] == delays, "a burst under the old delay corrected the new one");
+    tick(settings.range_timeout);
+    // acknowledged, last sent 4 frames before the grant asked at the time-out
+    engine_event(onu, EV_ACKED, 4);
     grant_ranging(onu);
     offset(onu, 2);
     check(model.state[onu] == STATE_OPERATION && delays_taken[onu] == delays,
-          "a burst under the old delay corrected the new one");
+          "ranging did not end on the corrected delay");
     snapshot(onu);
 
     // refused: the same delay is handed over again

@@ -187,6 +187,7 @@ module cw_rng_ctl #(
   wire                                    rng_can_start;
   wire                                    rng_assign_ok;
   wire                                    rng_discovery_ok;
+  wire                                    rng_discovery_wait;
   wire                                    rng_write;
 
   // compute stage 1
@@ -223,6 +224,9 @@ module cw_rng_ctl #(
   wire        [                      7:0] rng_n_ctx_ack_frame;
   wire                                    rng_n_resend;
   reg                                     rng_w_resend;
+  wire                                    rng_n_stale;
+  reg                                     rng_w_stale;
+  reg         [                      3:0] rng_ctx_stale;
   wire        [               W_BITS-1:0] rng_n_bits;
   reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
   reg         [                      7:0] rng_w_onu;
@@ -419,10 +423,12 @@ module cw_rng_ctl #(
   assign rng_assign_ok = rng_ctx == RNG_CTX_IDLE && rng_dq_head_valid &&
       !rng_delay_out[rng_dq_head[ONU_ADDR_W-1:0]] && (rng_delay_count < DELAYS_MAX);
   assign rng_discovery_ok = rng_res_valid && rng_assign_room && rng_look_ready;
+  // the jobs below discovery also wait while its look-up settles
+  assign rng_discovery_wait = rng_res_valid && rng_assign_room && !rng_look_ready;
   assign rng_can_start = !rng_job_active && rng_msg_room;
   assign rng_any = rng_snap_req || (rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
       rng_miss_head_valid || rng_ev_ok || rng_ctx == RNG_CTX_TIMEOUT || rng_assign_ok ||
-      rng_discovery_ok || rng_sweep_due || rng_quiet_due));
+      rng_discovery_ok || (!rng_discovery_wait && (rng_sweep_due || rng_quiet_due))));
   assign rng_start = rng_can_start && rng_any;
 
   always @* begin
@@ -442,7 +448,6 @@ module cw_rng_ctl #(
     end else if (rng_enable && rng_ev_ok) begin
       rng_select = JOB_EVENT;
       rng_select_onu = rng_ev_head[RNG_EVENT_W-1-:8];
-      rng_select_offset = rng_ctx_offset;
     end else if (rng_snap_req) begin
       rng_select = JOB_SNAPSHOT;
       rng_select_onu = rng_snap_onu;
@@ -620,7 +625,9 @@ module cw_rng_ctl #(
       .rng_job_cand          (rng_job_cand),
       .rng_job_event         (rng_job_event),
       .rng_job_age           (rng_job_age),
+      .rng_job_offset        (rng_job_offset),
       .rng_job_delay_out     (rng_job_delay_out),
+      .rng_job_stale         ((rng_ctx_stale != 4'd0) && (rng_ctx_onu == rng_job_onu)),
       .rng_entry             (rng_entry),
       .rng_x1_hold_active    (rng_x1_hold_active),
       .rng_x1_offset_small   (rng_x1_offset_small),
@@ -641,6 +648,7 @@ module cw_rng_ctl #(
       .rng_ctx_last_sent     (rng_ctx_last_sent),
       .rng_ctx_asked         (rng_ctx_asked),
       .rng_ctx_held          (rng_ctx_held),
+      .rng_ctx_offset        (rng_ctx_offset),
       .rng_ctx_resend        (rng_ctx_resend),
       .rng_retries           (rng_retries),
       .rng_delay             (rng_delay),
@@ -666,6 +674,7 @@ module cw_rng_ctl #(
       .rng_n_msg_data        (rng_n_msg_data),
       .rng_n_delay           (rng_n_bits[22]),
       .rng_n_delay_clear     (rng_n_bits[21]),
+      .rng_n_stale_take      (rng_n_stale),
       .rng_n_ctx_set         (rng_n_bits[20]),
       .rng_n_ctx             (rng_n_ctx),
       .rng_n_ctx_start       (rng_n_bits[19]),
@@ -702,9 +711,11 @@ module cw_rng_ctl #(
       rng_w_ctx <= RNG_CTX_IDLE;
       rng_w_ctx_ack_frame <= 8'd0;
       rng_w_resend <= 1'b0;
+      rng_w_stale <= 1'b0;
       rng_w_bits <= {W_BITS{1'b0}};
     end else if (rng_job_active && rng_phase == PH_EX3) begin
       rng_w_resend <= rng_n_resend;
+      rng_w_stale <= rng_n_stale;
       rng_w_entry <= rng_n_entry;
       rng_w_onu <= rng_n_onu;
       rng_w_state <= rng_n_state;
@@ -736,14 +747,28 @@ module cw_rng_ctl #(
     end
   end
 
-  // delay messages out, one per ONU at most
+  // Delay messages out, one bit per ONU. A correction in ranging can replace
+  // a delay that is still out; the engine then ends the older one first, and
+  // that event is only counted off.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_delay_out   <= {ONU_COUNT{1'b0}};
       rng_delay_count <= 5'd0;
-    end else if (rng_write && (rng_w_delay || rng_w_delay_clear)) begin
-      rng_delay_out[rng_w_onu[ONU_ADDR_W-1:0]] <= rng_w_delay;
-      rng_delay_count <= rng_delay_count + {4'd0, rng_w_delay} - {4'd0, rng_w_delay_clear};
+      rng_ctx_stale   <= 4'd0;
+    end else if (rng_write) begin
+      if (rng_w_delay || rng_w_delay_clear) begin
+        rng_delay_out[rng_w_onu[ONU_ADDR_W-1:0]] <= rng_w_delay;
+      end
+      if (rng_w_delay && !rng_job_delay_out) begin
+        rng_delay_count <= rng_delay_count + 1'b1;
+      end else if (rng_w_delay_clear && !rng_w_delay) begin
+        rng_delay_count <= rng_delay_count - 1'b1;
+      end
+      if (rng_w_delay && rng_job_delay_out && rng_job != JOB_EVENT) begin
+        rng_ctx_stale <= rng_ctx_stale + 1'b1;
+      end else if (rng_w_stale) begin
+        rng_ctx_stale <= rng_ctx_stale - 1'b1;
+      end
     end
   end
 

@@ -3,8 +3,8 @@
 // it on the line, counts RANGE_DELAY frame syncs from there, asks for the
 // grant and counts RANGE_TIMEOUT. It also keeps what the sequencer needs to
 // judge the ranging burst: whether the delay has been acknowledged, the frame
-// of its last transmission, the frame of the request and an offset that came
-// in before the acknowledgment.
+// of its last transmission, the frame of the request and the offset
+// that caused the last correction.
 module cw_rng_ctx (
     input  wire       clk,
     input  wire       rst_n,
@@ -147,10 +147,11 @@ module cw_rng_ctx (
         rng_ctx_acked <= 1'b0;
       end
 
+      // offset of the last correction, for as long as the ONU is ranged
       if (rng_ctx_write && rng_ctx_store) begin
         rng_ctx_held   <= 1'b1;
         rng_ctx_offset <= rng_ctx_store_offset;
-      end else if ((rng_ctx_write && (rng_ctx_set || rng_ctx_abort_in)) || rng_range_req) begin
+      end else if (rng_ctx_write && ((rng_ctx_set && rng_ctx_start) || rng_ctx_abort_in)) begin
         rng_ctx_held <= 1'b0;
       end
     end

@@ -9,7 +9,9 @@ module cw_rng_decide (
     input  wire         rng_job_cand,
     input  wire [  1:0] rng_job_event,
     input  wire [  3:0] rng_job_age,
+    input  wire [ 15:0] rng_job_offset,
     input  wire         rng_job_delay_out,
+    input  wire         rng_job_stale,
     input  wire [129:0] rng_entry,
     input  wire         rng_x1_hold_active,
     input  wire         rng_x1_offset_small,
@@ -30,6 +32,7 @@ module cw_rng_decide (
     input  wire [  7:0] rng_ctx_last_sent,
     input  wire [  7:0] rng_ctx_asked,
     input  wire         rng_ctx_held,
+    input  wire [ 15:0] rng_ctx_offset,
     input  wire         rng_ctx_resend,
     input  wire [  3:0] rng_retries,
     input  wire [  3:0] rng_delay,
@@ -55,6 +58,7 @@ module cw_rng_decide (
     output reg  [111:0] rng_n_msg_data,
     output wire         rng_n_delay,
     output reg          rng_n_delay_clear,
+    output reg          rng_n_stale_take,
     output reg          rng_n_ctx_set,
     output reg  [  2:0] rng_n_ctx,
     output reg          rng_n_ctx_start,
@@ -99,9 +103,13 @@ module cw_rng_decide (
   wire                    rng_ctx_match;
   wire                    rng_ctx_here;
   wire [             7:0] rng_event_frame;
-  wire [             7:0] rng_sent_frame;
   wire [             7:0] rng_asked_after;
   wire                    rng_burst_ok;
+  wire signed [     16:0] rng_offset_now;
+  wire signed [     16:0] rng_offset_moved;
+  wire        [     16:0] rng_size_now;
+  wire        [     16:0] rng_size_moved;
+  wire                    rng_old_delay;
 
   assign rng_e_serial = rng_entry[RNG_E_SERIAL_LO+:RNG_SERIAL_W];
   assign rng_e_eqd = rng_entry[RNG_E_EQD_LO+:RNG_EQD_W];
@@ -112,9 +120,18 @@ module cw_rng_decide (
   // A ranging burst counts only when its grant was asked for RANGE_DELAY
   // frames or more after the delay's last transmission.
   assign rng_event_frame = rng_frame_count - {4'd0, rng_job_age};
-  assign rng_sent_frame = (rng_job == JOB_EVENT) ? rng_event_frame : rng_ctx_last_sent;
-  assign rng_asked_after = rng_ctx_asked - rng_sent_frame;
+  assign rng_asked_after = rng_ctx_asked - rng_ctx_last_sent;
   assign rng_burst_ok = !rng_asked_after[7] && (rng_asked_after >= {4'd0, rng_delay});
+
+  // Without an acknowledgment, a burst after a correction is taken to have
+  // come under the older delay when its offset lies nearer the offset that
+  // caused the correction than zero. Late bursts carry no header, so this is
+  // the only way to judge them.
+  assign rng_offset_now = {rng_job_offset[15], rng_job_offset};
+  assign rng_offset_moved = rng_offset_now - {rng_ctx_offset[15], rng_ctx_offset};
+  assign rng_size_now = rng_offset_now[16] ? -rng_offset_now : rng_offset_now;
+  assign rng_size_moved = rng_offset_moved[16] ? -rng_offset_moved : rng_offset_moved;
+  assign rng_old_delay = rng_ctx_held && !rng_ctx_acked && (rng_size_moved <= rng_size_now);
 
   assign rng_n_delay = rng_n_msg && (rng_n_msg_data[RNG_PAYLOAD_W+:8] == RNG_MSG_EQD);
 
@@ -160,6 +177,7 @@ module cw_rng_decide (
     rng_n_msg = 1'b0;
     rng_n_msg_data = message(rng_job_onu, RNG_MSG_DEACTIVATE, {RNG_PAYLOAD_W{1'b0}});
     rng_n_delay_clear = 1'b0;
+    rng_n_stale_take = 1'b0;
     rng_n_ctx_set = 1'b0;
     rng_n_ctx = RNG_CTX_IDLE;
     rng_n_ctx_start = 1'b0;
@@ -209,11 +227,14 @@ module cw_rng_decide (
       end
 
       JOB_OFFSET, JOB_EVENT: begin
-        if (rng_job == JOB_EVENT) begin
+        if (rng_job == JOB_EVENT && !rng_job_stale) begin
           rng_n_delay_clear = rng_job_delay_out;
         end
 
-        if (rng_job == JOB_OFFSET && rng_job_state == RNG_OPERATION) begin
+        if (rng_job == JOB_EVENT && rng_job_stale) begin
+          // the end of a delay that a newer one replaced
+          rng_n_stale_take = 1'b1;
+        end else if (rng_job == JOB_OFFSET && rng_job_state == RNG_OPERATION) begin
           rng_n_entry_we = 1'b1;
           rng_n_entry[RNG_E_MISS_LO+:RNG_MISS_W] = {RNG_MISS_W{1'b0}};
           // The accumulator stays clear through a hold, so an offset taken
@@ -267,20 +288,15 @@ module cw_rng_decide (
           rng_n_ctx_set = 1'b1;
           rng_n_ctx = RNG_CTX_WAIT;
           rng_n_ctx_resend = 1'b1;
-        end else if ((rng_job == JOB_OFFSET && rng_ctx_match && !rng_ctx_acked) ||
-                     (rng_job == JOB_EVENT && rng_job_delay_out && rng_ctx_here)) begin
-          // an offset waits for the acknowledgment, which also brings the
-          // frame of the last transmission
-          rng_n_ctx_store = (rng_job == JOB_OFFSET);
-          rng_n_ctx_ack = (rng_job == JOB_EVENT);
+        end else if (rng_job == JOB_EVENT && rng_job_delay_out && rng_ctx_here) begin
+          // the acknowledgment brings the frame of the last transmission
+          rng_n_ctx_ack = 1'b1;
         end
 
         // ranging burst judged
-        if ((rng_job == JOB_OFFSET && rng_ctx_match && rng_ctx_acked) ||
-            (rng_job == JOB_EVENT && rng_job_delay_out && rng_ctx_match &&
-             rng_job_event == RNG_EV_ACKED && rng_ctx_held)) begin
+        if (rng_job == JOB_OFFSET && rng_ctx_match && !rng_old_delay) begin
           rng_n_ctx_set = 1'b1;
-          if (!rng_burst_ok) begin
+          if (rng_ctx_acked && !rng_burst_ok) begin
             if (rng_ctx_retries >= rng_retries) begin
               rng_n_state_we = 1'b1;
               rng_n_state = RNG_FREE;
@@ -311,6 +327,7 @@ module cw_rng_decide (
                                      {64'd0, swap4(rng_x1_eqd_less_offset[RNG_EQD_W-1:0])});
             rng_n_ctx = RNG_CTX_DELAY;
             rng_n_ctx_new_delay = 1'b1;
+            rng_n_ctx_store = 1'b1;
             rng_n_retry = 1'b1;
           end
         end
