@@ -284,13 +284,16 @@ read the same way and added R37 onward.
        is corrected from the new delay. The ONU enters operation with a
        delay that is off by the offset, or keeps failing.
      - serious
-     - Partly fixed. RANGE_DELAY is at least 3 frames (reset 3), so the
-       grant's map follows the TC frame that carries the delay. An ONU
-       without a delay sends nothing, and a new delay supersedes an
-       unacknowledged one. Not fixed: a lost delay message still lets a
-       ranging burst come under the older delay, because ranging does not
-       check the header's acknowledgment. This is listed as a known issue.
-     - not yet covered
+     - The message engine reports each delay's first transmission,
+       acknowledgment (with the frames since its last transmission), failure
+       and refusal to ranging. RANGE_DELAY counts from the first
+       transmission. A ranging burst counts only when its grant followed the
+       last transmission by RANGE_DELAY frames once the delay is
+       acknowledged, and, before that, when its offset lies nearer zero than
+       the last correction's. A lost or refused delay is sent again. In
+       operation the hold lasts until the acknowledgment and DRIFT_HOLD
+       (reset 8) frames after the last transmission.
+     - ``make test-rng`` (delay events) and ``make test-act-lost_delay``
    * - R21
      - A lost assign message makes ranging fail and free the ID with a
        deactivate still queued for it. The next ONU given that ID is sent

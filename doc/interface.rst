@@ -801,15 +801,22 @@ it, while a request raised after the sync of frame *j* is placed in map
 *j* + 1 at the earliest. RANGE_DELAY must therefore be at least 3 (its reset
 value).
 
-The aligner measures the ranging burst's arrival offset like any other. The
-offset is used only once the delay is acknowledged, and only when the grant
-was asked for at least RANGE_DELAY frame syncs after the delay's last
-transmission. An offset that arrives before the acknowledgment is held until
-it comes. A burst that fails the second rule may have been sent under the
-older delay (the message was lost and sent again late), so its offset is
-dropped and the grant is asked for again RANGE_DELAY frame syncs later. When
-the offset's magnitude is at most DRIFT_THRESHOLD1 (a ranging register), the
-ONU goes into operation. Otherwise ranging subtracts the offset from the
+The aligner measures the ranging burst's arrival offset like any other.
+Ranging then decides whether the burst came under the newest delay:
+
+* once the delay is acknowledged, when the grant was asked for at least
+  RANGE_DELAY frame syncs after the delay's last transmission;
+* before that, always for the ONU's first delay, because an ONU without a
+  delay sends nothing on a ranging grant;
+* before that, after a correction, when the offset lies nearer zero than the
+  offset that caused the correction. A burst under the older delay shows that
+  offset again, and a late burst carries no header to acknowledge anything.
+
+A burst that came under an older delay (the message was lost, or sent again
+late) is ignored: after the acknowledgment the grant is asked for again
+RANGE_DELAY frame syncs later, and before it the grant's time-out asks again.
+When the offset's magnitude is at most DRIFT_THRESHOLD1 (a ranging register),
+the ONU goes into operation. Otherwise ranging subtracts the offset from the
 equalization delay, sends the new delay and asks for another grant. A ranging
 grant that finds no burst within RANGE_TIMEOUT frames is also asked for again.
 A delay message that fails or is refused is sent again, with the same value,
@@ -1161,7 +1168,13 @@ The model leaves out broadcast messages, the queued messages that an ID
 assignment gives up, the delay or deactivate that supersedes a message in
 flight (to the protocol it is an ONU reset followed by a message, which the
 model does cover), the CPU channel and its order and backpressure, and the
-frame timing of the sweep. Two ONUs run only with one
+frame timing of the sweep. The events to ranging add no state to the
+protocol: they report the end that every message already meets in the model
+(acknowledged, failed or refused), for ranging's delays, plus the first
+transmission. The model has one source of messages, so it leaves out the
+slots kept for ranging and the rule that a ranging delay is not refused for
+the depth of its queue, and ranging's use of the events is covered by the
+ranging testbench and the activation tests only. Two ONUs run only with one
 loss and no restart, because the full size does not finish in five minutes.
 Loss is bounded in every run, so a false acknowledgment by wrap-around needs
 more consecutive failures than the runs allow. In the block, with numbers
@@ -1291,8 +1304,8 @@ slots                                        slots stay for ranging's messages
 Ranging delay or deactivate for a queue the  Accepted while a pool slot is
 CPU has filled                               free, at the head of the queue
 Offset of a ranging burst against the        Either order: an offset that
-acknowledgment of the delay                  comes first is held until the
-                                             acknowledgment
+acknowledgment of the delay                  comes first is judged by the rule
+                                             for unacknowledged delays
 Delay retransmission against the ranging     The offset is used only when the
 grant                                        grant was asked for RANGE_DELAY
                                              frame syncs after the last

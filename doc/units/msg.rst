@@ -6,7 +6,9 @@ and one for broadcast, all in a shared pool of 256 message slots. Messages
 come from the CPU channel and from ranging, and once per frame a sweep hands
 the framer at most one unacknowledged message per ONU. The acknowledgment in
 a burst header retires the message; without one it is sent again after the
-time-out, and at the retry limit the CPU gets a failure event. In the other
+time-out, and at the retry limit the CPU gets a failure event. Ranging is
+told the fate of each of its delay messages, and 16 pool slots are kept for
+ranging's messages. In the other
 direction the engine forwards upstream messages and discovery responses to
 the CPU, together with its own events, without ever slowing the deframer.
 
@@ -51,6 +53,12 @@ usd_msg_*          in/out       Upstream message beats; ready is always high
                                 once initialized
 usd_disc_*         in           Discovery responses (pulses)
 rng_msg_*          in/out       Ranging messages (ready/valid)
+msg_rng_valid      out    1     Pulse: an event about a ranging delay message
+msg_rng_onu        out    8     Its ONU
+msg_rng_event      out    2     0 first transmission, 1 acknowledged, 2
+                                failed, 3 refused
+msg_rng_age        out    4     Acknowledged: frame syncs since the sweep of
+                                the last transmission, at most 15
 msg_cfg_*          in/out       Configuration port, unit 9
 msg_init_done      out    1     High from the end of initialization
 ================== ============================================================
@@ -61,7 +69,8 @@ Pool and queues
 A message occupies one slot of the pool RAM (2,048 words of 64 bits, eight
 words per slot, six of them used), stored as the CPU sent it. Each queue is a
 linked list through a link RAM of 256 entries. The state of each of the
-ONU_COUNT + 1 queues is one 53-bit word in a two-port RAM: head, tail, count,
+ONU_COUNT + 1 queues is one 54-bit word in a two-port RAM: head, tail, count
+(5 bits, since ranging may add two urgent messages to 15 queued ones),
 the in-flight flag with its sequence number, restart flag, retries and
 time stamp, the next sequence number, the pending restart, the held flag and
 the flag that keeps an ONU out of the sweep in which its assignment came in.
@@ -85,7 +94,23 @@ no forwarding. The unit takes, in order of priority:
 An enqueue normally links the slot behind the tail. A ranging delay or
 deactivate is linked in front of the head instead, after the message in
 flight (if any) is taken off, which one operation does because the head's
-link has already been read.
+link has already been read. It is refused only when it found no slot, never
+for the depth of the queue, so that a queue the CPU has filled for a held
+ONU cannot keep a delay from it.
+
+The ingress gives a CPU transfer a slot only while more than 16 are free
+(``MSG_KEPT_SLOTS``), so a CPU that fills the pool leaves 16 slots to
+ranging. Ranging has at most 16 delay messages out, and its broadcasts leave
+the pool at the next sweep.
+
+The queue decision also tells ranging about its delay messages, which a
+per-slot bit marks. It reports the first transmission (the sweep that sends
+the message for the first time), the acknowledgment with the frame syncs
+since the sweep of the last transmission (``msg_rng_age``), the failure for
+any reason (retry limit, ONU reset, assignment, superseded) and the refusal.
+Every delay thus ends in exactly one of the last three. The events come from
+the queue decision, at most one per operation, and ranging keeps a queue
+deep enough for them, so there is no ready.
 
 At four cycles per operation the unit handles a CPU message every seven
 cycles, every burst header and the sweep with a large margin. The sweep
@@ -107,7 +132,8 @@ fields, zeros after) between CPU transfers, ahead of a waiting transfer.
 lacks room for one refusal.
 
 The egress reads the six words of each transmit request at one word per
-cycle, puts the ONU ID, sequence number and flags into bytes 0, 2 and 3 and
+cycle, puts the ONU ID, sequence number and flags (bit 1 marks a broadcast)
+into bytes 0, 2 and 3 and
 writes two beats into a 32-beat staging FIFO. ``msg_ds_count`` counts whole
 messages in the FIFO. It only grows between the framer's reads, so the value
 the framer samples at a TC header always has its messages ready. The sweep
@@ -130,18 +156,21 @@ Verification
 ------------
 
 ``make test-msg`` runs the unit testbench (``dv/msg``) on two seeds and once
-from a random initial state, with ONU_COUNT = 16 and a 600-cycle frame. The
+from a random initial state, with ONU_COUNT = 16 and a 600-cycle frame, and
+the registers and ``onu_255`` tests in the 256-ONU build. The
 testbench has a CPU driver, a framer model that samples the count after each
 frame sync and takes exactly that many messages, an ONU model written from
 *ONU behaviour* with lossy links in both directions and a round trip of two
 frames, and a scoreboard. It checks every message's bytes, sequence number
-and flags, retransmission spacing and the retry limit, one message in flight
+and flags, one first-transmission event per delay put on the line and one
+acknowledged, failed or refused event per delay, retransmission spacing and the retry limit, one message in flight
 per ONU, in-order delivery without duplicates, one event per accepted
 message, acknowledgment events only for delivered messages, the counters and
 the free slot count. The bound checker ``cw_msg_checker`` asserts the
 handshakes, closed ports before initialization, ``usd_msg_ready`` high after
 it, room in every buffer that has no ready, one queue operation at a time,
-slot ownership and seven-beat transfers to the CPU.
+slot ownership, seven-beat transfers to the CPU, ranging events only from
+queue operations and CPU transfers never taking a kept slot.
 
 ======================== ======================================================
 Test                     What it covers
@@ -170,6 +199,14 @@ supersede                A ranging delay gives up the unacknowledged message,
 assign_order             A 0x41 accepted after the broadcast visit, alone and
                          behind two CPU broadcasts, reaches the line before
                          the delay that follows it
+kept_slots               Without sweeps the CPU fills 240 slots and is
+                         refused there, unicast and broadcast, while a
+                         ranging delay still takes one of the 16 kept slots
+delay_past_depth         A ranging delay for a queue at QUEUE_DEPTH is
+                         accepted, the CPU's third message refused
+onu_255                  256-ONU build: CPU transfers to ONU 255 (header bit
+                         32) and a ranging delay reach ONU 255 as unicast
+                         messages, broadcasts carry flag bit 1
 upstream_backpressure    20 upstream messages and 6 discovery responses
                          against a stalled ``m_cpu``: 16 and 4 kept in order
                          with exact bytes, UP_DROPPED 6
@@ -198,5 +235,9 @@ Limits
 * The sequence can alias only after 255 consecutive failures of one ONU whose
   headers still arrive, each followed by an ONU reset.
 * At most 16 messages go out per frame.
-* With ONU_COUNT = 256, ONU 255 cannot be sent a unicast message, because
-  0xFF is the broadcast address.
+* Only delay messages are reported to ranging. A deactivate to an ONU that is
+  no longer granted is never acknowledged and fails after the retries.
+* A CPU that keeps the broadcast queue full keeps the sweep on it, and with
+  16 messages per frame the unicast messages wait, ranging's delays included.
+  No test drives this for long; ``test-act-refused`` floods it only until the
+  first refusal.

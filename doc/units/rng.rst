@@ -146,16 +146,22 @@ response (``rng_range_rate``).
 The context then waits for the message engine's event that the delay has
 been put on the line (``msg_rng_event`` 0), counts RANGE_DELAY frame syncs
 from there, raises ``rng_range_req`` until ``bwa_range_ack`` and counts
-RANGE_TIMEOUT frame syncs. It keeps the frame count of the request and, once
-the delay is acknowledged, the frame count of its last transmission (the
-count at the acknowledgment less ``msg_rng_age``). An offset for the ONU in
-this wait is judged only when the delay is acknowledged, so an offset that
-arrives first is held in the context. A burst whose grant was asked for less
-than RANGE_DELAY frame syncs after the last transmission may have come under
-the older delay, because the message was lost and sent again late (review
-case R20). Its offset is dropped and the grant is asked for again RANGE_DELAY
-frames later. Otherwise, within DRIFT_THRESHOLD1 the ONU goes into operation,
-and beyond it the delay is corrected and sent and the context starts over.
+RANGE_TIMEOUT frame syncs. It keeps the frame count of the request, the
+frame count of the delay's last transmission once it is acknowledged (the
+count at the acknowledgment less ``msg_rng_age``), and the offset that caused
+the last correction. An offset for the ONU in this wait is first checked for
+a burst sent under an older delay, because the message was lost and sent
+again late (review case R20). With the delay acknowledged, that is a grant
+asked for less than RANGE_DELAY frame syncs after the last transmission, and
+the grant is asked for again RANGE_DELAY frames later. Without it, that is an
+offset nearer the last correction's offset than zero, and the burst is
+ignored until the time-out asks again. The second rule is needed because a
+burst more than LATE_THRESHOLD off carries no header, so it can never be
+acknowledged. Otherwise, within DRIFT_THRESHOLD1 the ONU goes into
+operation, and beyond it the delay is corrected and sent and the context
+starts over. A correction can replace a delay that is still out; the message
+engine then ends the older delay first (superseded), and that event is only
+counted off.
 
 A delay that fails or is refused leaves the context waiting RANGE_TIMEOUT
 frames, after which the same delay is sent again. A time-out asks for the
@@ -163,13 +169,13 @@ grant again. Each new request and each delay sent again counts one retry,
 and when a retry is needed after RANGE_RETRIES of them, the ONU is sent
 deactivate and freed.
 
-For example, at Teqd 1 with the reset values, a delay sent by the sweep of
-frame 11 is asked for in frame 14. If the message is lost, the burst of that
-grant comes under the older delay and is not acknowledged, so its offset is
-held. The retransmission goes out with the sweep of frame 19, the time-out
-asks for the grant again in frame 22 and drops the held offset, and the
-burst of the new grant, under the new delay, is acknowledged and judged
-(22 - 19 = 3).
+For example, at Teqd 1 with the reset values, a ranging burst 100 bits late
+gives a correction whose delay is sent by the sweep of frame 11, and the
+grant is asked for in frame 14. If the message is lost, the burst of that
+grant comes under the older delay, again about 100 bits late, and is
+ignored. The retransmission goes out with the sweep of frame 19, the
+time-out asks for the grant again in frame 22, and the burst of that grant,
+under the new delay, lands near zero and is judged.
 
 A disable command, or clearing ENABLE, aborts the context. A request that is
 up stays up until its acknowledgment, as the interface requires, and the

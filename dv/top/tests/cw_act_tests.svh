@@ -36,6 +36,8 @@ class cw_act_test extends cw_ctl_activation_test;
     endcase
     onu_count = rates.size();
     still = 1;
+    // a missed or refused assign costs one more quiet window, as a collision
+    collide = (test_name == "act_reassign" || test_name == "act_refused");
     stretch_watchdog(activation_bound() + 140);
   endfunction
 
@@ -282,7 +284,9 @@ class cw_act_test extends cw_ctl_activation_test;
     begin
       int previous = 40;
       bit overshoot = 0;
-      for (int f = 0; f < 30; f++) begin
+      // At Teqd 3 each correction waits for its acknowledgment and the hold,
+      // about 10 frames, so four corrections of 9 bits take up to 50 frames.
+      for (int f = 0; f < 60; f++) begin
         int residual;
         wait_frames(1);
         residual = onu.arrival_offset(onu.parser.frame_counter + 2);
@@ -291,7 +295,7 @@ class cw_act_test extends cw_ctl_activation_test;
       end
       env.check(!overshoot, $sformatf("%s: a correction overshot, %0d bits off", onu.name,
                                       previous));
-      env.check(previous <= 16, $sformatf("%s still lands %0d bits off 30 frames after a step",
+      env.check(previous <= 16, $sformatf("%s still lands %0d bits off 60 frames after a step",
                                           onu.name, previous));
     end
     env.regs.read(CW_UNIT_RNG, RngCorrections, value, slverr);
