@@ -283,7 +283,9 @@ The testbench plays the allocator (quiet and ranging acknowledgments, quiet
 sub-window descriptors on the tap), the aligner (offsets and empty tokens),
 the deframer (decoded discovery codewords, which go through the deframer's
 ``cw_usd_disc`` into ``cw_rng`` as in the top) and the message engine with
-random ``ready``. Its reference model in ``rng_env_pkg`` is written from the
+random ``ready``. Unless a test plays the engine's events itself, each delay
+message is reported sent 8 cycles after it is taken and acknowledged 8
+cycles later. Its reference model in ``rng_env_pkg`` is written from the
 interface specification. After every stimulus the testbench waits until the
 unit is idle and compares every message in order, the active and down level
 of every ONU, the loss-of-burst alarm and both requests; snapshots and all
@@ -305,6 +307,16 @@ Directed cases:
   first, late), loss of burst, and the lost ONU freed by the sweep within one
   to two passes;
 * disable and enable of an ONU in operation;
+* a correction that the engine gives up for a newer one and then loses: the
+  next ranging burst, under the older delay, corrects nothing, and the grant
+  after the time-out and the late acknowledgment ends ranging;
+* a refused delay sent again after RANGE_TIMEOUT;
+* a correction in operation that fails, is sent again, and holds offsets
+  until its acknowledgment and DRIFT_HOLD frames after its last
+  transmission;
+* a serial number answering again while discovered (same ID, assign again),
+  in operation (stopped), lost (dropped) and disabled (disable again);
+* ENABLE refused at Teqd 0 and DRIFT_HOLD's reset value of 8;
 * 24 back-to-back events that overflow the event queues (the count is checked
   against the bound given by the queue depth and job length);
 * activation frozen with events, responses and frame syncs arriving;
@@ -322,9 +334,11 @@ A random phase of 600 steps follows, with ONU agents that have their own
 round-trip time and drift, random register settings, stale and failed
 responses, commands and backpressure. The bound checker
 (``dv/checkers/cw_rng_checker.sv``) asserts the request and message
-handshakes, room in both internal queues, one job at a time with table writes
-only in the write phase, the level rules and the configuration answer within
-12 cycles.
+handshakes, room in every internal queue (the delay event queue included),
+the count of delay messages out against the per-ONU bits and its bound of
+16, a response either taken or its candidate checked, one job at a time with
+table writes only in the write phase, the level rules and the configuration
+answer within 12 cycles.
 
 Results
 -------
@@ -332,9 +346,10 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 6,599 to 10,065 checks each, 0 failed
+``make test-rng``               4 runs, 7,393 to 11,187 checks each, 0 failed
 ``make target-rng``             20 seeds at 128 ONUs, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    14,515 cells, 3,897 registers, slack 24 ps
-                                at 360 MHz at the slow corner
+``make synth-unit UNIT=rng``    24,271 cells, 6,243 registers, slack 397 ps
+                                (357 ps with an ideal clock) at 360 MHz at
+                                the slow corner
 =============================== ============================================

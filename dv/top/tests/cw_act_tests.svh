@@ -74,20 +74,49 @@ class cw_act_test extends cw_ctl_activation_test;
     enable_ranging(ranging_started);
   endtask
 
-  // An ONU that has its ID gets the profile of its own rate
+  // An ONU that has its ID gets the profile of its own rate. The shadow bank
+  // holds the table from before the last commit, so every grant is written
+  // again with the profiles.
   task profile_assigned();
     bit slverr;
     bit any = 0;
     foreach (env.onus[i]) begin
       int id = env.onus[i].onu_id;
       if (id == cw_onu::Unassigned || profiled.exists(id)) continue;
-      profiled[id] = 1;
-      env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, env.onus[i].rate, 8'd0, 4'd0,
-                                                      12'd44}, slverr);
-      env.check(!slverr, "ONU profile write refused");
+      profiled[id] = env.onus[i].rate;
       any = 1;
     end
-    if (any) env.regs.commit(env);
+    if (!any) return;
+    for (int id = 0; id < 16; id++) begin
+      cw_grant_setup grant = new;
+      bit rate = profiled.exists(id) ? profiled[id] : CW_RATE_10G;
+      env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, rate, 8'd0, 4'd0, 12'd44},
+                     slverr);
+      env.check(!slverr, "ONU profile write refused");
+      grant.alloc = 12'h060 + id;
+      grant.onu_id = id;
+      grant.size = 60;
+      env.regs.add_grant(grant, env);
+    end
+    env.regs.commit(env);
+  endtask
+
+  // state and delay of an ONU, the delay from its rate and round trip
+  task check_rate_state(cw_onu onu);
+    bit [31:0] status, eqd;
+    bit slverr;
+    longint expected = longint'(env.teqd) * CW_US_UNITS_PER_FRAME * onu.bits_per_unit()
+        - onu.round_trip(line_frame());
+    env.regs.write(CW_UNIT_RNG, RngOnuSelect, onu.onu_id, slverr);
+    wait_cycles(1000);
+    env.regs.read(CW_UNIT_RNG, RngOnuStatus, status, slverr);
+    env.check(!slverr && status[31] && status[2:0] == 3 && status[5] == onu.rate, $sformatf(
+              "%s (ONU ID %0d): ONU_STATUS 0x%08h, operation at rate %0d expected", onu.name,
+              onu.onu_id, status, onu.rate));
+    env.regs.read(CW_UNIT_RNG, RngOnuEqd, eqd, slverr);
+    env.check(!slverr && longint'(eqd) - expected <= 24 && expected - longint'(eqd) <= 24,
+              $sformatf("%s: ONU_EQD %0d, round trip %0d gives %0d", onu.name, eqd,
+                        onu.round_trip(line_frame()), expected));
   endtask
 
   // Waits for every ONU in operation, giving each its profile on the way
@@ -112,7 +141,7 @@ class cw_act_test extends cw_ctl_activation_test;
   endfunction
 
   task traffic_and_checks();
-    foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) check_onu_state(env.onus[i], 3);
+    foreach (env.onus[i]) if (env.onus[i].onu_id != cw_onu::Unassigned) check_rate_state(env.onus[i]);
     if (onu_ids.size() != 0) begin
       ds_frames = 8 * onu_ids.size();
       queue_ds_traffic(ds_frames);
