@@ -872,7 +872,8 @@ free        The ONU ID is unused
 discovered  A response was accepted and the ID assigned; waiting for ranging
 ranging     Assign and delay messages sent; ranging grant outstanding
 operation   Ranged; bursts are granted
-lost        Stopped by drift or loss of burst; the ID is held, then freed
+lost        Stopped by drift, loss of burst or a response from its serial
+            number; the ID is held, then freed
 disabled    Disabled by command; the ID is held until it is enabled again
 =========== ===================================================================
 

@@ -467,10 +467,50 @@ Target                          Result                                Wall time
 Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
 port stimulus reaches them in the default test build. Counter values above
 2^32 cannot be reached in simulation, so the 64-bit read is checked with high
-words of 0 only. All ONUs of the activation tests run at 10 Gb/s, and QUIET_RATE
-keeps its reset value, so every window is a 10 Gb/s window. Two rules are not
-checked at the ports: that ranging hands over at most two assign messages per
-frame, and that one ONU is ranged at a time.
+words of 0 only. Two rules are not checked at the ports: that ranging hands
+over at most two assign messages per frame, and that one ONU is ranged at a
+time.
+
+Activation tests
+----------------
+
+The tests of ``dv/top/tests/cw_act_tests.svh`` (``make test-act-<name>``)
+reuse the activation test's ONUs, bound and checks, give each ONU the
+profile of its own rate once it has its ID, and check ONU_EQD against
+Teqd x 78,125 x *b* minus the round trip at the ONU's own *b*. The first
+five run in ``make test``, the last two in ``make target-ctl``.
+
+================== ============================================================
+Test               Stimulus and checks
+================== ============================================================
+``reassign``       One ONU loses its first assign message and answers the next
+                   window: it is sent the same ID, RESPONSES is 1, KNOWN at
+                   least 1 and RANGE_FAILED 0
+``lost_delay``     The ONU's round trip grows by 100 bits after its response,
+                   so the first ranging burst is corrected, and the
+                   correction is lost. Every delay the ONU takes after the
+                   first must be within 24 bits of Teqd x 78,125 x 16 minus
+                   its round trip, so a burst under the old delay must not
+                   correct the new one again
+``refused``        Two ONUs answer one window while the CPU fills the
+                   broadcast queue, so one assign is refused (a 0x83 event
+                   with the ranging bit). The ONU answers again and is given
+                   the same ID: RESPONSES 2, RANGE_FAILED 0
+``teqd``           Teqd 3: CONTROL.ENABLE refused at Teqd 0, DRIFT_HOLD reads 8
+                   after reset, and a 40-bit step is corrected without an
+                   overshoot, to within 16 bits after 60 frames
+``rate25``         Two 25 Gb/s ONUs with QUIET_RATE 1, then traffic both ways
+``mixed``          Two 10 Gb/s and two 25 Gb/s ONUs with QUIET_RATE 2, so the
+                   windows alternate in rate and each ONU answers its own
+``pool``           128-ONU build: the CPU keeps the pool full with messages
+                   for IDs 32 to 48, which nobody holds. Its transfers are
+                   refused at the 16 kept slots and no ranging message is
+                   refused while two ONUs are activated
+================== ============================================================
+
+Each window has one rate (*Discovery* in the interface specification), so
+10 and 25 Gb/s ONUs can never answer one window together; ``mixed`` puts
+both on one PON with windows of both rates instead.
 
 Not yet covered
 ---------------

@@ -124,12 +124,15 @@ class cw_act_test extends cw_ctl_activation_test;
     int bound = activation_bound();
     bit [31:0] ranged;
     bit slverr;
-    for (int waited = 0; waited < bound; waited++) begin
+    int waited;
+    for (waited = 0; waited < bound; waited++) begin
       profile_assigned();
       env.regs.read(CW_UNIT_RNG, RngRanged, ranged, slverr);
       if (ranged >= onu_count && all_assigned()) break;
       wait_frames(1);
     end
+    $display("activation: RANGED %0d after %0d frames with the profiles of their rates", ranged,
+             waited);
     activate();
   endtask
 
