@@ -122,6 +122,11 @@ for one more message.
 Ingress and egress
 ------------------
 
+A CPU transfer to ONU 0xFF is a broadcast unless header bit 32 is set, which
+makes it a unicast message for ONU 255 (only valid in the 256-ONU build), and
+a ranging message is a broadcast when its type is 0x40, 0x41 or 0x44. The
+broadcast queue is queue ONU_COUNT, so all 256 IDs keep their own queue.
+
 The ingress takes a free slot at the header beat of a CPU transfer, writes
 the data beats into it and, at ``tlast``, sends one enqueue request that
 says whether the transfer was good. The operation unit then links the slot
