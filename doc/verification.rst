@@ -512,6 +512,33 @@ Each window has one rate (*Discovery* in the interface specification), so
 10 and 25 Gb/s ONUs can never answer one window together; ``mixed`` puts
 both on one PON with windows of both rates instead.
 
+Results on seed 1, on the shared machine, each run taking 3 to 5 minutes
+under the load of other simulations:
+
+======================== ======================================================
+Target                   Result
+======================== ======================================================
+``test-act-reassign``    passed, RANGED 1 after 28 frames of 38, two responses,
+                         RESPONSES 1, one retry
+``test-act-lost_delay``  passed, RANGED 1 after 22 frames of 30, one message
+                         lost, two retries, every delay after the first within
+                         24 bits
+``test-act-refused``     passed, RANGED 2 after 22 frames of 52, three
+                         responses, RESPONSES 2
+``test-act-teqd``        passed, RANGED 1 after 17 frames of 36, the step
+                         corrected without an overshoot
+``test-act-rate25``      passed, RANGED 2 after 19 frames of 44
+``test-act-mixed``       passed, RANGED 4 after 32 frames of 72
+``test-act-pool``        passed, RANGED 2 after 20 frames of 44, 29,765 CPU
+                         transfers refused, 16 slots free at the end
+======================== ======================================================
+
+On the RTL before these changes (with the ONU model of that time), ``reassign``
+gives the ONU a second ID (RESPONSES 2, ranging of the first ID never ends),
+``lost_delay`` ends with a delay 100 bits off (the correction applied twice),
+and ``pool`` refuses 9 ranging messages and ranges neither ONU. Every
+activation test also fails there on DRIFT_HOLD's reset value of 6.
+
 Not yet covered
 ---------------
 

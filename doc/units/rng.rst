@@ -330,6 +330,10 @@ Directed cases:
 * reset with a response in flight and a register read in the first cycle
   after initialization.
 
+At the top level, the activation tests of the test plan (``make
+test-act-<name>``) run a missed assign, a lost correction, a refused assign,
+a pool kept full by the CPU, Teqd 3 and 25 Gb/s ONUs through the whole block.
+
 A random phase of 600 steps follows, with ONU agents that have their own
 round-trip time and drift, random register settings, stale and failed
 responses, commands and backpressure. The bound checker
