@@ -537,7 +537,9 @@ On the RTL before these changes (with the ONU model of that time), ``reassign``
 gives the ONU a second ID (RESPONSES 2, ranging of the first ID never ends),
 ``lost_delay`` ends with a delay 100 bits off (the correction applied twice),
 and ``pool`` refuses 9 ranging messages and ranges neither ONU. Every
-activation test also fails there on DRIFT_HOLD's reset value of 6.
+activation test checks DRIFT_HOLD's reset value of 8, which read 6 in those
+runs and in a run of ``rate25``; ``refused``, ``teqd`` and ``mixed`` were not
+run on that RTL.
 
 Not yet covered
 ---------------

@@ -225,9 +225,9 @@ module cw_msg_queue #(
       issue_queue = assign_onu_wide[QUEUE_W-1:0];
       issue_flags = 6'b010000;
     end else if (msg_enq_valid) begin
-      issue_kind  = MSG_OP_ENQ;
+      issue_kind = MSG_OP_ENQ;
       issue_queue = enq_queue;
-      issue_arg   = {msg_enq_assign_onu, msg_enq_slot};
+      issue_arg = {msg_enq_assign_onu, msg_enq_slot};
       issue_flags = {
         msg_enq_delay, msg_enq_urgent, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot
       };
@@ -411,31 +411,31 @@ module cw_msg_queue #(
   assign age = (age_full > 8'd15) ? 4'd15 : age_full[3:0];
   assign enq_slot = op_arg_s2[7:0];
 
-  reg [MSG_STATE_W-1:0] next_state;
-  reg                   do_free;
-  reg [ MSG_SLOT_W-1:0] free_slot;
-  reg                   do_event;
-  reg [            1:0] event_code;
-  reg [            7:0] event_seq;
-  reg [ MSG_STATUS_W-1:0] event_status;
-  reg                   do_rng;
-  reg [            1:0] rng_event;
-  reg                   do_tx;
-  reg [            7:0] tx_seq;
-  reg [            7:0] tx_flags;
-  reg                   do_link;
-  reg [ MSG_SLOT_W-1:0] link_addr;
-  reg [ MSG_SLOT_W-1:0] link_data;
-  reg                   do_pop;
-  reg                   queued_up;
-  reg                   queued_down;
-  reg                   flush_more;
-  reg                   cnt_refused;
-  reg                   cnt_failed;
-  reg                   cnt_bad;
-  reg                   cnt_sent;
-  reg                   cnt_acked;
-  reg                   do_assign;
+  reg [ MSG_STATE_W-1:0] next_state;
+  reg                    do_free;
+  reg [  MSG_SLOT_W-1:0] free_slot;
+  reg                    do_event;
+  reg [             1:0] event_code;
+  reg [             7:0] event_seq;
+  reg [MSG_STATUS_W-1:0] event_status;
+  reg                    do_rng;
+  reg [             1:0] rng_event;
+  reg                    do_tx;
+  reg [             7:0] tx_seq;
+  reg [             7:0] tx_flags;
+  reg                    do_link;
+  reg [  MSG_SLOT_W-1:0] link_addr;
+  reg [  MSG_SLOT_W-1:0] link_data;
+  reg                    do_pop;
+  reg                    queued_up;
+  reg                    queued_down;
+  reg                    flush_more;
+  reg                    cnt_refused;
+  reg                    cnt_failed;
+  reg                    cnt_bad;
+  reg                    cnt_sent;
+  reg                    cnt_acked;
+  reg                    do_assign;
 
   always @(*) begin
     next_state = state_s2;
@@ -655,8 +655,8 @@ module cw_msg_queue #(
       msg_cnt_sent <= 1'b0;
       msg_cnt_acked <= 1'b0;
     end else begin
-      state_write  <= op_valid_s2;
-      link_write   <= op_valid_s2 && do_link;
+      state_write <= op_valid_s2;
+      link_write <= op_valid_s2 && do_link;
       msg_ev_valid <= op_valid_s2 && do_event;
       msg_tx_valid <= op_valid_s2 && do_tx;
       msg_rng_valid <= op_valid_s2 && do_rng;
@@ -676,18 +676,18 @@ module cw_msg_queue #(
 
   always @(posedge clk) begin
     if (op_valid_s2) begin
-      state_waddr  <= op_queue_s2;
-      state_wdata  <= next_state;
-      link_waddr   <= link_addr;
-      link_wdata   <= link_data;
-      msg_ev_data  <= {event_code, op_onu, event_seq, event_status, msg_frame};
-      msg_tx_slot  <= st_head;
-      msg_tx_onu   <= op_onu;
-      msg_tx_seq   <= tx_seq;
+      state_waddr <= op_queue_s2;
+      state_wdata <= next_state;
+      link_waddr <= link_addr;
+      link_wdata <= link_data;
+      msg_ev_data <= {event_code, op_onu, event_seq, event_status, msg_frame};
+      msg_tx_slot <= st_head;
+      msg_tx_onu <= op_onu;
+      msg_tx_seq <= tx_seq;
       msg_tx_flags <= tx_flags;
-      msg_rng_onu  <= op_onu;
+      msg_rng_onu <= op_onu;
       msg_rng_event <= rng_event;
-      msg_rng_age  <= (rng_event == MSG_RNG_ACKED) ? age : 4'd0;
+      msg_rng_age <= (rng_event == MSG_RNG_ACKED) ? age : 4'd0;
       if (do_assign) begin
         assign_onu <= op_arg_s2[15:8];
       end
@@ -697,10 +697,10 @@ module cw_msg_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_ranging <= {MSG_POOL_SLOTS{1'b0}};
-      slot_delay <= {MSG_POOL_SLOTS{1'b0}};
+      slot_delay   <= {MSG_POOL_SLOTS{1'b0}};
     end else if (op_valid_s2 && (op_kind_s2 == MSG_OP_ENQ) && !enq_bad && !enq_noslot) begin
       slot_ranging[enq_slot] <= enq_ranging;
-      slot_delay[enq_slot] <= enq_delay;
+      slot_delay[enq_slot]   <= enq_delay;
     end
   end
 

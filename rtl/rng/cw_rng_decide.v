@@ -98,18 +98,18 @@ module cw_rng_decide (
   localparam [3:0] JOB_QUIET = 4'd8;
   localparam [3:0] JOB_EVENT = 4'd9;
 
-  wire [RNG_SERIAL_W-1:0] rng_e_serial;
-  wire [   RNG_EQD_W-1:0] rng_e_eqd;
-  wire                    rng_ctx_match;
-  wire                    rng_ctx_here;
-  wire [             7:0] rng_event_frame;
-  wire [             7:0] rng_asked_after;
-  wire                    rng_burst_ok;
-  wire signed [     16:0] rng_offset_now;
-  wire signed [     16:0] rng_offset_moved;
-  wire        [     16:0] rng_size_now;
-  wire        [     16:0] rng_size_moved;
-  wire                    rng_old_delay;
+  wire        [RNG_SERIAL_W-1:0] rng_e_serial;
+  wire        [   RNG_EQD_W-1:0] rng_e_eqd;
+  wire                           rng_ctx_match;
+  wire                           rng_ctx_here;
+  wire        [             7:0] rng_event_frame;
+  wire        [             7:0] rng_asked_after;
+  wire                           rng_burst_ok;
+  wire signed [            16:0] rng_offset_now;
+  wire signed [            16:0] rng_offset_moved;
+  wire        [            16:0] rng_size_now;
+  wire        [            16:0] rng_size_moved;
+  wire                           rng_old_delay;
 
   assign rng_e_serial = rng_entry[RNG_E_SERIAL_LO+:RNG_SERIAL_W];
   assign rng_e_eqd = rng_entry[RNG_E_EQD_LO+:RNG_EQD_W];
@@ -303,7 +303,7 @@ module cw_rng_decide (
               rng_n_msg = 1'b1;
               rng_n_failed = 1'b1;
             end else begin
-              rng_n_ctx = RNG_CTX_DELAY;
+              rng_n_ctx   = RNG_CTX_DELAY;
               rng_n_retry = 1'b1;
             end
           end else if (rng_x1_offset_small) begin
