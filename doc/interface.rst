@@ -315,7 +315,9 @@ Bits  Field   Meaning
 55:48 onu     ONU ID
 47:40 seq     Message sequence number (block to CPU)
 39:32 status  Block to CPU: event status bits (see *Message protocol*);
-              CPU to block: bit 32 set with ONU 0xFF addresses ONU 255,
+              CPU to block: bit 32 set with ONU 0xFF addresses ONU 255
+              (in a build of 256 ONUs; in a smaller build the transfer is
+              discarded and counted in CPU_BAD like any ONU past the last),
               the other bits are ignored
 31:0  frame   Block to CPU: downstream frame counter, low 32 bits
 ===== ======= =================================================================
@@ -772,7 +774,9 @@ they leave the deframer.
 
 Activation needs Teqd of at least 1, because with Teqd 0 every response has
 a round-trip time above 0 and would be discarded. A CONTROL write that sets
-ENABLE while Teqd is 0 is therefore refused with PSLVERR. For example, at 25 Gb/s with Teqd of 1
+ENABLE while Teqd is 0 is therefore refused with PSLVERR, and while Teqd is 0
+activation is frozen as if ENABLE were clear, even when ENABLE was set
+before Teqd was written to 0 (CONTROL still reads back the bit). For example, at 25 Gb/s with Teqd of 1
 frame (3,125,000 bits), a window at unit 1,000 of frame 100, and a response
 found 52,340 bits into the sub-window that starts at unit 5,000 of frame 100
 with *D* = 12,000: *A* = 4,000 x 40 + 52,340 = 212,340, *RTT* = 200,340 and
@@ -899,10 +903,14 @@ A message for ONU *n* joins the tail of ONU *n*'s queue. It is refused when
 the queue already holds QUEUE_DEPTH messages (the one in flight included) or
 when the shared pool of 256 messages has no free slot it may take. A CPU
 transfer may not take the last 16 free slots, which are kept for ranging's
-messages. A broadcast from ranging is refused only at QUEUE_DEPTH + 1
-messages, and a delay or deactivate from ranging is never refused for the
-depth of its queue, only for want of a slot, so that CPU messages cannot
-hold up activation. A refused message from
+messages. A ranging message is never refused for want of a slot: while no
+slot is free the engine holds ``rng_msg_ready`` low, and the message waits
+until an acknowledgment or a failure frees one. A broadcast from ranging is
+refused only at QUEUE_DEPTH + 1 messages, and a delay or deactivate from
+ranging is never refused, so that CPU messages cannot hold up activation and
+a deactivate always reaches the line before its ID can be given out again
+(an ID is held for at least ONU_COUNT frames, a slot for at most
+(RETRY_LIMIT + 1) x TIMEOUT frames). A refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
@@ -915,7 +923,7 @@ A CPU transfer is checked before it is queued. It is discarded and counted in
 CPU_BAD, with no event, when ``tlast`` is not on the seventh beat (the
 transfer then ends at the beat with ``tlast``), when the header type is not
 0x01, when message byte 1 (the message type) is 0, or when the ONU is neither
-below the number of ONUs nor 0xFF. The engine overwrites message bytes 0, 2
+below the number of ONUs nor 0xFF with header bit 32 clear (a broadcast). The engine overwrites message bytes 0, 2
 and 3 with the ONU ID, the sequence number and the flags; byte 1 and bytes 4
 to 47 are sent as the CPU gave them. A ranging message is bytes 4 to 15 from
 ``rng_msg_payload`` and zeros from byte 16 on.

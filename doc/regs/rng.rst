@@ -6,7 +6,9 @@ Offset  Name             Type Description
 ======= ================ ==== ==================================================
 0x000   CONTROL          RW   Bit 0 ENABLE: activation on. Bit 1 DISCOVERY:
                               ask for quiet windows. A write that sets ENABLE
-                              while Teqd is 0 is refused. Reset 0
+                              while Teqd is 0 is refused, and Teqd 0 written
+                              later freezes activation as if ENABLE were
+                              clear. Reset 0
 0x004   QUIET_PERIOD     RW   Bits 15:0: frames between quiet window requests;
                               values below 8 act as 8. Reset 16
 0x008   QUIET_UNITS      RW   Bits 17:0: quiet window length in units, at most

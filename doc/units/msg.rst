@@ -100,8 +100,11 @@ ONU cannot keep a delay from it.
 
 The ingress gives a CPU transfer a slot only while more than 16 are free
 (``MSG_KEPT_SLOTS``), so a CPU that fills the pool leaves 16 slots to
-ranging. Ranging has at most 16 delay messages out, and its broadcasts leave
-the pool at the next sweep.
+ranging. Ranging's deactivates share those slots and are never acknowledged
+by a lost ONU, so they can use them all. A ranging message therefore waits
+at ``rng_msg_ready`` for a free slot instead of being refused: slots come
+back as messages end, within (RETRY_LIMIT + 1) x TIMEOUT frames, well
+before a lost ONU's ID is freed.
 
 The queue decision also tells ranging about its delay messages, which a
 per-slot bit marks. It reports the first transmission (the sweep that sends

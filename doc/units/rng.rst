@@ -177,7 +177,8 @@ ignored. The retransmission goes out with the sweep of frame 19, the
 time-out asks for the grant again in frame 22, and the burst of that grant,
 under the new delay, lands near zero and is judged.
 
-A disable command, or clearing ENABLE, aborts the context. A request that is
+A disable command, or clearing ENABLE, aborts the context. Teqd 0 freezes
+the unit like a clear ENABLE. A request that is
 up stays up until its acknowledgment, as the interface requires, and the
 context goes idle after it.
 
@@ -226,13 +227,23 @@ Delay messages
 
 Every delay message that ranging hands over ends in exactly one event from
 the message engine (acknowledged, failed or refused), and a first
-transmission event comes before the first two. Ranging marks an ONU's bit
-when it hands over a delay and clears it at the end event, so it never has
-two delays out for one ONU, and it ignores an end event whose ONU has no bit
-set. At most 16 bits are set at once: a correction in operation that would
-set the sixteenth waits (the filter keeps running and the next offset tries
-again), which leaves one for the context. The event queue of 16 entries can
-therefore never overflow, and the message engine needs no ready.
+transmission event comes before the first two. The first transmission goes
+straight to the context and is not queued; only the end events are. Ranging
+marks an ONU's bit when it hands over a delay and clears it at the end
+event, and it ignores an end event whose ONU has no bit set. Only the context
+can hand over a delay while the ONU's bit is set, when it corrects a ranging
+burst before the delay is acknowledged. The bit then stays set for the new
+delay, the engine ends the older one first (superseded), and the context
+counts that event off without touching the bit. At most 16 bits are set at
+once: a correction in operation that would set the sixteenth waits (the
+filter keeps running and the next offset tries again), which leaves one for
+the context. The context replaces at most one delay per retry, at most 15,
+so at most 31 end events can be waiting, and the event queue has 32
+entries. It never overflows, and the message engine needs no ready.
+
+While the message engine waits for a free pool slot, ranging's message
+queue stays full and only snapshot jobs start, so offsets and missing bursts
+may overflow their queues (EVENT_OVERFLOW) during that time.
 
 In operation the bit is part of the hold. The acknowledgment writes the
 frame of the last transmission into the entry's stamp, so DRIFT_HOLD counts

@@ -1124,7 +1124,35 @@ module tb_msg #(
     cfg_read(REG_FREE_SLOTS, value);
     check(value == 15, $sformatf("FREE_SLOTS %0d after a ranging delay in a kept slot", value));
     check(rng_events[ONU_COUNT - 1][3] == 0, "ranging delay refused with kept slots free");
-    sync_off = 1'b0;
+    // ranging takes the other 15 kept slots, and its next message waits for
+    // a free slot instead of being refused
+    for (int n = 0; n < 15; n++) rng_send(n, 8'h43, 96'd0);
+    repeat (50) @(posedge clk);
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 0, $sformatf("FREE_SLOTS %0d with the pool full", value));
+    begin
+      bit waiting = 1'b1;
+      fork
+        begin
+          rng_send(ONU_COUNT - 2, 8'h43, 96'd0);
+          waiting = 1'b0;
+        end
+      join_none
+      repeat (2000) @(posedge clk);
+      check(waiting, "a ranging message was taken with no free slot");
+      sync_off = 1'b0;
+      for (int f = 0; f < 80 && waiting; f++) repeat (FRAME) @(posedge clk);
+      check(!waiting, "a ranging message still waits for a slot");
+    end
+    check(refused_seen[ONU_COUNT] == 1 && refused_seen[ONU_COUNT - 1] == 1 &&
+          refused_seen[ONU_COUNT - 2] == 0, "a ranging message was refused for want of a slot");
+    begin
+      int seen = 0;
+      for (int f = 0; f < 80 && unresolved() > 0; f++) begin
+        repeat (FRAME) @(posedge clk);
+        reset_failed(seen);
+      end
+    end
     wait_settled(80);
     final_checks("kept_slots");
   endtask

@@ -583,6 +583,19 @@ module tb_rng #(
     write_reg(REG_CONTROL, 2);
     check_register(REG_CONTROL, 2, "CONTROL with DISCOVERY alone at Teqd 0");
     write_reg(REG_CONTROL, 0);
+    // Teqd 0 set after ENABLE freezes activation
+    cfg_teqd = 2'd1;
+    write_reg(REG_CONTROL, 1);
+    repeat (4) @(posedge clk);
+    check(!(&rng_onu_active), "activation enabled at Teqd 1 leaves free ONUs inactive");
+    @(negedge clk);
+    cfg_teqd = 2'd0;
+    repeat (4) @(posedge clk);
+    check(&rng_onu_active && !(|rng_onu_down), "Teqd 0 does not freeze activation");
+    check_register(REG_CONTROL, 1, "CONTROL while Teqd is 0");
+    @(negedge clk);
+    cfg_teqd = 2'd1;
+    write_reg(REG_CONTROL, 0);
     cfg_teqd = 2'(settings.teqd);
     cfg_access(1'b0, 'h200, 0, data, error);
     check(error && data == 0, "unmapped read");

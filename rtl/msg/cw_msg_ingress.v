@@ -71,7 +71,9 @@ module cw_msg_ingress #(
   wire        ing_cpu_slot;
 
   assign ing_open = msg_ready && (ing_state == ING_IDLE) && !msg_enq_valid && msg_room;
-  assign ing_take_rng = ing_open && rng_msg_valid;
+  // A ranging message waits for a free slot rather than being refused, so a
+  // deactivate is never lost to a full pool.
+  assign ing_take_rng = ing_open && rng_msg_valid && (msg_free_valid || !ing_onu_ok_rng);
   assign rng_msg_ready = ing_take_rng;
   assign s_cpu_tready = (ing_open && !rng_msg_valid) || (ing_state == ING_CPU) ||
       (ing_state == ING_DRAIN);

@@ -97,6 +97,7 @@ localparam RNG_ENTRY_W = 130;
 // serial number look-up and delay messages outstanding
 localparam RNG_FOLD_W = 12;
 localparam RNG_DELAYS_MAX = 16;
+localparam RNG_EVENTS_MAX = 32;
 localparam RNG_EVENT_W = 14;
 
 // events from the message engine about delay messages

@@ -156,7 +156,7 @@ module cw_rng_ctl #(
   wire        [                      2:0] rng_drift_count;
   wire        [                      2:0] rng_miss_count;
   wire        [                      3:0] rng_dq_count;
-  wire        [                      4:0] rng_ev_count;
+  wire        [                      5:0] rng_ev_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // message queue; room for a message is checked before a job starts
@@ -361,13 +361,15 @@ module cw_rng_ctl #(
       .fifo_count    (rng_dq_count)
   );
 
-  // The message engine ends every delay message with one event, and at most
-  // RNG_DELAYS_MAX delays are out at once, so this queue never fills.
+  // The message engine ends every delay message with one event. At most
+  // RNG_DELAYS_MAX ONUs have a delay out, plus the context's replaced delays
+  // (one per retry), so 32 entries never fill. First transmissions go
+  // straight to the context and are not queued.
   assign rng_ev_in = msg_rng_valid && (msg_rng_event != RNG_EV_SENT);
 
   cw_fifo #(
       .WIDTH(RNG_EVENT_W),
-      .DEPTH(RNG_DELAYS_MAX)
+      .DEPTH(RNG_EVENTS_MAX)
   ) u_events (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -425,8 +427,10 @@ module cw_rng_ctl #(
   assign rng_discovery_ok = rng_res_valid && rng_assign_room && rng_look_ready;
   // the jobs below discovery also wait while its look-up settles
   assign rng_discovery_wait = rng_res_valid && rng_assign_room && !rng_look_ready;
-  assign rng_can_start = !rng_job_active && rng_msg_room;
-  assign rng_any = rng_snap_req || (rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
+  // A snapshot sends nothing, so it alone may start while the message queue is
+  // full, which lasts while the message engine waits for a free pool slot.
+  assign rng_can_start = !rng_job_active;
+  assign rng_any = rng_snap_req || (rng_msg_room && rng_enable && (rng_cmd_valid || rng_drift_head_valid ||
       rng_miss_head_valid || rng_ev_ok || rng_ctx == RNG_CTX_TIMEOUT || rng_assign_ok ||
       rng_discovery_ok || (!rng_discovery_wait && (rng_sweep_due || rng_quiet_due))));
   assign rng_start = rng_can_start && rng_any;
@@ -435,7 +439,9 @@ module cw_rng_ctl #(
     rng_select = JOB_SNAPSHOT;
     rng_select_onu = rng_snap_onu;
     rng_select_offset = 16'sd0;
-    if (rng_enable && rng_cmd_valid) begin
+    if (!rng_msg_room) begin
+      rng_select = JOB_SNAPSHOT;
+    end else if (rng_enable && rng_cmd_valid) begin
       rng_select = JOB_COMMAND;
       rng_select_onu = rng_cmd_onu;
     end else if (rng_enable && rng_drift_head_valid) begin

@@ -15,7 +15,7 @@ module cw_rng_regs #(
     output reg         rng_cfg_ack,
     output reg  [31:0] rng_cfg_rdata,
     output reg         rng_cfg_error,
-    output reg         rng_enable,
+    output wire        rng_enable,
     output reg         rng_discovery,
     output reg  [15:0] rng_quiet_period,
     output reg  [ 1:0] rng_quiet_mode,
@@ -73,6 +73,7 @@ module cw_rng_regs #(
   reg  [RNG_COUNTER_W-1:0] rng_quiet;
   reg  [RNG_COUNTER_W-1:0] rng_overflow;
   reg  [RNG_COUNTER_W-1:0] rng_known;
+  reg                      rng_enable_bit;
   reg                      rng_snap_ready;
   reg  [              2:0] rng_snap_state_q;
   reg                      rng_snap_alarm_q;
@@ -105,6 +106,10 @@ module cw_rng_regs #(
   assign rng_cmd_ok = !rng_cmd_valid && rng_cmd_known &&
       ((rng_cfg_wdata[9:8] == RNG_CMD_DISABLE) || (rng_cfg_wdata[9:8] == RNG_CMD_ENABLE));
 
+  // Teqd 0 set later through the global register freezes activation as if
+  // ENABLE were clear
+  assign rng_enable = rng_enable_bit && (cfg_teqd != 2'd0);
+
   // read decode
   always @* begin
     rng_read = {CW_REG_W{1'b0}};
@@ -112,7 +117,7 @@ module cw_rng_regs #(
     rng_writable = 1'b0;
     case (rng_offset)
       RNG_REG_CONTROL: begin
-        rng_read[1:0] = {rng_discovery, rng_enable};
+        rng_read[1:0] = {rng_discovery, rng_enable_bit};
         rng_writable  = 1'b1;
       end
       RNG_REG_QUIET_PERIOD: begin
@@ -193,7 +198,7 @@ module cw_rng_regs #(
       rng_cfg_ack <= 1'b0;
       rng_cfg_rdata <= {CW_REG_W{1'b0}};
       rng_cfg_error <= 1'b0;
-      rng_enable <= 1'b0;
+      rng_enable_bit <= 1'b0;
       rng_discovery <= 1'b0;
       rng_quiet_period <= RNG_PERIOD_RESET;
       rng_quiet_mode <= RNG_RATE_10G;
@@ -230,7 +235,7 @@ module cw_rng_regs #(
               if (rng_cfg_wdata[0] && (cfg_teqd == 2'd0)) begin
                 rng_cfg_error <= 1'b1;
               end else begin
-                rng_enable <= rng_cfg_wdata[0];
+                rng_enable_bit <= rng_cfg_wdata[0];
                 rng_discovery <= rng_cfg_wdata[1];
               end
             end
