@@ -907,10 +907,12 @@ messages. A ranging message is never refused for want of a slot: while no
 slot is free the engine holds ``rng_msg_ready`` low, and the message waits
 until an acknowledgment or a failure frees one. A broadcast from ranging is
 refused only at QUEUE_DEPTH + 1 messages, and a delay or deactivate from
-ranging is never refused, so that CPU messages cannot hold up activation and
-a deactivate always reaches the line before its ID can be given out again
-(an ID is held for at least ONU_COUNT frames, a slot for at most
-(RETRY_LIMIT + 1) x TIMEOUT frames). A refused message from
+ranging is never refused, so that CPU messages cannot hold up activation. A
+deactivate then reaches the line before its ID can be given out again as
+long as a kept slot comes back sooner than a lost ID is freed: a ranging
+message ends within (RETRY_LIMIT + 1) x TIMEOUT frames (32 at the reset
+values), and a lost ID is held for at least ONU_COUNT frames. In the 16-ONU
+build at the reset values this does not hold. A refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
