@@ -228,9 +228,10 @@ random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
 
 The whole run takes about 7 s. ``make msg-verilator`` runs the same
 testbench under Verilator on seed 1. Synthesis (``make synth-unit UNIT=msg``) of
-the default build gives 16,819 cells and 4,695 registers with a setup slack
-of 523 ps at 360 MHz at the slow corner (648 ps with an ideal clock). The
-tightest path is the combinational ``rng_msg_valid`` to ``rng_msg_ready``.
+the default build gives 17,304 cells and 4,695 registers with a setup slack
+of 336 ps at 360 MHz at the slow corner (414 ps with an ideal clock). The
+tightest path is the combinational ``rng_msg_type`` to ``rng_msg_ready``,
+which also waits for a free slot.
 
 The Murphi model's runs and what they found are in *Message protocol* of the
 interface specification (``make model``, outside CI).

@@ -364,7 +364,7 @@ Run                             Result
 ``make test-rng``               4 runs, 7,393 to 11,187 checks each, 0 failed
 ``make target-rng``             20 seeds at 128 ONUs, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    24,271 cells, 6,243 registers, slack 397 ps
-                                (357 ps with an ideal clock) at 360 MHz at
+``make synth-unit UNIT=rng``    25,094 cells, 6,470 registers, slack 450 ps
+                                (404 ps with an ideal clock) at 360 MHz at
                                 the slow corner
 =============================== ============================================
