@@ -17,8 +17,13 @@ Module             Job
 ``cw_rng``         Top: frame count, event inputs, output levels
 ``cw_rng_disc``    Sub-window table, discovery queue, round-trip and delay
                    pipeline
-``cw_rng_ctl``     ONU table, job sequencer, ranging context, quiet window
-                   requests, message queue
+``cw_rng_ctl``     ONU table, job sequencer, event and message queues, first
+                   two compute stages
+``cw_rng_decide``  Third compute stage: what each job does
+``cw_rng_look``    Free ID search and serial number look-up
+``cw_rng_ctx``     Ranging context: grant request, timers, acknowledgment
+``cw_rng_quiet``   Frame count, lost ONU sweep, quiet window requests, assign
+                   budget
 ``cw_rng_regs``    Registers, command and snapshot handshake, counters
 ================== ============================================================
 
@@ -45,8 +50,8 @@ hold        1     Offsets are being ignored after a corrected delay
 stamp       8     Low 8 bits of the frame count when the delay was corrected
 =========== ===== =============================================================
 
-The states (3 bits per ONU), the loss-of-burst alarms and the sweep's aged
-bits sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
+The states (3 bits per ONU), the loss-of-burst alarms, the sweep's aged bits
+and the bits that mark a delay message as out sit in flops, because ``rng_onu_active``, ``rng_onu_down`` and the free
 ID search need all of them every cycle. The two level vectors are registered
 from the states. While CONTROL.ENABLE is clear they are all ones and all
 zeros, and no job runs.
@@ -56,6 +61,19 @@ groups of 16 at the default size, first free group then first free ID in it),
 so its answer trails a state change by two cycles. Jobs are separated by one
 idle cycle, and the discovery job reads the answer in its fifth cycle, so it
 always sees the states left by the job before it.
+
+Serial numbers are looked up the same way. Each ID keeps a 12-bit fold of its
+serial number (the XOR of its 12-bit pieces) in flops, written when the ID is
+given out. All folds of IDs that are not free are compared with the waiting
+response's fold in one cycle, and a second encoder picks the lowest match
+that the sequencer has not yet checked. The discovery job reads that ID's
+entry and compares the whole serial number. A match is a known ONU. A false
+match marks the ID as checked and leaves the response waiting, so the next
+discovery job tries the next candidate; with 128 IDs in use a new serial
+number meets a false match about once in 32 responses. The job waits until
+the compare and encoder stages have seen the response and the last table
+write (three cycles). The folds cost 12 flops per ID (1,536 at the default
+size).
 
 The RAM is not cleared after reset. Its entries are written when an ID is
 given out, and a snapshot of a free ONU shows zeros instead of the RAM word.
@@ -78,13 +96,15 @@ offset         An arrival offset from the aligner (``usa_drift_*``)
 missing        A missing burst from the aligner's empty tokens
 snapshot       Copy one entry for the ONU_* registers
 context        Ranging context steps: delay message, time-out, failure
+event          The message engine's event about a delay message
 discovery      Give a new ONU an ID from a computed response and send it
                the assign message
 sweep          One ONU per frame: lost ONUs are aged, then freed
 quiet          Ranging parameters message before a quiet window request
 ============== ================================================================
 
-Offsets and missing bursts each wait in a four-entry queue. The aligner sends
+Offsets and missing bursts each wait in a four-entry queue, and the message
+engine's events about delay messages in a 16-entry queue. The aligner sends
 at most one of each per receiver window, and a data window lasts at least 18
 words, so at seven cycles per job the queues only fill if the message engine
 holds ``rng_msg_ready`` low. An event that finds its queue full is counted in
@@ -119,16 +139,46 @@ the next frame sync.
 
 When the context is idle it takes the next ONU from the queue (one that has
 meanwhile been disabled is skipped), sends its equalization delay, and moves
-the ONU to ranging. The ranging request carries the ONU's rate from its
-response (``rng_range_rate``). It then waits RANGE_DELAY frame syncs,
-raises ``rng_range_req`` until ``bwa_range_ack``, and counts RANGE_TIMEOUT
-frame syncs. An offset report for the ONU in this wait ends it: within
-DRIFT_THRESHOLD1 the ONU goes into operation, otherwise the delay is corrected
-and sent and the grant is asked for again after RANGE_DELAY frames. A time-out
-asks again at once. Each new request counts one retry. When a retry is needed
-after RANGE_RETRIES of them, the ONU is sent deactivate and freed.
+the ONU to ranging. It waits while a delay message of an earlier holder of
+that ID is still out. The ranging request carries the ONU's rate from its
+response (``rng_range_rate``).
 
-A disable command, or clearing ENABLE, aborts the context. A request that is
+The context then waits for the message engine's event that the delay has
+been put on the line (``msg_rng_event`` 0), counts RANGE_DELAY frame syncs
+from there, raises ``rng_range_req`` until ``bwa_range_ack`` and counts
+RANGE_TIMEOUT frame syncs. It keeps the frame count of the request, the
+frame count of the delay's last transmission once it is acknowledged (the
+count at the acknowledgment less ``msg_rng_age``), and the offset that caused
+the last correction. An offset for the ONU in this wait is first checked for
+a burst sent under an older delay, because the message was lost and sent
+again late (review case R20). With the delay acknowledged, that is a grant
+asked for less than RANGE_DELAY frame syncs after the last transmission, and
+the grant is asked for again RANGE_DELAY frames later. Without it, that is an
+offset nearer the last correction's offset than zero, and the burst is
+ignored until the time-out asks again. The second rule is needed because a
+burst more than LATE_THRESHOLD off carries no header, so it can never be
+acknowledged. Otherwise, within DRIFT_THRESHOLD1 the ONU goes into
+operation, and beyond it the delay is corrected and sent and the context
+starts over. A correction can replace a delay that is still out; the message
+engine then ends the older delay first (superseded), and that event is only
+counted off.
+
+A delay that fails or is refused leaves the context waiting RANGE_TIMEOUT
+frames, after which the same delay is sent again. A time-out asks for the
+grant again. Each new request and each delay sent again counts one retry,
+and when a retry is needed after RANGE_RETRIES of them, the ONU is sent
+deactivate and freed.
+
+For example, at Teqd 1 with the reset values, a ranging burst 100 bits late
+gives a correction whose delay is sent by the sweep of frame 11, and the
+grant is asked for in frame 14. If the message is lost, the burst of that
+grant comes under the older delay, again about 100 bits late, and is
+ignored. The retransmission goes out with the sweep of frame 19, the
+time-out asks for the grant again in frame 22, and the burst of that grant,
+under the new delay, lands near zero and is judged.
+
+A disable command, or clearing ENABLE, aborts the context. Teqd 0 freezes
+the unit like a clear ENABLE. A request that is
 up stays up until its acknowledgment, as the interface requires, and the
 context goes idle after it.
 
@@ -172,14 +222,47 @@ delay and the range check, and the hand-off to the sequencer's discovery job.
 A sequence number that misses in the table, or a full queue, drops the
 response into DROPPED.
 
+Delay messages
+--------------
+
+Every delay message that ranging hands over ends in exactly one event from
+the message engine (acknowledged, failed or refused), and a first
+transmission event comes before the first two. The first transmission goes
+straight to the context and is not queued; only the end events are. Ranging
+marks an ONU's bit when it hands over a delay and clears it at the end
+event, and it ignores an end event whose ONU has no bit set. Only the context
+can hand over a delay while the ONU's bit is set, when it corrects a ranging
+burst before the delay is acknowledged. The bit then stays set for the new
+delay, the engine ends the older one first (superseded), and the context
+counts that event off without touching the bit. At most 16 bits are set at
+once: a correction in operation that would set the sixteenth waits (the
+filter keeps running and the next offset tries again), which leaves one for
+the context. The context replaces at most one delay per retry, at most 15,
+so at most 31 end events can be waiting, and the event queue has 32
+entries. It never overflows, and the message engine needs no ready.
+
+While the message engine waits for a free pool slot, ranging's message
+queue stays full and only snapshot jobs start, so offsets and missing bursts
+may overflow their queues (EVENT_OVERFLOW) during that time.
+
+In operation the bit is part of the hold. The acknowledgment writes the
+frame of the last transmission into the entry's stamp, so DRIFT_HOLD counts
+from there. A correction that fails or is refused is sent again at once with
+the value in the entry. Only one failed or refused event is taken per frame,
+so that a queue that refuses is not hit every job.
+
+Known serial numbers
+--------------------
+
+A response whose serial number holds an ID is handled by the rule of the
+interface specification: the assign message again in discovered and ranging,
+a stop without the alarm in operation, nothing in lost and the disable
+message again in disabled. KNOWN counts them. An assign or disable sent
+again counts against the two broadcasts per frame.
+
 Limits
 ------
 
-* A discovery response is accepted without looking for its serial number in
-  the table, because that would mean searching it. An ONU that missed its
-  assign message answers again and gets a second ONU ID. The first one fails
-  its ranging and is freed. A disabled ONU that missed its disable message can
-  likewise come back under a new ID.
 * The hold stamp has 8 bits. An ONU that sends no burst for 256 frames after a
   correction can have up to DRIFT_HOLD frames of offsets held later, where
   only the second threshold applies.
@@ -187,12 +270,16 @@ Limits
   sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
   when the first ranging burst needs a correction. Sixteen ONUs found
   together therefore need 100 to 200 frames.
-* The offset of a ranging burst is used without checking that the burst
-  header acknowledges the newest delay message. If that message is lost and
-  sent again only after the message engine's TIMEOUT, the burst still comes
-  under the older delay and the correction is applied twice. Fixing this
-  needs the message engine to report which TC frame carried the delay and
-  whether it was acknowledged.
+* The outcome of a deactivate message is not reported to ranging. An ONU
+  that is lost or disabled is not granted, so its deactivate is never
+  acknowledged and fails after the message engine's retries.
+* Refusals of ranging's broadcasts (parameters, assign, disable) are not
+  reported. A refused assign is recovered when the ONU answers the next
+  window, and a refused parameters message when the next window is asked
+  for.
+* The frame counts of the context are 8 bits wide, so a grant asked for more
+  than 127 frames after the delay's last transmission is taken for one asked
+  before it and asked again.
 
 Verification
 ------------
@@ -207,7 +294,9 @@ The testbench plays the allocator (quiet and ranging acknowledgments, quiet
 sub-window descriptors on the tap), the aligner (offsets and empty tokens),
 the deframer (decoded discovery codewords, which go through the deframer's
 ``cw_usd_disc`` into ``cw_rng`` as in the top) and the message engine with
-random ``ready``. Its reference model in ``rng_env_pkg`` is written from the
+random ``ready``. Unless a test plays the engine's events itself, each delay
+message is reported sent 8 cycles after it is taken and acknowledged 8
+cycles later. Its reference model in ``rng_env_pkg`` is written from the
 interface specification. After every stimulus the testbench waits until the
 unit is idle and compares every message in order, the active and down level
 of every ONU, the loss-of-burst alarm and both requests; snapshots and all
@@ -229,6 +318,16 @@ Directed cases:
   first, late), loss of burst, and the lost ONU freed by the sweep within one
   to two passes;
 * disable and enable of an ONU in operation;
+* a correction that the engine gives up for a newer one and then loses: the
+  next ranging burst, under the older delay, corrects nothing, and the grant
+  after the time-out and the late acknowledgment ends ranging;
+* a refused delay sent again after RANGE_TIMEOUT;
+* a correction in operation that fails, is sent again, and holds offsets
+  until its acknowledgment and DRIFT_HOLD frames after its last
+  transmission;
+* a serial number answering again while discovered (same ID, assign again),
+  in operation (stopped), lost (dropped) and disabled (disable again);
+* ENABLE refused at Teqd 0 and DRIFT_HOLD's reset value of 8;
 * 24 back-to-back events that overflow the event queues (the count is checked
   against the bound given by the queue depth and job length);
 * activation frozen with events, responses and frame syncs arriving;
@@ -242,13 +341,19 @@ Directed cases:
 * reset with a response in flight and a register read in the first cycle
   after initialization.
 
+At the top level, the activation tests of the test plan (``make
+test-act-<name>``) run a missed assign, a lost correction, a refused assign,
+a pool kept full by the CPU, Teqd 3 and 25 Gb/s ONUs through the whole block.
+
 A random phase of 600 steps follows, with ONU agents that have their own
 round-trip time and drift, random register settings, stale and failed
 responses, commands and backpressure. The bound checker
 (``dv/checkers/cw_rng_checker.sv``) asserts the request and message
-handshakes, room in both internal queues, one job at a time with table writes
-only in the write phase, the level rules and the configuration answer within
-12 cycles.
+handshakes, room in every internal queue (the delay event queue included),
+the count of delay messages out against the per-ONU bits and its bound of
+16, a response either taken or its candidate checked, one job at a time with
+table writes only in the write phase, the level rules and the configuration
+answer within 12 cycles.
 
 Results
 -------
@@ -256,9 +361,10 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 6,599 to 10,065 checks each, 0 failed
+``make test-rng``               4 runs, 7,393 to 11,187 checks each, 0 failed
 ``make target-rng``             20 seeds at 128 ONUs, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    14,515 cells, 3,897 registers, slack 24 ps
-                                at 360 MHz at the slow corner
+``make synth-unit UNIT=rng``    25,094 cells, 6,470 registers, slack 450 ps
+                                (404 ps with an ideal clock) at 360 MHz at
+                                the slow corner
 =============================== ============================================

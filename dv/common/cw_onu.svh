@@ -98,6 +98,11 @@ class cw_ds_message;
     return body[CW_MSG_SEQ_BYTE];
   endfunction
 
+  // flag bit 1 marks a message for every ONU
+  function bit broadcast();
+    return body[CW_MSG_FLAGS_BYTE][1];
+  endfunction
+
   function bit [63:0] field64(int first);
     bit [63:0] value = '0;
     for (int i = 0; i < 8; i++) value = {value[55:0], body[first+i]};
@@ -222,6 +227,8 @@ class cw_onu;
   int unsigned eqd_messages;
   int unsigned deactivations;
   int unsigned assignments;
+  int drop_assigns;
+  int assign_ids[$];
 
   // what an ONU ID brings with it: allocation and port IDs at these bases
   int id_alloc_base = -1;
@@ -414,14 +421,14 @@ class cw_onu;
       message.cycle = cycle;
       for (int i = 0; i < CW_MSG_BYTES; i++) message.body[i] = tc[offset+CW_MSG_BYTES*m+i];
       if (message.kind() == 0) error($sformatf("idle message sent downstream in frame %0d", frame));
-      if (message.onu() != 8'hff && (message.onu() != onu_id || onu_id == Unassigned)) continue;
+      if (!message.broadcast() && (message.onu() != onu_id || onu_id == Unassigned)) continue;
       if (disabled && message.kind() != MsgDisable) continue;
-      if (drop_messages > 0 && message.onu() != 8'hff) begin
+      if (drop_messages > 0 && !message.broadcast()) begin
         drop_messages--;
         messages_dropped++;
         continue;
       end
-      if (message.onu() != 8'hff && !take_sequence(message)) continue;
+      if (!message.broadcast() && !take_sequence(message)) continue;
       messages.push_back(message);
       if (activation) take_ranging(message);
     end
@@ -462,7 +469,11 @@ class cw_onu;
         parameters_frame = message.frame;
       end
       MsgAssign:
-      if (message.field64(4) == serial && onu_id == Unassigned) begin
+      if (message.field64(4) == serial && onu_id == Unassigned && drop_assigns > 0) begin
+        assign_ids.push_back(message.body[12]);
+        drop_assigns--;
+      end else if (message.field64(4) == serial && onu_id == Unassigned) begin
+        assign_ids.push_back(message.body[12]);
         onu_id = message.body[12];
         assignments++;
         ack_valid = 0;

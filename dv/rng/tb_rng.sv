@@ -67,6 +67,10 @@ module tb_rng #(
   logic [          7:0] rng_msg_onu;
   logic [          7:0] rng_msg_type;
   logic [         95:0] rng_msg_payload;
+  logic                 msg_rng_valid = 1'b0;
+  logic [          7:0] msg_rng_onu = '0;
+  logic [          1:0] msg_rng_event = '0;
+  logic [          3:0] msg_rng_age = '0;
   logic                 rng_lob_alarm;
   logic                 rng_cfg_req = 1'b0;
   logic                 rng_cfg_write = 1'b0;
@@ -135,6 +139,10 @@ module tb_rng #(
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .rng_lob_alarm    (rng_lob_alarm),
       .rng_cfg_req      (rng_cfg_req),
       .rng_cfg_write    (rng_cfg_write),
@@ -178,15 +186,55 @@ module tb_rng #(
     end
   end
 
-  // message engine: random ready, every message recorded
+  // Message engine: random ready, every message recorded. Unless a test
+  // plays the engine's events itself, each delay message is sent at once
+  // and acknowledged in the same frame.
+  typedef struct {
+    longint due;
+    int onu;
+    int kind;
+    int age;
+  } engine_event_t;
+  engine_event_t engine_events[$];
+  bit engine_auto = 1'b1;
+  int delays_taken[256];
+
   always @(posedge clk) begin
     rng_msg_ready <= ($urandom_range(99) < ready_pct);
     if (rst_n && rng_msg_valid && rng_msg_ready) begin
       automatic rng_message m = new(rng_msg_onu, rng_msg_type);
       foreach (m.bytes[i]) m.bytes[i] = rng_msg_payload[8*i+:8];
       seen.push_back(m);
+      if (rng_msg_type == MSG_EQD) begin
+        delays_taken[rng_msg_onu]++;
+        if (engine_auto) begin
+          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0});
+          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0});
+        end
+      end
     end
   end
+
+  always @(posedge clk) begin
+    msg_rng_valid <= 1'b0;
+    if (!rst_n) begin
+      engine_events.delete();
+    end else if (engine_events.size() != 0 && engine_events[0].due <= cycle) begin
+      automatic engine_event_t e = engine_events.pop_front();
+      msg_rng_valid <= 1'b1;
+      msg_rng_onu   <= e.onu[7:0];
+      msg_rng_event <= e.kind[1:0];
+      msg_rng_age   <= e.age[3:0];
+    end
+  end
+
+  // an event from the engine, as a test plays it
+  task automatic engine_event(int onu, int kind, int age = 0);
+    engine_events.push_back('{cycle, onu, kind, age});
+    if (kind == EV_SENT) model.engine_sent(onu);
+    else model.engine_end(onu, kind, age);
+    settle("message engine event");
+  endtask
 
   // configuration port
   task automatic cfg_access(input bit write, input int address, input int data, output int read_data,
@@ -235,6 +283,7 @@ module tb_rng #(
       @(posedge clk);
       // a response held for the next frame's assign budget counts as idle
       if (u_dut.u_ctl.rng_job_active || rng_msg_valid || usd_disc_valid ||
+          engine_events.size() != 0 || msg_rng_valid ||
           ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
            !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
         still = 0;
@@ -514,7 +563,7 @@ module tb_rng #(
     check_register(REG_QUIET_UNITS, 156250, "QUIET_UNITS");
     check_register(REG_THRESHOLD1, 8, "DRIFT_THRESHOLD1");
     check_register(REG_THRESHOLD2, 48, "DRIFT_THRESHOLD2");
-    check_register(REG_HOLD, 6, "DRIFT_HOLD");
+    check_register(REG_HOLD, 8, "DRIFT_HOLD");
     check_register(REG_TIMEOUT, 8, "RANGE_TIMEOUT");
     check_register(REG_RETRIES, 3, "RANGE_RETRIES");
     check_register(REG_DELAY, 3, "RANGE_DELAY");
@@ -527,6 +576,27 @@ module tb_rng #(
     write_reg(REG_COUNTERS, 1, 1);
     write_reg('h48, 1, 1);
     check_register(REG_QUIET_RATE, 0, "QUIET_RATE");
+    // ENABLE is refused at Teqd 0
+    cfg_teqd = 2'd0;
+    write_reg(REG_CONTROL, 3, 1);
+    check_register(REG_CONTROL, 0, "CONTROL after ENABLE at Teqd 0");
+    write_reg(REG_CONTROL, 2);
+    check_register(REG_CONTROL, 2, "CONTROL with DISCOVERY alone at Teqd 0");
+    write_reg(REG_CONTROL, 0);
+    // Teqd 0 set after ENABLE freezes activation
+    cfg_teqd = 2'd1;
+    write_reg(REG_CONTROL, 1);
+    repeat (4) @(posedge clk);
+    check(!(&rng_onu_active), "activation enabled at Teqd 1 leaves free ONUs inactive");
+    @(negedge clk);
+    cfg_teqd = 2'd0;
+    repeat (4) @(posedge clk);
+    check(&rng_onu_active && !(|rng_onu_down), "Teqd 0 does not freeze activation");
+    check_register(REG_CONTROL, 1, "CONTROL while Teqd is 0");
+    @(negedge clk);
+    cfg_teqd = 2'd1;
+    write_reg(REG_CONTROL, 0);
+    cfg_teqd = 2'(settings.teqd);
     cfg_access(1'b0, 'h200, 0, data, error);
     check(error && data == 0, "unmapped read");
     write_reg(REG_COMMAND, 0, 1);
@@ -662,6 +732,129 @@ module tb_rng #(
     check(model.counters["STOPPED"] == stopped + 1, "the 411-bit offset in the hold stops no ONU");
     check(!rng_onu_active[onu] && rng_onu_down[onu], "ONU still active after a 411-bit step in the hold");
     check_counters("drift step in the hold");
+  endtask
+
+
+  function automatic int onu_of(longint unsigned serial);
+    for (int n = 0; n < ONU_COUNT; n++)
+      if (model.serial[n] == serial && model.state[n] != STATE_FREE) return n;
+    return -1;
+  endfunction
+
+  // a discovered ONU answers once and takes its ID to ranging
+  task automatic discover(longint unsigned serial, output int onu);
+    int s;
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, serial, 1000, 0);
+    onu = onu_of(serial);
+    check(onu >= 0, $sformatf("serial %0h given no ID", serial));
+  endtask
+
+  // The message engine ends the ranging delay late, lost, refused or failed.
+  // Ranging uses an offset only when its grant followed the delay's last
+  // transmission by RANGE_DELAY frames and the delay is acknowledged.
+  task automatic test_delay_events();
+    int onu;
+    int delays;
+    engine_auto = 1'b0;
+    model.auto_ack = 0;
+
+    // The correction is lost and sent again late: the next burst comes
+    // under the old delay, and its offset must not correct the new one.
+    discover(64'h7a7a_0001, onu);
+    if (onu < 0) return;
+    tick();
+    engine_event(onu, EV_SENT);
+    grant_ranging(onu);
+    offset(onu, 200);
+    check(model.ctx_held && model.state[onu] == STATE_RANGING, "no correction for 200 bits");
+    // the engine gives up the first delay for the correction, then loses it
+    engine_event(onu, EV_FAILED);
+    engine_event(onu, EV_SENT);
+    delays = delays_taken[onu];
+    grant_ranging(onu);
+    offset(onu, 198);
+    check(delays_taken[onu] == delays, "a burst under the old delay corrected the new one");
+    tick(settings.range_timeout);
+    // acknowledged, last sent 4 frames before the grant asked at the time-out
+    engine_event(onu, EV_ACKED, 4);
+    grant_ranging(onu);
+    offset(onu, 2);
+    check(model.state[onu] == STATE_OPERATION && delays_taken[onu] == delays,
+          "ranging did not end on the corrected delay");
+    snapshot(onu);
+
+    // refused: the same delay is handed over again
+    discover(64'h7a7a_0002, onu);
+    if (onu < 0) return;
+    tick();
+    delays = delays_taken[onu];
+    engine_event(onu, EV_REFUSED);
+    check(delays_taken[onu] == delays, "a refused delay was handed over again at once");
+    tick(settings.range_timeout);
+    check(delays_taken[onu] == delays + 1, "a refused delay was not handed over again");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_ACKED, 0);
+    grant_ranging(onu);
+    offset(onu, -3);
+    snapshot(onu);
+
+    // a correction in operation that fails is sent again, and the hold runs
+    // until its acknowledgment, here 3 frames after its last transmission
+    for (int i = 0; i < 6 && !model.delay_out[onu]; i++) offset(onu, 40);
+    check(model.delay_out[onu], "no correction for a 40-bit drift");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_FAILED);
+    tick(settings.hold + 2);
+    offset(onu, 300);
+    engine_event(onu, EV_SENT);
+    tick(3);
+    engine_event(onu, EV_ACKED, 3);
+    offset(onu, 300);
+    tick(settings.hold);
+    offset(onu, 0);
+    snapshot(onu);
+    check_counters("delay events");
+    engine_auto = 1'b1;
+    model.auto_ack = 1;
+  endtask
+
+  // A response from a serial number that already has an ID is never given
+  // a second one
+  task automatic test_known_serial();
+    int onu, again, known;
+    int s;
+    known = model.counters["KNOWN"];
+    discover(64'h5e5e_0001, onu);
+    if (onu < 0) return;
+    // the assign was missed: the ONU answers again and gets the same ID
+    descriptor(1, frame, 1000, s);
+    response(s, 6000, 64'h5e5e_0001, 2000, 0);
+    again = 0;
+    for (int n = 0; n < ONU_COUNT; n++) if (model.serial[n] == 64'h5e5e_0001 && model.state[n] != STATE_FREE) again++;
+    check(again == 1, $sformatf("serial known under %0d IDs", again));
+    tick();
+    grant_ranging(onu);
+    offset(onu, 1);
+    // in operation it answers again: it has lost its ID and is stopped
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0001, 1000, 0);
+    snapshot(onu);
+    check(!rng_onu_active[onu] && rng_onu_down[onu], "known ONU in operation not stopped");
+    // lost: the response is dropped
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0001, 1000, 0);
+    // disabled: it is sent the disable again
+    discover(64'h5e5e_0002, onu);
+    if (onu < 0) return;
+    command(onu, 1);
+    descriptor(1, frame, 1000, s);
+    response(s, 5000, 64'h5e5e_0002, 1000, 0);
+    snapshot(onu);
+    command(onu, 2);
+    tick();
+    check(model.counters["KNOWN"] == known + 4, "KNOWN in the model");
+    check_counters("known serial");
   endtask
 
   task automatic test_loss_of_burst();
@@ -977,6 +1170,8 @@ module tb_rng #(
     test_drift();
     test_loss_of_burst();
     test_drift_step_in_hold();
+    test_delay_events();
+    test_known_serial();
     test_overflow();
     test_freeze();
     test_window_rules();

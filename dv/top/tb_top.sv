@@ -141,6 +141,7 @@ module tb_top #(
   `include "tests/cw_top_tests.svh"
   `include "tests/cw_ctl_tests.svh"
   `include "tests/cw_usd_top_tests.svh"
+  `include "tests/cw_act_tests.svh"
 
   initial begin
     string name;
@@ -155,6 +156,7 @@ module tb_top #(
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
     if (test == null) test = cw_usd_create(name, env);
+    if (test == null) test = cw_act_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end

@@ -7,6 +7,8 @@ localparam MSG_SLOT_W = 8;
 localparam MSG_SLOT_WORDS = 6;
 localparam MSG_POOL_ADDR_W = MSG_SLOT_W + 3;
 localparam MSG_FREE_DELAY = 20;
+// slots that CPU transfers leave free for ranging's messages
+localparam MSG_KEPT_SLOTS = 16;
 
 // buffers
 localparam MSG_STAGE = 16;
@@ -29,7 +31,7 @@ localparam [7:0] MSG_TYPE_DEACTIVATE = 8'h43;
 localparam [7:0] MSG_ONU_ALL = 8'hff;
 
 // event entry: code, ONU, sequence number, status, frame
-localparam MSG_EV_W = 54;
+localparam MSG_EV_W = 55;
 localparam MSG_EVENT_DEPTH = 2 * MSG_POOL_SLOTS;
 localparam [1:0] MSG_EV_REFUSED = 2'd0;
 localparam [1:0] MSG_EV_FAILED = 2'd1;
@@ -40,23 +42,35 @@ localparam MSG_STATUS_RANGING = 0;
 localparam MSG_STATUS_RESET = 1;
 localparam MSG_STATUS_UNSENT = 2;
 localparam MSG_STATUS_SUPERSEDED = 3;
+localparam MSG_STATUS_BCAST = 4;
+localparam MSG_STATUS_W = 5;
+
+// downstream flags (byte 3)
+localparam MSG_FLAG_RESTART = 0;
+localparam MSG_FLAG_BCAST = 1;
+
+// events to ranging about its equalization-delay messages
+localparam [1:0] MSG_RNG_SENT = 2'd0;
+localparam [1:0] MSG_RNG_ACKED = 2'd1;
+localparam [1:0] MSG_RNG_FAILED = 2'd2;
+localparam [1:0] MSG_RNG_REFUSED = 2'd3;
 
 // per-queue state word
-localparam MSG_COUNT_W = 4;
+localparam MSG_COUNT_W = 5;
 localparam MSG_RETRY_W = 4;
-localparam MSG_STATE_W = 53;
+localparam MSG_STATE_W = 54;
 localparam MSG_ST_HEAD = 0;
 localparam MSG_ST_TAIL = 8;
 localparam MSG_ST_COUNT = 16;
-localparam MSG_ST_FLIGHT = 20;
-localparam MSG_ST_FSEQ = 21;
-localparam MSG_ST_FRESTART = 29;
-localparam MSG_ST_RETRIES = 30;
-localparam MSG_ST_STAMP = 34;
-localparam MSG_ST_NSEQ = 42;
-localparam MSG_ST_RESTART = 50;
-localparam MSG_ST_HELD = 51;
-localparam MSG_ST_WAIT = 52;
+localparam MSG_ST_FLIGHT = 21;
+localparam MSG_ST_FSEQ = 22;
+localparam MSG_ST_FRESTART = 30;
+localparam MSG_ST_RETRIES = 31;
+localparam MSG_ST_STAMP = 35;
+localparam MSG_ST_NSEQ = 43;
+localparam MSG_ST_RESTART = 51;
+localparam MSG_ST_HELD = 52;
+localparam MSG_ST_WAIT = 53;
 
 // queue operations
 localparam [1:0] MSG_OP_ENQ = 2'd0;

@@ -31,6 +31,7 @@ localparam [7:0] RNG_REG_STOPPED = 8'h9c;
 localparam [7:0] RNG_REG_LOSS_OF_BURST = 8'ha0;
 localparam [7:0] RNG_REG_QUIET_WINDOWS = 8'ha4;
 localparam [7:0] RNG_REG_EVENT_OVERFLOW = 8'ha8;
+localparam [7:0] RNG_REG_KNOWN = 8'hac;
 
 // register widths and reset values
 localparam RNG_PERIOD_W = 16;
@@ -50,7 +51,7 @@ localparam [1:0] RNG_RATE_25G = 2'd1;
 localparam [17:0] RNG_QUIET_UNITS_RESET = 18'd156250;
 localparam [RNG_THR_W-1:0] RNG_THR1_RESET = 16'd8;
 localparam [RNG_THR_W-1:0] RNG_THR2_RESET = 16'd48;
-localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd6;
+localparam [RNG_HOLD_W-1:0] RNG_HOLD_RESET = 4'd8;
 localparam [RNG_TIMEOUT_W-1:0] RNG_TIMEOUT_RESET = 8'd8;
 localparam [RNG_RETRIES_W-1:0] RNG_RETRIES_RESET = 4'd3;
 localparam [RNG_DELAY_W-1:0] RNG_DELAY_RESET = 4'd3;
@@ -92,6 +93,26 @@ localparam RNG_E_RATE = 120;
 localparam RNG_E_HOLD = 121;
 localparam RNG_E_STAMP_LO = 122;
 localparam RNG_ENTRY_W = 130;
+
+// serial number look-up and delay messages outstanding
+localparam RNG_FOLD_W = 12;
+localparam RNG_DELAYS_MAX = 16;
+localparam RNG_EVENTS_MAX = 32;
+localparam RNG_EVENT_W = 14;
+
+// events from the message engine about delay messages
+localparam [1:0] RNG_EV_SENT = 2'd0;
+localparam [1:0] RNG_EV_ACKED = 2'd1;
+localparam [1:0] RNG_EV_FAILED = 2'd2;
+localparam [1:0] RNG_EV_REFUSED = 2'd3;
+
+// ranging context
+localparam RNG_CTX_W = 3;
+localparam [RNG_CTX_W-1:0] RNG_CTX_IDLE = 3'd0;
+localparam [RNG_CTX_W-1:0] RNG_CTX_DELAY = 3'd1;
+localparam [RNG_CTX_W-1:0] RNG_CTX_REQUEST = 3'd2;
+localparam [RNG_CTX_W-1:0] RNG_CTX_WAIT = 3'd3;
+localparam [RNG_CTX_W-1:0] RNG_CTX_TIMEOUT = 3'd4;
 
 // discovery arithmetic
 localparam RNG_POSITION_W = 24;

@@ -344,6 +344,10 @@ module cw_olt #(
   wire [          7:0] rng_msg_onu;
   wire [          7:0] rng_msg_type;
   wire [         95:0] rng_msg_payload;
+  wire                 msg_rng_valid;
+  wire [          7:0] msg_rng_onu;
+  wire [          1:0] msg_rng_event;
+  wire [          3:0] msg_rng_age;
   wire                 usd_disc_valid;
   wire [         15:0] usd_disc_seq;
   wire [         23:0] usd_disc_position;
@@ -774,6 +778,26 @@ module cw_olt #(
       .skid_out_ready(rng_msg_ready_r),
       .skid_out_data ({rng_msg_onu_r, rng_msg_type_r, rng_msg_payload_r})
   );
+
+  // message engine events to ranging
+  reg       msg_rng_valid_r;
+  reg [7:0] msg_rng_onu_r;
+  reg [1:0] msg_rng_event_r;
+  reg [3:0] msg_rng_age_r;
+
+  always @(posedge clk or negedge olt_rst_n) begin
+    if (!olt_rst_n) begin
+      msg_rng_valid_r <= 1'b0;
+    end else begin
+      msg_rng_valid_r <= msg_rng_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    msg_rng_onu_r   <= msg_rng_onu;
+    msg_rng_event_r <= msg_rng_event;
+    msg_rng_age_r   <= msg_rng_age;
+  end
 
   // ranging burst request, cleared by the acknowledgment
   reg rng_range_req_r;
@@ -1250,6 +1274,10 @@ module cw_olt #(
       .rng_msg_onu      (rng_msg_onu),
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
+      .msg_rng_valid    (msg_rng_valid_r),
+      .msg_rng_onu      (msg_rng_onu_r),
+      .msg_rng_event    (msg_rng_event_r),
+      .msg_rng_age      (msg_rng_age_r),
       .rng_lob_alarm    (rng_lob_alarm),
       .rng_cfg_req      (cfg_req_r[CFG_RNG]),
       .rng_cfg_write    (cfg_write_r[CFG_RNG]),
@@ -1517,6 +1545,10 @@ module cw_olt #(
       .rng_msg_onu      (rng_msg_onu_r),
       .rng_msg_type     (rng_msg_type_r),
       .rng_msg_payload  (rng_msg_payload_r),
+      .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_onu      (msg_rng_onu),
+      .msg_rng_event    (msg_rng_event),
+      .msg_rng_age      (msg_rng_age),
       .msg_cfg_req      (cfg_req_r[CFG_MSG]),
       .msg_cfg_write    (cfg_write_r[CFG_MSG]),
       .msg_cfg_addr     (cfg_addr_r[20*CFG_MSG+:20]),
