@@ -411,8 +411,10 @@ lanes of burst 11.
 Reports, deframer to allocator (``usd_rpt_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``usd_rpt_valid``, ``usd_rpt_ready``, ``usd_rpt_alloc`` (12) and
-``usd_rpt_words`` (24). Reports from uncorrectable codewords are not sent.
+``usd_rpt_valid``, ``usd_rpt_ready``, ``usd_rpt_alloc`` (12),
+``usd_rpt_words`` (24) and ``usd_rpt_seq`` (16), the sequence number of the
+descriptor of the burst that carried the report, from the codeword's tag.
+Reports from uncorrectable codewords are not sent.
 
 Control-plane interfaces
 ~~~~~~~~~~~~~~~~~~~~~~~~

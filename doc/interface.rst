@@ -542,6 +542,49 @@ zeros. It uses the discovery delimiter and is scrambled with *frame* 0 and
 *start* 0, because the ONU cannot know in which sub-window its response will
 arrive.
 
+Queue reports
+~~~~~~~~~~~~~
+
+The ``report`` field of an allocation header is the allocation's backlog as
+the ONU sees it once it has filled this allocation's payload in this burst.
+Every frame still queued counts 8 bytes of encapsulation header plus its
+remaining bytes rounded up to a multiple of 8, and the sum is given in 8-byte
+words, saturating at 2^24 - 1. A frame cut at the end of the allocation needs a
+new header for its rest, so a grant of *G* words that ends in a cut lowers the
+backlog by *G* - 1 words.
+
+A report refers to the map that granted its burst, map *F* (the map in
+downstream frame *F*). By the time it reaches the allocator, the maps after
+*F* have already gone out, and the ONU had not seen their grants when it wrote
+the report. The allocator therefore takes those grants off. When a report
+counts in map *M* (see *Where requests meet*), the allocation's demand
+becomes
+
+   *D* = max(0, report - *T*)
+
+where *T* is the sum of the ``size`` fields that the allocation was granted
+as a non-fixed allocation in maps *F* + 1 to *M* - 1. A poll counts 0. The
+allocator keeps the grants of its five most recent maps only (*M* - 5 to
+*M* - 1), so a report from map *M* - 6 or earlier has all five taken off and
+the older ones not. Fixed grants are never taken off, and the grants of
+fallback maps are 0. The subtraction is in whole words and saturates at 0,
+and a saturated report is treated like any other.
+
+Five maps cover Teqd of 3. Upstream frame *F* ends (*F* + Teqd + 1) x 45,000
+cycles after T0, and a report decoded less than one frame time later is taken
+before map *F* + Teqd + 3 starts, so it counts at most Teqd + 2 maps after its
+own. The rule counts maps, not time, so it holds unchanged across a change of
+Teqd: frames already granted simply reach the allocator one map later or
+earlier, and stay inside the five kept maps while Teqd is at most 3.
+
+After a reset no grants are kept, so the first reports are taken whole.
+Grants stay with their allocation ID across a commit, as demand does.
+
+For example, with Teqd of 2, allocation 40 reports 4,200 words in its burst of
+map 10. The report counts in map 14, and maps 11, 12 and 13 granted 1,000
+words each, so its demand becomes 1,200. Without the rule it would be granted
+the 3,000 words again.
+
 Encryption
 ~~~~~~~~~~
 
@@ -1223,6 +1266,10 @@ Queue report against the start of a map      A report taken before the cycle in
                                              map, one taken in it or later in
                                              the next; of several reports for
                                              one allocation ID the last counts
+Queue report against grants of the same      The grants of the maps after the
+allocation published after its burst's map   report's own map, up to five maps,
+                                             are taken off the report (*Queue
+                                             reports*)
 Message-pending flag against a published     The flag stays set, so the ONU gets
 message slot of the same ONU                 a slot in a later map too
 Quiet window asked by ranging and by         Ranging's request is taken first;

@@ -24,7 +24,7 @@ Module              Job
 ``cw_bwa_compile``  Commit check: placement, the line-time-ordered fixed
                     schedule and its gap list
 ``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
-``cw_bwa_reports``  Report banks and the demand table
+``cw_bwa_reports``  Report banks, kept grants and the demand table
 ``cw_bwa_class``    Demand pass and grant pass over the dynamic list
 ``cw_bwa_place``    Free intervals, quiet sub-windows and first-fit placement
 ``cw_bwa_merge``    Fixed and dynamic bursts merged in line-time order
@@ -161,7 +161,8 @@ last grant), all 0 after reset. At reset and after a commit they are kept, so
 an allocation that moves to another class or ONU keeps its state. The demand
 pass updates them for every allocation of the dynamic list, in order:
 
-#. If a report counts in this map, *D* = its value and *A* = 0. Otherwise
+#. If a report counts in this map, *D* = its value less the grants that
+   crossed it (*Grants in flight* below) and *A* = 0. Otherwise
    *A* = min(*A* + 1, 255), and *D* = 0 when AGE_LIMIT is not 0 and *A* >=
    AGE_LIMIT.
 #. *P* = min(*P* + 1, 255).
@@ -179,12 +180,50 @@ The new *D*, *C*, *A* and *P* are written back in this pass. Demand falls
 only when a grant is published: then *D* = *D* - *G*, *C* = *C* - *G_s* and
 *P* = 0, where *G* = *G_a* + *G_s* is the allocation's grant in the map and
 *G_s* its share. Grants that are deferred change nothing, so they are asked
-for again in the next map. Note that a grant is not taken off a report that
-was sent before the ONU used it, so the allocator can grant the same backlog
-twice while reports and grants cross (for up to Teqd + 2 frames). Software
-sizes AGE_LIMIT above the longest report interval it expects.
+for again in the next map. Software sizes AGE_LIMIT above the longest report
+interval it expects.
 
 Fixed allocations have no demand. Their reports are taken and dropped.
+
+Grants in flight
+----------------
+
+A report gives the backlog that the ONU saw in its burst of map *F*, and by
+the time it counts in map *M* the maps *F* + 1 to *M* - 1 have already gone
+out. *Queue reports* in the interface specification gives the rule: the
+non-fixed grants of those maps, up to the five most recent, are taken off the
+report, and *D* = max(0, report - *T*).
+
+The deframer sends each report with the sequence number *s* of its burst's
+descriptor (``usd_rpt_seq``), which it takes from the codeword's tag, and the
+report bank keeps *s* with the words. The allocator cannot see frame numbers
+on the report path, so it tells the map from *s*. For each of the five kept
+maps it holds the sequence number of its first descriptor, that is the
+descriptor count when its publication started (a map without descriptors
+gets the count that its first descriptor would have had). A kept map counts
+as after the report when its first number minus *s*, modulo 2^16, is from 1 to
+32,767. *T* is the sum of the allocation's kept grants in the maps that count.
+A report older than all five maps therefore has all five taken off, and a
+report of the newest map none.
+
+Publication writes the ``size`` of every non-fixed allocation structure it
+sends into the RAM of the map's slot (five RAMs of ALLOC_COUNT x 17 bits, the
+slot being the map number modulo 5), polls included with size 0, and sets the
+allocation's flag of that slot. The flags of a slot are cleared when the
+publication of a map that reuses it starts. A grant without its flag reads as
+0, so an allocation that a map did not grant, and every allocation of a
+fallback map, counts nothing for that map. Reset clears the flags and the
+first numbers.
+
+The demand pass works this out in three extra stages between the demand-table
+read and the demand logic: the count of later maps and the masked pair sums,
+then *T*, then the subtraction. The grant pass runs through the same stages,
+so each ONU of the grant pass costs three cycles more.
+
+For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
+455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from
+map 22. Maps 23, 24 and 25 count as after it, so the allocation's grants in
+those three maps are taken off. With *s* = 290 all five maps count.
 
 Classes and credits
 -------------------

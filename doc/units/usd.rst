@@ -36,7 +36,8 @@ Signal             Dir    Width Description
 ================== ====== ===== ===============================================
 dec_out_*          in           Decoded stream (ready/valid)
 bwa_rec_*          in     56    Allocation records (ready/valid)
-usd_rpt_*          out          Reports: ``alloc`` (12), ``words`` (24)
+usd_rpt_*          out          Reports: ``alloc`` (12), ``words`` (24),
+                                ``seq`` (16)
 usd_bh_valid       out    1     One-cycle pulse per good burst header
 usd_bh_onu         out    8     With ``usd_bh_valid``
 usd_bh_ack         out    8     Acknowledged message sequence number
@@ -94,8 +95,10 @@ Message lane 0                 The message is forwarded if its type (byte 1)
                                uncorrectable codewords count in MSG_DISCARDED
 Allocation header              Report if the HEC is good or corrected, the
                                allocation ID matches the record and the
-                               codeword is correctable. A bad header or a
-                               mismatch skips the allocation's payload
+                               codeword is correctable, sent with the
+                               sequence number of the codeword's tag. A bad
+                               header or a mismatch skips the allocation's
+                               payload
 Encapsulation header           Starts a fragment (or idle filler) if the HEC
                                is good or corrected, ``length`` is at most
                                9,600, the padded fragment fits in the rest of
