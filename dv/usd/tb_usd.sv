@@ -31,6 +31,7 @@ module tb_usd;
   logic usd_rpt_ready = 1'b1;
   logic [11:0] usd_rpt_alloc;
   logic [23:0] usd_rpt_words;
+  logic [15:0] usd_rpt_seq;
   logic usd_bh_valid;
   logic [7:0] usd_bh_onu;
   logic [7:0] usd_bh_ack;
@@ -83,6 +84,7 @@ module tb_usd;
       .usd_rpt_ready   (usd_rpt_ready),
       .usd_rpt_alloc   (usd_rpt_alloc),
       .usd_rpt_words   (usd_rpt_words),
+      .usd_rpt_seq     (usd_rpt_seq),
       .usd_bh_valid    (usd_bh_valid),
       .usd_bh_onu      (usd_bh_onu),
       .usd_bh_ack      (usd_bh_ack),
@@ -401,7 +403,7 @@ module tb_usd;
   byte msg_data[$];
   always @(posedge clk) begin
     if (rst_n && usd_disc_valid) discoveries_seen++;
-    if (rst_n && usd_rpt_valid && usd_rpt_ready) scoreboard.report(usd_rpt_alloc, usd_rpt_words);
+    if (rst_n && usd_rpt_valid && usd_rpt_ready) scoreboard.report(usd_rpt_alloc, usd_rpt_words, usd_rpt_seq);
     if (rst_n && usd_bh_valid)
       scoreboard.header({usd_bh_onu, usd_bh_ack, usd_bh_ack_valid, usd_bh_pending, 6'd0});
     if (rst_n && usd_msg_valid && usd_msg_ready) begin

@@ -291,6 +291,7 @@ package usd_tb_pkg;
     int count_discarded[int];
     int reports[$];
     int report_allocs[$];
+    int report_seqs[$];
     logic [23:0] bh_events[$];
     byte messages[$][$];
     int message_onus[$];
@@ -482,6 +483,7 @@ package usd_tb_pkg;
         end else begin
           reports.push_back(alloc.report);
           report_allocs.push_back(alloc.id);
+          report_seqs.push_back(b.seq);
         end
         lane++;
         foreach (alloc.items[k]) begin
@@ -610,16 +612,18 @@ package usd_tb_pkg;
               expected.data.size()));
     endfunction
 
-    function void report(int alloc_id, int words);
+    function void report(int alloc_id, int words, int report_seq);
       if (model.reports.size() == 0) begin
         check(0, "unexpected report");
         return;
       end
-      check(alloc_id == model.report_allocs[0] && words == model.reports[0], $sformatf(
-            "report %0d:%h, expected %0d:%h", alloc_id, words, model.report_allocs[0],
-            model.reports[0]));
+      check(alloc_id == model.report_allocs[0] && words == model.reports[0] &&
+            report_seq == model.report_seqs[0], $sformatf(
+            "report %0d:%h of burst %0d, expected %0d:%h of burst %0d", alloc_id, words, report_seq,
+            model.report_allocs[0], model.reports[0], model.report_seqs[0]));
       void'(model.reports.pop_front());
       void'(model.report_allocs.pop_front());
+      void'(model.report_seqs.pop_front());
     endfunction
 
     function void header(logic [23:0] fields);

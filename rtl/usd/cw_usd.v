@@ -26,6 +26,7 @@ module cw_usd #(
     usd_rpt_ready,
     usd_rpt_alloc,
     usd_rpt_words,
+    usd_rpt_seq,
     usd_bh_valid,
     usd_bh_onu,
     usd_bh_ack,
@@ -106,6 +107,7 @@ module cw_usd #(
   input wire usd_rpt_ready;
   output wire [CW_ALLOC_W-1:0] usd_rpt_alloc;
   output wire [CW_REPORT_W-1:0] usd_rpt_words;
+  output wire [CW_SEQ_W-1:0] usd_rpt_seq;
   // burst-header events
   output wire usd_bh_valid;
   output wire [CW_ONU_W-1:0] usd_bh_onu;
@@ -399,6 +401,7 @@ module cw_usd #(
       .usd_rpt_ready     (usd_rpt_ready),
       .usd_rpt_alloc     (usd_rpt_alloc),
       .usd_rpt_words     (usd_rpt_words),
+      .usd_rpt_seq       (usd_rpt_seq),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
       .usd_bh_ack        (usd_bh_ack),

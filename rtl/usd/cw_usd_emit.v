@@ -22,6 +22,7 @@ module cw_usd_emit (
     rpt_push,
     rpt_room,
     rpt_alloc_n,
+    rpt_seq_n,
     msg_push,
     msg_room,
     msg_last_n,
@@ -58,6 +59,7 @@ module cw_usd_emit (
     usd_rpt_ready,
     usd_rpt_alloc,
     usd_rpt_words,
+    usd_rpt_seq,
     usd_msg_valid,
     usd_msg_ready,
     usd_msg_data,
@@ -102,6 +104,7 @@ module cw_usd_emit (
   input wire rpt_push;
   output wire rpt_room;
   input wire [CW_ALLOC_W-1:0] rpt_alloc_n;
+  input wire [CW_SEQ_W-1:0] rpt_seq_n;
   input wire msg_push;
   output wire msg_room;
   input wire msg_last_n;
@@ -141,6 +144,7 @@ module cw_usd_emit (
   input wire usd_rpt_ready;
   output wire [CW_ALLOC_W-1:0] usd_rpt_alloc;
   output wire [CW_REPORT_W-1:0] usd_rpt_words;
+  output wire [CW_SEQ_W-1:0] usd_rpt_seq;
   // upstream messages
   output wire usd_msg_valid;
   input wire usd_msg_ready;
@@ -161,7 +165,7 @@ module cw_usd_emit (
   output reg cnt_hec_failed;
 
   localparam MSG_W = 64 + CW_ONU_W + 1;
-  localparam RPT_W = CW_ALLOC_W + CW_REPORT_W;
+  localparam RPT_W = CW_SEQ_W + CW_ALLOC_W + CW_REPORT_W;
 
   // reassembly events
   always @(posedge clk or negedge rst_n) begin
@@ -262,10 +266,10 @@ module cw_usd_emit (
       .rst_n         (rst_n),
       .fifo_in_valid (rpt_push),
       .fifo_in_ready (rpt_room),
-      .fifo_in_data  ({rpt_alloc_n, lane_struct[CW_AH_REPORT_LO+:CW_REPORT_W]}),
+      .fifo_in_data  ({rpt_seq_n, rpt_alloc_n, lane_struct[CW_AH_REPORT_LO+:CW_REPORT_W]}),
       .fifo_out_valid(usd_rpt_valid),
       .fifo_out_ready(usd_rpt_ready),
-      .fifo_out_data ({usd_rpt_alloc, usd_rpt_words}),
+      .fifo_out_data ({usd_rpt_seq, usd_rpt_alloc, usd_rpt_words}),
       .fifo_count    (rpt_count)
   );
 

@@ -26,6 +26,7 @@ module cw_usd_parse #(
     usd_rpt_ready,
     usd_rpt_alloc,
     usd_rpt_words,
+    usd_rpt_seq,
     usd_bh_valid,
     usd_bh_onu,
     usd_bh_ack,
@@ -100,6 +101,7 @@ module cw_usd_parse #(
   input wire usd_rpt_ready;
   output wire [CW_ALLOC_W-1:0] usd_rpt_alloc;
   output wire [CW_REPORT_W-1:0] usd_rpt_words;
+  output wire [CW_SEQ_W-1:0] usd_rpt_seq;
   // burst-header events
   output wire usd_bh_valid;
   output wire [CW_ONU_W-1:0] usd_bh_onu;
@@ -294,6 +296,7 @@ module cw_usd_parse #(
       .rpt_push          (rpt_push),
       .rpt_room          (rpt_room),
       .rpt_alloc_n       (rpt_alloc_n),
+      .rpt_seq_n         (tok_tag[CW_TAG_SEQ_LO+:CW_SEQ_W]),
       .msg_push          (msg_push),
       .msg_room          (msg_room),
       .msg_last_n        (msg_last_n),
@@ -330,6 +333,7 @@ module cw_usd_parse #(
       .usd_rpt_ready     (usd_rpt_ready),
       .usd_rpt_alloc     (usd_rpt_alloc),
       .usd_rpt_words     (usd_rpt_words),
+      .usd_rpt_seq       (usd_rpt_seq),
       .usd_msg_valid     (usd_msg_valid),
       .usd_msg_ready     (usd_msg_ready),
       .usd_msg_data      (usd_msg_data),
