@@ -25,7 +25,12 @@ Module              Job
                     schedule and its gap list
 ``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
 ``cw_bwa_reports``  Report banks, kept grants and the demand table
-``cw_bwa_class``    Demand pass and grant pass over the dynamic list
+``cw_bwa_class``    Demand pass and grant pass over the dynamic list: ONU
+                    visits, budget, burst sizing and placement requests
+``cw_bwa_demand``   Allocation pipeline of both passes: demand refresh,
+                    assured grant and wanted share
+``cw_bwa_grant``    Grant decision of the grant pass and the grant list
+                    write
 ``cw_bwa_place``    Free intervals, quiet sub-windows and first-fit placement
 ``cw_bwa_merge``    Fixed and dynamic bursts merged in line-time order
 ``cw_bwa_publish``  Bursts to structures, descriptors and records
@@ -195,30 +200,38 @@ non-fixed grants of those maps, up to the five most recent, are taken off the
 report, and *D* = max(0, report - *T*).
 
 The deframer sends each report with the sequence number *s* of its burst's
-descriptor (``usd_rpt_seq``), which it takes from the codeword's tag, and the
-report bank keeps *s* with the words. The allocator cannot see frame numbers
-on the report path, so it tells the map from *s*. For each of the five kept
-maps it holds the sequence number of its first descriptor, that is the
-descriptor count when its publication started (a map without descriptors
-gets the count that its first descriptor would have had). A kept map counts
-as after the report when its first number minus *s*, modulo 2^16, is from 1 to
-32,767. *T* is the sum of the allocation's kept grants in the maps that count.
-A report older than all five maps therefore has all five taken off, and a
-report of the newest map none.
+descriptor (``usd_rpt_seq``), which it takes from the codeword's tag. The
+allocator cannot see frame numbers on the report path, so it tells the map
+from *s*. For each of the five kept maps it holds the sequence number of its
+first descriptor, that is the descriptor count when its publication started
+(a map without descriptors gets the count that its first descriptor would
+have had). A kept map counts as after the report when its first number minus
+*s*, modulo 2^16, is from 1 to 32,767. *T* is the sum of the allocation's kept
+grants in the maps that count. A report older than all five maps therefore
+has all five taken off, and a report of the newest map none.
+
+The map is worked out in the cycle after the report is taken, against the
+maps published so far, and stored with the words in the report bank as the
+report's map number modulo 8. By the demand pass at most one more map has
+been published, so the count of later maps is the difference of the two map
+numbers, and it never exceeds 6.
 
 Publication writes the ``size`` of every non-fixed allocation structure it
-sends into the RAM of the map's slot (five RAMs of ALLOC_COUNT x 17 bits, the
-slot being the map number modulo 5), polls included with size 0, and sets the
-allocation's flag of that slot. The flags of a slot are cleared when the
-publication of a map that reuses it starts. A grant without its flag reads as
-0, so an allocation that a map did not grant, and every allocation of a
-fallback map, counts nothing for that map. Reset clears the flags and the
-first numbers.
+sends into one of five RAMs of ALLOC_COUNT x 17 bits, used in turn one per
+map, polls included with size 0, and sets the allocation's flag of that RAM.
+All flags of a RAM are cleared when the publication of a map that reuses it
+starts. A grant without its flag reads as 0, so an allocation that a map did
+not grant, and every allocation of a fallback map, counts nothing for that
+map. Reset clears the flags and marks the five slots unused, and an unused
+slot never counts as after a report.
 
-The demand pass works this out in three extra stages between the demand-table
-read and the demand logic: the count of later maps and the masked pair sums,
-then *T*, then the subtraction. The grant pass runs through the same stages,
-so each ONU of the grant pass costs three cycles more.
+The demand pass reads the five RAMs with the report bank. The grants of the
+later maps are selected as the RAMs answer, summed in pairs in the next cycle,
+and added up and taken off the report in the cycle after that, with the
+difference saturating at 0. The
+allocation pipeline holds the other reads for those two extra cycles, which
+the grant pass goes through as well, so every ONU of the grant pass costs two
+cycles more than before.
 
 For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
 455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from

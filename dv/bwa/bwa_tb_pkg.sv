@@ -248,6 +248,13 @@ package bwa_tb_pkg;
     // demand, reports and the quiet window in progress
     demand_t state[];
     int reports[int];
+    int report_seqs[int];
+
+    // the five most recent maps: first descriptor and non-fixed grants
+    int kept_first[5];
+    bit kept_used[5];
+    int kept_grants[5][int];
+    int kept_slot;
     bit quiet_running;
     int quiet_left;
     int placed_count;
@@ -317,6 +324,13 @@ package bwa_tb_pkg;
       quiet_running = 0;
       quiet_left = 0;
       reports.delete();
+      report_seqs.delete();
+      foreach (kept_used[k]) begin
+        kept_used[k] = 0;
+        kept_first[k] = 0;
+        kept_grants[k].delete();
+      end
+      kept_slot = 4;
       map_items.delete();
       desc_items.delete();
       rec_items.delete();
@@ -482,8 +496,22 @@ package bwa_tb_pkg;
     endfunction
 
     // a report taken while no map is being built counts in the next map
-    function void report(int alloc, int words);
-      if (alloc < alloc_count) reports[alloc] = words;
+    function void report(int alloc, int words, int report_seq);
+      if (alloc < alloc_count) begin
+        reports[alloc] = words;
+        report_seqs[alloc] = report_seq & 16'hffff;
+      end
+    endfunction
+
+    // grants of the kept maps whose first descriptor comes after the report's
+    function int crossing(int alloc, int report_seq);
+      int total = 0;
+      foreach (kept_first[k]) begin
+        int ahead = (kept_first[k] - report_seq) & 16'hffff;
+        if (kept_used[k] && ahead >= 1 && ahead <= 32767 && kept_grants[k].exists(alloc))
+          total += kept_grants[k][alloc];
+      end
+      return total;
     endfunction
 
     // free intervals of a map: each gap with the window's part cut out
@@ -611,7 +639,7 @@ package bwa_tb_pkg;
           int assured, want, max_rate = int'(e.rates[31:16]);
           demand_t d = state[a];
           if (reports.exists(a)) begin
-            d.demand = reports[a];
+            d.demand = max2(reports[a] - crossing(a, report_seqs[a]), 0);
             d.age = 0;
           end else begin
             d.age = min2(d.age + 1, 255);
@@ -633,6 +661,7 @@ package bwa_tb_pkg;
           charge += region_of(assured_words[o], t.onus[o].rate, t.onus[o].overhead);
       end
       reports.delete();
+      report_seqs.delete();
       if (demand_only) return;
 
       map_gaps(window, window_first, window_last, quiet_first, quiet_last, longest_after, free);
@@ -770,6 +799,10 @@ package bwa_tb_pkg;
       dyn_burst_t merged[$];
       int map_total = 0;
       int map_index = 0;
+      kept_slot = (kept_slot + 1) % 5;
+      kept_used[kept_slot] = 1;
+      kept_first[kept_slot] = seq & 16'hffff;
+      kept_grants[kept_slot].delete();
       for (int i = 0; i < schedule[active].size(); i++) begin
         burst_t b = schedule[active][i];
         dyn_burst_t m;
@@ -830,6 +863,7 @@ package bwa_tb_pkg;
           if (b.kind == 0) begin
             state[b.grants[g].alloc] = '{demand: b.grants[g].demand, credit: b.grants[g].credit,
                                          age: b.grants[g].age, poll: 0};
+            kept_grants[kept_slot][b.grants[g].alloc] = b.grants[g].size;
           end
           class_words[t.allocs[b.grants[g].alloc].cls] += b.grants[g].size;
           rec_class.push_back(t.allocs[b.grants[g].alloc].cls);
@@ -882,7 +916,10 @@ package bwa_tb_pkg;
       end
 
       if (!fallback || demand_ran) grant(flags, window, window_first, window_last, dyn, fallback);
-      else reports.delete();
+      else begin
+        reports.delete();
+        report_seqs.delete();
+      end
 
       // the window is acknowledged with its first sub-window
       if (!fallback && quiet_ack_pending) begin

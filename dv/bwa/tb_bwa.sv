@@ -54,6 +54,7 @@ module tb_bwa_env #(
   logic rpt_ready;
   logic [11:0] rpt_alloc = '0;
   logic [23:0] rpt_words = '0;
+  logic [15:0] rpt_seq = '0;
   logic deadline_alarm;
   logic bh_valid = 1'b0;
   logic [7:0] bh_onu = '0;
@@ -78,6 +79,9 @@ module tb_bwa_env #(
   int quiet_seen = 0;
   int ranging_seen = 0;
   int rec_granted[int];
+  // sequence numbers seen on the outputs, for the reports' burst numbers
+  bit [15:0] desc_last_seq = 16'hffff;
+  bit [15:0] rec_last_seq[int];
   longint seen_class_words[4];
   longint shown_class_words[4];
 
@@ -134,6 +138,7 @@ module tb_bwa_env #(
       .usd_rpt_ready     (rpt_ready),
       .usd_rpt_alloc     (rpt_alloc),
       .usd_rpt_words     (rpt_words),
+      .usd_rpt_seq       (rpt_seq),
       .usd_bh_valid      (bh_valid),
       .usd_bh_onu        (bh_onu),
       .usd_bh_pending    (bh_pending),
@@ -165,6 +170,9 @@ module tb_bwa_env #(
       // a fixed pseudo-random sequence, so the build times do not move with
       // the random draws of the tests before
       rpt_words <= 24'(((longint'(report_next) * 2654435761 + longint'(reports_sent) * 40503) >> 9) % 601);
+      // burst numbers from the newest descriptor seen back to past the kept
+      // maps, so that some reports have grants taken off
+      rpt_seq <= desc_last_seq - 16'((reports_sent * 37) % 3001);
       report_next <= (report_next + 1) % ALLOC_COUNT;
     end else if (report_stream) begin
       rpt_valid <= 1'b0;
@@ -173,7 +181,7 @@ module tb_bwa_env #(
 
   always @(posedge clk) begin
     if (report_stream && rpt_valid && rpt_ready) begin
-      model.report(int'(rpt_alloc), int'(rpt_words));
+      model.report(int'(rpt_alloc), int'(rpt_words), int'(rpt_seq));
       reports_sent++;
     end
   end
@@ -215,6 +223,7 @@ module tb_bwa_env #(
     end
     if (rst_n && desc_valid && desc_ready) begin
       desc_seen++;
+      desc_last_seq = desc_data[80:65];
       if (desc_data[1:0] == 2'd1) quiet_seen++;
       if (desc_data[1:0] == 2'd2) ranging_seen++;
       if (model.desc_items.size() == 0) check(0, $sformatf("unexpected descriptor %h", desc_data));
@@ -238,6 +247,7 @@ module tb_bwa_env #(
           a = int'(rec_data[22:11]);
           if (record_class >= 0) seen_class_words[record_class] += longint'(rec_data[39:23]);
           rec_granted[a] = (rec_granted.exists(a) ? rec_granted[a] : 0) + int'(rec_data[39:23]);
+          rec_last_seq[a] = rec_data[55:40];
         end
       end
     end
@@ -679,6 +689,8 @@ module tb_bwa_env #(
             "outputs active during reset");
     end
     model.reset();
+    desc_last_seq = 16'hffff;
+    rec_last_seq.delete();
     range_acks = 0;
     foreach (seen_class_words[c]) shown_class_words[c] += seen_class_words[c];
     seen_class_words = '{0, 0, 0, 0};
@@ -704,15 +716,18 @@ module tb_bwa_env #(
     frames(1);
   endtask
 
-  // reports for the next map, each taken while no map is being built
-  task automatic send_reports(int alloc[$], int words[$]);
+  // Reports for the next map, each taken while no map is being built. A
+  // report without a burst number names the newest descriptor seen.
+  task automatic send_reports(int alloc[$], int words[$], int seqs[$] = {});
     foreach (alloc[n]) begin
+      bit [15:0] report_seq = (n < seqs.size()) ? 16'(seqs[n]) : desc_last_seq;
       rpt_valid <= 1'b1;
       rpt_alloc <= 12'(alloc[n]);
       rpt_words <= 24'(words[n]);
+      rpt_seq <= report_seq;
       @(negedge clk);
       check(rpt_ready, "report not taken");
-      model.report(alloc[n], words[n]);
+      model.report(alloc[n], words[n], int'(report_seq));
     end
     rpt_valid <= 1'b0;
   endtask
@@ -747,18 +762,23 @@ module tb_bwa_env #(
   endtask
 
   // random reports for the non-fixed allocations of the active table
+  // random reports for the non-fixed allocations of the active table, from
+  // the allocation's last burst or from a descriptor up to a few maps back
   task automatic random_reports(int percent, int max_words);
-    int alloc[$], words[$];
+    int alloc[$], words[$], seqs[$];
     bwa_table t = model.banks[model.active];
     foreach (t.allocs[a]) begin
       if (t.allocs[a].en && t.allocs[a].cls != 0 && $urandom_range(99) < percent) begin
         alloc.push_back(a);
         words.push_back($urandom_range(max_words));
+        if (rec_last_seq.exists(a) && $urandom_range(1)) seqs.push_back(int'(rec_last_seq[a]));
+        else seqs.push_back(int'(desc_last_seq - 16'($urandom_range(300))));
       end
     end
     alloc.push_back(ALLOC_COUNT + $urandom_range(3));
     words.push_back(5);
-    send_reports(alloc, words);
+    seqs.push_back(0);
+    send_reports(alloc, words, seqs);
   endtask
 
   // random tables of all four classes, followed with random reports
@@ -830,6 +850,73 @@ module tb_bwa_env #(
       check(model.state[alloc[n]].demand == 0, $sformatf(
             "allocation %0d still has demand %0d", alloc[n], model.state[alloc[n]].demand));
     end
+    check_demand(2);
+  endtask
+
+  // Reports and grants cross: a report from the burst of map F is lowered by
+  // the grants of the maps after F, up to the five most recent. Expected
+  // demand comes from the grants counted on the record stream.
+  task automatic grants_in_flight();
+    bwa_table t = model.banks[model.active].copy();
+    int alloc[$], words[$], seqs[$];
+    int per_map[$];
+    int first_seq;
+    int cycles, granted_before, taken;
+    bit [31:0] rdata;
+    foreach (t.allocs[a]) t.allocs[a].en = 0;
+    foreach (t.onus[o]) t.onus[o].en = 0;
+    t.onus[1] = '{en: 1, rate: 0, period: 0, overhead: 30};
+    t.allocs[7] = '{en: 1, cls: 3, k: 1, onu: 1, size: 0, rates: {16'd1000, 16'd0}, weight: 1};
+    write_table(t);
+    commit();
+    settings(1000, 1, 0);
+    sync();
+    drain(cycles);
+    settings(1000, 0, 0);
+    rec_granted.delete();
+
+    // 3,000 words reported from the newest map go out as three grants
+    send_reports('{7}, '{3000});
+    for (int f = 0; f < 3; f++) begin
+      granted_before = rec_granted.exists(7) ? rec_granted[7] : 0;
+      sync();
+      drain(cycles);
+      per_map.push_back((rec_granted.exists(7) ? rec_granted[7] : 0) - granted_before);
+      if (f == 0) first_seq = int'(rec_last_seq[7]);
+    end
+    check(per_map[0] == 1000 && per_map[1] == 1000 && per_map[2] == 1000, $sformatf(
+          "backlog of 3,000 granted as %0d, %0d and %0d", per_map[0], per_map[1], per_map[2]));
+
+    // The ONU saw 2,000 left after the first grant. The two grants after it
+    // cover that, so nothing more is granted.
+    send_reports('{7}, '{2000}, '{first_seq});
+    for (int f = 0; f < 2; f++) begin
+      sync();
+      drain(cycles);
+    end
+    check(rec_granted[7] == 3000, $sformatf(
+          "backlog of 3,000 with a crossing report granted %0d words in all", rec_granted[7]));
+    cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
+    check(rdata == 0, $sformatf("demand after the crossing report reads %0d", rdata));
+
+    // A report older than the kept maps has all five taken off.
+    send_reports('{7}, '{2500});
+    per_map.delete();
+    for (int f = 0; f < 5; f++) begin
+      granted_before = rec_granted[7];
+      sync();
+      drain(cycles);
+      per_map.push_back(rec_granted[7] - granted_before);
+    end
+    taken = 0;
+    foreach (per_map[f]) taken += per_map[f];
+    send_reports('{7}, '{4000}, '{first_seq});
+    sync();
+    drain(cycles);
+    cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
+    check(rdata == 32'((4000 - taken > 1000) ? 4000 - taken - 1000 : 0), $sformatf(
+          "old report of 4,000 with %0d words in the kept maps leaves demand %0d", taken, rdata));
+    check(taken == 2500, $sformatf("the kept maps granted %0d of 2,500 words", taken));
     check_demand(2);
   endtask
 
@@ -1127,6 +1214,7 @@ module tb_bwa_env #(
       ranging_burst(2);
       deadline_in_grant_pass();
       crowded_maps();
+      grants_in_flight();
       class_tables(2, 3);
       refused_table();
       too_many_structures();

@@ -202,6 +202,51 @@ module cw_bwa_class_checker (
 
 endmodule
 
+// Report banks: a report is only ever lowered by the grants taken off it,
+// a report of the newest kept map loses nothing, and a slot taken by a new
+// map starts with no grants
+module cw_bwa_reports_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        take_s1,
+    input logic        take_s3,
+    input logic        fresh_s3,
+    input logic [ 2:0] report_after,
+    input logic [84:0] masked_s2,
+    input logic [23:0] report_s3,
+    input logic [23:0] rep_report,
+    input logic        rep_keep_start,
+    input logic        rep_keep_valid
+);
+
+  report_only_lowered :
+  assert property (@(posedge clk) disable iff (!rst_n) take_s3 && fresh_s3 |=> rep_report <= $past(report_s3))
+  else $error("report %0d raised to %0d", $past(report_s3), rep_report);
+
+  newest_map_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) take_s1 && (report_after == 3'd0) |=> masked_s2 == 85'd0)
+  else $error("grants taken off a report of the newest map");
+
+  no_grant_at_slot_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rep_keep_start && rep_keep_valid))
+  else $error("grant kept in the cycle a new map takes its slot");
+
+endmodule
+
+bind cw_bwa_reports cw_bwa_reports_checker u_reports_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .take_s1       (take_s1),
+    .take_s3       (take_s3),
+    .fresh_s3      (fresh_s3),
+    .report_after  (report_after),
+    .masked_s2     ({masked_s2[4], masked_s2[3], masked_s2[2], masked_s2[1], masked_s2[0]}),
+    .report_s3     (report_s3),
+    .rep_report    (rep_report),
+    .rep_keep_start(rep_keep_start),
+    .rep_keep_valid(rep_keep_valid)
+);
+
 bind cw_bwa_class cw_bwa_class_checker u_class_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -210,8 +255,8 @@ bind cw_bwa_class cw_bwa_class_checker u_class_checker (
     .structure_s3(structure_s3),
     .demand_s3   (demand_s3),
     .credit_s3   (credit_s3),
-    .share_s3    (share_s3),
-    .grant_s3    (grant_s3),
+    .share_s3    (u_grant.share_s3),
+    .grant_s3    (u_grant.grant_s3),
     .budget      (budget),
     .onu_rate    (onu_rate)
 );

@@ -48,6 +48,7 @@ module cw_bwa #(
     output wire        usd_rpt_ready,
     input  wire [11:0] usd_rpt_alloc,
     input  wire [23:0] usd_rpt_words,
+    input  wire [15:0] usd_rpt_seq,
 
     // message-pending flags from burst headers
     input wire       usd_bh_valid,
@@ -368,6 +369,8 @@ module cw_bwa #(
   wire pub_wb_valid;
   wire [ALLOC_AW-1:0] pub_wb_alloc;
   wire [63:0] pub_wb_data;
+  wire [16:0] pub_wb_size;
+  wire [15:0] pub_next_seq;
   wire pub_map_valid;
   wire [65:0] pub_map_data;
   wire pub_desc_valid;
@@ -876,8 +879,15 @@ module cw_bwa #(
       .rep_valid      (usd_rpt_valid && init_done),
       .rep_alloc      (usd_rpt_alloc),
       .rep_words      (usd_rpt_words),
+      .rep_seq        (usd_rpt_seq),
+      .rep_keep_start (pub_start),
+      .rep_keep_first (pub_next_seq),
+      .rep_keep_valid (pub_wb_valid),
+      .rep_keep_alloc (pub_wb_alloc),
+      .rep_keep_size  (pub_wb_size),
       .rep_read       (rep_read),
       .rep_read_alloc (rep_read_alloc),
+      .rep_report_read(cls_rep_read),
       .rep_demand     (rep_demand),
       .rep_report     (rep_report),
       .rep_fresh      (rep_fresh),
@@ -1202,7 +1212,9 @@ module cw_bwa #(
       .pub_msg_onu   (pub_msg_onu),
       .pub_wb_valid  (pub_wb_valid),
       .pub_wb_alloc  (pub_wb_alloc),
-      .pub_wb_data   (pub_wb_data)
+      .pub_wb_data   (pub_wb_data),
+      .pub_wb_size   (pub_wb_size),
+      .pub_next_seq  (pub_next_seq)
   );
 
   cw_fifo_ram #(

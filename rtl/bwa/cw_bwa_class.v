@@ -128,100 +128,47 @@ module cw_bwa_class #(
   reg  [     ALLOC_AW:0] walk_end;
   reg                    walk_slot;
   reg                    issue_s1;
-  reg                    issue_read;
-  reg  [   ALLOC_AW-1:0] alloc_read;
-  reg  [     ONU_AW-1:0] onu_read;
-  reg                    new_onu_read;
-  reg                    issue_s2;
-  reg                    issue_s3;
   wire [   ALLOC_AW-1:0] alloc_s1;
   wire [     ONU_AW-1:0] onu_s1;
-  reg  [   ALLOC_AW-1:0] alloc_s2;
-  reg  [     ONU_AW-1:0] onu_s2;
-  reg                    new_onu_s2;
-  reg                    issue_s2b;
-  reg  [   ALLOC_AW-1:0] alloc_s2b;
-  reg  [     ONU_AW-1:0] onu_s2b;
-  reg                    new_onu_s2b;
-  reg  [            1:0] class_s2b;
-  reg  [           23:0] demand_used_s2b;
-  reg  [           15:0] credit_held_s2b;
-  reg  [            7:0] age_next_s2b;
-  reg  [            7:0] poll_next_s2b;
-  reg  [           15:0] assured_s2b;
-  reg  [           15:0] max_rate_s2b;
-  reg  [            7:0] weight_s2b;
-  reg                    profile_rate_s2b;
-  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2b;
   // RAM outputs of the allocation, registered as they arrive
-  reg  [           13:0] entry_a0_s2;
-  reg  [           31:0] entry_rates_s2;
-  reg  [            7:0] entry_weight_s2;
-  reg  [           63:0] rep_demand_s2;
-  reg  [           23:0] rep_report_s2;
-  reg                    rep_fresh_s2;
-  reg                    profile_rate_s2;
-  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2;
-  reg  [   ALLOC_AW-1:0] alloc_s3;
-  reg  [     ONU_AW-1:0] onu_s3;
-  reg                    new_onu_s3;
   wire                   walk_issue;
+  wire                   new_onu_s1;
+
+  // allocation pipeline, stage 3
+  wire                   demand_busy;
+  wire                   issue_s3;
+  wire [   ALLOC_AW-1:0] alloc_s3;
+  wire [     ONU_AW-1:0] onu_s3;
+  wire                   new_onu_s3;
+  wire [           23:0] demand_s3;
+  wire [           15:0] credit_s3;
+  wire [            7:0] age_s3;
+  wire [            7:0] poll_s3;
+  wire [           15:0] assured_s3;
+  wire [           15:0] want_s3;
+  wire                   polled_s3;
+  wire [           15:0] max_rate_s3;
+  wire [           23:0] credit_gain_s3;
+  wire                   rate_s3;
+  wire [           11:0] overhead_s3;
+  wire [           15:0] share_wish_s3;
 
   // demand-pass values
-  reg  [           23:0] demand_s3;
-  reg  [           15:0] credit_s3;
-  reg  [            7:0] age_s3;
-  reg  [            7:0] poll_s3;
-  reg  [           15:0] assured_s3;
-  reg  [           15:0] want_s3;
-  reg                    polled_s3;
-  reg  [           15:0] max_rate_s3;
-  reg  [           23:0] credit_gain_s3;
-  reg                    rate_s3;
-  reg  [           11:0] overhead_s3;
-  wire [            1:0] class_s2;
-  wire [           15:0] assured_rate_s2;
-  wire [           15:0] max_rate_s2;
-  wire                   refresh_s2;
-  wire [            7:0] age_next_s2;
-  wire [           23:0] demand_next_s2;
-  wire [           23:0] demand_held_s2;
-  wire [           15:0] credit_held_s2;
-  wire [            7:0] poll_held_s2;
-  wire [            7:0] age_held_s2;
-  wire [            7:0] poll_next_s2;
-  wire [           23:0] demand_used_s2;
-  wire [           15:0] assured_s2;
-  wire [           23:0] rest_s2b;
-  wire [           15:0] headroom_s2b;
-  wire [           15:0] want_s2b;
-  wire                   polled_s2b;
   wire [           24:0] credit_sum_s3;
   wire [           15:0] credit_new_s3;
 
   // grant-pass values
-  reg  [           15:0] share_wish_s3;
-  reg  [           15:0] share_cap;
-  reg  [           15:0] share_cap_less;
   reg  [           16:0] share_room;
   reg  [   ALLOC_AW+1:0] structure_room;
   reg                    range_reserved;
   reg  [           16:0] assured_room;
   reg  [           16:0] words_limit_q;
   reg  [           16:0] walk_words;
-  reg                    assured_open;
-  reg                    assured_cap_open;
-  reg                    structures_open;
-  reg  [           15:0] assured_cap;
   wire [           15:0] assured_given_s3;
-  reg                    write_s4;
-  reg  [   ALLOC_AW-1:0] addr_s4;
-  reg  [   ALLOC_AW-1:0] alloc_s4;
-  reg  [           16:0] grant_s4;
-  reg  [           15:0] share_s4;
-  reg  [           23:0] demand_s4;
-  reg  [           15:0] credit_s4;
-  reg  [            7:0] age_s4;
+  wire                   write_s4;
+  wire [   ALLOC_AW-1:0] addr_s4;
+  wire [           16:0] grant_s4;
+  wire [           15:0] share_s4;
   wire [           76:0] grant_wdata_s4;
   wire                   taken_given_s3;
   wire [   ALLOC_AW+1:0] room_after_range;
@@ -238,19 +185,13 @@ module cw_bwa_class #(
   reg                    assured_write;
   reg  [     ONU_AW-1:0] assured_waddr;
   reg  [           16:0] assured_wdata;
-  wire [           15:0] budget_cap;
-  wire [           15:0] room_cap;
-  wire [           15:0] room_cap_less;
   wire [           16:0] words_limit;
   wire [           16:0] assured_words_rdata;
   wire [           16:0] budget_words;
-  wire [           15:0] share_wish_s2b;
-  wire [           15:0] share_s3;
   wire [           15:0] share_taken_s3;
   wire [           15:0] share_alone_s3;
   wire [           16:0] room_taken_s3;
   wire [           16:0] room_alone_s3;
-  wire [           16:0] grant_s3;
   wire                   structure_s3;
 
   // ONU being summed or sized
@@ -317,6 +258,7 @@ module cw_bwa_class #(
       (walk_index != walk_end) && !walk_slot && !cls_abort;
   assign alloc_s1 = cls_list_rdata[ALLOC_AW-1:0];
   assign onu_s1 = cls_list_rdata[ALLOC_AW+:ONU_AW];
+  assign new_onu_s1 = !onu_cur_valid || (onu_s1 != onu_cur);
 
   // table, profile, demand and report reads of stage 1
   assign cls_entry_addr = alloc_s1;
@@ -334,43 +276,16 @@ module cw_bwa_class #(
     if (cls_state == ST_ONU_READ) begin
       cls_profile_read = 1'b1;
       cls_profile_addr = onu_next;
-    end else if (issue_s1 && !grant_mode && (!onu_cur_valid || (onu_s1 != onu_cur))) begin
+    end else if (issue_s1 && !grant_mode && new_onu_s1) begin
       cls_profile_read = 1'b1;
     end
   end
 
-  // stage 2: demand refresh, assured grant and wanted share
-  assign class_s2 = entry_a0_s2[BWA_A0_CLASS_LO+:2];
-  assign assured_rate_s2 = (class_s2 == BWA_CLASS_BEST_EFFORT) ? 16'd0 : entry_rates_s2[15:0];
-  assign max_rate_s2 = entry_rates_s2[31:16];
-  assign demand_held_s2 = rep_demand_s2[BWA_M_DEMAND_LO+:24];
-  assign credit_held_s2 = rep_demand_s2[BWA_M_CREDIT_LO+:16];
-  assign age_held_s2 = rep_demand_s2[BWA_M_AGE_LO+:8];
-  assign poll_held_s2 = rep_demand_s2[BWA_M_POLL_LO+:8];
-  assign refresh_s2 = !grant_mode && rep_fresh_s2;
-  assign age_next_s2 = refresh_s2 ? 8'd0 : grant_mode ? age_held_s2 :
-      (age_held_s2 == 8'hff) ? 8'hff : age_held_s2 + 1'b1;
-  assign demand_next_s2 = refresh_s2 ? rep_report_s2 :
-      ((cls_age_limit != 8'd0) && (age_next_s2 >= cls_age_limit)) ? 24'd0 : demand_held_s2;
-  assign demand_used_s2 = grant_mode ? demand_held_s2 : demand_next_s2;
-  assign poll_next_s2 = (grant_mode || (poll_held_s2 == 8'hff)) ? poll_held_s2 : poll_held_s2 + 1'b1;
-  assign assured_s2 = (demand_used_s2 < {8'd0, assured_rate_s2}) ? demand_used_s2[15:0] :
-      assured_rate_s2;
-  // The wanted share is worked out in a second cycle of stage 2, from the
-  // assured grant registered at its end.
-  assign rest_s2b = demand_used_s2b - {8'd0, assured_s2b};
-  assign headroom_s2b = (max_rate_s2b > assured_s2b) ? max_rate_s2b - assured_s2b : 16'd0;
-  assign want_s2b = (class_s2b == BWA_CLASS_ASSURED) ? 16'd0 :
-      (rest_s2b < {8'd0, headroom_s2b}) ? rest_s2b[15:0] : headroom_s2b;
-  assign polled_s2b = (demand_used_s2b == 24'd0) && (cls_poll_period != 8'd0) &&
-      (poll_next_s2b >= cls_poll_period);
-
   // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
   /* verilator lint_off UNUSEDSIGNAL */
   wire [38:0] budget_fifth = {1'b0, budget_part_high, 10'd0} + {11'd0, budget_part_low};
-  // the demand pass reads only the class of the entry, and the demand
-  // table's spare byte is written as 0
-  wire unused_entry = ^{entry_a0_s2[13], entry_a0_s2[10:0], rep_demand_s2[63:56], structures_wide};
+  // the burst entry holds only the low bits of the structure count
+  wire unused_count = ^structures_wide;
   /* verilator lint_on UNUSEDSIGNAL */
   assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
   // The gap count and the structure room differ in width between builds,
@@ -379,40 +294,17 @@ module cw_bwa_class #(
   assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
-  assign budget_cap = (walk_words[16] != 1'b0) ? 16'hffff : walk_words[15:0];
-  assign room_cap = (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0];
-  assign room_cap_less = (share_room == 17'd0) ? 16'd0 :
-      (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0] - 1'b1;
 
   // words that fit the longest free interval left, at 5 or 2 units a word
   /* verilator lint_off UNUSEDSIGNAL */
   wire [38:0] limit_fifth = {1'b0, limit_part_high, 10'd0} + {11'd0, limit_part_low};
   /* verilator lint_on UNUSEDSIGNAL */
   assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
-  assign share_wish_s2b = (want_s2b < credit_held_s2b) ? want_s2b : credit_held_s2b;
-
-  // The budget and room caps are registered. An allocation reaches stage 3
-  // two cycles after the previous one spent from them, so the caps are
-  // always up to date when they are used. Assured grants and polls take
-  // their words from the ONU's assured room.
-  assign assured_given_s3 = !grant_mode ? assured_s3 : !assured_open ? 16'd0 :
-      (assured_s3 < assured_cap) ? assured_s3 : assured_cap;
-  assign taken_given_s3 = grant_mode ? (assured_open && (((assured_s3 != 16'd0) && assured_cap_open) ||
-      polled_s3)) : ((assured_s3 != 16'd0) || polled_s3);
-  // Both shares and what they leave are worked out before the allocation's
-  // assured grant picks one, which keeps the pick last on the path.
-  assign share_taken_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
-  assign share_alone_s3 = (share_wish_s3 < share_cap_less) ? share_wish_s3 : share_cap_less;
-  assign share_s3 = taken_given_s3 ? share_taken_s3 : share_alone_s3;
-  assign room_taken_s3 = share_room - {1'b0, share_taken_s3};
-  assign room_alone_s3 = share_room - {1'b0, share_alone_s3} - {16'd0, share_alone_s3 != 16'd0};
 
   // stage 3: credit and the grant's fate
   assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
   assign credit_new_s3 = ((want_s3 == 16'd0) || !cls_active[onu_s3]) ? 16'd0 :
       (credit_sum_s3 > {9'd0, max_rate_s3}) ? max_rate_s3 : credit_sum_s3[15:0];
-  assign grant_s3 = {1'b0, assured_given_s3} + {1'b0, share_s3};
-  assign structure_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && structures_open;
   assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
   assign structures_wide = {12'd0, onu_structures};
   assign range_region = {6'd0, cls_range_overhead} +
@@ -422,7 +314,7 @@ module cw_bwa_class #(
   assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
   assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
   assign sum_closing = sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
-      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3));
+      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !demand_busy && !issue_s3));
   assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
       {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
 
@@ -443,6 +335,47 @@ module cw_bwa_class #(
       .len_out_codewords(len_unused_codewords),
       .len_out_rate     (len_unused_rate),
       .len_out_tag      (len_tag_overhead)
+  );
+
+  cw_bwa_demand #(
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .ONU_COUNT  (ONU_COUNT)
+  ) u_demand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dmd_abort       (cls_abort),
+      .dmd_grant_mode  (grant_mode),
+      .dmd_age_limit   (cls_age_limit),
+      .dmd_poll_period (cls_poll_period),
+      .dmd_quantum     (cls_quantum),
+      .dmd_issue       (issue_s1),
+      .dmd_alloc       (alloc_s1),
+      .dmd_onu         (onu_s1),
+      .dmd_new_onu     (new_onu_s1),
+      .dmd_entry_a0    (cls_entry_a0),
+      .dmd_entry_rates (cls_entry_rates),
+      .dmd_entry_weight(cls_entry_weight),
+      .dmd_demand      (cls_rep_demand),
+      .dmd_profile     (cls_profile_rdata),
+      .dmd_report      (cls_rep_report),
+      .dmd_fresh       (cls_rep_fresh),
+      .dmd_busy        (demand_busy),
+      .issue_s3        (issue_s3),
+      .alloc_s3        (alloc_s3),
+      .onu_s3          (onu_s3),
+      .new_onu_s3      (new_onu_s3),
+      .demand_s3       (demand_s3),
+      .credit_s3       (credit_s3),
+      .age_s3          (age_s3),
+      .poll_s3         (poll_s3),
+      .assured_s3      (assured_s3),
+      .want_s3         (want_s3),
+      .polled_s3       (polled_s3),
+      .max_rate_s3     (max_rate_s3),
+      .credit_gain_s3  (credit_gain_s3),
+      .rate_s3         (rate_s3),
+      .overhead_s3     (overhead_s3),
+      .share_wish_s3   (share_wish_s3)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -470,64 +403,12 @@ module cw_bwa_class #(
       walk_end <= {(ALLOC_AW + 1) {1'b0}};
       walk_slot <= 1'b0;
       issue_s1 <= 1'b0;
-      issue_read <= 1'b0;
-      issue_s2 <= 1'b0;
-      issue_s2b <= 1'b0;
-      issue_s3 <= 1'b0;
-      alloc_read <= {ALLOC_AW{1'b0}};
-      onu_read <= {ONU_AW{1'b0}};
-      new_onu_read <= 1'b0;
-      entry_a0_s2 <= 14'd0;
-      entry_rates_s2 <= 32'd0;
-      entry_weight_s2 <= 8'd0;
-      rep_demand_s2 <= 64'd0;
-      rep_report_s2 <= 24'd0;
-      rep_fresh_s2 <= 1'b0;
-      profile_rate_s2 <= 1'b0;
-      profile_overhead_s2 <= {BWA_P_OVH_W{1'b0}};
-      alloc_s2 <= {ALLOC_AW{1'b0}};
-      alloc_s2b <= {ALLOC_AW{1'b0}};
-      onu_s2b <= {ONU_AW{1'b0}};
-      new_onu_s2b <= 1'b0;
-      class_s2b <= 2'd0;
-      demand_used_s2b <= 24'd0;
-      credit_held_s2b <= 16'd0;
-      age_next_s2b <= 8'd0;
-      poll_next_s2b <= 8'd0;
-      assured_s2b <= 16'd0;
-      max_rate_s2b <= 16'd0;
-      weight_s2b <= 8'd0;
-      profile_rate_s2b <= 1'b0;
-      profile_overhead_s2b <= {BWA_P_OVH_W{1'b0}};
-      onu_s2 <= {ONU_AW{1'b0}};
-      new_onu_s2 <= 1'b0;
-      alloc_s3 <= {ALLOC_AW{1'b0}};
-      onu_s3 <= {ONU_AW{1'b0}};
-      new_onu_s3 <= 1'b0;
-      demand_s3 <= 24'd0;
-      credit_s3 <= 16'd0;
-      age_s3 <= 8'd0;
-      poll_s3 <= 8'd0;
-      assured_s3 <= 16'd0;
-      want_s3 <= 16'd0;
-      polled_s3 <= 1'b0;
-      max_rate_s3 <= 16'd0;
-      credit_gain_s3 <= 24'd0;
-      rate_s3 <= 1'b0;
-      overhead_s3 <= 12'd0;
-      share_wish_s3 <= 16'd0;
-      share_cap <= 16'd0;
-      share_cap_less <= 16'd0;
       share_room <= 17'd0;
       structure_room <= {(ALLOC_AW + 2) {1'b0}};
       range_reserved <= 1'b0;
       assured_room <= 17'd0;
       words_limit_q <= 17'd0;
       walk_words <= 17'd0;
-      assured_open <= 1'b0;
-      assured_cap_open <= 1'b0;
-      structures_open <= 1'b0;
-      assured_cap <= 16'd0;
       limit_units <= 18'd0;
       limit_part_low <= 28'd0;
       limit_part_high <= 28'd0;
@@ -577,92 +458,20 @@ module cw_bwa_class #(
       cls_place_query <= 1'b0;
       len_valid <= 1'b0;
       len_flight <= len_flight + {3'd0, len_valid} - {3'd0, len_done};
-      share_cap <= (budget_cap < room_cap) ? budget_cap : room_cap;
-      assured_open <= (assured_room != 17'd0);
-      assured_cap_open <= (assured_room > 17'd1);
-      structures_open <= (structures < structure_room);
-      assured_cap <= (assured_room == 17'd0) ? 16'd0 :
-          (assured_room[16] != 1'b0) ? 16'hffff : assured_room[15:0] - 1'b1;
-      share_cap_less <= (budget_cap < room_cap_less) ? budget_cap : room_cap_less;
 
       // issue every other cycle
       issue_s1 <= walk_issue;
-      issue_read <= issue_s1 && !cls_abort;
-      issue_s2 <= issue_read && !cls_abort;
-      issue_s2b <= issue_s2 && !cls_abort;
-      issue_s3 <= issue_s2b && !cls_abort;
       walk_slot <= walk_issue;
       if (walk_issue) begin
         walk_index <= walk_index + 1'b1;
       end
       if (issue_s1) begin
-        alloc_read    <= alloc_s1;
-        onu_read      <= onu_s1;
-        new_onu_read  <= !onu_cur_valid || (onu_s1 != onu_cur);
         onu_cur       <= onu_s1;
         onu_cur_valid <= 1'b1;
       end
-      // The stage-1 reads are registered before stage 2 works on them,
-      // because the RAMs' outputs come late in the cycle.
-      if (issue_read) begin
-        alloc_s2 <= alloc_read;
-        onu_s2 <= onu_read;
-        new_onu_s2 <= new_onu_read;
-        entry_a0_s2 <= cls_entry_a0;
-        entry_rates_s2 <= cls_entry_rates;
-        entry_weight_s2 <= cls_entry_weight;
-        rep_demand_s2 <= cls_rep_demand;
-        rep_report_s2 <= cls_rep_report;
-        rep_fresh_s2 <= cls_rep_fresh;
-        profile_rate_s2 <= cls_profile_rdata[BWA_P_RATE];
-        profile_overhead_s2 <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
-      end
-
-      // first and second half of stage 2
-      if (issue_s2) begin
-        alloc_s2b <= alloc_s2;
-        onu_s2b <= onu_s2;
-        new_onu_s2b <= new_onu_s2;
-        class_s2b <= class_s2;
-        demand_used_s2b <= demand_used_s2;
-        credit_held_s2b <= credit_held_s2;
-        age_next_s2b <= age_next_s2;
-        poll_next_s2b <= poll_next_s2;
-        assured_s2b <= assured_s2;
-        max_rate_s2b <= max_rate_s2;
-        weight_s2b <= entry_weight_s2;
-        profile_rate_s2b <= profile_rate_s2;
-        profile_overhead_s2b <= profile_overhead_s2;
-      end
-
-      // stage 2 to stage 3
-      if (issue_s2b) begin
-        alloc_s3 <= alloc_s2b;
-        onu_s3 <= onu_s2b;
-        new_onu_s3 <= new_onu_s2b;
-        demand_s3 <= demand_used_s2b;
-        credit_s3 <= credit_held_s2b;
-        age_s3 <= age_next_s2b;
-        poll_s3 <= poll_next_s2b;
-        assured_s3 <= assured_s2b;
-        want_s3 <= want_s2b;
-        polled_s3 <= polled_s2b;
-        max_rate_s3 <= max_rate_s2b;
-        credit_gain_s3 <= {16'd0, weight_s2b} * {8'd0, cls_quantum};
-        share_wish_s3 <= grant_mode ? share_wish_s2b : 16'd0;
-        if (!grant_mode && new_onu_s2b) begin
-          rate_s3 <= profile_rate_s2b;
-          overhead_s3 <= profile_overhead_s2b;
-        end
-      end
-
       if (cls_abort) begin
-        cls_state  <= ST_IDLE;
-        issue_s1   <= 1'b0;
-        issue_read <= 1'b0;
-        issue_s2   <= 1'b0;
-        issue_s2b  <= 1'b0;
-        issue_s3   <= 1'b0;
+        cls_state <= ST_IDLE;
+        issue_s1  <= 1'b0;
       end else begin
         case (cls_state)
           ST_IDLE: begin
@@ -697,7 +506,7 @@ module cw_bwa_class #(
           end
 
           ST_DEMAND_DRAIN: begin
-            if (!issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
+            if (!issue_s1 && !demand_busy && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
                 !len_valid) begin
               cls_demand_done <= 1'b1;
               cls_state <= ST_IDLE;
@@ -825,7 +634,7 @@ module cw_bwa_class #(
           end
 
           ST_WALK: begin
-            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 &&
+            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !demand_busy && !issue_s3 &&
                 !write_s4) begin
               cls_state <= ST_CLOSE;
             end
@@ -1012,38 +821,40 @@ module cw_bwa_class #(
     end
   end
 
-  // Stage 4 writes the grant and sums the burst's words, a cycle after the
-  // decision, to keep the grant's arithmetic off the decision path.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_s4 <= 1'b0;
-      addr_s4 <= {ALLOC_AW{1'b0}};
-      alloc_s4 <= {ALLOC_AW{1'b0}};
-      grant_s4 <= 17'd0;
-      share_s4 <= 16'd0;
-      demand_s4 <= 24'd0;
-      credit_s4 <= 16'd0;
-      age_s4 <= 8'd0;
-    end else begin
-      write_s4 <= issue_s3 && grant_mode && structure_s3 && !cls_abort;
-      addr_s4 <= grant_ptr[ALLOC_AW-1:0];
-      alloc_s4 <= alloc_s3;
-      grant_s4 <= grant_s3;
-      share_s4 <= share_s3;
-      demand_s4 <= demand_s3;
-      credit_s4 <= credit_s3;
-      age_s4 <= age_s3;
-    end
-  end
-
-  assign grant_wdata_s4 = {
-    age_s4,
-    credit_s4 - share_s4,
-    demand_s4 - {7'd0, grant_s4},
-    grant_s4,
-    {(12 - ALLOC_AW) {1'b0}},
-    alloc_s4
-  };
+  cw_bwa_grant #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_grant (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gnt_abort         (cls_abort),
+      .gnt_grant_mode    (grant_mode),
+      .gnt_walk_words    (walk_words),
+      .gnt_share_room    (share_room),
+      .gnt_assured_room  (assured_room),
+      .gnt_structures    (structures),
+      .gnt_structure_room(structure_room),
+      .gnt_grant_ptr     (grant_ptr[ALLOC_AW-1:0]),
+      .issue_s3          (issue_s3),
+      .alloc_s3          (alloc_s3),
+      .demand_s3         (demand_s3),
+      .credit_s3         (credit_s3),
+      .age_s3            (age_s3),
+      .assured_s3        (assured_s3),
+      .polled_s3         (polled_s3),
+      .share_wish_s3     (share_wish_s3),
+      .assured_given_s3  (assured_given_s3),
+      .taken_given_s3    (taken_given_s3),
+      .share_taken_s3    (share_taken_s3),
+      .share_alone_s3    (share_alone_s3),
+      .room_taken_s3     (room_taken_s3),
+      .room_alone_s3     (room_alone_s3),
+      .structure_s3      (structure_s3),
+      .write_s4          (write_s4),
+      .addr_s4           (addr_s4),
+      .grant_s4          (grant_s4),
+      .share_s4          (share_s4),
+      .grant_wdata_s4    (grant_wdata_s4)
+  );
 
   // words of each ONU's assured-only burst, from the demand pass
   cw_ram_1r1w #(

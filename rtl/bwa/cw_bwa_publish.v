@@ -39,7 +39,11 @@ module cw_bwa_publish #(
     output reg [         7:0] pub_msg_onu,
     output reg                pub_wb_valid,
     output reg [ALLOC_AW-1:0] pub_wb_alloc,
-    output reg [        63:0] pub_wb_data
+    output reg [        63:0] pub_wb_data,
+    output reg [        16:0] pub_wb_size,
+
+    // sequence number of the next descriptor
+    output wire [15:0] pub_next_seq
 );
 
   `include "cw_params.vh"
@@ -110,6 +114,7 @@ module cw_bwa_publish #(
   wire [       63:0] map_struct_s7;
 
   assign pub_in_ready = active && !ending && pub_room;
+  assign pub_next_seq = pub_seq;
   assign take = pub_in_valid && pub_in_ready;
   assign pub_busy = active || empty_pending || pub_start;
 
@@ -276,6 +281,7 @@ module cw_bwa_publish #(
       pub_wb_valid <= 1'b0;
       pub_wb_alloc <= {ALLOC_AW{1'b0}};
       pub_wb_data <= 64'd0;
+      pub_wb_size <= 17'd0;
       pub_seq <= 16'd0;
       cur_seq <= 16'd0;
       cur_start <= 17'd0;
@@ -378,6 +384,7 @@ module cw_bwa_publish #(
         cur_first <= 1'b0;
         pub_wb_valid <= entry_s7[BWA_E_DYN];
         pub_wb_alloc <= entry_s7[BWA_S_ALLOC_LO+:ALLOC_AW];
+        pub_wb_size <= entry_s7[BWA_S_SIZE_LO+:BWA_SIZE_W];
         pub_wb_data <= {
           16'd0,
           entry_s7[BWA_E_AGE_LO+:8],

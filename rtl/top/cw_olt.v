@@ -296,6 +296,7 @@ module cw_olt #(
   wire         usd_rpt_ready;
   wire [ 11:0] usd_rpt_alloc;
   wire [ 23:0] usd_rpt_words;
+  wire [ 15:0] usd_rpt_seq;
   wire         usd_us_tvalid;
   wire         usd_us_tready;
 
@@ -651,6 +652,7 @@ module cw_olt #(
       .usd_rpt_ready     (usd_rpt_ready),
       .usd_rpt_alloc     (usd_rpt_alloc),
       .usd_rpt_words     (usd_rpt_words),
+      .usd_rpt_seq       (usd_rpt_seq),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
       .usd_bh_pending    (usd_bh_pending),
@@ -802,6 +804,7 @@ module cw_olt #(
       .usd_rpt_ready (usd_rpt_ready),
       .usd_rpt_alloc (usd_rpt_alloc),
       .usd_rpt_words (usd_rpt_words),
+      .usd_rpt_seq   (usd_rpt_seq),
       .usd_bh_valid    (usd_bh_valid),
       .usd_bh_onu      (usd_bh_onu),
       .usd_bh_ack      (usd_bh_ack),
