@@ -562,13 +562,17 @@ becomes
 
    *D* = max(0, report - *T*)
 
-where *T* is the sum of the ``size`` fields that the allocation was granted
-as a non-fixed allocation in maps *F* + 1 to *M* - 1. A poll counts 0. The
-allocator keeps the grants of its five most recent maps only (*M* - 5 to
-*M* - 1), so a report from map *M* - 6 or earlier has all five taken off and
-the older ones not. Fixed grants are never taken off, and the grants of
-fallback maps are 0. The subtraction is in whole words and saturates at 0,
-and a saturated report is treated like any other.
+where *T* is the sum of *G* - 1 over the grants of *G* >= 1 words (the
+``size`` field) that the allocation was given as a non-fixed allocation in
+maps *F* + 1 to *M* - 1. Each grant counts one word short because that is the
+least it lowers the backlog: a grant that ends in a cut frame leaves a new
+header to send, and a grant of one word carries no data at all. Taking off
+whole grants would leave a tail of a few words that grants of one word never
+drain. A poll (size 0) counts 0. The allocator keeps the grants of its five
+most recent maps only (*M* - 5 to *M* - 1), so a report from map *M* - 6 or
+earlier has all five taken off and the older ones not. Fixed grants are never
+taken off, and the grants of fallback maps are 0. The subtraction is in whole
+words and saturates at 0, and a saturated report is treated like any other.
 
 Five maps cover Teqd of 3. Upstream frame *F* ends (*F* + Teqd + 1) x 45,000
 cycles after T0, and a report decoded less than one frame time later is taken
@@ -582,8 +586,9 @@ Grants stay with their allocation ID across a commit, as demand does.
 
 For example, with Teqd of 2, allocation 40 reports 4,200 words in its burst of
 map 10. The report counts in map 14, and maps 11, 12 and 13 granted 1,000
-words each, so its demand becomes 1,200. Without the rule it would be granted
-the 3,000 words again.
+words each, so *T* is 2,997 and its demand becomes 1,203. Without the rule it
+would be granted the 3,000 words again. Because of the word per grant, a
+backlog is granted a few words more than its size.
 
 Encryption
 ~~~~~~~~~~

@@ -17,10 +17,11 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
+UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
+	test-top-bwa
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	test-top-backlog test-top-bwa target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -81,6 +82,10 @@ test-top-mixed-default:
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:
 	$(call top_run,backlog,backlog,-GUSR_CELLS=1024)
+
+# A backlog drained once while reports and grants cross, at Teqd 3
+test-top-bwa:
+	$(call top_run,bwa_drain,bwa_drain,)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate

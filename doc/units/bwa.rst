@@ -196,8 +196,8 @@ Grants in flight
 A report gives the backlog that the ONU saw in its burst of map *F*, and by
 the time it counts in map *M* the maps *F* + 1 to *M* - 1 have already gone
 out. *Queue reports* in the interface specification gives the rule: the
-non-fixed grants of those maps, up to the five most recent, are taken off the
-report, and *D* = max(0, report - *T*).
+non-fixed grants of those maps, up to the five most recent and each one word
+short, are taken off the report, and *D* = max(0, report - *T*).
 
 The deframer sends each report with the sequence number *s* of its burst's
 descriptor (``usd_rpt_seq``), which it takes from the codeword's tag. The
@@ -216,9 +216,9 @@ report's map number modulo 8. By the demand pass at most one more map has
 been published, so the count of later maps is the difference of the two map
 numbers, and it never exceeds 6.
 
-Publication writes the ``size`` of every non-fixed allocation structure it
-sends into one of five RAMs of ALLOC_COUNT x 17 bits, used in turn one per
-map, polls included with size 0, and sets the allocation's flag of that RAM.
+Publication writes the ``size`` less one (0 for a poll) of every non-fixed
+allocation structure it sends into one of five RAMs of ALLOC_COUNT x 17 bits,
+used in turn one per map, and sets the allocation's flag of that RAM.
 All flags of a RAM are cleared when the publication of a map that reuses it
 starts. A grant without its flag reads as 0, so an allocation that a map did
 not grant, and every allocation of a fallback map, counts nothing for that

@@ -503,13 +503,14 @@ package bwa_tb_pkg;
       end
     endfunction
 
-    // grants of the kept maps whose first descriptor comes after the report's
+    // grants of the kept maps whose first descriptor comes after the report's,
+    // each one word short
     function int crossing(int alloc, int report_seq);
       int total = 0;
       foreach (kept_first[k]) begin
         int ahead = (kept_first[k] - report_seq) & 16'hffff;
         if (kept_used[k] && ahead >= 1 && ahead <= 32767 && kept_grants[k].exists(alloc))
-          total += kept_grants[k][alloc];
+          total += max2(kept_grants[k][alloc] - 1, 0);
       end
       return total;
     endfunction

@@ -854,14 +854,14 @@ module tb_bwa_env #(
   endtask
 
   // Reports and grants cross: a report from the burst of map F is lowered by
-  // the grants of the maps after F, up to the five most recent. Expected
-  // demand comes from the grants counted on the record stream.
+  // the grants of the maps after F, up to the five most recent, each one word
+  // short. Expected demand comes from the grants counted on the record stream.
   task automatic grants_in_flight();
     bwa_table t = model.banks[model.active].copy();
     int alloc[$], words[$], seqs[$];
     int per_map[$];
     int first_seq;
-    int cycles, granted_before, taken;
+    int cycles, granted_before, taken, demand;
     bit [31:0] rdata;
     foreach (t.allocs[a]) t.allocs[a].en = 0;
     foreach (t.onus[o]) t.onus[o].en = 0;
@@ -888,14 +888,16 @@ module tb_bwa_env #(
           "backlog of 3,000 granted as %0d, %0d and %0d", per_map[0], per_map[1], per_map[2]));
 
     // The ONU saw 2,000 left after the first grant. The two grants after it
-    // cover that, so nothing more is granted.
+    // cover that but for a word each, which is all that is granted again.
     send_reports('{7}, '{2000}, '{first_seq});
     for (int f = 0; f < 2; f++) begin
       sync();
       drain(cycles);
     end
-    check(rec_granted[7] == 3000, $sformatf(
-          "backlog of 3,000 with a crossing report granted %0d words in all", rec_granted[7]));
+    demand = 2000 - (per_map[1] - 1) - (per_map[2] - 1);
+    check(demand == 2 && rec_granted[7] == 3000 + demand, $sformatf(
+          "backlog of 3,000 with a crossing report granted %0d words in all, expected %0d",
+          rec_granted[7], 3000 + demand));
     cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
     check(rdata == 0, $sformatf("demand after the crossing report reads %0d", rdata));
 
@@ -909,14 +911,16 @@ module tb_bwa_env #(
       per_map.push_back(rec_granted[7] - granted_before);
     end
     taken = 0;
-    foreach (per_map[f]) taken += per_map[f];
+    foreach (per_map[f]) taken += (per_map[f] > 0) ? per_map[f] - 1 : 0;
+    check(taken == 2497, $sformatf("the kept maps granted %0d words less one a grant, not 2,497",
+                                   taken));
     send_reports('{7}, '{4000}, '{first_seq});
     sync();
     drain(cycles);
+    demand = 4000 - taken;
     cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
-    check(rdata == 32'((4000 - taken > 1000) ? 4000 - taken - 1000 : 0), $sformatf(
-          "old report of 4,000 with %0d words in the kept maps leaves demand %0d", taken, rdata));
-    check(taken == 2500, $sformatf("the kept maps granted %0d of 2,500 words", taken));
+    check(rdata == 32'((demand > 1000) ? demand - 1000 : 0), $sformatf(
+          "old report of 4,000 with %0d words taken off leaves demand %0d", taken, rdata));
     check_demand(2);
   endtask
 

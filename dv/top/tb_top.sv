@@ -140,6 +140,7 @@ module tb_top #(
 
   `include "tests/cw_top_tests.svh"
   `include "tests/cw_ctl_tests.svh"
+  `include "tests/cw_bwa_top_tests.svh"
 
   initial begin
     string name;
@@ -153,6 +154,7 @@ module tb_top #(
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
+    if (test == null) test = cw_bwa_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end

@@ -78,6 +78,7 @@ module cw_bwa_reports #(
   reg  [ALLOC_COUNT-1:0] keep_flag       [0:KEPT-1];
   wire [           16:0] keep_rdata      [0:KEPT-1];
   wire [            2:0] keep_next;
+  wire [           16:0] keep_words;
   reg  [       KEPT-1:0] keep_flag_s1;
   reg  [            2:0] keep_age        [0:KEPT-1];
 
@@ -102,6 +103,12 @@ module cw_bwa_reports #(
   assign report_ok   = rep_valid && ({1'b0, rep_alloc} < ALLOC_LIMIT);
   assign report_bank = rep_epoch_flip ? !epoch : epoch;
   assign keep_next   = (keep_slot == 3'd4) ? 3'd0 : keep_slot + 3'd1;
+
+  // A grant is kept one word short, because one that ends in a cut frame
+  // lowers the ONU's backlog by one word less (the rest needs a new header).
+  // Taking off the full size would leave a short tail that grants of one
+  // word, which carry no data, can never drain.
+  assign keep_words  = (rep_keep_size == 17'd0) ? 17'd0 : rep_keep_size - 17'd1;
 
   // The map of a report is the newest kept map, less one for every kept map
   // whose first descriptor comes after the report's. Slots not yet used
@@ -215,7 +222,7 @@ module cw_bwa_reports #(
           .ram_rdata(keep_rdata[slot]),
           .ram_write(rep_keep_valid && (keep_slot == slot)),
           .ram_waddr(rep_keep_alloc),
-          .ram_wdata(rep_keep_size)
+          .ram_wdata(keep_words)
       );
     end
   endgenerate
