@@ -256,11 +256,11 @@ best-effort allocations from *B*, charging each share word at 5 units at
 10 Gb/s and 2 units at 25 Gb/s (10 bytes per word, which covers a word and
 its parity). For each allocation, in the order of the grant pass:
 
-*G_s* = min(*S_w*, *C*, floor(*B* / charge), the ONU's share room), and
+*G_s* = min(*S_w*, *C*, floor(*B* / charge), share limit), and
 *B* = *B* - *G_s* x charge.
 
-The share room keeps the burst within the longest free interval left (see
-*Dynamic bursts*).
+The share limit comes from the ONU's share room, which keeps the burst within
+the longest free interval left (see *Dynamic bursts*).
 
 Credits make the sharing follow the weights without a divide. Every map, an
 allocation with wanted share gains weight x QUANTUM words of credit, up to its
@@ -307,19 +307,26 @@ current one): *X* = floor((*L* - overhead - 169) / 5) at 10 Gb/s and
 floor((*L* - overhead - 69) / 2) at 25 Gb/s, or 0 if negative. A burst of at
 most *X* words always fits *L*. Two rooms follow from it:
 
-* the assured room, *X* - 1 - 6 (with a message slot) or *X* - 1, from which
-  each allocation that has an assured grant or a poll takes 1 + its assured
-  grant, in ID order; its assured grant is cut to the room less 1, and with
-  no room left it gets no assured grant and no poll in this map;
-* the share room, *X* - *W_a* or 0, from which each share takes its words,
-  plus 1 for an allocation that has no assured grant or poll.
+* the assured room *R_a*, *X* - 1 - 6 (with a message slot) or *X* - 1;
+* the share room *R_s*, *X* - *W_a* or 0.
+
+The allocations are walked in ID order. An allocation with *G_a* > 0 keeps
+min(*G_a*, *R_a* - 1) of it when *R_a* is 2 or more, and *R_a* falls by that
+plus 1 (its header). With *R_a* of 1 or less it keeps no assured grant and
+*R_a* stays as it is, because an assured grant cut to 0 is no grant. A polled
+allocation takes 1 word of *R_a* when *R_a* is 1 or more, and is not polled
+in this map otherwise. An allocation that keeps an assured grant or its poll
+has its header in *R_a*, so its share limit is *R_s* and *R_s* falls by its
+share. For every other allocation the share limit is *R_s* - 1 (or 0), and a
+share above 0 takes its words plus 1 for the header from *R_s*.
 
 When the demand pass's *W_a* fits *X*, no assured grant is cut.
 
 An ONU without fixed allocations carries its message slot in its dynamic
 burst. If it is marked for a slot and none of its allocations got a
 structure, the first of them gets a size-0 grant so that the burst exists,
-if the structure cap allows it.
+if the structure cap allows it. That grant is published like a poll: its
+demand and credit are written back unchanged and *P* = 0.
 The burst has *W* = 1 + 6 (with the slot) + the sum of 1 + *G* over its
 structures words, and its region is the ONU's overhead plus units(*W*).
 
@@ -347,8 +354,12 @@ Message slots
 The message pass marks ONU *o* for a message slot when its message period is
 not 0 and its count is 0, or when a burst header from *o* had ``pending`` set
 (``usd_bh_valid`` with ``usd_bh_pending``) since the last map that gave *o* a
-slot. The pass then reloads the count with period - 1 or counts it down.
-Counts advance only with a map that is not a fallback map. The pending flag is
+slot. The pass then reloads the count with period - 1 when it is 0, counts
+it down otherwise, and sets it to 0 when the period is 0. A mark from the
+pending flag does not reload the count. The pass reads every profile of the
+active bank, enabled or not, so the counts of disabled ONUs run as well, and
+they are kept across a commit, also when the period changes. Counts are 0
+after reset and advance only with a map that is not a fallback map. The pending flag is
 cleared when a burst with the slot is published for *o*; a flag set in the
 same cycle stays set.
 
