@@ -26,11 +26,14 @@ Module              Job
 ``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
 ``cw_bwa_reports``  Report banks, kept grants and the demand table
 ``cw_bwa_class``    Demand pass and grant pass over the dynamic list: ONU
-                    visits, budget, burst sizing and placement requests
+                    visits, rooms, burst sizing and placement requests
 ``cw_bwa_demand``   Allocation pipeline of both passes: demand refresh,
                     assured grant and wanted share
 ``cw_bwa_grant``    Grant decision of the grant pass and the grant list
                     write
+``cw_bwa_charge``   Assured-only bursts of the demand pass and their words
+                    per ONU
+``cw_bwa_budget``   Budget of the grant pass and each ONU's word limits
 ``cw_bwa_place``    Free intervals, quiet sub-windows and first-fit placement
 ``cw_bwa_merge``    Fixed and dynamic bursts merged in line-time order
 ``cw_bwa_publish``  Bursts to structures, descriptors and records

@@ -8,6 +8,8 @@ cw_bwa_order.v
 cw_bwa_reports.v
 cw_bwa_demand.v
 cw_bwa_grant.v
+cw_bwa_charge.v
+cw_bwa_budget.v
 cw_bwa_class.v
 cw_bwa_place.v
 cw_bwa_merge.v

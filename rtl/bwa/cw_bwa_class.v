@@ -113,8 +113,6 @@ module cw_bwa_class #(
   localparam [4:0] ST_ONU_WORDS = 5'd16;
   localparam [4:0] ST_ONU_FIFTH = 5'd17;
 
-  // floor(x / 5) = (x * 838861) >> 22 for x < 2^21
-  localparam [19:0] RECIP_5 = 20'd838861;
   // the ONU count fits the counter, so the narrowing loses nothing
   /* verilator lint_off WIDTHTRUNC */
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
@@ -176,15 +174,7 @@ module cw_bwa_class #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           31:0] room_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [           17:0] limit_units;
-  reg  [           27:0] limit_part_low;
-  reg  [           27:0] limit_part_high;
-  reg  [           27:0] budget_part_low;
-  reg  [           27:0] budget_part_high;
   reg  [           16:0] assured_words;
-  reg                    assured_write;
-  reg  [     ONU_AW-1:0] assured_waddr;
-  reg  [           16:0] assured_wdata;
   wire [           16:0] words_limit;
   wire [           16:0] assured_words_rdata;
   wire [           16:0] budget_words;
@@ -211,8 +201,7 @@ module cw_bwa_class #(
   reg  [     ONU_AW-1:0] onu_next;
 
   // budget, structure count and roll-back points
-  reg  [           17:0] budget;
-  reg  [           17:0] budget_saved;
+  wire [           17:0] budget;
   reg  [     ALLOC_AW:0] grant_ptr;
   reg  [     ALLOC_AW:0] grant_saved;
   reg  [   ALLOC_AW+1:0] structures;
@@ -242,17 +231,11 @@ module cw_bwa_class #(
   wire [  ALLOC_AW+12:0] structures_wide;
 
   // assured-only burst of the ONU being summed in the demand pass
-  reg                    sum_valid;
-  reg  [     ONU_AW-1:0] sum_onu;
-  reg                    sum_rate;
-  reg  [           11:0] sum_overhead;
-  reg                    sum_any;
-  reg  [           17:0] sum_words;
-  wire                   sum_slot;
-  wire [           17:0] sum_total;
-  wire [           16:0] sum_length;
-  wire                   sum_closing;
-  wire                   assured_taken_s3;
+  wire                   charge_busy;
+  wire                   charge_len_valid;
+  wire [           16:0] charge_len_words;
+  wire                   charge_len_rate;
+  wire [           11:0] charge_len_overhead;
 
   assign walk_issue = ((cls_state == ST_DEMAND) || (cls_state == ST_WALK)) &&
       (walk_index != walk_end) && !walk_slot && !cls_abort;
@@ -281,25 +264,17 @@ module cw_bwa_class #(
     end
   end
 
-  // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
+  // The burst entry holds only the low bits of the structure count, and the
+  // budget in units is watched by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] budget_fifth = {1'b0, budget_part_high, 10'd0} + {11'd0, budget_part_low};
-  // the burst entry holds only the low bits of the structure count
-  wire unused_count = ^structures_wide;
+  wire unused_count = ^{structures_wide, budget};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
   // The gap count and the structure room differ in width between builds,
   // so both are compared at a common width.
   assign quiet_count_wide = {{(32 - GAP_AW) {1'b0}}, cls_quiet_count};
   assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
-
-  // words that fit the longest free interval left, at 5 or 2 units a word
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] limit_fifth = {1'b0, limit_part_high, 10'd0} + {11'd0, limit_part_low};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
 
   // stage 3: credit and the grant's fate
   assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
@@ -309,12 +284,6 @@ module cw_bwa_class #(
   assign structures_wide = {12'd0, onu_structures};
   assign range_region = {6'd0, cls_range_overhead} +
       (cls_range_rate ? BWA_RANGING_UNITS_25G : BWA_RANGING_UNITS_10G);
-  assign assured_taken_s3 = (assured_s3 != 16'd0) || polled_s3;
-  assign sum_slot = cls_msg_flags[sum_onu] && !cls_has_fixed[sum_onu];
-  assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
-  assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
-  assign sum_closing = sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
-      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !demand_busy && !issue_s3));
   assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
       {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
 
@@ -409,11 +378,6 @@ module cw_bwa_class #(
       assured_room <= 17'd0;
       words_limit_q <= 17'd0;
       walk_words <= 17'd0;
-      limit_units <= 18'd0;
-      limit_part_low <= 28'd0;
-      limit_part_high <= 28'd0;
-      budget_part_low <= 28'd0;
-      budget_part_high <= 28'd0;
       assured_words <= 17'd0;
       cls_quiet_limit <= {GAP_AW{1'b0}};
       cls_place_query <= 1'b0;
@@ -431,7 +395,6 @@ module cw_bwa_class #(
       onu_first_taken <= 1'b0;
       onu_visited <= {(ONU_AW + 1) {1'b0}};
       onu_next <= {ONU_AW{1'b0}};
-      budget_saved <= 18'd0;
       grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
       grant_saved <= {(ALLOC_AW + 1) {1'b0}};
       structures <= {(ALLOC_AW + 2) {1'b0}};
@@ -442,12 +405,6 @@ module cw_bwa_class #(
       len_rate <= 1'b0;
       len_overhead <= 12'd0;
       len_flight <= 4'd0;
-      sum_valid <= 1'b0;
-      sum_onu <= {ONU_AW{1'b0}};
-      sum_rate <= 1'b0;
-      sum_overhead <= 12'd0;
-      sum_any <= 1'b0;
-      sum_words <= 18'd0;
     end else begin
       cls_demand_done <= 1'b0;
       cls_grant_done <= 1'b0;
@@ -506,7 +463,7 @@ module cw_bwa_class #(
           end
 
           ST_DEMAND_DRAIN: begin
-            if (!issue_s1 && !demand_busy && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
+            if (!issue_s1 && !demand_busy && !issue_s3 && !charge_busy && (len_flight == 4'd0) &&
                 !len_valid) begin
               cls_demand_done <= 1'b1;
               cls_state <= ST_IDLE;
@@ -579,7 +536,6 @@ module cw_bwa_class #(
             onu_words <= 18'd0;
             onu_structures <= {(ALLOC_AW + 1) {1'b0}};
             onu_first_taken <= 1'b0;
-            budget_saved <= budget;
             grant_saved <= grant_ptr;
             structures_saved <= structures;
             walk_index <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1];
@@ -593,30 +549,14 @@ module cw_bwa_class #(
             end
           end
 
-          // Shares are cut so that the burst fits the longest free interval
-          // left, and a burst that fits it is never deferred.
+          // word limit and budget in words, in the budget unit
           ST_ONU_LIMIT: begin
             if (cls_place_longest_valid) begin
-              if ({1'b0, cls_place_longest} > ({6'd0, onu_overhead} + (onu_rate ? 18'd69 : 18'd169))) begin
-                limit_units <= {1'b0, cls_place_longest} - {6'd0, onu_overhead} -
-                    (onu_rate ? 18'd69 : 18'd169);
-              end else begin
-                limit_units <= 18'd0;
-              end
               cls_state <= ST_ONU_FIFTH;
             end
           end
 
-          // The products by the reciprocal of 5 are split in two halves of
-          // the constant here and summed in the next cycle, to keep the
-          // multiplier and its final adder in separate cycles.
-          ST_ONU_FIFTH: begin
-            limit_part_low <= {10'd0, limit_units} * {18'd0, RECIP_5[9:0]};
-            limit_part_high <= {10'd0, limit_units} * {18'd0, RECIP_5[19:10]};
-            budget_part_low <= {10'd0, budget} * {18'd0, RECIP_5[9:0]};
-            budget_part_high <= {10'd0, budget} * {18'd0, RECIP_5[19:10]};
-            cls_state <= ST_ONU_WORDS;
-          end
+          ST_ONU_FIFTH: cls_state <= ST_ONU_WORDS;
 
           // The budget in words is taken once per ONU; shares then spend it
           // word for word, since every word of the ONU costs the same units.
@@ -718,40 +658,19 @@ module cw_bwa_class #(
         endcase
       end
 
-      // stage 3, demand pass: write back and sum the assured-only burst
+      // stage 3, demand pass: write back
       if (issue_s3 && !grant_mode) begin
         cls_rep_write <= 1'b1;
         cls_rep_write_alloc <= alloc_s3;
         cls_rep_write_data <= {8'd0, poll_s3, age_s3, credit_new_s3, demand_s3};
-        if (new_onu_s3) begin
-          sum_valid <= 1'b1;
-          sum_onu <= onu_s3;
-          sum_rate <= rate_s3;
-          sum_overhead <= overhead_s3;
-          sum_any <= assured_taken_s3;
-          sum_words <= assured_taken_s3 ? {2'd0, assured_s3} + 18'd1 : 18'd0;
-        end else if (assured_taken_s3) begin
-          sum_any <= 1'b1;
-          sum_words <= (sum_words + {2'd0, assured_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
-              {1'b0, BWA_WORDS_MAX} : sum_words + {2'd0, assured_s3} + 18'd1;
-        end
       end
 
-      // The previous ONU's burst is charged when the next ONU starts, or
-      // once the pass has drained.
-      if (sum_closing) begin
-        if (!(issue_s3 && new_onu_s3)) begin
-          sum_valid <= 1'b0;
-        end
-        if (cls_active[sum_onu] && (sum_any || sum_slot)) begin
-          len_valid <= 1'b1;
-          len_rate <= sum_rate;
-          len_overhead <= sum_overhead;
-          len_words <= sum_length;
-        end
-      end
-      if (cls_demand_start) begin
-        sum_valid <= 1'b0;
+      // demand pass: an ONU's assured-only burst to the length unit
+      if (charge_len_valid) begin
+        len_valid <= 1'b1;
+        len_rate <= charge_len_rate;
+        len_overhead <= charge_len_overhead;
+        len_words <= charge_len_words;
       end
       if (len_done && !grant_mode) begin
         charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
@@ -788,38 +707,27 @@ module cw_bwa_class #(
     end
   end
 
-  // The budget in units is kept apart from the pass's abort, which comes
-  // late in the cycle. An aborted pass may leave it changed, and every grant
-  // pass sets it first. It follows each share a cycle late, and nothing
-  // reads it before the next allocation reaches stage 3.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      budget <= 18'd0;
-    end else if ((cls_state == ST_IDLE) && !cls_demand_start && cls_grant_start) begin
-      budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
-    end else if (cls_state == ST_RANGE_PLACE) begin
-      budget <= (budget > range_region) ? budget - range_region : 18'd0;
-    end else if ((cls_state == ST_PLACE) && cls_place_answer && !cls_place_placed) begin
-      budget <= budget_saved;
-    end else if (write_s4) begin
-      budget <= budget - (onu_rate ? {1'b0, share_s4, 1'b0} : {share_s4, 2'b00} + {2'd0, share_s4});
-    end
-  end
-
-  // The assured-only burst length is written a cycle after the demand pass
-  // closes the ONU, to keep the slot lookup and the sum off the RAM's input
-  // setup. The grant pass reads it many cycles later.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assured_write <= 1'b0;
-      assured_waddr <= {ONU_AW{1'b0}};
-      assured_wdata <= 17'd0;
-    end else begin
-      assured_write <= sum_closing;
-      assured_waddr <= sum_onu;
-      assured_wdata <= sum_length;
-    end
-  end
+  cw_bwa_budget u_budget (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bud_load        ((cls_state == ST_IDLE) && !cls_demand_start && cls_grant_start),
+      .bud_free        (cls_free),
+      .bud_charge      (charge),
+      .bud_range       (cls_state == ST_RANGE_PLACE),
+      .bud_range_region(range_region),
+      .bud_save        ((cls_state == ST_ONU_CHECK) && !cls_abort),
+      .bud_restore     ((cls_state == ST_PLACE) && cls_place_answer && !cls_place_placed),
+      .bud_spend       (write_s4),
+      .bud_share       (share_s4),
+      .bud_budget      (budget),
+      .bud_rate        (onu_rate),
+      .bud_limit       ((cls_state == ST_ONU_LIMIT) && cls_place_longest_valid && !cls_abort),
+      .bud_longest     (cls_place_longest),
+      .bud_overhead    (onu_overhead),
+      .bud_fifth       ((cls_state == ST_ONU_FIFTH) && !cls_abort),
+      .bud_words_limit (words_limit),
+      .bud_budget_words(budget_words)
+  );
 
   cw_bwa_grant #(
       .ALLOC_COUNT(ALLOC_COUNT)
@@ -856,18 +764,32 @@ module cw_bwa_class #(
       .grant_wdata_s4    (grant_wdata_s4)
   );
 
-  // words of each ONU's assured-only burst, from the demand pass
-  cw_ram_1r1w #(
-      .WIDTH(17),
-      .DEPTH(ONU_COUNT)
-  ) u_assured (
-      .clk      (clk),
-      .ram_read (cls_state == ST_ONU_READ),
-      .ram_raddr(onu_next),
-      .ram_rdata(assured_words_rdata),
-      .ram_write(assured_write),
-      .ram_waddr(assured_waddr),
-      .ram_wdata(assured_wdata)
+  cw_bwa_charge #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_charge (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .chg_start       (cls_demand_start),
+      .chg_grant_mode  (grant_mode),
+      .chg_drained     ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !demand_busy && !issue_s3),
+      .chg_busy        (charge_busy),
+      .chg_active      (cls_active),
+      .chg_msg_flags   (cls_msg_flags),
+      .chg_has_fixed   (cls_has_fixed),
+      .issue_s3        (issue_s3),
+      .new_onu_s3      (new_onu_s3),
+      .onu_s3          (onu_s3),
+      .rate_s3         (rate_s3),
+      .overhead_s3     (overhead_s3),
+      .assured_s3      (assured_s3),
+      .polled_s3       (polled_s3),
+      .chg_len_valid   (charge_len_valid),
+      .chg_len_words   (charge_len_words),
+      .chg_len_rate    (charge_len_rate),
+      .chg_len_overhead(charge_len_overhead),
+      .chg_read        (cls_state == ST_ONU_READ),
+      .chg_read_onu    (onu_next),
+      .chg_words       (assured_words_rdata)
   );
 
 endmodule

@@ -37,6 +37,8 @@
 ../bwa/cw_bwa_reports.v
 ../bwa/cw_bwa_demand.v
 ../bwa/cw_bwa_grant.v
+../bwa/cw_bwa_charge.v
+../bwa/cw_bwa_budget.v
 ../bwa/cw_bwa_class.v
 ../bwa/cw_bwa_place.v
 ../bwa/cw_bwa_merge.v
