@@ -493,6 +493,8 @@ IDs with the build-time tables only. The reference model in ``bwa_tb_pkg`` is
 written from this document: it compiles each table into its fixed schedule,
 gaps and dynamic list, runs the demand pass, the grant pass and first-fit
 placement, and computes every structure, descriptor and record with its HEC.
+It keeps the non-fixed grants of its last five maps and takes them off each
+report by the report's burst number, as *Grants in flight* states.
 A monitor compares every map beat, descriptor and record in order, with
 random backpressure on all three outputs, checks the words granted in each
 class against the model's after every map, and demand is read back through
@@ -505,13 +507,22 @@ The full tests are:
   each followed for four frames;
 * eight random tables of all four classes, with random QUANTUM, AGEING and
   reports for most non-fixed allocations before every map, pending flags from
-  burst headers and reports for IDs past the table;
+  burst headers and reports for IDs past the table. Half of the reports name
+  the allocation's last burst seen on the record stream, the others a
+  descriptor up to 300 numbers back, so that grants of zero to five maps are
+  taken off;
 * a backlog that is granted away: four allocations (assured, non-assured and
   two best-effort ones with weights 3 and 1) report 5,000, 3,000, 4,000 and
   4,000 words once, the grants on the record stream add up to exactly the
   reports, the demand ends at 0, and in the first three maps the two
   best-effort allocations get 3,600 and 1,200 words;
 * ageing with AGE_LIMIT 3 and polls every second map;
+* grants in flight: a best-effort allocation with a maximum rate of 1,000
+  words reports 3,000 and gets three grants of 1,000, then a report of 2,000
+  from the burst of the first grant leaves a demand of 2,000 - 2 x 999 = 2, and
+  a report of 4,000 from a burst older than the five kept maps has the
+  grants of all five taken off. The expected values come from the grants
+  counted on the record stream;
 * message slots asked for by burst headers, and ONUs taken out of operation;
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
@@ -532,7 +543,27 @@ sub-windows (each region starts after the previous one ends), the bursts' fit
 in the frame, the last-codeword size, the grant rounding, that a dynamic
 grant stays within its demand and credit and never overdraws the budget, the
 output streams' handshakes, FIFO room, the alarm pulse and that the bank
-changes only when a check passes.
+changes only when a check passes. For the report banks they assert that a
+report is only ever lowered, that a report of the newest kept map loses
+nothing, and that no grant is kept in the cycle in which a map takes its
+slot.
+
+The background reports of the build-time runs name descriptors from the
+newest one seen back to 3,000 numbers earlier, so the take-off runs on every
+report there too.
+
+``make test-top-bwa`` drains a backlog on the whole block at Teqd 3, where
+every report crosses up to five maps of grants. One 10 Gb/s ONU has a
+non-assured allocation (maximum rate 400 words) and a best-effort one (600
+words), both polled in every map without demand. After four frames, 24 frames
+of up to 1,500 bytes are queued on each at once, and the backlog is the ONU
+model's own count. The words granted in the maps after that, counted from the
+maps that the ONU model parses, must cover the backlog and exceed it by no
+more than one map's grant at the maximum rate, every frame must arrive, and
+the fixed part of every map must match the map model. With seed 1 the two
+allocations were granted 2,501 and 2,424 words for backlogs of 2,491 and
+2,416. With the take-off removed from a copy of the RTL, the same run granted
+4,097 and 4,820 words and failed.
 
 Map build time is counted from the sync to the last output entry, with the
 outputs ready 80% of the time. Two fixed-only tables are as before: every
@@ -546,16 +577,17 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 190,466 passed, 0 failed
-``tb_bwa``, random start, seed 2   209,145 passed, 0 failed
-``tb_bwa_small``, seed 1           57,415 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,870 passed, 0 failed
-``tb_bwa_256``, seed 1             64,120 passed, 0 failed
+``tb_bwa``, seed 1                 196,787 passed, 0 failed
+``tb_bwa``, random start, seed 2   212,695 passed, 0 failed
+``tb_bwa_small``, seed 1           58,488 passed, 0 failed
+``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
+``tb_bwa_256``, seed 1             64,116 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 63,407 passed, 0 failed (the count
-differs from the simulator's because the random draws differ).
+branch coverage later; its run gave 63,407 passed, 0 failed before reports
+carried burst numbers (the count differs from the simulator's because the
+random draws differ). It has not been run since.
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
@@ -567,21 +599,21 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,833   656    1,191   14.3
+``tb_bwa_small`` 16     128    all classes   1,817   656    1,221   14.2
 ``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
-``tb_bwa``       128    1,024  all classes   13,453  5,136  8,680   13.1
+``tb_bwa``       128    1,024  all classes   13,739  5,136  8,968   13.4
 ``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
-``tb_bwa_2048``  128    2,048  all classes   16,946  6,929  11,378  8.3
+``tb_bwa_2048``  128    2,048  all classes   17,204  6,929  11,641  8.4
 ``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,620   12.6
-``tb_bwa_256``   256    2,048  all classes   19,249  7,696  13,923  9.4
+``tb_bwa_256``   256    2,048  all classes   19,763  7,696  14,479  9.6
 ``tb_bwa_256``   256    2,048  eight bursts  26,281  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 
 All are inside the requirement of 36,000 cycles per map and the budget of 17
 cycles per allocation ID, counted on the map that includes the check. In the
 all-classes runs every ONU asks for more than the frame holds, so some ONUs
-get no dynamic burst in a map (11 of 128 in the last map at 1,024 IDs, 72 at
+get no dynamic burst in a map (9 of 128 in the last map at 1,024 IDs, 71 at
 2,048), and the rotating start serves them in the next maps.
 
 Limits
@@ -593,4 +625,10 @@ maps are built only in the all-classes runs; the other tests send them
 between maps. Quiet windows, ranging bursts and message slots are checked
 here against the model only, not at the top level with the aligner and the
 deframer.
+
+Grants in flight are checked at the top level for one 10 Gb/s ONU at a fixed
+Teqd of 3 on one seed. A report older than the five kept maps is tested in
+the unit testbench only, and a change of Teqd in mid-traffic or a reset during
+a drain is not tested. The unit model of the rule was written by the
+allocator's designer.
 
