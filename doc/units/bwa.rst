@@ -231,10 +231,9 @@ slot never counts as after a report.
 The demand pass reads the five RAMs with the report bank. The grants of the
 later maps are selected as the RAMs answer, summed in pairs in the next cycle,
 and added up and taken off the report in the cycle after that, with the
-difference saturating at 0. The
-allocation pipeline holds the other reads for those two extra cycles, which
-the grant pass goes through as well, so every ONU of the grant pass costs two
-cycles more than before.
+difference saturating at 0. The allocation pipeline holds the other reads for
+those two extra cycles, which the grant pass goes through as well, so every
+ONU of the grant pass costs two cycles for them.
 
 For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
 455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from
