@@ -83,9 +83,11 @@ test-top-mixed-default:
 test-top-backlog:
 	$(call top_run,backlog,backlog,-GUSR_CELLS=1024)
 
-# A backlog drained once while reports and grants cross, at Teqd 3
+# A backlog drained once while reports and grants cross, at Teqd 3, by a
+# 10 Gb/s and by a 25 Gb/s ONU
 test-top-bwa:
 	$(call top_run,bwa_drain,bwa_drain,)
+	$(call top_run,bwa_drain_25g,bwa_drain,+US_RATE=25)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate

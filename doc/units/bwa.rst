@@ -552,17 +552,18 @@ newest one seen back to 3,000 numbers earlier, so the take-off runs on every
 report there too.
 
 ``make test-top-bwa`` drains a backlog on the whole block at Teqd 3, where
-every report crosses up to five maps of grants. One 10 Gb/s ONU has a
-non-assured allocation (maximum rate 400 words) and a best-effort one (600
-words), both polled in every map without demand. After four frames, 24 frames
+every report crosses up to five maps of grants, once with a 10 Gb/s ONU and
+once with a 25 Gb/s one. The ONU has a non-assured allocation (maximum rate
+400 words) and a best-effort one (600 words), both polled in every map
+without demand. After four frames, 24 frames
 of up to 1,500 bytes are queued on each at once, and the backlog is the ONU
 model's own count. The words granted in the maps after that, counted from the
 maps that the ONU model parses, must cover the backlog and exceed it by no
 more than one map's grant at the maximum rate, every frame must arrive, and
 the fixed part of every map must match the map model. With seed 1 the two
 allocations were granted 2,501 and 2,424 words for backlogs of 2,491 and
-2,416. With the take-off removed from a copy of the RTL, the same run granted
-4,097 and 4,820 words and failed.
+2,416, at either rate. With the take-off removed from a copy of the RTL, the
+10 Gb/s run granted 4,097 and 4,820 words and failed.
 
 Map build time is counted from the sync to the last output entry, with the
 outputs ready 80% of the time. Two fixed-only tables are as before: every
@@ -625,8 +626,8 @@ between maps. Quiet windows, ranging bursts and message slots are checked
 here against the model only, not at the top level with the aligner and the
 deframer.
 
-Grants in flight are checked at the top level for one 10 Gb/s ONU at a fixed
-Teqd of 3 on one seed. A report older than the five kept maps is tested in
+Grants in flight are checked at the top level for one ONU at 10 and at
+25 Gb/s, at a fixed Teqd of 3 on one seed. A report older than the five kept maps is tested in
 the unit testbench only, and a change of Teqd in mid-traffic or a reset during
 a drain is not tested. The unit model of the rule was written by the
 allocator's designer.

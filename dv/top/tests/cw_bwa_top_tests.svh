@@ -41,8 +41,8 @@ class cw_bwa_grant_tally;
   endtask
 endclass
 
-// A backlog with no new arrivals is drained once. Two allocations of one
-// 10 Gb/s ONU, non-assured and best effort, report their backlog in polls
+// A backlog with no new arrivals is drained once. Two allocations of one ONU
+// (10 Gb/s, or 25 Gb/s with +US_RATE=25), non-assured and best effort, report their backlog in polls
 // and in their own grants while Teqd is 3, so every report crosses up to
 // five maps of grants. The words granted after the backlog is queued must
 // cover it and pass it by no more than one map's grant at the maximum rate.
@@ -74,7 +74,7 @@ class cw_bwa_drain_test extends cw_top_test;
     cw_onu_setup onu = new;
     env.teqd = 3;
     onu.onu_id = 3;
-    onu.rate = CW_RATE_10G;
+    onu.rate = us_rate;
     onu.allocs = '{allocs[0], allocs[1], 12'h022};
     onu.us_ports = '{12'h500, 12'h501, 12'h502};
     onu.ds_ports = '{12'h010};
@@ -90,7 +90,7 @@ class cw_bwa_drain_test extends cw_top_test;
       tally.watch(allocs[a]);
     end
     begin
-      int unit_bytes = CW_US_BYTES_PER_UNIT_10G;
+      int unit_bytes = us_rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
       map_check.add_onu(onu.onu_id, onu.rate,
                         onu.guard_units + (onu.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes, 0);
     end
@@ -161,8 +161,8 @@ class cw_bwa_drain_test extends cw_top_test;
                 "allocation %0d granted %0d words for a backlog of %0d, over the bound of %0d",
                 allocs[a], granted, backlog[a], backlog[a] + maximum[a]));
       $display(
-          "map: allocation %0d (class %0d) granted %0d words for a backlog of %0d (bound %0d) in %0d grants, the last in map %0d, and %0d polls after map %0d",
-          allocs[a], classes[a], granted, backlog[a], backlog[a] + maximum[a],
+          "map: allocation %0d (class %0d, %0d Gb/s) granted %0d words for a backlog of %0d (bound %0d) in %0d grants, the last in map %0d, and %0d polls after map %0d",
+          allocs[a], classes[a], us_rate ? 25 : 10, granted, backlog[a], backlog[a] + maximum[a],
           tally.grants[allocs[a]], tally.last_grant_frame[allocs[a]], polls, queued_frame);
     end
   endfunction
