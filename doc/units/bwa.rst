@@ -535,7 +535,9 @@ The full tests are:
   is answered without a burst after eight maps;
 * a refused table, a table with too many structures, a commit in the sync
   cycle, forced deadlines in the message pass and in the grant pass, and a
-  reset while a map is published.
+  reset while a map is published, followed by fixed tables and by a table of
+  all four classes, against a model that keeps no grants from before the
+  reset.
 
 The bound checkers assert guard spacing between consecutive bursts and
 sub-windows (each region starts after the previous one ends), the bursts' fit
@@ -577,9 +579,9 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 196,787 passed, 0 failed
-``tb_bwa``, random start, seed 2   212,695 passed, 0 failed
-``tb_bwa_small``, seed 1           58,488 passed, 0 failed
+``tb_bwa``, seed 1                 200,371 passed, 0 failed
+``tb_bwa``, random start, seed 2   214,692 passed, 0 failed
+``tb_bwa_small``, seed 1           60,774 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,116 passed, 0 failed
 ================================== ========================================

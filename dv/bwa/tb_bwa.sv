@@ -1233,6 +1233,8 @@ module tb_bwa_env #(
     if (FULL) begin
       reset_mid_map();
       random_tables(2);
+      // no grants are kept across the reset
+      class_tables(1, 4);
     end
 
     $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
