@@ -631,6 +631,7 @@ deframer.
 Grants in flight are checked at the top level for one ONU at 10 and at
 25 Gb/s, at a fixed Teqd of 3 on one seed. A report older than the five kept maps is tested in
 the unit testbench only, and a change of Teqd in mid-traffic or a reset during
-a drain is not tested. The unit model of the rule was written by the
+a drain is not tested, and no test runs long enough for the descriptor
+numbers to wrap at 2^16. The unit model of the rule was written by the
 allocator's designer.
 

@@ -924,6 +924,24 @@ module tb_bwa_env #(
     check_demand(2);
   endtask
 
+  // Descriptor numbers wrap at 2^16. Maps of 512 fixed bursts bring them
+  // close to the wrap, then tables of all four classes take reports across it.
+  task automatic sequence_wrap();
+    int cycles;
+    int guard = 0;
+    write_table(eight_burst_table());
+    commit();
+    while ((model.seq % 65536) < 65536 - 700 && guard < 400) begin
+      sync();
+      drain(cycles);
+      guard++;
+    end
+    check((model.seq % 65536) >= 65536 - 700, $sformatf(
+          "descriptor numbers at %0d after %0d maps, short of the wrap", model.seq, guard));
+    for (int n = 0; n < 4 && model.seq < 65536 + 200; n++) class_tables(1, 6);
+    check(model.seq >= 65536 + 200, $sformatf("descriptor numbers did not wrap: %0d", model.seq));
+  endtask
+
   // ageing drops an old demand; an idle allocation is polled
   task automatic ageing_and_polls();
     int alloc[$], words[$];
@@ -1230,6 +1248,7 @@ module tb_bwa_env #(
     build_time("full table", full_table());
     build_time("eight bursts per ONU", eight_burst_table());
     class_build_time();
+    if (FULL && ALLOC_COUNT >= 1024) sequence_wrap();
     if (FULL) begin
       reset_mid_map();
       random_tables(2);
