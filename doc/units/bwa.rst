@@ -522,6 +522,9 @@ The full tests are:
   a report of 4,000 from a burst older than the five kept maps has the
   grants of all five taken off. The expected values come from the grants
   counted on the record stream;
+* descriptor numbers across the wrap at 2^16 (1,024 IDs only): maps of 512
+  fixed bursts bring them within 700 of it, then tables of all four classes
+  take reports from bursts on both sides of it;
 * message slots asked for by burst headers, and ONUs taken out of operation;
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
@@ -579,8 +582,8 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 200,371 passed, 0 failed
-``tb_bwa``, random start, seed 2   214,692 passed, 0 failed
+``tb_bwa``, seed 1                 652,800 passed, 0 failed
+``tb_bwa``, random start, seed 2   660,556 passed, 0 failed
 ``tb_bwa_small``, seed 1           60,774 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,116 passed, 0 failed
@@ -631,7 +634,7 @@ deframer.
 Grants in flight are checked at the top level for one ONU at 10 and at
 25 Gb/s, at a fixed Teqd of 3 on one seed. A report older than the five kept maps is tested in
 the unit testbench only, and a change of Teqd in mid-traffic or a reset during
-a drain is not tested, and no test runs long enough for the descriptor
-numbers to wrap at 2^16. The unit model of the rule was written by the
+a drain is not tested. The descriptor numbers wrap at 2^16 only in the
+1,024-ID unit runs. The unit model of the rule was written by the
 allocator's designer.
 
