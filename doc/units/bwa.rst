@@ -522,6 +522,9 @@ The full tests are:
   a report of 4,000 from a burst older than the five kept maps has the
   grants of all five taken off. The expected values come from the grants
   counted on the record stream;
+* a credit cleared by polls: an allocation granted 1,275 words keeps 77
+  words of credit, is polled in the next two maps, and after a new report is
+  granted its assured 62 plus one map's credit gain of 6 x 215 words;
 * descriptor numbers across the wrap at 2^16 (1,024 IDs only): maps of 512
   fixed bursts bring them within 700 of it, then tables of all four classes
   take reports from bursts on both sides of it;
@@ -582,17 +585,17 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 652,800 passed, 0 failed
-``tb_bwa``, random start, seed 2   660,556 passed, 0 failed
-``tb_bwa_small``, seed 1           60,774 passed, 0 failed
+``tb_bwa``, seed 1                 652,806 passed, 0 failed
+``tb_bwa``, random start, seed 2   661,694 passed, 0 failed
+``tb_bwa_small``, seed 1           61,217 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,116 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 63,407 passed, 0 failed before reports
-carried burst numbers (the count differs from the simulator's because the
-random draws differ). It has not been run since.
+branch coverage later. It gave 66,574 passed, 0 failed on the testbench
+before the credit test above was added (the count differs from the
+simulator's because the random draws differ).
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it

@@ -924,6 +924,37 @@ module tb_bwa_env #(
     check_demand(2);
   endtask
 
+  // A polled allocation has no wanted share, so its credit is cleared: after
+  // a grant that leaves credit over, two polled maps, then a new report, the
+  // share is held to one map's credit gain.
+  task automatic credit_after_polls();
+    bwa_table t = model.banks[model.active].copy();
+    int cycles, granted_before;
+    int per_map[$];
+    foreach (t.allocs[a]) t.allocs[a].en = 0;
+    foreach (t.onus[o]) t.onus[o].en = 0;
+    t.onus[1] = '{en: 1, rate: 0, period: 0, overhead: 30};
+    t.allocs[11] = '{en: 1, cls: 2, k: 1, onu: 1, size: 0, rates: {16'd2507, 16'd62}, weight: 6};
+    write_table(t);
+    commit();
+    settings(215, 1, 1);
+    sync();
+    drain(cycles);
+    settings(215, 0, 1);
+    rec_granted.delete();
+    send_reports('{11}, '{1275});
+    for (int f = 0; f < 4; f++) begin
+      if (f == 3) send_reports('{11}, '{3719});
+      granted_before = rec_granted.exists(11) ? rec_granted[11] : 0;
+      sync();
+      drain(cycles);
+      per_map.push_back((rec_granted.exists(11) ? rec_granted[11] : 0) - granted_before);
+    end
+    check(per_map[0] == 1275 && per_map[1] == 0 && per_map[2] == 0 && per_map[3] == 62 + 6 * 215,
+          $sformatf("grants %0d, %0d, %0d and %0d; expected 1,275, two polls and %0d",
+                    per_map[0], per_map[1], per_map[2], per_map[3], 62 + 6 * 215));
+  endtask
+
   // Descriptor numbers wrap at 2^16. Maps of 512 fixed bursts bring them
   // close to the wrap, then tables of all four classes take reports across it.
   task automatic sequence_wrap();
@@ -1237,6 +1268,7 @@ module tb_bwa_env #(
       deadline_in_grant_pass();
       crowded_maps();
       grants_in_flight();
+      credit_after_polls();
       class_tables(2, 3);
       refused_table();
       too_many_structures();
