@@ -42,9 +42,9 @@ class cw_bwa_grant_tally;
 endclass
 
 // A backlog with no new arrivals is drained once. Two allocations of one ONU
-// (10 Gb/s, or 25 Gb/s with +US_RATE=25), non-assured and best effort, report their backlog in polls
-// and in their own grants while Teqd is 3, so every report crosses up to
-// five maps of grants. The words granted after the backlog is queued must
+// (10 Gb/s, or 25 Gb/s with +US_RATE=25), non-assured and best effort,
+// report their backlog in polls and in their own grants while Teqd is 3, so
+// every report crosses up to five maps of grants. The words granted after the backlog is queued must
 // cover it and pass it by no more than one map's grant at the maximum rate.
 // A few words over are expected, since the allocator takes each crossing
 // grant off one word short and a frame cut at the end of a grant needs
