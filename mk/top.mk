@@ -18,10 +18,10 @@ TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
-UNIT_TESTS += test-top-usd-skip test-top-enc_counters
+UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	test-top-backlog test-top-usd-skip test-top-bwa target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -86,6 +86,12 @@ test-top-backlog:
 # Design review R44: a cut burst of size-0 allocations ahead of 25 Gb/s bursts
 test-top-usd-skip:
 	$(call top_run,usd_skip,usd_skip,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=1000000)
+
+# A backlog drained once while reports and grants cross, at Teqd 3, by a
+# 10 Gb/s and by a 25 Gb/s ONU
+test-top-bwa:
+	$(call top_run,bwa_drain,bwa_drain,)
+	$(call top_run,bwa_drain_25g,bwa_drain,+US_RATE=25)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate

@@ -142,6 +142,7 @@ module tb_top #(
   `include "tests/cw_ctl_tests.svh"
   `include "tests/cw_usd_top_tests.svh"
   `include "tests/cw_act_tests.svh"
+  `include "tests/cw_bwa_top_tests.svh"
 
   initial begin
     string name;
@@ -157,6 +158,7 @@ module tb_top #(
     if (test == null) test = cw_ctl_create(name, env);
     if (test == null) test = cw_usd_create(name, env);
     if (test == null) test = cw_act_create(name, env);
+    if (test == null) test = cw_bwa_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end

@@ -295,6 +295,7 @@ module cw_olt #(
   wire         usd_rpt_ready;
   wire [ 11:0] usd_rpt_alloc;
   wire [ 23:0] usd_rpt_words;
+  wire [ 15:0] usd_rpt_seq;
   wire         usd_us_tvalid;
   wire         usd_us_tready;
 
@@ -725,18 +726,19 @@ module cw_olt #(
   wire        usd_rpt_ready_r;
   wire [11:0] usd_rpt_alloc_r;
   wire [23:0] usd_rpt_words_r;
+  wire [15:0] usd_rpt_seq_r;
 
   cw_skid #(
-      .WIDTH(12 + 24)
+      .WIDTH(12 + 24 + 16)
   ) u_usd_rpt_skid (
       .clk           (clk),
       .rst_n         (olt_rst_n),
       .skid_in_valid (usd_rpt_valid),
       .skid_in_ready (usd_rpt_ready),
-      .skid_in_data  ({usd_rpt_alloc, usd_rpt_words}),
+      .skid_in_data  ({usd_rpt_alloc, usd_rpt_words, usd_rpt_seq}),
       .skid_out_valid(usd_rpt_valid_r),
       .skid_out_ready(usd_rpt_ready_r),
-      .skid_out_data ({usd_rpt_alloc_r, usd_rpt_words_r})
+      .skid_out_data ({usd_rpt_alloc_r, usd_rpt_words_r, usd_rpt_seq_r})
   );
 
   // deframer to message engine
@@ -1188,6 +1190,7 @@ module cw_olt #(
       .usd_rpt_ready     (usd_rpt_ready_r),
       .usd_rpt_alloc     (usd_rpt_alloc_r),
       .usd_rpt_words     (usd_rpt_words_r),
+      .usd_rpt_seq       (usd_rpt_seq_r),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
       .usd_bh_pending    (usd_bh_pending),
@@ -1345,6 +1348,7 @@ module cw_olt #(
       .usd_rpt_ready (usd_rpt_ready),
       .usd_rpt_alloc (usd_rpt_alloc),
       .usd_rpt_words (usd_rpt_words),
+      .usd_rpt_seq   (usd_rpt_seq),
       .usd_bh_valid    (usd_bh_valid),
       .usd_bh_onu      (usd_bh_onu),
       .usd_bh_ack      (usd_bh_ack),
