@@ -658,6 +658,20 @@ module tb_stat_env #(
     end
   endtask
 
+  // RAM preload
+  // The banks sit in 128x64 register-file macros, the upstream bank in tiles
+  // of 128 words, so its word 9 is a row of tile 0. The burst bank of a
+  // 16-ONU build is small enough to be a register array instead.
+  if (ONU_COUNT * 64 > 4096) begin : g_preload
+    task automatic burst_word(input int word, input logic [63:0] value);
+      dut.u_bank_burst.g_ram[0].u_ram.g_macros.g_tile[0].g_slice[0].g_128x64.u_macro.mem[word] = value;
+    endtask
+  end else begin : g_preload
+    task automatic burst_word(input int word, input logic [63:0] value);
+      dut.u_bank_burst.g_ram[0].u_ram.g_registers.ram_mem[word] = value;
+    endtask
+  end
+
   // preload counters near 2^32 through the RAM model, then cross it
   task automatic directed_wide();
     bit [31:0] rdata;
@@ -667,9 +681,9 @@ module tb_stat_env #(
     longint unsigned value;
     longint unsigned base = 64'h0000_0001_ffff_ffc0;
     // US_BYTES of port 9 is field 1 of word 9 in the upstream bank
-    dut.u_bank_us.g_ram[1].u_ram.ram_mem[9] = base;
+    dut.u_bank_us.g_ram[1].u_ram.g_macros.g_tile[0].g_slice[0].g_128x64.u_macro.mem[9] = base;
     model.counters[stat_model::key(1, 9)] = new(base);
-    dut.u_bank_burst.g_ram[0].u_ram.ram_mem[2] = 64'hffff_ffff_ffff_fffe;
+    g_preload.burst_word(2, 64'hffff_ffff_ffff_fffe);
     model.counters[stat_model::key(8, 2)] = new(64'hffff_ffff_ffff_fffe);
     read_counter(1, 9, value);
     check(value == base, "preloaded US_BYTES misread");

@@ -1,5 +1,6 @@
 +incdir+../include
 cw_rst_sync.v
+-F ram/ram.f
 cw_ram_sp.v
 cw_ram_1r1w.v
 cw_fifo.v

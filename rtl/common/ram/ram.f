@@ -1,0 +1,7 @@
+fakeram7_256x256.v
+fakeram7_128x64.v
+fakeram7_256x32.v
+fakeram_512x8.v
+fakeregfile_128x64.v
+fakeregfile_64x64.v
+fakeregfile_32x46.v
