@@ -1,0 +1,42 @@
+# Layout of one unit in the stock flow for ASAP7. mk/pnr.mk sets PNR_TOP,
+# PNR_UNIT, PNR_NETLIST and PNR_UTILIZATION for the unit.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# synthesis is run before the flow, which takes its netlist as it is
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_HOME)/constraints.sdc
+
+# RAM macros behind the wrappers
+PNR_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners; the macros have one Liberty model for both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+# The register-file macros carry over 200 pins on one edge at three tracks'
+# pitch. With 2 um halos the placer set macros 2.7 um apart with pins facing,
+# and the router could not escape them, so the halo is 6 um.
+export MACRO_PLACE_HALO = 6 6
+
+# Units have many wide ports for their size, so pins take every track to keep
+# small dies from being set by their perimeter.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired to a small margin at both corners, because the fast
+# corner is signed off on estimated wires and the final extraction can differ.
+export HOLD_SLACK_MARGIN = 15
+export SETUP_SLACK_MARGIN = 10
