@@ -9,7 +9,10 @@ PNR_ROUTER := /usr/local/bin/laypnr
 PNR_SYNTH_RUN = gatesyn --top $(1) -F $(2) $(addprefix -G,$(3)) \
 	$(addprefix --lib ,$(PNR_SYNTH_LIBS) $(PNR_MACRO_LIBS)) \
 	$(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SDC) --same-polarity --reset rst_n \
-	--threads $(PNR_THREADS) --stages $(4)/stages --stat $(4)/cells.rpt -o $(4)/$(1).v
+	--threads $(PNR_THREADS) $(if $(PNR_STAGES),--stages $(4)/stages) --stat $(4)/cells.rpt -o $(4)/$(1).v
+
+# the inner stages guide the equivalence check; the whole block goes without
+PNR_STAGES ?= yes
 
 # $(call PNR_REF_RUN,top,file list,top parameters,output file)
 PNR_REF_RUN = gatesyn ref --top $(1) -F $(2) $(addprefix -G,$(3)) \

@@ -12,6 +12,13 @@ cd "$(realpath "$folder")"
 rm -rf in/st
 cp -r "$stages" in/st
 
+# Where the reference holds an x (a read past the end of a FIFO array, say)
+# the netlist may take any value there, as synthesis did.
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' in/ref.v.findings; then
+  golden_x=dont_care
+fi
+
 # The flow's netlist has no fill cells, and its tap and tie cells carry no
 # logic, so only the supply pins need naming.
 lib_list=""
@@ -26,7 +33,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
