@@ -89,12 +89,13 @@ pnr-table:
 # X in the simulator with the kit's cell models and our macro models.
 PNR_OLT_DIR := $(PNR_BUILD)/olt
 
+pnr-olt-synth: PNR_STAGES =
 pnr-olt-synth: synth-check-platform
 	@rm -rf $(PNR_OLT_DIR)
 	@mkdir -p $(PNR_OLT_DIR)
 	@echo "synthesis: cw_olt ($(PNR_OLT_PARAMS))"
 	@start=$$(date +%s); \
-		$(call PNR_SYNTH_RUN,cw_olt,$(SYN_SRC)/rtl/top/olt.f,$(PNR_OLT_PARAMS),$(PNR_OLT_DIR)) \
+		$(call PNR_SYNTH_RUN,cw_olt,$(SYN_SRC)/rtl/top/olt.f,$(PNR_OLT_PARAMS),$(PNR_OLT_DIR),) \
 		> $(PNR_OLT_DIR)/synth.log 2>&1 || { tail -20 $(PNR_OLT_DIR)/synth.log; exit 1; }; \
 		echo "synthesis took $$(( $$(date +%s) - start )) s" | tee $(PNR_OLT_DIR)/seconds.txt
 
