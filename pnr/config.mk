@@ -27,16 +27,17 @@ export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
+
 # The register-file macros carry over 200 pins on one edge at three tracks'
-# pitch. With 2 um halos the placer set macros 2.7 um apart with pins facing,
-# and the router could not escape them, so the halo is 6 um.
+# pitch. With 2 um halos the placer set macros 2.7 um apart, the pins of one
+# facing the next, which crowded the router, so the halo is 6 um.
 export MACRO_PLACE_HALO = 6 6
 
 # Units have many wide ports for their size, so pins take every track to keep
 # small dies from being set by their perimeter.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is repaired to a small margin at both corners, because the fast
-# corner is signed off on estimated wires and the final extraction can differ.
+# Hold and setup are repaired with margins, because the repair works on
+# estimated wires and the final extraction differs from them.
 export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 10
