@@ -1,6 +1,4 @@
 # Sign-off figures of one unit's layout, read from the flow's results
-# Environment: PNR_UNIT, PNR_RESULTS, PNR_LOGS, PNR_REPORTS, PNR_WC_LIBS,
-# PNR_BC_LIBS, PNR_SECONDS, PNR_EQUIVALENCE, PNR_SUMMARY
 
 set misses {}
 
