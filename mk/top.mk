@@ -37,7 +37,7 @@ define top_run
 		$(call SIM_RANDOM_INIT,$(TOP_SEED),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
 		$(3) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
 		echo "run $(1): $$(( $$(date +%s) - start )) s" >> $(TOP_BUILD)/$(1).log; \
-		grep -E "^(downstream|upstream|line|decoder|map|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
+		grep -E "^(downstream|upstream|line|decoder|map|grants|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(TOP_BUILD)/$(1).log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|error" $(TOP_BUILD)/$(1).log; exit 1; }
 	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/$(1)_cw.txt --min-ds $(if $(4),$(4),362)

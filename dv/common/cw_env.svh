@@ -43,6 +43,7 @@ class cw_env;
   cw_onu onus[$];
   cw_onu_setup onu_setups[$];
   cw_grant_setup grants[$];
+  cw_grant_model grant_model;
 
   int teqd = 1;
   bit hard_receiver;
@@ -80,6 +81,13 @@ class cw_env;
     cpu = new(cpu_port);
     regs = new(apb);
     dump = new(dump_path);
+    grant_model = new;
+    grant_model.rx = rx;
+  endfunction
+
+  function void set_build(int onu_count, int alloc_count);
+    grant_model.onu_count = onu_count;
+    grant_model.alloc_count = alloc_count;
   endfunction
 
   function void check(bit condition, string text);
@@ -139,8 +147,45 @@ class cw_env;
     end
   endtask
 
+  // The grant model takes every APB write the block accepted and the cycle
+  // of every frame sync. Frame N starts in serializer word N x 39,062.5.
+  task watch_for_grants();
+    longint unsigned access_cycle;
+    longint unsigned words;
+    longint unsigned next_frame;
+    bit in_access;
+    forever begin
+      @(posedge ds_vif.clk);
+      if (reset_vif.rst_n !== 1'b1) begin
+        words = 0;
+        next_frame = 0;
+        in_access = 0;
+        continue;
+      end
+      if (ser_vif.valid === 1'b1 && ser_vif.ready === 1'b1) begin
+        if (words == next_frame * CW_PHY_FRAME_BYTES / 20) begin
+          grant_model.sync_seen(ser.cycle);
+          next_frame++;
+        end
+        words++;
+      end
+      if (apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1) begin
+        if (!in_access) access_cycle = ser.cycle;
+        in_access = 1;
+        if (apb_vif.pready === 1'b1) begin
+          in_access = 0;
+          if (apb_vif.pwrite && apb_vif.pslverr !== 1'b1)
+            grant_model.apb_write(apb_vif.paddr, apb_vif.pwdata, access_cycle);
+        end
+      end
+    end
+  endtask
+
   task start_agents();
+    if (onus.size() != 0 && onus[0].parser.map_check != null)
+      onus[0].parser.map_check.grant_model = grant_model;
     fork
+      watch_for_grants();
       throttle_source();
       watch_ports();
       source.run();
@@ -170,6 +215,7 @@ class cw_env;
     scoreboard.reset();
     ser.reset();
     rx.reset();
+    grant_model.reset();
     foreach (onus[i]) onus[i].reset();
     cpu.reset();
     ds_monitor.reset();

@@ -2,6 +2,7 @@
 
 typedef class cw_onu_setup;
 typedef class cw_grant_setup;
+typedef class cw_grant_model;
 
 // One burst of a map, with the line units it takes
 class cw_map_burst;
@@ -28,6 +29,7 @@ class cw_map_check;
 
   bit alloc_fixed[int];
   int structure_cap = 256;
+  cw_grant_model grant_model;
 
   // maps the table should give, in the order the commits were written, and
   // the fixed regions that dynamic bursts must keep out of
@@ -311,6 +313,7 @@ class cw_map_check;
     check(map.size() <= structure_cap, $sformatf(
           "map %0d has %0d structures, over the cap of %0d", frame, map.size(), structure_cap));
     check_dynamic(frame, map, bursts);
+    if (grant_model != null) grant_model.take_map(frame, map);
   endfunction
 
   // The fixed bursts must be the committed table's, and every other burst
@@ -407,5 +410,10 @@ class cw_map_check;
     $display("map: %0d maps checked, %0d matched the model, %0d bursts spaced, %0d dynamic, at most %0d structures and %0d bursts",
              maps_checked, maps_matched, bursts_checked, dynamic_bursts, max_structures,
              max_bursts);
+    if (grant_model != null) begin
+      grant_model.final_check();
+      passed += grant_model.passed;
+      failed += grant_model.failed;
+    end
   endfunction
 endclass

@@ -13,6 +13,7 @@ package cw_tb_pkg;
   `include "cw_map_check.svh"
   `include "cw_onu.svh"
   `include "cw_rx.svh"
+  `include "cw_grant_model.svh"
   `include "cw_axis.svh"
   `include "cw_apb.svh"
   `include "cw_line_model.svh"

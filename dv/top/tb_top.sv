@@ -151,6 +151,7 @@ module tb_top #(
     if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
+    env.set_build(ONU_COUNT, ALLOC_COUNT);
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
