@@ -17,10 +17,11 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
+UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
+	test-top-classes
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	test-top-backlog test-top-classes target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -77,6 +78,11 @@ test-top-mixed: test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-
 
 test-top-mixed-default:
 	$(call top_run,mixed,mixed,)
+
+# All four classes with changing reports, every dynamic grant against the
+# grant model
+test-top-classes:
+	$(call top_run,classes,classes,+WATCHDOG=3000000)
 
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:

@@ -161,6 +161,8 @@ class cw_grant_model;
   int unsigned cut_assured;
   int unsigned share_grants;
   int unsigned polls_seen;
+  int unsigned slots_seen;
+  int unsigned forced_seen;
   int unsigned doubtful_reports;
   int unsigned uncertain_maps;
   string skip_reason;
@@ -568,6 +570,7 @@ class cw_grant_model;
         if (share > 0) share_grants++;
       end
       if (burst.allocs.size() == 0 && slot && structures < cap) begin
+        forced_seen++;
         structures++;
         burst.allocs.push_back(list[onu][0]);
         burst.sizes.push_back(0);
@@ -602,6 +605,7 @@ class cw_grant_model;
         published_share[a] = grant_share[i];
         published_any[a] = 1;
       end
+      slots_seen += slot;
       bursts.push_back(burst);
     end
 
@@ -762,9 +766,10 @@ class cw_grant_model;
     if (stopped)
       $display("grants: model stopped after %0d maps: %s", maps_compared, skip_reason);
     $display(
-        "grants: %0d maps compared, %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d deferred at the cap, %0d bursts deferred",
+        "grants: %0d maps compared, %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred",
         maps_compared, bursts_compared, grants_compared, uncertain_maps, share_grants,
-        max_budget_cut, cut_assured, polls_seen, capped_grants, deferred_bursts);
+        max_budget_cut, cut_assured, polls_seen, slots_seen, forced_seen, capped_grants,
+        deferred_bursts);
     check(doubtful_reports == 0, $sformatf(
           "%0d reports sat in codewords with bit errors, which the model cannot place",
           doubtful_reports));

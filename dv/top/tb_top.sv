@@ -140,6 +140,7 @@ module tb_top #(
 
   `include "tests/cw_top_tests.svh"
   `include "tests/cw_ctl_tests.svh"
+  `include "tests/cw_grant_tests.svh"
 
   initial begin
     string name;
@@ -154,6 +155,7 @@ module tb_top #(
     env.set_build(ONU_COUNT, ALLOC_COUNT);
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
+    if (test == null) test = cw_grant_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
