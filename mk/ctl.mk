@@ -4,7 +4,7 @@
 CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
 CTL_TESTS := counters alarms shadow crypt messages reset
-CTL_LONG := activation_small collide drift
+CTL_LONG := activation_small collide drift act25 act_mixed
 
 UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
 

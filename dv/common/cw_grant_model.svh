@@ -55,9 +55,7 @@ class cw_grant_state;
   int age[int];
   int poll[int];
   int msg_count[int];
-  // the frame after which grants are taken off a report, and what was
-  // granted to each allocation in each later map
-  longint report_frame[int];
+  // non-fixed grants of each allocation by map
   int granted[int][longint];
 
   function cw_grant_state copy();
@@ -67,7 +65,6 @@ class cw_grant_state;
     state_copy.age = age;
     state_copy.poll = poll;
     state_copy.msg_count = msg_count;
-    state_copy.report_frame = report_frame;
     state_copy.granted = granted;
     return state_copy;
   endfunction
@@ -123,9 +120,10 @@ class cw_grant_model;
   // allocator within this many cycles after it
   int report_latency = 8000;
 
-  // Reports name the frame of the map in which the ONU saw its backlog, and
-  // grants published for later frames are taken off them
-  bit report_frames;
+  // A report is taken less the non-fixed grants of the maps after its
+  // burst's map, of the five most recent maps only
+  bit grants_in_flight;
+  int kept_maps = 5;
 
   cw_rx_model rx;
   longint unsigned sync_cycles[$];
@@ -437,11 +435,13 @@ class cw_grant_model;
       if (reported.exists(a)) begin
         demand = reported[a];
         age = 0;
-        if (report_frames) begin
-          // grants published after the frame the ONU reported from
-          foreach (next.granted[a][f]) if (f > reported_frame[a]) demand -= next.granted[a][f];
-          if (demand < 0) demand = 0;
-          next.report_frame[a] = reported_frame[a];
+        if (grants_in_flight) begin
+          longint taken = 0;
+          if (next.granted.exists(a))
+            foreach (next.granted[a][f])
+            if (f > reported_frame[a] && f + kept_maps >= frame && f < frame)
+              taken += next.granted[a][f];
+          demand = taken > demand ? 0 : demand - int'(taken);
         end
       end else begin
         age = age + 1 > 255 ? 255 : age + 1;
@@ -614,7 +614,7 @@ class cw_grant_model;
       next.demand[a] -= published[a];
       next.credit[a] -= published_share[a];
       next.poll[a] = 0;
-      if (report_frames) next.granted[a][frame] = published[a];
+      if (grants_in_flight) next.granted[a][frame] = published[a];
     end
   endfunction
 
@@ -741,6 +741,8 @@ class cw_grant_model;
     if (!matched) describe(frame, chosen_bursts, seen);
     state = chosen;
     next_report = chosen_cut;
+    foreach (state.granted[a])
+    foreach (state.granted[a][f]) if (f + kept_maps < frame) state.granted[a].delete(f);
   endfunction
 
   function void describe(longint unsigned frame, cw_grant_burst expected[$],

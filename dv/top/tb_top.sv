@@ -141,6 +141,7 @@ module tb_top #(
   `include "tests/cw_top_tests.svh"
   `include "tests/cw_ctl_tests.svh"
   `include "tests/cw_grant_tests.svh"
+  `include "tests/cw_act25_tests.svh"
 
   initial begin
     string name;
@@ -155,6 +156,7 @@ module tb_top #(
     env.set_build(ONU_COUNT, ALLOC_COUNT);
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
+    if (test == null) test = cw_act25_create(name, env);
     if (test == null) test = cw_grant_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();

@@ -113,13 +113,13 @@ class cw_classes_test extends cw_top_test;
     end
   endtask
 
-  // Demand ages out only where polls bring it back, so no backlog is left
-  // without a grant
+  // Polls are always on: an allocation whose demand has run out reports new
+  // backlog only in a poll, and a frame it left cut would stay open
   task write_settings();
     bit slverr;
     int quantum = $urandom_range(300, 20);
     int age_limit = $urandom_range(1, 0) ? $urandom_range(8, 4) : 0;
-    int poll_period = age_limit != 0 || $urandom_range(1, 0) ? $urandom_range(3, 1) : 0;
+    int poll_period = $urandom_range(3, 1);
     env.regs.write(CW_UNIT_BWA, 20'h020, quantum, slverr);
     env.check(!slverr, "QUANTUM write refused");
     env.regs.write(CW_UNIT_BWA, 20'h024, {16'd0, poll_period[7:0], age_limit[7:0]}, slverr);
