@@ -38,6 +38,8 @@ Class               Job
 ``cw_map_check``    Map model: the fixed schedule that the committed table
                     must give, from the allocator's placement rules, and the
                     spacing of every burst of every map
+``cw_grant_model``  Grant model: every dynamic burst of every map, from the
+                    configuration written and the queue reports on the line
 ``cw_ds_builder``,  Line model of the OLT side, used only by the self-test
 ``cw_us_receiver``  (``tb_loop``) to run the agents without the design
 =================== ===========================================================
@@ -53,6 +55,60 @@ once its last bit has arrived, every 2.304 cycles at 25 Gb/s and every 5.76
 cycles at 10 Gb/s. Bits outside every burst are random samples. An ONU places
 its burst when it has parsed the map, and the model flags a burst whose map
 reached the ONU later than its round trip and a response time allow.
+
+Grant model
+-----------
+
+``cw_grant_model`` predicts the dynamic bursts of every map from the
+*Bandwidth allocator* unit document and the allocator's registers alone; it
+was written without the allocator's RTL or its unit testbench. It takes three
+inputs:
+
+* the APB writes that the block accepted: allocation entries and ONU profiles
+  go into a shadow bank, which a COMMIT swaps in at the first frame sync at
+  least two cycles after the COMMIT's access phase begins, and QUANTUM and
+  AGEING count from the cycle after their access phase;
+* the cycle of every frame sync, which is when the serializer takes word
+  floor(*N* x 39,062.5) after T0;
+* every allocation header of every burst the ONUs put on the line, with its
+  report and the cycle at which the last bit of its codeword reached the
+  receiver.
+
+For each map it runs the message pass (periodic slots), the demand pass, the
+charges of the assured bursts, the grant pass from ONU *m* mod ONU_COUNT with
+the word limit, both rooms, the share budget, credits and the structure cap,
+first-fit placement, and the updates that publication makes to demand,
+credit and poll count. The map check hands it every map the line carries,
+and each dynamic burst must match the prediction exactly in ONU, start unit,
+message slot, and allocations and sizes in order. Sizes, start units,
+credits and the budget are whole words and units, so there is no rounding to
+allow for. Fixed bursts stay with the map check.
+
+A report counts in a map when the allocator takes it before the map starts,
+two cycles after the sync of the frame before. The testbench cannot see when
+the decoder and the deframer hand a report on, so we allow 0 to 8,000 cycles
+after its codeword has arrived. Reports reach the allocator in line order, so
+when a map starts inside that band the only open question is how many of the
+reports in the band made it. The model tries each count in line order, keeps
+the first that gives the map seen, and fails the map when none does. The
+results line gives the number of maps where this happened.
+
+The model leaves out:
+
+* message slots asked for by a burst header's pending flag; the tests that
+  run the model send no upstream messages;
+* ranging bursts and ONU activity, which are not visible at the ports while
+  ranging is enabled. From the first map after ENABLE is written the model
+  stops comparing and prints why;
+* the placement of quiet windows: a map's quiet sub-windows are taken from the
+  map and cut out of the free time;
+* fallback maps (MISSES must read 0 at the end of every test) and reports in
+  codewords with bit errors, which make the model's check fail;
+* the DEMAND registers, which are not read.
+
+The subtraction of grants in flight (*Queue reports* in the interface
+specification) is written in the model behind a switch that stays off until
+the allocator's RTL has it.
 
 Invariants
 ----------
@@ -210,8 +266,22 @@ Target                 Runs
                        allocation IDs), one commit, QUANTUM 100 and polls every
                        second map. Every frame queued must be granted and
                        arrive, the fixed part of each map must equal the
-                       model's and each ONU's dynamic burst must keep out of
-                       the fixed regions
+                       model's, each ONU's dynamic burst must keep out of the
+                       fixed regions, and every dynamic burst must equal the
+                       grant model's
+``test-top-classes``   ``classes`` in the default build: six ONUs at random rates
+                       and preambles with three to six allocations each; every
+                       other ONU has a fixed flow of 200 to 1,500 words in one
+                       to three bursts, so the fixed regions split the frame,
+                       and the other allocations get random classes, rates and
+                       weights, QUANTUM 20 to 300, polls every one to three
+                       maps and, in half the runs, an AGE_LIMIT of 4 to 8.
+                       ONUs without a fixed flow may have a message period.
+                       Backlog of up to 14 frames arrives at random in each of
+                       ten frames, and in the sixth a second commit rewrites
+                       the table with new classes and rates. Every dynamic
+                       burst must equal the grant model's, and every frame
+                       must arrive
 ``test-top-backlog``   Design review S5 with a 1,024-cell reassembly buffer:
                        128 allocation IDs each hold a frame of up to 9,600
                        bytes open across many bursts, AGE_LIMIT is 2. Every
@@ -420,23 +490,33 @@ Test               Stimulus and checks
                    sequence numbers start again
 ================== ============================================================
 
-``make target-ctl`` runs three longer activation tests, and ``make
+``make target-ctl`` runs five longer activation tests, and ``make
 target-ctl-activation`` runs 16 ONUs at round trips of 2,000 to 57,500 bits.
-``activation_small`` has 4 ONUs, ``collide`` 2 ONUs whose first responses
-overlap, and ``drift`` 2 ONUs in operation, one of which gets a 40-bit step on
+``activation_small`` has 4 ONUs, ``act25`` 4 ONUs at 25 Gb/s with QUIET_RATE
+1, ``act_mixed`` two ONUs of each rate on the line at once with QUIET_RATE 2,
+so that every window is open to ONUs of both rates, ``collide`` 2 ONUs whose
+first responses overlap, and ``drift`` 2 ONUs in operation, one of which gets a 40-bit step on
 bursts whose maps it already holds (followed for 30 frames, never
 overshooting). The other then goes silent until loss of burst, and last the
 first gets a 440-bit step that must stop it. The step comes last, with
 discovery off, because its bursts already mapped arrive late whatever the
 block does, and must overlap no other ONU's burst.
 
+In ``act25`` and ``act_mixed`` the round trips are the distances of
+``activation_small`` in bits at each ONU's rate, each ONU ID's profile takes
+the rate of the ONU that holds it (written after activation in
+``act_mixed``), ONU_STATUS must show that rate, and every discovery event on
+the CPU channel must carry the rate of the ONU whose serial number it names.
+
 Each activation test waits until RANGED counts every ONU, and fails if that
 takes longer than a bound worked out from the specification's figures. The
 first window's map comes at most six frame syncs after ranging is enabled and
 its responses are taken Teqd + 1 frames later. The ONUs are then ranged one
 at a time in RANGE_DELAY + Teqd + 3 frames each, and we allow twice that per
-ONU for a correction, plus one quiet period (two with a collision). With
-Teqd 1 this gives 72 frames for 4 ONUs and 240 for 16. The tests also check
+ONU for a correction, plus one quiet period (two with a collision or with
+alternating rates, since an ONU may then wait a period for a window of its
+own rate). With Teqd 1 this gives 72 frames for 4 ONUs (80 with alternating
+rates) and 240 for 16. The tests also check
 the reset values of RANGE_DELAY and DRIFT_HOLD, that every quiet window is
 preceded on the line by a ranging parameters message sent after the window
 before it, and each ONU's ONU_EQD against Teqd x 78,125 x 16 minus its
@@ -459,6 +539,10 @@ Target                          Result                                Wall time
                                 not stopped (STOPPED 0)
 ``test-ctl-activation_small``   passed, RANGED 4 after 30 frames of   34 s
                                 72
+``test-ctl-act25`` (later tree) passed, RANGED 4 after 36 frames of   130 s
+                                72, 4 responses at 25 Gb/s
+``test-ctl-act_mixed`` (later   passed, RANGED 4 after 30 frames of   115 s
+tree)                           80, 2 responses at each rate
 ``target-ctl-activation``       passed, RANGED 16 after 162 frames    197 s
                                 of 240, 10 ranging retries, 29
                                 corrections
@@ -467,8 +551,8 @@ Target                          Result                                Wall time
 Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
 port stimulus reaches them in the default test build. Counter values above
 2^32 cannot be reached in simulation, so the 64-bit read is checked with high
-words of 0 only. All ONUs of the activation tests run at 10 Gb/s, and QUIET_RATE
-keeps its reset value, so every window is a 10 Gb/s window. Two rules are not
+words of 0 only. The ONU model answers only quiet windows of its own rate, so
+no test puts a response of the wrong rate into a window. Two rules are not
 checked at the ports: that ranging hands over at most two assign messages per
 frame, and that one ONU is ranged at a time.
 
