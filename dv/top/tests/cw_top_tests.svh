@@ -1063,9 +1063,8 @@ endclass
 // Fixed, assured, non-assured and best-effort allocations side by side, on
 // the highest ONU and allocation IDs the build has. Frames queued on every
 // allocation must all be granted from the ONUs' reports and arrive. The map
-// model does not size dynamic grants, since the map a report counts in
-// depends on decoder latency, so their bursts are checked for spacing and
-// for staying out of the fixed regions, and the fixed part must be exact.
+// model checks the fixed part and the spacing, and the grant model every
+// dynamic burst.
 class cw_mixed_test extends cw_top_test;
   int onus[2];
   bit [11:0] allocs[2][4];
