@@ -24,8 +24,16 @@ Module              Job
 ``cw_bwa_compile``  Commit check: placement, the line-time-ordered fixed
                     schedule and its gap list
 ``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
-``cw_bwa_reports``  Report banks and the demand table
-``cw_bwa_class``    Demand pass and grant pass over the dynamic list
+``cw_bwa_reports``  Report banks, kept grants and the demand table
+``cw_bwa_class``    Demand pass and grant pass over the dynamic list: ONU
+                    visits, rooms, burst sizing and placement requests
+``cw_bwa_demand``   Allocation pipeline of both passes: demand refresh,
+                    assured grant and wanted share
+``cw_bwa_grant``    Grant decision of the grant pass and the grant list
+                    write
+``cw_bwa_charge``   Assured-only bursts of the demand pass and their words
+                    per ONU
+``cw_bwa_budget``   Budget of the grant pass and each ONU's word limits
 ``cw_bwa_place``    Free intervals, quiet sub-windows and first-fit placement
 ``cw_bwa_merge``    Fixed and dynamic bursts merged in line-time order
 ``cw_bwa_publish``  Bursts to structures, descriptors and records
@@ -161,7 +169,8 @@ last grant), all 0 after reset. At reset and after a commit they are kept, so
 an allocation that moves to another class or ONU keeps its state. The demand
 pass updates them for every allocation of the dynamic list, in order:
 
-#. If a report counts in this map, *D* = its value and *A* = 0. Otherwise
+#. If a report counts in this map, *D* = its value less the grants that
+   crossed it (*Grants in flight* below) and *A* = 0. Otherwise
    *A* = min(*A* + 1, 255), and *D* = 0 when AGE_LIMIT is not 0 and *A* >=
    AGE_LIMIT.
 #. *P* = min(*P* + 1, 255).
@@ -179,12 +188,58 @@ The new *D*, *C*, *A* and *P* are written back in this pass. Demand falls
 only when a grant is published: then *D* = *D* - *G*, *C* = *C* - *G_s* and
 *P* = 0, where *G* = *G_a* + *G_s* is the allocation's grant in the map and
 *G_s* its share. Grants that are deferred change nothing, so they are asked
-for again in the next map. Note that a grant is not taken off a report that
-was sent before the ONU used it, so the allocator can grant the same backlog
-twice while reports and grants cross (for up to Teqd + 2 frames). Software
-sizes AGE_LIMIT above the longest report interval it expects.
+for again in the next map. Software sizes AGE_LIMIT above the longest report
+interval it expects.
 
 Fixed allocations have no demand. Their reports are taken and dropped.
+
+Grants in flight
+----------------
+
+A report gives the backlog that the ONU saw in its burst of map *F*, and by
+the time it counts in map *M* the maps *F* + 1 to *M* - 1 have already gone
+out. *Queue reports* in the interface specification gives the rule: the
+non-fixed grants of those maps, up to the five most recent and each one word
+short, are taken off the report, and *D* = max(0, report - *T*).
+
+The deframer sends each report with the sequence number *s* of its burst's
+descriptor (``usd_rpt_seq``), which it takes from the codeword's tag. The
+allocator cannot see frame numbers on the report path, so it tells the map
+from *s*. For each of the five kept maps it holds the sequence number of its
+first descriptor, that is the descriptor count when its publication started
+(a map without descriptors gets the count that its first descriptor would
+have had). A kept map counts as after the report when its first number minus
+*s*, modulo 2^16, is from 1 to 32,767. *T* is the sum of the allocation's kept
+grants in the maps that count. A report older than all five maps therefore
+has all five taken off, and a report of the newest map none.
+
+The map is worked out in the cycle after the report is taken, against the
+maps published so far, and stored with the words in the report bank as the
+report's map number modulo 8. By the demand pass at most one more map has
+been published, so the count of later maps is the difference of the two map
+numbers, and it never exceeds 6.
+
+Publication writes the ``size`` less one (0 for a poll) of every non-fixed
+allocation structure it sends into one of five RAMs of ALLOC_COUNT x 17 bits,
+used in turn one per map, and sets the allocation's flag of that RAM.
+All flags of a RAM are cleared when the publication of a map that reuses it
+starts. A grant without its flag reads as 0, so an allocation that a map did
+not grant, and every allocation of a fallback map, counts nothing for that
+map. Reset clears the flags and marks the five slots unused, and an unused
+slot never counts as after a report.
+
+The demand pass reads the five RAMs with the report bank. The grants of the
+later maps are selected as the RAMs answer, summed in pairs in the next cycle,
+and added up and taken off the report in the cycle after that, with the
+difference saturating at 0. The
+allocation pipeline holds the other reads for those two extra cycles, which
+the grant pass goes through as well, so every ONU of the grant pass costs two
+cycles more than before.
+
+For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
+455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from
+map 22. Maps 23, 24 and 25 count as after it, so the allocation's grants in
+those three maps are taken off. With *s* = 290 all five maps count.
 
 Classes and credits
 -------------------
@@ -204,11 +259,11 @@ best-effort allocations from *B*, charging each share word at 5 units at
 10 Gb/s and 2 units at 25 Gb/s (10 bytes per word, which covers a word and
 its parity). For each allocation, in the order of the grant pass:
 
-*G_s* = min(*S_w*, *C*, floor(*B* / charge), the ONU's share room), and
+*G_s* = min(*S_w*, *C*, floor(*B* / charge), share limit), and
 *B* = *B* - *G_s* x charge.
 
-The share room keeps the burst within the longest free interval left (see
-*Dynamic bursts*).
+The share limit comes from the ONU's share room, which keeps the burst within
+the longest free interval left (see *Dynamic bursts*).
 
 Credits make the sharing follow the weights without a divide. Every map, an
 allocation with wanted share gains weight x QUANTUM words of credit, up to its
@@ -255,19 +310,26 @@ current one): *X* = floor((*L* - overhead - 169) / 5) at 10 Gb/s and
 floor((*L* - overhead - 69) / 2) at 25 Gb/s, or 0 if negative. A burst of at
 most *X* words always fits *L*. Two rooms follow from it:
 
-* the assured room, *X* - 1 - 6 (with a message slot) or *X* - 1, from which
-  each allocation that has an assured grant or a poll takes 1 + its assured
-  grant, in ID order; its assured grant is cut to the room less 1, and with
-  no room left it gets no assured grant and no poll in this map;
-* the share room, *X* - *W_a* or 0, from which each share takes its words,
-  plus 1 for an allocation that has no assured grant or poll.
+* the assured room *R_a*, *X* - 1 - 6 (with a message slot) or *X* - 1;
+* the share room *R_s*, *X* - *W_a* or 0.
+
+The allocations are walked in ID order. An allocation with *G_a* > 0 keeps
+min(*G_a*, *R_a* - 1) of it when *R_a* is 2 or more, and *R_a* falls by that
+plus 1 (its header). With *R_a* of 1 or less it keeps no assured grant and
+*R_a* stays as it is, because an assured grant cut to 0 is no grant. A polled
+allocation takes 1 word of *R_a* when *R_a* is 1 or more, and is not polled
+in this map otherwise. An allocation that keeps an assured grant or its poll
+has its header in *R_a*, so its share limit is *R_s* and *R_s* falls by its
+share. For every other allocation the share limit is *R_s* - 1 (or 0), and a
+share above 0 takes its words plus 1 for the header from *R_s*.
 
 When the demand pass's *W_a* fits *X*, no assured grant is cut.
 
 An ONU without fixed allocations carries its message slot in its dynamic
 burst. If it is marked for a slot and none of its allocations got a
 structure, the first of them gets a size-0 grant so that the burst exists,
-if the structure cap allows it.
+if the structure cap allows it. That grant is published like a poll: its
+demand and credit are written back unchanged and *P* = 0.
 The burst has *W* = 1 + 6 (with the slot) + the sum of 1 + *G* over its
 structures words, and its region is the ONU's overhead plus units(*W*).
 
@@ -295,8 +357,12 @@ Message slots
 The message pass marks ONU *o* for a message slot when its message period is
 not 0 and its count is 0, or when a burst header from *o* had ``pending`` set
 (``usd_bh_valid`` with ``usd_bh_pending``) since the last map that gave *o* a
-slot. The pass then reloads the count with period - 1 or counts it down.
-Counts advance only with a map that is not a fallback map. The pending flag is
+slot. The pass then reloads the count with period - 1 when it is 0, counts
+it down otherwise, and sets it to 0 when the period is 0. A mark from the
+pending flag does not reload the count. The pass reads every profile of the
+active bank, enabled or not, so the counts of disabled ONUs run as well, and
+they are kept across a commit, also when the period changes. Counts are 0
+after reset and advance only with a map that is not a fallback map. The pending flag is
 cleared when a burst with the slot is published for *o*; a flag set in the
 same cycle stays set.
 
@@ -427,6 +493,8 @@ IDs with the build-time tables only. The reference model in ``bwa_tb_pkg`` is
 written from this document: it compiles each table into its fixed schedule,
 gaps and dynamic list, runs the demand pass, the grant pass and first-fit
 placement, and computes every structure, descriptor and record with its HEC.
+It keeps the non-fixed grants of its last five maps and takes them off each
+report by the report's burst number, as *Grants in flight* states.
 A monitor compares every map beat, descriptor and record in order, with
 random backpressure on all three outputs, checks the words granted in each
 class against the model's after every map, and demand is read back through
@@ -439,13 +507,22 @@ The full tests are:
   each followed for four frames;
 * eight random tables of all four classes, with random QUANTUM, AGEING and
   reports for most non-fixed allocations before every map, pending flags from
-  burst headers and reports for IDs past the table;
+  burst headers and reports for IDs past the table. Half of the reports name
+  the allocation's last burst seen on the record stream, the others a
+  descriptor up to 300 numbers back, so that grants of zero to five maps are
+  taken off;
 * a backlog that is granted away: four allocations (assured, non-assured and
   two best-effort ones with weights 3 and 1) report 5,000, 3,000, 4,000 and
   4,000 words once, the grants on the record stream add up to exactly the
   reports, the demand ends at 0, and in the first three maps the two
   best-effort allocations get 3,600 and 1,200 words;
 * ageing with AGE_LIMIT 3 and polls every second map;
+* grants in flight: a best-effort allocation with a maximum rate of 1,000
+  words reports 3,000 and gets three grants of 1,000, then a report of 2,000
+  from the burst of the first grant leaves a demand of 2,000 - 2 x 999 = 2, and
+  a report of 4,000 from a burst older than the five kept maps has the
+  grants of all five taken off. The expected values come from the grants
+  counted on the record stream;
 * message slots asked for by burst headers, and ONUs taken out of operation;
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
@@ -466,7 +543,27 @@ sub-windows (each region starts after the previous one ends), the bursts' fit
 in the frame, the last-codeword size, the grant rounding, that a dynamic
 grant stays within its demand and credit and never overdraws the budget, the
 output streams' handshakes, FIFO room, the alarm pulse and that the bank
-changes only when a check passes.
+changes only when a check passes. For the report banks they assert that a
+report is only ever lowered, that a report of the newest kept map loses
+nothing, and that no grant is kept in the cycle in which a map takes its
+slot.
+
+The background reports of the build-time runs name descriptors from the
+newest one seen back to 3,000 numbers earlier, so the take-off runs on every
+report there too.
+
+``make test-top-bwa`` drains a backlog on the whole block at Teqd 3, where
+every report crosses up to five maps of grants. One 10 Gb/s ONU has a
+non-assured allocation (maximum rate 400 words) and a best-effort one (600
+words), both polled in every map without demand. After four frames, 24 frames
+of up to 1,500 bytes are queued on each at once, and the backlog is the ONU
+model's own count. The words granted in the maps after that, counted from the
+maps that the ONU model parses, must cover the backlog and exceed it by no
+more than one map's grant at the maximum rate, every frame must arrive, and
+the fixed part of every map must match the map model. With seed 1 the two
+allocations were granted 2,501 and 2,424 words for backlogs of 2,491 and
+2,416. With the take-off removed from a copy of the RTL, the same run granted
+4,097 and 4,820 words and failed.
 
 Map build time is counted from the sync to the last output entry, with the
 outputs ready 80% of the time. Two fixed-only tables are as before: every
@@ -480,16 +577,17 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 190,466 passed, 0 failed
-``tb_bwa``, random start, seed 2   209,145 passed, 0 failed
-``tb_bwa_small``, seed 1           57,415 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,870 passed, 0 failed
-``tb_bwa_256``, seed 1             64,120 passed, 0 failed
+``tb_bwa``, seed 1                 196,787 passed, 0 failed
+``tb_bwa``, random start, seed 2   212,695 passed, 0 failed
+``tb_bwa_small``, seed 1           58,488 passed, 0 failed
+``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
+``tb_bwa_256``, seed 1             64,116 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 63,407 passed, 0 failed (the count
-differs from the simulator's because the random draws differ).
+branch coverage later; its run gave 63,407 passed, 0 failed before reports
+carried burst numbers (the count differs from the simulator's because the
+random draws differ). It has not been run since.
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
@@ -501,21 +599,21 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,833   656    1,191   14.3
+``tb_bwa_small`` 16     128    all classes   1,817   656    1,221   14.2
 ``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
-``tb_bwa``       128    1,024  all classes   13,453  5,136  8,680   13.1
+``tb_bwa``       128    1,024  all classes   13,739  5,136  8,968   13.4
 ``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
-``tb_bwa_2048``  128    2,048  all classes   16,946  6,929  11,378  8.3
+``tb_bwa_2048``  128    2,048  all classes   17,204  6,929  11,641  8.4
 ``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,620   12.6
-``tb_bwa_256``   256    2,048  all classes   19,249  7,696  13,923  9.4
+``tb_bwa_256``   256    2,048  all classes   19,763  7,696  14,479  9.6
 ``tb_bwa_256``   256    2,048  eight bursts  26,281  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 
 All are inside the requirement of 36,000 cycles per map and the budget of 17
 cycles per allocation ID, counted on the map that includes the check. In the
 all-classes runs every ONU asks for more than the frame holds, so some ONUs
-get no dynamic burst in a map (11 of 128 in the last map at 1,024 IDs, 72 at
+get no dynamic burst in a map (9 of 128 in the last map at 1,024 IDs, 71 at
 2,048), and the rotating start serves them in the next maps.
 
 Limits
@@ -527,4 +625,10 @@ maps are built only in the all-classes runs; the other tests send them
 between maps. Quiet windows, ranging bursts and message slots are checked
 here against the model only, not at the top level with the aligner and the
 deframer.
+
+Grants in flight are checked at the top level for one 10 Gb/s ONU at a fixed
+Teqd of 3 on one seed. A report older than the five kept maps is tested in
+the unit testbench only, and a change of Teqd in mid-traffic or a reset during
+a drain is not tested. The unit model of the rule was written by the
+allocator's designer.
 

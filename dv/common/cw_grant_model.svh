@@ -121,8 +121,7 @@ class cw_grant_model;
   int report_latency = 8000;
 
   // A report is taken less the non-fixed grants of the maps after its
-  // burst's map, of the five most recent maps only
-  bit grants_in_flight;
+  // burst's map, each one word short, of the five most recent maps only
   int kept_maps = 5;
 
   cw_rx_model rx;
@@ -408,11 +407,10 @@ class cw_grant_model;
     free_intervals(region_first, region_end, quiet_first, quiet_end, free_first, free_end);
     foreach (free_first[i]) free_units += free_end[i] - free_first[i];
 
-    // message pass
+    // message pass, over every profile of the bank, enabled or not
     for (int o = 0; o < onu_count; o++) begin
       int period;
       int count;
-      if (!table_used.enabled_onu(o, onu_count)) continue;
       period = table_used.get(table_used.onu_period, o);
       count = next.msg_count.exists(o) ? next.msg_count[o] : 0;
       marked[o] = period != 0 && count == 0;
@@ -435,12 +433,12 @@ class cw_grant_model;
       if (reported.exists(a)) begin
         demand = reported[a];
         age = 0;
-        if (grants_in_flight) begin
+        begin
           longint taken = 0;
           if (next.granted.exists(a))
             foreach (next.granted[a][f])
-            if (f > reported_frame[a] && f + kept_maps >= frame && f < frame)
-              taken += next.granted[a][f];
+            if (f > reported_frame[a] && f + kept_maps >= frame && f < frame && next.granted[a][f] > 0)
+              taken += next.granted[a][f] - 1;
           demand = taken > demand ? 0 : demand - int'(taken);
         end
       end else begin
@@ -529,8 +527,10 @@ class cw_grant_model;
         bit poll = polled[a];
         bit headed = assured > 0 || poll;
         int share = 0;
-        if (headed) begin
-          if (assured_room >= 1) begin
+
+        // an assured grant cut to 0 is no grant and takes no room
+        if (assured > 0) begin
+          if (assured_room >= 2) begin
             if (assured > assured_room - 1) begin
               assured = assured_room - 1;
               cut_assured++;
@@ -538,6 +538,11 @@ class cw_grant_model;
             assured_room -= 1 + assured;
           end else begin
             assured = 0;
+            headed = 0;
+          end
+        end else if (poll) begin
+          if (assured_room >= 1) assured_room--;
+          else begin
             poll = 0;
             headed = 0;
           end
@@ -614,7 +619,7 @@ class cw_grant_model;
       next.demand[a] -= published[a];
       next.credit[a] -= published_share[a];
       next.poll[a] = 0;
-      if (grants_in_flight) next.granted[a][frame] = published[a];
+      next.granted[a][frame] = published[a];
     end
   endfunction
 

@@ -113,8 +113,6 @@ module cw_bwa_class #(
   localparam [4:0] ST_ONU_WORDS = 5'd16;
   localparam [4:0] ST_ONU_FIFTH = 5'd17;
 
-  // floor(x / 5) = (x * 838861) >> 22 for x < 2^21
-  localparam [19:0] RECIP_5 = 20'd838861;
   // the ONU count fits the counter, so the narrowing loses nothing
   /* verilator lint_off WIDTHTRUNC */
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
@@ -128,100 +126,47 @@ module cw_bwa_class #(
   reg  [     ALLOC_AW:0] walk_end;
   reg                    walk_slot;
   reg                    issue_s1;
-  reg                    issue_read;
-  reg  [   ALLOC_AW-1:0] alloc_read;
-  reg  [     ONU_AW-1:0] onu_read;
-  reg                    new_onu_read;
-  reg                    issue_s2;
-  reg                    issue_s3;
   wire [   ALLOC_AW-1:0] alloc_s1;
   wire [     ONU_AW-1:0] onu_s1;
-  reg  [   ALLOC_AW-1:0] alloc_s2;
-  reg  [     ONU_AW-1:0] onu_s2;
-  reg                    new_onu_s2;
-  reg                    issue_s2b;
-  reg  [   ALLOC_AW-1:0] alloc_s2b;
-  reg  [     ONU_AW-1:0] onu_s2b;
-  reg                    new_onu_s2b;
-  reg  [            1:0] class_s2b;
-  reg  [           23:0] demand_used_s2b;
-  reg  [           15:0] credit_held_s2b;
-  reg  [            7:0] age_next_s2b;
-  reg  [            7:0] poll_next_s2b;
-  reg  [           15:0] assured_s2b;
-  reg  [           15:0] max_rate_s2b;
-  reg  [            7:0] weight_s2b;
-  reg                    profile_rate_s2b;
-  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2b;
   // RAM outputs of the allocation, registered as they arrive
-  reg  [           13:0] entry_a0_s2;
-  reg  [           31:0] entry_rates_s2;
-  reg  [            7:0] entry_weight_s2;
-  reg  [           63:0] rep_demand_s2;
-  reg  [           23:0] rep_report_s2;
-  reg                    rep_fresh_s2;
-  reg                    profile_rate_s2;
-  reg  [BWA_P_OVH_W-1:0] profile_overhead_s2;
-  reg  [   ALLOC_AW-1:0] alloc_s3;
-  reg  [     ONU_AW-1:0] onu_s3;
-  reg                    new_onu_s3;
   wire                   walk_issue;
+  wire                   new_onu_s1;
+
+  // allocation pipeline, stage 3
+  wire                   demand_busy;
+  wire                   issue_s3;
+  wire [   ALLOC_AW-1:0] alloc_s3;
+  wire [     ONU_AW-1:0] onu_s3;
+  wire                   new_onu_s3;
+  wire [           23:0] demand_s3;
+  wire [           15:0] credit_s3;
+  wire [            7:0] age_s3;
+  wire [            7:0] poll_s3;
+  wire [           15:0] assured_s3;
+  wire [           15:0] want_s3;
+  wire                   polled_s3;
+  wire [           15:0] max_rate_s3;
+  wire [           23:0] credit_gain_s3;
+  wire                   rate_s3;
+  wire [           11:0] overhead_s3;
+  wire [           15:0] share_wish_s3;
 
   // demand-pass values
-  reg  [           23:0] demand_s3;
-  reg  [           15:0] credit_s3;
-  reg  [            7:0] age_s3;
-  reg  [            7:0] poll_s3;
-  reg  [           15:0] assured_s3;
-  reg  [           15:0] want_s3;
-  reg                    polled_s3;
-  reg  [           15:0] max_rate_s3;
-  reg  [           23:0] credit_gain_s3;
-  reg                    rate_s3;
-  reg  [           11:0] overhead_s3;
-  wire [            1:0] class_s2;
-  wire [           15:0] assured_rate_s2;
-  wire [           15:0] max_rate_s2;
-  wire                   refresh_s2;
-  wire [            7:0] age_next_s2;
-  wire [           23:0] demand_next_s2;
-  wire [           23:0] demand_held_s2;
-  wire [           15:0] credit_held_s2;
-  wire [            7:0] poll_held_s2;
-  wire [            7:0] age_held_s2;
-  wire [            7:0] poll_next_s2;
-  wire [           23:0] demand_used_s2;
-  wire [           15:0] assured_s2;
-  wire [           23:0] rest_s2b;
-  wire [           15:0] headroom_s2b;
-  wire [           15:0] want_s2b;
-  wire                   polled_s2b;
   wire [           24:0] credit_sum_s3;
   wire [           15:0] credit_new_s3;
 
   // grant-pass values
-  reg  [           15:0] share_wish_s3;
-  reg  [           15:0] share_cap;
-  reg  [           15:0] share_cap_less;
   reg  [           16:0] share_room;
   reg  [   ALLOC_AW+1:0] structure_room;
   reg                    range_reserved;
   reg  [           16:0] assured_room;
   reg  [           16:0] words_limit_q;
   reg  [           16:0] walk_words;
-  reg                    assured_open;
-  reg                    assured_cap_open;
-  reg                    structures_open;
-  reg  [           15:0] assured_cap;
   wire [           15:0] assured_given_s3;
-  reg                    write_s4;
-  reg  [   ALLOC_AW-1:0] addr_s4;
-  reg  [   ALLOC_AW-1:0] alloc_s4;
-  reg  [           16:0] grant_s4;
-  reg  [           15:0] share_s4;
-  reg  [           23:0] demand_s4;
-  reg  [           15:0] credit_s4;
-  reg  [            7:0] age_s4;
+  wire                   write_s4;
+  wire [   ALLOC_AW-1:0] addr_s4;
+  wire [           16:0] grant_s4;
+  wire [           15:0] share_s4;
   wire [           76:0] grant_wdata_s4;
   wire                   taken_given_s3;
   wire [   ALLOC_AW+1:0] room_after_range;
@@ -229,28 +174,14 @@ module cw_bwa_class #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [           31:0] room_wide;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [           17:0] limit_units;
-  reg  [           27:0] limit_part_low;
-  reg  [           27:0] limit_part_high;
-  reg  [           27:0] budget_part_low;
-  reg  [           27:0] budget_part_high;
   reg  [           16:0] assured_words;
-  reg                    assured_write;
-  reg  [     ONU_AW-1:0] assured_waddr;
-  reg  [           16:0] assured_wdata;
-  wire [           15:0] budget_cap;
-  wire [           15:0] room_cap;
-  wire [           15:0] room_cap_less;
   wire [           16:0] words_limit;
   wire [           16:0] assured_words_rdata;
   wire [           16:0] budget_words;
-  wire [           15:0] share_wish_s2b;
-  wire [           15:0] share_s3;
   wire [           15:0] share_taken_s3;
   wire [           15:0] share_alone_s3;
   wire [           16:0] room_taken_s3;
   wire [           16:0] room_alone_s3;
-  wire [           16:0] grant_s3;
   wire                   structure_s3;
 
   // ONU being summed or sized
@@ -270,8 +201,7 @@ module cw_bwa_class #(
   reg  [     ONU_AW-1:0] onu_next;
 
   // budget, structure count and roll-back points
-  reg  [           17:0] budget;
-  reg  [           17:0] budget_saved;
+  wire [           17:0] budget;
   reg  [     ALLOC_AW:0] grant_ptr;
   reg  [     ALLOC_AW:0] grant_saved;
   reg  [   ALLOC_AW+1:0] structures;
@@ -301,22 +231,17 @@ module cw_bwa_class #(
   wire [  ALLOC_AW+12:0] structures_wide;
 
   // assured-only burst of the ONU being summed in the demand pass
-  reg                    sum_valid;
-  reg  [     ONU_AW-1:0] sum_onu;
-  reg                    sum_rate;
-  reg  [           11:0] sum_overhead;
-  reg                    sum_any;
-  reg  [           17:0] sum_words;
-  wire                   sum_slot;
-  wire [           17:0] sum_total;
-  wire [           16:0] sum_length;
-  wire                   sum_closing;
-  wire                   assured_taken_s3;
+  wire                   charge_busy;
+  wire                   charge_len_valid;
+  wire [           16:0] charge_len_words;
+  wire                   charge_len_rate;
+  wire [           11:0] charge_len_overhead;
 
   assign walk_issue = ((cls_state == ST_DEMAND) || (cls_state == ST_WALK)) &&
       (walk_index != walk_end) && !walk_slot && !cls_abort;
   assign alloc_s1 = cls_list_rdata[ALLOC_AW-1:0];
   assign onu_s1 = cls_list_rdata[ALLOC_AW+:ONU_AW];
+  assign new_onu_s1 = !onu_cur_valid || (onu_s1 != onu_cur);
 
   // table, profile, demand and report reads of stage 1
   assign cls_entry_addr = alloc_s1;
@@ -334,95 +259,31 @@ module cw_bwa_class #(
     if (cls_state == ST_ONU_READ) begin
       cls_profile_read = 1'b1;
       cls_profile_addr = onu_next;
-    end else if (issue_s1 && !grant_mode && (!onu_cur_valid || (onu_s1 != onu_cur))) begin
+    end else if (issue_s1 && !grant_mode && new_onu_s1) begin
       cls_profile_read = 1'b1;
     end
   end
 
-  // stage 2: demand refresh, assured grant and wanted share
-  assign class_s2 = entry_a0_s2[BWA_A0_CLASS_LO+:2];
-  assign assured_rate_s2 = (class_s2 == BWA_CLASS_BEST_EFFORT) ? 16'd0 : entry_rates_s2[15:0];
-  assign max_rate_s2 = entry_rates_s2[31:16];
-  assign demand_held_s2 = rep_demand_s2[BWA_M_DEMAND_LO+:24];
-  assign credit_held_s2 = rep_demand_s2[BWA_M_CREDIT_LO+:16];
-  assign age_held_s2 = rep_demand_s2[BWA_M_AGE_LO+:8];
-  assign poll_held_s2 = rep_demand_s2[BWA_M_POLL_LO+:8];
-  assign refresh_s2 = !grant_mode && rep_fresh_s2;
-  assign age_next_s2 = refresh_s2 ? 8'd0 : grant_mode ? age_held_s2 :
-      (age_held_s2 == 8'hff) ? 8'hff : age_held_s2 + 1'b1;
-  assign demand_next_s2 = refresh_s2 ? rep_report_s2 :
-      ((cls_age_limit != 8'd0) && (age_next_s2 >= cls_age_limit)) ? 24'd0 : demand_held_s2;
-  assign demand_used_s2 = grant_mode ? demand_held_s2 : demand_next_s2;
-  assign poll_next_s2 = (grant_mode || (poll_held_s2 == 8'hff)) ? poll_held_s2 : poll_held_s2 + 1'b1;
-  assign assured_s2 = (demand_used_s2 < {8'd0, assured_rate_s2}) ? demand_used_s2[15:0] :
-      assured_rate_s2;
-  // The wanted share is worked out in a second cycle of stage 2, from the
-  // assured grant registered at its end.
-  assign rest_s2b = demand_used_s2b - {8'd0, assured_s2b};
-  assign headroom_s2b = (max_rate_s2b > assured_s2b) ? max_rate_s2b - assured_s2b : 16'd0;
-  assign want_s2b = (class_s2b == BWA_CLASS_ASSURED) ? 16'd0 :
-      (rest_s2b < {8'd0, headroom_s2b}) ? rest_s2b[15:0] : headroom_s2b;
-  assign polled_s2b = (demand_used_s2b == 24'd0) && (cls_poll_period != 8'd0) &&
-      (poll_next_s2b >= cls_poll_period);
-
-  // share of the budget at 5 units a word at 10 Gb/s and 2 at 25 Gb/s
+  // The burst entry holds only the low bits of the structure count, and the
+  // budget in units is watched by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] budget_fifth = {1'b0, budget_part_high, 10'd0} + {11'd0, budget_part_low};
-  // the demand pass reads only the class of the entry, and the demand
-  // table's spare byte is written as 0
-  wire unused_entry = ^{entry_a0_s2[13], entry_a0_s2[10:0], rep_demand_s2[63:56], structures_wide};
+  wire unused_count = ^{structures_wide, budget};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign budget_words = onu_rate ? budget[17:1] : budget_fifth[38:22];
   // The gap count and the structure room differ in width between builds,
   // so both are compared at a common width.
   assign quiet_count_wide = {{(32 - GAP_AW) {1'b0}}, cls_quiet_count};
   assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
-  assign budget_cap = (walk_words[16] != 1'b0) ? 16'hffff : walk_words[15:0];
-  assign room_cap = (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0];
-  assign room_cap_less = (share_room == 17'd0) ? 16'd0 :
-      (share_room[16] != 1'b0) ? 16'hffff : share_room[15:0] - 1'b1;
-
-  // words that fit the longest free interval left, at 5 or 2 units a word
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] limit_fifth = {1'b0, limit_part_high, 10'd0} + {11'd0, limit_part_low};
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign words_limit = onu_rate ? limit_units[17:1] : limit_fifth[38:22];
-  assign share_wish_s2b = (want_s2b < credit_held_s2b) ? want_s2b : credit_held_s2b;
-
-  // The budget and room caps are registered. An allocation reaches stage 3
-  // two cycles after the previous one spent from them, so the caps are
-  // always up to date when they are used. Assured grants and polls take
-  // their words from the ONU's assured room.
-  assign assured_given_s3 = !grant_mode ? assured_s3 : !assured_open ? 16'd0 :
-      (assured_s3 < assured_cap) ? assured_s3 : assured_cap;
-  assign taken_given_s3 = grant_mode ? (assured_open && (((assured_s3 != 16'd0) && assured_cap_open) ||
-      polled_s3)) : ((assured_s3 != 16'd0) || polled_s3);
-  // Both shares and what they leave are worked out before the allocation's
-  // assured grant picks one, which keeps the pick last on the path.
-  assign share_taken_s3 = (share_wish_s3 < share_cap) ? share_wish_s3 : share_cap;
-  assign share_alone_s3 = (share_wish_s3 < share_cap_less) ? share_wish_s3 : share_cap_less;
-  assign share_s3 = taken_given_s3 ? share_taken_s3 : share_alone_s3;
-  assign room_taken_s3 = share_room - {1'b0, share_taken_s3};
-  assign room_alone_s3 = share_room - {1'b0, share_alone_s3} - {16'd0, share_alone_s3 != 16'd0};
 
   // stage 3: credit and the grant's fate
   assign credit_sum_s3 = {9'd0, credit_s3} + {1'b0, credit_gain_s3};
   assign credit_new_s3 = ((want_s3 == 16'd0) || !cls_active[onu_s3]) ? 16'd0 :
       (credit_sum_s3 > {9'd0, max_rate_s3}) ? max_rate_s3 : credit_sum_s3[15:0];
-  assign grant_s3 = {1'b0, assured_given_s3} + {1'b0, share_s3};
-  assign structure_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && structures_open;
   assign charge_sum = {7'd0, region_sum} + {1'b0, charge};
   assign structures_wide = {12'd0, onu_structures};
   assign range_region = {6'd0, cls_range_overhead} +
       (cls_range_rate ? BWA_RANGING_UNITS_25G : BWA_RANGING_UNITS_10G);
-  assign assured_taken_s3 = (assured_s3 != 16'd0) || polled_s3;
-  assign sum_slot = cls_msg_flags[sum_onu] && !cls_has_fixed[sum_onu];
-  assign sum_total = sum_words + (sum_slot ? (sum_any ? 18'd7 : 18'd8) : 18'd1);
-  assign sum_length = (sum_total > {1'b0, BWA_WORDS_MAX}) ? BWA_WORDS_MAX : sum_total[16:0];
-  assign sum_closing = sum_valid && !grant_mode && ((issue_s3 && new_onu_s3) ||
-      ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3));
   assign region_sum = (len_units[20:17] != 4'd0) ? 18'h3ffff :
       {1'b0, len_units[16:0]} + {6'd0, len_tag_overhead};
 
@@ -443,6 +304,47 @@ module cw_bwa_class #(
       .len_out_codewords(len_unused_codewords),
       .len_out_rate     (len_unused_rate),
       .len_out_tag      (len_tag_overhead)
+  );
+
+  cw_bwa_demand #(
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .ONU_COUNT  (ONU_COUNT)
+  ) u_demand (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dmd_abort       (cls_abort),
+      .dmd_grant_mode  (grant_mode),
+      .dmd_age_limit   (cls_age_limit),
+      .dmd_poll_period (cls_poll_period),
+      .dmd_quantum     (cls_quantum),
+      .dmd_issue       (issue_s1),
+      .dmd_alloc       (alloc_s1),
+      .dmd_onu         (onu_s1),
+      .dmd_new_onu     (new_onu_s1),
+      .dmd_entry_a0    (cls_entry_a0),
+      .dmd_entry_rates (cls_entry_rates),
+      .dmd_entry_weight(cls_entry_weight),
+      .dmd_demand      (cls_rep_demand),
+      .dmd_profile     (cls_profile_rdata),
+      .dmd_report      (cls_rep_report),
+      .dmd_fresh       (cls_rep_fresh),
+      .dmd_busy        (demand_busy),
+      .issue_s3        (issue_s3),
+      .alloc_s3        (alloc_s3),
+      .onu_s3          (onu_s3),
+      .new_onu_s3      (new_onu_s3),
+      .demand_s3       (demand_s3),
+      .credit_s3       (credit_s3),
+      .age_s3          (age_s3),
+      .poll_s3         (poll_s3),
+      .assured_s3      (assured_s3),
+      .want_s3         (want_s3),
+      .polled_s3       (polled_s3),
+      .max_rate_s3     (max_rate_s3),
+      .credit_gain_s3  (credit_gain_s3),
+      .rate_s3         (rate_s3),
+      .overhead_s3     (overhead_s3),
+      .share_wish_s3   (share_wish_s3)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -470,69 +372,12 @@ module cw_bwa_class #(
       walk_end <= {(ALLOC_AW + 1) {1'b0}};
       walk_slot <= 1'b0;
       issue_s1 <= 1'b0;
-      issue_read <= 1'b0;
-      issue_s2 <= 1'b0;
-      issue_s2b <= 1'b0;
-      issue_s3 <= 1'b0;
-      alloc_read <= {ALLOC_AW{1'b0}};
-      onu_read <= {ONU_AW{1'b0}};
-      new_onu_read <= 1'b0;
-      entry_a0_s2 <= 14'd0;
-      entry_rates_s2 <= 32'd0;
-      entry_weight_s2 <= 8'd0;
-      rep_demand_s2 <= 64'd0;
-      rep_report_s2 <= 24'd0;
-      rep_fresh_s2 <= 1'b0;
-      profile_rate_s2 <= 1'b0;
-      profile_overhead_s2 <= {BWA_P_OVH_W{1'b0}};
-      alloc_s2 <= {ALLOC_AW{1'b0}};
-      alloc_s2b <= {ALLOC_AW{1'b0}};
-      onu_s2b <= {ONU_AW{1'b0}};
-      new_onu_s2b <= 1'b0;
-      class_s2b <= 2'd0;
-      demand_used_s2b <= 24'd0;
-      credit_held_s2b <= 16'd0;
-      age_next_s2b <= 8'd0;
-      poll_next_s2b <= 8'd0;
-      assured_s2b <= 16'd0;
-      max_rate_s2b <= 16'd0;
-      weight_s2b <= 8'd0;
-      profile_rate_s2b <= 1'b0;
-      profile_overhead_s2b <= {BWA_P_OVH_W{1'b0}};
-      onu_s2 <= {ONU_AW{1'b0}};
-      new_onu_s2 <= 1'b0;
-      alloc_s3 <= {ALLOC_AW{1'b0}};
-      onu_s3 <= {ONU_AW{1'b0}};
-      new_onu_s3 <= 1'b0;
-      demand_s3 <= 24'd0;
-      credit_s3 <= 16'd0;
-      age_s3 <= 8'd0;
-      poll_s3 <= 8'd0;
-      assured_s3 <= 16'd0;
-      want_s3 <= 16'd0;
-      polled_s3 <= 1'b0;
-      max_rate_s3 <= 16'd0;
-      credit_gain_s3 <= 24'd0;
-      rate_s3 <= 1'b0;
-      overhead_s3 <= 12'd0;
-      share_wish_s3 <= 16'd0;
-      share_cap <= 16'd0;
-      share_cap_less <= 16'd0;
       share_room <= 17'd0;
       structure_room <= {(ALLOC_AW + 2) {1'b0}};
       range_reserved <= 1'b0;
       assured_room <= 17'd0;
       words_limit_q <= 17'd0;
       walk_words <= 17'd0;
-      assured_open <= 1'b0;
-      assured_cap_open <= 1'b0;
-      structures_open <= 1'b0;
-      assured_cap <= 16'd0;
-      limit_units <= 18'd0;
-      limit_part_low <= 28'd0;
-      limit_part_high <= 28'd0;
-      budget_part_low <= 28'd0;
-      budget_part_high <= 28'd0;
       assured_words <= 17'd0;
       cls_quiet_limit <= {GAP_AW{1'b0}};
       cls_place_query <= 1'b0;
@@ -550,7 +395,6 @@ module cw_bwa_class #(
       onu_first_taken <= 1'b0;
       onu_visited <= {(ONU_AW + 1) {1'b0}};
       onu_next <= {ONU_AW{1'b0}};
-      budget_saved <= 18'd0;
       grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
       grant_saved <= {(ALLOC_AW + 1) {1'b0}};
       structures <= {(ALLOC_AW + 2) {1'b0}};
@@ -561,12 +405,6 @@ module cw_bwa_class #(
       len_rate <= 1'b0;
       len_overhead <= 12'd0;
       len_flight <= 4'd0;
-      sum_valid <= 1'b0;
-      sum_onu <= {ONU_AW{1'b0}};
-      sum_rate <= 1'b0;
-      sum_overhead <= 12'd0;
-      sum_any <= 1'b0;
-      sum_words <= 18'd0;
     end else begin
       cls_demand_done <= 1'b0;
       cls_grant_done <= 1'b0;
@@ -577,92 +415,20 @@ module cw_bwa_class #(
       cls_place_query <= 1'b0;
       len_valid <= 1'b0;
       len_flight <= len_flight + {3'd0, len_valid} - {3'd0, len_done};
-      share_cap <= (budget_cap < room_cap) ? budget_cap : room_cap;
-      assured_open <= (assured_room != 17'd0);
-      assured_cap_open <= (assured_room > 17'd1);
-      structures_open <= (structures < structure_room);
-      assured_cap <= (assured_room == 17'd0) ? 16'd0 :
-          (assured_room[16] != 1'b0) ? 16'hffff : assured_room[15:0] - 1'b1;
-      share_cap_less <= (budget_cap < room_cap_less) ? budget_cap : room_cap_less;
 
       // issue every other cycle
       issue_s1 <= walk_issue;
-      issue_read <= issue_s1 && !cls_abort;
-      issue_s2 <= issue_read && !cls_abort;
-      issue_s2b <= issue_s2 && !cls_abort;
-      issue_s3 <= issue_s2b && !cls_abort;
       walk_slot <= walk_issue;
       if (walk_issue) begin
         walk_index <= walk_index + 1'b1;
       end
       if (issue_s1) begin
-        alloc_read    <= alloc_s1;
-        onu_read      <= onu_s1;
-        new_onu_read  <= !onu_cur_valid || (onu_s1 != onu_cur);
         onu_cur       <= onu_s1;
         onu_cur_valid <= 1'b1;
       end
-      // The stage-1 reads are registered before stage 2 works on them,
-      // because the RAMs' outputs come late in the cycle.
-      if (issue_read) begin
-        alloc_s2 <= alloc_read;
-        onu_s2 <= onu_read;
-        new_onu_s2 <= new_onu_read;
-        entry_a0_s2 <= cls_entry_a0;
-        entry_rates_s2 <= cls_entry_rates;
-        entry_weight_s2 <= cls_entry_weight;
-        rep_demand_s2 <= cls_rep_demand;
-        rep_report_s2 <= cls_rep_report;
-        rep_fresh_s2 <= cls_rep_fresh;
-        profile_rate_s2 <= cls_profile_rdata[BWA_P_RATE];
-        profile_overhead_s2 <= cls_profile_rdata[BWA_P_OVH_LO+:BWA_P_OVH_W];
-      end
-
-      // first and second half of stage 2
-      if (issue_s2) begin
-        alloc_s2b <= alloc_s2;
-        onu_s2b <= onu_s2;
-        new_onu_s2b <= new_onu_s2;
-        class_s2b <= class_s2;
-        demand_used_s2b <= demand_used_s2;
-        credit_held_s2b <= credit_held_s2;
-        age_next_s2b <= age_next_s2;
-        poll_next_s2b <= poll_next_s2;
-        assured_s2b <= assured_s2;
-        max_rate_s2b <= max_rate_s2;
-        weight_s2b <= entry_weight_s2;
-        profile_rate_s2b <= profile_rate_s2;
-        profile_overhead_s2b <= profile_overhead_s2;
-      end
-
-      // stage 2 to stage 3
-      if (issue_s2b) begin
-        alloc_s3 <= alloc_s2b;
-        onu_s3 <= onu_s2b;
-        new_onu_s3 <= new_onu_s2b;
-        demand_s3 <= demand_used_s2b;
-        credit_s3 <= credit_held_s2b;
-        age_s3 <= age_next_s2b;
-        poll_s3 <= poll_next_s2b;
-        assured_s3 <= assured_s2b;
-        want_s3 <= want_s2b;
-        polled_s3 <= polled_s2b;
-        max_rate_s3 <= max_rate_s2b;
-        credit_gain_s3 <= {16'd0, weight_s2b} * {8'd0, cls_quantum};
-        share_wish_s3 <= grant_mode ? share_wish_s2b : 16'd0;
-        if (!grant_mode && new_onu_s2b) begin
-          rate_s3 <= profile_rate_s2b;
-          overhead_s3 <= profile_overhead_s2b;
-        end
-      end
-
       if (cls_abort) begin
-        cls_state  <= ST_IDLE;
-        issue_s1   <= 1'b0;
-        issue_read <= 1'b0;
-        issue_s2   <= 1'b0;
-        issue_s2b  <= 1'b0;
-        issue_s3   <= 1'b0;
+        cls_state <= ST_IDLE;
+        issue_s1  <= 1'b0;
       end else begin
         case (cls_state)
           ST_IDLE: begin
@@ -697,7 +463,7 @@ module cw_bwa_class #(
           end
 
           ST_DEMAND_DRAIN: begin
-            if (!issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 && !sum_valid && (len_flight == 4'd0) &&
+            if (!issue_s1 && !demand_busy && !issue_s3 && !charge_busy && (len_flight == 4'd0) &&
                 !len_valid) begin
               cls_demand_done <= 1'b1;
               cls_state <= ST_IDLE;
@@ -770,7 +536,6 @@ module cw_bwa_class #(
             onu_words <= 18'd0;
             onu_structures <= {(ALLOC_AW + 1) {1'b0}};
             onu_first_taken <= 1'b0;
-            budget_saved <= budget;
             grant_saved <= grant_ptr;
             structures_saved <= structures;
             walk_index <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1];
@@ -784,30 +549,14 @@ module cw_bwa_class #(
             end
           end
 
-          // Shares are cut so that the burst fits the longest free interval
-          // left, and a burst that fits it is never deferred.
+          // word limit and budget in words, in the budget unit
           ST_ONU_LIMIT: begin
             if (cls_place_longest_valid) begin
-              if ({1'b0, cls_place_longest} > ({6'd0, onu_overhead} + (onu_rate ? 18'd69 : 18'd169))) begin
-                limit_units <= {1'b0, cls_place_longest} - {6'd0, onu_overhead} -
-                    (onu_rate ? 18'd69 : 18'd169);
-              end else begin
-                limit_units <= 18'd0;
-              end
               cls_state <= ST_ONU_FIFTH;
             end
           end
 
-          // The products by the reciprocal of 5 are split in two halves of
-          // the constant here and summed in the next cycle, to keep the
-          // multiplier and its final adder in separate cycles.
-          ST_ONU_FIFTH: begin
-            limit_part_low <= {10'd0, limit_units} * {18'd0, RECIP_5[9:0]};
-            limit_part_high <= {10'd0, limit_units} * {18'd0, RECIP_5[19:10]};
-            budget_part_low <= {10'd0, budget} * {18'd0, RECIP_5[9:0]};
-            budget_part_high <= {10'd0, budget} * {18'd0, RECIP_5[19:10]};
-            cls_state <= ST_ONU_WORDS;
-          end
+          ST_ONU_FIFTH: cls_state <= ST_ONU_WORDS;
 
           // The budget in words is taken once per ONU; shares then spend it
           // word for word, since every word of the ONU costs the same units.
@@ -825,7 +574,7 @@ module cw_bwa_class #(
           end
 
           ST_WALK: begin
-            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !issue_read && !issue_s2 && !issue_s2b && !issue_s3 &&
+            if ((walk_index == walk_end) && !walk_slot && !issue_s1 && !demand_busy && !issue_s3 &&
                 !write_s4) begin
               cls_state <= ST_CLOSE;
             end
@@ -909,40 +658,19 @@ module cw_bwa_class #(
         endcase
       end
 
-      // stage 3, demand pass: write back and sum the assured-only burst
+      // stage 3, demand pass: write back
       if (issue_s3 && !grant_mode) begin
         cls_rep_write <= 1'b1;
         cls_rep_write_alloc <= alloc_s3;
         cls_rep_write_data <= {8'd0, poll_s3, age_s3, credit_new_s3, demand_s3};
-        if (new_onu_s3) begin
-          sum_valid <= 1'b1;
-          sum_onu <= onu_s3;
-          sum_rate <= rate_s3;
-          sum_overhead <= overhead_s3;
-          sum_any <= assured_taken_s3;
-          sum_words <= assured_taken_s3 ? {2'd0, assured_s3} + 18'd1 : 18'd0;
-        end else if (assured_taken_s3) begin
-          sum_any <= 1'b1;
-          sum_words <= (sum_words + {2'd0, assured_s3} + 18'd1 > {1'b0, BWA_WORDS_MAX}) ?
-              {1'b0, BWA_WORDS_MAX} : sum_words + {2'd0, assured_s3} + 18'd1;
-        end
       end
 
-      // The previous ONU's burst is charged when the next ONU starts, or
-      // once the pass has drained.
-      if (sum_closing) begin
-        if (!(issue_s3 && new_onu_s3)) begin
-          sum_valid <= 1'b0;
-        end
-        if (cls_active[sum_onu] && (sum_any || sum_slot)) begin
-          len_valid <= 1'b1;
-          len_rate <= sum_rate;
-          len_overhead <= sum_overhead;
-          len_words <= sum_length;
-        end
-      end
-      if (cls_demand_start) begin
-        sum_valid <= 1'b0;
+      // demand pass: an ONU's assured-only burst to the length unit
+      if (charge_len_valid) begin
+        len_valid <= 1'b1;
+        len_rate <= charge_len_rate;
+        len_overhead <= charge_len_overhead;
+        len_words <= charge_len_words;
       end
       if (len_done && !grant_mode) begin
         charge <= charge_sum[24] ? 24'hffffff : charge_sum[23:0];
@@ -979,84 +707,89 @@ module cw_bwa_class #(
     end
   end
 
-  // The budget in units is kept apart from the pass's abort, which comes
-  // late in the cycle. An aborted pass may leave it changed, and every grant
-  // pass sets it first. It follows each share a cycle late, and nothing
-  // reads it before the next allocation reaches stage 3.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      budget <= 18'd0;
-    end else if ((cls_state == ST_IDLE) && !cls_demand_start && cls_grant_start) begin
-      budget <= ({6'd0, cls_free} > charge) ? cls_free - charge[17:0] : 18'd0;
-    end else if (cls_state == ST_RANGE_PLACE) begin
-      budget <= (budget > range_region) ? budget - range_region : 18'd0;
-    end else if ((cls_state == ST_PLACE) && cls_place_answer && !cls_place_placed) begin
-      budget <= budget_saved;
-    end else if (write_s4) begin
-      budget <= budget - (onu_rate ? {1'b0, share_s4, 1'b0} : {share_s4, 2'b00} + {2'd0, share_s4});
-    end
-  end
+  cw_bwa_budget u_budget (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bud_load        ((cls_state == ST_IDLE) && !cls_demand_start && cls_grant_start),
+      .bud_free        (cls_free),
+      .bud_charge      (charge),
+      .bud_range       (cls_state == ST_RANGE_PLACE),
+      .bud_range_region(range_region),
+      .bud_save        ((cls_state == ST_ONU_CHECK) && !cls_abort),
+      .bud_restore     ((cls_state == ST_PLACE) && cls_place_answer && !cls_place_placed),
+      .bud_spend       (write_s4),
+      .bud_share       (share_s4),
+      .bud_budget      (budget),
+      .bud_rate        (onu_rate),
+      .bud_limit       ((cls_state == ST_ONU_LIMIT) && cls_place_longest_valid && !cls_abort),
+      .bud_longest     (cls_place_longest),
+      .bud_overhead    (onu_overhead),
+      .bud_fifth       ((cls_state == ST_ONU_FIFTH) && !cls_abort),
+      .bud_words_limit (words_limit),
+      .bud_budget_words(budget_words)
+  );
 
-  // The assured-only burst length is written a cycle after the demand pass
-  // closes the ONU, to keep the slot lookup and the sum off the RAM's input
-  // setup. The grant pass reads it many cycles later.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assured_write <= 1'b0;
-      assured_waddr <= {ONU_AW{1'b0}};
-      assured_wdata <= 17'd0;
-    end else begin
-      assured_write <= sum_closing;
-      assured_waddr <= sum_onu;
-      assured_wdata <= sum_length;
-    end
-  end
+  cw_bwa_grant #(
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_grant (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .gnt_abort         (cls_abort),
+      .gnt_grant_mode    (grant_mode),
+      .gnt_walk_words    (walk_words),
+      .gnt_share_room    (share_room),
+      .gnt_assured_room  (assured_room),
+      .gnt_structures    (structures),
+      .gnt_structure_room(structure_room),
+      .gnt_grant_ptr     (grant_ptr[ALLOC_AW-1:0]),
+      .issue_s3          (issue_s3),
+      .alloc_s3          (alloc_s3),
+      .demand_s3         (demand_s3),
+      .credit_s3         (credit_s3),
+      .age_s3            (age_s3),
+      .assured_s3        (assured_s3),
+      .polled_s3         (polled_s3),
+      .share_wish_s3     (share_wish_s3),
+      .assured_given_s3  (assured_given_s3),
+      .taken_given_s3    (taken_given_s3),
+      .share_taken_s3    (share_taken_s3),
+      .share_alone_s3    (share_alone_s3),
+      .room_taken_s3     (room_taken_s3),
+      .room_alone_s3     (room_alone_s3),
+      .structure_s3      (structure_s3),
+      .write_s4          (write_s4),
+      .addr_s4           (addr_s4),
+      .grant_s4          (grant_s4),
+      .share_s4          (share_s4),
+      .grant_wdata_s4    (grant_wdata_s4)
+  );
 
-  // Stage 4 writes the grant and sums the burst's words, a cycle after the
-  // decision, to keep the grant's arithmetic off the decision path.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_s4 <= 1'b0;
-      addr_s4 <= {ALLOC_AW{1'b0}};
-      alloc_s4 <= {ALLOC_AW{1'b0}};
-      grant_s4 <= 17'd0;
-      share_s4 <= 16'd0;
-      demand_s4 <= 24'd0;
-      credit_s4 <= 16'd0;
-      age_s4 <= 8'd0;
-    end else begin
-      write_s4 <= issue_s3 && grant_mode && structure_s3 && !cls_abort;
-      addr_s4 <= grant_ptr[ALLOC_AW-1:0];
-      alloc_s4 <= alloc_s3;
-      grant_s4 <= grant_s3;
-      share_s4 <= share_s3;
-      demand_s4 <= demand_s3;
-      credit_s4 <= credit_s3;
-      age_s4 <= age_s3;
-    end
-  end
-
-  assign grant_wdata_s4 = {
-    age_s4,
-    credit_s4 - share_s4,
-    demand_s4 - {7'd0, grant_s4},
-    grant_s4,
-    {(12 - ALLOC_AW) {1'b0}},
-    alloc_s4
-  };
-
-  // words of each ONU's assured-only burst, from the demand pass
-  cw_ram_1r1w #(
-      .WIDTH(17),
-      .DEPTH(ONU_COUNT)
-  ) u_assured (
-      .clk      (clk),
-      .ram_read (cls_state == ST_ONU_READ),
-      .ram_raddr(onu_next),
-      .ram_rdata(assured_words_rdata),
-      .ram_write(assured_write),
-      .ram_waddr(assured_waddr),
-      .ram_wdata(assured_wdata)
+  cw_bwa_charge #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_charge (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .chg_start       (cls_demand_start),
+      .chg_grant_mode  (grant_mode),
+      .chg_drained     ((cls_state == ST_DEMAND_DRAIN) && !issue_s1 && !demand_busy && !issue_s3),
+      .chg_busy        (charge_busy),
+      .chg_active      (cls_active),
+      .chg_msg_flags   (cls_msg_flags),
+      .chg_has_fixed   (cls_has_fixed),
+      .issue_s3        (issue_s3),
+      .new_onu_s3      (new_onu_s3),
+      .onu_s3          (onu_s3),
+      .rate_s3         (rate_s3),
+      .overhead_s3     (overhead_s3),
+      .assured_s3      (assured_s3),
+      .polled_s3       (polled_s3),
+      .chg_len_valid   (charge_len_valid),
+      .chg_len_words   (charge_len_words),
+      .chg_len_rate    (charge_len_rate),
+      .chg_len_overhead(charge_len_overhead),
+      .chg_read        (cls_state == ST_ONU_READ),
+      .chg_read_onu    (onu_next),
+      .chg_words       (assured_words_rdata)
   );
 
 endmodule
