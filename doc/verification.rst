@@ -106,9 +106,12 @@ The model leaves out:
   codewords with bit errors, which make the model's check fail;
 * the DEMAND registers, which are not read.
 
-The subtraction of grants in flight (*Queue reports* in the interface
-specification) is written in the model behind a switch that stays off until
-the allocator's RTL has it.
+When a report counts, the model takes off it the allocation's non-fixed
+grants in the maps after the map of the report's burst, each one word short
+and of the five most recent maps only, as *Queue reports* in the interface
+specification states. The model takes the burst's map from the ONU's record,
+where the allocator works it out from the descriptor sequence number, so a
+disagreement there shows up as a wrong demand.
 
 Invariants
 ----------

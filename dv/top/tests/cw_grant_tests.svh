@@ -16,8 +16,9 @@ endfunction
 // classes, rates and weights. Every other ONU also has a large fixed flow,
 // so the fixed regions take most of the frame and split it into short
 // gaps. Backlog arrives at random times, so reports rise and fall from map
-// to map, and many maps ask for more than the frame holds. Halfway through,
-// a second commit moves the allocations to other classes and rates.
+// to map, and many maps ask for more than the frame holds. Two software
+// quiet windows take more of the frame. Halfway through, a second commit
+// moves the allocations to other classes and rates.
 class cw_classes_test extends cw_top_test;
   int onu_total = 6;
   int traffic_frames = 10;
@@ -136,7 +137,7 @@ class cw_classes_test extends cw_top_test;
   endtask
 
   // A few frames of up to 3,000 bytes for some allocations, now and then a
-  // backlog of up to 40,000 bytes
+  // backlog of up to 48,000 bytes
   function void add_backlog();
     foreach (env.onus[o])
     foreach (env.onus[o].allocs[a]) begin
@@ -144,7 +145,7 @@ class cw_classes_test extends cw_top_test;
       int frames = 0;
       int pick = $urandom_range(9, 0);
       if (pick < 4) frames = $urandom_range(3, 1);
-      else if (pick == 9) frames = $urandom_range(14, 6);
+      else if (pick >= 8) frames = $urandom_range(16, 6);
       for (int i = 0; i < frames; i++) begin
         cw_eth_frame frame = new;
         frame.id = next_frame_id++;
@@ -156,11 +157,26 @@ class cw_classes_test extends cw_top_test;
 
   // The backlog of a class 1 allocation leaves at its assured rate, so the
   // run waits longer than the common drain for the queues to empty
+  // A software quiet window of 40,000 to 156,250 units takes its share of
+  // two or three maps and splits their free time
+  task ask_quiet();
+    bit slverr;
+    int start = $urandom_range(70000, 0);
+    int units = $urandom_range(156250, 40000);
+    bit rate = $urandom_range(1, 0);
+    env.regs.write(CW_UNIT_BWA, 20'h02C, {7'd0, rate, 7'd0, start[16:0]}, slverr);
+    env.check(!slverr, "QUIET_START write refused");
+    env.regs.write(CW_UNIT_BWA, 20'h028, {1'b1, 13'd0, units[17:0]}, slverr);
+    env.check(!slverr, "QUIET write refused");
+    $display("classes: quiet window of %0d units from unit %0d", units, start);
+  endtask
+
   virtual task body();
     int waited = 0;
     queue_ds_traffic(ds_frames);
     for (int f = 0; f < traffic_frames; f++) begin
       add_backlog();
+      if (f == 1 || f == change_frame + 2) ask_quiet();
       if (f == change_frame) begin
         write_table();
         write_settings();
