@@ -145,6 +145,11 @@ class cw_grant_model;
 
   cw_grant_state state;
 
+  // +GRANT_TRACE=first:last prints the passes of those maps
+  longint trace_first = -1;
+  longint trace_last = -1;
+  bit tracing;
+
   // results
   int unsigned passed;
   int unsigned failed;
@@ -166,7 +171,9 @@ class cw_grant_model;
   bit stopped;
 
   function new();
+    string range;
     reset();
+    if ($value$plusargs("GRANT_TRACE=%s", range)) void'($sscanf(range, "%d:%d", trace_first, trace_last));
   endfunction
 
   function void reset();
@@ -463,6 +470,10 @@ class cw_grant_model;
       next.age[a] = age;
       next.poll[a] = poll;
       next.credit[a] = credit;
+      if (tracing)
+        $display("grants: trace map %0d allocation %0d class %0d%s D %0d C %0d A %0d P %0d, G_a %0d S_w %0d%s",
+                 frame, a, cls, reported.exists(a) ? $sformatf(" report %0d from map %0d,", reported[a], reported_frame[a]) : "",
+                 demand, credit, age, poll, assured_grant[a], wanted[a], polled[a] ? " polled" : "");
     end
 
     // assured bursts are charged before shares are handed out
@@ -716,6 +727,11 @@ class cw_grant_model;
         doubtful_reports++;
     for (int cut = sure; cut <= last && !matched; cut++) begin
       int reported[int];
+      tracing = frame >= trace_first && frame <= trace_last;
+      if (tracing)
+        $display("grants: trace map %0d start %0d, reports %0d to %0d of %0d, trying %0d", frame,
+                 start, sure - next_report, last - next_report, reports.size() - next_report,
+                 cut - next_report);
       longint reported_frame[int];
       cw_grant_state next;
       cw_grant_burst expected[$];
@@ -723,6 +739,10 @@ class cw_grant_model;
         reported[reports[r].alloc] = reports[r].value;
         reported_frame[reports[r].alloc] = reports[r].frame;
       end
+      if (tracing)
+        for (int r = next_report; r < last; r++)
+        $display("grants: trace report %0d cycle %0d allocation %0d value %0d map %0d", r - next_report,
+                 reports[r].cycle, reports[r].alloc, reports[r].value, reports[r].frame);
       run_map(frame, table_used, reported, reported_frame, setting_at(quantum_writes, start),
               setting_at(ageing_writes, start), quiet_first, quiet_end, state, next, expected);
       if (same_bursts(expected, seen) || cut == sure) begin

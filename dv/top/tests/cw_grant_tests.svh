@@ -101,7 +101,7 @@ class cw_classes_test extends cw_top_test;
       int cls = $urandom_range(3, 1);
       int assured = cls == 3 ? 0 : cls == 1 ? $urandom_range(600, 100) : $urandom_range(400, 50);
       int maximum = cls == 1 ? assured : assured + $urandom_range(3000, 500);
-      int weight = $urandom_range(8, 1);
+      int weight = $urandom_range(8, 2);
       env.regs.write(CW_UNIT_BWA, base + 8, {maximum[15:0], assured[15:0]}, slverr);
       env.check(!slverr, $sformatf("rate write for allocation %0d refused", dynamic[i]));
       env.regs.write(CW_UNIT_BWA, base + 12, weight, slverr);
@@ -115,10 +115,12 @@ class cw_classes_test extends cw_top_test;
   endtask
 
   // Polls are always on: an allocation whose demand has run out reports new
-  // backlog only in a poll, and a frame it left cut would stay open
+  // backlog only in a poll, and a frame it left cut would stay open. A share
+  // grows by at most weight x QUANTUM words a map, so QUANTUM is kept high
+  // enough for the largest backlog to leave within the run.
   task write_settings();
     bit slverr;
-    int quantum = $urandom_range(300, 20);
+    int quantum = $urandom_range(300, 100);
     int age_limit = $urandom_range(1, 0) ? $urandom_range(8, 4) : 0;
     int poll_period = $urandom_range(3, 1);
     env.regs.write(CW_UNIT_BWA, 20'h020, quantum, slverr);
