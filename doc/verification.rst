@@ -277,14 +277,17 @@ Target                 Runs
                        other ONU has a fixed flow of 200 to 1,500 words in one
                        to three bursts, so the fixed regions split the frame,
                        and the other allocations get random classes, rates and
-                       weights, QUANTUM 20 to 300, polls every one to three
-                       maps and, in half the runs, an AGE_LIMIT of 4 to 8.
-                       ONUs without a fixed flow may have a message period.
-                       Backlog of up to 14 frames arrives at random in each of
-                       ten frames, and in the sixth a second commit rewrites
-                       the table with new classes and rates. Every dynamic
-                       burst must equal the grant model's, and every frame
-                       must arrive
+                       weights of 2 to 8, QUANTUM 100 to 300, polls every one
+                       to three maps and, in half the runs, an AGE_LIMIT of 4
+                       to 8. ONUs without a fixed flow may have a message
+                       period. Backlog of up to 16 frames arrives at random in
+                       each of ten frames, two software quiet windows of
+                       40,000 to 156,250 units take their share, and in the
+                       sixth frame a second commit rewrites the table with
+                       new classes and rates. The deframer's AGE_LIMIT is 0,
+                       because a crowded map may pass over an allocation for
+                       longer than 8 frames. Every dynamic burst must equal
+                       the grant model's, and every frame must arrive
 ``test-top-backlog``   Design review S5 with a 1,024-cell reassembly buffer:
                        128 allocation IDs each hold a frame of up to 9,600
                        bytes open across many bursts, AGE_LIMIT is 2. Every

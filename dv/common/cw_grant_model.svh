@@ -167,6 +167,7 @@ class cw_grant_model;
   int unsigned forced_seen;
   int unsigned doubtful_reports;
   int unsigned uncertain_maps;
+  int unsigned quiet_maps;
   string skip_reason;
   bit stopped;
 
@@ -753,6 +754,7 @@ class cw_grant_model;
       end
     end
     maps_compared++;
+    if (quiet_first.size() != 0) quiet_maps++;
     bursts_compared += seen.size();
     foreach (seen[s]) grants_compared += seen[s].allocs.size();
     check(matched, $sformatf(
@@ -793,8 +795,8 @@ class cw_grant_model;
     if (stopped)
       $display("grants: model stopped after %0d maps: %s", maps_compared, skip_reason);
     $display(
-        "grants: %0d maps compared, %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred",
-        maps_compared, bursts_compared, grants_compared, uncertain_maps, share_grants,
+        "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred",
+        maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps, share_grants,
         max_budget_cut, cut_assured, polls_seen, slots_seen, forced_seen, capped_grants,
         deferred_bursts);
     check(doubtful_reports == 0, $sformatf(

@@ -131,7 +131,13 @@ class cw_classes_test extends cw_top_test;
              poll_period);
   endtask
 
+  // A crowded map can pass over a best-effort allocation for longer than
+  // the deframer's age limit of 8 frames, which would close its cut frame,
+  // so the age check is off here
   virtual task configure_more();
+    bit slverr;
+    env.regs.write(CW_UNIT_USD, 20'h000, 32'd0, slverr);
+    env.check(!slverr, "deframer AGE_LIMIT write refused");
     foreach (fixed[i]) env.grants.push_back(fixed[i]);
     write_table();
     write_settings();
