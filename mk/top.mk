@@ -18,10 +18,10 @@ TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
-	test-top-classes test-top-bwa
+	test-top-classes test-top-classes-cap test-top-bwa
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-classes test-top-bwa target-top-ds target-top-ds-random \
+	test-top-backlog test-top-classes test-top-classes-cap test-top-bwa target-top-ds target-top-ds-random \
 	target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -84,6 +84,10 @@ test-top-mixed-default:
 # grant model
 test-top-classes:
 	$(call top_run,classes,classes,+WATCHDOG=3000000)
+
+# The same with the fixed structures two dozen short of the cap
+test-top-classes-cap:
+	$(call top_run,classes_cap,classes_cap,+WATCHDOG=3000000)
 
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:

@@ -4,7 +4,7 @@ typedef class cw_classes_test;
 
 function automatic cw_top_test cw_grant_create(string name, cw_env env);
   case (name)
-    "classes": begin
+    "classes", "classes_cap": begin
       cw_classes_test t = new(env, name);
       return t;
     end
@@ -19,7 +19,13 @@ endfunction
 // to map, and many maps ask for more than the frame holds. Two software
 // quiet windows take more of the frame. Halfway through, a second commit
 // moves the allocations to other classes and rates.
+//
+// classes_cap gives each fixed ONU a smaller flow in up to eight bursts and
+// enough size-0 flows in eight bursts that the fixed structures fill the
+// cap but for about 20, so dynamic grants and quiet sub-windows meet it.
 class cw_classes_test extends cw_top_test;
+  bit crowd;
+  int extra_alloc = 64;
   int onu_total = 6;
   int traffic_frames = 10;
   int change_frame = 5;
@@ -36,6 +42,22 @@ class cw_classes_test extends cw_top_test;
     ds_frames = 20;
     us_frames = 0;
     run_frames = 0;
+    crowd = test_name == "classes_cap";
+  endfunction
+
+  // Size-0 fixed flows in eight bursts, which carry no traffic
+  function void add_extra_flows(cw_onu_setup onu, int flows);
+    for (int f = 0; f < flows; f++) begin
+      cw_grant_setup grant = new;
+      grant.alloc = extra_alloc++;
+      grant.onu_id = onu.onu_id;
+      grant.size = 0;
+      grant.bursts = 8;
+      fixed.push_back(grant);
+      onu.allocs.push_back(grant.alloc);
+      onu.us_ports.push_back(12'h600 + grant.alloc);
+      map_check.alloc_onu[grant.alloc] = onu.onu_id;
+    end
   endfunction
 
   virtual function void setup();
@@ -49,7 +71,7 @@ class cw_classes_test extends cw_top_test;
       onu.distance_cycles = $urandom_range(4000, 500);
       for (int c = 0; c < count; c++) begin
         bit [11:0] alloc = next_alloc;
-        next_alloc += $urandom_range(3, 1);
+        next_alloc += crowd ? 1 : $urandom_range(3, 1);
         onu.allocs.push_back(alloc);
         onu.us_ports.push_back(12'h600 + alloc);
         map_check.alloc_onu[alloc] = onu.onu_id;
@@ -57,14 +79,20 @@ class cw_classes_test extends cw_top_test;
           cw_grant_setup grant = new;
           grant.alloc = alloc;
           grant.onu_id = onu.onu_id;
-          grant.size = $urandom_range(1500, 200);
-          grant.bursts = $urandom_range(3, 1);
+          if (crowd) begin
+            grant.size = $urandom_range(300, 50);
+            grant.bursts = $urandom_range(8, 1);
+          end else begin
+            grant.size = $urandom_range(1500, 200);
+            grant.bursts = $urandom_range(3, 1);
+          end
           fixed.push_back(grant);
         end else begin
           dynamic.push_back(alloc);
           dynamic_onu.push_back(onu.onu_id);
         end
       end
+      if (crowd && o % 2 == 0) add_extra_flows(onu, (2 * alloc_count - 20) / 24);
       if (o == 0) begin
         onu.ds_ports = '{12'h020, 12'h021};
         ds_ports = onu.ds_ports;
@@ -72,6 +100,8 @@ class cw_classes_test extends cw_top_test;
       onu_ids.push_back(onu.onu_id);
       onu_periods.push_back(o % 2 == 1 && $urandom_range(1, 0) ? $urandom_range(3, 1) : 0);
       void'(env.add_onu(onu));
+      foreach (onu.allocs[a])
+        if (onu.allocs[a] >= 64 && crowd) env.onus[o].allocs[onu.allocs[a]].no_traffic = 1;
     end
     foreach (env.onu_setups[i]) begin
       cw_onu_setup onu = env.onu_setups[i];
@@ -151,7 +181,9 @@ class cw_classes_test extends cw_top_test;
     foreach (env.onus[o].allocs[a]) begin
       cw_alloc_queue queue = env.onus[o].allocs[a];
       int frames = 0;
-      int pick = $urandom_range(9, 0);
+      int pick;
+      if (queue.no_traffic) continue;
+      pick = $urandom_range(9, 0);
       if (pick < 4) frames = $urandom_range(3, 1);
       else if (pick >= 8) frames = $urandom_range(16, 6);
       for (int i = 0; i < frames; i++) begin
