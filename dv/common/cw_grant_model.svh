@@ -728,14 +728,14 @@ class cw_grant_model;
         doubtful_reports++;
     for (int cut = sure; cut <= last && !matched; cut++) begin
       int reported[int];
+      longint reported_frame[int];
+      cw_grant_state next;
+      cw_grant_burst expected[$];
       tracing = frame >= trace_first && frame <= trace_last;
       if (tracing)
         $display("grants: trace map %0d start %0d, reports %0d to %0d of %0d, trying %0d", frame,
                  start, sure - next_report, last - next_report, reports.size() - next_report,
                  cut - next_report);
-      longint reported_frame[int];
-      cw_grant_state next;
-      cw_grant_burst expected[$];
       for (int r = next_report; r < cut; r++) begin
         reported[reports[r].alloc] = reports[r].value;
         reported_frame[reports[r].alloc] = reports[r].frame;
