@@ -113,6 +113,37 @@ specification states. The model takes the burst's map from the ONU's record,
 where the allocator works it out from the descriptor sequence number, so a
 disagreement there shows up as a wrong demand.
 
+The runs below are on seed 1 unless named, on the tree that merges the
+grants-in-flight RTL (``27f138e``), under a load average near 40.
+
+================================ ======================================= ======
+Run                              Maps compared, dynamic bursts, grants   Result
+================================ ======================================= ======
+``test-top-mixed-default``       14, 22, 57                              equal
+``test-top-onu256-mixed``        14, 22, 57                              equal
+``test-top-alloc2048-mixed``     14, 22, 57                              equal
+``test-top-traffic``             12, none                                equal
+``test-top-bwa``                 23, 22, 44 (Teqd 3)                     equal
+``test-top-classes`` seed 2      37, 210, 768 (6 shares cut by the       equal
+                                 budget, 4 maps with quiet sub-windows)
+``test-top-classes`` seed 3      64, 369, 918 (16 cut by the budget, 1   equal
+                                 assured grant cut)
+``test-top-classes-cap``         42, 203, 634 (7 grants deferred at the  equal
+                                 cap)
+``test-top-classes`` seed 1      from map 12 on, the shares of the ONUs  differ
+                                 differ
+================================ ======================================= ======
+
+In the failing run a polled allocation keeps its credit and gains weight x
+QUANTUM in every polled map, where the demand pass must clear it (step 5 of
+*Reports and demand* in the allocator document), so an allocation that
+reports again after two polls gets a share above its credit. A variant of
+the model that lets polled credits grow matched all 64 maps of that run; the
+model keeps the document's rule, and the test is listed as a known failure.
+On the allocator before that change (``84c0135``), every map of an earlier
+``classes`` (without quiet windows) on seeds 1 to 3, and of all 17 runs of
+``make test-top``, was equal to the model.
+
 Invariants
 ----------
 
