@@ -58,6 +58,34 @@ class cw_grant_state;
   // non-fixed grants of each allocation by map
   int granted[int][longint];
 
+  function bit same(cw_grant_state other);
+    if (!same_values(demand, other.demand) || !same_values(credit, other.credit)
+        || !same_values(age, other.age) || !same_values(poll, other.poll)
+        || !same_values(msg_count, other.msg_count) || granted.num() != other.granted.num())
+      return 0;
+    foreach (granted[a]) begin
+      if (!other.granted.exists(a) || granted[a].num() != other.granted[a].num()) return 0;
+      foreach (granted[a][f])
+      if (!other.granted[a].exists(f) || granted[a][f] != other.granted[a][f]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Grants of maps before the first one kept are never taken off again
+  function void forget(longint first_kept);
+    foreach (granted[a]) begin
+      longint old_maps[$];
+      foreach (granted[a][f]) if (f < first_kept) old_maps.push_back(f);
+      foreach (old_maps[i]) granted[a].delete(old_maps[i]);
+    end
+  endfunction
+
+  static function bit same_values(int mine[int], int theirs[int]);
+    if (mine.num() != theirs.num()) return 0;
+    foreach (mine[i]) if (!theirs.exists(i) || theirs[i] != mine[i]) return 0;
+    return 1;
+  endfunction
+
   function cw_grant_state copy();
     cw_grant_state state_copy = new;
     state_copy.demand = demand;
@@ -67,6 +95,17 @@ class cw_grant_state;
     state_copy.msg_count = msg_count;
     state_copy.granted = granted;
     return state_copy;
+  endfunction
+endclass
+
+// A state the allocator may be in, with the first report it has not taken
+class cw_grant_candidate;
+  cw_grant_state state;
+  int next_report;
+
+  function new(cw_grant_state from_state, int report);
+    state = from_state;
+    next_report = report;
   endfunction
 endclass
 
@@ -141,9 +180,10 @@ class cw_grant_model;
   // reports in line order
   cw_grant_report reports[$];
   int next_record;
-  int next_report;
 
-  cw_grant_state state;
+  // every state that gives the maps seen so far
+  cw_grant_candidate candidates[$];
+  int max_candidates = 32;
 
   // +GRANT_TRACE=first:last prints the passes of those maps
   longint trace_first = -1;
@@ -167,6 +207,8 @@ class cw_grant_model;
   int unsigned forced_seen;
   int unsigned doubtful_reports;
   int unsigned uncertain_maps;
+  int unsigned most_candidates;
+  int unsigned candidates_dropped;
   int unsigned quiet_maps;
   string skip_reason;
   bit stopped;
@@ -178,9 +220,12 @@ class cw_grant_model;
   endfunction
 
   function void reset();
+    cw_grant_state state = new;
+    cw_grant_candidate first = new(state, 0);
     shadow = new;
     active = new;
-    state = new;
+    candidates.delete();
+    candidates.push_back(first);
     commits.delete();
     quantum_writes.delete();
     ageing_writes.delete();
@@ -189,7 +234,6 @@ class cw_grant_model;
     map_tables.delete();
     commit_pending_until = 0;
     next_record = 0;
-    next_report = 0;
     ranging_on = 0;
   endfunction
 
@@ -283,6 +327,12 @@ class cw_grant_model;
     end
   endfunction
 
+  function int first_untaken();
+    first_untaken = reports.size();
+    foreach (candidates[c])
+    if (candidates[c].next_report < first_untaken) first_untaken = candidates[c].next_report;
+  endfunction
+
   // Every allocation header of a burst that has fully arrived, with the
   // cycle its codeword ends
   function void collect_reports();
@@ -305,7 +355,7 @@ class cw_grant_model;
         report.alloc = burst.report_allocs[a];
         report.value = burst.reports[a];
         report.frame = burst.frame;
-        while (at > next_report && reports[at-1].cycle > report.cycle) at--;
+        while (at > first_untaken() && reports[at-1].cycle > report.cycle) at--;
         reports.insert(at, report);
       end
     end
@@ -684,19 +734,20 @@ class cw_grant_model;
 
   // Every map the line carries. Reports whose codeword ended within the
   // latency band before the map start may or may not count in it; they
-  // reach the allocator in line order, so we try each cut of them in turn
-  // and keep the first that gives the map seen.
+  // reach the allocator in line order, so each count of them is one cut. We
+  // keep every state whose cut gives the map seen, since two cuts can give
+  // the same map and part only in a later one, and fail the map when no
+  // state gives it.
   function void take_map(longint unsigned frame, cw_map_entry map[$]);
     longint unsigned start = map_start(frame);
     cw_grant_burst seen[$];
     int unsigned quiet_first[$], quiet_end[$];
     bit ranging;
-    int sure, last;
-    bit matched = 0;
-    cw_grant_state chosen;
-    cw_grant_burst chosen_bursts[$];
+    bit reports_near = 0;
+    cw_grant_candidate kept[$];
+    cw_grant_candidate fallback;
+    cw_grant_burst fallback_bursts[$];
     cw_grant_table table_used;
-    int chosen_cut;
     if (stopped) return;
     if (frame == 0) return;
     if (start == 0) begin
@@ -716,60 +767,76 @@ class cw_grant_model;
       skip_reason = "a ranging burst takes its share";
       return;
     end
+    tracing = frame >= trace_first && frame <= trace_last;
 
-    sure = next_report;
-    while (sure < reports.size() && reports[sure].cycle + report_latency < start) sure++;
-    last = sure;
-    while (last < reports.size() && reports[last].cycle < start) last++;
-    if (last > sure) uncertain_maps++;
-    for (int r = next_report; r < last; r++)
-      if (reports[r].doubtful && table_used.takes_part(reports[r].alloc, onu_count)
-          && table_used.get(table_used.alloc_class, reports[r].alloc) != 0)
-        doubtful_reports++;
-    for (int cut = sure; cut <= last && !matched; cut++) begin
-      int reported[int];
-      longint reported_frame[int];
-      cw_grant_state next;
-      cw_grant_burst expected[$];
-      tracing = frame >= trace_first && frame <= trace_last;
+    foreach (candidates[c]) begin
+      cw_grant_candidate from = candidates[c];
+      int sure = from.next_report;
+      int last;
+      while (sure < reports.size() && reports[sure].cycle + report_latency < start) sure++;
+      last = sure;
+      while (last < reports.size() && reports[last].cycle < start) last++;
+      if (last > sure) reports_near = 1;
+      if (c == 0)
+        for (int r = from.next_report; r < last; r++)
+          if (reports[r].doubtful && table_used.takes_part(reports[r].alloc, onu_count)
+              && table_used.get(table_used.alloc_class, reports[r].alloc) != 0)
+            doubtful_reports++;
       if (tracing)
-        $display("grants: trace map %0d start %0d, reports %0d to %0d of %0d, trying %0d", frame,
-                 start, sure - next_report, last - next_report, reports.size() - next_report,
-                 cut - next_report);
-      for (int r = next_report; r < cut; r++) begin
-        reported[reports[r].alloc] = reports[r].value;
-        reported_frame[reports[r].alloc] = reports[r].frame;
-      end
-      if (tracing)
-        for (int r = next_report; r < last; r++)
-        $display("grants: trace report %0d cycle %0d allocation %0d value %0d map %0d", r - next_report,
-                 reports[r].cycle, reports[r].alloc, reports[r].value, reports[r].frame);
-      run_map(frame, table_used, reported, reported_frame, setting_at(quantum_writes, start),
-              setting_at(ageing_writes, start), quiet_first, quiet_end, state, next, expected);
-      if (same_bursts(expected, seen) || cut == sure) begin
-        chosen = next;
-        chosen_bursts = expected;
-        chosen_cut = cut;
-        matched = same_bursts(expected, seen);
+        for (int r = from.next_report; r < last; r++)
+        $display("grants: trace state %0d report %0d cycle %0d allocation %0d value %0d map %0d", c,
+                 r - from.next_report, reports[r].cycle, reports[r].alloc, reports[r].value,
+                 reports[r].frame);
+      for (int cut = sure; cut <= last; cut++) begin
+        int reported[int];
+        longint reported_frame[int];
+        cw_grant_state next;
+        cw_grant_burst expected[$];
+        bit known = 0;
+        if (tracing)
+          $display("grants: trace map %0d start %0d, state %0d, reports %0d to %0d, trying %0d",
+                   frame, start, c, sure - from.next_report, last - from.next_report,
+                   cut - from.next_report);
+        for (int r = from.next_report; r < cut; r++) begin
+          reported[reports[r].alloc] = reports[r].value;
+          reported_frame[reports[r].alloc] = reports[r].frame;
+        end
+        run_map(frame, table_used, reported, reported_frame, setting_at(quantum_writes, start),
+                setting_at(ageing_writes, start), quiet_first, quiet_end, from.state, next,
+                expected);
+        if (!same_bursts(expected, seen)) begin
+          if (c == 0 && cut == sure) begin
+            fallback = new(next, cut);
+            fallback_bursts = expected;
+          end
+          continue;
+        end
+        foreach (kept[k]) if (kept[k].next_report == cut && kept[k].state.same(next)) known = 1;
+        if (!known) begin
+          cw_grant_candidate candidate = new(next, cut);
+          kept.push_back(candidate);
+        end
       end
     end
+    if (reports_near) uncertain_maps++;
     maps_compared++;
     if (quiet_first.size() != 0) quiet_maps++;
     bursts_compared += seen.size();
     foreach (seen[s]) grants_compared += seen[s].allocs.size();
-    check(matched, $sformatf(
-          "map %0d: %0d dynamic bursts, the model places %0d (reports %0d to %0d tried)",
-          frame,
-          seen.size(),
-          chosen_bursts.size(),
-          sure - next_report,
-          last - next_report
-          ));
-    if (!matched) describe(frame, chosen_bursts, seen);
-    state = chosen;
-    next_report = chosen_cut;
-    foreach (state.granted[a])
-    foreach (state.granted[a][f]) if (f + kept_maps < frame) state.granted[a].delete(f);
+    check(kept.size() != 0, $sformatf(
+          "map %0d: %0d dynamic bursts, and none of the %0d states kept gives them", frame,
+          seen.size(), candidates.size()));
+    if (kept.size() == 0) begin
+      describe(frame, fallback_bursts, seen);
+      kept.push_back(fallback);
+    end
+    if (kept.size() > most_candidates) most_candidates = kept.size();
+    while (kept.size() > max_candidates) begin
+      void'(kept.pop_back());
+      candidates_dropped++;
+    end
+    candidates = kept;
+    foreach (candidates[c]) candidates[c].state.forget(longint'(frame) - kept_maps);
   endfunction
 
   function void describe(longint unsigned frame, cw_grant_burst expected[$],
@@ -795,10 +862,13 @@ class cw_grant_model;
     if (stopped)
       $display("grants: model stopped after %0d maps: %s", maps_compared, skip_reason);
     $display(
-        "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred",
+        "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred, at most %0d states kept",
         maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps, share_grants,
         max_budget_cut, cut_assured, polls_seen, slots_seen, forced_seen, capped_grants,
-        deferred_bursts);
+        deferred_bursts, most_candidates);
+    check(candidates_dropped == 0, $sformatf(
+          "%0d states dropped past the %0d kept, so a later map may fail for want of the right one",
+          candidates_dropped, max_candidates));
     check(doubtful_reports == 0, $sformatf(
           "%0d reports sat in codewords with bit errors, which the model cannot place",
           doubtful_reports));
