@@ -89,9 +89,12 @@ two cycles after the sync of the frame before. The testbench cannot see when
 the decoder and the deframer hand a report on, so we allow 0 to 8,000 cycles
 after its codeword has arrived. Reports reach the allocator in line order, so
 when a map starts inside that band the only open question is how many of the
-reports in the band made it. The model tries each count in line order, keeps
-the first that gives the map seen, and fails the map when none does. The
-results line gives the number of maps where this happened.
+reports in the band made it. The model tries each count and keeps every
+state that gives the map seen, because two counts can give the same map (for
+example when the ONU gets no dynamic burst in it) and part only in a later
+map. A map fails when no state kept gives it. At most 32 states are kept,
+and dropping one fails the test. The results line gives the number of maps
+with reports in the band and the most states kept.
 
 The model leaves out:
 

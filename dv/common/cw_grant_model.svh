@@ -98,10 +98,34 @@ class cw_grant_state;
   endfunction
 endclass
 
+// What one map's passes did, for the results line
+class cw_grant_counts;
+  int unsigned budget_cut;
+  int unsigned assured_cut;
+  int unsigned capped;
+  int unsigned polls;
+  int unsigned shares;
+  int unsigned forced;
+  int unsigned deferred;
+  int unsigned slots;
+
+  function void add(cw_grant_counts other);
+    budget_cut += other.budget_cut;
+    assured_cut += other.assured_cut;
+    capped += other.capped;
+    polls += other.polls;
+    shares += other.shares;
+    forced += other.forced;
+    deferred += other.deferred;
+    slots += other.slots;
+  endfunction
+endclass
+
 // A state the allocator may be in, with the first report it has not taken
 class cw_grant_candidate;
   cw_grant_state state;
   int next_report;
+  cw_grant_counts counts;
 
   function new(cw_grant_state from_state, int report);
     state = from_state;
@@ -183,7 +207,7 @@ class cw_grant_model;
 
   // every state that gives the maps seen so far
   cw_grant_candidate candidates[$];
-  int max_candidates = 32;
+  int max_candidates = 64;
 
   // +GRANT_TRACE=first:last prints the passes of those maps
   longint trace_first = -1;
@@ -197,14 +221,7 @@ class cw_grant_model;
   int unsigned maps_skipped;
   int unsigned bursts_compared;
   int unsigned grants_compared;
-  int unsigned max_budget_cut;
-  int unsigned deferred_bursts;
-  int unsigned capped_grants;
-  int unsigned cut_assured;
-  int unsigned share_grants;
-  int unsigned polls_seen;
-  int unsigned slots_seen;
-  int unsigned forced_seen;
+  cw_grant_counts totals = new;
   int unsigned doubtful_reports;
   int unsigned uncertain_maps;
   int unsigned most_candidates;
@@ -436,8 +453,8 @@ class cw_grant_model;
   function void run_map(longint unsigned frame, cw_grant_table table_used, int reported[int],
                         longint reported_frame[int], bit [31:0] quantum, bit [31:0] ageing,
                         int unsigned quiet_first[$], int unsigned quiet_end[$],
-                        cw_grant_state previous, output cw_grant_state next,
-                        ref cw_grant_burst bursts[$]);
+                        cw_grant_state previous, cw_grant_counts counts,
+                        output cw_grant_state next, ref cw_grant_burst bursts[$]);
     int unsigned region_first[$], region_end[$];
     int unsigned free_first[$], free_end[$];
     bit has_fixed[int];
@@ -595,7 +612,7 @@ class cw_grant_model;
           if (assured_room >= 2) begin
             if (assured > assured_room - 1) begin
               assured = assured_room - 1;
-              cut_assured++;
+              counts.assured_cut++;
             end
             assured_room -= 1 + assured;
           end else begin
@@ -615,14 +632,14 @@ class cw_grant_model;
           if (next.credit[a] < most) most = next.credit[a];
           if (budget / charge < most) begin
             most = budget / charge;
-            max_budget_cut++;
+            counts.budget_cut++;
           end
           if (room < most) most = room;
           share = most < 0 ? 0 : int'(most);
         end
         if (assured + share == 0 && !poll) continue;
         if (structures >= cap) begin
-          capped_grants++;
+          counts.capped++;
           continue;
         end
         structures++;
@@ -633,11 +650,11 @@ class cw_grant_model;
         grant_assured.push_back(assured);
         grant_share.push_back(share);
         words += 1 + assured + share;
-        if (poll && assured + share == 0) polls_seen++;
-        if (share > 0) share_grants++;
+        if (poll && assured + share == 0) counts.polls++;
+        if (share > 0) counts.shares++;
       end
       if (burst.allocs.size() == 0 && slot && structures < cap) begin
-        forced_seen++;
+        counts.forced++;
         structures++;
         burst.allocs.push_back(list[onu][0]);
         burst.sizes.push_back(0);
@@ -662,7 +679,7 @@ class cw_grant_model;
         if (!placed) begin
           budget = saved_budget;
           structures = saved_structures;
-          deferred_bursts++;
+          counts.deferred++;
           continue;
         end
       end
@@ -672,7 +689,7 @@ class cw_grant_model;
         published_share[a] = grant_share[i];
         published_any[a] = 1;
       end
-      slots_seen += slot;
+      counts.slots += slot;
       bursts.push_back(burst);
     end
 
@@ -792,6 +809,7 @@ class cw_grant_model;
         longint reported_frame[int];
         cw_grant_state next;
         cw_grant_burst expected[$];
+        cw_grant_counts counts = new;
         bit known = 0;
         if (tracing)
           $display("grants: trace map %0d start %0d, state %0d, reports %0d to %0d, trying %0d",
@@ -802,11 +820,12 @@ class cw_grant_model;
           reported_frame[reports[r].alloc] = reports[r].frame;
         end
         run_map(frame, table_used, reported, reported_frame, setting_at(quantum_writes, start),
-                setting_at(ageing_writes, start), quiet_first, quiet_end, from.state, next,
-                expected);
+                setting_at(ageing_writes, start), quiet_first, quiet_end, from.state, counts,
+                next, expected);
         if (!same_bursts(expected, seen)) begin
           if (c == 0 && cut == sure) begin
             fallback = new(next, cut);
+            fallback.counts = counts;
             fallback_bursts = expected;
           end
           continue;
@@ -814,6 +833,7 @@ class cw_grant_model;
         foreach (kept[k]) if (kept[k].next_report == cut && kept[k].state.same(next)) known = 1;
         if (!known) begin
           cw_grant_candidate candidate = new(next, cut);
+          candidate.counts = counts;
           kept.push_back(candidate);
         end
       end
@@ -830,6 +850,7 @@ class cw_grant_model;
       describe(frame, fallback_bursts, seen);
       kept.push_back(fallback);
     end
+    totals.add(kept[0].counts);
     if (kept.size() > most_candidates) most_candidates = kept.size();
     while (kept.size() > max_candidates) begin
       void'(kept.pop_back());
@@ -863,9 +884,9 @@ class cw_grant_model;
       $display("grants: model stopped after %0d maps: %s", maps_compared, skip_reason);
     $display(
         "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred, at most %0d states kept",
-        maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps, share_grants,
-        max_budget_cut, cut_assured, polls_seen, slots_seen, forced_seen, capped_grants,
-        deferred_bursts, most_candidates);
+        maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps,
+        totals.shares, totals.budget_cut, totals.assured_cut, totals.polls, totals.slots,
+        totals.forced, totals.capped, totals.deferred, most_candidates);
     check(candidates_dropped == 0, $sformatf(
           "%0d states dropped past the %0d kept, so a later map may fail for want of the right one",
           candidates_dropped, max_candidates));

@@ -129,7 +129,7 @@ class cw_classes_test extends cw_top_test;
     foreach (dynamic[i]) begin
       bit [19:0] base = 20'h10000 + 16 * dynamic[i];
       int cls = $urandom_range(3, 1);
-      int assured = cls == 3 ? 0 : cls == 1 ? $urandom_range(600, 100) : $urandom_range(400, 50);
+      int assured = cls == 3 ? 0 : cls == 1 ? $urandom_range(800, 300) : $urandom_range(400, 50);
       int maximum = cls == 1 ? assured : assured + $urandom_range(3000, 500);
       int weight = $urandom_range(8, 2);
       env.regs.write(CW_UNIT_BWA, base + 8, {maximum[15:0], assured[15:0]}, slverr);
