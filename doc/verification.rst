@@ -323,11 +323,11 @@ Target                 Runs
                        longer than 8 frames. Every dynamic burst must equal
                        the grant model's, and every frame must arrive.
                        ``test-top-classes-cap`` runs ``classes_cap``, in
-                       which each fixed ONU has a flow of 50 to 300 words in
-                       one to eight bursts and nine size-0 flows in eight
-                       bursts, so the fixed structures leave 16 to 37 of the
-                       256 for quiet sub-windows and dynamic grants, which
-                       meet the cap
+                       which each fixed ONU has a flow of 50 to 300 words
+                       and nine or ten size-0 flows, all in eight bursts, so
+                       the fixed structures leave 8 of the 256 for quiet
+                       sub-windows and dynamic grants, and at least one
+                       dynamic grant must be deferred at the cap
 ``test-top-backlog``   Design review S5 with a 1,024-cell reassembly buffer:
                        128 allocation IDs each hold a frame of up to 9,600
                        bytes open across many bursts, AGE_LIMIT is 2. Every

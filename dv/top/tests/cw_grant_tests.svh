@@ -20,9 +20,9 @@ endfunction
 // quiet windows take more of the frame. Halfway through, a second commit
 // moves the allocations to other classes and rates.
 //
-// classes_cap gives each fixed ONU a smaller flow in up to eight bursts and
-// enough size-0 flows in eight bursts that the fixed structures fill the
-// cap but for about 20, so dynamic grants and quiet sub-windows meet it.
+// classes_cap gives each fixed ONU a smaller flow and size-0 flows, all in
+// eight bursts, so that the fixed structures fill the cap but for 8, and
+// dynamic grants and quiet sub-windows meet it.
 class cw_classes_test extends cw_top_test;
   bit crowd;
   int extra_alloc = 64;
@@ -81,7 +81,7 @@ class cw_classes_test extends cw_top_test;
           grant.onu_id = onu.onu_id;
           if (crowd) begin
             grant.size = $urandom_range(300, 50);
-            grant.bursts = $urandom_range(8, 1);
+            grant.bursts = 8;
           end else begin
             grant.size = $urandom_range(1500, 200);
             grant.bursts = $urandom_range(3, 1);
@@ -92,7 +92,7 @@ class cw_classes_test extends cw_top_test;
           dynamic_onu.push_back(onu.onu_id);
         end
       end
-      if (crowd && o % 2 == 0) add_extra_flows(onu, (2 * alloc_count - 20) / 24);
+      if (crowd && o % 2 == 0) add_extra_flows(onu, (2 * alloc_count - 8) / 24 - 1 + (o == 0));
       if (o == 0) begin
         onu.ds_ports = '{12'h020, 12'h021};
         ds_ports = onu.ds_ports;
@@ -232,6 +232,8 @@ class cw_classes_test extends cw_top_test;
 
   virtual function void final_checks();
     super.final_checks();
+    if (crowd)
+      env.check(env.grant_model.totals.capped > 0, "no dynamic grant met the structure cap");
     env.check(env.scoreboard.us_delivered > 0, "no upstream frame delivered");
     foreach (env.onus[o])
     foreach (env.onus[o].allocs[a])
