@@ -326,8 +326,9 @@ Target                 Runs
                        which each fixed ONU has a flow of 50 to 300 words
                        and nine or ten size-0 flows, all in eight bursts, so
                        the fixed structures leave 8 of the 256 for quiet
-                       sub-windows and dynamic grants, and at least one
-                       dynamic grant must be deferred at the cap
+                       sub-windows and dynamic grants, and backlogs stay
+                       at 1 to 3 frames. At least one dynamic grant must be
+                       deferred at the cap
 ``test-top-backlog``   Design review S5 with a 1,024-cell reassembly buffer:
                        128 allocation IDs each hold a frame of up to 9,600
                        bytes open across many bursts, AGE_LIMIT is 2. Every

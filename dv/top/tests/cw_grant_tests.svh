@@ -175,7 +175,8 @@ class cw_classes_test extends cw_top_test;
   endtask
 
   // A few frames of up to 3,000 bytes for some allocations, now and then a
-  // backlog of up to 48,000 bytes
+  // backlog of up to 48,000 bytes. At the cap an allocation gets a
+  // structure only every few maps, so there the large backlogs are left out.
   function void add_backlog();
     foreach (env.onus[o])
     foreach (env.onus[o].allocs[a]) begin
@@ -185,7 +186,7 @@ class cw_classes_test extends cw_top_test;
       if (queue.no_traffic) continue;
       pick = $urandom_range(9, 0);
       if (pick < 4) frames = $urandom_range(3, 1);
-      else if (pick >= 8) frames = $urandom_range(16, 6);
+      else if (pick >= 8 && !crowd) frames = $urandom_range(16, 6);
       for (int i = 0; i < frames; i++) begin
         cw_eth_frame frame = new;
         frame.id = next_frame_id++;
