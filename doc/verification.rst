@@ -116,8 +116,11 @@ specification states. The model takes the burst's map from the ONU's record,
 where the allocator works it out from the descriptor sequence number, so a
 disagreement there shows up as a wrong demand.
 
-The runs below are on seed 1 unless named, on the tree that merges the
-grants-in-flight RTL (``27f138e``), under a load average near 40.
+The runs below are on seed 1 unless named, with the grants-in-flight RTL,
+under a load average near 40. ``test-top-alloc2048-mixed`` and
+``test-top-traffic`` ran with the model before it kept several states
+(``27f138e``); neither had a report near a map start, so one state was all
+there was.
 
 ================================ ======================================= ======
 Run                              Maps compared, dynamic bursts, grants   Result
@@ -126,26 +129,25 @@ Run                              Maps compared, dynamic bursts, grants   Result
 ``test-top-onu256-mixed``        14, 22, 57                              equal
 ``test-top-alloc2048-mixed``     14, 22, 57                              equal
 ``test-top-traffic``             12, none                                equal
-``test-top-bwa``                 23, 22, 44 (Teqd 3)                     equal
-``test-top-classes`` seed 2      37, 210, 768 (6 shares cut by the       equal
-                                 budget, 4 maps with quiet sub-windows)
-``test-top-classes`` seed 3      64, 369, 918 (16 cut by the budget, 1   equal
-                                 assured grant cut)
-``test-top-classes-cap``         42, 203, 634 (7 grants deferred at the  equal
-                                 cap)
-``test-top-classes`` seed 1      from map 12 on, the shares of the ONUs  differ
-                                 differ
+``test-top-bwa``                 24, 23, 46 (Teqd 3)                     equal
+``test-top-classes``             32, 155, 356 (28 shares cut by the      equal
+                                 budget, 4 assured grants cut, 2 bursts
+                                 deferred, at most 15 states)
+``test-top-classes`` seed 2      45, 240, 687 (14 cut by the budget, at  equal
+                                 most 25 states)
+``test-top-classes`` seed 3      39, 216, 656 (37 cut by the budget, 5   equal
+                                 assured grants cut)
+``test-top-classes-cap``         29, 81, 200 (305 grants deferred at     equal
+                                 the cap, at most 32 states)
 ================================ ======================================= ======
 
-In the failing run a polled allocation keeps its credit and gains weight x
-QUANTUM in every polled map, where the demand pass must clear it (step 5 of
-*Reports and demand* in the allocator document), so an allocation that
-reports again after two polls gets a share above its credit. A variant of
-the model that lets polled credits grow matched all 64 maps of that run; the
-model keeps the document's rule, and the test is listed as a known failure.
-On the allocator before that change (``84c0135``), every map of an earlier
-``classes`` (without quiet windows) on seeds 1 to 3, and of all 17 runs of
-``make test-top``, was equal to the model.
+Two variants of the model were run to see that the comparison can fail:
+with one more unit of weight per allocation, ``mixed`` differs from map 6 on,
+and with whole grants taken off reports instead of one word short,
+``bwa_drain`` differs from map 15 on. A run of ``classes`` that kept only the
+first report count that gave each map failed from map 12 of seed 1: a report
+left out of map 11, where its ONU got no dynamic burst either way, was
+missing from the credit of map 12. That is why the model keeps every state.
 
 Invariants
 ----------

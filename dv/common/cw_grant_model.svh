@@ -811,6 +811,11 @@ class cw_grant_model;
         cw_grant_burst expected[$];
         cw_grant_counts counts = new;
         bit known = 0;
+        // a report of a fixed or idle allocation changes nothing, so it
+        // opens no cut of its own
+        if (cut > sure && !(table_used.takes_part(reports[cut-1].alloc, onu_count)
+            && table_used.get(table_used.alloc_class, reports[cut-1].alloc) != 0))
+          continue;
         if (tracing)
           $display("grants: trace map %0d start %0d, state %0d, reports %0d to %0d, trying %0d",
                    frame, start, c, sure - from.next_report, last - from.next_report,
