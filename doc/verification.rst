@@ -89,8 +89,9 @@ two cycles after the sync of the frame before. The testbench cannot see when
 the decoder and the deframer hand a report on, so we allow 0 to 8,000 cycles
 after its codeword has arrived. Reports reach the allocator in line order, so
 when a map starts inside that band the only open question is how many of the
-reports in the band made it. The model tries each count and keeps every
-state that gives the map seen, because two counts can give the same map (for
+reports in the band made it. The model tries each count (a report of an
+allocation outside the dynamic list changes nothing, so it adds no count of
+its own) and keeps every state that gives the map seen, because two counts can give the same map (for
 example when the ONU gets no dynamic burst in it) and part only in a later
 map. A map fails when no state kept gives it. At most 64 states are kept,
 and dropping one fails the test. The results line gives the number of maps
