@@ -218,7 +218,6 @@ class cw_grant_model;
   int unsigned passed;
   int unsigned failed;
   int unsigned maps_compared;
-  int unsigned maps_skipped;
   int unsigned bursts_compared;
   int unsigned grants_compared;
   cw_grant_counts totals = new;
@@ -252,6 +251,7 @@ class cw_grant_model;
     commit_pending_until = 0;
     next_record = 0;
     ranging_on = 0;
+    stopped = 0;
   endfunction
 
   function void check(bit condition, string text);
@@ -767,10 +767,7 @@ class cw_grant_model;
     cw_grant_table table_used;
     if (stopped) return;
     if (frame == 0) return;
-    if (start == 0) begin
-      maps_skipped++;
-      return;
-    end
+    if (start == 0) return;
     if (ranging_on && ranging_from < start) begin
       stopped = 1;
       skip_reason = "ranging is enabled, so ONU activity is not known";
