@@ -231,10 +231,9 @@ slot never counts as after a report.
 The demand pass reads the five RAMs with the report bank. The grants of the
 later maps are selected as the RAMs answer, summed in pairs in the next cycle,
 and added up and taken off the report in the cycle after that, with the
-difference saturating at 0. The
-allocation pipeline holds the other reads for those two extra cycles, which
-the grant pass goes through as well, so every ONU of the grant pass costs two
-cycles more than before.
+difference saturating at 0. The allocation pipeline holds the other reads for
+those two extra cycles, which the grant pass goes through as well, so every
+ONU of the grant pass costs two cycles for them.
 
 For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
 455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from
@@ -523,6 +522,12 @@ The full tests are:
   a report of 4,000 from a burst older than the five kept maps has the
   grants of all five taken off. The expected values come from the grants
   counted on the record stream;
+* a credit cleared by polls: an allocation granted 1,275 words keeps 77
+  words of credit, is polled in the next two maps, and after a new report is
+  granted its assured 62 plus one map's credit gain of 6 x 215 words;
+* descriptor numbers across the wrap at 2^16 (1,024 IDs only): maps of 512
+  fixed bursts bring them within 700 of it, then tables of all four classes
+  take reports from bursts on both sides of it;
 * message slots asked for by burst headers, and ONUs taken out of operation;
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
@@ -536,7 +541,9 @@ The full tests are:
   is answered without a burst after eight maps;
 * a refused table, a table with too many structures, a commit in the sync
   cycle, forced deadlines in the message pass and in the grant pass, and a
-  reset while a map is published.
+  reset while a map is published, followed by fixed tables and by a table of
+  all four classes, against a model that keeps no grants from before the
+  reset.
 
 The bound checkers assert guard spacing between consecutive bursts and
 sub-windows (each region starts after the previous one ends), the bursts' fit
@@ -553,17 +560,18 @@ newest one seen back to 3,000 numbers earlier, so the take-off runs on every
 report there too.
 
 ``make test-top-bwa`` drains a backlog on the whole block at Teqd 3, where
-every report crosses up to five maps of grants. One 10 Gb/s ONU has a
-non-assured allocation (maximum rate 400 words) and a best-effort one (600
-words), both polled in every map without demand. After four frames, 24 frames
+every report crosses up to five maps of grants, once with a 10 Gb/s ONU and
+once with a 25 Gb/s one. The ONU has a non-assured allocation (maximum rate
+400 words) and a best-effort one (600 words), both polled in every map
+without demand. After four frames, 24 frames
 of up to 1,500 bytes are queued on each at once, and the backlog is the ONU
 model's own count. The words granted in the maps after that, counted from the
 maps that the ONU model parses, must cover the backlog and exceed it by no
 more than one map's grant at the maximum rate, every frame must arrive, and
 the fixed part of every map must match the map model. With seed 1 the two
 allocations were granted 2,501 and 2,424 words for backlogs of 2,491 and
-2,416. With the take-off removed from a copy of the RTL, the same run granted
-4,097 and 4,820 words and failed.
+2,416, at either rate. With the take-off removed from a copy of the RTL, the
+10 Gb/s run granted 4,097 and 4,820 words and failed.
 
 Map build time is counted from the sync to the last output entry, with the
 outputs ready 80% of the time. Two fixed-only tables are as before: every
@@ -577,17 +585,17 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 196,787 passed, 0 failed
-``tb_bwa``, random start, seed 2   212,695 passed, 0 failed
-``tb_bwa_small``, seed 1           58,488 passed, 0 failed
+``tb_bwa``, seed 1                 652,806 passed, 0 failed
+``tb_bwa``, random start, seed 2   661,694 passed, 0 failed
+``tb_bwa_small``, seed 1           61,217 passed, 0 failed
 ``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,116 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later; its run gave 63,407 passed, 0 failed before reports
-carried burst numbers (the count differs from the simulator's because the
-random draws differ). It has not been run since.
+branch coverage later. It gave 66,574 passed, 0 failed on the testbench
+before the credit test above was added (the count differs from the
+simulator's because the random draws differ).
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
@@ -626,9 +634,10 @@ between maps. Quiet windows, ranging bursts and message slots are checked
 here against the model only, not at the top level with the aligner and the
 deframer.
 
-Grants in flight are checked at the top level for one 10 Gb/s ONU at a fixed
-Teqd of 3 on one seed. A report older than the five kept maps is tested in
+Grants in flight are checked at the top level for one ONU at 10 and at
+25 Gb/s, at a fixed Teqd of 3 on one seed. A report older than the five kept maps is tested in
 the unit testbench only, and a change of Teqd in mid-traffic or a reset during
-a drain is not tested. The unit model of the rule was written by the
+a drain is not tested. The descriptor numbers wrap at 2^16 only in the
+1,024-ID unit runs. The unit model of the rule was written by the
 allocator's designer.
 

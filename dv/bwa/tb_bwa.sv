@@ -924,6 +924,55 @@ module tb_bwa_env #(
     check_demand(2);
   endtask
 
+  // A polled allocation has no wanted share, so its credit is cleared: after
+  // a grant that leaves credit over, two polled maps, then a new report, the
+  // share is held to one map's credit gain.
+  task automatic credit_after_polls();
+    bwa_table t = model.banks[model.active].copy();
+    int cycles, granted_before;
+    int per_map[$];
+    foreach (t.allocs[a]) t.allocs[a].en = 0;
+    foreach (t.onus[o]) t.onus[o].en = 0;
+    t.onus[1] = '{en: 1, rate: 0, period: 0, overhead: 30};
+    t.allocs[11] = '{en: 1, cls: 2, k: 1, onu: 1, size: 0, rates: {16'd2507, 16'd62}, weight: 6};
+    write_table(t);
+    commit();
+    settings(215, 1, 1);
+    sync();
+    drain(cycles);
+    settings(215, 0, 1);
+    rec_granted.delete();
+    send_reports('{11}, '{1275});
+    for (int f = 0; f < 4; f++) begin
+      if (f == 3) send_reports('{11}, '{3719});
+      granted_before = rec_granted.exists(11) ? rec_granted[11] : 0;
+      sync();
+      drain(cycles);
+      per_map.push_back((rec_granted.exists(11) ? rec_granted[11] : 0) - granted_before);
+    end
+    check(per_map[0] == 1275 && per_map[1] == 0 && per_map[2] == 0 && per_map[3] == 62 + 6 * 215,
+          $sformatf("grants %0d, %0d, %0d and %0d; expected 1,275, two polls and %0d",
+                    per_map[0], per_map[1], per_map[2], per_map[3], 62 + 6 * 215));
+  endtask
+
+  // Descriptor numbers wrap at 2^16. Maps of 512 fixed bursts bring them
+  // close to the wrap, then tables of all four classes take reports across it.
+  task automatic sequence_wrap();
+    int cycles;
+    int guard = 0;
+    write_table(eight_burst_table());
+    commit();
+    while ((model.seq % 65536) < 65536 - 700 && guard < 400) begin
+      sync();
+      drain(cycles);
+      guard++;
+    end
+    check((model.seq % 65536) >= 65536 - 700, $sformatf(
+          "descriptor numbers at %0d after %0d maps, short of the wrap", model.seq, guard));
+    for (int n = 0; n < 4 && model.seq < 65536 + 200; n++) class_tables(1, 6);
+    check(model.seq >= 65536 + 200, $sformatf("descriptor numbers did not wrap: %0d", model.seq));
+  endtask
+
   // ageing drops an old demand; an idle allocation is polled
   task automatic ageing_and_polls();
     int alloc[$], words[$];
@@ -1219,6 +1268,7 @@ module tb_bwa_env #(
       deadline_in_grant_pass();
       crowded_maps();
       grants_in_flight();
+      credit_after_polls();
       class_tables(2, 3);
       refused_table();
       too_many_structures();
@@ -1230,9 +1280,12 @@ module tb_bwa_env #(
     build_time("full table", full_table());
     build_time("eight bursts per ONU", eight_burst_table());
     class_build_time();
+    if (FULL && ALLOC_COUNT >= 1024) sequence_wrap();
     if (FULL) begin
       reset_mid_map();
       random_tables(2);
+      // no grants are kept across the reset
+      class_tables(1, 4);
     end
 
     $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
