@@ -130,7 +130,7 @@ Run                              Maps compared, dynamic bursts, grants   Result
 ``test-top-onu256-mixed``        14, 22, 57                              equal
 ``test-top-alloc2048-mixed``     14, 22, 57                              equal
 ``test-top-traffic``             12, none                                equal
-``test-top-bwa``                 24, 23, 46 (Teqd 3)                     equal
+``test-top-bwa``                 24, 23, 46 (Teqd 3), at each rate       equal
 ``test-top-classes``             32, 155, 356 (28 shares cut by the      equal
                                  budget, 4 assured grants cut, 2 bursts
                                  deferred, at most 15 states)
@@ -149,6 +149,9 @@ and with whole grants taken off reports instead of one word short,
 first report count that gave each map failed from map 12 of seed 1: a report
 left out of map 11, where its ONU got no dynamic burst either way, was
 missing from the credit of map 12. That is why the model keeps every state.
+All 17 runs of ``make test-top`` passed with the model attached as well.
+Their tables are fixed only, so the model expects and finds no dynamic burst
+in them, and ``closes_ranged`` runs without a map check.
 
 Invariants
 ----------
