@@ -93,7 +93,7 @@ reports in the band made it. The model tries each count (a report of an
 allocation outside the dynamic list changes nothing, so it adds no count of
 its own) and keeps every state that gives the map seen, because two counts can give the same map (for
 example when the ONU gets no dynamic burst in it) and part only in a later
-map. A map fails when no state kept gives it. At most 64 states are kept,
+map. A map fails when no state kept gives it. At most 256 states are kept,
 and dropping one fails the test. The results line gives the number of maps
 with reports in the band and the most states kept.
 

@@ -207,7 +207,7 @@ class cw_grant_model;
 
   // every state that gives the maps seen so far
   cw_grant_candidate candidates[$];
-  int max_candidates = 64;
+  int max_candidates = 256;
 
   // +GRANT_TRACE=first:last prints the passes of those maps
   longint trace_first = -1;

@@ -20,7 +20,6 @@ endfunction
 class cw_act25_test extends cw_ctl_activation_test;
   localparam bit [19:0] RngQuietRate = 20'h044;
   bit mixed_rates;
-  bit onu_rates[$];
   int found_10g;
   int found_25g;
 
@@ -91,7 +90,6 @@ class cw_act25_test extends cw_ctl_activation_test;
       onu.id_alloc_base = 12'h060;
       onu.id_us_port_base = 12'h200;
       onu.id_ds_port_base = 12'h400;
-      onu_rates.push_back(rate);
     end
   endfunction
 
@@ -186,6 +184,10 @@ class cw_act25_test extends cw_ctl_activation_test;
     count_rates();
     $display("activation: %0d responses from 10 Gb/s ONUs and %0d from 25 Gb/s ONUs reached the CPU",
              found_10g, found_25g);
+    env.check(found_10g >= (mixed_rates ? onu_count / 2 : 0) && found_25g >= (mixed_rates ?
+              onu_count / 2 : onu_count), $sformatf(
+              "%0d responses at 10 Gb/s and %0d at 25 Gb/s for %0d ONUs", found_10g, found_25g,
+              onu_count));
     env.check(count_discovery() >= onu_count, $sformatf(
               "%0d discovery responses reached the CPU for %0d ONUs", count_discovery(), onu_count));
     foreach (env.onus[i])

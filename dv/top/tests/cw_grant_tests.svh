@@ -24,8 +24,9 @@ endfunction
 // eight bursts, so that the fixed structures fill the cap but for 8, and
 // dynamic grants and quiet sub-windows meet it.
 class cw_classes_test extends cw_top_test;
+  localparam int ExtraBase = 64;
   bit crowd;
-  int extra_alloc = 64;
+  int extra_alloc = ExtraBase;
   int onu_total = 6;
   int traffic_frames = 10;
   int change_frame = 5;
@@ -101,7 +102,7 @@ class cw_classes_test extends cw_top_test;
       onu_periods.push_back(o % 2 == 1 && $urandom_range(1, 0) ? $urandom_range(3, 1) : 0);
       void'(env.add_onu(onu));
       foreach (onu.allocs[a])
-        if (onu.allocs[a] >= 64 && crowd) env.onus[o].allocs[onu.allocs[a]].no_traffic = 1;
+        if (crowd && onu.allocs[a] >= ExtraBase) env.onus[o].allocs[onu.allocs[a]].no_traffic = 1;
     end
     foreach (env.onu_setups[i]) begin
       cw_onu_setup onu = env.onu_setups[i];
