@@ -138,6 +138,11 @@ Run                              Maps compared, dynamic bursts, grants   Result
                                  most 25 states)
 ``test-top-classes`` seed 3      39, 216, 656 (37 cut by the budget, 5   equal
                                  assured grants cut)
+``test-top-classes`` seed 4      56, 301, 1,248 (66 cut by the budget,   equal
+                                 11 assured grants cut, 5 bursts
+                                 deferred)
+``test-top-classes`` seed 5      32, 164, 420 (39 cut by the budget, at  equal
+                                 most 52 states)
 ``test-top-classes-cap``         29, 81, 200 (305 grants deferred at     equal
                                  the cap, at most 32 states)
 ================================ ======================================= ======
