@@ -91,11 +91,11 @@ after its codeword has arrived. Reports reach the allocator in line order, so
 when a map starts inside that band the only open question is how many of the
 reports in the band made it. The model tries each count (a report of an
 allocation outside the dynamic list changes nothing, so it adds no count of
-its own) and keeps every state that gives the map seen, because two counts can give the same map (for
-example when the ONU gets no dynamic burst in it) and part only in a later
-map. A map fails when no state kept gives it. At most 256 states are kept,
-and dropping one fails the test. The results line gives the number of maps
-with reports in the band and the most states kept.
+its own) and keeps every state that gives the map seen, because two counts
+can give the same map (for example when the ONU gets no dynamic burst in it)
+and part only in a later map. A map fails when no state kept gives it. At
+most 256 states are kept, and dropping one fails the test. The results line
+gives the number of maps with reports in the band and the most states kept.
 
 The model leaves out:
 
@@ -148,8 +148,8 @@ Run                              Maps compared, dynamic bursts, grants   Result
 ================================ ======================================= ======
 
 Two variants of the model were run to see that the comparison can fail:
-with one more unit of weight per allocation, ``mixed`` differs from map 6 on,
-and with whole grants taken off reports instead of one word short,
+with one more unit of weight per allocation, ``mixed`` differs from map 6 on
+(on the allocator before the grants-in-flight change), and with whole grants taken off reports instead of one word short,
 ``bwa_drain`` differs from map 15 on. A run of ``classes`` that kept only the
 first report count that gave each map failed from map 12 of seed 1: a report
 left out of map 11, where its ONU got no dynamic burst either way, was
