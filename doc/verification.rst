@@ -145,6 +145,8 @@ Run                              Maps compared, dynamic bursts, grants   Result
                                  most 52 states)
 ``test-top-classes-cap``         29, 81, 200 (305 grants deferred at     equal
                                  the cap, at most 32 states)
+``test-top-classes-cap`` seed 2  44, 108, 318 (663 deferred at the cap)  equal
+``test-top-classes-cap`` seed 3  38, 103, 271 (390 deferred at the cap)  equal
 ================================ ======================================= ======
 
 Two variants of the model were run to see that the comparison can fail:
