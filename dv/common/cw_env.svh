@@ -81,8 +81,13 @@ class cw_env;
     cpu = new(cpu_port);
     regs = new(apb);
     dump = new(dump_path);
-    grant_model = new;
-    grant_model.rx = rx;
+    begin
+      process thread = process::self();
+      string random_state = thread.get_randstate();
+      grant_model = new;
+      grant_model.rx = rx;
+      thread.set_randstate(random_state);
+    end
   endfunction
 
   function void set_build(int onu_count, int alloc_count);
@@ -127,6 +132,7 @@ class cw_env;
     forever begin
       @(posedge ds_vif.clk);
       cycle++;
+      watch_for_grants();
       if (reset_vif.rst_n !== 1'b1) continue;
       if (ds_vif.tready === 1'b1 || us_vif.tvalid === 1'b1 || ser_vif.valid === 1'b1
           || rx_vif.win_valid === 1'b1 || cpu_vif.s_tready === 1'b1
@@ -149,43 +155,42 @@ class cw_env;
 
   // The grant model takes every APB write the block accepted and the cycle
   // of every frame sync. Frame N starts in serializer word N x 39,062.5.
-  task watch_for_grants();
-    longint unsigned access_cycle;
-    longint unsigned words;
-    longint unsigned next_frame;
-    bit in_access;
-    forever begin
-      @(posedge ds_vif.clk);
-      if (reset_vif.rst_n !== 1'b1) begin
-        words = 0;
-        next_frame = 0;
-        in_access = 0;
-        continue;
+  // This runs inside watch_ports rather than in a thread of its own, because
+  // one more thread would reseed every agent forked after it.
+  longint unsigned grant_access_cycle;
+  longint unsigned grant_words;
+  longint unsigned grant_next_frame;
+  bit grant_in_access;
+
+  function void watch_for_grants();
+    if (reset_vif.rst_n !== 1'b1) begin
+      grant_words = 0;
+      grant_next_frame = 0;
+      grant_in_access = 0;
+      return;
+    end
+    if (ser_vif.valid === 1'b1 && ser_vif.ready === 1'b1) begin
+      if (grant_words == grant_next_frame * CW_PHY_FRAME_BYTES / 20) begin
+        grant_model.sync_seen(ser.cycle);
+        grant_next_frame++;
       end
-      if (ser_vif.valid === 1'b1 && ser_vif.ready === 1'b1) begin
-        if (words == next_frame * CW_PHY_FRAME_BYTES / 20) begin
-          grant_model.sync_seen(ser.cycle);
-          next_frame++;
-        end
-        words++;
-      end
-      if (apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1) begin
-        if (!in_access) access_cycle = ser.cycle;
-        in_access = 1;
-        if (apb_vif.pready === 1'b1) begin
-          in_access = 0;
-          if (apb_vif.pwrite && apb_vif.pslverr !== 1'b1)
-            grant_model.apb_write(apb_vif.paddr, apb_vif.pwdata, access_cycle);
-        end
+      grant_words++;
+    end
+    if (apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1) begin
+      if (!grant_in_access) grant_access_cycle = ser.cycle;
+      grant_in_access = 1;
+      if (apb_vif.pready === 1'b1) begin
+        grant_in_access = 0;
+        if (apb_vif.pwrite && apb_vif.pslverr !== 1'b1)
+          grant_model.apb_write(apb_vif.paddr, apb_vif.pwdata, grant_access_cycle);
       end
     end
-  endtask
+  endfunction
 
   task start_agents();
     if (onus.size() != 0 && onus[0].parser.map_check != null)
       onus[0].parser.map_check.grant_model = grant_model;
     fork
-      watch_for_grants();
       throttle_source();
       watch_ports();
       source.run();

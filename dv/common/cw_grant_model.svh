@@ -231,8 +231,11 @@ class cw_grant_model;
 
   function new();
     string range;
+    process thread = process::self();
+    string random_state = thread.get_randstate();
     reset();
     if ($value$plusargs("GRANT_TRACE=%s", range)) void'($sscanf(range, "%d:%d", trace_first, trace_last));
+    thread.set_randstate(random_state);
   endfunction
 
   function void reset();
@@ -264,7 +267,7 @@ class cw_grant_model;
 
   // APB writes that the block took, with the first cycle of their access
   // phase
-  function void apb_write(bit [23:0] address, bit [31:0] value, longint unsigned cycle);
+  function void apb_write_body(bit [23:0] address, bit [31:0] value, longint unsigned cycle);
     bit [3:0] unit = address[23:20];
     bit [19:0] offset = address[19:0];
     if (unit == 4'd8 && offset == 20'h0 && value[0] && !ranging_on) begin
@@ -310,7 +313,7 @@ class cw_grant_model;
   endfunction
 
   // The sync of frame N starts map N + 1 with the table active after it
-  function void sync_seen(longint unsigned cycle);
+  function void sync_seen_body(longint unsigned cycle);
     sync_cycles.push_back(cycle);
     take_commits(cycle);
     map_tables[sync_cycles.size()] = active;
@@ -755,7 +758,7 @@ class cw_grant_model;
   // keep every state whose cut gives the map seen, since two cuts can give
   // the same map and part only in a later one, and fail the map when no
   // state gives it.
-  function void take_map(longint unsigned frame, cw_map_entry map[$]);
+  function void take_map_body(longint unsigned frame, cw_map_entry map[$]);
     longint unsigned start = map_start(frame);
     cw_grant_burst seen[$];
     int unsigned quiet_first[$], quiet_end[$];
@@ -860,6 +863,30 @@ class cw_grant_model;
     end
     candidates = kept;
     foreach (candidates[c]) candidates[c].state.forget(longint'(frame) - kept_maps);
+  endfunction
+
+  // The model creates objects, which would draw on the random state of the
+  // agent's thread that calls it, so each entry point puts that state back
+  // and the stimulus stays what it was without the model.
+  function void apb_write(bit [23:0] address, bit [31:0] value, longint unsigned cycle);
+    process thread = process::self();
+    string random_state = thread.get_randstate();
+    apb_write_body(address, value, cycle);
+    thread.set_randstate(random_state);
+  endfunction
+
+  function void sync_seen(longint unsigned cycle);
+    process thread = process::self();
+    string random_state = thread.get_randstate();
+    sync_seen_body(cycle);
+    thread.set_randstate(random_state);
+  endfunction
+
+  function void take_map(longint unsigned frame, cw_map_entry map[$]);
+    process thread = process::self();
+    string random_state = thread.get_randstate();
+    take_map_body(frame, map);
+    thread.set_randstate(random_state);
   endfunction
 
   function void describe(longint unsigned frame, cw_grant_burst expected[$],
