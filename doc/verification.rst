@@ -120,8 +120,10 @@ disagreement there shows up as a wrong demand.
 The runs below are on seed 1 unless named, with the grants-in-flight RTL, on
 ``346f440``, under a load average near 40. Since then the model puts back the
 random state of the thread that calls it, which changes the stimulus of
-every seed; ``classes`` on seed 1 then compared 44 maps, 258 dynamic bursts
-and 970 grants, all equal, and the other rows were not run again. ``test-top-alloc2048-mixed`` and
+every seed. On seed 1 ``classes`` then compared 44 maps, 258 dynamic bursts
+and 970 grants, ``classes_cap`` 44, 135 and 325 (367 grants deferred at the
+cap) and ``mixed`` 13, 20 and 53, all equal; the other rows were not run
+again. ``test-top-alloc2048-mixed`` and
 ``test-top-traffic`` ran with the model before it kept several states
 (``27f138e``); neither had a report near a map start, so one state was all
 there was.
