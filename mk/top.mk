@@ -18,10 +18,11 @@ TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
-UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa
+UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
 
 .PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip test-top-bwa target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap \
+	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -38,7 +39,7 @@ define top_run
 		$(call SIM_RANDOM_INIT,$(TOP_SEED),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
 		$(3) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
 		echo "run $(1): $$(( $$(date +%s) - start )) s" >> $(TOP_BUILD)/$(1).log; \
-		grep -E "^(downstream|upstream|line|decoder|map|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
+		grep -E "^(downstream|upstream|line|decoder|map|grants|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(TOP_BUILD)/$(1).log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|error" $(TOP_BUILD)/$(1).log; exit 1; }
 	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/$(1)_cw.txt --min-ds $(if $(4),$(4),362)
@@ -78,6 +79,15 @@ test-top-mixed: test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-
 
 test-top-mixed-default:
 	$(call top_run,mixed,mixed,)
+
+# All four classes with changing reports, every dynamic grant against the
+# grant model
+test-top-classes:
+	$(call top_run,classes,classes,+WATCHDOG=3000000)
+
+# The same with the fixed structures two dozen short of the cap
+test-top-classes-cap:
+	$(call top_run,classes_cap,classes_cap,+WATCHDOG=3000000)
 
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:

@@ -43,6 +43,7 @@ class cw_env;
   cw_onu onus[$];
   cw_onu_setup onu_setups[$];
   cw_grant_setup grants[$];
+  cw_grant_model grant_model;
 
   int teqd = 1;
   bit hard_receiver;
@@ -80,6 +81,18 @@ class cw_env;
     cpu = new(cpu_port);
     regs = new(apb);
     dump = new(dump_path);
+    begin
+      process thread = process::self();
+      string random_state = thread.get_randstate();
+      grant_model = new;
+      grant_model.rx = rx;
+      thread.set_randstate(random_state);
+    end
+  endfunction
+
+  function void set_build(int onu_count, int alloc_count);
+    grant_model.onu_count = onu_count;
+    grant_model.alloc_count = alloc_count;
   endfunction
 
   function void check(bit condition, string text);
@@ -119,6 +132,7 @@ class cw_env;
     forever begin
       @(posedge ds_vif.clk);
       cycle++;
+      watch_for_grants();
       if (reset_vif.rst_n !== 1'b1) continue;
       if (ds_vif.tready === 1'b1 || us_vif.tvalid === 1'b1 || ser_vif.valid === 1'b1
           || rx_vif.win_valid === 1'b1 || cpu_vif.s_tready === 1'b1
@@ -139,7 +153,43 @@ class cw_env;
     end
   endtask
 
+  // The grant model takes every APB write the block accepted and the cycle
+  // of every frame sync. Frame N starts in serializer word N x 39,062.5.
+  // This runs inside watch_ports rather than in a thread of its own, because
+  // one more thread would reseed every agent forked after it.
+  longint unsigned grant_access_cycle;
+  longint unsigned grant_words;
+  longint unsigned grant_next_frame;
+  bit grant_in_access;
+
+  function void watch_for_grants();
+    if (reset_vif.rst_n !== 1'b1) begin
+      grant_words = 0;
+      grant_next_frame = 0;
+      grant_in_access = 0;
+      return;
+    end
+    if (ser_vif.valid === 1'b1 && ser_vif.ready === 1'b1) begin
+      if (grant_words == grant_next_frame * CW_PHY_FRAME_BYTES / 20) begin
+        grant_model.sync_seen(ser.cycle);
+        grant_next_frame++;
+      end
+      grant_words++;
+    end
+    if (apb_vif.psel === 1'b1 && apb_vif.penable === 1'b1) begin
+      if (!grant_in_access) grant_access_cycle = ser.cycle;
+      grant_in_access = 1;
+      if (apb_vif.pready === 1'b1) begin
+        grant_in_access = 0;
+        if (apb_vif.pwrite && apb_vif.pslverr !== 1'b1)
+          grant_model.apb_write(apb_vif.paddr, apb_vif.pwdata, grant_access_cycle);
+      end
+    end
+  endfunction
+
   task start_agents();
+    if (onus.size() != 0 && onus[0].parser.map_check != null)
+      onus[0].parser.map_check.grant_model = grant_model;
     fork
       throttle_source();
       watch_ports();
@@ -170,6 +220,7 @@ class cw_env;
     scoreboard.reset();
     ser.reset();
     rx.reset();
+    grant_model.reset();
     foreach (onus[i]) onus[i].reset();
     cpu.reset();
     ds_monitor.reset();

@@ -142,6 +142,8 @@ module tb_top #(
   `include "tests/cw_ctl_tests.svh"
   `include "tests/cw_usd_top_tests.svh"
   `include "tests/cw_act_tests.svh"
+  `include "tests/cw_grant_tests.svh"
+  `include "tests/cw_act25_tests.svh"
   `include "tests/cw_bwa_top_tests.svh"
 
   initial begin
@@ -154,10 +156,13 @@ module tb_top #(
     if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
+    env.set_build(ONU_COUNT, ALLOC_COUNT);
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
     if (test == null) test = cw_usd_create(name, env);
     if (test == null) test = cw_act_create(name, env);
+    if (test == null) test = cw_act25_create(name, env);
+    if (test == null) test = cw_grant_create(name, env);
     if (test == null) test = cw_bwa_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
