@@ -569,13 +569,16 @@ class cw_ctl_alarms_test extends cw_ctl_test;
     env.regs.write(CW_UNIT_DSQ, 20'h10000 + 4 * port, 32'h800f_ffff, slverr);
     env.scoreboard.ds_port_threshold.delete(port);
 
-    // reassembly overflow: the fabric stops taking frames, and every frame
-    // sent meanwhile may be dropped
+    // Reassembly overflow: the fabric stops taking frames, and every frame
+    // sent meanwhile may be dropped. The frames are long enough that twelve
+    // of them overflow the 64 KiB buffer whatever lengths the seed draws.
     begin
       int dropped = 0;
       env.sink.mode = cw_axis_sink::ModeRandom;
       env.sink.ready_percent = 0;
+      us_min_length = 6000;
       queue_us_traffic(12);
+      us_min_length = 64;
       foreach (env.onus[0].allocs[a])
       foreach (env.onus[0].allocs[a].frames[i]) env.onus[0].allocs[a].frames[i].at_risk = 1;
       wait_frames(6);

@@ -31,6 +31,7 @@ class cw_top_test;
   int us_frames = 10;
   int ds_min_length = 64;
   int ds_max_length = 9600;
+  int us_min_length = 64;
   int us_max_length = 2000;
   int run_frames = 6;
   int drain_frames = 3;
@@ -240,6 +241,7 @@ class cw_top_test;
       for (int i = 0; i < count; i++) begin
         cw_eth_frame frame = new;
         frame.id = 100000 * (o + 1) + 1000 * a + i;
+        frame.min_length = us_min_length;
         frame.max_length = us_max_length;
         if (!frame.randomize() with {port == queue.ports[0];}) $fatal(1, "randomize failed");
         queue.frames.push_back(frame);
