@@ -192,7 +192,11 @@ drops every remaining record of the burst at once. A further rest token of
 the same burst then takes two cycles.
 
 This works because the records stay in a record table (``cw_usd_rtab``)
-from their arrival until the walk has passed them. The table holds
+from their arrival until both the walk and the engine below have passed
+them. The table's tail is the engine's read pointer while it counts a range,
+else the start of the oldest queued range, else the walk's head, so
+``bwa_rec_ready`` falls when the table is full up to that tail and a skipped
+record is never overwritten before it is counted. The table holds
 2 x ALLOC_COUNT records, and a FIFO beside it holds the table index of
 every burst's last record. A skip moves the walk's head to the record after
 the burst's last one, refills the three-record read-ahead from there, and
