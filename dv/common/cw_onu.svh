@@ -154,6 +154,19 @@ class cw_onu;
   string name;
   int onu_id;
   bit rate;
+
+  // bursts this ONU put on the line: delimiter errors (the aligner's
+  // MISMATCH is 8 after reset) and pad bytes at each rate
+  int cover_delimiter_errors;
+  int cover_pad;
+  covergroup burst_cover;
+    delimiter: coverpoint cover_delimiter_errors {
+      bins clean = {0}; bins few = {[1 : 7]}; bins limit = {8}; bins over = {[9 : $]};
+    }
+    pad: coverpoint cover_pad {bins bytes[] = {[0 : 4]};}
+    line_rate: coverpoint rate;
+    pad_by_rate: cross pad, line_rate;
+  endgroup
   int preamble_bytes = 16;
   int distance_cycles = 1000;
   int response_cycles = 500;
@@ -257,6 +270,7 @@ class cw_onu;
     onu_id = id;
     rate   = onu_rate;
     parser = new({onu_name, ".ds"}, this);
+    burst_cover = new;
   endfunction
 
   function void error(string text);
@@ -774,6 +788,7 @@ class cw_onu;
     length = (coded + unit_bytes - 1) / unit_bytes * unit_bytes;
     pad = length - coded;
     repeat (pad) info.push_back(0);
+    cover_pad = pad;
 
     // codewords, scrambled
     info_da = new[info.size()];
@@ -814,12 +829,15 @@ class cw_onu;
       for (int i = 0; i < 8; i++) line[preamble_bytes+i] = CW_DELIM_DATA[63-8*i-:8];
       for (int i = 0; i < length; i++) line[preamble_bytes+8+i] = fec[i];
       for (int i = 0; i < burst.bits; i++) burst.samples[i] = line[i/8][7-i%8] ? 8'h0f : 8'h07;
+      cover_delimiter_errors = 0;
       if (fault != null) begin
         for (int e = 0; e < fault.delimiter_errors; e++) begin
           int bit_index = 8 * preamble_bytes + (e * 23 + 5) % 64;
           burst.samples[bit_index] ^= 8'h08;
         end
+        cover_delimiter_errors = fault.delimiter_errors;
       end
+      burst_cover.sample();
     end
 
     // A burst past the aligner's late threshold may be lost or errored

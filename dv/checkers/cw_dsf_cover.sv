@@ -1,0 +1,41 @@
+// Framer cover points: fragments at frame ends and key switches, idle filler of no payload
+module cw_dsf_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic header,
+    input logic idle,
+    input logic idle_one_lane,
+    input logic end_fill,
+    input logic fits,
+    input logic continued,
+    input logic crypt,
+    input logic key_slot,
+    input logic previous_key_slot
+);
+
+  fragment_at_frame_end :
+  cover property (@(posedge clk) disable iff (!rst_n) header && !idle && !fits);
+  fragment_continued :
+  cover property (@(posedge clk) disable iff (!rst_n) header && !idle && continued);
+  fragment_across_key_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      header && !idle && continued && crypt && key_slot != previous_key_slot);
+  idle_of_no_payload :
+  cover property (@(posedge clk) disable iff (!rst_n) header && idle && idle_one_lane && !end_fill);
+  end_fill_header :
+  cover property (@(posedge clk) disable iff (!rst_n) header && idle && end_fill);
+endmodule
+
+bind cw_dsf_build cw_dsf_cover u_dsf_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .header           (dsf_state == DSF_ST_ITEM && dsf_issue_s0),
+    .idle             (dsf_idle_s0),
+    .idle_one_lane    (dsf_idle_count_s0 == 1),
+    .end_fill         (dsf_end_fill_s0),
+    .fits             (dsf_fits_s0),
+    .continued        (dsf_frm_open),
+    .crypt            (dsf_hdr_crypt_s0),
+    .key_slot         (dsf_hdr_slot_s0),
+    .previous_key_slot(dsf_item_key)
+);
