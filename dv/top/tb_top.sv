@@ -153,6 +153,7 @@ module tb_top #(
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
+    if (test == null) test = cw_cov_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end

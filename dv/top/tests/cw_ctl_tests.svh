@@ -1584,3 +1584,5 @@ function automatic cw_top_test cw_ctl_create(string test_name, cw_env test_env);
     default: return null;
   endcase
 endfunction
+
+`include "tests/cw_cov_tests.svh"
