@@ -9,8 +9,10 @@ COV_THRESHOLD ?= 90
 
 # Testbench code is held to no lint rule here; make lint checks the RTL.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps -j $(COV_CXX_JOBS) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps -j $(COV_CXX_JOBS)
+# Unit testbenches run for seconds, so their C++ is compiled for build time;
+# the top level keeps the default optimization, since its runs take minutes.
+COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_VLT := $(COV_BUILD)/exclusions.vlt
 # every build takes every cover file; a bind to a module outside the build is ignored
 COV_COVERS := $(sort $(wildcard $(CW_ROOT)/dv/checkers/cw_*_cover.sv))
@@ -27,7 +29,8 @@ define cov_build
 $(COV_BUILD)/$(1)/V$(2): $(COV_VLT) $(COV_COVERS)
 	@rm -rf $(COV_BUILD)/$(1) && mkdir -p $(COV_BUILD)/$(1)
 	@echo "coverage build $(1)"
-	@start=$$$$(date +%s); cd $(CW_ROOT) && $(COV_VERILATOR) $(COV_FLAGS) -Mdir $(COV_BUILD)/$(1) $(COV_VLT) \
+	@start=$$$$(date +%s); cd $(CW_ROOT) && $(COV_VERILATOR) $(COV_FLAGS) $(if $(filter top%,$(1)),,$(COV_QUICK_CXX)) \
+		-Mdir $(COV_BUILD)/$(1) $(COV_VLT) \
 		$(4) -F $(3) $(COV_COVERS) --top-module $(2) > $(COV_BUILD)/$(1)/build.log 2>&1 || \
 		{ grep -m 20 '%Error' $(COV_BUILD)/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
 		echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
@@ -52,13 +55,17 @@ $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 COV_DATS += $(COV_BUILD)/dat/$(1).dat
 endef
 
-# Top level: one build per parameter set of make test. The test lists come
+# Top level: the default test build and the small reassembly buffer of the
+# backlog and alarm tests. The other builds of make test (P = 8 and 4, 256
+# ONUs, 2,048 allocation IDs) are left out to keep the run near 12 minutes;
+# the decoder at P = 8 is measured by its own testbench. The test lists come
 # from the test fragments, which are read after this one, so the runs are
 # pattern rules and the list of data files is expanded a second time.
 COV_TOP_F := $(CW_ROOT)/dv/top/tb.f -F $(CW_ROOT)/rtl/top/olt.f
+COV_TOP_SOURCES := $(wildcard $(CW_ROOT)/dv/top/*.sv $(CW_ROOT)/dv/top/tests/*.svh $(CW_ROOT)/dv/common/*.sv*)
 $(eval $(call cov_build,top,tb_top,$(COV_TOP_F),))
-$(eval $(call cov_build,top_p8,tb_top,$(COV_TOP_F),-GDEC_P=8))
 $(eval $(call cov_build,top_usr1k,tb_top,$(COV_TOP_F),-GUSR_CELLS=1024))
+$(COV_BUILD)/top/Vtb_top $(COV_BUILD)/top_usr1k/Vtb_top: $(COV_TOP_SOURCES)
 
 # Arguments: build, test, further arguments, check after the parity check
 define cov_top_recipe
@@ -77,9 +84,6 @@ endef
 $(COV_BUILD)/dat/top_%.dat: $(COV_BUILD)/top/Vtb_top
 	$(call cov_top_recipe,top,$*,)
 
-$(COV_BUILD)/dat/p8_%.dat: $(COV_BUILD)/top_p8/Vtb_top
-	$(call cov_top_recipe,top_p8,$*,+US_RATE=25)
-
 $(COV_BUILD)/dat/ctl_%.dat: $(COV_BUILD)/top/Vtb_top
 	$(call cov_top_recipe,top,ctl_$*,)
 
@@ -93,8 +97,7 @@ $(COV_BUILD)/dat/top_backlog.dat: $(COV_BUILD)/top_usr1k/Vtb_top
 	$(call cov_top_recipe,top_usr1k,backlog,)
 
 COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_TESTS) backlog) \
-	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_TESTS)) \
-	$(patsubst %,$(COV_BUILD)/dat/p8_%.dat,$(TOP_P8_TESTS))
+	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_TESTS))
 
 # Unit testbenches, with the runs of their make test targets that need no other build
 $(eval $(call cov_build,aes,tb_aes,$(CW_ROOT)/dv/aes/tb_aes.f,))
