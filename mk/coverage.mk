@@ -8,8 +8,10 @@ COV_CXX_JOBS ?= 2
 COV_THRESHOLD ?= 90
 
 # Testbench code is held to no lint rule here; make lint checks the RTL.
+# The C++ is split into several files even for one compile job, because one
+# file of the whole top level takes far longer to compile than its parts.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps -j $(COV_CXX_JOBS)
+	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps -j $(COV_CXX_JOBS) --output-groups 6
 # Unit testbenches run for seconds, so their C++ is compiled for build time;
 # the top level keeps the default optimization, since its runs take minutes.
 COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -22,7 +24,7 @@ COV_DATS :=
 
 $(COV_VLT): $(COV_DIR)/exclusions.txt $(COV_DIR)/report.py
 	@mkdir -p $(COV_BUILD)
-	$(PYTHON) $(COV_DIR)/report.py --exclusions $< --write-vlt $@
+	$(PYTHON) $(COV_DIR)/report.py --root $(CW_ROOT) --exclusions $< --write-vlt $@
 
 # Arguments: build name, top module, file list, further Verilator arguments
 define cov_build

@@ -141,12 +141,19 @@ def main():
     args = parser.parse_args()
     root = os.path.abspath(args.root)
 
+    # The file keeps its time when its text is unchanged, so that an edit of
+    # a reason or a line range does not rebuild every testbench.
     if args.write_vlt:
-        with open(args.write_vlt, "w") as handle:
-            handle.write("`verilator_config\n")
-            for entry in read_exclusions(args.exclusions):
-                if entry["whole"]:
-                    handle.write(f'coverage_off -file "*{entry["file"]}"\n')
+        # testbench code keeps its cover points but counts no lines
+        text = f'`verilator_config\ncoverage_off -file "{root}/dv/*"\n'
+        for entry in read_exclusions(args.exclusions):
+            if entry["whole"]:
+                # file lists reach a file by several relative paths, so the
+                # name alone is matched (module files have unique names)
+                text += f'coverage_off -file "*/{os.path.basename(entry["file"])}"\n'
+        if not os.path.exists(args.write_vlt) or open(args.write_vlt).read() != text:
+            with open(args.write_vlt, "w") as handle:
+                handle.write(text)
         return 0
     if not args.info:
         fail("no coverage file given")
@@ -190,12 +197,19 @@ def main():
             entry["used"] = count
     stale = [entry["where"] for entry in entries if entry["used"] == 0]
 
-    # every unit with RTL must have been measured
+    # Every unit with procedural code must have been measured. A unit of
+    # continuous assignments and instances alone has no points.
     missing = []
+    pointless = []
     for unit in sorted(os.listdir(os.path.join(root, "rtl"))):
-        sources = [f for f in os.listdir(os.path.join(root, "rtl", unit)) if f.endswith(".v")]
-        if sources and unit not in figures:
+        folder = os.path.join(root, "rtl", unit)
+        sources = [os.path.join(folder, f) for f in os.listdir(folder) if f.endswith(".v")]
+        if not sources or unit in figures:
+            continue
+        if any(re.search(r"\balways\b", open(path).read()) for path in sources):
             missing.append(unit)
+        else:
+            pointless.append(unit)
 
     whole = {m: Figure() for m in METRICS}
     for unit in figures:
@@ -231,6 +245,8 @@ def main():
             f"{line_figure.total:7}   {branch_figure.percent():7.1f}% {branch_figure.covered:8} "
             f"{branch_figure.excluded:8} {branch_figure.total:7}   {'; '.join(verdicts) or 'ok'}")
 
+    for unit in pointless:
+        rows.append(f"{unit:8} no line or branch points (continuous assignments and instances only)")
     report = "\n".join(rows)
     print(report)
     if args.summary:
