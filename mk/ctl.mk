@@ -3,22 +3,27 @@
 
 CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
-CTL_TESTS := counters alarms shadow crypt messages reset
+# seeds beside CTL_SEED on which make test runs every control test
+CTL_MORE_SEEDS ?= 2 3
+CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift
 
-UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS))
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS)) \
+	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
 
 .PHONY: test-ctl target-ctl target-ctl-activation
 
 # Each run dumps its codewords and keystream blocks, and the parity check of
 # the one and the AES check of the other are part of the test. Long tests
 # stretch the cycle watchdog themselves.
+# Arguments: run name, simulator arguments, check after the run, seed
+# (CTL_SEED when empty), test (the run name when empty).
 define ctl_run
 	@mkdir -p $(CTL_BUILD)
 	@rm -f $(CTL_BUILD)/$(1)_cw.txt $(CTL_BUILD)/$(1)_keys.txt
-	@echo "control test $(1), seed $(CTL_SEED)"
-	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) \
-		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=ctl_$(1) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
+	@echo "control test $(or $(5),$(1)), seed $(or $(4),$(CTL_SEED))"
+	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(or $(4),$(CTL_SEED)) \
+		$(call SIM_RANDOM_INIT,$(or $(4),$(CTL_SEED)),cw_olt) +TEST=ctl_$(or $(5),$(1)) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
 		+KEYS=$(CTL_BUILD)/$(1)_keys.txt $(2) > $(CTL_BUILD)/$(1).log 2>&1; status=$$?; \
 		grep -E "^(downstream|upstream|line|crypt|activation|alarms|messages):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/$(1).log && test $$status -eq 0 || \
@@ -27,17 +32,29 @@ define ctl_run
 	$(3)
 endef
 
+# Arguments of the simulator and the check after the run, by test
+CTL_ARGS_alarms := -GUSR_CELLS=1024
+CTL_CHECK_crypt = @$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/$(1)_keys.txt --min-ds 1000 --min-us 100
+
 test-ctl-crypt:
-	$(call ctl_run,crypt,,@$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/crypt_keys.txt --min-ds 1000 --min-us 100)
+	$(call ctl_run,crypt,,$(call CTL_CHECK_crypt,crypt))
 
 # a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
 test-ctl-alarms:
-	$(call ctl_run,alarms,-GUSR_CELLS=1024)
+	$(call ctl_run,alarms,$(CTL_ARGS_alarms))
 
 test-ctl-%:
 	$(call ctl_run,$*)
 
-test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
+# every control test on the other seeds, run apart as test-ctl-s<seed>-<test>
+define ctl_seed_rule
+test-ctl-s$(1)-%:
+	$$(call ctl_run,s$(1)_$$*,$$(CTL_ARGS_$$*),$$(call CTL_CHECK_$$*,s$(1)_$$*),$(1),$$*)
+endef
+$(foreach seed,$(CTL_MORE_SEEDS),$(eval $(call ctl_seed_rule,$(seed))))
+
+test-ctl: $(addprefix test-ctl-,$(CTL_TESTS)) \
+	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
 
 # Activation runs take 50 to 100 frames each and stay out of the CI set
 target-ctl: $(addprefix test-ctl-,$(CTL_LONG))

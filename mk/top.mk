@@ -3,6 +3,8 @@
 TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
+# seeds beside TOP_SEED on which make test runs the tests of the default build
+TOP_MORE_SEEDS ?= 2 3
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
 	threshold hold itercap mapcap timeout closes closes_ranged overflow
 TOP_DS_TARGETS := ds_random ds_rate
@@ -17,24 +19,26 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog
+UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
+	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 
-.PHONY: test-top test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
+.PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
 # a log or a dump and make -j can run them side by side. Each run dumps its
 # codewords, and the parity check of the dump is part of the test.
-# Arguments: run name, test, simulator arguments, fewest downstream codewords.
+# Arguments: run name, test, simulator arguments, fewest downstream codewords,
+# seed (TOP_SEED when empty).
 define top_run
 	@mkdir -p $(TOP_BUILD)
 	@test -f $(TOP_RTL) || { echo "$(TOP_RTL) is missing: the top cannot be built"; exit 1; }
 	@rm -f $(TOP_BUILD)/$(1)_cw.txt $(TOP_BUILD)/$(1)_flips.txt
-	@echo "top run $(1) (test $(2)), seed $(TOP_SEED)"
+	@echo "top run $(1) (test $(2)), seed $(or $(5),$(TOP_SEED))"
 	@start=$$(date +%s); \
-		$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(TOP_SEED) \
-		$(call SIM_RANDOM_INIT,$(TOP_SEED),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
+		$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(or $(5),$(TOP_SEED)) \
+		$(call SIM_RANDOM_INIT,$(or $(5),$(TOP_SEED)),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
 		$(3) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
 		echo "run $(1): $$(( $$(date +%s) - start )) s" >> $(TOP_BUILD)/$(1).log; \
 		grep -E "^(downstream|upstream|line|decoder|map|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \
@@ -55,6 +59,13 @@ test-top-loop:
 test-top-%:
 	$(call top_run,$*,$*,)
 
+# the default build's tests on the other seeds, run apart as test-top-s<seed>-<test>
+define top_seed_rule
+test-top-s$(1)-%:
+	$$(call top_run,s$(1)_$$*,$$*,,,$(1))
+endef
+$(foreach seed,$(TOP_MORE_SEEDS),$(eval $(call top_seed_rule,$(seed))))
+
 test-top-p8-%:
 	$(call top_run,p8_$*,$*,$(TOP_P8))
 
@@ -68,6 +79,7 @@ test-top-alloc2048-%:
 	$(call top_run,alloc2048_$*,$*,$(TOP_ALLOC2048))
 
 test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
+test-top-seeds: $(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 test-top-p8: $(addprefix test-top-p8-,$(TOP_P8_TESTS))
 test-top-p4: $(addprefix test-top-p4-,$(TOP_P4_TESTS))
 test-top-builds: test-top-onu256-traffic test-top-alloc2048-traffic
