@@ -188,5 +188,5 @@ coverage: $$(COV_TOP_DATS) $(COV_DATS)
 	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/report.py $(COV_BUILD)/merged.info --root $(CW_ROOT) \
 		--exclusions $(COV_DIR)/exclusions.txt --known $(COV_DIR)/known_misses.txt \
 		--threshold $(COV_THRESHOLD) --summary $(COV_BUILD)/summary.txt
-	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/covers.py $(COV_BUILD)/merged.dat --waivers $(COV_DIR)/cover_waivers.txt \
+	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/covers.py $(COV_BUILD)/merged.dat --root $(CW_ROOT) --waivers $(COV_DIR)/cover_waivers.txt \
 		--summary $(COV_BUILD)/covers.txt --runs $(COV_TOP_DATS) $(COV_DATS)

@@ -15,18 +15,27 @@ module cw_reg_cover (
   write_at_sync :
   cover property (@(posedge clk) disable iff (!rst_n) write_access && sync);
 
+  // Written out per bit, because Verilator counts the covers of a generate
+  // loop as one point for all its iterations
+`define CW_ALARM_COVERS(index) \
+  raised_``index : cover property (@(posedge clk) disable iff (!rst_n) \
+      alarm_set[index] && !alarm[index]); \
+  held_masked_``index : cover property (@(posedge clk) disable iff (!rst_n) \
+      alarm[index] && !mask[index] && !irq); \
+  held_unmasked_``index : cover property (@(posedge clk) disable iff (!rst_n) \
+      alarm[index] && mask[index] && irq); \
+  cleared_``index : cover property (@(posedge clk) disable iff (!rst_n) \
+      alarm_clear[index] && alarm[index] && !alarm_set[index]);
 
-  for (genvar bit_index = 0; bit_index < 8; bit_index++) begin : g_alarm
-    raised :
-    cover property (@(posedge clk) disable iff (!rst_n) alarm_set[bit_index] && !alarm[bit_index]);
-    held_masked :
-    cover property (@(posedge clk) disable iff (!rst_n) alarm[bit_index] && !mask[bit_index] && !irq);
-    held_unmasked :
-    cover property (@(posedge clk) disable iff (!rst_n) alarm[bit_index] && mask[bit_index] && irq);
-    cleared :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        alarm_clear[bit_index] && alarm[bit_index] && !alarm_set[bit_index]);
-  end
+  `CW_ALARM_COVERS(0)
+  `CW_ALARM_COVERS(1)
+  `CW_ALARM_COVERS(2)
+  `CW_ALARM_COVERS(3)
+  `CW_ALARM_COVERS(4)
+  `CW_ALARM_COVERS(5)
+  `CW_ALARM_COVERS(6)
+  `CW_ALARM_COVERS(7)
+`undef CW_ALARM_COVERS
 endmodule
 
 bind cw_reg cw_reg_cover u_reg_cover (

@@ -26,11 +26,19 @@ module cw_rng_cover (
   localparam logic [2:0] Lost = 3'd4;
   localparam logic [2:0] Disabled = 3'd5;
 
-  // states entered
-  for (genvar state = 0; state < 6; state++) begin : g_state
-    entered :
-    cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == state);
-  end
+  // states entered, one cover each (Verilator joins the covers of a generate loop)
+  free_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Free);
+  discovered_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Discovered);
+  ranging_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Ranging);
+  operation_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Operation);
+  lost_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Lost);
+  disabled_entered :
+  cover property (@(posedge clk) disable iff (!rst_n) write_state && new_state == Disabled);
 
   // transitions of the state machine
   free_to_discovered :

@@ -12,7 +12,7 @@ def fail(message):
 
 
 # C '<key fields>' count, fields joined by \x01 and split from their value by \x02
-def read_points(path):
+def read_points(path, root):
     points = {}
     for number, text in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
         if not text.startswith("C '"):
@@ -24,7 +24,7 @@ def read_points(path):
         kind = fields.get("t", "")
         if kind not in ("user", "covergroup"):
             continue
-        source = os.path.normpath(fields.get("f", ""))
+        source = os.path.relpath(os.path.normpath(os.path.join(root, fields.get("f", ""))), root)
         if not source.startswith("dv" + os.sep):
             continue
         if kind == "user":
@@ -32,7 +32,8 @@ def read_points(path):
             # a cover in a generate loop is told apart by its loop index
             for index in re.findall(r"\[(\d+)\]", fields.get("h", "").rsplit(".", 1)[0]):
                 name += f"[{index}]"
-            module = fields.get("page", "").split("/", 1)[-1]
+            # a module built with other parameters gets a suffix
+            module = re.sub(r"__.*$", "", fields.get("page", "").split("/", 1)[-1])
         else:
             hierarchy = fields.get("h", "")
             module = fields.get("page", "").split("/", 1)[-1].replace("__vlAnonCG_", "")
@@ -61,18 +62,20 @@ def main():
     parser.add_argument("data")
     parser.add_argument("--waivers", required=True)
     parser.add_argument("--summary")
+    parser.add_argument("--root", default=".")
     parser.add_argument("--runs", nargs="*", default=[], help="data files of single runs, to name the runs that hit each point")
     args = parser.parse_args()
     if not os.path.exists(args.data):
         fail(f"{args.data} is missing")
-    points = read_points(args.data)
+    root = os.path.abspath(args.root)
+    points = read_points(args.data, root)
     if not points:
         fail(f"{args.data} holds no cover point of the testbench")
     waivers = read_waivers(args.waivers)
     hit_by = {}
     for path in sorted(args.runs):
         run = os.path.splitext(os.path.basename(path))[0]
-        for name, count in read_points(path).items():
+        for name, count in read_points(path, root).items():
             if count:
                 hit_by.setdefault(name, []).append(run)
 
