@@ -144,8 +144,11 @@ def main():
     # The file keeps its time when its text is unchanged, so that an edit of
     # a reason or a line range does not rebuild every testbench.
     if args.write_vlt:
-        # testbench code keeps its cover points but counts no lines
-        text = f'`verilator_config\ncoverage_off -file "{root}/dv/*"\n'
+        # Testbench code keeps its cover points but counts no lines. Unit
+        # file lists reach the RTL through dv/, so only testbench suffixes
+        # are matched.
+        text = (f'`verilator_config\ncoverage_off -file "{root}/dv/*.sv"\n'
+                f'coverage_off -file "{root}/dv/*.svh"\n')
         for entry in read_exclusions(args.exclusions):
             if entry["whole"]:
                 # file lists reach a file by several relative paths, so the
