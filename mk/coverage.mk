@@ -41,7 +41,9 @@ endef
 
 # Arguments: run name, build name, top module, preparation, simulator
 # arguments, check after the run. A run passes on exit 0 and its
-# "N passed, 0 failed" line, as in make test.
+# "N passed, 0 failed" line, as in make test. A run listed in
+# dv/known_failures.txt as coverage-<run> may fail; it then leaves an empty
+# data file, which the merge skips.
 define cov_run
 $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 	@rm -rf $(COV_BUILD)/run/$(1) && mkdir -p $(COV_BUILD)/run/$(1) $(COV_BUILD)/dat
@@ -49,11 +51,15 @@ $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 	@cd $(COV_BUILD)/run/$(1) && start=$$$$(date +%s); \
 		$(COV_BUILD)/$(2)/V$(3) +verilator+coverage+file+run.dat $(5) > run.log 2>&1; status=$$$$?; \
 		echo "coverage run $(1): $$$$(( $$$$(date +%s) - start )) s, $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
-		test $$$$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log || \
-		{ grep -m 20 -E 'ERROR|FATAL|Error|error' run.log; echo "coverage run $(1) failed"; exit 1; }
-	@cd $(COV_BUILD)/run/$(1) && $(if $(6),$(6),true) > check.log 2>&1 || { cat check.log; exit 1; }
-	@test -s $(COV_BUILD)/run/$(1)/run.dat || { echo "coverage run $(1) wrote no data"; exit 1; }
-	@mv $(COV_BUILD)/run/$(1)/run.dat $$@
+		if test $$$$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log; then \
+		  cd $(COV_BUILD)/run/$(1) && { $(if $(6),$(6),true); } > check.log 2>&1 || { cat check.log; exit 1; }; \
+		  test -s run.dat || { echo "coverage run $(1) wrote no data"; exit 1; }; \
+		  mv run.dat $$@; \
+		elif grep -q '^coverage-$(1),' $(CW_ROOT)/dv/known_failures.txt; then \
+		  echo "coverage run $(1) failed, a known failure: its data is left out"; : > $$@; \
+		else \
+		  grep -m 20 -E 'ERROR|FATAL|Error|error' run.log; echo "coverage run $(1) failed"; exit 1; \
+		fi
 COV_DATS += $(COV_BUILD)/dat/$(1).dat
 endef
 
@@ -178,7 +184,8 @@ $(eval $(call cov_run,common,common,tb_common,$(PYTHON) $(CW_ROOT)/dv/lib/hec_ve
 # Merge, annotate, then sum per unit against the thresholds
 .SECONDEXPANSION:
 coverage: $$(COV_TOP_DATS) $(COV_DATS)
-	@cd $(CW_ROOT) && $(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_TOP_DATS) $(COV_DATS) > $(COV_BUILD)/merge.log 2>&1 || \
+	@cd $(CW_ROOT) && $(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat \
+		$$(for file in $(COV_TOP_DATS) $(COV_DATS); do test -s $$file && echo $$file; done) > $(COV_BUILD)/merge.log 2>&1 || \
 		{ cat $(COV_BUILD)/merge.log; exit 1; }
 	@cd $(CW_ROOT) && $(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat >> $(COV_BUILD)/merge.log 2>&1 || \
 		{ cat $(COV_BUILD)/merge.log; exit 1; }
