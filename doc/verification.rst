@@ -101,8 +101,10 @@ Tests
 -----
 
 ``make test-top`` runs the self-test and then each test below on seed 1 (seed
-``TOP_SEED``), from a random initial state, with assertions on. The default build is P = 2, 16 ONUs
-and 128 allocation IDs.
+``TOP_SEED``), from a random initial state, with assertions on. ``make test``
+also runs every test of this table on seeds 2 and 3 (``TOP_MORE_SEEDS``), each
+run a target of its own (``test-top-s2-<test>``), so that the runs go side by
+side. The default build is P = 2, 16 ONUs and 128 allocation IDs.
 
 ================= =============================================================
 Test              Stimulus and checks
@@ -334,18 +336,195 @@ Target                    Runs and wall time each                      Sum
 On a quiet machine the same runs took about a third of these times (traffic
 18 s, P = 8 traffic 32 s, itercap 14 s).
 
-Cover points to add
--------------------
+Cover points
+------------
 
-* Fragment split at every TC frame end, and at an allocation end upstream.
-* Idle encapsulation of 0 bytes (8 bytes left in a partition).
-* Burst with 0 to 4 pad bytes, at both rates.
-* Delimiter errors from 0 to the tolerance, and one past it.
-* Missing, late and uncorrectable bursts, each followed by a good burst of the
-  same allocation ID.
-* Reset during each phase: initialization, frame build, burst reception.
-* Serializer gaps of 1, 32 and 64 cycles.
-* Window commands queued: 1, 32 and 64.
+The cover points are cover properties in bound modules
+(``dv/checkers/cw_*_cover.sv``) and one covergroup of the ONU model
+(``burst_cover`` in ``cw_onu``, on the bursts the model puts on the line). Port points
+are bound to ``cw_olt`` and see its ports only; the others are bound to the unit
+that holds the signals. ``make coverage`` lists every point with its count and
+the runs that hit it in ``build/coverage/covers.txt``, and fails on a point that
+no run hits unless ``dv/coverage/cover_waivers.txt`` gives the reason. The runs
+below are those of the recorded coverage run on seed 1 (``top_`` and ``ctl_``
+are the top-level tests, the others unit testbenches, named as in
+``mk/coverage.mk``). The top-level builds of that run still had the alarm and
+ONU state covers in generate loops, which Verilator joins into one point for
+all bits, so their per-bit hits below come from the unit testbenches only.
+
+======================================== ========================== ============================================================
+Cover point                              Coded in                   Hit by (seed 1)
+======================================== ========================== ============================================================
+``delimiter.clean``                      ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
+``delimiter.few``                        ``cw_onu`` (covergroup)    top_delimiter
+``delimiter.limit``                      ``cw_onu`` (covergroup)    not hit: No test puts exactly MISMATCH (8) errors in a
+                                                                    delimiter; the delimiter test uses 6 and 20.
+``delimiter.over``                       ``cw_onu`` (covergroup)    top_delimiter
+``line_rate.auto_0``                     ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
+``line_rate.auto_1``                     ``cw_onu`` (covergroup)    top_guard top_minburst
+``pad.bytes[0]``                         ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
+``pad.bytes[1]``                         ``cw_onu`` (covergroup)    not hit: The grants of the tests give bursts with 0 or 3 pad
+                                                                    bytes only; no test picks a grant for 1 pad byte.
+``pad.bytes[2]``                         ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
+``pad.bytes[3]``                         ``cw_onu`` (covergroup)    top_guard top_minburst
+``pad.bytes[4]``                         ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
+``pad_by_rate.bytes[0]_x_auto_0``        ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
+``pad_by_rate.bytes[0]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No 25 Gb/s ONU of the default build sends a burst
+                                                                    without pad bytes in the coverage run.
+``pad_by_rate.bytes[1]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 1 pad byte.
+``pad_by_rate.bytes[1]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 1 pad byte.
+``pad_by_rate.bytes[2]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
+``pad_by_rate.bytes[2]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
+``pad_by_rate.bytes[3]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: Only the 25 Gb/s ONU of minburst and guard sends 3
+                                                                    pad bytes.
+``pad_by_rate.bytes[3]_x_auto_1``        ``cw_onu`` (covergroup)    top_guard top_minburst
+``pad_by_rate.bytes[4]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
+``pad_by_rate.bytes[4]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
+``assured_cut_in_quiet_map``             ``cw_bwa_cover.sv``        bwa bwa_small
+``assured_deferred_at_cap``              ``cw_bwa_cover.sv``        bwa bwa_small
+``assured_granted``                      ``cw_bwa_cover.sv``        bwa bwa_small
+``best_effort_deferred_at_cap``          ``cw_bwa_cover.sv``        not hit: No table of the tests reaches the structure cap
+                                                                    while a best-effort allocation asks for a grant.
+``best_effort_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
+``burst_deferred_whole``                 ``cw_bwa_cover.sv``        bwa bwa_small
+``non_assured_deferred_at_cap``          ``cw_bwa_cover.sv``        not hit: No table of the tests reaches the structure cap
+                                                                    while a non-assured allocation asks for a grant.
+``non_assured_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
+``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
+``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
+``cap_reached``                          ``cw_dec_cover.sv``        ctl_alarm_bits dec_p2_cap dec_p8_cap dec_p8_short and 6 more
+``dropped_item``                         ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_overflow dec_p8_runs dec_p8_stall and
+                                                                    1 more
+``empty_token``                          ``cw_dec_cover.sv``        ctl_alarms ctl_counters dec_p2_hard dec_p8_overflow and 12
+                                                                    more
+``forced_stop``                          ``cw_dec_cover.sv``        dec_p2_cap dec_p2_hard dec_p8_cap dec_p8_stall and 1 more
+``end_fill_header``                      ``cw_dsf_cover.sv``        ctl_alarm_bits ctl_alarms ctl_crypt ctl_reset and 6 more
+``fragment_across_key_switch``           ``cw_dsf_cover.sv``        ctl_crypt
+``fragment_at_frame_end``                ``cw_dsf_cover.sv``        ctl_counters ctl_crypt dsf_build_clear dsf_build_crypt and
+                                                                    13 more
+``fragment_continued``                   ``cw_dsf_cover.sv``        ctl_counters ctl_crypt dsf_build_clear dsf_build_crypt and
+                                                                    13 more
+``idle_of_no_payload``                   ``cw_dsf_cover.sv``        not hit: No test leaves exactly 8 bytes before the end of a
+                                                                    partition outside the end fill.
+``psbd_at_gear_byte_20``                 ``cw_dsf_phy_checker.sv``  dsf_phy_short_frames
+``acknowledged_event``                   ``cw_olt_cover.sv``        ctl_messages ctl_reset top_closes_ranged
+``apb_first_cycle``                      ``cw_olt_cover.sv``        not hit: The reset tests start no APB setup phase in the
+                                                                    first cycle of ready; not looked into further.
+``apb_wait``                             ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
+``cpu_first_cycle``                      ``cw_olt_cover.sv``        ctl_reset top_reset
+``ds_first_cycle``                       ``cw_olt_cover.sv``        ctl_reset top_reset
+``failed_event``                         ``cw_olt_cover.sv``        ctl_messages
+``m_cpu_held``                           ``cw_olt_cover.sv``        ctl_messages
+``m_us_held``                            ``cw_olt_cover.sv``        ctl_alarms ctl_counters top_backpressure
+``queue_full_event``                     ``cw_olt_cover.sv``        ctl_messages
+``reset_before_ready``                   ``cw_olt_cover.sv``        ctl_reset top_reset
+``reset_in_apb_transfer``                ``cw_olt_cover.sv``        not hit: No test asserts rst_n during an APB transfer.
+``reset_in_burst``                       ``cw_olt_cover.sv``        not hit: No test asserts rst_n while a burst arrives; the
+                                                                    reset tests reset while the line sends.
+``reset_in_cpu_event``                   ``cw_olt_cover.sv``        not hit: No test asserts rst_n while the block offers a CPU
+                                                                    event.
+``reset_in_cpu_transfer``                ``cw_olt_cover.sv``        not hit: No test asserts rst_n while the CPU offers a
+                                                                    transfer; ctl_reset leaves it waiting before the reset.
+``reset_in_ds_traffic``                  ``cw_olt_cover.sv``        not hit: No test asserts rst_n in a cycle after one with
+                                                                    s_ds_tvalid high.
+``reset_in_line_traffic``                ``cw_olt_cover.sv``        ctl_reset top_reset
+``reset_in_us_traffic``                  ``cw_olt_cover.sv``        not hit: No test asserts rst_n in a cycle after one with
+                                                                    m_us_tvalid high.
+``s_cpu_held``                           ``cw_olt_cover.sv``        ctl_messages ctl_reset top_reset
+``s_ds_held``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 18 more
+``ser_gap_1``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
+``ser_gap_32``                           ``cw_olt_cover.sv``        top_backpressure
+``ser_gap_64``                           ``cw_olt_cover.sv``        top_backpressure
+``ser_held``                             ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
+``windows_1``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
+``windows_32``                           ``cw_olt_cover.sv``        top_backlog top_mapcap top_overflow
+``windows_64``                           ``cw_olt_cover.sv``        top_mapcap
+``cleared_0``                            ``cw_reg_cover.sv``        reg reg_all
+``cleared_1``                            ``cw_reg_cover.sv``        reg reg_all
+``cleared_2``                            ``cw_reg_cover.sv``        reg reg_all
+``cleared_3``                            ``cw_reg_cover.sv``        not hit: Reached at the top by the alarms test; the top-
+                                                                    level builds of the recorded run had the earlier cover file,
+                                                                    whose loop joined the eight bits into one point.
+``cleared_4``                            ``cw_reg_cover.sv``        not hit: As cleared_3.
+``cleared_5``                            ``cw_reg_cover.sv``        reg reg_all
+``cleared_6``                            ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
+``cleared_7``                            ``cw_reg_cover.sv``        reg reg_all
+``held_masked_0``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_1``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_2``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_3``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_4``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_5``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_6``                        ``cw_reg_cover.sv``        reg reg_all
+``held_masked_7``                        ``cw_reg_cover.sv``        reg reg_all
+``held_unmasked_0``                      ``cw_reg_cover.sv``        reg reg_all
+``held_unmasked_1``                      ``cw_reg_cover.sv``        not hit: No test unmasks loss of burst while it is set.
+``held_unmasked_2``                      ``cw_reg_cover.sv``        reg reg_all
+``held_unmasked_3``                      ``cw_reg_cover.sv``        not hit: As cleared_3.
+``held_unmasked_4``                      ``cw_reg_cover.sv``        not hit: As cleared_3.
+``held_unmasked_5``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
+``held_unmasked_6``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
+``held_unmasked_7``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
+``raised_0``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_1``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_2``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_3``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_4``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_5``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_6``                             ``cw_reg_cover.sv``        reg reg_all
+``raised_7``                             ``cw_reg_cover.sv``        reg reg_all
+``write_at_sync``                        ``cw_reg_cover.sv``        ctl_shadow
+``disabled_entered``                     ``cw_rng_cover.sv``        rng_2 rng_4
+``disabled_to_free``                     ``cw_rng_cover.sv``        rng_2 rng_4
+``discovered_entered``                   ``cw_rng_cover.sv``        rng_2 rng_4
+``discovered_to_disabled``               ``cw_rng_cover.sv``        rng_2
+``discovered_to_ranging``                ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
+``drift_corrected``                      ``cw_rng_cover.sv``        rng_2 rng_4
+``drift_stopped``                        ``cw_rng_cover.sv``        rng_2 rng_4
+``free_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
+``free_to_discovered``                   ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
+``loss_of_burst``                        ``cw_rng_cover.sv``        rng_2 rng_4
+``lost_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
+``lost_to_disabled``                     ``cw_rng_cover.sv``        not hit: No test disables an ONU whose state is lost.
+``lost_to_free``                         ``cw_rng_cover.sv``        rng_2 rng_4
+``operation_entered``                    ``cw_rng_cover.sv``        rng_2 rng_4
+``operation_to_disabled``                ``cw_rng_cover.sv``        rng_2 rng_4
+``operation_to_lost``                    ``cw_rng_cover.sv``        rng_2 rng_4
+``ranging_entered``                      ``cw_rng_cover.sv``        rng_2 rng_4
+``ranging_to_disabled``                  ``cw_rng_cover.sv``        rng_2 rng_4
+``ranging_to_free``                      ``cw_rng_cover.sv``        rng_2 rng_4
+``ranging_to_operation``                 ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
+``event_lost``                           ``cw_stat_cover.sv``       ctl_alarm_bits stat
+``read_meets_update_s1``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
+``read_meets_update_s2``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
+``read_meets_update_s3``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
+``burst_off_its_time``                   ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
+``discovery_response``                   ``cw_usa_cover.sv``        top_closes_ranged usa_1 usa_2 usa_3 and 1 more
+``good_after_late``                      ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
+``good_after_missing``                   ``cw_usa_cover.sv``        ctl_alarms ctl_counters top_closes top_delimiter and 5 more
+``late_burst``                           ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
+``missing_burst``                        ``cw_usa_cover.sv``        ctl_alarms ctl_counters top_closes top_delimiter and 5 more
+``one_codeword_burst_at_minimum``        ``cw_usa_cover.sv``        top_closes_ranged top_guard top_minburst usa_1 and 3 more
+``allocation_cut``                       ``cw_usd_cover.sv``        top_closes top_closes_ranged top_overflow usd_1 and 2 more
+``fragment_across_key_switch_upstream``  ``cw_usd_cover.sv``        ctl_crypt
+``fragment_continued_upstream``          ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
+``fragment_split_upstream``              ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
+======================================== ========================== ============================================================
+
+Points of the plan that are not coded, and why:
+
+* The rows of *Where requests meet* in the interface specification that are not
+  in the table: a table write against a datapath read of the same entry, a key
+  write against a switch, a DS_ENABLE write against a frame being built, a queue
+  report against the start of a map, the message-pending flag against a
+  published slot, ranging's and software's quiet windows at one map start, and
+  two frames of one port ID. Each needs the state of two requests in one unit
+  cycle that no bound signal names yet; the tests that check their outcomes at
+  the ports are ``shadow``, ``crypt``, ``messages`` and the scoreboard's order
+  check, which runs on every frame.
+* The allocation class ``fixed``: its structures come from the committed fixed
+  schedule, not the class engine, and the map model compares them with every
+  map of every top-level test.
 
 Configuration and registers
 ---------------------------
@@ -364,8 +543,9 @@ that has arrived), and the aligner's FOUND, MISSING, LATE and SHORT_LEAD
 Control-plane tests
 -------------------
 
-``make test-ctl`` runs the control-plane tests on seed 1 (``CTL_SEED``), and
-each one is also a target of its own (``test-ctl-<name>``). They use three
+``make test-ctl`` runs the control-plane tests on seed 1 (``CTL_SEED``) and on
+seeds 2 and 3 (``CTL_MORE_SEEDS``), and each run is also a target of its own
+(``test-ctl-<name>`` and ``test-ctl-s2-<name>``). They use three
 more pieces of the environment.
 
 * ``cw_cpu_agent`` sends seven-beat transfers on ``s_cpu_*`` with random valid
@@ -418,6 +598,9 @@ Test               Stimulus and checks
 ``reset``          ``rst_n`` in mid-traffic with a CPU transfer waiting, which
                    must be taken in the first cycles after ready; counters and
                    sequence numbers start again
+``alarm_bits``     Alarm bits 5, 6 and 7, each set, held while masked, into
+                   ``irq`` when unmasked and gone after its clear, and four
+                   counters read above 2^32 (see below)
 ================== ============================================================
 
 ``make target-ctl`` runs three longer activation tests, and ``make
@@ -464,16 +647,103 @@ Target                          Result                                Wall time
                                 corrections
 =============================== ===================================== =========
 
-Alarm bits 2, 5, 6 and 7 are not raised by any control-plane test, because no
-port stimulus reaches them in the default test build. Counter values above
-2^32 cannot be reached in simulation, so the 64-bit read is checked with high
-words of 0 only. All ONUs of the activation tests run at 10 Gb/s, and QUIET_RATE
+The ``alarm_bits`` test reaches the alarms that no port stimulus of the test
+build raises, each through one force that stands for the condition the ports
+cannot make:
+
+* bit 6, unit timeout: the decoder's configuration acknowledgment is held low
+  for one read, which must end in PSLVERR and count one in CFG_TIMEOUTS;
+* bit 7, statistics events lost: an ONU burst holds one data allocation and 60
+  empty ones, its first codeword is damaged at a BER of 5% in four frames so
+  that its header checks fail or correct, and software reads the header bank
+  all the while. Those reads alone lost no event (24,544 reads against about
+  250 header checks on seed 1). We take this to be because the ports give a
+  bank at most one event every other cycle, which its queue of four absorbs
+  under back-to-back reads (an argument, not a proof), so the bank's queue is
+  also held full for two cycles at eight of the header checks. EVENTS_LOST of that bank must be nonzero and at most
+  three per hold, and no other bank may lose an event;
+* bit 5, decoder overflow: once upstream traffic is over, the decoded stream
+  is held for twelve frames, as in ``overflow``, and DROPPED must be nonzero.
+
+Counter values above 2^32 cannot be reached in simulation, so the same test
+writes four counters (US_FRAMES, US_BYTES, DS_FRAMES and DS_BYTES of one port
+ID each way) through the RAM behind them before traffic starts, with values
+from 128 below a carry into the high word to several words above it. After
+the run each must read, low word first, as its load plus what the fabric
+monitor and the ONU model counted, with a nonzero high word, and
+COUNTER_HIGH and the high word of another counter must return the latched
+word. Alarm bit 2 (map deadline) is not raised at the top level: no table of
+the test builds makes a map outlast its frame, and the allocator's own
+testbench reaches it with forced deadlines only. All ONUs of the activation tests run at 10 Gb/s, and QUIET_RATE
 keeps its reset value, so every window is a 10 Gb/s window. Two rules are not
 checked at the ports: that ranging hands over at most two assign messages per
 frame, and that one ONU is ranged at a time.
 
+Coverage
+--------
+
+``make coverage`` builds the testbenches of ``make test`` again under
+Verilator with line, branch and user coverage (``--coverage-line`` and
+``--coverage-user``), runs their tests in them, merges the data with
+``verilator_coverage`` and sums it per unit with ``dv/coverage/report.py``. The
+runs are those of ``make test``, on the same testbenches and seeds, with the
+cover modules of ``dv/checkers`` bound in. Only files under ``rtl/`` count, and
+a unit is the directory below it. Every unit, and the RTL as a whole, must
+reach 90% of its lines and 90% of its branches. A branch is each arm of an
+``if``, a ``case`` item and each side of a ``?:``, as Verilator counts them,
+and a line or branch counts once however many instances it has. The merged
+data, the lcov file and the annotated sources stay in ``build/coverage``.
+
+================================== ===========================================
+Build                              Runs
+================================== ===========================================
+``tb_top``, default test build     the tests of ``make test-top`` and the
+                                   control tests but ``alarms``, seed 1
+``tb_top``, 1,024-cell reassembly  ``backlog`` and ``ctl_alarms``
+buffer
+``tb_aes``                         seeds 1 to 3
+``tb_bwa``, ``tb_bwa_small``       one run each
+``tb_dec`` at P = 2 and P = 8      the ten runs of ``make test-dec``
+``tb_dsf_build``, ``tb_dsf_phy``   the default-size runs of ``make test-dsf``
+``tb_dsq``                         the 13 tests at the default size
+``tb_enc``                         the full frame and the short frames
+``tb_msg``, ``tb_usd``             seeds 1 to 3
+``tb_reg``, ``tb_reg_all``,        one run each
+``tb_stat``, ``tb_dsq_shadow``
+``tb_rng`` (128 ONUs)              seeds 2 and 4
+``tb_usa``                         seeds 1 to 4
+``tb_common``                      the HEC vectors
+================================== ===========================================
+
+Some runs of ``make test`` are left out to keep ``make coverage`` near 12
+minutes: the top-level builds at P = 8 and P = 4 and with 256 ONUs or 2,048
+allocation IDs (the decoder at P = 8 is measured by its own testbench), the
+unit runs at other sizes, ``tb_smoke`` and the environment's self-test, which
+has no RTL. The runs that ``make test`` starts from a random initial state
+start from Verilator's zero state here.
+
+Exclusions stand in ``dv/coverage/exclusions.txt``, one a line with the file,
+the lines (``all``, one line or a range) and the reason, and the check fails
+on an entry that matches no point. A file excluded whole is left out of the
+builds, and its statements count as excluded lines. The one entry is the
+AES S-box, a constant table of 256 case items placed about 1,200 times, whose
+points alone made the top-level build 224 MB of C++ instead of 20 MB.
+
+A unit that stays below 90% after its tests were written is listed in
+``dv/coverage/known_misses.txt`` with its figure and the reason. The check
+then reports the miss and fails only if the unit falls below that figure.
+
+The recorded run passed with no exclusion beyond the S-box and no known miss:
+every unit is above 90% of its lines and branches, the lowest being the
+deframer's branches at 91.9%, and 98.8% of the RTL's lines and 97.4% of its
+branches are covered. The figures per unit are in *Measured results* of the
+README, with the run's times. The queue manager's ``share`` run fails under
+Verilator and is left out as a known failure (``coverage-dsq_share``). The
+uncovered lines and branches can be read in ``build/coverage/annotated``.
+
 Not yet covered
 ---------------
 
-Soft-decision channels and late bursts are modelled in part. Each test runs on
-one seed.
+Soft-decision channels and late bursts are modelled in part. The tests of the
+default build and the control tests run on three seeds, the tests of the
+other builds on one.
