@@ -164,6 +164,7 @@ module tb_top #(
     if (test == null) test = cw_act25_create(name, env);
     if (test == null) test = cw_grant_create(name, env);
     if (test == null) test = cw_bwa_create(name, env);
+    if (test == null) test = cw_cov_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
