@@ -10,7 +10,11 @@ control-plane units (allocator classes, ranging, messages, encryption and
 statistics), done the same way from the documents alone, added the cases R16
 to R36. The rules for codewords lost on the upstream path (rest tokens after
 a window closed early, and runs of arrivals in one dropped decoder item) were
-read the same way and added R37 onward.
+read the same way and added R37 onward. The rows from R49 on come from a
+reading of four later changes to the specification (grants in flight taken
+off queue reports, the deframer's one-step skip with its record table, the
+message engine's delay events and kept pool slots in ranging, and the
+registers between units), again from the documents alone.
 
 .. list-table::
    :header-rows: 1
@@ -620,3 +624,103 @@ read the same way and added R37 onward.
        sequence numbers for equality when it counts a run, so the wrap does
        not reach it.
      - ``make test-usd`` (dropped run across the sequence number wrap)
+   * - R49
+     - *Skipping lost lanes* (deframer). A record stays in the record table
+       until the walk has passed it, but the engine reads each skipped range
+       later from the table's second copy. With 1,024 IDs a map has about
+       1,200 records, so while one upstream frame is walked the next two
+       maps keep the 2,048-entry table full. Burst 500 of ONU 3 is cut after
+       codeword 0, and the skip frees its 50 remaining records at once. The
+       prefetch writes the next records into those entries, one a cycle
+       from the first, and the engine, which starts no earlier and reads at
+       most one entry a cycle, finds them overwritten. It counts the loss of
+       the next map's allocations and never that of ONU 3's. The hold on
+       ONU 3 ends when the engine is done, so a frame whose middle fragment
+       was in burst 500 closes in burst 501 without the errored flag.
+     - serious
+     - Open. Free an entry only once both the walk and the engine have
+       passed it, count the entries of queued ranges as taken for
+       ``bwa_rec_ready``, and say so in *Skipping lost lanes*.
+     - not yet covered. ``make test-usd`` skip runs with the record table
+       full at the skip and payload in the skipped allocations would catch
+       it (the R44 top-level case has only size-0 allocations, which carry no
+       fragments)
+   * - R50
+     - *Queues* (message protocol) and the message engine's kept slots. The
+       text takes 16 kept slots to be enough because ranging has at most 16
+       delays out, but deactivates share those slots. A lost ONU never
+       acknowledges its deactivate, which holds a slot for RETRY_LIMIT + 1
+       transmissions (32 frames at reset values). The CPU has filled the
+       pool down to the 16 kept slots with messages for other ONUs, and a
+       feeder cut loses 16 idle ONUs, whose
+       deactivates take all of them. ONU 20 then passes DRIFT_THRESHOLD2.
+       Its deactivate is refused and ranging is not told, so ONU 20 keeps ID
+       20 and its delay. The sweep frees ID 20 after 128 to 256 frames, a new
+       ONU is assigned it, and both ONUs answer the delay message and every
+       grant of ID 20, so their bursts overlap. Fifteen corrections and one
+       ranging delay out at once use the kept slots up as well.
+     - serious
+     - Open. Report deactivate refusals (and failures) to ranging as for
+       delays, send a refused deactivate again, and keep a lost ID until its
+       deactivate has been sent. Count deactivates in the kept-slot bound
+       or keep slots for them separately.
+     - not yet covered (no test in the message engine or ranging documents
+       refuses a deactivate)
+   * - R51
+     - *Delay messages* (ranging). The 16-entry event queue is said never to
+       overflow because at most 16 delays are out, but each delay gives two
+       events, its first transmission and its end. An event job may send a
+       message (a refused correction goes again at once), so it starts only
+       while ranging's four-entry message queue has room. A CPU transfer
+       that pauses between beats keeps ``rng_msg_ready`` low for as long as
+       it lasts. With Teqd 3, nine corrections reach the engine in frame
+       *k*, a CPU transfer then pauses between beats for six frames, and four
+       more corrections fill ranging's message queue. The sweep of *k* + 1
+       sends the nine (nine events), and their acknowledgments add nine
+       more, so the 17th event is lost. A lost first transmission leaves the
+       ranging context
+       waiting with no time-out, and a lost acknowledgment leaves the ONU's
+       delay bit set, so its hold never ends.
+     - moderate
+     - Open. Size the queue for two events per delay out plus one
+       superseded delay (33), or take events that need no message even while
+       the message queue is full, and state the bound in *Delay messages*.
+     - not yet covered (``make test-rng`` events with ``rng_msg_ready`` held
+       low for several frames and more than eight delays out would catch it)
+   * - R52
+     - *CPU channel* header and *Queues*. A CPU transfer with ONU 0xFF and
+       header bit 32 set addresses ONU 255. In the 128-ONU build it passes
+       the CPU_BAD check, because the ONU is 0xFF, and the message engine
+       document calls it valid only with 256 ONUs. No outcome is given,
+       although there is no queue 255 (the broadcast queue is queue 128), so
+       a testbench cannot tell whether to expect CPU_BAD, a 0x83 event or a
+       message on the line.
+     - minor
+     - Open. Discard such a transfer as CPU_BAD when ONU_COUNT is below 256,
+       and say so with the CPU_BAD rule.
+     - not yet covered (``onu_255`` runs in the 256-ONU build only)
+   * - R53
+     - *Ranging registers*, CONTROL. A write that sets ENABLE while Teqd is 0
+       is refused, but Teqd lives in the global CONTROL register, which
+       refuses nothing. Software sets ENABLE at Teqd 2 and then writes Teqd
+       0. Activation stays on, the ranging parameters carry Teqd 0 and every
+       response is discarded as RANGE_ERROR, which is the state that the
+       refusal was added to rule out.
+     - minor
+     - Open. Refuse a global CONTROL write of Teqd 0 while ranging's ENABLE
+       is set, or state that the check is made only at the ENABLE write.
+     - not yet covered (``make test-rng`` refuses ENABLE at Teqd 0 only)
+   * - R54
+     - *Queue reports*. The text derives that a report is taken before map
+       *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps
+       after its own. By the rule in *Where requests meet* it counts in map
+       *F* + Teqd + 3 at the latest. At Teqd 3 a burst at unit 78,000 of
+       upstream frame 10 is decoded after the sync of frame 14 and counts in
+       map 16, six maps on, with maps 11 to 15 taken off. A checker that
+       bounds the distance by Teqd + 2 fails there. The five kept maps are
+       right.
+     - minor
+     - Open. Say that the report counts in map *F* + Teqd + 3 at the latest,
+       so that at most Teqd + 2 maps of grants lie between.
+     - not yet covered (the top-level drain at Teqd 3 does not check the
+       distance)
