@@ -724,3 +724,21 @@ registers between units), again from the documents alone.
        so that at most Teqd + 2 maps of grants lie between.
      - not yet covered (the top-level drain at Teqd 3 does not check the
        distance)
+   * - R55
+     - *Delay messages* and *Ranging context* (ranging unit document). ONU 7
+       is being ranged with delay D1 out. The grant's burst comes 200 bits
+       late before D1's acknowledgment is taken, which either order allows,
+       so the context hands over correction D2 and the message engine ends
+       D1 as superseded. *Delay messages* clears the ONU's bit at any end
+       event and ignores an end event without a bit, so D1's failure clears
+       it and D2's acknowledgment is dropped, with D2 out and no bit set
+       (a 17th delay can then go out). *Ranging context* says D1's event is
+       only counted off and D2 counts as usual. The bound of 16 delays, on
+       which the kept slots and the event queue rest, holds only with the
+       second reading.
+     - minor
+     - Open. State in *Delay messages* that a delay replaced in the context
+       keeps the bit set and that its one end event is skipped, and say that
+       two delays of one ONU can be out for that moment.
+     - ``make test-rng`` (a correction given up for a newer one, then lost)
+       follows the second reading
