@@ -688,10 +688,11 @@ registers between units), again from the documents alone.
      - not yet covered (``make test-rng`` events with ``rng_msg_ready`` held
        low for several frames and more than eight delays out would catch it)
    * - R52
-     - *CPU channel* header and *Queues*. A CPU transfer with ONU 0xFF and
-       header bit 32 set addresses ONU 255. In the 128-ONU build it passes
-       the CPU_BAD check, because the ONU is 0xFF, and the message engine
-       document calls it valid only with 256 ONUs. No outcome is given,
+     - *CPU message channels* (header) and *Queues*. A CPU transfer with
+       ONU 0xFF and header bit 32 set addresses ONU 255. In the 128-ONU
+       build it passes the CPU_BAD check, because the ONU is 0xFF, and the
+       message engine document calls it valid only with 256 ONUs. No
+       outcome is given,
        although there is no queue 255 (the broadcast queue is queue 128), so
        a testbench cannot tell whether to expect CPU_BAD, a 0x83 event or a
        message on the line.
