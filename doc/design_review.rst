@@ -14,7 +14,8 @@ read the same way and added R37 onward. The rows from R49 on come from a
 reading of four later changes to the specification (grants in flight taken
 off queue reports, the deframer's one-step skip with its record table, the
 message engine's delay events and kept pool slots in ranging, and the
-registers between units), again from the documents alone.
+registers between units), again from the documents alone. R56 is an older
+rule that one of these cases ran into.
 
 .. list-table::
    :header-rows: 1
@@ -743,3 +744,24 @@ registers between units), again from the documents alone.
        two delays of one ONU can be out for that moment.
      - ``make test-rng`` (a correction given up for a newer one, then lost)
        follows the second reading
+   * - R56
+     - *Quiet windows* and *Discovery pipeline* (ranging unit document),
+       older text met on the way. The tap measures every quiet sub-window
+       that the aligner accepts from the window acknowledged last, and the
+       text relies on QUIET_PERIOD to keep the next acknowledgment behind
+       the last sub-window. A software window does not wait for that. At
+       Teqd 2, ranging's window of 156,250 units from unit 60,000 is taken at
+       map *m*, and a software window waiting behind it is taken at map *m* +
+       3 and acknowledged in that map's build, about 10,000 cycles after the
+       sync of frame *m* + 2. The aligner accepts descriptors only about 73
+       ahead of the receiver, so the sub-windows of maps *m* + 1 and *m* + 2
+       (upstream frames that begin at the syncs of *m* + 3 and *m* + 4) are
+       accepted after that acknowledgment. Their distances are taken from
+       the software window's start and come out negative, so every response
+       in them is discarded as RANGE_ERROR.
+     - minor
+     - Open. Queue each acknowledged frame and start, and move the tap's
+       reference when the aligner accepts the quiet descriptor with that
+       frame and start, rather than at the acknowledgment.
+     - not yet covered (``make test-rng`` has a software window's response
+       measured from its own start, with no ranging window before it)
