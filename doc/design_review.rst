@@ -641,7 +641,8 @@ rule that one of these cases ran into.
      - serious
      - Open. Free an entry only once both the walk and the engine have
        passed it, count the entries of queued ranges as taken for
-       ``bwa_rec_ready``, and say so in *Skipping lost lanes*.
+       ``bwa_rec_ready``, and say so in *Skipping lost lanes* (which now says
+       the opposite, whatever the table does).
      - not yet covered. ``make test-usd`` skip runs with the record table
        full at the skip and payload in the skipped allocations would catch
        it (the R44 top-level case has only size-0 allocations, which carry no
