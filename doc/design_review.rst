@@ -679,10 +679,10 @@ rule that one of these cases ran into.
        *k*, a CPU transfer then pauses between beats for six frames, and four
        more corrections fill ranging's message queue. The sweep of *k* + 1
        sends the nine (nine events), and their acknowledgments add nine
-       more, so the 17th event is lost. A lost first transmission leaves the
-       ranging context
-       waiting with no time-out, and a lost acknowledgment leaves the ONU's
-       delay bit set, so its hold never ends.
+       more, so the 17th event, an acknowledgment, is lost. That ONU's delay
+       bit stays set, so its hold never ends and one of the 16 delays is
+       gone for good. A lost first transmission of the context's delay
+       would leave the context waiting with no time-out.
      - moderate
      - Open. Size the queue for two events per delay out plus one
        superseded delay (33), or take events that need no message even while
