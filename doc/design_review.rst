@@ -654,20 +654,25 @@ rule that one of these cases ran into.
        acknowledges its deactivate, which holds a slot for RETRY_LIMIT + 1
        transmissions (32 frames at reset values). The CPU has filled the
        pool down to the 16 kept slots with messages for other ONUs, and a
-       feeder cut loses 16 idle ONUs, whose
-       deactivates take all of them. ONU 20 then passes DRIFT_THRESHOLD2.
+       feeder cut loses 16 idle ONUs, whose deactivates take all of them.
+       ONU 20 then passes DRIFT_THRESHOLD2.
        Its deactivate is refused and ranging is not told, so ONU 20 keeps ID
        20 and its delay. The sweep frees ID 20 after 128 to 256 frames, a new
        ONU is assigned it, and both ONUs answer the delay message and every
        grant of ID 20, so their bursts overlap. Fifteen corrections and one
        ranging delay out at once use the kept slots up as well.
      - serious
-     - Open. Report deactivate refusals (and failures) to ranging as for
-       delays, send a refused deactivate again, and keep a lost ID until its
-       deactivate has been sent. Count deactivates in the kept-slot bound
-       or keep slots for them separately.
+     - Partly fixed (135ca6a, 750ed34). A ranging message now waits at
+       ``rng_msg_ready`` for a free slot instead of being refused. That is
+       enough only while (RETRY_LIMIT + 1) x TIMEOUT frames is shorter than
+       the ONU_COUNT frames for which a lost ID is held. In the 16-ONU build
+       at reset values (32 against 16 to 32 frames), or at 128 ONUs with
+       TIMEOUT 40, ID 20 can still be given out while its deactivate waits.
+       Open: keep a lost ID until its deactivate has gone out, with the
+       engine reporting a deactivate's first transmission as it does a
+       delay's.
      - not yet covered (no test in the message engine or ranging documents
-       refuses a deactivate)
+       makes a deactivate wait for a slot)
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
@@ -684,9 +689,9 @@ rule that one of these cases ran into.
        gone for good. A lost first transmission of the context's delay
        would leave the context waiting with no time-out.
      - moderate
-     - Open. Size the queue for two events per delay out plus one
-       superseded delay (33), or take events that need no message even while
-       the message queue is full, and state the bound in *Delay messages*.
+     - Fixed in the text (135ca6a). The first transmission goes straight to
+       the context, and the queue holds 32 end events against a bound of 31
+       (16 delays and at most 15 replaced by the context).
      - not yet covered (``make test-rng`` events with ``rng_msg_ready`` held
        low for several frames and more than eight delays out would catch it)
    * - R52
@@ -699,8 +704,8 @@ rule that one of these cases ran into.
        a testbench cannot tell whether to expect CPU_BAD, a 0x83 event or a
        message on the line.
      - minor
-     - Open. Discard such a transfer as CPU_BAD when ONU_COUNT is below 256,
-       and say so with the CPU_BAD rule.
+     - Fixed in the text (135ca6a). In a build of fewer than 256 ONUs the
+       transfer is discarded and counted in CPU_BAD.
      - not yet covered (``onu_255`` runs in the 256-ONU build only)
    * - R53
      - *Ranging registers*, CONTROL. A write that sets ENABLE while Teqd is 0
@@ -710,9 +715,10 @@ rule that one of these cases ran into.
        response is discarded as RANGE_ERROR, which is the state that the
        refusal was added to rule out.
      - minor
-     - Open. Refuse a global CONTROL write of Teqd 0 while ranging's ENABLE
-       is set, or state that the check is made only at the ENABLE write.
-     - not yet covered (``make test-rng`` refuses ENABLE at Teqd 0 only)
+     - Fixed in the text (135ca6a). Teqd 0 freezes activation as a clear
+       ENABLE does, whenever it is written.
+     - not yet covered (the ranging test list names the refusal of ENABLE at
+       Teqd 0 only)
    * - R54
      - *Queue reports*. The text derives that a report is taken before map
        *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps
@@ -740,9 +746,8 @@ rule that one of these cases ran into.
        which the kept slots and the event queue rest, holds only with the
        second reading.
      - minor
-     - Open. State in *Delay messages* that a delay replaced in the context
-       keeps the bit set and that its one end event is skipped, and say that
-       two delays of one ONU can be out for that moment.
+     - Fixed in the text (135ca6a). *Delay messages* now keeps the bit set
+       for the new delay and counts the superseded delay's event off.
      - ``make test-rng`` (a correction given up for a newer one, then lost)
        follows the second reading
    * - R56
@@ -766,3 +771,17 @@ rule that one of these cases ran into.
        frame and start, rather than at the acknowledgment.
      - not yet covered (``make test-rng`` has a software window's response
        measured from its own start, with no ranging window before it)
+   * - R57
+     - *Queues* (message protocol), after the slot wait of R50. The pool has
+       no free slot, and a ranging deactivate waits with ``rng_msg_ready``
+       low for up to 32 frames. A CPU transfer arrives meanwhile. The text
+       says that a ranging message goes first when both wait, with
+       ``s_cpu_tready`` low while it is stored, and also that a refused CPU
+       message never lowers ``s_cpu_tready`` and the channel never blocks.
+       It does not say whether the transfer is taken and refused with a
+       0x83 event at once or waits behind the deactivate for those frames,
+       so a testbench cannot predict ``s_cpu_tready``.
+     - minor
+     - Open. State that a ranging message that waits for a slot does not
+       hold the ingress, so CPU transfers are still taken and refused.
+     - not yet covered
