@@ -785,3 +785,20 @@ rule that one of these cases ran into.
      - Open. State that a ranging message that waits for a slot does not
        hold the ingress, so CPU transfers are still taken and refused.
      - not yet covered
+   * - R58
+     - *Ranging messages* and *Queues*, with the limit on refused ranging
+       broadcasts (ranging unit document), which names a recovery for a
+       refused assign and parameters message but none for a disable. The CPU
+       keeps QUEUE_DEPTH (4) broadcasts queued, a discovery job hands an
+       assign (the fifth, accepted), and a disable command for ONU X with ID
+       7 follows before the sweep. The disable is the sixth and is refused,
+       and ranging is not told. X keeps ID 7 and is silent only because it is
+       no longer granted, and software cannot disable it again, because the
+       command no longer fits the state. A later enable frees ID 7 and sends
+       the enable message, whose ONU action does not make X forget its ID,
+       so the next ONU given ID 7 shares it with X and their bursts overlap.
+     - moderate
+     - Open. Never refuse a ranging disable for the broadcast queue's depth,
+       as for a delay or deactivate, or have the enable message make every
+       ONU with that serial number forget its ONU ID.
+     - not yet covered
