@@ -756,7 +756,10 @@ rule that one of these cases ran into.
        that the aligner accepts from the window acknowledged last, and the
        text relies on QUIET_PERIOD to keep the next acknowledgment behind
        the last sub-window. A software window does not wait for that. At
-       Teqd 2, ranging's window of 156,250 units from unit 60,000 is taken at
+       Teqd 2, with 128 ONUs that each have a fixed burst in every frame
+       (so a window holds about 256 descriptors per frame, fixed bursts and
+       the sub-windows between them), ranging's window of 156,250 units
+       from unit 60,000 is taken at
        map *m*, and a software window waiting behind it is taken at map *m* +
        3 and acknowledged in that map's build, about 10,000 cycles after the
        sync of frame *m* + 2. The aligner accepts descriptors only about 73
