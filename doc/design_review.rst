@@ -655,12 +655,12 @@ rule that one of these cases ran into.
        transmissions (32 frames at reset values). The CPU has filled the
        pool down to the 16 kept slots with messages for other ONUs, and a
        feeder cut loses 16 idle ONUs, whose deactivates take all of them.
-       ONU 20 then passes DRIFT_THRESHOLD2.
-       Its deactivate is refused and ranging is not told, so ONU 20 keeps ID
-       20 and its delay. The sweep frees ID 20 after 128 to 256 frames, a new
-       ONU is assigned it, and both ONUs answer the delay message and every
-       grant of ID 20, so their bursts overlap. Fifteen corrections and one
-       ranging delay out at once use the kept slots up as well.
+       ONU 20 then passes DRIFT_THRESHOLD2. Its deactivate is refused and
+       ranging is not told, so ONU 20 keeps ID 20 and its delay. The sweep
+       frees ID 20 after 128 to 256 frames, a new ONU is assigned it, and
+       both ONUs answer the delay message and every grant of ID 20, so their
+       bursts overlap. Fifteen corrections and one ranging delay out at once
+       use the kept slots up as well.
      - serious
      - Partly fixed (135ca6a, 750ed34). A ranging message now waits at
        ``rng_msg_ready`` for a free slot instead of being refused. That is
@@ -699,10 +699,9 @@ rule that one of these cases ran into.
        ONU 0xFF and header bit 32 set addresses ONU 255. In the 128-ONU
        build it passes the CPU_BAD check, because the ONU is 0xFF, and the
        message engine document calls it valid only with 256 ONUs. No
-       outcome is given,
-       although there is no queue 255 (the broadcast queue is queue 128), so
-       a testbench cannot tell whether to expect CPU_BAD, a 0x83 event or a
-       message on the line.
+       outcome is given, although there is no queue 255 (the broadcast queue
+       is queue 128), so a testbench cannot tell whether to expect CPU_BAD,
+       a 0x83 event or a message on the line.
      - minor
      - Fixed in the text (135ca6a). In a build of fewer than 256 ONUs the
        transfer is discarded and counted in CPU_BAD.
@@ -759,15 +758,15 @@ rule that one of these cases ran into.
        Teqd 2, with 128 ONUs that each have a fixed burst in every frame
        (so a window holds about 256 descriptors per frame, fixed bursts and
        the sub-windows between them), ranging's window of 156,250 units
-       from unit 60,000 is taken at
-       map *m*, and a software window waiting behind it is taken at map *m* +
-       3 and acknowledged in that map's build, about 10,000 cycles after the
-       sync of frame *m* + 2. The aligner accepts descriptors only about 73
-       ahead of the receiver, so the sub-windows of maps *m* + 1 and *m* + 2
-       (upstream frames that begin at the syncs of *m* + 3 and *m* + 4) are
-       accepted after that acknowledgment. Their distances are taken from
-       the software window's start and come out negative, so every response
-       in them is discarded as RANGE_ERROR.
+       from unit 60,000 is taken at map *m*. A software window waiting
+       behind it is taken at map *m* + 3 and acknowledged in that map's
+       build, about 10,000 cycles after the sync of frame *m* + 2. The
+       aligner accepts descriptors only about 73 ahead of the receiver, so
+       the sub-windows of maps *m* + 1 and *m* + 2 (upstream frames that
+       begin at the syncs of *m* + 3 and *m* + 4) are accepted after that
+       acknowledgment. Their distances are taken from the software window's
+       start and come out negative, so every response in them is discarded
+       as RANGE_ERROR.
      - minor
      - Open. Queue each acknowledged frame and start, and move the tap's
        reference when the aligner accepts the quiet descriptor with that
