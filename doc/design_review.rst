@@ -721,8 +721,10 @@ rule that one of these cases ran into.
    * - R54
      - *Queue reports*. The text derives that a report is taken before map
        *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps
-       after its own. By the rule in *Where requests meet* it counts in map
-       *F* + Teqd + 3 at the latest. At Teqd 3 a burst at unit 78,000 of
+       after its own. Read with the section's own use of "counts in map
+       *M*", that is map *F* + Teqd + 2, but by the rule in *Where requests
+       meet* it counts in map *F* + Teqd + 3 at the latest, with Teqd + 2
+       maps of grants between. At Teqd 3 a burst at unit 78,000 of
        upstream frame 10 is decoded after the sync of frame 14 and counts in
        map 16, six maps on, with maps 11 to 15 taken off. A checker that
        bounds the distance by Teqd + 2 fails there. The five kept maps are
