@@ -10,7 +10,12 @@ control-plane units (allocator classes, ranging, messages, encryption and
 statistics), done the same way from the documents alone, added the cases R16
 to R36. The rules for codewords lost on the upstream path (rest tokens after
 a window closed early, and runs of arrivals in one dropped decoder item) were
-read the same way and added R37 onward.
+read the same way and added R37 onward. The rows from R49 on come from a
+reading of four later changes to the specification (grants in flight taken
+off queue reports, the deframer's one-step skip with its record table, the
+message engine's delay events and kept pool slots in ranging, and the
+registers between units), again from the documents alone. R56 is an older
+rule that one of these cases ran into.
 
 .. list-table::
    :header-rows: 1
@@ -637,3 +642,184 @@ read the same way and added R37 onward.
        sequence numbers for equality when it counts a run, so the wrap does
        not reach it.
      - ``make test-usd`` (dropped run across the sequence number wrap)
+   * - R49
+     - *Skipping lost lanes* (deframer). A record stays in the record table
+       until the walk has passed it, but the engine reads each skipped range
+       later from the table's second copy. With 1,024 IDs a map has about
+       1,200 records, so while one upstream frame is walked the next two
+       maps keep the 2,048-entry table full. Burst 500 of ONU 3 is cut after
+       codeword 0, and the skip frees its 50 remaining records at once. The
+       prefetch writes the next records into those entries, one a cycle
+       from the first, and the engine, which starts no earlier and reads at
+       most one entry a cycle, finds them overwritten. It counts the loss of
+       the next map's allocations and never that of ONU 3's. The hold on
+       ONU 3 ends when the engine is done, so a frame whose middle fragment
+       was in burst 500 closes in burst 501 without the errored flag.
+     - serious
+     - Open. Free an entry only once both the walk and the engine have
+       passed it, count the entries of queued ranges as taken for
+       ``bwa_rec_ready``, and say so in *Skipping lost lanes* (which now says
+       the opposite, whatever the table does).
+     - not yet covered. ``make test-usd`` skip runs with the record table
+       full at the skip and payload in the skipped allocations would catch
+       it (the R44 top-level case has only size-0 allocations, which carry no
+       fragments)
+   * - R50
+     - *Queues* (message protocol) and the message engine's kept slots. The
+       text takes 16 kept slots to be enough because ranging has at most 16
+       delays out, but deactivates share those slots. A lost ONU never
+       acknowledges its deactivate, which holds a slot for RETRY_LIMIT + 1
+       transmissions (32 frames at reset values). The CPU has filled the
+       pool down to the 16 kept slots with messages for other ONUs, and a
+       feeder cut loses 16 idle ONUs, whose deactivates take all of them.
+       ONU 20 then passes DRIFT_THRESHOLD2. Its deactivate is refused and
+       ranging is not told, so ONU 20 keeps ID 20 and its delay. The sweep
+       frees ID 20 after 128 to 256 frames, a new ONU is assigned it, and
+       both ONUs answer the delay message and every grant of ID 20, so their
+       bursts overlap. Fifteen corrections and one ranging delay out at once
+       use the kept slots up as well.
+     - serious
+     - Partly fixed (135ca6a, 750ed34). A ranging message now waits at
+       ``rng_msg_ready`` for a free slot instead of being refused. That is
+       enough only while (RETRY_LIMIT + 1) x TIMEOUT frames is shorter than
+       the ONU_COUNT frames for which a lost ID is held. In the 16-ONU build
+       at reset values (32 against 16 to 32 frames), or at 128 ONUs with
+       TIMEOUT 40, ID 20 can still be given out while its deactivate waits.
+       Open: keep a lost ID until its deactivate has gone out, with the
+       engine reporting a deactivate's first transmission as it does a
+       delay's.
+     - not yet covered (no test in the message engine or ranging documents
+       makes a deactivate wait for a slot)
+   * - R51
+     - *Delay messages* (ranging). The 16-entry event queue is said never to
+       overflow because at most 16 delays are out, but each delay gives two
+       events, its first transmission and its end. An event job may send a
+       message (a refused correction goes again at once), so it starts only
+       while ranging's four-entry message queue has room. A CPU transfer
+       that pauses between beats keeps ``rng_msg_ready`` low for as long as
+       it lasts. With Teqd 3, nine corrections reach the engine in frame
+       *k*, a CPU transfer then pauses between beats for six frames, and four
+       more corrections fill ranging's message queue. The sweep of *k* + 1
+       sends the nine (nine events), and their acknowledgments add nine
+       more, so the 17th event, an acknowledgment, is lost. That ONU's delay
+       bit stays set, so its hold never ends and one of the 16 delays is
+       gone for good. A lost first transmission of the context's delay
+       would leave the context waiting with no time-out.
+     - moderate
+     - Fixed in the text (135ca6a). The first transmission goes straight to
+       the context, and the queue holds 32 end events against a bound of 31
+       (16 delays and at most 15 replaced by the context).
+     - not yet covered (``make test-rng`` events with ``rng_msg_ready`` held
+       low for several frames and more than eight delays out would catch it)
+   * - R52
+     - *CPU message channels* (header) and *Queues*. A CPU transfer with
+       ONU 0xFF and header bit 32 set addresses ONU 255. In the 128-ONU
+       build it passes the CPU_BAD check, because the ONU is 0xFF, and the
+       message engine document calls it valid only with 256 ONUs. No
+       outcome is given, although there is no queue 255 (the broadcast queue
+       is queue 128), so a testbench cannot tell whether to expect CPU_BAD,
+       a 0x83 event or a message on the line.
+     - minor
+     - Fixed in the text (135ca6a). In a build of fewer than 256 ONUs the
+       transfer is discarded and counted in CPU_BAD.
+     - not yet covered (``onu_255`` runs in the 256-ONU build only)
+   * - R53
+     - *Ranging registers*, CONTROL. A write that sets ENABLE while Teqd is 0
+       is refused, but Teqd lives in the global CONTROL register, which
+       refuses nothing. Software sets ENABLE at Teqd 2 and then writes Teqd
+       0. Activation stays on, the ranging parameters carry Teqd 0 and every
+       response is discarded as RANGE_ERROR, which is the state that the
+       refusal was added to rule out.
+     - minor
+     - Fixed in the text (135ca6a). Teqd 0 freezes activation as a clear
+       ENABLE does, whenever it is written.
+     - not yet covered (the ranging test list names the refusal of ENABLE at
+       Teqd 0 only)
+   * - R54
+     - *Queue reports*. The text derives that a report is taken before map
+       *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps
+       after its own. Read with the section's own use of "counts in map
+       *M*", that is map *F* + Teqd + 2, but by the rule in *Where requests
+       meet* it counts in map *F* + Teqd + 3 at the latest, with Teqd + 2
+       maps of grants between. At Teqd 3 a burst at unit 78,000 of
+       upstream frame 10 is decoded after the sync of frame 14 and counts in
+       map 16, six maps on, with maps 11 to 15 taken off. A checker that
+       bounds the distance by Teqd + 2 fails there. The five kept maps are
+       right.
+     - minor
+     - Open. Say that the report counts in map *F* + Teqd + 3 at the latest,
+       so that at most Teqd + 2 maps of grants lie between.
+     - not yet covered (the top-level drain at Teqd 3 does not check the
+       distance)
+   * - R55
+     - *Delay messages* and *Ranging context* (ranging unit document). ONU 7
+       is being ranged with delay D1 out. The grant's burst comes 200 bits
+       late before D1's acknowledgment is taken, which either order allows,
+       so the context hands over correction D2 and the message engine ends
+       D1 as superseded. *Delay messages* clears the ONU's bit at any end
+       event and ignores an end event without a bit, so D1's failure clears
+       it and D2's acknowledgment is dropped, with D2 out and no bit set
+       (a 17th delay can then go out). *Ranging context* says D1's event is
+       only counted off and D2 counts as usual. The bound of 16 delays, on
+       which the kept slots and the event queue rest, holds only with the
+       second reading.
+     - minor
+     - Fixed in the text (135ca6a). *Delay messages* now keeps the bit set
+       for the new delay and counts the superseded delay's event off.
+     - ``make test-rng`` (a correction given up for a newer one, then lost)
+       follows the second reading
+   * - R56
+     - *Quiet windows* and *Discovery pipeline* (ranging unit document),
+       older text met on the way. The tap measures every quiet sub-window
+       that the aligner accepts from the window acknowledged last, and the
+       text relies on QUIET_PERIOD to keep the next acknowledgment behind
+       the last sub-window. A software window does not wait for that. At
+       Teqd 2, with 128 ONUs that each have a fixed burst in every frame
+       (so a window holds about 256 descriptors per frame, fixed bursts and
+       the sub-windows between them), ranging's window of 156,250 units
+       from unit 60,000 is taken at map *m*. A software window waiting
+       behind it is taken at map *m* + 3 and acknowledged in that map's
+       build, about 10,000 cycles after the sync of frame *m* + 2. The
+       aligner accepts descriptors only about 73 ahead of the receiver, so
+       the sub-windows of maps *m* + 1 and *m* + 2 (upstream frames that
+       begin at the syncs of *m* + 3 and *m* + 4) are accepted after that
+       acknowledgment. Their distances are taken from the software window's
+       start and come out negative, so every response in them is discarded
+       as RANGE_ERROR.
+     - minor
+     - Open. Queue each acknowledged frame and start, and move the tap's
+       reference when the aligner accepts the quiet descriptor with that
+       frame and start, rather than at the acknowledgment.
+     - not yet covered (``make test-rng`` has a software window's response
+       measured from its own start, with no ranging window before it)
+   * - R57
+     - *Queues* (message protocol), after the slot wait of R50. The pool has
+       no free slot, and a ranging deactivate waits with ``rng_msg_ready``
+       low for up to 32 frames. A CPU transfer arrives meanwhile. The text
+       says that a ranging message goes first when both wait, with
+       ``s_cpu_tready`` low while it is stored, and also that a refused CPU
+       message never lowers ``s_cpu_tready`` and the channel never blocks.
+       It does not say whether the transfer is taken and refused with a
+       0x83 event at once or waits behind the deactivate for those frames,
+       so a testbench cannot predict ``s_cpu_tready``.
+     - minor
+     - Open. State that a ranging message that waits for a slot does not
+       hold the ingress, so CPU transfers are still taken and refused.
+     - not yet covered
+   * - R58
+     - *Ranging messages* and *Queues*, with the limit on refused ranging
+       broadcasts (ranging unit document), which names a recovery for a
+       refused assign and parameters message but none for a disable. The CPU
+       keeps QUEUE_DEPTH (4) broadcasts queued, a discovery job hands an
+       assign (the fifth, accepted), and a disable command for ONU X with ID
+       7 follows before the sweep. The disable is the sixth and is refused,
+       and ranging is not told. X keeps ID 7 and is silent only because it is
+       no longer granted, and software cannot disable it again, because the
+       command no longer fits the state. A later enable frees ID 7 and sends
+       the enable message, whose ONU action does not make X forget its ID,
+       so the next ONU given ID 7 shares it with X and their bursts overlap.
+     - moderate
+     - Open. Never refuse a ranging disable for the broadcast queue's depth,
+       as for a delay or deactivate, or have the enable message make every
+       ONU with that serial number forget its ONU ID.
+     - not yet covered
