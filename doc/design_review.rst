@@ -656,12 +656,12 @@ rule that one of these cases ran into.
        ONU 3 ends when the engine is done, so a frame whose middle fragment
        was in burst 500 closes in burst 501 without the errored flag.
      - serious
-     - Open. Free an entry only once both the walk and the engine have
-       passed it, count the entries of queued ranges as taken for
-       ``bwa_rec_ready``, and say so in *Skipping lost lanes* (which now says
-       the opposite, whatever the table does).
+     - Fixed in the text. The table already takes its tail from the
+       engine's read pointer, the oldest queued range or the walk's head, in
+       that order, so ``bwa_rec_ready`` falls before a skipped entry can be
+       written again. *Skipping lost lanes* now says so.
      - not yet covered. ``make test-usd`` skip runs with the record table
-       full at the skip and payload in the skipped allocations would catch
+       full at the skip and payload in the skipped allocations would test
        it (the R44 top-level case has only size-0 allocations, which carry no
        fragments)
    * - R50
@@ -747,8 +747,9 @@ rule that one of these cases ran into.
        bounds the distance by Teqd + 2 fails there. The five kept maps are
        right.
      - minor
-     - Open. Say that the report counts in map *F* + Teqd + 3 at the latest,
-       so that at most Teqd + 2 maps of grants lie between.
+     - Fixed in the text. *Queue reports* now says that the report counts
+       in map *F* + Teqd + 3 at the latest, with at most Teqd + 2 maps of
+       grants between.
      - not yet covered (the top-level drain at Teqd 3 does not check the
        distance)
    * - R55

@@ -582,8 +582,9 @@ words and saturates at 0, and a saturated report is treated like any other.
 
 Five maps cover Teqd of 3. Upstream frame *F* ends (*F* + Teqd + 1) x 45,000
 cycles after T0, and a report decoded less than one frame time later is taken
-before map *F* + Teqd + 3 starts, so it counts at most Teqd + 2 maps after its
-own. The rule counts maps, not time, so it holds unchanged across a change of
+before map *F* + Teqd + 3 starts, so it counts in map *F* + Teqd + 3 at the
+latest, with at most Teqd + 2 maps of grants between its own and that one.
+The rule counts maps, not time, so it holds unchanged across a change of
 Teqd: frames already granted simply reach the allocator one map later or
 earlier, and stay inside the five kept maps while Teqd is at most 3.
 
