@@ -709,8 +709,9 @@ rule that one of these cases ran into.
      - Fixed in the text (135ca6a). The first transmission goes straight to
        the context, and the queue holds 32 end events against a bound of 31
        (16 delays and at most 15 replaced by the context).
-     - not yet covered (``make test-rng`` events with ``rng_msg_ready`` held
-       low for several frames and more than eight delays out would catch it)
+     - not yet covered (``make test-rng`` events with the message port's
+       ready held low for several frames and more than eight delays out
+       would catch it)
    * - R52
      - *CPU message channels* (header) and *Queues*. A CPU transfer with
        ONU 0xFF and header bit 32 set addresses ONU 255. In the 128-ONU
@@ -722,7 +723,8 @@ rule that one of these cases ran into.
      - minor
      - Fixed in the text (135ca6a). In a build of fewer than 256 ONUs the
        transfer is discarded and counted in CPU_BAD.
-     - not yet covered (``onu_255`` runs in the 256-ONU build only)
+     - not yet covered (the ONU 255 case of ``make test-msg`` runs in the
+       256-ONU build only)
    * - R53
      - *Ranging registers*, CONTROL. A write that sets ENABLE while Teqd is 0
        is refused, but Teqd lives in the global CONTROL register, which
