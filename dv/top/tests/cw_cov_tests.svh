@@ -108,14 +108,19 @@ class cw_ctl_alarm_bits_test extends cw_ctl_test;
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h0, slverr);
   endtask
 
-  // Counter RAM words, written while nothing counts on them
+  // Counter RAM words, written while nothing counts on them. The banks are
+  // 4,096 words tiled from 128 x 64 register-file macros, so port 0x300 is
+  // row 0 of tile 6 and port 0x010 row 16 of tile 0.
   task preload();
-    bit [11:0] us_port = 12'h300;
-    bit [11:0] ds_port = ds_ports[0];
-    tb_top.u_olt.u_stat.u_bank_us.g_ram[0].u_ram.ram_mem[us_port] = us_frames_base;
-    tb_top.u_olt.u_stat.u_bank_us.g_ram[1].u_ram.ram_mem[us_port] = us_bytes_base;
-    tb_top.u_olt.u_stat.u_bank_ds.g_ram[0].u_ram.ram_mem[ds_port] = ds_frames_base;
-    tb_top.u_olt.u_stat.u_bank_ds.g_ram[1].u_ram.ram_mem[ds_port] = ds_bytes_base;
+    if (ds_ports[0] != 12'h010) $fatal(1, "preload expects downstream port 0x010");
+    tb_top.u_olt.u_stat.u_bank_us.g_ram[0].u_ram.g_macros.g_tile[6].g_slice[0].g_128x64.u_macro.mem[0] =
+        us_frames_base;
+    tb_top.u_olt.u_stat.u_bank_us.g_ram[1].u_ram.g_macros.g_tile[6].g_slice[0].g_128x64.u_macro.mem[0] =
+        us_bytes_base;
+    tb_top.u_olt.u_stat.u_bank_ds.g_ram[0].u_ram.g_macros.g_tile[0].g_slice[0].g_128x64.u_macro.mem[16] =
+        ds_frames_base;
+    tb_top.u_olt.u_stat.u_bank_ds.g_ram[1].u_ram.g_macros.g_tile[0].g_slice[0].g_128x64.u_macro.mem[16] =
+        ds_bytes_base;
   endtask
 
   // Unit timeout: one decoder access with its acknowledgment held off
