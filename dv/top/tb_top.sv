@@ -151,7 +151,10 @@ module tb_top #(
     string dump_path;
     cw_env env;
     cw_top_test test;
-    reset_if.rst_n = 1'b0;
+    // A falling edge just after time 0 lets the asynchronous resets act at
+    // once, as they do in silicon, whatever state the run starts from.
+    reset_if.rst_n = 1'b1;
+    #0.5 reset_if.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
