@@ -82,11 +82,10 @@ class cw_env;
     regs = new(apb);
     dump = new(dump_path);
     begin
-      process thread = process::self();
-      string random_state = thread.get_randstate();
+      `CW_KEEP_RANDOM_BEGIN
       grant_model = new;
       grant_model.rx = rx;
-      thread.set_randstate(random_state);
+      `CW_KEEP_RANDOM_END
     end
   endfunction
 

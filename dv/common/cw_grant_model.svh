@@ -231,11 +231,10 @@ class cw_grant_model;
 
   function new();
     string range;
-    process thread = process::self();
-    string random_state = thread.get_randstate();
+    `CW_KEEP_RANDOM_BEGIN
     reset();
     if ($value$plusargs("GRANT_TRACE=%s", range)) void'($sscanf(range, "%d:%d", trace_first, trace_last));
-    thread.set_randstate(random_state);
+    `CW_KEEP_RANDOM_END
   endfunction
 
   function void reset();
@@ -869,24 +868,21 @@ class cw_grant_model;
   // agent's thread that calls it, so each entry point puts that state back
   // and the stimulus stays what it was without the model.
   function void apb_write(bit [23:0] address, bit [31:0] value, longint unsigned cycle);
-    process thread = process::self();
-    string random_state = thread.get_randstate();
+    `CW_KEEP_RANDOM_BEGIN
     apb_write_body(address, value, cycle);
-    thread.set_randstate(random_state);
+    `CW_KEEP_RANDOM_END
   endfunction
 
   function void sync_seen(longint unsigned cycle);
-    process thread = process::self();
-    string random_state = thread.get_randstate();
+    `CW_KEEP_RANDOM_BEGIN
     sync_seen_body(cycle);
-    thread.set_randstate(random_state);
+    `CW_KEEP_RANDOM_END
   endfunction
 
   function void take_map(longint unsigned frame, cw_map_entry map[$]);
-    process thread = process::self();
-    string random_state = thread.get_randstate();
+    `CW_KEEP_RANDOM_BEGIN
     take_map_body(frame, map);
-    thread.set_randstate(random_state);
+    `CW_KEEP_RANDOM_END
   endfunction
 
   function void describe(longint unsigned frame, cw_grant_burst expected[$],
