@@ -260,6 +260,7 @@ class cw_act_test extends cw_ctl_activation_test;
   task body_pool();
     bit slverr;
     bit [31:0] free;
+    bit filling = 1;
     env.regs.write(CW_UNIT_MSG, MsgQueueDepth, 15, slverr);
     enable_ranging(ranging_started);
     provision();
@@ -267,7 +268,7 @@ class cw_act_test extends cw_ctl_activation_test;
       begin : fill
         int id = 32;
         // 17 queues of 15 outgrow the 240 slots the CPU may take
-        forever begin
+        while (filling) begin
           if (env.cpu.to_block.size() < 4) begin
             cw_cpu_msg message = new;
             message.kind = CW_CPU_SEND;
@@ -283,7 +284,7 @@ class cw_act_test extends cw_ctl_activation_test;
     join_none
     activate();
     env.regs.read(CW_UNIT_MSG, 20'h02C, free, slverr);
-    disable fill;
+    filling = 0;
     env.cpu.to_block.delete();
     $display("activation: %0d CPU messages refused, %0d free slots at the end",
              count_events(CW_CPU_REFUSED, 0), free);

@@ -87,8 +87,8 @@ class cw_usd_skip_test extends cw_loss_test;
       if (env.rx.burst_record[i].onu == 0 && env.rx.burst_record[i].any_loss()) cut++;
     $display("upstream: %0d cut bursts of %0d size-0 allocations, longest deframer hold %0d cycles",
              cut, size0_allocs, usd_hold_longest);
-    env.check(cut == cut_frames.size(), $sformatf(
-              "%0d bursts of ONU 0 lost codewords, %0d planned", cut, cut_frames.size()));
+    env.check(cut == $size(cut_frames), $sformatf(
+              "%0d bursts of ONU 0 lost codewords, %0d planned", cut, $size(cut_frames)));
     check_allocations();
     check_ports();
     check_missing(0);
