@@ -97,9 +97,12 @@ test-top-mixed-default:
 test-top-classes:
 	$(call top_run,classes,classes,+WATCHDOG=3000000)
 
-# The same with the fixed structures two dozen short of the cap
+# The same with the fixed structures eight short of the cap, on three seeds,
+# with the wait bound at the cap checked on every map
 test-top-classes-cap:
 	$(call top_run,classes_cap,classes_cap,+WATCHDOG=3000000)
+	$(call top_run,s2_classes_cap,classes_cap,+WATCHDOG=3000000,,2)
+	$(call top_run,s3_classes_cap,classes_cap,+WATCHDOG=3000000,,3)
 
 # Design review S5 on the small reassembly buffer of the layout build
 test-top-backlog:

@@ -288,7 +288,7 @@ Dynamic bursts
 --------------
 
 The grant pass visits the ONUs starting at ONU *m* mod ONU_COUNT for map *m*
-and wrapping round, and skips the ONUs that are not active or have no
+(or at the resume point below) and wrapping round, and skips the ONUs that are not active or have no
 non-fixed allocations. For each ONU it walks the ONU's allocations in
 ascending ID order and gives each its grant *G* = *G_a* + *G_s*. An
 allocation gets a structure in the burst when *G* > 0 or it is polled, and
@@ -302,6 +302,40 @@ allocation structures. Sub-windows past the cap are left out of the map
 (nothing else is placed in their time either), and a ranging request that
 finds the map at the cap waits as if it found no room. The room kept for a
 ranging burst that is not placed returns to the dynamic structures.
+
+The rotating start alone does not keep an allocation from waiting for ever at
+the cap. When the ONUs ahead of it in the pass ask for more structures than
+the map has left, it gets one only in the maps whose pass starts at or just
+before its own ONU, and none at all when its own ONU's lower IDs use up the
+room. So the first allocation that a normal map defers at the cap becomes
+the resume point, ONU *o* and allocation *a*. The grant pass of the next
+normal map starts at ONU *o*, and in that first visit it leaves out the
+allocations of *o* below *a*, which get no structure in that map (their grant
+or poll waits, as a deferred one does). The pass then goes on round the ONUs
+as usual. A map that defers nothing at the cap leaves no resume point, and
+the map after it starts at ONU *m* mod ONU_COUNT again. A fallback map keeps
+the resume point as it was, a commit keeps it, and reset clears it.
+
+In this way the grant pass works round the dynamic list like a round robin
+whenever the cap is met. Take *N* as the number of non-fixed allocations of
+the active ONUs and *R* as the room a map leaves for dynamic structures, that
+is 2 x ALLOC_COUNT less the fixed structures, the ranging structure and the
+sub-windows. Every map that meets the cap hands out *R* structures from the
+resume point on, so an allocation that asks for a grant or a poll in every
+map is deferred at the cap in at most ceil(*N* / *R*) maps in a row. Only
+maps with *R* of at least 1 count, and *R* is the smallest of them. The bound
+holds while the table and ONU activity stay as they are and no burst is
+deferred whole by placement. An allocation left out of a resumed ONU can wait
+one map more.
+
+For example, 22 non-fixed allocations on six ONUs that are polled in every
+map, with 248 fixed structures at 128 IDs, leave *R* = 8 and a bound of 3
+maps. Under the rotating start alone, an allocation of the sixth of those
+ONUs got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
+assured rate of 597 words was not drained 52 maps later (``make
+test-top-classes-cap``, seed 1). With the resume point the same run drains
+every queue after 28 maps and no allocation is deferred at the cap in more
+than 4 maps in a row, within its bound.
 
 Before an ONU's allocations are walked, its burst gets a word limit from the
 longest free interval *L* left at the cursor (counting the rest of the

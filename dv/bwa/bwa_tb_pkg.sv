@@ -268,6 +268,10 @@ package bwa_tb_pkg;
     int quiet_acks[$];
     bit quiet_ack_pending;
     int range_misses;
+    // first allocation deferred at the structure cap in the last normal map
+    bit resume_valid;
+    int resume_onu;
+    int resume_alloc;
     bit range_none;
     int range_acks;
     int granted[int];
@@ -338,6 +342,9 @@ package bwa_tb_pkg;
       quiet_acks.delete();
       quiet_ack_pending = 0;
       range_misses = 0;
+      resume_valid = 0;
+      resume_onu = 0;
+      resume_alloc = 0;
       range_none = 0;
       range_acks = 0;
       class_words = '{0, 0, 0, 0};
@@ -618,6 +625,8 @@ package bwa_tb_pkg;
       bwa_table t = banks[active];
       int quiet_first[], quiet_last[], longest_after[];
       int free, charge, budget, room, used;
+      int first_onu, capped_onu, capped_alloc;
+      bit resuming, capped;
       int poll_new[];
       bit polled[];
       int assured_words[];
@@ -711,12 +720,16 @@ package bwa_tb_pkg;
         end else range_misses++;
       end else range_misses = 0;
 
-      // grant pass from the rotating start
+      // grant pass from the rotating start, or from where the last map met
+      // the cap
       used = 0;
       placed_count = 0;
       deferred_count = 0;
+      first_onu = resume_valid ? resume_onu : frame % onu_count;
+      resuming = resume_valid;
+      capped = 0;
       for (int k = 0; k < onu_count; k++) begin
-        int o = (frame + k) % onu_count;
+        int o = (first_onu + k) % onu_count;
         profile_t p = t.onus[o];
         bit slot = flags[o] && !has_fixed[active][o];
         int budget_saved = budget;
@@ -736,6 +749,7 @@ package bwa_tb_pkg;
           alloc_t e = t.allocs[a];
           demand_t d = state[a];
           int max_rate = int'(e.rates[31:16]);
+          bit skipped = resuming && k == 0 && a < resume_alloc;
           int assured = (e.cls == 3) ? 0 : min2(d.demand, int'(e.rates[15:0]));
           int want = (e.cls == 1 || max_rate <= assured) ? 0 : min2(d.demand - assured, max_rate - assured);
           int budget_words = min2(p.rate ? budget / 2 : budget / 5, 65535);
@@ -746,6 +760,12 @@ package bwa_tb_pkg;
               ((share_room == 0) ? 0 : ((share_room > 65535) ? 65535 : share_room - 1));
           int share = min2(min2(want, d.credit), min2(budget_words, room_words));
           int size = assured_given + share;
+          if (skipped) continue;
+          if ((size > 0 || polled_given) && used >= room && !capped) begin
+            capped = 1;
+            capped_onu = o;
+            capped_alloc = a;
+          end
           if ((size > 0 || polled_given) && used < room) begin
             b.grants.push_back('{alloc: a, size: size, demand: d.demand - size,
                                  credit: d.credit - share, age: d.age});
@@ -781,6 +801,9 @@ package bwa_tb_pkg;
           deferred_count++;
         end
       end
+      resume_valid = capped;
+      resume_onu = capped_onu;
+      resume_alloc = capped_alloc;
 
       // quiet sub-windows after the last burst
       if (window) begin

@@ -57,11 +57,17 @@ class cw_grant_state;
   int msg_count[int];
   // non-fixed grants of each allocation by map
   int granted[int][longint];
+  // first allocation deferred at the structure cap in the last map
+  bit resume_valid;
+  int resume_onu;
+  int resume_alloc;
 
   function bit same(cw_grant_state other);
     if (!same_values(demand, other.demand) || !same_values(credit, other.credit)
         || !same_values(age, other.age) || !same_values(poll, other.poll)
-        || !same_values(msg_count, other.msg_count) || granted.num() != other.granted.num())
+        || !same_values(msg_count, other.msg_count) || granted.num() != other.granted.num()
+        || resume_valid != other.resume_valid || resume_onu != other.resume_onu
+        || resume_alloc != other.resume_alloc)
       return 0;
     foreach (granted[a]) begin
       if (!other.granted.exists(a) || granted[a].num() != other.granted[a].num()) return 0;
@@ -94,6 +100,9 @@ class cw_grant_state;
     state_copy.poll = poll;
     state_copy.msg_count = msg_count;
     state_copy.granted = granted;
+    state_copy.resume_valid = resume_valid;
+    state_copy.resume_onu = resume_onu;
+    state_copy.resume_alloc = resume_alloc;
     return state_copy;
   endfunction
 endclass
@@ -108,6 +117,11 @@ class cw_grant_counts;
   int unsigned forced;
   int unsigned deferred;
   int unsigned slots;
+  // for the wait bound: dynamic room, dynamic allocations, and the
+  // allocations deferred at the cap in this map
+  int room;
+  int dynamic;
+  bit capped_allocs[int];
 
   function void add(cw_grant_counts other);
     budget_cut += other.budget_cut;
@@ -226,6 +240,11 @@ class cw_grant_model;
   int unsigned most_candidates;
   int unsigned candidates_dropped;
   int unsigned quiet_maps;
+  // maps in a row that each allocation has been deferred at the cap, and
+  // the fewest dynamic structures of those maps
+  int cap_wait[int];
+  int cap_room[int];
+  int unsigned longest_cap_wait;
   string skip_reason;
   bit stopped;
 
@@ -251,6 +270,8 @@ class cw_grant_model;
     sync_cycles.delete();
     map_tables.delete();
     commit_pending_until = 0;
+    cap_wait.delete();
+    cap_room.delete();
     next_record = 0;
     ranging_on = 0;
     stopped = 0;
@@ -568,9 +589,13 @@ class cw_grant_model;
     end
     if (budget < 0) budget = 0;
 
-    // grant pass, one burst per ONU from ONU frame mod ONU_COUNT on
+    // grant pass, one burst per ONU from ONU frame mod ONU_COUNT on, or from
+    // the allocation that the last map deferred first at the cap
+    next.resume_valid = 0;
+    counts.room = cap - structures;
+    foreach (list[onu]) if (table_used.enabled_onu(onu, onu_count)) counts.dynamic += list[onu].size();
     for (int step = 0; step < onu_count; step++) begin
-      int onu = (frame + step) % onu_count;
+      int onu = ((previous.resume_valid ? previous.resume_onu : frame) + step) % onu_count;
       bit rate;
       int overhead, charge, longest, limit, assured_room, share_room, words;
       longint saved_budget = budget;
@@ -609,6 +634,9 @@ class cw_grant_model;
         bit headed = assured > 0 || poll;
         int share = 0;
 
+        // a resumed ONU starts at the resume point
+        if (previous.resume_valid && step == 0 && a < previous.resume_alloc) continue;
+
         // an assured grant cut to 0 is no grant and takes no room
         if (assured > 0) begin
           if (assured_room >= 2) begin
@@ -642,6 +670,12 @@ class cw_grant_model;
         if (assured + share == 0 && !poll) continue;
         if (structures >= cap) begin
           counts.capped++;
+          counts.capped_allocs[a] = 1;
+          if (!next.resume_valid) begin
+            next.resume_valid = 1;
+            next.resume_onu = onu;
+            next.resume_alloc = a;
+          end
           continue;
         end
         structures++;
@@ -850,6 +884,7 @@ class cw_grant_model;
     check(kept.size() != 0, $sformatf(
           "map %0d: %0d dynamic bursts, and none of the %0d states kept gives them", frame,
           seen.size(), candidates.size()));
+    if (kept.size() != 0) check_cap_wait(frame, kept[0].counts);
     if (kept.size() == 0) begin
       describe(frame, fallback_bursts, seen);
       kept.push_back(fallback);
@@ -862,6 +897,34 @@ class cw_grant_model;
     end
     candidates = kept;
     foreach (candidates[c]) candidates[c].state.forget(longint'(frame) - kept_maps);
+  endfunction
+
+  // Wait bound at the structure cap. An allocation deferred at the cap in
+  // maps in a row must get its structure within ceil(N / R) of them, where N
+  // is the number of dynamic allocations and R the fewest dynamic structures
+  // left in those maps. A map with no room left counts neither way.
+  function void check_cap_wait(longint unsigned frame, cw_grant_counts counts);
+    int done[$];
+    if (counts.room <= 0) return;
+    foreach (cap_wait[a]) if (!counts.capped_allocs.exists(a)) done.push_back(a);
+    foreach (done[i]) begin
+      cap_wait.delete(done[i]);
+      cap_room.delete(done[i]);
+    end
+    foreach (counts.capped_allocs[a]) begin
+      int bound;
+      if (!cap_wait.exists(a)) begin
+        cap_wait[a] = 0;
+        cap_room[a] = counts.room;
+      end
+      cap_wait[a]++;
+      if (counts.room < cap_room[a]) cap_room[a] = counts.room;
+      if (cap_wait[a] > longest_cap_wait) longest_cap_wait = cap_wait[a];
+      bound = (counts.dynamic + cap_room[a] - 1) / cap_room[a];
+      check(cap_wait[a] <= bound, $sformatf(
+            "map %0d: allocation %0d deferred at the structure cap in %0d maps in a row, bound %0d (%0d allocations, room %0d)",
+            frame, a, cap_wait[a], bound, counts.dynamic, cap_room[a]));
+    end
   endfunction
 
   // The model creates objects, which would draw on the random state of the
@@ -908,10 +971,10 @@ class cw_grant_model;
     if (stopped)
       $display("grants: model stopped after %0d maps: %s", maps_compared, skip_reason);
     $display(
-        "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap, %0d bursts deferred, at most %0d states kept",
+        "grants: %0d maps compared (%0d with quiet sub-windows), %0d dynamic bursts and %0d grants, %0d maps with reports near their start, %0d shares, %0d cut by the budget, %0d assured grants cut, %0d polls, %0d message slots (%0d with a forced grant), %0d deferred at the cap (at most %0d maps in a row), %0d bursts deferred, at most %0d states kept",
         maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps,
         totals.shares, totals.budget_cut, totals.assured_cut, totals.polls, totals.slots,
-        totals.forced, totals.capped, totals.deferred, most_candidates);
+        totals.forced, totals.capped, longest_cap_wait, totals.deferred, most_candidates);
     check(candidates_dropped == 0, $sformatf(
           "%0d states dropped past the %0d kept, so a later map may fail for want of the right one",
           candidates_dropped, max_candidates));

@@ -1,9 +1,10 @@
 // Class engine: the demand pass and the grant pass over the dynamic list.
 // The demand pass takes in the reports of the last epoch, ages demand, adds
 // credit and charges every ONU's assured-only burst to the budget. The grant
-// pass visits the ONUs from a rotating start, sizes each ONU's dynamic burst
-// from its assured grants and its shares of the budget, and hands the burst
-// to placement. A deferred burst rolls back its grants, budget and count.
+// pass visits the ONUs from a rotating start, or from the first allocation
+// that the last map deferred at the structure cap, sizes each ONU's dynamic
+// burst from its assured grants and its shares of the budget, and hands the
+// burst to placement. A deferred burst rolls back its grants, budget and count.
 // Both passes take one allocation every two cycles, which leaves every other
 // read of the demand table to software.
 module cw_bwa_class #(
@@ -183,6 +184,18 @@ module cw_bwa_class #(
   wire [           16:0] room_taken_s3;
   wire [           16:0] room_alone_s3;
   wire                   structure_s3;
+  wire                   capped_s3;
+  wire                   skip_s3;
+
+  // first allocation deferred at the cap, in this map and in the last one
+  reg                    capped_seen;
+  reg  [     ONU_AW-1:0] capped_onu;
+  reg  [   ALLOC_AW-1:0] capped_alloc;
+  reg                    resume_valid;
+  reg  [     ONU_AW-1:0] resume_onu;
+  reg  [   ALLOC_AW-1:0] resume_alloc;
+  reg                    resume_map;
+  reg                    resume_skip;
 
   // ONU being summed or sized
   reg  [     ONU_AW-1:0] onu_cur;
@@ -273,6 +286,9 @@ module cw_bwa_class #(
   // so both are compared at a common width.
   assign quiet_count_wide = {{(32 - GAP_AW) {1'b0}}, cls_quiet_count};
   assign room_wide = {{(30 - ALLOC_AW) {1'b0}}, room_after_range};
+  // the resumed ONU leaves out its allocations ahead of the resume point
+  assign skip_s3 = resume_skip && (alloc_s3 < resume_alloc);
+
   assign room_after_range = (cls_range_request && (structure_room != {(ALLOC_AW + 2) {1'b0}})) ?
       structure_room - 1'b1 : structure_room;
 
@@ -405,6 +421,14 @@ module cw_bwa_class #(
       len_rate <= 1'b0;
       len_overhead <= 12'd0;
       len_flight <= 4'd0;
+      capped_seen <= 1'b0;
+      capped_onu <= {ONU_AW{1'b0}};
+      capped_alloc <= {ALLOC_AW{1'b0}};
+      resume_valid <= 1'b0;
+      resume_onu <= {ONU_AW{1'b0}};
+      resume_alloc <= {ALLOC_AW{1'b0}};
+      resume_map <= 1'b0;
+      resume_skip <= 1'b0;
     end else begin
       cls_demand_done <= 1'b0;
       cls_grant_done <= 1'b0;
@@ -449,7 +473,9 @@ module cw_bwa_class #(
               cls_deferred_count <= 16'd0;
               cls_range_placed <= 1'b0;
               onu_visited <= {(ONU_AW + 1) {1'b0}};
-              onu_next <= cls_first_onu;
+              onu_next <= resume_valid ? resume_onu : cls_first_onu;
+              resume_map <= resume_valid;
+              capped_seen <= 1'b0;
               structure_room <= cls_structure_room;
               cls_state <= ST_ROOM;
             end
@@ -536,6 +562,7 @@ module cw_bwa_class #(
             onu_words <= 18'd0;
             onu_structures <= {(ALLOC_AW + 1) {1'b0}};
             onu_first_taken <= 1'b0;
+            resume_skip <= resume_map && (onu_visited == {(ONU_AW + 1) {1'b0}});
             grant_saved <= grant_ptr;
             structures_saved <= structures;
             walk_index <= cls_slot_rdata[2*ALLOC_AW+1-:ALLOC_AW+1];
@@ -648,6 +675,9 @@ module cw_bwa_class #(
 
           ST_FLUSH: begin
             if (cls_place_flushed) begin
+              resume_valid <= capped_seen;
+              resume_onu <= capped_onu;
+              resume_alloc <= capped_alloc;
               cls_grants <= grant_ptr;
               cls_grant_done <= 1'b1;
               cls_state <= ST_IDLE;
@@ -692,6 +722,11 @@ module cw_bwa_class #(
           onu_first_demand <= demand_s3;
           onu_first_credit <= credit_s3;
           onu_first_age <= age_s3;
+        end
+        if (capped_s3 && !capped_seen) begin
+          capped_seen  <= 1'b1;
+          capped_onu   <= onu_s3;
+          capped_alloc <= alloc_s3;
         end
         if (structure_s3) begin
           grant_ptr <= grant_ptr + 1'b1;
@@ -742,6 +777,7 @@ module cw_bwa_class #(
       .gnt_structures    (structures),
       .gnt_structure_room(structure_room),
       .gnt_grant_ptr     (grant_ptr[ALLOC_AW-1:0]),
+      .gnt_skip          (skip_s3),
       .issue_s3          (issue_s3),
       .alloc_s3          (alloc_s3),
       .demand_s3         (demand_s3),
@@ -757,6 +793,7 @@ module cw_bwa_class #(
       .room_taken_s3     (room_taken_s3),
       .room_alone_s3     (room_alone_s3),
       .structure_s3      (structure_s3),
+      .capped_s3         (capped_s3),
       .write_s4          (write_s4),
       .addr_s4           (addr_s4),
       .grant_s4          (grant_s4),

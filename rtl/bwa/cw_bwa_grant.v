@@ -20,6 +20,7 @@ module cw_bwa_grant #(
     input wire [ALLOC_AW+1:0] gnt_structures,
     input wire [ALLOC_AW+1:0] gnt_structure_room,
     input wire [ALLOC_AW-1:0] gnt_grant_ptr,
+    input wire                gnt_skip,
 
     // allocation at stage 3
     input wire                issue_s3,
@@ -39,6 +40,7 @@ module cw_bwa_grant #(
     output wire [16:0] room_taken_s3,
     output wire [16:0] room_alone_s3,
     output wire        structure_s3,
+    output wire        capped_s3,
 
     // grant list write
     output reg                write_s4,
@@ -85,7 +87,8 @@ module cw_bwa_grant #(
   assign room_taken_s3 = gnt_share_room - {1'b0, share_taken_s3};
   assign room_alone_s3 = gnt_share_room - {1'b0, share_alone_s3} - {16'd0, share_alone_s3 != 16'd0};
   assign grant_s3 = {1'b0, assured_given_s3} + {1'b0, share_s3};
-  assign structure_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && structures_open;
+  assign structure_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && structures_open && !gnt_skip;
+  assign capped_s3 = (taken_given_s3 || (share_alone_s3 != 16'd0)) && !structures_open && !gnt_skip;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
