@@ -575,18 +575,22 @@ least it lowers the backlog: a grant that ends in a cut frame leaves a new
 header to send, and a grant of one word carries no data at all. Taking off
 whole grants would leave a tail of a few words that grants of one word never
 drain. A poll (size 0) counts 0. The allocator keeps the grants of its five
-most recent maps only (*M* - 5 to *M* - 1), so a report from map *M* - 6 or
-earlier has all five taken off and the older ones not. Fixed grants are never
-taken off, and the grants of fallback maps are 0. The subtraction is in whole
-words and saturates at 0, and a saturated report is treated like any other.
+most recent maps only (*M* - 5 to *M* - 1), so a report from map *M* - 6 has
+all five taken off. A report from map *M* - 7 or earlier is stale, because the
+grants of map *F* + 1 are no longer kept. It is dropped, as if it had not
+been sent, and counted in STALE_REPORTS. Fixed grants are never taken off,
+and the grants of fallback maps are 0. The subtraction is in whole words and
+saturates at 0, and a saturated report is treated like any other.
 
 Five maps cover Teqd of 3. Upstream frame *F* ends (*F* + Teqd + 1) x 45,000
 cycles after T0, and a report decoded less than one frame time later is taken
 before map *F* + Teqd + 3 starts, so it counts in map *F* + Teqd + 3 at the
 latest, with at most Teqd + 2 maps of grants between its own and that one.
 The rule counts maps, not time, so it holds unchanged across a change of
-Teqd: frames already granted simply reach the allocator one map later or
-earlier, and stay inside the five kept maps while Teqd is at most 3.
+Teqd. Frames already granted simply reach the allocator one map later or
+earlier, and stay inside the five kept maps while Teqd is at most 3. A report
+that the deframer holds longer is dropped rather than granted twice, and the
+allocation is granted again from its next report, which a poll brings.
 
 After a reset no grants are kept, so the first reports are taken whole.
 Grants stay with their allocation ID across a commit, as demand does.

@@ -209,6 +209,7 @@
 #define CW_BWA_QUIET_START 0x0002Cu
 #define CW_BWA_DYNAMIC 0x00030u
 #define CW_BWA_RANGE_OVERHEAD 0x00034u
+#define CW_BWA_STALE_REPORTS 0x00038u
 #define CW_BWA_ALLOC(id, word) (0x10000u + 16u * (unsigned)(id) + 4u * (unsigned)(word))
 #define CW_BWA_ONU(onu) (0x30000u + 4u * (unsigned)(onu))
 #define CW_BWA_DEMAND(id) (0x40000u + 4u * (unsigned)(id))

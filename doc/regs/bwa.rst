@@ -37,6 +37,9 @@ Offset  Name           Type Description
                             recent map that was not a fallback map
 0x034   RANGE_OVERHEAD RW   Bits 11:0: units of guard, preamble and delimiter
                             in front of a ranging burst, reset 64
+0x038   STALE_REPORTS  RO   Reports of non-fixed allocations dropped because
+                            their burst's map is older than the kept maps,
+                            wrapping at 2^32
 0x10000 ALLOC[n]       RW   Allocation table, shadow bank, 16 bytes per
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*

@@ -255,6 +255,11 @@ package bwa_tb_pkg;
     bit kept_used[5];
     int kept_grants[5][int];
     int kept_slot;
+    // the map that last left the kept slots, and the reports dropped as
+    // older than it
+    int retired_first;
+    bit retired_used;
+    int stale_reports;
     bit quiet_running;
     int quiet_left;
     int placed_count;
@@ -335,6 +340,9 @@ package bwa_tb_pkg;
         kept_grants[k].delete();
       end
       kept_slot = 4;
+      retired_first = 0;
+      retired_used = 0;
+      stale_reports = 0;
       map_items.delete();
       desc_items.delete();
       rec_items.delete();
@@ -510,6 +518,18 @@ package bwa_tb_pkg;
       end
     endfunction
 
+    // A report is stale when the five kept maps and the one before them all
+    // started after its burst, so grants it did not see are no longer kept
+    function bit stale(int report_seq);
+      int ahead = (retired_first - report_seq) & 16'hffff;
+      if (!retired_used || ahead < 1 || ahead > 32767) return 0;
+      foreach (kept_first[k]) begin
+        ahead = (kept_first[k] - report_seq) & 16'hffff;
+        if (!kept_used[k] || ahead < 1 || ahead > 32767) return 0;
+      end
+      return 1;
+    endfunction
+
     // grants of the kept maps whose first descriptor comes after the report's,
     // each one word short
     function int crossing(int alloc, int report_seq);
@@ -648,6 +668,10 @@ package bwa_tb_pkg;
           alloc_t e = t.allocs[a];
           int assured, want, max_rate = int'(e.rates[31:16]);
           demand_t d = state[a];
+          if (reports.exists(a) && stale(report_seqs[a])) begin
+            reports.delete(a);
+            stale_reports++;
+          end
           if (reports.exists(a)) begin
             d.demand = max2(reports[a] - crossing(a, report_seqs[a]), 0);
             d.age = 0;
@@ -824,6 +848,8 @@ package bwa_tb_pkg;
       int map_total = 0;
       int map_index = 0;
       kept_slot = (kept_slot + 1) % 5;
+      retired_first = kept_first[kept_slot];
+      retired_used = kept_used[kept_slot];
       kept_used[kept_slot] = 1;
       kept_first[kept_slot] = seq & 16'hffff;
       kept_grants[kept_slot].delete();

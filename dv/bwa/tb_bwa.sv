@@ -21,6 +21,7 @@ module tb_bwa_env #(
   localparam bit [19:0] REG_QUIET_START = 20'h0002c;
   localparam bit [19:0] REG_DYNAMIC = 20'h00030;
   localparam bit [19:0] REG_RANGE_OVERHEAD = 20'h00034;
+  localparam bit [19:0] REG_STALE_REPORTS = 20'h00038;
   localparam bit [19:0] WIN_DEMAND = 20'h40000;
   localparam int DEADLINE = 36000;
   localparam longint WATCHDOG = 3_000_000;
@@ -860,9 +861,9 @@ module tb_bwa_env #(
     bwa_table t = model.banks[model.active].copy();
     int alloc[$], words[$], seqs[$];
     int per_map[$];
-    int first_seq;
+    int first_seq, before_seq, model_stale;
     int cycles, granted_before, taken, demand;
-    bit [31:0] rdata;
+    bit [31:0] rdata, stale_before;
     foreach (t.allocs[a]) t.allocs[a].en = 0;
     foreach (t.onus[o]) t.onus[o].en = 0;
     t.onus[1] = '{en: 1, rate: 0, period: 0, overhead: 30};
@@ -890,10 +891,8 @@ module tb_bwa_env #(
     // The ONU saw 2,000 left after the first grant. The two grants after it
     // cover that but for a word each, which is all that is granted again.
     send_reports('{7}, '{2000}, '{first_seq});
-    for (int f = 0; f < 2; f++) begin
-      sync();
-      drain(cycles);
-    end
+    sync();
+    drain(cycles);
     demand = 2000 - (per_map[1] - 1) - (per_map[2] - 1);
     check(demand == 2 && rec_granted[7] == 3000 + demand, $sformatf(
           "backlog of 3,000 with a crossing report granted %0d words in all, expected %0d",
@@ -901,7 +900,10 @@ module tb_bwa_env #(
     cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
     check(rdata == 0, $sformatf("demand after the crossing report reads %0d", rdata));
 
-    // A report older than the kept maps has all five taken off.
+    // A report from the map before the five kept ones has all five taken
+    // off. One from before that is dropped and counted as stale. The last
+    // map granted the two words, so its burst is the newest descriptor.
+    before_seq = int'(desc_last_seq);
     send_reports('{7}, '{2500});
     per_map.delete();
     for (int f = 0; f < 5; f++) begin
@@ -914,13 +916,27 @@ module tb_bwa_env #(
     foreach (per_map[f]) taken += (per_map[f] > 0) ? per_map[f] - 1 : 0;
     check(taken == 2497, $sformatf("the kept maps granted %0d words less one a grant, not 2,497",
                                    taken));
-    send_reports('{7}, '{4000}, '{first_seq});
+    cfg_read(REG_STALE_REPORTS, stale_before);
+    model_stale = model.stale_reports;
+    send_reports('{7}, '{4000}, '{before_seq});
     sync();
     drain(cycles);
     demand = 4000 - taken;
     cfg_read(WIN_DEMAND + 20'(7 * 4), rdata);
     check(rdata == 32'((demand > 1000) ? demand - 1000 : 0), $sformatf(
           "old report of 4,000 with %0d words taken off leaves demand %0d", taken, rdata));
+    demand = (demand > 1000) ? demand - 1000 : 0;
+    granted_before = rec_granted[7];
+    send_reports('{7}, '{4000}, '{first_seq});
+    sync();
+    drain(cycles);
+    check(rec_granted[7] - granted_before == demand, $sformatf(
+          "stale report of 4,000: %0d words granted after it, expected %0d", rec_granted[7] - granted_before,
+          demand));
+    cfg_read(REG_STALE_REPORTS, rdata);
+    check(rdata - stale_before == 1 && model.stale_reports - model_stale == 1, $sformatf(
+          "STALE_REPORTS went from %0d to %0d, model from %0d to %0d, after one stale report",
+          stale_before, rdata, model_stale, model.stale_reports));
     check_demand(2);
   endtask
 

@@ -203,14 +203,16 @@ module cw_bwa_class_checker (
 endmodule
 
 // Report banks: a report is only ever lowered by the grants taken off it,
-// a report of the newest kept map loses nothing, and a slot taken by a new
-// map starts with no grants
+// a report of the newest kept map loses nothing, a stale report refreshes
+// nothing, and a slot taken by a new map starts with no grants
 module cw_bwa_reports_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        take_s1,
     input logic        take_s3,
     input logic        fresh_s3,
+    input logic        stale_s3,
+    input logic        rep_fresh,
     input logic [ 2:0] report_after,
     input logic [84:0] masked_s2,
     input logic [23:0] report_s3,
@@ -227,6 +229,10 @@ module cw_bwa_reports_checker (
   assert property (@(posedge clk) disable iff (!rst_n) take_s1 && (report_after == 3'd0) |=> masked_s2 == 85'd0)
   else $error("grants taken off a report of the newest map");
 
+  stale_report_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) take_s3 && stale_s3 |=> !rep_fresh)
+  else $error("stale report taken as fresh");
+
   no_grant_at_slot_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(rep_keep_start && rep_keep_valid))
   else $error("grant kept in the cycle a new map takes its slot");
@@ -239,6 +245,8 @@ bind cw_bwa_reports cw_bwa_reports_checker u_reports_checker (
     .take_s1       (take_s1),
     .take_s3       (take_s3),
     .fresh_s3      (fresh_s3),
+    .stale_s3      (stale_s3),
+    .rep_fresh     (rep_fresh),
     .report_after  (report_after),
     .masked_s2     ({masked_s2[4], masked_s2[3], masked_s2[2], masked_s2[1], masked_s2[0]}),
     .report_s3     (report_s3),

@@ -148,6 +148,7 @@ module cw_bwa #(
   reg [2:0] range_misses;
   reg [31:0] reg_map_cycles;
   reg [31:0] reg_misses;
+  reg [31:0] reg_stale_reports;
   reg [31:0] reg_check_cycles;
   reg [31:0] reg_dynamic;
   reg [SCHED_AW-1:0] sched_length[0:1];
@@ -245,6 +246,7 @@ module cw_bwa #(
   wire [63:0] rep_demand;
   wire [23:0] rep_report;
   wire rep_fresh;
+  wire rep_stale;
   wire rep_write;
   wire [ALLOC_AW-1:0] rep_write_alloc;
   wire [63:0] rep_write_data;
@@ -444,6 +446,7 @@ module cw_bwa #(
       range_misses <= 3'd0;
       reg_map_cycles <= 32'd0;
       reg_misses <= 32'd0;
+      reg_stale_reports <= 32'd0;
       reg_check_cycles <= 32'd0;
       reg_dynamic <= 32'd0;
       for (onu = 0; onu < 2; onu = onu + 1) begin
@@ -545,6 +548,11 @@ module cw_bwa #(
       end
       if (ord_done) begin
         order_seen <= 1'b1;
+      end
+
+      // stale reports are counted once, as the demand pass reads them
+      if (rep_stale && (map_state == MAP_DEMAND)) begin
+        reg_stale_reports <= reg_stale_reports + 1'b1;
       end
 
       if (building && deadline_hit) begin
@@ -789,6 +797,7 @@ module cw_bwa #(
       }),
       .reg_map_cycles(reg_map_cycles),
       .reg_misses(reg_misses),
+      .reg_stale_reports(reg_stale_reports),
       .reg_structures(sched_structures[bank]),
       .reg_bursts(sched_bursts[bank]),
       .reg_check_cycles(reg_check_cycles),
@@ -891,6 +900,7 @@ module cw_bwa #(
       .rep_demand     (rep_demand),
       .rep_report     (rep_report),
       .rep_fresh      (rep_fresh),
+      .rep_stale      (rep_stale),
       .rep_write      (rep_write),
       .rep_write_alloc(rep_write_alloc),
       .rep_write_data (rep_write_data)

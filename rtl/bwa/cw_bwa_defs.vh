@@ -110,6 +110,7 @@ localparam [19:0] BWA_REG_QUIET = 20'h00028;
 localparam [19:0] BWA_REG_QUIET_START = 20'h0002c;
 localparam [19:0] BWA_REG_DYNAMIC = 20'h00030;
 localparam [19:0] BWA_REG_RANGE_OVERHEAD = 20'h00034;
+localparam [19:0] BWA_REG_STALE_REPORTS = 20'h00038;
 
 // ranging bursts leave room for a guard, preamble and delimiter of this many
 // units until software sets the register

@@ -27,6 +27,7 @@ module cw_bwa_regs #(
     input wire [         6:0] reg_status,
     input wire [        31:0] reg_map_cycles,
     input wire [        31:0] reg_misses,
+    input wire [        31:0] reg_stale_reports,
     input wire [ALLOC_AW+3:0] reg_structures,
     input wire [        15:0] reg_bursts,
     input wire [        31:0] reg_check_cycles,
@@ -117,6 +118,7 @@ module cw_bwa_regs #(
       end
       BWA_REG_MAP_CYCLES: cfg_reg_rdata = reg_map_cycles;
       BWA_REG_MISSES: cfg_reg_rdata = reg_misses;
+      BWA_REG_STALE_REPORTS: cfg_reg_rdata = reg_stale_reports;
       BWA_REG_STRUCTURES: cfg_reg_rdata = {{(28 - ALLOC_AW) {1'b0}}, reg_structures};
       BWA_REG_BURSTS: cfg_reg_rdata = {16'd0, reg_bursts};
       BWA_REG_CHECK_CYCLES: cfg_reg_rdata = reg_check_cycles;

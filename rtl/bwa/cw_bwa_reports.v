@@ -3,7 +3,8 @@
 // reads exactly the reports taken before its map started. Each report is
 // stored with the map it came from, told from its burst's sequence number,
 // and the grants of the five most recent maps are kept per allocation so that
-// the demand pass can take the ones the ONU had not seen off its report.
+// the demand pass can take the ones the ONU had not seen off its report. A
+// report from before those five maps is dropped and flagged as stale.
 module cw_bwa_reports #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT)
@@ -37,6 +38,7 @@ module cw_bwa_reports #(
     output wire [        63:0] rep_demand,
     output reg  [        23:0] rep_report,
     output reg                 rep_fresh,
+    output reg                 rep_stale,
 
     // demand writes from the demand pass or from publication
     input wire                rep_write,
@@ -75,6 +77,9 @@ module cw_bwa_reports #(
   reg  [            2:0] keep_map;
   reg  [           15:0] keep_first      [0:KEPT-1];
   reg  [       KEPT-1:0] keep_used;
+  reg  [           15:0] retired_first;
+  reg                    retired_used;
+  wire [           15:0] retired_ahead;
   reg  [ALLOC_COUNT-1:0] keep_flag       [0:KEPT-1];
   wire [           16:0] keep_rdata      [0:KEPT-1];
   wire [            2:0] keep_next;
@@ -91,10 +96,12 @@ module cw_bwa_reports #(
   reg  [           16:0] masked_s2       [0:KEPT-1];
   reg  [           23:0] report_s2;
   reg                    fresh_s2;
+  reg                    stale_s2;
   reg  [           18:0] pair_low_s3;
   reg  [           18:0] pair_high_s3;
   reg  [           23:0] report_s3;
   reg                    fresh_s3;
+  reg                    stale_s3;
   reg                    fresh_s1;
   wire [           25:0] rest_s3;
   integer                k;
@@ -112,7 +119,8 @@ module cw_bwa_reports #(
 
   // The map of a report is the newest kept map, less one for every kept map
   // whose first descriptor comes after the report's. Slots not yet used
-  // since reset do not count.
+  // since reset do not count. The map that last left the slots counts as a
+  // sixth, so that a report from before it can be told apart as stale.
   genvar slot;
   generate
     for (slot = 0; slot < KEPT; slot = slot + 1) begin : g_ahead
@@ -120,12 +128,17 @@ module cw_bwa_reports #(
     end
   endgenerate
 
+  assign retired_ahead = retired_first - arrive_seq;
+
   always @(*) begin
     arrive_later = 3'd0;
     for (ahead = 0; ahead < KEPT; ahead = ahead + 1) begin
       if (keep_used[ahead] && (first_ahead[ahead] != 16'd0) && !first_ahead[ahead][15]) begin
         arrive_later = arrive_later + 3'd1;
       end
+    end
+    if (retired_used && (retired_ahead != 16'd0) && !retired_ahead[15]) begin
+      arrive_later = arrive_later + 3'd1;
     end
   end
 
@@ -193,6 +206,8 @@ module cw_bwa_reports #(
       keep_slot <= 3'd4;
       keep_map <= 3'd7;
       keep_used <= {KEPT{1'b0}};
+      retired_first <= 16'd0;
+      retired_used <= 1'b0;
       for (k = 0; k < KEPT; k = k + 1) begin
         keep_first[k] <= 16'd0;
         keep_flag[k]  <= {ALLOC_COUNT{1'b0}};
@@ -201,6 +216,8 @@ module cw_bwa_reports #(
       if (rep_keep_start) begin
         keep_slot <= keep_next;
         keep_map <= keep_map + 3'd1;
+        retired_first <= keep_first[keep_next];
+        retired_used <= keep_used[keep_next];
         keep_first[keep_next] <= rep_keep_first;
         keep_used[keep_next] <= 1'b1;
         keep_flag[keep_next] <= {ALLOC_COUNT{1'b0}};
@@ -232,6 +249,7 @@ module cw_bwa_reports #(
     if (!rst_n) begin
       take_s1 <= 1'b0;
       rep_fresh <= 1'b0;
+      rep_stale <= 1'b0;
       keep_flag_s1 <= {KEPT{1'b0}};
       for (k = 0; k < KEPT; k = k + 1) begin
         keep_age[k] <= 3'd0;
@@ -244,8 +262,9 @@ module cw_bwa_reports #(
           keep_age[k] <= (keep_slot >= k[2:0]) ? keep_slot - k[2:0] : keep_slot + 3'd5 - k[2:0];
         end
       end
+      rep_stale <= take_s3 && fresh_s3 && stale_s3;
       if (take_s3) begin
-        rep_fresh <= fresh_s3;
+        rep_fresh <= fresh_s3 && !stale_s3;
       end
     end
   end
@@ -261,10 +280,12 @@ module cw_bwa_reports #(
       take_s3 <= 1'b0;
       report_s2 <= 24'd0;
       fresh_s2 <= 1'b0;
+      stale_s2 <= 1'b0;
       pair_low_s3 <= 19'd0;
       pair_high_s3 <= 19'd0;
       report_s3 <= 24'd0;
       fresh_s3 <= 1'b0;
+      stale_s3 <= 1'b0;
       rep_report <= 24'd0;
       for (k = 0; k < KEPT; k = k + 1) begin
         masked_s2[k] <= 17'd0;
@@ -275,6 +296,7 @@ module cw_bwa_reports #(
       if (take_s1) begin
         report_s2 <= report_rdata[23:0];
         fresh_s2  <= fresh_s1;
+        stale_s2  <= (report_after > 3'd5);
         for (k = 0; k < KEPT; k = k + 1) begin
           masked_s2[k] <= (keep_flag_s1[k] && (keep_age[k] < report_after)) ? keep_rdata[k] : 17'd0;
         end
@@ -284,6 +306,7 @@ module cw_bwa_reports #(
         pair_high_s3 <= {2'd0, masked_s2[2]} + {2'd0, masked_s2[3]} + {2'd0, masked_s2[4]};
         report_s3 <= report_s2;
         fresh_s3 <= fresh_s2;
+        stale_s3 <= stale_s2;
       end
       if (take_s3) begin
         rep_report <= (rest_s3[25:24] != 2'd0) ? 24'd0 : rest_s3[23:0];
