@@ -369,7 +369,7 @@ module tb_bwa_env #(
     do
       @(negedge clk);
     while ((model.map_items.size() != 0 || model.desc_items.size() != 0 ||
-            model.rec_items.size() != 0 || dut.map_state != 4'd1) && cycle - start < 200000);
+            model.rec_items.size() != 0 || dut.u_seq.map_state != 4'd1) && cycle - start < 200000);
     check(
         model.map_items.size() == 0 && model.desc_items.size() == 0 && model.rec_items.size() == 0,
         $sformatf(
@@ -544,9 +544,9 @@ module tb_bwa_env #(
     model.build(1, 1);
     @(negedge clk);
     dsf_sync <= 1'b0;
-    for (int n = 0; n < 20000 && dut.map_state != 4'd7; n++) @(negedge clk);
+    for (int n = 0; n < 20000 && dut.u_seq.map_state != 4'd7; n++) @(negedge clk);
     repeat (2) @(negedge clk);
-    check(dut.map_state == 4'd7, "deadline test: grant pass not reached");
+    check(dut.u_seq.map_state == 4'd7, "deadline test: grant pass not reached");
     sync(0);
     drain(cycles);
     check(alarms == alarms_before + 1, $sformatf(
@@ -680,9 +680,9 @@ module tb_bwa_env #(
     bit error;
     int cycles;
     sync();
-    for (int n = 0; n < 20000 && dut.map_state != 4'd5; n++) @(negedge clk);
+    for (int n = 0; n < 20000 && dut.u_seq.map_state != 4'd5; n++) @(negedge clk);
     repeat (20) @(negedge clk);
-    check(dut.map_state == 4'd5, "reset test: map not in publication");
+    check(dut.u_seq.map_state == 4'd5, "reset test: map not in publication");
     rst_n <= 1'b0;
     repeat (5) begin
       @(negedge clk);

@@ -59,16 +59,16 @@ module cw_bwa #(
     input  wire                 rng_quiet_req,
     input  wire [         17:0] rng_quiet_units,
     input  wire                 rng_quiet_rate,
-    output reg                  bwa_quiet_ack,
-    output reg  [         15:0] bwa_quiet_frame,
-    output reg  [         16:0] bwa_quiet_start,
+    output wire                 bwa_quiet_ack,
+    output wire [         15:0] bwa_quiet_frame,
+    output wire [         16:0] bwa_quiet_start,
     input  wire                 rng_range_req,
     input  wire [          7:0] rng_range_onu,
     input  wire                 rng_range_rate,
-    output reg                  bwa_range_ack,
+    output wire                 bwa_range_ack,
     input  wire [ONU_COUNT-1:0] rng_onu_active,
 
-    output reg bwa_deadline_alarm
+    output wire bwa_deadline_alarm
 );
 
   `include "cw_params.vh"
@@ -108,66 +108,35 @@ module cw_bwa #(
   localparam [DESC_COUNT_W-1:0] DESC_ROOM = DESC_ENTRIES - PUB_SLACK;
   localparam [REC_COUNT_W-1:0] REC_ROOM = REC_ENTRIES - PUB_SLACK;
   localparam [INIT_AW:0] INIT_END = INIT_COUNT;
-  localparam [ONU_AW:0] ONU_END = ONU_COUNT;
-  localparam [14:0] ONU_LIMIT = ONU_COUNT;
   localparam [INIT_AW:0] REPORT_LIMIT = ALLOC_COUNT;
   localparam [INIT_AW:0] INIT_ONU_END = ONU_COUNT;
   localparam [ALLOC_AW+1:0] STRUCTURE_CAP = 2 * ALLOC_COUNT;
-  localparam [ONU_AW-1:0] ONU_LAST = ONU_COUNT - 1;
   /* verilator lint_on WIDTHTRUNC */
 
-  localparam [3:0] MAP_INIT = 4'd0;
-  localparam [3:0] MAP_IDLE = 4'd1;
-  localparam [3:0] MAP_START = 4'd2;
-  localparam [3:0] MAP_CHECK = 4'd3;
-  localparam [3:0] MAP_MSG = 4'd4;
-  localparam [3:0] MAP_PUBLISH = 4'd5;
-  localparam [3:0] MAP_DEMAND = 4'd6;
-  localparam [3:0] MAP_GRANT = 4'd7;
-
-
   // map sequencing
-  reg [3:0] map_state;
-  reg [INIT_AW:0] init_addr;
-  reg init_done;
-  reg bank;
-  reg sync_s1;
-  reg [1:0] sync_pending;
-  reg [15:0] map_frame;
-  reg [15:0] map_timer;
-  reg map_expired;
-  reg [31:0] map_cycles;
-  reg [31:0] check_timer;
-  reg map_fallback;
-  reg commit_pending;
-  reg commit_armed;
-  reg status_refused;
-  reg status_placement;
-  reg status_count;
-  reg status_range_none;
-  reg [2:0] range_misses;
-  reg [31:0] reg_map_cycles;
-  reg [31:0] reg_misses;
-  reg [31:0] reg_stale_reports;
-  reg [31:0] reg_check_cycles;
-  reg [31:0] reg_dynamic;
-  reg [SCHED_AW-1:0] sched_length[0:1];
-  reg [15:0] sched_bursts[0:1];
-  reg [ALLOC_AW+3:0] sched_structures[0:1];
-  reg [GAP_AW-1:0] gap_count[0:1];
-  reg [ALLOC_AW:0] list_length[0:1];
-  reg [ONU_COUNT-1:0] has_fixed[0:1];
-  reg check_seen;
-  reg order_seen;
-  reg check_refused;
-  reg check_placement;
-  reg check_count;
-  wire check_finished;
+  wire init_done;
+  wire [INIT_AW:0] init_addr;
+  wire bank;
+  wire map_begin;
+  wire [15:0] map_frame;
+  wire map_fallback;
+  wire commit_pending;
+  wire [6:0] seq_status;
+  wire [31:0] reg_map_cycles;
+  wire [31:0] reg_misses;
+  wire [31:0] reg_stale_reports;
+  wire [31:0] reg_check_cycles;
+  wire [31:0] reg_dynamic;
+  wire seq_quiet_busy;
+  wire seq_quiet_taken;
+  wire [SCHED_AW-1:0] sched_length;
+  wire [15:0] sched_bursts;
+  wire [ALLOC_AW+3:0] sched_structures;
+  wire [GAP_AW-1:0] gap_count;
+  wire [ALLOC_AW:0] list_length;
+  wire [ONU_COUNT-1:0] has_fixed;
   wire init_gap;
   wire init_slots;
-  wire deadline_hit;
-  wire map_begin;
-  wire building;
 
   // settings and requests sampled at the map start
   wire [15:0] reg_quantum;
@@ -178,42 +147,25 @@ module cw_bwa #(
   wire [17:0] reg_quiet_units;
   wire [11:0] reg_range_overhead;
   wire quiet_sw_request;
-  reg [ONU_COUNT-1:0] onu_active;
-  reg [ONU_AW-1:0] first_onu;
-  reg range_request;
-  reg [7:0] range_onu;
-  reg range_rate;
-  reg [15:0] map_quantum;
-  reg [7:0] map_age_limit;
-  reg [7:0] map_poll_period;
-  reg map_quiet_rate;
-  reg [11:0] map_range_overhead;
-  reg quiet_running;
-  reg [17:0] quiet_left;
-  reg window_valid;
-  reg [16:0] window_start;
-  reg [17:0] window_end;
-  wire [17:0] quiet_request_units;
-  reg [17:0] quiet_units;
-  reg quiet_taking;
-  reg quiet_ack_pending;
-  reg prepare_started;
-  wire [18:0] quiet_end_sum;
+  wire [ONU_COUNT-1:0] onu_active;
+  wire [ONU_AW-1:0] first_onu;
+  wire range_request;
+  wire [7:0] range_onu;
+  wire range_rate;
+  wire [15:0] map_quantum;
+  wire [7:0] map_age_limit;
+  wire [7:0] map_poll_period;
+  wire map_quiet_rate;
+  wire [11:0] map_range_overhead;
+  wire window_valid;
+  wire [16:0] window_start;
+  wire [17:0] window_end;
+  wire pl_prepare;
 
   // message pass
-  reg [ONU_AW:0] msg_index;
-  reg msg_valid_s1;
-  reg [ONU_AW-1:0] msg_onu_s1;
-  reg [ONU_COUNT-1:0] msg_flags;
-  reg [ONU_COUNT-1:0] msg_pending;
-  reg [7:0] msg_count[0:ONU_COUNT-1];
-  reg [7:0] msg_next[0:ONU_COUNT-1];
-  reg prepared;
-  reg demand_seen;
-  wire demand_finished;
   wire msg_issue;
-  wire msg_done;
-  wire [7:0] msg_period_s1;
+  wire [ONU_AW-1:0] msg_addr;
+  wire [ONU_COUNT-1:0] msg_flags;
 
   // configuration access
   wire [11:0] cfg_alloc_id;
@@ -342,11 +294,10 @@ module cw_bwa #(
   wire pl_longest_valid;
   wire [16:0] pl_longest;
   wire [16:0] pl_quiet_first;
-  reg demand_go;
-  reg grant_go;
+  wire demand_go;
+  wire grant_go;
 
   // merge, publication and output FIFOs
-  reg pub_go;
   wire pub_start;
   wire pub_busy;
   wire pub_done;
@@ -401,374 +352,115 @@ module cw_bwa #(
   wire unused_index = ^{cfg_alloc_id, cfg_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer onu;
-
   assign bwa_init_done = init_done;
   assign usd_rpt_ready = init_done;
-  assign deadline_hit = map_expired || sync_s1 || (sync_pending != 2'd0);
-  assign map_begin = (map_state == MAP_START);
-  assign building = (map_state == MAP_CHECK) || (map_state == MAP_MSG) ||
-      (map_state == MAP_DEMAND) || (map_state == MAP_GRANT);
-  assign check_finished = (check_seen || cmp_done) && (order_seen || ord_done || check_refused ||
-      (cmp_done && (cmp_placement_error || cmp_count_error)));
-  assign msg_done = (msg_index == ONU_END) && !msg_valid_s1;
-  assign demand_finished = demand_seen || cls_demand_done;
 
   // before the first commit the frame is one gap and no ONU has a list
   assign init_gap = !init_done && (init_addr == {(INIT_AW + 1) {1'b0}});
   assign init_slots = !init_done && (init_addr < INIT_ONU_END);
 
-  // quiet window of the map being started
-  assign quiet_request_units = rng_quiet_req ? rng_quiet_units : reg_quiet_units;
-  assign quiet_end_sum = {2'b00, reg_quiet_start} + {1'b0, quiet_units};
-
-  // map sequencing
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_state <= MAP_INIT;
-      init_addr <= {(INIT_AW + 1) {1'b0}};
-      init_done <= 1'b0;
-      bank <= 1'b0;
-      sync_s1 <= 1'b0;
-      sync_pending <= 2'd0;
-      map_frame <= 16'd0;
-      map_timer <= 16'd0;
-      map_expired <= 1'b0;
-      map_cycles <= 32'd0;
-      check_timer <= 32'd0;
-      map_fallback <= 1'b0;
-      commit_pending <= 1'b0;
-      commit_armed <= 1'b0;
-      status_refused <= 1'b0;
-      status_placement <= 1'b0;
-      status_count <= 1'b0;
-      status_range_none <= 1'b0;
-      range_misses <= 3'd0;
-      reg_map_cycles <= 32'd0;
-      reg_misses <= 32'd0;
-      reg_stale_reports <= 32'd0;
-      reg_check_cycles <= 32'd0;
-      reg_dynamic <= 32'd0;
-      for (onu = 0; onu < 2; onu = onu + 1) begin
-        sched_length[onu] <= {SCHED_AW{1'b0}};
-        sched_bursts[onu] <= 16'd0;
-        sched_structures[onu] <= {(ALLOC_AW + 4) {1'b0}};
-        gap_count[onu] <= {{(GAP_AW - 1) {1'b0}}, 1'b1};
-        list_length[onu] <= {(ALLOC_AW + 1) {1'b0}};
-        has_fixed[onu] <= {ONU_COUNT{1'b0}};
-      end
-      check_seen <= 1'b0;
-      order_seen <= 1'b0;
-      check_refused <= 1'b0;
-      check_placement <= 1'b0;
-      check_count <= 1'b0;
-      demand_go <= 1'b0;
-      grant_go <= 1'b0;
-      onu_active <= {ONU_COUNT{1'b0}};
-      first_onu <= {ONU_AW{1'b0}};
-      range_request <= 1'b0;
-      range_onu <= 8'd0;
-      range_rate <= 1'b0;
-      map_quantum <= 16'd0;
-      map_age_limit <= 8'd0;
-      map_poll_period <= 8'd0;
-      map_quiet_rate <= 1'b0;
-      map_range_overhead <= 12'd0;
-      quiet_running <= 1'b0;
-      quiet_left <= 18'd0;
-      window_valid <= 1'b0;
-      window_start <= 17'd0;
-      window_end <= 18'd0;
-      quiet_units <= 18'd0;
-      quiet_taking <= 1'b0;
-      quiet_ack_pending <= 1'b0;
-      bwa_quiet_ack <= 1'b0;
-      bwa_quiet_frame <= 16'd0;
-      bwa_quiet_start <= 17'd0;
-      bwa_range_ack <= 1'b0;
-      bwa_deadline_alarm <= 1'b0;
-    end else begin
-      bwa_deadline_alarm <= 1'b0;
-      bwa_quiet_ack <= 1'b0;
-      bwa_range_ack <= 1'b0;
-      demand_go <= 1'b0;
-      grant_go <= 1'b0;
-      map_cycles <= map_cycles + 1'b1;
-      // the timer's compare is registered, a cycle ahead of the count
-      map_expired <= (map_timer == BWA_DEADLINE - 16'd1) || (map_timer == BWA_DEADLINE);
-      if (map_timer != BWA_DEADLINE) begin
-        map_timer <= map_timer + 1'b1;
-      end
-
-      // A window taken at the map start is worked out in the next cycle,
-      // away from the request ports, and the prepare pass waits for it.
-      if (quiet_taking) begin
-        quiet_taking <= 1'b0;
-        window_valid <= (quiet_units != 18'd0);
-        window_end <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS} ? BWA_FRAME_UNITS :
-            quiet_end_sum[17:0];
-        quiet_left <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS} ?
-            quiet_end_sum[17:0] - BWA_FRAME_UNITS : 18'd0;
-        quiet_running <= quiet_end_sum[18:0] > {1'b0, BWA_FRAME_UNITS};
-      end
-
-      // The sync is registered before the map sequencing and the deadline
-      // see it, because it comes late in the cycle from the serializer's
-      // handshake. Only the commit arming below takes it directly.
-      sync_s1 <= init_done && dsf_sync;
-
-      // syncs wait here while a map is in progress
-      if (sync_s1 && !map_begin && (sync_pending != 2'd3)) begin
-        sync_pending <= sync_pending + 1'b1;
-      end else if (!sync_s1 && map_begin && (sync_pending != 2'd0)) begin
-        sync_pending <= sync_pending - 1'b1;
-      end
-
-      // A sync arms a commit written before it. One written in the sync
-      // cycle waits for the next sync.
-      if (init_done && dsf_sync && commit_pending) begin
-        commit_armed <= 1'b1;
-      end
-
-      // a commit written now is seen by the next map start
-      if (cfg_commit && !commit_pending) begin
-        commit_pending <= 1'b1;
-        status_refused <= 1'b0;
-        status_placement <= 1'b0;
-        status_count <= 1'b0;
-        status_range_none <= 1'b0;
-      end
-
-      // the check and the list sort finish in either order
-      if (cmp_done) begin
-        check_seen <= 1'b1;
-        check_refused <= cmp_placement_error || cmp_count_error;
-        check_placement <= cmp_placement_error;
-        check_count <= cmp_count_error;
-      end
-      if (ord_done) begin
-        order_seen <= 1'b1;
-      end
-
-      // stale reports are counted once, as the demand pass reads them
-      if (rep_stale && (map_state == MAP_DEMAND)) begin
-        reg_stale_reports <= reg_stale_reports + 1'b1;
-      end
-
-      if (building && deadline_hit) begin
-        map_fallback <= 1'b1;
-        bwa_deadline_alarm <= 1'b1;
-        reg_misses <= reg_misses + 1'b1;
-        map_state <= MAP_PUBLISH;
-      end else begin
-        case (map_state)
-          MAP_INIT: begin
-            if (init_addr == INIT_END) begin
-              init_done <= 1'b1;
-              map_state <= MAP_START;
-            end else begin
-              init_addr <= init_addr + 1'b1;
-            end
-          end
-
-          MAP_IDLE: begin
-            if (sync_s1 || (sync_pending != 2'd0)) begin
-              map_frame <= map_frame + 1'b1;
-              first_onu <= (first_onu == ONU_LAST) ? {ONU_AW{1'b0}} : first_onu + 1'b1;
-              map_state <= MAP_START;
-            end
-          end
-
-          // sample activity and requests, take a quiet window
-          MAP_START: begin
-            map_timer <= 16'd1;
-            map_expired <= 1'b0;
-            map_cycles <= 32'd2;
-            map_fallback <= 1'b0;
-            check_timer <= 32'd0;
-            check_seen <= 1'b0;
-            order_seen <= 1'b0;
-            check_refused <= 1'b0;
-            onu_active <= rng_onu_active;
-            range_request <= rng_range_req;
-            range_onu <= rng_range_onu;
-            range_rate <= rng_range_rate;
-            map_quantum <= reg_quantum;
-            map_age_limit <= reg_age_limit;
-            map_poll_period <= reg_poll_period;
-            map_range_overhead <= reg_range_overhead;
-            if (quiet_running) begin
-              window_valid <= 1'b1;
-              window_start <= 17'd0;
-              window_end <= (quiet_left > BWA_FRAME_UNITS) ? BWA_FRAME_UNITS : quiet_left;
-              quiet_left <= (quiet_left > BWA_FRAME_UNITS) ? quiet_left - BWA_FRAME_UNITS : 18'd0;
-              quiet_running <= (quiet_left > BWA_FRAME_UNITS);
-            end else if (rng_quiet_req || quiet_sw_request) begin
-              quiet_ack_pending <= 1'b1;
-              quiet_taking <= 1'b1;
-              map_quiet_rate <= rng_quiet_req ? rng_quiet_rate : reg_quiet_rate;
-              quiet_units <= (quiet_request_units > BWA_QUIET_MAX) ? BWA_QUIET_MAX : quiet_request_units;
-              window_valid <= 1'b0;
-              window_start <= reg_quiet_start;
-            end else begin
-              window_valid <= 1'b0;
-            end
-            map_state <= commit_armed ? MAP_CHECK : MAP_MSG;
-          end
-
-          MAP_CHECK: begin
-            check_timer <= check_timer + 1'b1;
-            if (check_finished) begin
-              commit_pending   <= 1'b0;
-              commit_armed     <= 1'b0;
-              reg_check_cycles <= check_timer;
-              if (check_refused || (cmp_done && (cmp_placement_error || cmp_count_error))) begin
-                status_refused <= 1'b1;
-                status_placement <= cmp_done ? cmp_placement_error : check_placement;
-                status_count <= cmp_done ? cmp_count_error : check_count;
-              end else begin
-                bank <= !bank;
-                sched_length[!bank] <= cmp_length;
-                sched_bursts[!bank] <= cmp_bursts;
-                sched_structures[!bank] <= cmp_structures;
-                gap_count[!bank] <= cmp_gaps;
-                list_length[!bank] <= ord_length;
-                has_fixed[!bank] <= ord_has_fixed;
-              end
-              map_state <= MAP_MSG;
-            end
-          end
-
-          MAP_MSG: begin
-            if (msg_done) begin
-              demand_go <= 1'b1;
-              map_state <= MAP_DEMAND;
-            end
-          end
-
-          // the free intervals are worked out alongside
-          MAP_DEMAND: begin
-            if (demand_finished && (prepared || pl_prepared)) begin
-              grant_go  <= 1'b1;
-              map_state <= MAP_GRANT;
-            end
-          end
-
-          // The window is acknowledged with its first sub-window, which is
-          // where the ONUs take it to start.
-          MAP_GRANT: begin
-            if (cls_grant_done) begin
-              // A ranging request that finds no room in eight maps is
-              // answered without a burst, so that ranging can time it out.
-              bwa_range_ack <= range_request && (cls_range_placed || (range_misses == 3'd7));
-              range_misses  <= (range_request && !cls_range_placed) ? range_misses + 1'b1 : 3'd0;
-              if (range_request && !cls_range_placed && (range_misses == 3'd7)) begin
-                status_range_none <= 1'b1;
-              end
-              if (quiet_ack_pending && pl_quiet_seen) begin
-                quiet_ack_pending <= 1'b0;
-                bwa_quiet_ack <= 1'b1;
-                bwa_quiet_frame <= map_frame;
-                bwa_quiet_start <= pl_quiet_first;
-              end
-              reg_dynamic <= {cls_deferred_count, cls_placed_count};
-              map_state   <= MAP_PUBLISH;
-            end
-          end
-
-          MAP_PUBLISH: begin
-            if (pub_done) begin
-              reg_map_cycles <= map_cycles;
-              map_state <= MAP_IDLE;
-            end
-          end
-
-          default: map_state <= MAP_IDLE;
-        endcase
-      end
-    end
-  end
-
-  assign cmp_start = (map_state == MAP_START) && commit_armed;
-  assign cmp_abort = (map_state == MAP_CHECK) && deadline_hit;
-  assign cls_abort = building && deadline_hit;
-
-  // the publisher and the merger start as the state enters MAP_PUBLISH
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pub_go <= 1'b0;
-    end else begin
-      pub_go <= (building && deadline_hit) || ((map_state == MAP_GRANT) && cls_grant_done);
-    end
-  end
-  assign pub_start = pub_go;
-
-  // message pass: which ONUs get a message slot in this map
-  assign msg_issue = (map_state == MAP_MSG) && (msg_index != ONU_END);
-  assign msg_period_s1 = tbl_act_rdata[BWA_P_PERIOD_LO+:8];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msg_index <= {(ONU_AW + 1) {1'b0}};
-      msg_valid_s1 <= 1'b0;
-      msg_onu_s1 <= {ONU_AW{1'b0}};
-      msg_flags <= {ONU_COUNT{1'b0}};
-      msg_pending <= {ONU_COUNT{1'b0}};
-      prepared <= 1'b0;
-      prepare_started <= 1'b0;
-      demand_seen <= 1'b0;
-      for (onu = 0; onu < ONU_COUNT; onu = onu + 1) begin
-        msg_count[onu] <= 8'd0;
-        msg_next[onu]  <= 8'd0;
-      end
-    end else begin
-      msg_valid_s1 <= msg_issue && !deadline_hit;
-      msg_onu_s1   <= msg_index[ONU_AW-1:0];
-      if ((map_state == MAP_MSG) && !quiet_taking) begin
-        prepare_started <= 1'b1;
-      end
-      if (map_state == MAP_START) begin
-        msg_index <= {(ONU_AW + 1) {1'b0}};
-        prepared <= 1'b0;
-        prepare_started <= 1'b0;
-      end else if (msg_issue) begin
-        msg_index <= msg_index + 1'b1;
-      end
-      if (pl_prepared) begin
-        prepared <= 1'b1;
-      end
-      if (map_state == MAP_START) begin
-        demand_seen <= 1'b0;
-      end else if (cls_demand_done) begin
-        demand_seen <= 1'b1;
-      end
-      if (msg_valid_s1) begin
-        msg_flags[msg_onu_s1] <= ((msg_period_s1 != 8'd0) && (msg_count[msg_onu_s1] == 8'd0)) ||
-            msg_pending[msg_onu_s1];
-        if (msg_period_s1 == 8'd0) begin
-          msg_next[msg_onu_s1] <= 8'd0;
-        end else if (msg_count[msg_onu_s1] == 8'd0) begin
-          msg_next[msg_onu_s1] <= msg_period_s1 - 1'b1;
-        end else begin
-          msg_next[msg_onu_s1] <= msg_count[msg_onu_s1] - 1'b1;
-        end
-      end
-      // counts advance only with a map that carried its message slots
-      if (pub_done && !map_fallback) begin
-        for (onu = 0; onu < ONU_COUNT; onu = onu + 1) begin
-          msg_count[onu] <= msg_next[onu];
-        end
-      end
-
-      // a slot sent clears the flag, unless a header sets it again now
-      if (pub_msg_sent) begin
-        msg_pending[pub_msg_onu[ONU_AW-1:0]] <= 1'b0;
-      end
-      if (usd_bh_valid && usd_bh_pending && ({7'd0, usd_bh_onu} < ONU_LIMIT)) begin
-        msg_pending[usd_bh_onu[ONU_AW-1:0]] <= 1'b1;
-      end
-    end
-  end
+  // map sequencing and the message pass
+  cw_bwa_seq #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .SCHED_AW   (SCHED_AW),
+      .GAP_AW     (GAP_AW)
+  ) u_seq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dsf_sync            (dsf_sync),
+      .rng_quiet_req       (rng_quiet_req),
+      .rng_quiet_units     (rng_quiet_units),
+      .rng_quiet_rate      (rng_quiet_rate),
+      .bwa_quiet_ack       (bwa_quiet_ack),
+      .bwa_quiet_frame     (bwa_quiet_frame),
+      .bwa_quiet_start     (bwa_quiet_start),
+      .rng_range_req       (rng_range_req),
+      .rng_range_onu       (rng_range_onu),
+      .rng_range_rate      (rng_range_rate),
+      .bwa_range_ack       (bwa_range_ack),
+      .rng_onu_active      (rng_onu_active),
+      .usd_bh_valid        (usd_bh_valid),
+      .usd_bh_onu          (usd_bh_onu),
+      .usd_bh_pending      (usd_bh_pending),
+      .bwa_deadline_alarm  (bwa_deadline_alarm),
+      .reg_quantum         (reg_quantum),
+      .reg_age_limit       (reg_age_limit),
+      .reg_poll_period     (reg_poll_period),
+      .reg_quiet_start     (reg_quiet_start),
+      .reg_quiet_rate      (reg_quiet_rate),
+      .reg_quiet_units     (reg_quiet_units),
+      .reg_range_overhead  (reg_range_overhead),
+      .quiet_sw_request    (quiet_sw_request),
+      .cfg_commit          (cfg_commit),
+      .commit_pending      (commit_pending),
+      .seq_status          (seq_status),
+      .reg_map_cycles      (reg_map_cycles),
+      .reg_misses          (reg_misses),
+      .reg_stale_reports   (reg_stale_reports),
+      .reg_check_cycles    (reg_check_cycles),
+      .reg_dynamic         (reg_dynamic),
+      .seq_quiet_busy      (seq_quiet_busy),
+      .seq_quiet_taken     (seq_quiet_taken),
+      .init_done           (init_done),
+      .init_addr           (init_addr),
+      .bank                (bank),
+      .seq_sched_length    (sched_length),
+      .seq_sched_bursts    (sched_bursts),
+      .seq_sched_structures(sched_structures),
+      .seq_gap_count       (gap_count),
+      .seq_list_length     (list_length),
+      .seq_has_fixed       (has_fixed),
+      .cmp_start           (cmp_start),
+      .cmp_abort           (cmp_abort),
+      .cmp_done            (cmp_done),
+      .cmp_placement_error (cmp_placement_error),
+      .cmp_count_error     (cmp_count_error),
+      .cmp_length          (cmp_length),
+      .cmp_bursts          (cmp_bursts),
+      .cmp_structures      (cmp_structures),
+      .cmp_gaps            (cmp_gaps),
+      .ord_done            (ord_done),
+      .ord_length          (ord_length),
+      .ord_has_fixed       (ord_has_fixed),
+      .msg_issue           (msg_issue),
+      .msg_addr            (msg_addr),
+      .msg_period_s1       (tbl_act_rdata[BWA_P_PERIOD_LO+:8]),
+      .msg_flags           (msg_flags),
+      .map_begin           (map_begin),
+      .map_frame           (map_frame),
+      .map_fallback        (map_fallback),
+      .first_onu           (first_onu),
+      .onu_active          (onu_active),
+      .range_request       (range_request),
+      .range_onu           (range_onu),
+      .range_rate          (range_rate),
+      .map_quantum         (map_quantum),
+      .map_age_limit       (map_age_limit),
+      .map_poll_period     (map_poll_period),
+      .map_quiet_rate      (map_quiet_rate),
+      .map_range_overhead  (map_range_overhead),
+      .window_valid        (window_valid),
+      .window_start        (window_start),
+      .window_end          (window_end),
+      .pl_prepare          (pl_prepare),
+      .pl_prepared         (pl_prepared),
+      .pl_quiet_seen       (pl_quiet_seen),
+      .pl_quiet_first      (pl_quiet_first),
+      .demand_go           (demand_go),
+      .grant_go            (grant_go),
+      .cls_abort           (cls_abort),
+      .cls_demand_done     (cls_demand_done),
+      .cls_grant_done      (cls_grant_done),
+      .cls_range_placed    (cls_range_placed),
+      .cls_placed_count    (cls_placed_count),
+      .cls_deferred_count  (cls_deferred_count),
+      .rep_stale           (rep_stale),
+      .pub_start           (pub_start),
+      .pub_done            (pub_done),
+      .pub_msg_sent        (pub_msg_sent),
+      .pub_msg_onu         (pub_msg_onu[ONU_AW-1:0])
+  );
 
   // configuration port
   cw_bwa_regs #(
@@ -786,24 +478,16 @@ module cw_bwa #(
       .bwa_cfg_error(bwa_cfg_error),
       .reg_init_done(init_done),
       .reg_commit_pending(commit_pending),
-      .reg_status({
-        status_range_none,
-        map_fallback,
-        status_count,
-        status_placement,
-        status_refused,
-        commit_pending,
-        bank
-      }),
+      .reg_status(seq_status),
       .reg_map_cycles(reg_map_cycles),
       .reg_misses(reg_misses),
       .reg_stale_reports(reg_stale_reports),
-      .reg_structures(sched_structures[bank]),
-      .reg_bursts(sched_bursts[bank]),
+      .reg_structures(sched_structures),
+      .reg_bursts(sched_bursts),
       .reg_check_cycles(reg_check_cycles),
       .reg_dynamic(reg_dynamic),
-      .reg_quiet_busy(quiet_running || window_valid),
-      .reg_quiet_taken((map_state == MAP_START) && !quiet_running && !rng_quiet_req),
+      .reg_quiet_busy(seq_quiet_busy),
+      .reg_quiet_taken(seq_quiet_taken),
       .reg_quantum(reg_quantum),
       .reg_age_limit(reg_age_limit),
       .reg_poll_period(reg_poll_period),
@@ -861,7 +545,7 @@ module cw_bwa #(
       }),
       .tbl_onu_rdata(tbl_onu_rdata),
       .tbl_act_en(msg_issue || cls_profile_read),
-      .tbl_act_addr(msg_issue ? msg_index[ONU_AW-1:0] : cls_profile_addr),
+      .tbl_act_addr(msg_issue ? msg_addr : cls_profile_addr),
       .tbl_act_rdata(tbl_act_rdata),
       .tbl_aact_en(cls_entry_read),
       .tbl_aact_addr(cls_entry_addr),
@@ -1036,8 +720,8 @@ module cw_bwa #(
   ) u_place (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pl_prepare      ((map_state == MAP_MSG) && !prepare_started && !quiet_taking),
-      .pl_gaps         (gap_count[bank]),
+      .pl_prepare      (pl_prepare),
+      .pl_gaps         (gap_count),
       .pl_window_valid (window_valid),
       .pl_window_start (window_start),
       .pl_window_end   (window_end),
@@ -1102,9 +786,9 @@ module cw_bwa #(
       .cls_first_onu          (first_onu),
       .cls_active             (onu_active),
       .cls_msg_flags          (msg_flags),
-      .cls_has_fixed          (has_fixed[bank]),
-      .cls_length             (list_length[bank]),
-      .cls_structure_room     (STRUCTURE_CAP - sched_structures[bank][ALLOC_AW+1:0]),
+      .cls_has_fixed          (has_fixed),
+      .cls_length             (list_length),
+      .cls_structure_room     (STRUCTURE_CAP - sched_structures[ALLOC_AW+1:0]),
       .cls_quiet_count        (pl_quiet_count),
       .cls_quiet_limit        (cls_quiet_limit),
       .cls_free               (pl_free),
@@ -1179,7 +863,7 @@ module cw_bwa #(
       .clk            (clk),
       .rst_n          (rst_n),
       .mg_start       (pub_start),
-      .mg_fixed_length(sched_length[bank]),
+      .mg_fixed_length(sched_length),
       .mg_dyn_length  (map_fallback ? {(DYN_AW + 1) {1'b0}} : pl_dyn_count),
       .mg_active      (onu_active),
       .mg_sched_read  (mg_sched_read),

@@ -1,6 +1,6 @@
 // Commit check: turns the shadow table into the fixed-grant schedule, the
-// list of bursts and their allocations in line-time order. It first links
-// each ONU's fixed allocations, then gives every ONU a reserved region
+// list of bursts and their allocations in line-time order. Once the gather
+// has linked each ONU's fixed allocations, it gives every ONU a reserved region
 // (overhead plus its largest burst) packed from unit 0 in ONU order, with
 // its k-th burst one k-th of the frame later. The bursts come out of an
 // eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
@@ -27,7 +27,7 @@ module cw_bwa_compile #(
     output reg                 cmp_count_error,
     output reg  [SCHED_AW-1:0] cmp_length,
     output reg  [        15:0] cmp_bursts,
-    output reg  [ALLOC_AW+3:0] cmp_structures,
+    output wire [ALLOC_AW+3:0] cmp_structures,
 
     // shadow table reads, data one cycle later
     output reg                 cmp_alloc_en,
@@ -81,11 +81,9 @@ module cw_bwa_compile #(
   localparam [1:0] ADV_PREP = 2'd3;
 
   localparam PLACE_W = 47;
-  localparam [ALLOC_AW-1:0] ALLOC_LAST = ALLOC_COUNT[ALLOC_AW-1:0] - 1'b1;
   // the limits below fit their widths, so the narrowing loses nothing
   /* verilator lint_off WIDTHTRUNC */
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
-  localparam [8:0] ONU_LIMIT = ONU_COUNT;
   localparam [ALLOC_AW+3:0] STRUCTURE_LIMIT = 2 * ALLOC_COUNT;
   /* verilator lint_on WIDTHTRUNC */
   localparam [16:0] UNIT_LIMIT = 17'h1ffff;
@@ -134,30 +132,16 @@ module cw_bwa_compile #(
 
   reg     [          3:0] cmp_state;
 
-  // gather
-  reg     [ ALLOC_AW-1:0] gather_addr;
-  reg                     gather_issue;
-  reg                     gather_v1;
-  reg                     gather_v2;
-  reg     [ ALLOC_AW-1:0] gather_a1;
-  reg     [ ALLOC_AW-1:0] gather_a2;
-  reg     [          2:0] gather_km1_s2;
-  reg     [   ONU_AW-1:0] gather_onu_s2;
-  reg                     gather_ok_s2;
-  reg                     gather_any_s2;
-  reg                     gather_fixed_s2;
+  // gather and ONU lists
+  wire                    gather_issue;
+  wire    [ ALLOC_AW-1:0] gather_addr;
+  wire                    gather_v1;
+  wire    [   ONU_AW-1:0] gather_onu_s1;
+  wire                    gather_idle;
+  wire    [ONU_COUNT-1:0] onu_has;
+  wire    [ ALLOC_AW-1:0] place_head;
+  wire    [ ALLOC_AW-1:0] sel_head;
   reg     [   GAP_AW-1:0] gap_ptr;
-  wire                    gather_any_s1;
-  reg     [ONU_COUNT-1:0] onu_has;
-  reg     [ ALLOC_AW-1:0] onu_head             [0:ONU_COUNT-1];
-  wire    [          7:0] gather_onu_s1;
-  wire                    gather_ok_s1;
-  wire                    gather_take;
-
-  // ONU lists
-  reg                     next_write;
-  reg     [ ALLOC_AW-1:0] next_waddr;
-  reg     [   ALLOC_AW:0] next_wdata;
   reg                     next_read;
   reg     [ ALLOC_AW-1:0] next_raddr;
   wire    [   ALLOC_AW:0] next_rdata;
@@ -246,7 +230,7 @@ module cw_bwa_compile #(
     cmp_alloc_en = 1'b0;
     cmp_alloc_addr = gather_addr;
     cmp_onu_en = 1'b0;
-    cmp_onu_addr = gather_onu_s1[ONU_AW-1:0];
+    cmp_onu_addr = gather_onu_s1;
     next_read = 1'b0;
     next_raddr = list_next;
     place_read = 1'b0;
@@ -260,11 +244,11 @@ module cw_bwa_compile #(
         CMP_ONU: begin
           if ((place_onu != ONU_END) && onu_has[place_onu[ONU_AW-1:0]]) begin
             cmp_alloc_en = 1'b1;
-            cmp_alloc_addr = onu_head[place_onu[ONU_AW-1:0]];
+            cmp_alloc_addr = place_head;
             cmp_onu_en = 1'b1;
             cmp_onu_addr = place_onu[ONU_AW-1:0];
             next_read = 1'b1;
-            next_raddr = onu_head[place_onu[ONU_AW-1:0]];
+            next_raddr = place_head;
           end
         end
         CMP_WALK, CMP_LIST: begin
@@ -292,49 +276,40 @@ module cw_bwa_compile #(
   end
 
   // gather: link the enabled fixed allocations of enabled ONUs, highest ID first
-  assign gather_onu_s1 = cmp_alloc_a0[BWA_A0_ONU_LO+:8];
-  assign gather_ok_s1 = cmp_alloc_a0[BWA_A0_EN] &&
-      (cmp_alloc_a0[BWA_A0_CLASS_LO+:2] == BWA_CLASS_FIXED) && ({1'b0, gather_onu_s1} < ONU_LIMIT);
-  assign gather_take = gather_v2 && gather_ok_s2 && cmp_onu_rdata[BWA_P_EN];
-  assign gather_any_s1 = cmp_alloc_a0[BWA_A0_EN] && ({1'b0, gather_onu_s1} < ONU_LIMIT);
-  assign cmp_gather_valid = gather_v2 && gather_any_s2 && cmp_onu_rdata[BWA_P_EN] &&
-      (cmp_state == CMP_GATHER);
-  assign cmp_gather_alloc = gather_a2;
-  assign cmp_gather_onu = gather_onu_s2;
-  assign cmp_gather_fixed = gather_fixed_s2;
-  assign cmp_gather_end = (cmp_state == CMP_GATHER) && !gather_issue && !gather_v1 && !gather_v2 &&
-      !cmp_abort;
+  cw_bwa_gather #(
+      .ONU_COUNT  (ONU_COUNT),
+      .ALLOC_COUNT(ALLOC_COUNT)
+  ) u_gather (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .gth_start       ((cmp_state == CMP_IDLE) && cmp_start && !cmp_abort),
+      .gth_abort       (cmp_abort),
+      .gth_gather_state(cmp_state == CMP_GATHER),
+      .gth_structures  (cmp_structures),
+      .gth_idle        (gather_idle),
+      .gth_issue       (gather_issue),
+      .gth_addr        (gather_addr),
+      .gth_v1          (gather_v1),
+      .gth_onu_s1      (gather_onu_s1),
+      .gth_alloc_a0    (cmp_alloc_a0),
+      .cmp_onu_rdata   (cmp_onu_rdata),
+      .gth_onu_has     (onu_has),
+      .gth_place_onu   (place_onu[ONU_AW-1:0]),
+      .gth_place_head  (place_head),
+      .gth_burst_onu   (sel_onu),
+      .gth_burst_head  (sel_head),
+      .gth_next_read   (next_read),
+      .gth_next_raddr  (next_raddr),
+      .gth_next_rdata  (next_rdata),
+      .cmp_gather_valid(cmp_gather_valid),
+      .cmp_gather_alloc(cmp_gather_alloc),
+      .cmp_gather_onu  (cmp_gather_onu),
+      .cmp_gather_fixed(cmp_gather_fixed),
+      .cmp_gather_end  (cmp_gather_end)
+  );
 
-  // The link write is registered once more, which keeps the profile RAM's
-  // output off the list RAM's write pins. The placement reads the lists two
-  // cycles after the last link at the earliest.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_write <= 1'b0;
-    end else begin
-      next_write <= gather_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    next_waddr <= gather_a2;
-    next_wdata <= {onu_has[gather_onu_s2], onu_head[gather_onu_s2]};
-  end
   assign list_more = next_rdata[ALLOC_AW];
   assign list_next = next_rdata[ALLOC_AW-1:0];
-
-  cw_ram_1r1w #(
-      .WIDTH(ALLOC_AW + 1),
-      .DEPTH(ALLOC_COUNT)
-  ) u_next (
-      .clk      (clk),
-      .ram_read (next_read),
-      .ram_raddr(next_raddr),
-      .ram_rdata(next_rdata),
-      .ram_write(next_write),
-      .ram_waddr(next_waddr),
-      .ram_wdata(next_wdata)
-  );
 
   cw_ram_1r1w #(
       .WIDTH(PLACE_W),
@@ -401,27 +376,14 @@ module cw_bwa_compile #(
       cmp_count_error <= 1'b0;
       cmp_length <= {SCHED_AW{1'b0}};
       cmp_bursts <= 16'd0;
-      cmp_structures <= {(ALLOC_AW + 4) {1'b0}};
       cmp_sched_write <= 1'b0;
       cmp_sched_addr <= {SCHED_AW{1'b0}};
       cmp_sched_wdata <= {BWA_S_W{1'b0}};
-      gather_addr <= {ALLOC_AW{1'b0}};
-      gather_issue <= 1'b0;
-      gather_v1 <= 1'b0;
-      gather_v2 <= 1'b0;
-      gather_a1 <= {ALLOC_AW{1'b0}};
-      gather_a2 <= {ALLOC_AW{1'b0}};
-      gather_km1_s2 <= 3'd0;
-      gather_onu_s2 <= {ONU_AW{1'b0}};
-      gather_ok_s2 <= 1'b0;
-      gather_any_s2 <= 1'b0;
-      gather_fixed_s2 <= 1'b0;
       gap_ptr <= {GAP_AW{1'b0}};
       cmp_gaps <= {GAP_AW{1'b0}};
       cmp_gap_write <= 1'b0;
       cmp_gap_addr <= {GAP_AW{1'b0}};
       cmp_gap_wdata <= 34'd0;
-      onu_has <= {ONU_COUNT{1'b0}};
       place_onu <= {(ONU_AW + 1) {1'b0}};
       place_words <= 18'd0;
       place_overhead <= 12'd0;
@@ -470,21 +432,6 @@ module cw_bwa_compile #(
       place_write <= 1'b0;
       len_valid <= 1'b0;
 
-      // gather pipeline: issue, table data, profile data
-      gather_v1 <= gather_issue && (cmp_state == CMP_GATHER);
-      gather_a1 <= gather_addr;
-      gather_v2 <= gather_v1;
-      gather_a2 <= gather_a1;
-      gather_km1_s2 <= cmp_alloc_a0[BWA_A0_KM1_LO+:3];
-      gather_onu_s2 <= gather_onu_s1[ONU_AW-1:0];
-      gather_ok_s2 <= gather_ok_s1;
-      gather_any_s2 <= gather_any_s1;
-      gather_fixed_s2 <= (cmp_alloc_a0[BWA_A0_CLASS_LO+:2] == BWA_CLASS_FIXED);
-      if (gather_take) begin
-        onu_has[gather_onu_s2] <= 1'b1;
-        cmp_structures <= cmp_structures + {{(ALLOC_AW + 1) {1'b0}}, gather_km1_s2} + 1'b1;
-      end
-
       // head advance: load the new head, pick the earliest, look up its list
       case (adv_state)
         ADV_LOAD: begin
@@ -500,7 +447,7 @@ module cw_bwa_compile #(
           adv_state  <= ADV_PREP;
         end
         ADV_PREP: begin
-          burst_head <= onu_head[sel_onu];
+          burst_head <= sel_head;
           burst_fits <= ({1'b0, head_region[pick_index]} >= merge_end);
           adv_state  <= ADV_READY;
         end
@@ -510,7 +457,6 @@ module cw_bwa_compile #(
       if (cmp_abort) begin
         cmp_state <= CMP_IDLE;
         adv_state <= ADV_READY;
-        gather_issue <= 1'b0;
       end else begin
         case (cmp_state)
           CMP_IDLE: begin
@@ -518,12 +464,8 @@ module cw_bwa_compile #(
               cmp_state <= CMP_GATHER;
               cmp_placement_error <= 1'b0;
               cmp_count_error <= 1'b0;
-              cmp_structures <= {(ALLOC_AW + 4) {1'b0}};
               cmp_bursts <= 16'd0;
-              onu_has <= {ONU_COUNT{1'b0}};
               group_has <= 8'd0;
-              gather_addr <= ALLOC_LAST;
-              gather_issue <= 1'b1;
               place_onu <= {(ONU_AW + 1) {1'b0}};
               place_cursor <= 17'd0;
               sched_ptr <= {SCHED_AW{1'b0}};
@@ -533,13 +475,7 @@ module cw_bwa_compile #(
           end
 
           CMP_GATHER: begin
-            if (gather_issue) begin
-              if (gather_addr == {ALLOC_AW{1'b0}}) begin
-                gather_issue <= 1'b0;
-              end else begin
-                gather_addr <= gather_addr - 1'b1;
-              end
-            end else if (!gather_v1 && !gather_v2) begin
+            if (gather_idle) begin
               if (cmp_structures > STRUCTURE_LIMIT) begin
                 cmp_count_error <= 1'b1;
                 cmp_state <= CMP_DONE;
@@ -748,11 +684,8 @@ module cw_bwa_compile #(
     end
   end
 
-  // per-ONU list heads and group links, written without reset
+  // group links, written without reset
   always @(posedge clk) begin
-    if (gather_take) begin
-      onu_head[gather_onu_s2] <= gather_a2;
-    end
     if ((cmp_state == CMP_PLACE) && len_done && (place_end <= {1'b0, spacing(place_km1)})) begin
       if (group_has[place_km1]) begin
         group_next[group_tail[place_km1]] <= place_onu[ONU_AW-1:0];

@@ -33,6 +33,7 @@
 ../bwa/cw_bwa_len.v
 ../bwa/cw_bwa_min8.v
 ../bwa/cw_bwa_tables.v
+../bwa/cw_bwa_gather.v
 ../bwa/cw_bwa_compile.v
 ../bwa/cw_bwa_order.v
 ../bwa/cw_bwa_reports.v
@@ -45,6 +46,7 @@
 ../bwa/cw_bwa_merge.v
 ../bwa/cw_bwa_publish.v
 ../bwa/cw_bwa_regs.v
+../bwa/cw_bwa_seq.v
 ../bwa/cw_bwa.v
 ../usa/cw_usa_regs.v
 ../usa/cw_usa_cmd.v
