@@ -22,9 +22,10 @@ TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
 	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
+UNIT_TESTS += test-top-bwa-fix
 
 .PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap \
+	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap test-top-bwa-fix \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -117,6 +118,11 @@ test-top-usd-skip:
 test-top-bwa:
 	$(call top_run,bwa_drain,bwa_drain,)
 	$(call top_run,bwa_drain_25g,bwa_drain,+US_RATE=25)
+
+# The same drain across a change of Teqd from 1 to 3 and across a reset
+test-top-bwa-fix:
+	$(call top_run,bwa_teqd,bwa_teqd,+WATCHDOG=3000000)
+	$(call top_run,bwa_reset_drain,bwa_reset_drain,+WATCHDOG=3000000)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate

@@ -528,6 +528,8 @@ class cw_grant_model;
       age = next.age.exists(a) ? next.age[a] : 0;
       poll = next.poll.exists(a) ? next.poll[a] : 0;
       credit = next.credit.exists(a) ? next.credit[a] : 0;
+      // a report from before the map ahead of the kept ones is dropped
+      if (reported.exists(a) && reported_frame[a] + kept_maps + 1 < frame) reported.delete(a);
       if (reported.exists(a)) begin
         demand = reported[a];
         age = 0;
