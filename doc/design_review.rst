@@ -15,7 +15,9 @@ reading of four later changes to the specification (grants in flight taken
 off queue reports, the deframer's one-step skip with its record table, the
 message engine's delay events and kept pool slots in ranging, and the
 registers between units), again from the documents alone. R56 is an older
-rule that one of these cases ran into.
+rule that one of these cases ran into. R59 and R60 are allocator cases found
+later, one by tracing a failing top-level test and one by reading the report
+rule against a deframer that holds a report long.
 
 .. list-table::
    :header-rows: 1
@@ -826,3 +828,35 @@ rule that one of these cases ran into.
        as for a delay or deactivate, or have the enable message make every
        ONU with that serial number forget its ONU ID.
      - not yet covered
+   * - R59
+     - *Dynamic bursts* (allocator). The fixed structures leave 8 of the 256
+       structures of the 128-ID build, and 22 non-fixed allocations on six
+       ONUs are polled in every map. The grant pass starts one ONU later
+       every map, so the ONUs ahead of ONU 9 in the pass use up the room
+       except in the 2 maps of 16 that start at ONU 8 or 9. Allocation 28,
+       the third of ONU 9, gets a structure only then, and with fewer than
+       three structures left it would get none at all. Its backlog of 3,071
+       words at an assured rate of 597 words was not drained 52 maps later.
+     - serious
+     - The first allocation that a normal map defers at the cap becomes the
+       resume point, and the next normal map's grant pass starts there,
+       leaving out the lower IDs of that ONU for that map. An allocation
+       that keeps asking is deferred at the cap in at most ceil(N / R) maps
+       in a row, which the allocator document states with its conditions.
+     - ``make test-top-classes-cap`` (seeds 1 to 3, every queue drained and
+       the bound checked on every map by the grant model); ``make test-bwa``
+       (structure cap against the unit model with the same rule)
+   * - R60
+     - *Queue reports*. The allocator keeps the grants of five maps. A report
+       whose burst is from map *M* - 7 or earlier, because the deframer held
+       it for longer than the specification assumes, was taken with all five
+       maps' grants off, and the grants of map *F* + 1 were never taken off,
+       so that backlog could be granted twice.
+     - moderate
+     - The first descriptor number of the map that last left the kept slots
+       is kept as a sixth, and a report from before it is dropped and counted
+       in STALE_REPORTS.
+     - ``make test-bwa`` (grants in flight: a report from the map before the
+       kept ones loses all five, one from eight maps back is dropped and
+       counted); ``make test-top-bwa-fix`` (drains across a change of Teqd
+       from 1 to 3 and across a reset, STALE_REPORTS read as 0)

@@ -113,9 +113,17 @@ The model leaves out:
 When a report counts, the model takes off it the allocation's non-fixed
 grants in the maps after the map of the report's burst, each one word short
 and of the five most recent maps only, as *Queue reports* in the interface
-specification states. The model takes the burst's map from the ONU's record,
+specification states, and it drops a report from map *M* - 7 or earlier. The
+model takes the burst's map from the ONU's record,
 where the allocator works it out from the descriptor sequence number, so a
 disagreement there shows up as a wrong demand.
+
+At the structure cap the model starts the grant pass at the resume point of
+the allocator document's *Dynamic bursts*. For every map it also counts, per
+allocation, the maps in a row in which the allocation was deferred at the
+cap, and fails the test when the count passes ceil(*N* / *R*), with *R* the
+smallest dynamic room of those maps (maps without room are not counted).
+The results line gives the longest such run.
 
 The runs below are on seed 1 unless named, with the grants-in-flight RTL, on
 ``346f440``, under a load average near 40. Since then the model puts back the
@@ -126,7 +134,8 @@ cap) and ``mixed`` 13, 20 and 53, all equal; the other rows were not run
 again. ``test-top-alloc2048-mixed`` and
 ``test-top-traffic`` ran with the model before it kept several states
 (``27f138e``); neither had a report near a map start, so one state was all
-there was.
+there was. The three ``test-top-classes-cap`` rows were run again with the
+resume point at the structure cap, on its own commit.
 
 ================================ ======================================= ======
 Run                              Maps compared, dynamic bursts, grants   Result
@@ -148,10 +157,12 @@ Run                              Maps compared, dynamic bursts, grants   Result
                                  deferred)
 ``test-top-classes`` seed 5      32, 164, 420 (39 cut by the budget, at  equal
                                  most 52 states)
-``test-top-classes-cap``         29, 81, 200 (305 grants deferred at     equal
-                                 the cap, at most 32 states)
-``test-top-classes-cap`` seed 2  44, 108, 318 (663 deferred at the cap)  equal
-``test-top-classes-cap`` seed 3  38, 103, 271 (390 deferred at the cap)  equal
+``test-top-classes-cap``         28, 74, 192 (357 grants deferred at     equal
+                                 the cap, at most 4 maps in a row)
+``test-top-classes-cap`` seed 2  25, 63, 178 (343 deferred, at most 3    equal
+                                 in a row)
+``test-top-classes-cap`` seed 3  29, 77, 210 (288 deferred, at most 3    equal
+                                 in a row)
 ================================ ======================================= ======
 
 Two variants of the model were run to see that the comparison can fail:

@@ -17,10 +17,13 @@ allocator registers*.
 =================== ===========================================================
 Module              Job
 =================== ===========================================================
-``cw_bwa``          Map sequencing, deadline, message pass, quiet and ranging
-                    requests, banked lists, output FIFOs
+``cw_bwa``          Banked lists, output FIFOs and the wiring of the units
+``cw_bwa_seq``      Map sequencing, deadline, message pass, quiet and ranging
+                    requests
 ``cw_bwa_regs``     Configuration port: registers and table windows
 ``cw_bwa_tables``   Double-banked allocation table and ONU profiles
+``cw_bwa_gather``   Commit check, first step: fixed allocations linked per
+                    ONU and their structures counted
 ``cw_bwa_compile``  Commit check: placement, the line-time-ordered fixed
                     schedule and its gap list
 ``cw_bwa_order``    Commit: the dynamic list, non-fixed allocations by ONU
@@ -210,14 +213,25 @@ first descriptor, that is the descriptor count when its publication started
 (a map without descriptors gets the count that its first descriptor would
 have had). A kept map counts as after the report when its first number minus
 *s*, modulo 2^16, is from 1 to 32,767. *T* is the sum of the allocation's kept
-grants in the maps that count. A report older than all five maps therefore
-has all five taken off, and a report of the newest map none.
+grants in the maps that count. A report from the map just before the five
+kept ones therefore has all five taken off, and a report of the newest map
+none.
+
+The first number of the map that last left the five slots is kept as well,
+as a sixth. When that map also counts as after the report, the report's
+burst is from map *M* - 7 or earlier, and the grants of the maps between are
+no longer all kept. Such a report is stale. The demand pass drops it, as if
+it had not been sent, and STALE_REPORTS counts it. Only reports of non-fixed
+allocations are read by the demand pass, so only those are counted. The
+allocation keeps its demand and is granted again from its next report, which
+its polls bring.
 
 The map is worked out in the cycle after the report is taken, against the
-maps published so far, and stored with the words in the report bank as the
-report's map number modulo 8. By the demand pass at most one more map has
-been published, so the count of later maps is the difference of the two map
-numbers, and it never exceeds 6.
+maps published so far and the sixth, and stored with the words in the report
+bank as the report's map number modulo 8. By the demand pass at most one
+more map has been published, so the count of later maps is the difference of
+the two map numbers. It never exceeds 7, and a count of 6 or 7 marks a stale
+report.
 
 Publication writes the ``size`` less one (0 for a poll) of every non-fixed
 allocation structure it sends into one of five RAMs of ALLOC_COUNT x 17 bits,
@@ -238,7 +252,10 @@ ONU of the grant pass costs two cycles for them.
 For example, the maps 21 to 25 started with descriptors 300, 340, 392, 392 and
 455 (map 23 has none). A report with *s* = 350 that counts in map 26 came from
 map 22. Maps 23, 24 and 25 count as after it, so the allocation's grants in
-those three maps are taken off. With *s* = 290 all five maps count.
+those three maps are taken off. With *s* = 290 all five maps count, and the
+report came from map 20 if that map started at 290 or earlier. Had map 20
+started at 295, the report would come from map 19 or earlier and be dropped
+as stale.
 
 Classes and credits
 -------------------
@@ -552,10 +569,12 @@ The full tests are:
 * ageing with AGE_LIMIT 3 and polls every second map;
 * grants in flight: a best-effort allocation with a maximum rate of 1,000
   words reports 3,000 and gets three grants of 1,000, then a report of 2,000
-  from the burst of the first grant leaves a demand of 2,000 - 2 x 999 = 2, and
-  a report of 4,000 from a burst older than the five kept maps has the
-  grants of all five taken off. The expected values come from the grants
-  counted on the record stream;
+  from the burst of the first grant leaves a demand of 2,000 - 2 x 999 = 2, a
+  report of 4,000 from the map just before the five kept ones has the grants
+  of all five taken off, and a report from eight maps back is dropped: the
+  next map grants only the demand left, and STALE_REPORTS counts one, as
+  the model does. The expected values come from the grants counted on the
+  record stream;
 * a credit cleared by polls: an allocation granted 1,275 words keeps 77
   words of credit, is polled in the next two maps, and after a new report is
   granted its assured 62 plus one map's credit gain of 6 x 215 words;
@@ -570,7 +589,8 @@ The full tests are:
   100,000-unit window and a ranging burst take their share, so that assured
   grants and shares are cut to the longest interval left;
 * fixed structures two short of the cap and at the cap, with dynamic grants
-  asked for, then a quiet window over whole frames and a ranging request:
+  asked for (the model follows the resume point of the cap), then a quiet
+  window over whole frames and a ranging request:
   sub-windows past the cap are left out, and at the cap the ranging request
   is answered without a burst after eight maps;
 * a refused table, a table with too many structures, a commit in the sync
@@ -619,11 +639,11 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 652,806 passed, 0 failed
-``tb_bwa``, random start, seed 2   661,694 passed, 0 failed
-``tb_bwa_small``, seed 1           61,217 passed, 0 failed
-``tb_bwa_2048``, seed 1            66,822 passed, 0 failed
-``tb_bwa_256``, seed 1             64,116 passed, 0 failed
+``tb_bwa``, seed 1                 658,171 passed, 0 failed
+``tb_bwa``, random start, seed 2   658,833 passed, 0 failed
+``tb_bwa_small``, seed 1           61,724 passed, 0 failed
+``tb_bwa_2048``, seed 1            67,318 passed, 0 failed
+``tb_bwa_256``, seed 1             64,504 passed, 0 failed
 ================================== ========================================
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
@@ -641,14 +661,14 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,817   656    1,221   14.2
+``tb_bwa_small`` 16     128    all classes   1,871   656    1,216   14.6
 ``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
-``tb_bwa``       128    1,024  all classes   13,739  5,136  8,968   13.4
+``tb_bwa``       128    1,024  all classes   13,862  5,136  9,212   13.5
 ``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
-``tb_bwa_2048``  128    2,048  all classes   17,204  6,929  11,641  8.4
+``tb_bwa_2048``  128    2,048  all classes   17,204  6,929  12,151  8.4
 ``tb_bwa_2048``  128    2,048  eight bursts  25,745  22,225 3,620   12.6
-``tb_bwa_256``   256    2,048  all classes   19,763  7,696  14,479  9.6
+``tb_bwa_256``   256    2,048  all classes   19,763  7,696  14,992  9.6
 ``tb_bwa_256``   256    2,048  eight bursts  26,281  22,353 3,954   12.8
 ================ ====== ====== ============= ======= ====== ======= ======
 
@@ -669,9 +689,17 @@ here against the model only, not at the top level with the aligner and the
 deframer.
 
 Grants in flight are checked at the top level for one ONU at 10 and at
-25 Gb/s, at a fixed Teqd of 3 on one seed. A report older than the five kept maps is tested in
-the unit testbench only, and a change of Teqd in mid-traffic or a reset during
-a drain is not tested. The descriptor numbers wrap at 2^16 only in the
-1,024-ID unit runs. The unit model of the rule was written by the
-allocator's designer.
+25 Gb/s at a fixed Teqd of 3, across a change of Teqd from 1 to 3 and across
+a reset (``make test-top-bwa-fix``), each on one seed. For the Teqd change
+the ONU's table is taken out for a few maps, so no burst is on the line when
+the windows move. A stale report is made in the unit testbench only, and at
+the top level STALE_REPORTS is only checked to stay at 0. The descriptor
+numbers wrap at 2^16 only in the 1,024-ID unit runs. The unit model of the
+rule was written by the allocator's designer.
+
+The wait bound at the structure cap is checked on every map by the
+top-level grant model, which stops at the first ranging burst and leaves out
+the waits of allocations left out of a resumed ONU. It is reached in
+``make test-top-classes-cap`` only, where the most maps in a row that an
+allocation was deferred at the cap were 4, 3 and 3 on seeds 1 to 3.
 
