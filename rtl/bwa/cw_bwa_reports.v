@@ -4,7 +4,7 @@
 // stored with the map it came from, told from its burst's sequence number,
 // and the grants of the five most recent maps are kept per allocation so that
 // the demand pass can take the ones the ONU had not seen off its report. A
-// report from before those five maps is dropped and flagged as stale.
+// report older than the map just before them is dropped and flagged as stale.
 module cw_bwa_reports #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT)

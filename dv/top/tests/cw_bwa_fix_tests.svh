@@ -58,7 +58,7 @@ class cw_bwa_drain_step_test extends cw_bwa_drain_test;
     bit [31:0] value;
     bit slverr;
     env.regs.read(CW_UNIT_BWA, BwaStaleReports, value, slverr);
-    env.check(!slverr && value == 0, $sformatf("STALE_REPORTS reads %0d", value));
+    env.check(!slverr && value == 0, $sformatf("STALE_REPORTS reads %0d, PSLVERR %0d", value, slverr));
   endtask
 endclass
 
