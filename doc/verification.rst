@@ -123,7 +123,11 @@ the allocator document's *Dynamic bursts*. For every map it also counts, per
 allocation, the maps in a row in which the allocation was deferred at the
 cap, and fails the test when the count passes ceil(*N* / *R*), with *R* the
 smallest dynamic room of those maps (maps without room are not counted).
-The results line gives the longest such run.
+The results line gives the longest such run. On the RTL before the resume
+point, with the rule also taken out of a copy of the model, ``classes_cap``
+on seed 1 matched all 64 maps and failed 436 checks, the first at map 15
+(allocation 29 deferred in 4 maps in a row against a bound of 3), with runs
+of up to 14 maps.
 
 The runs below are on seed 1 unless named, with the grants-in-flight RTL, on
 ``346f440``, under a load average near 40. Since then the model puts back the
