@@ -857,6 +857,6 @@ rule against a deframer that holds a report long.
        is kept as a sixth, and a report from before it is dropped and counted
        in STALE_REPORTS.
      - ``make test-bwa`` (grants in flight: a report from the map before the
-       kept ones loses all five, one from eight maps back is dropped and
+       kept ones loses all five, one from ten maps back is dropped and
        counted); ``make test-top-bwa-fix`` (drains across a change of Teqd
        from 1 to 3 and across a reset, STALE_REPORTS read as 0)

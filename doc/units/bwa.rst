@@ -305,12 +305,13 @@ Dynamic bursts
 --------------
 
 The grant pass visits the ONUs starting at ONU *m* mod ONU_COUNT for map *m*
-(or at the resume point below) and wrapping round, and skips the ONUs that are not active or have no
-non-fixed allocations. For each ONU it walks the ONU's allocations in
-ascending ID order and gives each its grant *G* = *G_a* + *G_s*. An
-allocation gets a structure in the burst when *G* > 0 or it is polled, and
-only while the map stays within 2 x ALLOC_COUNT structures. Past that cap,
-its grant is deferred and its share goes back to *B*.
+(or at the resume point below) and wrapping round, and skips the ONUs that
+are not active or have no non-fixed allocations. For each ONU it walks the
+ONU's allocations in ascending ID order and gives each its grant
+*G* = *G_a* + *G_s*. An allocation gets a structure in the burst when *G* > 0
+or it is polled, and only while the map stays within 2 x ALLOC_COUNT
+structures. Past that cap, its grant is deferred and its share goes back to
+*B*.
 
 Every structure of a map counts against the cap, in this order: the fixed
 structures (never dropped), the ranging structure when a ranging burst is
@@ -347,8 +348,8 @@ one map more.
 
 For example, 22 non-fixed allocations on six ONUs that are polled in every
 map, with 248 fixed structures at 128 IDs, leave *R* = 8 and a bound of 3
-maps. Under the rotating start alone, an allocation of the sixth of those
-ONUs got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
+maps. Under the rotating start alone, allocation 28, the third of ONU 9 and
+on the fifth of those ONUs, got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
 assured rate of 597 words was not drained 52 maps later (``make
 test-top-classes-cap``, seed 1). With the resume point the same run drains
 every queue after 28 maps and no allocation is deferred at the cap in more
@@ -571,7 +572,7 @@ The full tests are:
   words reports 3,000 and gets three grants of 1,000, then a report of 2,000
   from the burst of the first grant leaves a demand of 2,000 - 2 x 999 = 2, a
   report of 4,000 from the map just before the five kept ones has the grants
-  of all five taken off, and a report from eight maps back is dropped: the
+  of all five taken off, and a report from ten maps back is dropped: the
   next map grants only the demand left, and STALE_REPORTS counts one, as
   the model does. The expected values come from the grants counted on the
   record stream;
