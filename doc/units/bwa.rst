@@ -348,8 +348,8 @@ one map more.
 
 For example, 22 non-fixed allocations on six ONUs that are polled in every
 map, with 248 fixed structures at 128 IDs, leave *R* = 8 and a bound of 3
-maps. Under the rotating start alone, allocation 28, the third of ONU 9 and
-on the fifth of those ONUs, got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
+maps. Under the rotating start alone, allocation 28, the last of ONU 9's
+three, got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
 assured rate of 597 words was not drained 52 maps later (``make
 test-top-classes-cap``, seed 1). With the resume point the same run drains
 every queue after 28 maps and no allocation is deferred at the cap in more
