@@ -1,4 +1,5 @@
-// Proof of the aligner stream queue: never more than three items waiting
+// Proof of the aligner stream queue: never more than four items waiting, and
+// no crowded find while the receiver keeps the rule on windows cut short
 module cw_usa_cut_formal (
     input logic         clk,
     input logic         rst_n,
@@ -41,6 +42,20 @@ module cw_usa_cut_formal (
   end
 
   always_ff @(posedge clk) if (open) ctx <= pend_ctx;
+
+  // Windows closed early, less the cycles without a word or a close, never
+  // below zero. The receiver keeps this at two or less.
+  logic [2:0] cut_credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_credit <= 3'd0;
+    else if (close) cut_credit <= cut_credit + 3'd1;
+    else if (!rx_valid && cut_credit != 3'd0) cut_credit <= cut_credit - 3'd1;
+  end
+
+`ifdef RECEIVER_RULE
+  always_comb assume (cut_credit <= 3'd2);
+`endif
 
   wire  [157:0] word_ctx = open ? pend_ctx : ctx;
 
@@ -129,6 +144,12 @@ module cw_usa_cut_formal (
 
   // items of the slot plus those waiting, of which one leaves
   no_overflow :
-  assert property (@(posedge clk) !rst_n || start || u_cut.usa_total <= 3'd4);
+  assert property (@(posedge clk) !rst_n || start || u_cut.usa_total <= 3'd5);
+
+`ifdef RECEIVER_RULE
+  // every burst found is cut, and every response is kept
+  no_crowded_find :
+  assert property (@(posedge clk) !rst_n || start || !(u_cut.usa_found && u_cut.usa_crowded));
+`endif
 
 endmodule

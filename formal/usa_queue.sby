@@ -1,3 +1,7 @@
+[tasks]
+bound
+rule
+
 [options]
 mode prove
 depth 16
@@ -7,7 +11,8 @@ timeout 240
 abc pdr
 
 [script]
-read_slang --top cw_usa_cut_formal -I . cw_usa_cut_formal.sv cw_usa_track.v cw_usa_cut.v
+bound: read_slang --top cw_usa_cut_formal -I . cw_usa_cut_formal.sv cw_usa_track.v cw_usa_cut.v
+rule: read_slang --top cw_usa_cut_formal -I . -D RECEIVER_RULE cw_usa_cut_formal.sv cw_usa_track.v cw_usa_cut.v
 prep -top cw_usa_cut_formal
 
 [files]

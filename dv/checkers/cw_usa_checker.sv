@@ -19,7 +19,9 @@ module cw_usa_checker (
     input logic [55:0] usa_cw_tag,
     input logic        pend_push,
     input logic        pend_in_ready,
-    input logic [ 2:0] queue_total
+    input logic [ 2:0] queue_total,
+    input logic        window_close,
+    input logic        crowded_find
 );
 
   localparam longint UNITS_PER_FRAME = 78125;
@@ -28,7 +30,7 @@ module cw_usa_checker (
   localparam int TAG_FIRST = 31;
   localparam int TAG_STATUS_LO = 16;
   localparam int STATUS_MISSING = 2;
-  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_DEPTH = 4;
   // a burst fits in one 25 Gb/s frame of 390,625 bytes, 181 codewords
   localparam int MOST_REST = 181;
   localparam int TAG_INFO_LO = 18;
@@ -182,6 +184,28 @@ module cw_usa_checker (
   assert property (@(posedge clk) disable iff (!rst_n) queue_total <= QUEUE_DEPTH + 1)
   else $error("%0d codeword stream items for %0d places", queue_total, QUEUE_DEPTH + 1);
 
+  // Windows closed early, less the cycles with neither a word nor a close.
+  // While this has stayed at two or less since reset, every burst found is
+  // cut and every response kept.
+  int  close_credit;
+  bit  rule_broken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_credit <= 0;
+      rule_broken  <= 1'b0;
+    end else if (window_close) begin
+      close_credit <= close_credit + 1;
+      if (close_credit + 1 > 2) rule_broken <= 1'b1;
+    end else if (!rx_valid && close_credit > 0) begin
+      close_credit <= close_credit - 1;
+    end
+  end
+
+  no_crowded_find :
+  assert property (@(posedge clk) disable iff (!rst_n) !rule_broken |-> !crowded_find)
+  else $error("burst found while crowded, although the receiver kept the close rule");
+
   no_unknown :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {usa_cw_valid, win_valid, bwa_desc_ready}
@@ -210,5 +234,7 @@ bind cw_usa cw_usa_checker u_usa_checker (
     .usa_cw_tag      (usa_cw_tag),
     .pend_push       (u_cmd.usa_issue),
     .pend_in_ready   (u_cmd.usa_pend_in_ready),
-    .queue_total     (u_cut.usa_total)
+    .queue_total     (u_cut.usa_total),
+    .window_close    (u_corr.usa_close),
+    .crowded_find    (u_cut.usa_found && u_cut.usa_crowded)
 );

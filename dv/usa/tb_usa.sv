@@ -1057,11 +1057,12 @@ module tb_usa;
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
     schedule(b, 0);
-    // Three windows in a row at once after each other. The second is cut in
-    // its first codeword behind the first one's rest token, and its close puts
-    // a closing word and a rest token in the slot where the third finds its
-    // burst, so three items would wait and the third burst goes as one rest
-    // token.
+    // Windows in a row at once after each other. The second is cut in its
+    // first codeword behind the first one's rest token, and its close puts a
+    // closing word and a rest token in the slot where the third finds its
+    // burst, so three items wait and the third burst is still cut. The third
+    // is itself cut, which breaks the receiver's close rule, and the fourth,
+    // found with four items waiting, goes as one rest token.
     b = data_burst(1'b1, 3 * INFO_BYTES, 0, 199);
     b.cut_words = delimiter_word(b) + 1 + 108 + 10;
     schedule(b, 40);
@@ -1073,15 +1074,15 @@ module tb_usa;
     b = data_burst(1'b1, 2 * INFO_BYTES, 0, 201);
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
-    b.crowded = 1'b1;
     b.cut_words = delimiter_word(b) + 1 + 20;
     schedule(b, 0);
     b = data_burst(1'b1, 600, 0, 202);
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
+    b.crowded = 1'b1;
     schedule(b, 0);
-    // the same chain ending in a quiet window, whose response found in its
-    // first word is dropped
+    // two cut windows and then a quiet window, whose response found in its
+    // first word is kept
     b = data_burst(1'b0, 3 * INFO_BYTES, 0, 203);
     b.cut_words = delimiter_word(b) + 1 + 108 + 10;
     schedule(b, 40);
@@ -1092,14 +1093,34 @@ module tb_usa;
     schedule(b, 0);
     positions = '{10, 5000};
     b = quiet_window(1'b1, 300, positions);
-    b.responses[0].crowded = 1'b1;
     b.follow = FOLLOW_WORD;
     b.fast = 1'b1;
     schedule(b, 0);
     schedule(data_burst(1'b1, 600, 0, 205), 0);
+    // the same with one more cut window, so the response is dropped
+    b = data_burst(1'b0, 3 * INFO_BYTES, 0, 206);
+    b.cut_words = delimiter_word(b) + 1 + 108 + 10;
+    schedule(b, 40);
+    b = data_burst(1'b1, 2 * INFO_BYTES + 200, 5, 207);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 40;
+    schedule(b, 0);
+    b = data_burst(1'b1, 2 * INFO_BYTES, 0, 208);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    b.cut_words = delimiter_word(b) + 1 + 20;
+    schedule(b, 0);
+    positions = '{10, 5000};
+    b = quiet_window(1'b1, 300, positions);
+    b.responses[0].crowded = 1'b1;
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    schedule(data_burst(1'b1, 600, 0, 209), 0);
     wait_idle("windows at once after a close");
-    check(model.cut_short - cut_before == 8, $sformatf(
-          "%0d windows cut short, expected 8", model.cut_short - cut_before));
+    check(model.cut_short - cut_before == 11, $sformatf(
+          "%0d windows cut short, expected 11", model.cut_short - cut_before));
     check_counters("rest tokens");
   endtask
 

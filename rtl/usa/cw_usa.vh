@@ -68,10 +68,11 @@ localparam [20:0] USA_CW_ROUND = 21'd2159;
 localparam [14:0] USA_RECIP_135 = 15'd31069;
 localparam USA_RECIP_135_SHIFT = 22;
 // codeword stream queue behind the cutter
-localparam USA_QUEUE_DEPTH = 3;
+localparam USA_QUEUE_DEPTH = 4;
 localparam USA_QUEUE_COUNT_W = 3;
-// waiting items at which a burst just found goes as a rest token
-localparam USA_CROWDED = 3;
+// waiting items at which a burst just found goes as a rest token, reached
+// only when the receiver breaks the close rule
+localparam USA_CROWDED = 4;
 
 // time base: ticks of 1/125 cycle, so a unit is 72 ticks
 localparam [15:0] USA_FRAME_CYCLES = 16'd45000;

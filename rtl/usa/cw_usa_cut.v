@@ -141,9 +141,10 @@ module cw_usa_cut (
 
   // A burst found while its first words would find USA_CROWDED items already
   // waiting is not cut. Its codewords go as one rest token instead, as if its
-  // window had closed after the delimiter word, which keeps the queue from
-  // growing over a chain of windows closed early. A discovery response is
-  // dropped there, because a quiet window sends no rest token.
+  // window had closed after the delimiter word, and a discovery response is
+  // dropped there, because a quiet window sends no rest token. This keeps the
+  // queue bounded for a receiver that closes windows early faster than the
+  // stream drains, and never happens while the receiver keeps the close rule.
   wire [USA_QUEUE_COUNT_W-1:0] usa_waiting;
   wire [USA_QUEUE_COUNT_W-1:0] usa_slot_items;
   wire                         usa_found;
@@ -371,7 +372,8 @@ module cw_usa_cut (
 
   // Items that cannot leave in their own cycle wait here, oldest in entry 0.
   // A slot with a close adds at most two waiting items, and any slot without
-  // a new item takes one away.
+  // a new item takes one away. Four places hold two windows closed early with
+  // their words in consecutive cycles and then a burst cut in full.
   reg     [           ITEM_W-1:0] usa_queue       [0:USA_QUEUE_DEPTH-1];
   reg     [           ITEM_W-1:0] usa_queue_next  [0:USA_QUEUE_DEPTH-1];
   reg     [USA_QUEUE_COUNT_W-1:0] usa_queue_count;
