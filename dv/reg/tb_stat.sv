@@ -37,6 +37,13 @@ package stat_tb_pkg;
     return tag;
   endfunction
 
+  function automatic bit [55:0] make_tag_seq(bit [7:0] onu, bit first, bit empty, bit [1:0] status,
+                                             bit [15:0] seq);
+    bit [55:0] tag = make_tag(onu, first, empty, status);
+    tag[55:40] = seq;
+    return tag;
+  endfunction
+
   // Every update of one counter, in order, with the cycle its event completed
   // on the stream. A read must return one of the running totals.
   class counter_history;
@@ -259,11 +266,14 @@ module tb_stat_env #(
         model.count(cycle, 5, dsq_drop_port, 1);
         model.events_sent[2]++;
       end
-      if (usa_cw_valid && usa_cw_sop && usa_cw_tag[31] && usa_cw_tag[17:16] != STATUS_DISCOVERY &&
-          usa_cw_tag[39:32] < ONU_COUNT) begin
-        model.count(cycle, 8, usa_cw_tag[39:32], usa_cw_tag[17:16] == STATUS_NORMAL);
-        model.count(cycle, 9, usa_cw_tag[39:32], usa_cw_tag[17:16] == STATUS_MISSING);
-        model.count(cycle, 10, usa_cw_tag[39:32], usa_cw_tag[17:16] == STATUS_LATE);
+      // a rest token of a sequence number new on the stream is a whole burst
+      // found, which sent no first codeword
+      if (usa_cw_valid && usa_cw_sop && (usa_cw_tag[31] || usa_whole_rest()) &&
+          usa_cw_tag[17:16] != STATUS_DISCOVERY && usa_cw_tag[39:32] < ONU_COUNT) begin
+        model.count(cycle, 8, usa_cw_tag[39:32], usa_whole_rest() ||
+                    (usa_cw_tag[31] && usa_cw_tag[17:16] == STATUS_NORMAL));
+        model.count(cycle, 9, usa_cw_tag[39:32], usa_cw_tag[31] && usa_cw_tag[17:16] == STATUS_MISSING);
+        model.count(cycle, 10, usa_cw_tag[39:32], usa_cw_tag[31] && usa_cw_tag[17:16] == STATUS_LATE);
         model.events_sent[3]++;
       end
       // a dropped item counts whatever its empty bit, with no corrected bits
@@ -281,11 +291,25 @@ module tb_stat_env #(
       end
       if (dec_out_valid && dec_out_ready && dec_out_sop && dec_out_result[21]) dropped_sent++;
     end
+    if (!rst_n) usa_seq_seen = 0;
+    else if (usa_cw_valid) begin
+      usa_seq_seen = 1;
+      usa_prev_seq = usa_cw_tag[55:40];
+    end
     if (rst_n) begin
       if (lost_alarm) lost_pulses++;
       if (dec_overflow_alarm) overflow_pulses++;
     end
   end
+
+  // sequence number of the aligner's previous item
+  bit usa_seq_seen = 0;
+  bit [15:0] usa_prev_seq = '0;
+
+  function automatic bit usa_whole_rest();
+    return usa_cw_valid && usa_cw_sop && !usa_cw_tag[31] && usa_cw_tag[29] &&
+        (!usa_seq_seen || usa_cw_tag[55:40] != usa_prev_seq);
+  endfunction
 
   // Drivers own their stream while traffic is on. Each finishes its frame
   // after traffic stops, then leaves the stream idle for the directed tests.
@@ -376,6 +400,9 @@ module tb_stat_env #(
   // runs of at most onu_run_limit back-to-back events.
   task automatic drive_events();
     int usa_run = 0;
+    bit usa_valid;
+    bit [55:0] usa_tag;
+    bit [15:0] driven_seq = '0;
     int dec_run = 0;
     int hec_run = 0;
     bit [21:0] result;
@@ -401,12 +428,22 @@ module tb_stat_env #(
       if (usa_run < onu_run_limit && $urandom_range(2) == 0) begin
         usa_cw_valid <= 1'b1;
         usa_cw_sop <= 1'b1;
-        usa_cw_tag <= make_tag(8'(pick_onu()), $urandom_range(3) != 0, 0, pick_status());
+        if ($urandom_range(4) == 0) begin
+          usa_tag = make_tag_seq(8'(pick_onu()), 0, 1, STATUS_MISSING,
+                                 ($urandom_range(1) == 0) ? driven_seq : 16'($urandom()));
+        end else begin
+          usa_tag = make_tag(8'(pick_onu()), $urandom_range(3) != 0, 0, pick_status());
+        end
+        usa_cw_tag <= usa_tag;
+        driven_seq = usa_tag[55:40];
         usa_run++;
       end else begin
-        usa_cw_valid <= $urandom_range(1);
+        usa_valid = $urandom_range(1);
+        usa_tag = make_tag(8'(pick_onu()), 1, 0, STATUS_NORMAL);
+        usa_cw_valid <= usa_valid;
         usa_cw_sop <= 1'b0;
-        usa_cw_tag <= make_tag(8'(pick_onu()), 1, 0, STATUS_NORMAL);
+        usa_cw_tag <= usa_tag;
+        if (usa_valid) driven_seq = usa_tag[55:40];
         usa_run = 0;
       end
 
@@ -581,6 +618,42 @@ module tb_stat_env #(
     expect_access(0, 20'hc0000, 0, 1, 0, "region 3");
     for (int bank = 0; bank < BANK_COUNT; bank++)
     expect_access(0, 20'h00010 + 20'(bank * 4), 0, 0, 0, "EVENTS_LOST at zero");
+  endtask
+
+  // A burst cut after codeword 0 sends its first codeword, a word and a rest
+  // token of its own sequence number, which is one burst. A burst whose window
+  // closed right after the delimiter word sends only a rest token, which is a
+  // burst found too.
+  task automatic directed_rest_tokens();
+    longint unsigned bursts_before;
+    longint unsigned missing_before;
+    longint unsigned bursts_after;
+    longint unsigned missing_after;
+    int onu = hot_onus[1];
+    read_counter(8, onu, bursts_before);
+    read_counter(9, onu, missing_before);
+    @(negedge clk);
+    usa_cw_valid <= 1'b1;
+    usa_cw_sop <= 1'b1;
+    usa_cw_tag <= make_tag_seq(8'(onu), 1, 0, STATUS_NORMAL, 16'd500);
+    @(negedge clk);
+    usa_cw_sop <= 1'b0;
+    usa_cw_tag <= make_tag_seq(8'(onu), 0, 0, STATUS_NORMAL, 16'd500);
+    @(negedge clk);
+    usa_cw_sop <= 1'b1;
+    usa_cw_tag <= make_tag_seq(8'(onu), 0, 1, STATUS_MISSING, 16'd500);
+    @(negedge clk);
+    usa_cw_tag <= make_tag_seq(8'(onu), 0, 1, STATUS_MISSING, 16'd501);
+    @(negedge clk);
+    usa_cw_valid <= 1'b0;
+    usa_cw_sop <= 1'b0;
+    repeat (10) @(negedge clk);
+    read_counter(8, onu, bursts_after);
+    read_counter(9, onu, missing_after);
+    check(bursts_after - bursts_before == 2, $sformatf(
+          "BURSTS rose by %0d for a cut burst and a burst sent as one rest token, expected 2",
+          bursts_after - bursts_before));
+    check(missing_after == missing_before, "a rest token counted as a missing burst");
   endtask
 
   // back-to-back updates of one counter, and reads in the update cycle
@@ -811,8 +884,11 @@ module tb_stat_env #(
   longint los_frame = 0;
 
   // one period: commands for later frames, words, aligner starts, then the
-  // sync that ends it, checked against the model
-  task automatic los_period(int frames, bit missing, bit found, int command_ahead, bit words);
+  // sync that ends it, checked against the model. With rest 1 the burst found
+  // is a rest token standing for a whole burst, and with rest 2 a rest token
+  // behind a codeword of its own burst is added, which finds nothing.
+  task automatic los_period(int frames, bit missing, bit found, int command_ahead, bit words,
+                            int rest = 0);
     bit [31:0] rdata;
     bit error;
     longint rise;
@@ -830,10 +906,24 @@ module tb_stat_env #(
         usa_cw_sop <= 1'b1;
         usa_cw_tag <= make_tag(8'd0, 1, 1, STATUS_MISSING);
       end
+      if (k == 19 && found && rest == 1) begin
+        usa_cw_valid <= 1'b1;
+        usa_cw_tag <= make_tag_seq(8'd0, 0, 0, STATUS_NORMAL, 16'h1111);
+      end
       if (k == 20 && found) begin
         usa_cw_valid <= 1'b1;
         usa_cw_sop <= 1'b1;
-        usa_cw_tag <= make_tag(8'd0, 1, 0, ($urandom_range(1) == 0) ? STATUS_NORMAL : STATUS_LATE);
+        if (rest == 1) usa_cw_tag <= make_tag_seq(8'd0, 0, 1, STATUS_MISSING, 16'h2222);
+        else usa_cw_tag <= make_tag(8'd0, 1, 0, ($urandom_range(1) == 0) ? STATUS_NORMAL : STATUS_LATE);
+      end
+      if (k == 29 && rest == 2) begin
+        usa_cw_valid <= 1'b1;
+        usa_cw_tag <= make_tag_seq(8'd0, 0, 0, STATUS_NORMAL, 16'h3333);
+      end
+      if (k == 30 && rest == 2) begin
+        usa_cw_valid <= 1'b1;
+        usa_cw_sop <= 1'b1;
+        usa_cw_tag <= make_tag_seq(8'd0, 0, 1, STATUS_MISSING, 16'h3333);
       end
       if (k == 5 && command_ahead >= 0) begin
         // the period now running is los_frame; its upstream frame is
@@ -891,10 +981,15 @@ module tb_stat_env #(
       for (int period = 0; period < 5; period++) los_period(frames, 1, 0, -1, 1);
       los_period(frames, 1, 1, -1, 1);
       for (int period = 0; period < 3; period++) los_period(frames, 0, 0, -1, 0);
+      // bursts missing with rest tokens of cut bursts only, then one found as
+      // a single rest token, which clears the count
+      for (int period = 0; period < 5; period++) los_period(frames, 1, 0, -1, 1, 2);
+      los_period(frames, 1, 1, -1, 1, 1);
       // random periods
       for (int period = 0; period < 12; period++)
       los_period(frames, $urandom_range(1), $urandom_range(3) == 0,
-                 $urandom_range(2) == 0 ? -1 : $urandom_range(teqd + 1, 1), $urandom_range(1));
+                 $urandom_range(2) == 0 ? -1 : $urandom_range(teqd + 1, 1), $urandom_range(1),
+                 $urandom_range(2));
       // let the due periods pass with words, and clear the count with a burst
       for (int period = 0; period < 5; period++) los_period(frames, 0, 1, -1, 1);
     end
@@ -941,6 +1036,7 @@ module tb_stat_env #(
     check_zero();
     directed_registers();
     directed_back_to_back();
+    directed_rest_tokens();
     directed_wide();
     directed_los();
     random_phase(300);

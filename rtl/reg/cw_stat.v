@@ -112,6 +112,9 @@ module cw_stat #(
   wire us_beat;
   wire ds_frame_end;
   wire usa_first;
+  wire usa_whole_rest;
+  reg usa_seq_seen;
+  reg [CW_SEQ_W-1:0] usa_last_seq;
   wire [CW_STATUS_W-1:0] usa_status;
   wire dec_codeword;
   wire [CW_STATUS_W-1:0] dec_status;
@@ -179,7 +182,7 @@ module cw_stat #(
   // needed modulo eight.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{dec_out_result[CW_RES_FORCED], dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W],
-      usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W], usa_cw_tag[CW_TAG_LAST], usa_cw_tag[CW_TAG_EMPTY],
+      usa_cw_tag[CW_TAG_LAST],
       usa_cw_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W], usa_cw_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W],
       dec_out_tag[CW_TAG_SEQ_LO+:CW_SEQ_W], dec_out_tag[CW_TAG_LAST], dec_out_tag[CW_TAG_FIRST],
       dec_out_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W], dec_out_tag[CW_TAG_OFFSET_LO+:CW_OFFSET_W],
@@ -202,6 +205,23 @@ module cw_stat #(
   assign ds_frame_end = dsq_ds_valid && dsq_ds_ready && dsq_ds_last;
   assign usa_first = usa_cw_valid && usa_cw_sop && usa_cw_tag[CW_TAG_FIRST];
   assign usa_status = usa_cw_tag[CW_TAG_STATUS_LO+:CW_STATUS_W];
+
+  // A rest token whose sequence number differs from the item before it stands
+  // for a whole burst that was found but sent no first codeword, because its
+  // window closed right after the delimiter word. It counts as a burst found.
+  assign usa_whole_rest = usa_cw_valid && usa_cw_sop && !usa_cw_tag[CW_TAG_FIRST] &&
+      usa_cw_tag[CW_TAG_EMPTY] &&
+      (!usa_seq_seen || (usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W] != usa_last_seq));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      usa_seq_seen <= 1'b0;
+      usa_last_seq <= {CW_SEQ_W{1'b0}};
+    end else if (usa_cw_valid) begin
+      usa_seq_seen <= 1'b1;
+      usa_last_seq <= usa_cw_tag[CW_TAG_SEQ_LO+:CW_SEQ_W];
+    end
+  end
   assign dec_status = dec_out_tag[CW_TAG_STATUS_LO+:CW_STATUS_W];
   // A dropped item counts once whatever its empty bit, because it may stand
   // for codewords behind a token; its corrected field is a codeword count.
@@ -255,15 +275,16 @@ module cw_stat #(
       event_port_drop <= dsq_drop_port;
 
       // ONUs
-      event_valid[BANK_BURST] <= usa_first && (usa_status != CW_STATUS_DISCOVERY) && usa_onu_ok;
+      event_valid[BANK_BURST] <= (usa_first || usa_whole_rest) &&
+          (usa_status != CW_STATUS_DISCOVERY) && usa_onu_ok;
       event_onu_burst <= usa_cw_tag[CW_TAG_ONU_LO+:ONU_INDEX_W];
       event_amount_burst <= {
         {(AMOUNT_W - 1) {1'b0}},
-        usa_status == CW_STATUS_LATE,
+        usa_first && (usa_status == CW_STATUS_LATE),
         {(AMOUNT_W - 1) {1'b0}},
-        usa_status == CW_STATUS_MISSING,
+        usa_first && (usa_status == CW_STATUS_MISSING),
         {(AMOUNT_W - 1) {1'b0}},
-        usa_status == CW_STATUS_NORMAL
+        usa_whole_rest || (usa_status == CW_STATUS_NORMAL)
       };
       event_valid[BANK_FEC] <= dec_codeword && dec_onu_ok;
       event_onu_fec <= dec_out_tag[CW_TAG_ONU_LO+:ONU_INDEX_W];
@@ -282,7 +303,7 @@ module cw_stat #(
       };
 
       // loss of signal and decoder overflow
-      los_found <= usa_first && (usa_status != CW_STATUS_MISSING);
+      los_found <= (usa_first && (usa_status != CW_STATUS_MISSING)) || usa_whole_rest;
       los_missing <= usa_first && (usa_status == CW_STATUS_MISSING);
       stat_dec_overflow_alarm <= dec_out_valid && dec_out_ready && dec_out_sop &&
           dec_out_result[CW_RES_DROPPED];
