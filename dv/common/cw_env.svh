@@ -46,6 +46,8 @@ class cw_env;
   cw_grant_model grant_model;
 
   int teqd = 1;
+  // aligner MARGIN, which the window check needs
+  int usa_margin = 32;
   bit hard_receiver;
   bit [31:0] pon_id;
   bit [7:0] profile;
@@ -374,7 +376,7 @@ class cw_env;
 
     begin
       int compared;
-      int mismatches = rx.check_windows(32, 16, compared);
+      int mismatches = rx.check_windows(usa_margin, 16, compared);
       check(mismatches == 0, $sformatf(
             "%0d of %0d window commands differ from the bursts", mismatches, compared));
     end

@@ -101,6 +101,11 @@ class cw_rx_model;
   bit close_open;
   longint close_last_word;
   bit start_next;
+  // A window started at once by a cut takes the cycle after the cut window's
+  // last word and sends every word in the cycle after the one before, as a
+  // receiver with words in hand would
+  bit chain_fast;
+  bit start_now;
 
   function new(virtual cw_rx_if rx_vif);
     vif = rx_vif;
@@ -294,6 +299,7 @@ class cw_rx_model;
     plans.delete();
     close_open = 0;
     start_next = 0;
+    start_now = 0;
     windows.delete();
     bursts.delete();
     t0_known = 0;
@@ -690,7 +696,8 @@ class cw_rx_model;
     vif.rx_start <= 0;
     vif.rx_data  <= '0;
     forever begin
-      @(posedge vif.clk);
+      if (!start_now) @(posedge vif.clk);
+      start_now = 0;
       vif.rx_valid <= 0;
       vif.rx_start <= 0;
       if (windows.size() != 0
@@ -704,6 +711,7 @@ class cw_rx_model;
         cw_close_plan plan;
         int stop_after = words - 1;
         longint last_word = -1;
+        bit fast = start_next && chain_fast;
         if (start_next && open > cycle * 1000) open = cycle * 1000;
         start_next = 0;
         windows_delivered++;
@@ -722,9 +730,10 @@ class cw_rx_model;
             close_open = 1;
             close_last_word = last_word;
             start_next = plan != null && plan.cut_by_next;
+            start_now = start_next && chain_fast;
             break;
           end
-          while ((cycle + 1) * 1000 < due) begin
+          while (!fast && (cycle + 1) * 1000 < due) begin
             @(posedge vif.clk);
             vif.rx_valid <= 0;
             vif.rx_start <= 0;
