@@ -537,12 +537,20 @@ module tb_usa;
     schedule(data_burst(1'b1, 8, 0, 4), 40);
     schedule(data_burst(1'b0, 8, 5, 5), 40);
 
-    // delimiter errors up to the threshold and beyond it
+    // delimiter errors up to the threshold and beyond it, at both rates
     b = data_burst(1'b1, 512, 3, 6);
     b.delim_errors = settings.mismatch;
     b.clean_delimiter = 1'b1;
     schedule(b, 40);
     b = data_burst(1'b0, 512, -3, 7);
+    b.delim_errors = settings.mismatch + 1;
+    b.clean_delimiter = 1'b1;
+    schedule(b, 40);
+    b = data_burst(1'b0, 512, 5, 20);
+    b.delim_errors = settings.mismatch;
+    b.clean_delimiter = 1'b1;
+    schedule(b, 40);
+    b = data_burst(1'b1, 512, -5, 21);
     b.delim_errors = settings.mismatch + 1;
     b.clean_delimiter = 1'b1;
     schedule(b, 40);
