@@ -500,13 +500,18 @@ rule that one of these cases ran into.
        status missing and a position in ``onu``.
      - serious
      - Fixed (aligner 0b2ea74 and d061a7c, deframer 4ae3e69, statistics
-       41c564b). The rest token may stand for the whole burst, the deframer
-       starts the burst on it with its header lost, a quiet window sends no
-       rest token, and *Statistics registers* states what BURSTS and loss of
-       signal see. *Missing codewords* gives the rule (2863c1b).
+       41c564b and 3415296). The rest token may stand for the whole burst,
+       the deframer starts the burst on it with its header lost, and a quiet
+       window sends no rest token. The statistics unit tells such a token by
+       a sequence number that differs from the item before it and counts it
+       in BURSTS and as a burst found for loss of signal, as FOUND does.
+       *Missing codewords* gives the rule (2863c1b).
      - ``make test-usa`` (delimiter in the last word, at both rates, and a
        quiet window with a response in its last word); ``make test-usd``
-       (burst cut at the start of codeword 0)
+       (burst cut at the start of codeword 0); ``make test-stat`` (a cut
+       burst and a burst sent as one rest token, periods found only through
+       one, rest tokens in the random traffic), which fails on the
+       statistics unit before 3415296
    * - R40
      - *Receiver windows* and *Missing codewords*. With the receiver sending
        a word every cycle, a burst cut inside a codeword by the next
@@ -515,16 +520,23 @@ rule that one of these cases ran into.
        late token or first codeword word wants the second one. A series of
        short cut windows gives one item more than receiver words per close.
      - serious
-     - Fixed (112cce9, 0b2ea74). Items leave in order through a queue of
-       three places. A burst found while three items would wait is not cut
-       and goes as one rest token of its *n* codewords, so at most three
-       wait and none is lost. That burst is lost although it came on time,
-       which needs two windows in a row closed early by ``rx_start`` with
-       words in consecutive cycles. This remains a limit of the aligner.
-     - ``make test-usa`` (three items waiting, the crowded chain, and the
-       checker's no-loss assertion in every test); ``make formal``
-       (``formal-usa_queue``: at most three items wait, for any receiver
-       timing)
+     - Fixed (112cce9, 0b2ea74, 4c63382). Items leave in order through a
+       queue of four places. The receiver keeps a close rule (*Receiver
+       windows*): windows closed early, less the cycles with neither a word
+       nor a close, never above two. Under it every burst found is cut,
+       including the one found after two windows closed early by
+       ``rx_start`` with their words in consecutive cycles, which a queue of
+       three places sent as a rest token. A burst found with four items in
+       view still goes as one rest token of its *n* codewords, so none is
+       lost, but only a receiver that breaks the rule can cause it.
+     - ``make test-usa`` (the third burst of the chain cut with three items
+       waiting, a response kept after two cut windows, the chain that breaks
+       the rule, and the checker's no-loss and no-crowded-find assertions in
+       every test); ``make test-top-usa`` (``usa_chain`` at 10 and 25 Gb/s);
+       both fail on the aligner before 4c63382. ``make formal``
+       (``formal-usa_queue_bound``: at most four items wait, for any
+       receiver timing; ``formal-usa_queue_rule``: no crowded find under
+       the close rule)
    * - R41
      - *Codeword stream* and *Upstream burst aligner registers*. The rest
        token's count is 8 bits (*r* up to 255), but a 20-bit burst length
@@ -826,3 +838,20 @@ rule that one of these cases ran into.
        as for a delay or deactivate, or have the enable message make every
        ONU with that serial number forget its ONU ID.
      - not yet covered
+   * - R59
+     - *Upstream burst aligner registers*, MISMATCH, and the corner case of
+       a delimiter hit by errors. The text said that a position with at
+       most MISMATCH wrong bits is a hit, but not whether errors could let a
+       position beside the delimiter hit instead, so a testbench could not
+       tell whether a burst with MISMATCH + 1 errors must be missing. The
+       unit test had MISMATCH errors at 25 Gb/s only and MISMATCH + 1 at 10
+       Gb/s only, and the top level 6 and 20.
+     - minor
+     - Fixed in the document. With 8 bytes of preamble, every earlier
+       position differs from the data delimiter in at least 26 bits (24 for
+       discovery), so none hits while MISMATCH plus the errors stays below
+       that, and a later position matches only by chance (about 3e-10 each).
+       The RTL was right, so these tests pass on it as it was.
+     - ``make test-usa`` (MISMATCH and MISMATCH + 1 errors at both rates);
+       ``make test-top-usa`` (``usa_mismatch``: 8 errors found and 9 missing
+       at 10 and 25 Gb/s, aligner MISSING of 2)

@@ -219,6 +219,16 @@ codewords that did not come. At line pace a word arrives every 2.3 cycles at
 25 Gb/s and every 5.8 cycles at 10 Gb/s, so the reset value leaves a wide
 margin.
 
+Early closes must leave the aligner time to send what they make (the close
+rule). Count one for every window closed early, by an ``rx_start`` or by the
+time-out, and take one off for every cycle in which neither a receiver word
+comes nor a window closes, never going below zero. The receiver must keep
+this count at two or less. For example, two windows in a row closed early by
+the next ``rx_start`` with their words in consecutive cycles reach two, and
+the receiver must then leave a cycle without a word before it closes a third
+window early. A receiver that delivers every window whole, or sends its words
+at line pace, never comes near the limit.
+
 Missing codewords
 ~~~~~~~~~~~~~~~~~
 
@@ -242,12 +252,14 @@ close is not counted in CLOSED_CW.
 
 The aligner sends at most one item a cycle, in the order of the receiver
 words that made them, so the items of a close come before those of the next
-window. A burst found while three or more items, the close items of the same
-word included, still wait to go out is not cut. Its *n* codewords go as one
-rest token, as if its window had closed right after the delimiter word, and
-FOUND and the drift report count it as found. This takes two windows in a
-row closed early by an ``rx_start`` with their words in consecutive cycles,
-and never happens while the receiver delivers whole windows.
+window. While the receiver keeps the close rule (*Receiver windows*), every
+burst found on time is cut into its codewords and every discovery response
+found is sent. Only when the rule is broken can a burst be found while four
+or more items, the close items of the same word included, still wait to go
+out. Such a burst is not cut. Its *n* codewords go as one rest token, as if
+its window had closed right after the delimiter word, and FOUND and the
+drift report count it as found. A discovery response found then is dropped
+and counted in DISCOVERY.
 
 When the decoder must drop arrivals (see *Decoded stream* in the
 architecture document), one dropped item stands for a run of them, and it

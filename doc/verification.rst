@@ -365,6 +365,21 @@ Target                 Runs
                        the decoder overflow alarm clear, and LOSS,
                        SKIPPED_BYTES and the port counters as in ``closes``;
                        the longest ``dec_out_ready`` hold is reported
+``test-top-usa``       Design review R40 and R59, each in the default build
+                       and in the P = 8 build at 25 Gb/s. ``usa_chain`` gives
+                       ONU 5 three bursts a frame with MARGIN 1, so each
+                       delimiter ends in its window's first word. In frames 2
+                       and 4 the receiver stops the first two bursts inside
+                       codeword 0 and starts the next window in the cycle
+                       after, sending its words one a cycle, so the third
+                       burst is found with three items waiting. At least two
+                       items must have waited, no burst may be found crowded,
+                       CUT_SHORT must read 4 and CLOSED_CW match the model,
+                       and losses and ports are checked as in ``closes``.
+                       ``usa_mismatch`` sends delimiters with 8 and 9 bit
+                       errors at the reset MISMATCH of 8 in alternate frames;
+                       the aligner's MISSING must read 2 and the frames of the
+                       bursts with 8 errors must arrive
 ====================== ========================================================
 
 ``make test-top-enc_counters`` runs the ``traffic`` stimulus in the default
@@ -972,9 +987,13 @@ Proof             RTL and size            Properties
                                           open, and only during an access. An
                                           error response reads zero
 ``usa_queue``     ``cw_usa_track`` and    The cutter's stream never holds more
-                  ``cw_usa_cut``          than three waiting items beside the
-                                          one leaving (``usa_total`` at most 4),
-                                          for any receiver timing
+                  ``cw_usa_cut``          than four waiting items beside the
+                                          one leaving (``usa_total`` at most 5),
+                                          for any receiver timing (task
+                                          ``bound``). While the receiver keeps
+                                          the close rule, no burst is found
+                                          with four items in view, so every
+                                          burst found is cut (task ``rule``)
 ``dec_order``     ``cw_dec_in``, P = 2    Every arrival is named by exactly one
                                           order queue entry, in arrival order. A
                                           codeword or token entry names one
@@ -1003,7 +1022,9 @@ The harnesses abstract the neighbours as follows.
   ``rx_start`` opens the next commanded window and closes the open one, a
   window ends at any word or with a time-out in a cycle without a word, and
   hits, word positions and window contexts are free. The receiver may send a
-  word in every cycle.
+  word in every cycle. The ``rule`` task also assumes the close rule of
+  *Receiver windows*: windows closed early, less the cycles with neither a
+  word nor a close, never above two.
 * ``dec_order`` numbers the arrivals in their ``onu`` field and carries the
   running codeword count of each burst in ``info_len``, fields that the order
   logic passes through. Sequence numbers rise by 0 or 1 per arrival, a token
@@ -1029,8 +1050,9 @@ The harnesses abstract the neighbours as follows.
 Each proof was also run once on a copy of the RTL with a planted fault, and
 each made the target fail: a FIFO that takes a word while full whenever its
 output is ready (``fifo_flop``), an acknowledgment limit of 15 cycles
-(``reg_apb``, at cycle 19), USA_CROWDED of 4 and a cutter without the
-crowded-find rule (``usa_queue``, at cycles 13 and 15), a placeholder that
+(``reg_apb``, at cycle 19), USA_CROWDED of 5 (``usa_queue_bound``, at step
+15), USA_CROWDED of 3 and a close rule that allows three (``usa_queue_rule``,
+at steps 11 and 12), a placeholder that
 keeps its old codeword count, one that takes the newest sequence number as its
 oldest and an order room test one entry too generous (``dec_order``), a
 watermark that also moves when a returned cell is used (``dsq_cells``) and a
@@ -1054,14 +1076,17 @@ Proof           Depth                    Engine         Time
 ``fifo_flop``   unbounded (PDR)          abc pdr        2 s
 ``fifo_ram``    unbounded (PDR)          abc pdr        28 s
 ``reg_apb``     unbounded (PDR)          abc pdr        7 s
-``usa_queue``   unbounded (PDR)          abc pdr        9 s
+``usa_queue``   unbounded (PDR)          abc pdr        4 s
+(rule task)     unbounded (PDR)          abc pdr        8 s
 ``dec_order``   k-induction, k = 6       smtbmc yices   40 s
 ``dsq_cells``   unbounded (PDR)          abc pdr        44 s
 ``usd_order``   bounded, depth 18        smtbmc yices   46 s
 (cover task)    all three covers reached smtbmc yices   22 s
 =============== ======================== ============== ========
 
-The whole target took 74 s.
+The whole target took 74 s. The two ``usa_queue`` rows were measured later,
+on their own, with ``formal/run.py`` after the aligner's queue grew to four
+places, and the whole target was not run again.
 
 Two rules of the plan have no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve

@@ -50,7 +50,8 @@ ONU counters (ONU_COUNTER, offset 8 *f* in the ONU's 64 bytes):
 *f* Name            Bank Counts
 === =============== ==== ======================================================
 0   BURSTS          3    Bursts found: first codewords of a burst leaving the
-                         aligner with status normal
+                         aligner with status normal, and rest tokens that
+                         stand for a whole burst (below)
 1   MISSING         3    Missing bursts: aligner tokens with ``first`` set and
                          status missing
 2   LATE            3    Late bursts: aligner tokens with ``first`` set and
@@ -82,10 +83,16 @@ reassembly buffer are counted by the deframer (*Upstream deframer registers*),
 not here.
 
 A burst whose window closes right after its delimiter word, or that the
-aligner finds while its stream is crowded by an earlier close, goes out as
-one rest token (``first`` clear) and no first codeword. The aligner's FOUND
-counts it, but BURSTS does not, and loss of signal sees it as neither found
-nor missing. A rest token never counts as a missing burst.
+aligner finds while its stream is crowded (*Missing codewords*), goes out as
+one rest token (``first`` clear) and no first codeword. It counts as a burst
+found, in BURSTS and for loss of signal, as it does in the aligner's FOUND.
+Such a rest token is told from the rest token of a cut burst by its sequence
+number, which differs from that of the aligner item just before it, while a
+cut burst's rest token always follows a word of its own burst. A rest token
+never counts as a missing burst. Sequence numbers are 16 bits, so a whole
+burst sent as a rest token would be missed only right behind 65,536 windows
+in a row that sent nothing, which takes that many quiet windows without a
+response.
 
 Reading a counter
 ^^^^^^^^^^^^^^^^^
@@ -138,7 +145,8 @@ the command came. A period is dark when either holds:
 
 * the aligner reported at least one missing burst (a token with ``first`` set
   and status missing) and found no burst (no first codeword or token with
-  status normal, late or discovery);
+  status normal, late or discovery, and no rest token that stands for a
+  whole burst);
 * the period was due but the receiver delivered no word (``rx_valid``) in it.
 
 For example, with Teqd at 1, the commands for upstream frame 20 come in

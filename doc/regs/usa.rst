@@ -30,6 +30,17 @@ Offset  Name           Type Description
                             counts)
 ======= ============== ==== ====================================================
 
+A delimiter hit by errors is found when at most MISMATCH of its 64 bits are
+wrong. With the reset value, a burst whose delimiter has 8 bit errors is
+found and one with 9 is not found at its own position, at either rate. With
+at least 8 bytes of preamble in front, every earlier position differs from the data
+delimiter in at least 26 bits and from the discovery delimiter in at least
+24, so a delimiter with *e* errors is never taken at an earlier position
+while MISMATCH + *e* is below that. Later positions overlap the scrambled FEC
+data, which matches within 8 bits with a probability of about 3e-10 per
+position, so a burst with MISMATCH + 1 errors is reported missing unless
+such a chance match falls in its window.
+
 Unused bits read as 0. The counters wrap at 2^32 and are cleared only by
 reset. A write to a counter answers with an error and changes nothing.
 

@@ -85,8 +85,8 @@ Bank   Counters       Depth   Width Source         Event
        DS_BYTES                                    ``dsq_ds_length``
 2      DS_DROPS       4,096   64    ``dsq_drop_*`` Queue manager refusal
 3      BURSTS,        ONUs    192   ``usa_cw_*``   First word with ``first``
-       MISSING,                                    set
-       LATE
+       MISSING,                                    set, or a rest token of a
+       LATE                                        whole burst
 4      CODEWORDS,     ONUs    192   ``dec_out_*``  First word taken, not an
        CORRECTED,                                  empty token
        UNCORRECTABLE
@@ -116,6 +116,12 @@ read that has waited four cycles takes the next slot, which bounds the
 unit's answer to 9 cycles after the request. The low-word read latches the
 high word in COUNTER_HIGH for the high-word read that follows.
 
+A rest token stands for a whole burst when its sequence number differs from
+that of the previous aligner item, so the tap keeps the sequence number of
+every item that passes. Such a token counts one in BURSTS and marks the
+period as having found a burst, because the aligner found that burst and
+only the close took its codewords.
+
 After reset each bank writes zeros to all its words, one per cycle, and
 ``stat_init_done`` rises when the last bank (4,096 words) is done. Loss of
 signal is judged by ``cw_stat_los`` at every frame sync from flags that the
@@ -141,21 +147,25 @@ and the ``irq`` equation. The same target also compiles the register header
 ``sw/cw_olt_regs.h`` as C99 with warnings as errors.
 
 ``tb_stat`` drives every event stream of ``cw_stat`` with random traffic
-(hot port IDs and ONUs, out-of-range ONUs, discovery tags, empty tokens and
-dropped items with codeword counts) and keeps, for each counter, the running totals and the
+(hot port IDs and ONUs, out-of-range ONUs, discovery tags, empty tokens,
+rest tokens behind an item of their own burst or of another, and dropped
+items with codeword counts) and keeps, for each counter, the running totals and the
 cycle of each event, written from the register map. A 64-bit read (low word,
 then high word) must return one of the totals between the cycle in which its
 request rose and its acknowledgment, and must be exact once traffic stops.
 Directed parts cover clearing and a read in the first cycle of ready, every
 register and address error, back-to-back updates of one counter (three
 aligner tokens, four two-beat frames, twenty decoder codewords in
-consecutive cycles), a read whose request rises from three cycles before to
+consecutive cycles), a cut burst's first codeword, word and rest token and
+then a rest token of the next burst (BURSTS must rise by exactly two and
+MISSING not at all), a read whose request rises from three cycles before to
 four cycles after an update of the same counter, counters preloaded through
 the RAM model near 2^33 and 2^64 to check the carry, the wrap and the high
 word latched by the low-word read, loss of signal over 40 frame periods at
 each Teqd from 0 to 3 against a model of the rule (start of traffic with
 commands Teqd + 1 frames ahead, a quiet receiver, missing and found bursts,
-random periods), an overload of 300 back-to-back events on two ONU banks
+periods whose only burst found is a rest token of a whole burst, periods
+with missing bursts and cut bursts' rest tokens only, random periods), an overload of 300 back-to-back events on two ONU banks
 under reads (counted plus EVENTS_LOST must equal sent, with one alarm pulse
 per lost event), the decoder overflow pulses, and a reset in mid-traffic. The bound checker ``cw_stat_checker`` asserts the configuration
 handshake, one bank read at a time, the read latency, the four-cycle bound
@@ -185,9 +195,9 @@ Run                                Result
 ``tb_reg``, seed 1                 21,077 passed, 0 failed
 ``tb_reg``, random start, seed 2   20,994 passed, 0 failed
 ``tb_reg_all``, seed 1             23,299 passed, 0 failed
-``tb_stat``, seed 1                3,876 passed, 0 failed
-``tb_stat_16``, seed 3             3,876 passed, 0 failed
-``tb_stat``, random start, seed 2  3,876 passed, 0 failed
+``tb_stat``, seed 1                3,970 passed, 0 failed
+``tb_stat_16``, seed 3             3,970 passed, 0 failed
+``tb_stat``, random start, seed 2  3,970 passed, 0 failed
 ``tb_dsq_shadow``, seed 1          1,578 passed, 0 failed
 ================================== ========================================
 

@@ -144,7 +144,9 @@ before the window (in word 0) are not searched. Each position XORs 64 hard
 decisions with the delimiter (discovery pattern in a quiet window, data
 pattern otherwise) and counts the mismatches as four 16-bit partial counts in
 s1 and their sum in s2. A position is a hit when the count is at most
-MISMATCH. In s3 a two-level priority encoder (ten groups of 16) picks the
+MISMATCH, so a delimiter with exactly MISMATCH errors is found at its place
+and one with one error more is not (the rule for the positions around it is
+under *Upstream burst aligner registers*). In s3 a two-level priority encoder (ten groups of 16) picks the
 first hit of the word, and s4 adds its position to the word's base.
 
 The offset of a data burst is the delimiter's first bit minus its expected
@@ -298,7 +300,7 @@ closing word or rest token), the rest token after a closing word, and an item
 of the next window's first word. That first word can decide a late or missing
 burst when the margin is below 6 units, or make a crowded find (below). Items
 leave in the order they were made. The cutter's output register takes the
-oldest item each cycle and the others wait in a queue of three places, so a
+oldest item each cycle and the others wait in a queue of four places, so a
 rest token follows its closing word directly, and the next window's items
 follow the rest token.
 
@@ -310,17 +312,29 @@ the receiver sends each later word in the cycle after the one before. At line
 pace at most two items wait.
 
 Over a chain of such windows, each closed early by the next one's
-``rx_start``, the queue would grow by one per window. To bound it, a burst
-that is found while the items waiting after the previous slot plus the close
-items of its own slot come to three or more is not cut. Its *n* codewords go
-as one rest token in its find slot, as if its window had closed right after
-the delimiter word, and they count in CLOSED_CW. FOUND and the drift report
-are as for any burst found on time. A discovery response found in that state
-is dropped, because a quiet window sends no rest token, and DISCOVERY still
-counts it. With this rule a burst is only cut while at most one item waits,
-its close adds at most two, and the window after it then brings at most one
-item a slot until it has a slot without one, so at most three items wait.
-The bound checker asserts in every test that no item is lost.
+``rx_start``, the queue grows by one per window, so the receiver must keep to
+the close rule of *Receiver windows* in the interface specification. We
+count one for every window closed early, by an ``rx_start`` or the time-out,
+and take one off for every cycle with neither a receiver word nor such a
+close, never going below zero, and the count must stay at two or less. For
+example, two windows in a row closed early by the next ``rx_start``, with
+their words in consecutive cycles, bring the count to two. The third
+window's burst, found in its first word, then meets one waiting item and the
+two close items of its own slot. The queue has room for them, so that burst
+is cut as usual, and it waits behind them. The ``usa_queue`` proof shows that
+under the rule no burst is ever found with four items in view, and that for
+any receiver at most four items wait.
+
+A receiver that breaks the rule could still overflow the queue, so we keep a
+last resort. A burst that is found while the items waiting after the previous
+slot plus the close items of its own slot come to four or more is not cut.
+Its *n* codewords go as one rest token in its find slot, as if its window had
+closed right after the delimiter word, and they count in CLOSED_CW. FOUND and
+the drift report are as for any burst found on time. A discovery response
+found in that state is dropped, because a quiet window sends no rest token,
+and DISCOVERY still counts it. The bound checker asserts in every test that
+no item is lost, and that no burst is found crowded while the rule has held
+since reset.
 
 Limits
 ------
@@ -331,10 +345,11 @@ Limits
 * With less than ALLOWANCE + *d* units between two bursts, the second one's
   delimiter can fall before its clipped window, and the burst is missing.
 * A burst found while the stream is crowded (see *Stream order after a
-  close*) goes as a rest token although it arrived on time. It needs two
-  windows in a row closed early by the next ``rx_start``, the second found
-  in its first word and sent in consecutive cycles, and then a burst found in
-  the first word of the third.
+  close*) goes as a rest token although it arrived on time, and a discovery
+  response found then is lost. This only happens when the receiver breaks the
+  close rule, for example with three windows in a row closed early by the
+  next ``rx_start``, their words in consecutive cycles, and then a burst
+  found in the first word of the fourth.
 
 Verification
 ------------
@@ -360,14 +375,16 @@ numbers compared modulo 2^16), at most 64 outstanding commands, the codeword
 stream framing (sop and eop pairing, 160 samples on every word but the last,
 and exactly the words of the coded length in every codeword except one ended
 by a closing word), burst tokens of count 0 and rest tokens of count 181 or
-less with their tag bits, and that no item is lost at the stream queue.
+less with their tag bits, that no item is lost at the stream queue, and that
+no burst is found crowded while the receiver has kept the close rule.
 
 Directed cases:
 
 * multi-codeword bursts at both rates, and two full codewords without pad;
 * one-codeword bursts of 345 bytes with a pad byte at 25 Gb/s and of 344
   bytes at 10 Gb/s;
-* a delimiter with MISMATCH errors (found) and one with one more (missing);
+* delimiters with MISMATCH errors (found) and with one more (missing), at
+  both rates;
 * a missing burst between two good ones;
 * late and early bursts, and one 40,000 bits late (offset saturates);
 * quiet windows with two responses, close together, with no gap (the second
@@ -418,10 +435,12 @@ Directed cases:
 * with a margin of 0, windows started in the cycle after the previous one's
   last word: a burst found in its first word behind the previous window's
   rest token, itself cut by a window whose first word decides a late burst
-  (three items wait), a close at a codeword edge meeting a late burst, and a
-  chain in which the third burst is found while three items would wait and
-  goes out as one rest token, and the same chain ending in a quiet window
-  whose response, found in its first word, is dropped;
+  (three items wait), a close at a codeword edge meeting a late burst, a
+  chain in which the third burst is found while three items wait and is cut,
+  and is itself cut so that the fourth is found crowded and goes out as one
+  rest token, two cut windows followed by a quiet window whose response,
+  found in its first word, is kept, and the same with a third cut window,
+  where the response is dropped;
 * bursts one 37-unit overhead apart, so that each window is clipped: a pair
   at each combination of rates, ten in a row from one at the late threshold to
   one bit past it, with one early by the whole clipped margin, and delimiters
@@ -445,7 +464,10 @@ at line pace with a time-out of 20 cycles. The testbench also counts, inside
 the cutter, each way of closing a window early and fails if one of them was
 never reached, and fails if no window was closed by the time-out. It fails
 too unless it saw at least ten rest tokens, three items waiting at once, a
-codeword word that waited in the queue, and exactly one crowded find.
+codeword word that waited in the queue, and exactly one crowded find (the
+chain that breaks the close rule).
 
 ``make verilate-usa`` builds the same testbench with Verilator (``--timing
---assert``) and runs seed 1.
+--assert``) and runs seed 1. ``make test-top-usa`` runs the chain of two
+early closes and the delimiters with MISMATCH and MISMATCH + 1 errors on the
+whole block, at both rates.
