@@ -510,8 +510,10 @@ rule that one of these cases ran into.
        quiet window with a response in its last word); ``make test-usd``
        (burst cut at the start of codeword 0); ``make test-stat`` (a cut
        burst and a burst sent as one rest token, periods found only through
-       one, rest tokens in the random traffic), which fails on the
-       statistics unit before 3415296
+       one, rest tokens in the random traffic) and ``make test-top-usa``
+       (``usa_chain``, BURSTS after a window closed right after its
+       delimiter word), both of which fail on the statistics unit before
+       3415296
    * - R40
      - *Receiver windows* and *Missing codewords*. With the receiver sending
        a word every cycle, a burst cut inside a codeword by the next

@@ -375,7 +375,11 @@ Target                 Runs
                        burst is found with three items waiting. At least two
                        items must have waited, no burst may be found crowded,
                        CUT_SHORT must read 4 and CLOSED_CW match the model,
-                       and losses and ports are checked as in ``closes``.
+                       and losses and ports are checked as in ``closes``. In
+                       frame 6 the words of burst 0 stop right after its
+                       delimiter word, so it leaves as one rest token, and
+                       BURSTS, read while no burst is near the line, must
+                       equal the bursts found.
                        ``usa_mismatch`` sends delimiters with 8 and 9 bit
                        errors at the reset MISMATCH of 8 in alternate frames;
                        the aligner's MISSING must read 2 and the frames of the

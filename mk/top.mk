@@ -22,7 +22,8 @@ TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
 	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
-UNIT_TESTS += test-top-usa
+TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
+UNIT_TESTS += $(TOP_USA_TESTS)
 
 .PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap test-top-usa \
@@ -112,11 +113,7 @@ test-top-usd-skip:
 
 # Aligner: a burst on time after two windows closed early by the next
 # window, and delimiters with MISMATCH and MISMATCH + 1 errors, at both rates
-test-top-usa:
-	$(call top_run,usa_chain,usa_chain,)
-	$(call top_run,usa_chain_25g,usa_chain,$(TOP_P8))
-	$(call top_run,usa_mismatch,usa_mismatch,)
-	$(call top_run,usa_mismatch_25g,usa_mismatch,$(TOP_P8))
+test-top-usa: $(TOP_USA_TESTS)
 
 # A backlog drained once while reports and grants cross, at Teqd 3, by a
 # 10 Gb/s and by a 25 Gb/s ONU

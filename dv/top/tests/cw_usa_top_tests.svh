@@ -36,7 +36,9 @@ always @(posedge clk)
 // codeword 0 and starts burst 1 in the next cycle, sends burst 1 a word per
 // cycle, stops it the same way and starts burst 2, which it sends whole, a
 // word per cycle. The close of burst 1 leaves three items waiting in the slot
-// where burst 2 is found, and burst 2 must still be cut and decoded.
+// where burst 2 is found, and burst 2 must still be cut and decoded. In frame
+// 6 the words of burst 0 stop right after its delimiter word, so that burst
+// leaves the aligner as one rest token and must still count in BURSTS.
 class cw_usa_chain_test extends cw_loss_test;
   localparam int Margin = 1;
   int chain_frames[2] = '{2, 4};
@@ -68,7 +70,47 @@ class cw_usa_chain_test extends cw_loss_test;
       fault.cut_by_next = 1;
       env.onus[0].faults.push_back(fault);
     end
+    begin
+      cw_rx_fault fault = new;
+      fault.frame = 6;
+      fault.burst_index = 0;
+      fault.stop_codeword = 0;
+      fault.stop_words = 0;
+      env.onus[0].faults.push_back(fault);
+    end
   endfunction
+
+  // Bursts of the ONU found by the receiver model before a cycle: all of
+  // them, or only those long done
+  function int bursts_found(longint unsigned now, bit done);
+    int count = 0;
+    foreach (env.rx.burst_record[i]) begin
+      cw_line_burst burst = env.rx.burst_record[i];
+      longint unsigned arrival = env.rx.burst_arrival[i];
+      if (burst.onu != env.onus[0].onu_id || !env.rx.burst_found[i] || arrival >= now) continue;
+      if (!done || arrival + burst.bits / 16 + 2000 < now) count++;
+    end
+    return count;
+  endfunction
+
+  // BURSTS of the ONU, read while no burst is near the line so that the
+  // count is exact
+  task check_bursts();
+    longint unsigned value;
+    bit slverr;
+    int low, high;
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      if (bursts_found(env.rx.cycle, 1) == bursts_found(env.rx.cycle, 0)) break;
+      repeat (1000) @(posedge env.ds_vif.clk);
+    end
+    low = bursts_found(env.rx.cycle, 1);
+    read_stat(20'h80000 + 64 * env.onus[0].onu_id, value, slverr);
+    high = bursts_found(env.rx.cycle, 0);
+    env.check(!slverr && value >= low && value <= high, $sformatf(
+              "statistics BURSTS of ONU %0d is %0d, %0d to %0d bursts found", env.onus[0].onu_id,
+              value, low, high));
+    $display("upstream: BURSTS %0d, %0d to %0d bursts found", value, low, high);
+  endtask
 
   virtual task configure_more();
     bit [31:0] value;
@@ -85,19 +127,21 @@ class cw_usa_chain_test extends cw_loss_test;
     env.rx.classify_close(env.rx.cycle, 1);
     $display("upstream: %0d windows stopped, %0d cut by the next window, %0d codewords closed",
              env.rx.windows_stopped, env.rx.closes_cut, env.rx.closed_codewords);
-    env.check(env.rx.windows_stopped == 4 && env.rx.closes_cut == 4, $sformatf(
-              "the receiver model stopped %0d windows and cut %0d, expected 4 and 4",
-              env.rx.windows_stopped, env.rx.closes_cut));
+    env.check(env.rx.windows_stopped == 5 && env.rx.closes_cut == 4
+                && env.rx.closes_timed_out == 1, $sformatf(
+              "the receiver model stopped %0d windows, cut %0d and timed out %0d, expected 5, 4 and 1",
+              env.rx.windows_stopped, env.rx.closes_cut, env.rx.closes_timed_out));
     env.check(usa_most_waiting >= 2 && usa_crowded_finds == 0, $sformatf(
               "at most %0d items waited and %0d bursts were found crowded, expected 2 or more and 0",
               usa_most_waiting, usa_crowded_finds));
     env.regs.read(CW_UNIT_USA, 20'h024, value, slverr);
     env.check(!slverr && value == 4, $sformatf("aligner CUT_SHORT %0d, expected 4", value));
     env.regs.read(CW_UNIT_USA, 20'h02C, value, slverr);
-    env.check(!slverr && value == 0, $sformatf("aligner TIMED_OUT %0d, expected 0", value));
+    env.check(!slverr && value == 1, $sformatf("aligner TIMED_OUT %0d, expected 1", value));
     env.regs.read(CW_UNIT_USA, 20'h030, value, slverr);
     env.check(!slverr && value == env.rx.closed_codewords, $sformatf(
               "aligner CLOSED_CW %0d, expected %0d", value, env.rx.closed_codewords));
+    check_bursts();
     check_allocations();
     check_ports();
     check_missing(0);
