@@ -15,7 +15,8 @@ reading of four later changes to the specification (grants in flight taken
 off queue reports, the deframer's one-step skip with its record table, the
 message engine's delay events and kept pool slots in ranging, and the
 registers between units), again from the documents alone. R56 is an older
-rule that one of these cases ran into.
+rule that one of these cases ran into. R59 was found while the tests of the
+corner case of a delimiter hit by errors were written.
 
 .. list-table::
    :header-rows: 1
