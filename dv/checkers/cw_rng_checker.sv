@@ -37,8 +37,16 @@ module cw_rng_checker #(
     input logic [          4:0] rng_delay_count,
     input logic [ONU_COUNT-1:0] rng_delay_out,
     input logic                 rng_res_take,
-    input logic                 rng_res_check
+    input logic                 rng_res_check,
+    input logic                 msg_rng_kind,
+    input logic [          7:0] msg_rng_onu,
+    input logic [ONU_COUNT-1:0] rng_deact_out,
+    input logic                 rng_id_given,
+    input logic [          7:0] rng_id_given_onu,
+    input logic                 rng_ack_ready
 );
+
+  localparam int ONU_ADDR_W = (ONU_COUNT > 1) ? $clog2(ONU_COUNT) : 1;
 
   // requests are held until their acknowledgment
   quiet_held :
@@ -132,6 +140,22 @@ module cw_rng_checker #(
       !$isunknown(msg_rng_valid) && (!msg_rng_valid || !$isunknown(msg_rng_event)))
   else $error("unknown delay event");
 
+  // deactivates: one event each, and their IDs are not given out meanwhile
+  deact_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_rng_valid && msg_rng_kind |-> rng_deact_out[msg_rng_onu[ONU_ADDR_W-1:0]])
+  else $error("deactivate event for ONU %0d with no deactivate out", msg_rng_onu);
+
+  held_id_not_given :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_id_given |-> !rng_deact_out[rng_id_given_onu[ONU_ADDR_W-1:0]])
+  else $error("ONU ID %0d given out while its deactivate is out", rng_id_given_onu);
+
+  // acknowledged windows wait for their first sub-window
+  window_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bwa_quiet_ack |-> rng_ack_ready)
+  else $error("quiet window acknowledged with the window queue full");
+
   // a response is either taken or its candidate ID marked checked
   response_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(rng_res_take && rng_res_check))
@@ -181,5 +205,11 @@ bind cw_rng cw_rng_checker #(
     .rng_delay_count(u_ctl.rng_delay_count),
     .rng_delay_out  (u_ctl.rng_delay_out),
     .rng_res_take   (u_ctl.rng_write && u_ctl.rng_w_take),
-    .rng_res_check  (u_ctl.rng_write && u_ctl.rng_w_check)
+    .rng_res_check  (u_ctl.rng_write && u_ctl.rng_w_check),
+    .msg_rng_kind   (msg_rng_kind),
+    .msg_rng_onu    (msg_rng_onu),
+    .rng_deact_out  (u_ctl.rng_deact_out),
+    .rng_id_given   (u_ctl.rng_write && u_ctl.rng_w_fold),
+    .rng_id_given_onu(u_ctl.rng_w_onu),
+    .rng_ack_ready  (u_disc.rng_ack_ready)
 );

@@ -106,6 +106,8 @@ package rng_env_pkg;
     int ctx_stale;
     // delay messages out, and whether the engine plays them at once
     bit delay_out[256];
+    // deactivates not yet sent: their IDs are not given out
+    bit deact_out[256];
     bit auto_ack = 1;
     int auto_pending[$];
     // quiet windows
@@ -117,6 +119,9 @@ package rng_env_pkg;
     bit ref_valid;
     int ref_frame;
     int ref_start;
+    // acknowledged windows whose first sub-window has not been tapped
+    int ack_frame[$];
+    int ack_start[$];
     bit sub_valid[256];
     int sub_tag[256];
     int sub_rel[256];
@@ -136,7 +141,10 @@ package rng_env_pkg;
         aged[i] = 0;
         sub_valid[i] = 0;
         delay_out[i] = 0;
+        deact_out[i] = 0;
       end
+      ack_frame.delete();
+      ack_start.delete();
       auto_pending.delete();
       ctx_stale = 0;
       discovered.delete();
@@ -269,6 +277,7 @@ package rng_env_pkg;
       if (count > 0) m.put(first, count, value);
       if (extra_at >= 0) m.bytes[extra_at] = extra;
       expected.push_back(m);
+      if (kind == MSG_DEACTIVATE) deact_out[onu] = 1;
     endfunction
 
     function bit active(int onu);
@@ -329,17 +338,30 @@ package rng_env_pkg;
       end
     endfunction
 
-    // allocator side
+    // the first transmission of a deactivate, or its end without one
+    function void deact_end(int onu);
+      deact_out[onu] = 0;
+    endfunction
+
+    // allocator side: a window becomes the reference with its first
+    // sub-window, not at its acknowledgment
     function void quiet_ack(int frame, int start);
       if (quiet_req) counters["QUIET_WINDOWS"]++;
       quiet_req = 0;
-      ref_valid = 1;
-      ref_frame = frame;
-      ref_start = start;
+      if (ack_frame.size() < 8) begin
+        ack_frame.push_back(frame & 16'hffff);
+        ack_start.push_back(start);
+      end
     endfunction
 
     function void tap_quiet(int seq, int frame, int start);
-      int frames = (frame - ref_frame) & 16'hffff;
+      int frames;
+      if (ack_frame.size() > 0 && ack_frame[0] == (frame & 16'hffff) && ack_start[0] == start) begin
+        ref_valid = 1;
+        ref_frame = ack_frame.pop_front();
+        ref_start = ack_start.pop_front();
+      end
+      frames = (frame - ref_frame) & 16'hffff;
       sub_valid[seq&255] = ref_valid && frames <= 3;
       sub_tag[seq&255] = (seq >> 8) & 255;
       sub_rel[seq&255] = frames * UNITS_PER_FRAME + start - ref_start;
@@ -442,7 +464,7 @@ package rng_env_pkg;
         end
       end
       for (int onu = 0; onu < onu_count; onu++) begin
-        if (state[onu] == STATE_FREE) begin
+        if (state[onu] == STATE_FREE && !deact_out[onu]) begin
           if (discovered.size() >= 8) break;
           state[onu] = STATE_DISCOVERED;
           serial[onu] = sn;
@@ -527,6 +549,8 @@ package rng_env_pkg;
         state[onu] = STATE_DISABLED;
         alarm[onu] = 0;
         send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 1);
+        // a refused disable must not leave the ONU its ID
+        send(onu, MSG_DEACTIVATE);
       end else if (op == 2 && state[onu] == STATE_DISABLED) begin
         state[onu] = STATE_FREE;
         send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 0);

@@ -68,6 +68,7 @@ module tb_rng #(
   logic [          7:0] rng_msg_type;
   logic [         95:0] rng_msg_payload;
   logic                 msg_rng_valid = 1'b0;
+  logic                 msg_rng_kind = 1'b0;
   logic [          7:0] msg_rng_onu = '0;
   logic [          1:0] msg_rng_event = '0;
   logic [          3:0] msg_rng_age = '0;
@@ -140,6 +141,7 @@ module tb_rng #(
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
       .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_kind     (msg_rng_kind),
       .msg_rng_onu      (msg_rng_onu),
       .msg_rng_event    (msg_rng_event),
       .msg_rng_age      (msg_rng_age),
@@ -188,16 +190,20 @@ module tb_rng #(
 
   // Message engine: random ready, every message recorded. Unless a test
   // plays the engine's events itself, each delay message is sent at once
-  // and acknowledged in the same frame.
+  // and acknowledged in the same frame, and every deactivate taken is
+  // reported sent once the unit is idle.
   typedef struct {
     longint due;
     int onu;
     int kind;
     int age;
+    bit deactivate;
   } engine_event_t;
   engine_event_t engine_events[$];
   bit engine_auto = 1'b1;
+  bit deact_auto = 1'b1;
   int delays_taken[256];
+  int deacts_taken[$];
 
   always @(posedge clk) begin
     rng_msg_ready <= ($urandom_range(99) < ready_pct);
@@ -208,10 +214,11 @@ module tb_rng #(
       if (rng_msg_type == MSG_EQD) begin
         delays_taken[rng_msg_onu]++;
         if (engine_auto) begin
-          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0});
-          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0});
+          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0, 1'b0});
+          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0, 1'b0});
         end
       end
+      if (rng_msg_type == MSG_DEACTIVATE) deacts_taken.push_back(rng_msg_onu);
     end
   end
 
@@ -222,6 +229,7 @@ module tb_rng #(
     end else if (engine_events.size() != 0 && engine_events[0].due <= cycle) begin
       automatic engine_event_t e = engine_events.pop_front();
       msg_rng_valid <= 1'b1;
+      msg_rng_kind  <= e.deactivate;
       msg_rng_onu   <= e.onu[7:0];
       msg_rng_event <= e.kind[1:0];
       msg_rng_age   <= e.age[3:0];
@@ -230,10 +238,17 @@ module tb_rng #(
 
   // an event from the engine, as a test plays it
   task automatic engine_event(int onu, int kind, int age = 0);
-    engine_events.push_back('{cycle, onu, kind, age});
+    engine_events.push_back('{cycle, onu, kind, age, 1'b0});
     if (kind == EV_SENT) model.engine_sent(onu);
     else model.engine_end(onu, kind, age);
     settle("message engine event");
+  endtask
+
+  // the engine's one event about a deactivate: sent, failed or refused
+  task automatic deact_event(int onu, int kind);
+    engine_events.push_back('{cycle, onu, kind, 0, 1'b1});
+    model.deact_end(onu);
+    settle("deactivate event");
   endtask
 
   // configuration port
@@ -278,27 +293,41 @@ module tb_rng #(
 
   // wait until nothing moves, then compare with the model
   task automatic settle(string what);
-    int still = 0;
-    while (still < 16) begin
-      @(posedge clk);
-      // a response held for the next frame's assign budget counts as idle
-      if (u_dut.u_ctl.rng_job_active || rng_msg_valid || usd_disc_valid ||
-          engine_events.size() != 0 || msg_rng_valid ||
-          ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
-           !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
-        still = 0;
-      else still++;
+    int still;
+    bit stalled = (ready_pct == 0);
+    forever begin
+      still = 0;
+      while (still < 16) begin
+        @(posedge clk);
+        // A response held for the next frame's assign budget counts as idle,
+        // and so does a message while the engine takes none.
+        if (u_dut.u_ctl.rng_job_active || (rng_msg_valid && !stalled) || usd_disc_valid ||
+            engine_events.size() != 0 || msg_rng_valid ||
+            ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
+             !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
+          still = 0;
+        else still++;
+      end
+      if (!deact_auto || deacts_taken.size() == 0) break;
+      foreach (deacts_taken[i]) begin
+        engine_events.push_back('{cycle, deacts_taken[i], EV_SENT, 0, 1'b1});
+        model.deact_end(deacts_taken[i]);
+      end
+      deacts_taken.delete();
     end
-    check(seen.size() == model.expected.size(), $sformatf("%s: %0d messages, expected %0d", what,
-                                                          seen.size(), model.expected.size()));
-    while (seen.size() > 0 && model.expected.size() > 0) begin
-      rng_message got = seen.pop_front();
-      rng_message want = model.expected.pop_front();
-      check(got.image() == want.image(), $sformatf("%s: message %s, expected %s", what, got.image(),
-                                                   want.image()));
+    // messages held back by a stalled engine are compared once it takes them
+    if (!stalled) begin
+      check(seen.size() == model.expected.size(), $sformatf("%s: %0d messages, expected %0d", what,
+                                                            seen.size(), model.expected.size()));
+      while (seen.size() > 0 && model.expected.size() > 0) begin
+        rng_message got = seen.pop_front();
+        rng_message want = model.expected.pop_front();
+        check(got.image() == want.image(), $sformatf("%s: message %s, expected %s", what, got.image(),
+                                                     want.image()));
+      end
+      seen.delete();
+      model.expected.delete();
     end
-    seen.delete();
-    model.expected.delete();
     for (int onu = 0; onu < ONU_COUNT; onu++) begin
       if (rng_onu_active[onu] != model.active(onu) || rng_onu_down[onu] != model.down(onu)) begin
         check(0, $sformatf("%s: ONU %0d active %0b down %0b, model state %0d", what, onu, rng_onu_active[onu],
@@ -333,7 +362,10 @@ module tb_rng #(
   endtask
 
   // stimulus: allocator
-  task automatic quiet_ack(int start);
+  // The allocator publishes a window's first sub-window right after its
+  // acknowledgment; a test may hold it back.
+  task automatic quiet_ack(int start, bit first_sub = 1);
+    int unused;
     @(posedge clk);
     bwa_quiet_ack   <= 1'b1;
     bwa_quiet_frame <= frame[15:0];
@@ -342,6 +374,7 @@ module tb_rng #(
     bwa_quiet_ack <= 1'b0;
     model.quiet_ack(frame, start);
     settle("quiet acknowledgment");
+    if (first_sub) descriptor(1, frame, start, unused);
   endtask
 
   task automatic range_ack();

@@ -125,4 +125,5 @@ localparam RNG_SUB_ADDR_W = 8;
 localparam RNG_SUB_W = 29;
 localparam RNG_DISC_W = 137;
 localparam RNG_INIT_CYCLES = 256;
+localparam RNG_ACKS_MAX = 8;
 /* verilator lint_on UNUSEDPARAM */

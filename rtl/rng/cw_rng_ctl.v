@@ -62,6 +62,7 @@ module cw_rng_ctl #(
     output wire [          7:0] rng_msg_type,
     output wire [         95:0] rng_msg_payload,
     input  wire                 msg_rng_valid,
+    input  wire                 msg_rng_kind,
     input  wire [          7:0] msg_rng_onu,
     input  wire [          1:0] msg_rng_event,
     input  wire [          3:0] msg_rng_age,
@@ -86,8 +87,6 @@ module cw_rng_ctl #(
   `include "cw_rng.vh"
 
   localparam ONU_ADDR_W = (ONU_COUNT > 1) ? $clog2(ONU_COUNT) : 1;
-  localparam integer ONU_LAST_INT = ONU_COUNT - 1;
-  localparam [7:0] ONU_LAST = ONU_LAST_INT[7:0];
   localparam [4:0] DELAYS_MAX = RNG_DELAYS_MAX[4:0];
 
   // jobs
@@ -117,149 +116,135 @@ module cw_rng_ctl #(
   localparam W_BITS = 30;
 
   // ONU state in flops
-  reg         [ONU_COUNT*RNG_STATE_W-1:0] rng_state;
-  reg         [            ONU_COUNT-1:0] rng_alarm;
-  reg         [            ONU_COUNT-1:0] rng_aged;
-  reg         [            ONU_COUNT-1:0] rng_delay_out;
-  reg         [                      4:0] rng_delay_count;
-  wire        [            ONU_COUNT-1:0] rng_free;
+  reg        [ONU_COUNT*RNG_STATE_W-1:0] rng_state;
+  reg        [            ONU_COUNT-1:0] rng_alarm;
+  reg        [            ONU_COUNT-1:0] rng_aged;
+  reg        [            ONU_COUNT-1:0] rng_delay_out;
+  reg        [                      4:0] rng_delay_count;
+  wire       [            ONU_COUNT-1:0] rng_free;
 
   // searches
-  wire                                    rng_free_valid;
-  wire        [                      7:0] rng_free_id;
-  wire                                    rng_cand_valid;
-  wire        [                      7:0] rng_cand_id;
-  wire                                    rng_look_ready;
+  wire                                   rng_free_valid;
+  wire       [                      7:0] rng_free_id;
+  wire                                   rng_cand_valid;
+  wire       [                      7:0] rng_cand_id;
+  wire                                   rng_look_ready;
 
-  // event queues
-  wire                                    rng_drift_ready;
-  wire                                    rng_drift_head_valid;
-  wire        [                     23:0] rng_drift_head;
-  wire                                    rng_miss_ready;
-  wire                                    rng_miss_head_valid;
-  wire        [                      7:0] rng_miss_head;
-  wire                                    rng_dq_ready;
-  wire                                    rng_dq_head_valid;
-  wire        [                      7:0] rng_dq_head;
-  wire                                    rng_ev_head_valid;
-  wire        [          RNG_EVENT_W-1:0] rng_ev_head;
-  wire                                    rng_ev_in;
-  wire                                    rng_ev_ok;
-  reg                                     rng_ev_token;
-  wire                                    rng_drift_in;
-  wire                                    rng_drift_known;
-  wire                                    rng_miss_known;
-  wire                                    rng_miss_in;
+  // queues
+  wire                                   rng_drift_ready;
+  wire                                   rng_drift_head_valid;
+  wire       [                     23:0] rng_drift_head;
+  wire                                   rng_miss_ready;
+  wire                                   rng_miss_head_valid;
+  wire       [                      7:0] rng_miss_head;
+  wire                                   rng_dq_ready;
+  wire                                   rng_dq_head_valid;
+  wire       [                      7:0] rng_dq_head;
+  wire       [          RNG_EVENT_W-1:0] rng_ev_head;
+  wire                                   rng_ev_ok;
+  wire                                   rng_drift_in;
+  wire                                   rng_miss_in;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                                    rng_mq_ready;
-  wire                                    rng_ev_ready;
-  wire        [                      2:0] rng_drift_count;
-  wire        [                      2:0] rng_miss_count;
-  wire        [                      3:0] rng_dq_count;
-  wire        [                      5:0] rng_ev_count;
+  wire                                   rng_ev_head_valid;
+  wire                                   rng_ev_in;
+  wire                                   rng_mq_ready;
+  wire                                   rng_ev_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // message queue; room for a message is checked before a job starts
-  wire        [                      2:0] rng_mq_count;
-  wire        [            RNG_MSG_W-1:0] rng_mq_data;
-  wire                                    rng_mq_push;
-  wire                                    rng_msg_room;
+  // message queue; room for a job's messages is checked before it starts
+  wire       [                      2:0] rng_mq_count;
+  wire                                   rng_mq_push;
+  wire       [            RNG_MSG_W-1:0] rng_mq_push_data;
+  wire                                   rng_msg_room;
+  wire                                   rng_also_push;
+  wire                                   rng_deact_push;
+
+  // IDs whose deactivate has not gone out yet
+  reg        [            ONU_COUNT-1:0] rng_deact_out;
 
   // sequencer
-  reg                                     rng_job_active;
-  reg         [              PHASE_W-1:0] rng_phase;
-  reg         [                JOB_W-1:0] rng_job;
-  reg         [                      7:0] rng_job_onu;
-  reg signed  [                     15:0] rng_job_offset;
-  reg         [                      1:0] rng_job_event;
-  reg         [                      3:0] rng_job_age;
-  reg                                     rng_job_cand;
-  reg         [          RNG_STATE_W-1:0] rng_job_state;
-  reg                                     rng_job_aged;
-  reg                                     rng_job_delay_out;
-  reg         [          RNG_ENTRY_W-1:0] rng_entry;
-  wire        [          RNG_ENTRY_W-1:0] rng_ram_rdata;
-  wire                                    rng_any;
-  wire                                    rng_start;
-  reg         [                JOB_W-1:0] rng_select;
-  reg         [                      7:0] rng_select_onu;
-  reg signed  [                     15:0] rng_select_offset;
-  wire                                    rng_can_start;
-  wire                                    rng_assign_ok;
-  wire                                    rng_discovery_ok;
-  wire                                    rng_discovery_wait;
-  wire                                    rng_write;
+  reg                                    rng_job_active;
+  reg        [              PHASE_W-1:0] rng_phase;
+  reg        [                JOB_W-1:0] rng_job;
+  reg        [                      7:0] rng_job_onu;
+  reg signed [                     15:0] rng_job_offset;
+  reg        [                      1:0] rng_job_event;
+  reg        [                      3:0] rng_job_age;
+  reg                                    rng_job_cand;
+  reg        [          RNG_STATE_W-1:0] rng_job_state;
+  reg                                    rng_job_aged;
+  reg                                    rng_job_delay_out;
+  reg        [          RNG_ENTRY_W-1:0] rng_entry;
+  wire       [          RNG_ENTRY_W-1:0] rng_ram_rdata;
+  wire                                   rng_any;
+  wire                                   rng_start;
+  reg        [                JOB_W-1:0] rng_select;
+  reg        [                      7:0] rng_select_onu;
+  reg signed [                     15:0] rng_select_offset;
+  wire                                   rng_can_start;
+  wire                                   rng_assign_ok;
+  wire                                   rng_discovery_ok;
+  wire                                   rng_discovery_wait;
+  wire                                   rng_write;
 
-  // compute stage 1
-  reg signed  [            RNG_ACC_W-1:0] rng_x1_acc;
-  reg signed  [            RNG_RTT_W-1:0] rng_x1_eqd_less_offset;
-  reg                                     rng_x1_hold_active;
-  reg                                     rng_x1_offset_small;
-  reg         [           RNG_MISS_W-1:0] rng_x1_miss;
-  reg                                     rng_x1_lob;
-  reg                                     rng_x1_serial_eq;
-  wire signed [            RNG_ACC_W-1:0] rng_acc_old;
-  wire signed [            RNG_ACC_W-1:0] rng_acc_offset;
-  wire        [          RNG_STAMP_W-1:0] rng_stamp_age;
-  wire        [           RNG_MISS_W-1:0] rng_lob_limit;
-  reg signed  [                     16:0] rng_thr1_low;
-  reg signed  [                     16:0] rng_thr2_low;
-
-  // compute stage 2
-  wire signed [            RNG_ACC_W-1:0] rng_drift;
-  wire signed [            RNG_RTT_W-1:0] rng_eqd_corrected;
-  wire                                    rng_over1;
-  wire                                    rng_over2;
-  reg         [            RNG_EQD_W-1:0] rng_x2_eqd_corrected;
-  reg                                     rng_x2_over1;
-  reg                                     rng_x2_over2;
-  reg                                     rng_x2_stop;
+  // compute stages 1 and 2
+  wire       [            RNG_ACC_W-1:0] rng_x1_acc;
+  wire       [            RNG_RTT_W-1:0] rng_x1_eqd_less_offset;
+  wire                                   rng_x1_hold_active;
+  wire                                   rng_x1_offset_small;
+  wire       [           RNG_MISS_W-1:0] rng_x1_miss;
+  wire                                   rng_x1_lob;
+  wire                                   rng_x1_serial_eq;
+  wire       [            RNG_EQD_W-1:0] rng_x2_eqd_corrected;
+  wire                                   rng_x2_over1;
+  wire                                   rng_x2_over2;
+  wire                                   rng_x2_stop;
 
   // decision and its registered copy
-  wire        [          RNG_ENTRY_W-1:0] rng_n_entry;
-  wire        [                      7:0] rng_n_onu;
-  wire        [          RNG_STATE_W-1:0] rng_n_state;
-  wire        [            RNG_MSG_W-1:0] rng_n_msg_data;
-  wire        [            RNG_CTX_W-1:0] rng_n_ctx;
-  wire        [                      7:0] rng_n_ctx_ack_frame;
-  wire                                    rng_n_resend;
-  reg                                     rng_w_resend;
-  wire                                    rng_n_stale;
-  reg                                     rng_w_stale;
-  reg         [                      3:0] rng_ctx_stale;
-  wire        [               W_BITS-1:0] rng_n_bits;
-  reg         [          RNG_ENTRY_W-1:0] rng_w_entry;
-  reg         [                      7:0] rng_w_onu;
-  reg         [          RNG_STATE_W-1:0] rng_w_state;
-  reg         [            RNG_MSG_W-1:0] rng_w_msg_data;
-  reg         [            RNG_CTX_W-1:0] rng_w_ctx;
-  reg         [                      7:0] rng_w_ctx_ack_frame;
-  reg         [               W_BITS-1:0] rng_w_bits;
+  wire       [          RNG_ENTRY_W-1:0] rng_n_entry;
+  wire       [                      7:0] rng_n_onu;
+  wire       [          RNG_STATE_W-1:0] rng_n_state;
+  wire       [            RNG_MSG_W-1:0] rng_n_msg_data;
+  wire       [            RNG_CTX_W-1:0] rng_n_ctx;
+  wire       [                      7:0] rng_n_ctx_ack_frame;
+  wire                                   rng_n_resend;
+  reg                                    rng_w_resend;
+  wire                                   rng_n_stale;
+  reg                                    rng_w_stale;
+  wire                                   rng_n_also;
+  reg                                    rng_w_also;
+  reg        [                      3:0] rng_ctx_stale;
+  wire       [               W_BITS-1:0] rng_n_bits;
+  reg        [          RNG_ENTRY_W-1:0] rng_w_entry;
+  reg        [                      7:0] rng_w_onu;
+  reg        [          RNG_STATE_W-1:0] rng_w_state;
+  reg        [            RNG_MSG_W-1:0] rng_w_msg_data;
+  reg        [            RNG_CTX_W-1:0] rng_w_ctx;
+  reg        [                      7:0] rng_w_ctx_ack_frame;
+  reg        [               W_BITS-1:0] rng_w_bits;
 
   // context and frame-counted work
-  wire        [            RNG_CTX_W-1:0] rng_ctx;
-  wire        [                      7:0] rng_ctx_onu;
-  wire        [                      3:0] rng_ctx_retries;
-  wire                                    rng_ctx_acked;
-  wire        [                      7:0] rng_ctx_last_sent;
-  wire        [                      7:0] rng_ctx_asked;
-  wire                                    rng_ctx_held;
-  wire                                    rng_ctx_resend;
-  wire        [                     15:0] rng_ctx_offset;
-  wire        [          RNG_STAMP_W-1:0] rng_frame_count;
-  wire                                    rng_sweep_due;
-  wire        [                      7:0] rng_sweep_onu;
-  wire                                    rng_quiet_due;
-  wire                                    rng_assign_room;
+  wire       [            RNG_CTX_W-1:0] rng_ctx;
+  wire       [                      7:0] rng_ctx_onu;
+  wire       [                      3:0] rng_ctx_retries;
+  wire                                   rng_ctx_acked;
+  wire       [                      7:0] rng_ctx_last_sent;
+  wire       [                      7:0] rng_ctx_asked;
+  wire                                   rng_ctx_held;
+  wire                                   rng_ctx_resend;
+  wire       [                     15:0] rng_ctx_offset;
+  wire       [          RNG_STAMP_W-1:0] rng_frame_count;
+  wire                                   rng_sweep_due;
+  wire       [                      7:0] rng_sweep_onu;
+  wire                                   rng_quiet_due;
+  wire                                   rng_assign_room;
 
   // entry fields
-  wire        [         RNG_SERIAL_W-1:0] rng_e_serial;
-  wire        [            RNG_EQD_W-1:0] rng_e_eqd;
-  wire        [           RNG_MISS_W-1:0] rng_e_miss;
-  wire                                    rng_e_hold;
-  wire        [          RNG_STAMP_W-1:0] rng_e_stamp;
+  wire       [         RNG_SERIAL_W-1:0] rng_e_serial;
+  wire       [            RNG_EQD_W-1:0] rng_e_eqd;
+  wire       [           RNG_MISS_W-1:0] rng_e_miss;
 
-  integer                                 i;
+  integer                                i;
 
   // decision flags by name
   wire rng_w_entry_we, rng_w_state_we, rng_w_alarm_we, rng_w_alarm, rng_w_aged_we, rng_w_aged, rng_w_msg, rng_w_delay;
@@ -287,6 +272,7 @@ module cw_rng_ctl #(
       .clk            (clk),
       .rst_n          (rst_n),
       .rng_free       (rng_free),
+      .rng_held       (rng_deact_out),
       .rng_res_valid  (rng_res_valid),
       .rng_res_serial (rng_res_serial),
       .rng_res_done   (rng_res_ready),
@@ -302,122 +288,65 @@ module cw_rng_ctl #(
       .rng_look_ready (rng_look_ready)
   );
 
-  // event queues
-  generate
-    if (ONU_COUNT >= 256) begin : g_all_ids
-      assign rng_drift_known = 1'b1;
-      assign rng_miss_known  = 1'b1;
-    end else begin : g_some_ids
-      assign rng_drift_known = (rng_drift_onu <= ONU_LAST);
-      assign rng_miss_known  = (rng_miss_onu <= ONU_LAST);
-    end
-  endgenerate
-
-  assign rng_drift_in = rng_drift_valid && rng_enable && rng_drift_known;
-  assign rng_miss_in  = rng_miss_valid && rng_enable && rng_miss_known;
-
-  cw_fifo #(
-      .WIDTH(24),
-      .DEPTH(4)
-  ) u_drift (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rng_drift_in),
-      .fifo_in_ready (rng_drift_ready),
-      .fifo_in_data  ({rng_drift_onu, rng_drift_offset}),
-      .fifo_out_valid(rng_drift_head_valid),
-      .fifo_out_ready(rng_start && rng_select == JOB_OFFSET),
-      .fifo_out_data (rng_drift_head),
-      .fifo_count    (rng_drift_count)
+  // queues
+  cw_rng_queues #(
+      .ONU_COUNT(ONU_COUNT)
+  ) u_queues (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rng_enable          (rng_enable),
+      .rng_frame_tick      (rng_frame_tick),
+      .rng_drift_valid     (rng_drift_valid),
+      .rng_drift_onu       (rng_drift_onu),
+      .rng_drift_offset    (rng_drift_offset),
+      .rng_miss_valid      (rng_miss_valid),
+      .rng_miss_onu        (rng_miss_onu),
+      .rng_drift_pop       (rng_start && rng_select == JOB_OFFSET),
+      .rng_miss_pop        (rng_start && rng_select == JOB_MISS),
+      .rng_dq_push         (rng_write && rng_w_dq_push),
+      .rng_dq_push_onu     (rng_w_onu),
+      .rng_dq_pop          (rng_start && rng_select == JOB_ASSIGN),
+      .msg_rng_valid       (msg_rng_valid),
+      .msg_rng_kind        (msg_rng_kind),
+      .msg_rng_onu         (msg_rng_onu),
+      .msg_rng_event       (msg_rng_event),
+      .msg_rng_age         (msg_rng_age),
+      .rng_ev_pop          (rng_start && rng_select == JOB_EVENT),
+      .rng_mq_push         (rng_mq_push),
+      .rng_mq_push_data    (rng_mq_push_data),
+      .rng_msg_ready       (rng_msg_ready),
+      .rng_drift_in        (rng_drift_in),
+      .rng_drift_ready     (rng_drift_ready),
+      .rng_drift_head_valid(rng_drift_head_valid),
+      .rng_drift_head      (rng_drift_head),
+      .rng_miss_in         (rng_miss_in),
+      .rng_miss_ready      (rng_miss_ready),
+      .rng_miss_head_valid (rng_miss_head_valid),
+      .rng_miss_head       (rng_miss_head),
+      .rng_dq_ready        (rng_dq_ready),
+      .rng_dq_head_valid   (rng_dq_head_valid),
+      .rng_dq_head         (rng_dq_head),
+      .rng_ev_in           (rng_ev_in),
+      .rng_ev_ready        (rng_ev_ready),
+      .rng_ev_head_valid   (rng_ev_head_valid),
+      .rng_ev_head         (rng_ev_head),
+      .rng_ev_ok           (rng_ev_ok),
+      .rng_mq_ready        (rng_mq_ready),
+      .rng_mq_count        (rng_mq_count),
+      .rng_msg_valid       (rng_msg_valid),
+      .rng_msg_onu         (rng_msg_onu),
+      .rng_msg_type        (rng_msg_type),
+      .rng_msg_payload     (rng_msg_payload)
   );
 
-  cw_fifo #(
-      .WIDTH(8),
-      .DEPTH(4)
-  ) u_miss (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rng_miss_in),
-      .fifo_in_ready (rng_miss_ready),
-      .fifo_in_data  (rng_miss_onu),
-      .fifo_out_valid(rng_miss_head_valid),
-      .fifo_out_ready(rng_start && rng_select == JOB_MISS),
-      .fifo_out_data (rng_miss_head),
-      .fifo_count    (rng_miss_count)
-  );
+  // A disable command also sends the ONU a deactivate, right behind the
+  // disable in the gap cycle, so its job needs room for two messages.
+  assign rng_mq_push = (rng_write && rng_w_msg) || rng_also_push;
+  assign rng_mq_push_data = rng_also_push ? {rng_w_onu, RNG_MSG_DEACTIVATE, {RNG_PAYLOAD_W{1'b0}}} :
+      rng_w_msg_data;
+  assign rng_also_push = rng_job_active && rng_phase == PH_GAP && rng_w_also;
+  assign rng_msg_room = (rng_enable && rng_cmd_valid) ? (rng_mq_count <= 3'd2) : (rng_mq_count <= 3'd3);
 
-  cw_fifo #(
-      .WIDTH(8),
-      .DEPTH(8)
-  ) u_discovered (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rng_write && rng_w_dq_push),
-      .fifo_in_ready (rng_dq_ready),
-      .fifo_in_data  (rng_w_onu),
-      .fifo_out_valid(rng_dq_head_valid),
-      .fifo_out_ready(rng_start && rng_select == JOB_ASSIGN),
-      .fifo_out_data (rng_dq_head),
-      .fifo_count    (rng_dq_count)
-  );
-
-  // The message engine ends every delay message with one event. At most
-  // RNG_DELAYS_MAX ONUs have a delay out, plus the context's replaced delays
-  // (one per retry), so 32 entries never fill. First transmissions go
-  // straight to the context and are not queued.
-  assign rng_ev_in = msg_rng_valid && (msg_rng_event != RNG_EV_SENT);
-
-  cw_fifo #(
-      .WIDTH(RNG_EVENT_W),
-      .DEPTH(RNG_EVENTS_MAX)
-  ) u_events (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rng_ev_in),
-      .fifo_in_ready (rng_ev_ready),
-      .fifo_in_data  ({msg_rng_onu, msg_rng_event, msg_rng_age}),
-      .fifo_out_valid(rng_ev_head_valid),
-      .fifo_out_ready(rng_start && rng_select == JOB_EVENT),
-      .fifo_out_data (rng_ev_head),
-      .fifo_count    (rng_ev_count)
-  );
-
-  // A failed or refused delay is sent again at once in operation, so at most
-  // one such event is taken per frame to keep a full queue from being
-  // hammered.
-  assign rng_ev_ok = rng_ev_head_valid && (rng_ev_head[5:4] == RNG_EV_ACKED || rng_ev_token);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_ev_token <= 1'b1;
-    end else if (rng_frame_tick) begin
-      rng_ev_token <= 1'b1;
-    end else if (rng_start && rng_select == JOB_EVENT && rng_ev_head[5:4] != RNG_EV_ACKED) begin
-      rng_ev_token <= 1'b0;
-    end
-  end
-
-  assign rng_mq_push = rng_write && rng_w_msg;
-
-  cw_fifo #(
-      .WIDTH(RNG_MSG_W),
-      .DEPTH(4)
-  ) u_messages (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (rng_mq_push),
-      .fifo_in_ready (rng_mq_ready),
-      .fifo_in_data  (rng_w_msg_data),
-      .fifo_out_valid(rng_msg_valid),
-      .fifo_out_ready(rng_msg_ready),
-      .fifo_out_data (rng_mq_data),
-      .fifo_count    (rng_mq_count)
-  );
-
-  assign rng_msg_onu = rng_mq_data[RNG_MSG_W-1-:8];
-  assign rng_msg_type = rng_mq_data[RNG_PAYLOAD_W+:8];
-  assign rng_msg_payload = rng_mq_data[RNG_PAYLOAD_W-1:0];
-  assign rng_msg_room = (rng_mq_count <= 3'd3);
 
   // job selection, highest priority first
   // A new context waits until no older delay of its ONU is out, and a
@@ -533,94 +462,33 @@ module cw_rng_ctl #(
   assign rng_e_serial = rng_entry[RNG_E_SERIAL_LO+:RNG_SERIAL_W];
   assign rng_e_eqd = rng_entry[RNG_E_EQD_LO+:RNG_EQD_W];
   assign rng_e_miss = rng_entry[RNG_E_MISS_LO+:RNG_MISS_W];
-  assign rng_e_hold = rng_entry[RNG_E_HOLD];
-  assign rng_e_stamp = rng_entry[RNG_E_STAMP_LO+:RNG_STAMP_W];
-  assign rng_acc_old = rng_entry[RNG_E_ACC_LO+:RNG_ACC_W];
-  assign rng_acc_offset = {{(RNG_ACC_W - 16) {rng_job_offset[15]}}, rng_job_offset};
-  assign rng_stamp_age = rng_frame_count - rng_e_stamp;
-  assign rng_lob_limit = (rng_lob_count == 4'd0) ? 4'd1 : rng_lob_count;
 
-  // thresholds as negative bounds
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_thr1_low <= 17'sd0;
-      rng_thr2_low <= 17'sd0;
-    end else begin
-      rng_thr1_low <= -$signed({1'b0, rng_threshold1});
-      rng_thr2_low <= -$signed({1'b0, rng_threshold2});
-    end
-  end
-
-  // compute stage 1: filter, ranging correction, hold, missing count
-  // The two wide sums and stage 2 load every cycle rather than on their
-  // phase, because the enable decode otherwise lands in front of the carry
-  // chains. Their inputs hold still from the data phase to the write.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_x1_acc <= {RNG_ACC_W{1'b0}};
-      rng_x1_eqd_less_offset <= {RNG_RTT_W{1'b0}};
-    end else begin
-      rng_x1_acc <= rng_acc_old - (rng_acc_old >>> 3) + rng_acc_offset;
-      rng_x1_eqd_less_offset <= $signed(
-          {2'b00, rng_e_eqd}
-      ) - {{(RNG_RTT_W - 16) {rng_job_offset[15]}}, rng_job_offset};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_x1_hold_active <= 1'b0;
-      rng_x1_offset_small <= 1'b0;
-      rng_x1_miss <= {RNG_MISS_W{1'b0}};
-      rng_x1_lob <= 1'b0;
-      rng_x1_serial_eq <= 1'b0;
-    end else if (rng_phase == PH_EX1) begin
-      // a correction holds offsets until its delay is acknowledged and
-      // DRIFT_HOLD frames have passed since its last transmission
-      rng_x1_hold_active <= rng_job_delay_out || (rng_e_hold && (rng_stamp_age < {4'd0, rng_hold}));
-      rng_x1_serial_eq <= (rng_e_serial == rng_res_serial);
-      rng_x1_offset_small <= ($signed(
-          {rng_job_offset[15], rng_job_offset}
-      ) <= $signed(
-          {1'b0, rng_threshold1}
-      )) && ($signed(
-          {rng_job_offset[15], rng_job_offset}
-      ) >= rng_thr1_low);
-      rng_x1_miss <= (rng_e_miss == 4'hf) ? 4'hf : rng_e_miss + 1'b1;
-      rng_x1_lob <= (rng_e_miss == 4'hf) || (rng_e_miss + 1'b1 >= rng_lob_limit);
-    end
-  end
-
-  assign rng_drift = rng_x1_acc >>> 3;
-  assign rng_eqd_corrected = $signed(
-      {2'b00, rng_e_eqd}
-  ) - {{(RNG_RTT_W - RNG_ACC_W) {rng_drift[RNG_ACC_W-1]}}, rng_drift};
-  assign rng_over2 = (rng_drift > $signed(
-      {4'd0, rng_threshold2}
-  )) || (rng_drift < $signed(
-      {{(RNG_ACC_W - 17) {rng_thr2_low[16]}}, rng_thr2_low}
-  ));
-  assign rng_over1 = (rng_drift > $signed(
-      {4'd0, rng_threshold1}
-  )) || (rng_drift < $signed(
-      {{(RNG_ACC_W - 17) {rng_thr1_low[16]}}, rng_thr1_low}
-  ));
-
-  // compute stage 2: drift against the thresholds
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rng_x2_eqd_corrected <= {RNG_EQD_W{1'b0}};
-      rng_x2_over1 <= 1'b0;
-      rng_x2_over2 <= 1'b0;
-      rng_x2_stop <= 1'b0;
-    end else begin
-      rng_x2_eqd_corrected <= rng_eqd_corrected[RNG_EQD_W-1:0];
-      rng_x2_over1 <= rng_over1;
-      rng_x2_over2 <= rng_over2;
-      rng_x2_stop <= rng_over2 || (rng_over1 && rng_eqd_corrected[RNG_RTT_W-1]);
-    end
-  end
-
+  // compute stages 1 and 2
+  cw_rng_filter u_filter (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rng_ex1               (rng_phase == PH_EX1),
+      .rng_entry             (rng_entry),
+      .rng_job_offset        (rng_job_offset),
+      .rng_job_delay_out     (rng_job_delay_out),
+      .rng_res_serial        (rng_res_serial),
+      .rng_frame_count       (rng_frame_count),
+      .rng_threshold1        (rng_threshold1),
+      .rng_threshold2        (rng_threshold2),
+      .rng_hold              (rng_hold),
+      .rng_lob_count         (rng_lob_count),
+      .rng_x1_acc            (rng_x1_acc),
+      .rng_x1_eqd_less_offset(rng_x1_eqd_less_offset),
+      .rng_x1_hold_active    (rng_x1_hold_active),
+      .rng_x1_offset_small   (rng_x1_offset_small),
+      .rng_x1_miss           (rng_x1_miss),
+      .rng_x1_lob            (rng_x1_lob),
+      .rng_x1_serial_eq      (rng_x1_serial_eq),
+      .rng_x2_eqd_corrected  (rng_x2_eqd_corrected),
+      .rng_x2_over1          (rng_x2_over1),
+      .rng_x2_over2          (rng_x2_over2),
+      .rng_x2_stop           (rng_x2_stop)
+  );
 
   // compute stage 3: decisions
   cw_rng_decide u_decide (
@@ -681,6 +549,7 @@ module cw_rng_ctl #(
       .rng_n_delay           (rng_n_bits[22]),
       .rng_n_delay_clear     (rng_n_bits[21]),
       .rng_n_stale_take      (rng_n_stale),
+      .rng_n_also            (rng_n_also),
       .rng_n_ctx_set         (rng_n_bits[20]),
       .rng_n_ctx             (rng_n_ctx),
       .rng_n_ctx_start       (rng_n_bits[19]),
@@ -718,10 +587,12 @@ module cw_rng_ctl #(
       rng_w_ctx_ack_frame <= 8'd0;
       rng_w_resend <= 1'b0;
       rng_w_stale <= 1'b0;
+      rng_w_also <= 1'b0;
       rng_w_bits <= {W_BITS{1'b0}};
     end else if (rng_job_active && rng_phase == PH_EX3) begin
       rng_w_resend <= rng_n_resend;
       rng_w_stale <= rng_n_stale;
+      rng_w_also <= rng_n_also;
       rng_w_entry <= rng_n_entry;
       rng_w_onu <= rng_n_onu;
       rng_w_state <= rng_n_state;
@@ -774,6 +645,26 @@ module cw_rng_ctl #(
         rng_ctx_stale <= rng_ctx_stale + 1'b1;
       end else if (rng_w_stale) begin
         rng_ctx_stale <= rng_ctx_stale - 1'b1;
+      end
+    end
+  end
+
+  // An ID is not given out again while its deactivate waits, in ranging's
+  // queue or in the message engine, because the ONU that held it still
+  // answers to it. The engine reports the deactivate's first transmission,
+  // or its end without one, and that releases the ID.
+  assign rng_deact_push = (rng_write && rng_w_msg && rng_w_msg_data[RNG_PAYLOAD_W+:8] == RNG_MSG_DEACTIVATE) ||
+      rng_also_push;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_deact_out <= {ONU_COUNT{1'b0}};
+    end else begin
+      if (msg_rng_valid && msg_rng_kind) begin
+        rng_deact_out[msg_rng_onu[ONU_ADDR_W-1:0]] <= 1'b0;
+      end
+      if (rng_deact_push) begin
+        rng_deact_out[rng_w_onu[ONU_ADDR_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -843,7 +734,7 @@ module cw_rng_ctl #(
       .rng_delay           (rng_delay),
       .rng_timeout         (rng_timeout),
       .rng_frame_count     (rng_frame_count),
-      .msg_rng_valid       (msg_rng_valid),
+      .msg_rng_valid       (msg_rng_valid && !msg_rng_kind),
       .msg_rng_onu         (msg_rng_onu),
       .msg_rng_event       (msg_rng_event),
       .bwa_range_ack       (bwa_range_ack),

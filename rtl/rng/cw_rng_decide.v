@@ -59,6 +59,7 @@ module cw_rng_decide (
     output wire         rng_n_delay,
     output reg          rng_n_delay_clear,
     output reg          rng_n_stale_take,
+    output reg          rng_n_also,
     output reg          rng_n_ctx_set,
     output reg  [  2:0] rng_n_ctx,
     output reg          rng_n_ctx_start,
@@ -178,6 +179,7 @@ module cw_rng_decide (
     rng_n_msg_data = message(rng_job_onu, RNG_MSG_DEACTIVATE, {RNG_PAYLOAD_W{1'b0}});
     rng_n_delay_clear = 1'b0;
     rng_n_stale_take = 1'b0;
+    rng_n_also = 1'b0;
     rng_n_ctx_set = 1'b0;
     rng_n_ctx = RNG_CTX_IDLE;
     rng_n_ctx_start = 1'b0;
@@ -213,6 +215,9 @@ module cw_rng_decide (
             rng_n_msg = 1'b1;
             rng_n_msg_data =
                 message(CW_ONU_BROADCAST, RNG_MSG_DISABLE, {24'd0, 8'd1, swap8(rng_e_serial)});
+            // The broadcast can be refused for its queue's depth, and the
+            // deactivate behind it cannot, so the ONU never keeps the ID.
+            rng_n_also = 1'b1;
             if (rng_ctx != RNG_CTX_IDLE && rng_ctx_onu == rng_job_onu) begin
               rng_n_ctx_abort = 1'b1;
             end

@@ -44,81 +44,130 @@ module cw_rng_disc (
   localparam [RNG_REL_W-1:0] FRAME_UNITS_3 = 20'd234375;
 
   // window reference
-  reg         [      CW_FRAME_W-1:0] rng_ref_frame;
-  reg         [       CW_UNIT_W-1:0] rng_ref_start;
-  reg                                rng_ref_valid;
+  reg         [          CW_FRAME_W-1:0] rng_ref_frame;
+  reg         [           CW_UNIT_W-1:0] rng_ref_start;
+  reg                                    rng_ref_valid;
+
+  // acknowledged windows
+  wire                                   rng_ack_valid;
+  wire        [CW_FRAME_W+CW_UNIT_W-1:0] rng_ack_head;
+  wire                                   rng_ack_match;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                   rng_ack_ready;
+  wire        [                     3:0] rng_ack_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // tap stages
-  reg                                rng_t1_valid;
-  reg         [  RNG_SUB_ADDR_W-1:0] rng_t1_addr;
-  reg         [       SUB_TAG_W-1:0] rng_t1_tag;
-  reg         [      CW_FRAME_W-1:0] rng_t1_frames;
-  reg         [       RNG_REL_W-1:0] rng_t1_units;
-  reg                                rng_t2_valid;
-  reg         [  RNG_SUB_ADDR_W-1:0] rng_t2_addr;
-  reg         [       RNG_SUB_W-1:0] rng_t2_data;
-  reg         [       RNG_REL_W-1:0] rng_t1_frame_units;
-  wire                               rng_tap;
+  reg                                    rng_t0_valid;
+  reg         [            CW_SEQ_W-1:0] rng_t0_seq;
+  reg         [          CW_FRAME_W-1:0] rng_t0_frame;
+  reg         [           CW_UNIT_W-1:0] rng_t0_start;
+  reg                                    rng_t1_valid;
+  reg                                    rng_t1_ref;
+  reg         [      RNG_SUB_ADDR_W-1:0] rng_t1_addr;
+  reg         [           SUB_TAG_W-1:0] rng_t1_tag;
+  reg         [          CW_FRAME_W-1:0] rng_t1_frames;
+  reg         [           RNG_REL_W-1:0] rng_t1_units;
+  reg                                    rng_t2_valid;
+  reg         [      RNG_SUB_ADDR_W-1:0] rng_t2_addr;
+  reg         [           RNG_SUB_W-1:0] rng_t2_data;
+  reg         [           RNG_REL_W-1:0] rng_t1_frame_units;
+  wire                                   rng_tap;
 
   // table and initialization
-  reg         [  RNG_SUB_ADDR_W-1:0] rng_init_addr;
-  wire                               rng_sub_write;
-  wire        [  RNG_SUB_ADDR_W-1:0] rng_sub_waddr;
-  wire        [       RNG_SUB_W-1:0] rng_sub_wdata;
-  wire                               rng_sub_read;
-  wire        [       RNG_SUB_W-1:0] rng_sub_rdata;
+  reg         [      RNG_SUB_ADDR_W-1:0] rng_init_addr;
+  wire                                   rng_sub_write;
+  wire        [      RNG_SUB_ADDR_W-1:0] rng_sub_waddr;
+  wire        [           RNG_SUB_W-1:0] rng_sub_wdata;
+  wire                                   rng_sub_read;
+  wire        [           RNG_SUB_W-1:0] rng_sub_rdata;
 
   // response queue
-  wire                               rng_q_ready;
-  wire                               rng_q_valid;
-  wire        [      RNG_DISC_W-1:0] rng_q_data;
-  wire                               rng_q_pop;
+  wire                                   rng_q_ready;
+  wire                                   rng_q_valid;
+  wire        [          RNG_DISC_W-1:0] rng_q_data;
+  wire                                   rng_q_pop;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [                 2:0] rng_q_count;
+  wire        [                     2:0] rng_q_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                                rng_busy;
+  reg                                    rng_busy;
 
   // pipeline
-  reg                                rng_d1_valid;
-  reg         [       SUB_TAG_W-1:0] rng_d1_tag;
-  reg         [  RNG_POSITION_W-1:0] rng_d1_position;
-  reg         [RNG_DELAY_BITS_W-1:0] rng_d1_delay;
-  reg         [    RNG_SERIAL_W-1:0] rng_d1_serial;
-  reg                                rng_d1_rate;
-  reg                                rng_d2_valid;
-  reg                                rng_d2_hit;
-  reg signed  [   RNG_ARRIVAL_W-1:0] rng_d2_scaled;
-  reg                                rng_d3_valid;
-  reg                                rng_d3_hit;
-  reg signed  [   RNG_ARRIVAL_W-1:0] rng_d3_arrival;
-  reg                                rng_d4_valid;
-  reg                                rng_d4_hit;
-  reg signed  [       RNG_RTT_W-1:0] rng_d4_rtt;
-  reg signed  [       RNG_RTT_W-1:0] rng_d4_target;
-  reg                                rng_d5_valid;
-  reg                                rng_d5_hit;
-  reg                                rng_d5_ok;
+  reg                                    rng_d1_valid;
+  reg         [           SUB_TAG_W-1:0] rng_d1_tag;
+  reg         [      RNG_POSITION_W-1:0] rng_d1_position;
+  reg         [    RNG_DELAY_BITS_W-1:0] rng_d1_delay;
+  reg         [        RNG_SERIAL_W-1:0] rng_d1_serial;
+  reg                                    rng_d1_rate;
+  reg                                    rng_d2_valid;
+  reg                                    rng_d2_hit;
+  reg signed  [       RNG_ARRIVAL_W-1:0] rng_d2_scaled;
+  reg                                    rng_d3_valid;
+  reg                                    rng_d3_hit;
+  reg signed  [       RNG_ARRIVAL_W-1:0] rng_d3_arrival;
+  reg                                    rng_d4_valid;
+  reg                                    rng_d4_hit;
+  reg signed  [           RNG_RTT_W-1:0] rng_d4_rtt;
+  reg signed  [           RNG_RTT_W-1:0] rng_d4_target;
+  reg                                    rng_d5_valid;
+  reg                                    rng_d5_hit;
+  reg                                    rng_d5_ok;
   // the range check leaves the top bits zero
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed  [       RNG_RTT_W-1:0] rng_d5_eqd;
+  reg signed  [           RNG_RTT_W-1:0] rng_d5_eqd;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [   RNG_ARRIVAL_W-1:0] rng_d1_rel;
-  wire signed [   RNG_ARRIVAL_W-1:0] rng_d1_times16;
-  wire signed [   RNG_ARRIVAL_W-1:0] rng_d1_times40;
+  wire signed [       RNG_ARRIVAL_W-1:0] rng_d1_rel;
+  wire signed [       RNG_ARRIVAL_W-1:0] rng_d1_times16;
+  wire signed [       RNG_ARRIVAL_W-1:0] rng_d1_times40;
 
   assign rng_tap = bwa_desc_valid && bwa_desc_ready &&
       (bwa_desc_data[CW_DESC_KIND_LO+:2] == CW_DESC_KIND_QUIET);
 
-  // window reference from the allocator
+  // Windows wait here from their acknowledgment until the aligner accepts
+  // their first sub-window, because the sub-windows of the window before
+  // can still be accepted after a later window's acknowledgment.
+  cw_fifo #(
+      .WIDTH(CW_FRAME_W + CW_UNIT_W),
+      .DEPTH(RNG_ACKS_MAX)
+  ) u_acks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (bwa_quiet_ack),
+      .fifo_in_ready (rng_ack_ready),
+      .fifo_in_data  ({bwa_quiet_frame, bwa_quiet_start}),
+      .fifo_out_valid(rng_ack_valid),
+      .fifo_out_ready(rng_ack_match),
+      .fifo_out_data (rng_ack_head),
+      .fifo_count    (rng_ack_count)
+  );
+
+  // tapped descriptor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_t0_valid <= 1'b0;
+      rng_t0_seq   <= {CW_SEQ_W{1'b0}};
+      rng_t0_frame <= {CW_FRAME_W{1'b0}};
+      rng_t0_start <= {CW_UNIT_W{1'b0}};
+    end else begin
+      rng_t0_valid <= rng_tap;
+      rng_t0_seq   <= bwa_desc_data[CW_DESC_SEQ_LO+:CW_SEQ_W];
+      rng_t0_frame <= bwa_desc_data[CW_DESC_FRAME_LO+:CW_FRAME_W];
+      rng_t0_start <= bwa_desc_data[CW_DESC_START_LO+:CW_UNIT_W];
+    end
+  end
+
+  assign rng_ack_match = rng_t0_valid && rng_ack_valid && ({rng_t0_frame, rng_t0_start} == rng_ack_head);
+
+  // the window's first sub-window moves the reference
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_ref_valid <= 1'b0;
       rng_ref_frame <= {CW_FRAME_W{1'b0}};
       rng_ref_start <= {CW_UNIT_W{1'b0}};
-    end else if (bwa_quiet_ack) begin
+    end else if (rng_ack_match) begin
       rng_ref_valid <= 1'b1;
-      rng_ref_frame <= bwa_quiet_frame;
-      rng_ref_start <= bwa_quiet_start;
+      rng_ref_frame <= rng_t0_frame;
+      rng_ref_start <= rng_t0_start;
     end
   end
 
@@ -135,6 +184,7 @@ module cw_rng_disc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng_t1_valid <= 1'b0;
+      rng_t1_ref <= 1'b0;
       rng_t1_addr <= {RNG_SUB_ADDR_W{1'b0}};
       rng_t1_tag <= {SUB_TAG_W{1'b0}};
       rng_t1_frames <= {CW_FRAME_W{1'b0}};
@@ -143,16 +193,22 @@ module cw_rng_disc (
       rng_t2_addr <= {RNG_SUB_ADDR_W{1'b0}};
       rng_t2_data <= {RNG_SUB_W{1'b0}};
     end else begin
-      rng_t1_valid <= rng_tap;
-      rng_t1_addr <= bwa_desc_data[CW_DESC_SEQ_LO+:RNG_SUB_ADDR_W];
-      rng_t1_tag <= bwa_desc_data[CW_DESC_SEQ_LO+RNG_SUB_ADDR_W+:SUB_TAG_W];
-      rng_t1_frames <= bwa_desc_data[CW_DESC_FRAME_LO+:CW_FRAME_W] - rng_ref_frame;
-      rng_t1_units <= {{(RNG_REL_W - CW_UNIT_W) {1'b0}}, bwa_desc_data[CW_DESC_START_LO+:CW_UNIT_W]} -
-          {{(RNG_REL_W - CW_UNIT_W) {1'b0}}, rng_ref_start};
+      rng_t1_valid <= rng_t0_valid;
+      rng_t1_ref   <= rng_ref_valid || rng_ack_match;
+      rng_t1_addr  <= rng_t0_seq[RNG_SUB_ADDR_W-1:0];
+      rng_t1_tag   <= rng_t0_seq[RNG_SUB_ADDR_W+:SUB_TAG_W];
+      if (rng_ack_match) begin
+        rng_t1_frames <= {CW_FRAME_W{1'b0}};
+        rng_t1_units  <= {RNG_REL_W{1'b0}};
+      end else begin
+        rng_t1_frames <= rng_t0_frame - rng_ref_frame;
+        rng_t1_units  <= {{(RNG_REL_W - CW_UNIT_W) {1'b0}}, rng_t0_start} -
+            {{(RNG_REL_W - CW_UNIT_W) {1'b0}}, rng_ref_start};
+      end
       rng_t2_valid <= rng_t1_valid;
       rng_t2_addr <= rng_t1_addr;
       rng_t2_data <= {
-        rng_ref_valid && (rng_t1_frames[CW_FRAME_W-1:2] == {(CW_FRAME_W - 2) {1'b0}}),
+        rng_t1_ref && (rng_t1_frames[CW_FRAME_W-1:2] == {(CW_FRAME_W - 2) {1'b0}}),
         rng_t1_tag,
         rng_t1_frame_units + rng_t1_units
       };

@@ -11,6 +11,7 @@ module cw_rng_look #(
     input  wire                 clk,
     input  wire                 rst_n,
     input  wire [ONU_COUNT-1:0] rng_free,
+    input  wire [ONU_COUNT-1:0] rng_held,
     input  wire                 rng_res_valid,
     input  wire [         63:0] rng_res_serial,
     input  wire                 rng_res_done,
@@ -41,6 +42,7 @@ module cw_rng_look #(
   reg  [           ONU_COUNT-1:0] rng_match;
   wire [          RNG_FOLD_W-1:0] rng_res_fold;
   reg  [                     1:0] rng_settle;
+  wire [           ONU_COUNT-1:0] rng_givable;
 
   // two-stage searches
   reg  [              GROUPS-1:0] rng_free_any;
@@ -61,6 +63,9 @@ module cw_rng_look #(
   endfunction
 
   assign rng_res_fold = fold(rng_res_serial);
+
+  // a free ID whose deactivate is still out is not given out
+  assign rng_givable  = rng_free & ~rng_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,12 +112,12 @@ module cw_rng_look #(
       rng_free_id <= 8'd0;
     end else begin
       for (grp = 0; grp < GROUPS; grp = grp + 1) begin
-        rng_free_any[grp] <= |rng_free[grp*GROUP_SIZE+:GROUP_SIZE];
+        rng_free_any[grp] <= |rng_givable[grp*GROUP_SIZE+:GROUP_SIZE];
         rng_match_any[grp] <= |rng_match[grp*GROUP_SIZE+:GROUP_SIZE];
         rng_free_first[grp*4+:4] <= 4'd0;
         rng_match_first[grp*4+:4] <= 4'd0;
         for (bit_index = GROUP_SIZE - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-          if (rng_free[grp*GROUP_SIZE+bit_index]) begin
+          if (rng_givable[grp*GROUP_SIZE+bit_index]) begin
             rng_free_first[grp*4+:4] <= bit_index[3:0];
           end
           if (rng_match[grp*GROUP_SIZE+bit_index]) begin

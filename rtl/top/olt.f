@@ -74,6 +74,8 @@
 ../rng/cw_rng_ctx.v
 ../rng/cw_rng_quiet.v
 ../rng/cw_rng_decide.v
+../rng/cw_rng_filter.v
+../rng/cw_rng_queues.v
 ../rng/cw_rng_ctl.v
 ../rng/cw_rng.v
 ../aes/cw_aes_sbox.v
