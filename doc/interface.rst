@@ -988,6 +988,17 @@ the next sweep with ``restart`` set, because the ONU may or may not have
 taken the message given up. It also releases a held ONU, again with
 ``restart`` set.
 
+The engine tells ranging what became of each delay and deactivate it
+accepted. A delay is reported at its first transmission and once more at its
+end, acknowledged (with the frame syncs since its last transmission), failed
+or refused. A deactivate is reported exactly once: at its first
+transmission, or, when it ends without ever having been sent, at that end
+(failed when an ID assignment gives it up, refused when its ONU ID is out of
+range). Nothing more is reported about a deactivate once it has been sent,
+since a lost ONU may never acknowledge it. Ranging keeps a lost ONU's ID
+until this report, so the deactivate is on the line before the ID can be
+given to another ONU, however long it waits for a pool slot.
+
 Sequence numbers and flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -53,10 +53,13 @@ usd_msg_*          in/out       Upstream message beats; ready is always high
                                 once initialized
 usd_disc_*         in           Discovery responses (pulses)
 rng_msg_*          in/out       Ranging messages (ready/valid)
-msg_rng_valid      out    1     Pulse: an event about a ranging delay message
+msg_rng_valid      out    1     Pulse: an event about a ranging delay or
+                                deactivate message
 msg_rng_onu        out    8     Its ONU
 msg_rng_event      out    2     0 first transmission, 1 acknowledged, 2
                                 failed, 3 refused
+msg_rng_kind       out    1     0 the event is about a delay, 1 about a
+                                deactivate
 msg_rng_age        out    4     Acknowledged: frame syncs since the sweep of
                                 the last transmission, at most 15
 msg_cfg_*          in/out       Configuration port, unit 9
@@ -106,14 +109,21 @@ at ``rng_msg_ready`` for a free slot instead of being refused: slots come
 back as messages end, within (RETRY_LIMIT + 1) x TIMEOUT frames, well
 before a lost ONU's ID is freed.
 
-The queue decision also tells ranging about its delay messages, which a
-per-slot bit marks. It reports the first transmission (the sweep that sends
-the message for the first time), the acknowledgment with the frame syncs
-since the sweep of the last transmission (``msg_rng_age``), the failure for
-any reason (retry limit, ONU reset, assignment, superseded) and the refusal.
-Every delay thus ends in exactly one of the last three. The events come from
-the queue decision, at most one per operation, and ranging keeps a queue
-deep enough for them, so there is no ready.
+The queue decision also tells ranging about its delay and deactivate
+messages, which two per-slot bits mark. For a delay (``msg_rng_kind`` 0) it
+reports the first transmission (the sweep that sends the message for the
+first time), the acknowledgment with the frame syncs since the sweep of the
+last transmission (``msg_rng_age``), the failure for any reason (retry limit,
+ONU reset, assignment, superseded) and the refusal. Every delay thus ends in
+exactly one of the last three. A deactivate (``msg_rng_kind`` 1) gets exactly
+one event: the first transmission (event 0), or, when it ends without ever
+having been sent, its failure (event 2, given up by an ID assignment) or
+refusal (event 3). Once a deactivate has been sent, its acknowledgment or
+failure is not reported, because a lost ONU may never answer. Ranging holds
+a lost ID until it has seen this event, so that a deactivate waiting for a
+slot or for the sweep cannot let the ID be given out again. The events come
+from the queue decision, at most one per operation, and ranging keeps a
+queue deep enough for them, so there is no ready.
 
 At four cycles per operation the unit handles a CPU message every seven
 cycles, every burst header and the sweep with a large margin. The sweep
@@ -221,6 +231,10 @@ upstream_backpressure    20 upstream messages and 6 discovery responses
 reset_mid_traffic        ``rst_n`` while CPU transfers and upstream messages
                          flow: ports closed, pool, stream and counters clear,
                          ports open in the first ready cycle, messages flow
+deactivate_events        A deactivate to a silent ONU gives one
+                         first-transmission event and none at its failure;
+                         one given up by an assignment before the sweep gives
+                         one failure event
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU
@@ -244,8 +258,8 @@ Limits
 * The sequence can alias only after 255 consecutive failures of one ONU whose
   headers still arrive, each followed by an ONU reset.
 * At most 16 messages go out per frame.
-* Only delay messages are reported to ranging. A deactivate to an ONU that is
-  no longer granted is never acknowledged and fails after the retries.
+* A deactivate to an ONU that is no longer granted is never acknowledged and
+  fails after the retries. Ranging hears only of its first transmission.
 * A CPU that keeps the broadcast queue full keeps the sweep on it, and with
   16 messages per frame the unicast messages wait, ranging's delays included.
   No test drives this for long; ``test-act-refused`` floods it only until the

@@ -40,6 +40,7 @@ module cw_msg_checker #(
     input logic         msg_rng_valid,
     input logic [  7:0] msg_rng_onu,
     input logic [  1:0] msg_rng_event,
+    input logic         msg_rng_kind,
     input logic [  3:0] msg_rng_age,
     input logic         cpu_slot_pop,
     input logic [  8:0] free_count
@@ -144,6 +145,12 @@ module cw_msg_checker #(
   else $error("msg: ranging event for ONU %0d, kind %0d, age %0d", msg_rng_onu, msg_rng_event,
               msg_rng_age);
 
+  // a deactivate is never reported acknowledged
+  rng_deactivate_not_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_rng_valid && msg_rng_kind |-> msg_rng_event != 2'd1)
+  else $error("msg: acknowledgment reported for a deactivate of ONU %0d", msg_rng_onu);
+
   // CPU transfers leave the last 16 slots to ranging
   kept_slots :
   assert property (@(posedge clk) disable iff (!rst_n) cpu_slot_pop |-> free_count > 16)
@@ -208,6 +215,7 @@ bind cw_msg cw_msg_checker #(
     .msg_rng_valid (msg_rng_valid),
     .msg_rng_onu   (msg_rng_onu),
     .msg_rng_event (msg_rng_event),
+    .msg_rng_kind  (msg_rng_kind),
     .msg_rng_age   (msg_rng_age),
     .cpu_slot_pop  (u_ingress.msg_free_pop && u_ingress.ing_take_cpu),
     .free_count    (u_queue.msg_free_count)

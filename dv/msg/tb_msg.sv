@@ -71,6 +71,7 @@ module tb_msg #(
   logic msg_rng_valid;
   logic [7:0] msg_rng_onu;
   logic [1:0] msg_rng_event;
+  logic msg_rng_kind;
   logic [3:0] msg_rng_age;
   logic rng_msg_valid = 1'b0;
   logic rng_msg_ready;
@@ -128,6 +129,7 @@ module tb_msg #(
       .msg_rng_valid    (msg_rng_valid),
       .msg_rng_onu      (msg_rng_onu),
       .msg_rng_event    (msg_rng_event),
+      .msg_rng_kind     (msg_rng_kind),
       .msg_rng_age      (msg_rng_age),
       .msg_cfg_req      (msg_cfg_req),
       .msg_cfg_write    (msg_cfg_write),
@@ -169,8 +171,9 @@ module tb_msg #(
   msg_transfer events[$];
   msg_transfer uplinks[$];
   msg_transfer discoveries[$];
-  // events to ranging about its delay messages, per ONU and kind
+  // events to ranging per ONU and event, for delays and for deactivates
   int rng_events[ONU_COUNT][4];
+  int deactivate_events[ONU_COUNT][4];
   bit sync_off;
 
   typedef struct {
@@ -356,12 +359,14 @@ module tb_msg #(
     end
   end
 
-  // events to ranging: only for ranging's delay messages
+  // events to ranging: only for ranging's delays and deactivates
   always @(negedge clk) begin
     if (rst_n && msg_rng_valid) begin
       check(msg_rng_onu < ONU_COUNT, $sformatf("ranging event for ONU %0d", msg_rng_onu));
       check(msg_rng_event == 2'd1 || msg_rng_age == 0, "age on an event other than an acknowledgment");
-      if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
+      check(!(msg_rng_kind && msg_rng_event == 2'd1), "acknowledgment event for a deactivate");
+      if (msg_rng_onu < ONU_COUNT && msg_rng_kind) deactivate_events[msg_rng_onu][msg_rng_event]++;
+      else if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
     end
   end
 
@@ -613,7 +618,10 @@ module tb_msg #(
       flight_acked[n] = 1'b0;
       last_delivered[n] = 0;
       for (int s = 0; s < 256; s++) seq_owner[n][s] = 0;
-      for (int k = 0; k < 4; k++) rng_events[n][k] = 0;
+      for (int k = 0; k < 4; k++) begin
+        rng_events[n][k] = 0;
+        deactivate_events[n][k] = 0;
+      end
     end
     sync_off = 1'b0;
     foreach (refused_seen[n]) refused_seen[n] = 0;
@@ -686,6 +694,22 @@ module tb_msg #(
             "ONU %0d ranging events sent %0d acked %0d failed %0d refused %0d for %0d delays (%0d sent, %0d acked, %0d failed)",
             n, rng_events[n][0], rng_events[n][1], rng_events[n][2], rng_events[n][3], total, sent,
             acked, failed));
+    end
+    // a deactivate gives its first transmission, or its end if never sent
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      int sent = 0, unsent_failed = 0, total = 0;
+      foreach (items[id]) begin
+        if (!items[id].ranging || items[id].bytes[1] != 8'h43 || items[id].onu != n) continue;
+        total++;
+        if (items[id].transmissions > 0) sent++;
+        else if (items[id].fate == 8'h84) unsent_failed++;
+      end
+      check(deactivate_events[n][0] == sent && deactivate_events[n][2] == unsent_failed &&
+            deactivate_events[n][0] + deactivate_events[n][2] + deactivate_events[n][3] == total,
+            $sformatf(
+            "ONU %0d deactivate events sent %0d failed %0d refused %0d for %0d deactivates (%0d sent, %0d failed unsent)",
+            n, deactivate_events[n][0], deactivate_events[n][2], deactivate_events[n][3], total,
+            sent, unsent_failed));
     end
     if (counters) begin
       int refused_total = 0;
@@ -1174,6 +1198,41 @@ module tb_msg #(
   endtask
 
 
+  // Ranging hears of each deactivate once: its first transmission, or its
+  // failure when an assignment gives it up before the sweep sends it. A
+  // deactivate that is never acknowledged gives no second event.
+  task automatic test_deactivate_events();
+    int silent_id;
+    int flushed_id;
+    reset_dut();
+    set_protocol(2, 1);
+    bursting[8] = 1'b0;
+    silent_id = next_id;
+    rng_send(8, 8'h43, 96'd0);
+    repeat (3 * FRAME) @(posedge clk);
+    check(deactivate_events[8][0] == 1 && items[silent_id].transmissions >= 1,
+          $sformatf("deactivate to ONU 8: %0d first-transmission events after %0d transmissions",
+                    deactivate_events[8][0], items[silent_id].transmissions));
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    flushed_id = next_id;
+    rng_send(11, 8'h43, 96'd0);
+    rng_send(8'hff, 8'h41, {24'd0, 8'd11, 64'h0a0b_0c0d_0e0f_1011});
+    repeat (50) @(posedge clk);
+    check(deactivate_events[11][2] == 1 && deactivate_events[11][0] == 0,
+          $sformatf("deactivate given up by an assignment: %0d failed, %0d sent events",
+                    deactivate_events[11][2], deactivate_events[11][0]));
+    onus[11].restart();
+    restart_due[11] = 1'b1;
+    sync_off = 1'b0;
+    wait_settled(30);
+    check(items[silent_id].fate == 8'h84 && items[flushed_id].transmissions == 0,
+          "silent ONU's deactivate fails, the given-up one never leaves");
+    check(deactivate_events[8][0] == 1 && deactivate_events[8][2] == 0,
+          "a deactivate that was sent gives no end event");
+    final_checks("deactivate_events");
+  endtask
+
   // a ranging delay is refused only for want of a slot, never for depth
   task automatic test_delay_past_depth();
     reset_dut();
@@ -1244,6 +1303,7 @@ module tb_msg #(
     test_reset_mid_traffic();
     test_kept_slots();
     test_delay_past_depth();
+    test_deactivate_events();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -47,6 +47,7 @@ module cw_msg #(
     output wire         msg_rng_valid,
     output wire [  7:0] msg_rng_onu,
     output wire [  1:0] msg_rng_event,
+    output wire         msg_rng_kind,
     output wire [  3:0] msg_rng_age,
     input  wire         msg_cfg_req,
     input  wire         msg_cfg_write,
@@ -155,6 +156,7 @@ module cw_msg #(
   wire       msg_enq_urgent;
   wire       msg_enq_bcast;
   wire       msg_enq_delay;
+  wire       msg_enq_deactivate;
   wire [7:0] msg_enq_assign_onu;
 
   cw_msg_ingress #(
@@ -191,6 +193,7 @@ module cw_msg #(
       .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_bcast     (msg_enq_bcast),
       .msg_enq_delay     (msg_enq_delay),
+      .msg_enq_deactivate(msg_enq_deactivate),
       .msg_enq_assign_onu(msg_enq_assign_onu)
   );
 
@@ -231,6 +234,7 @@ module cw_msg #(
       .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_bcast     (msg_enq_bcast),
       .msg_enq_delay     (msg_enq_delay),
+      .msg_enq_deactivate(msg_enq_deactivate),
       .msg_enq_assign_onu(msg_enq_assign_onu),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
@@ -252,6 +256,7 @@ module cw_msg #(
       .msg_rng_valid     (msg_rng_valid),
       .msg_rng_onu       (msg_rng_onu),
       .msg_rng_event     (msg_rng_event),
+      .msg_rng_kind      (msg_rng_kind),
       .msg_rng_age       (msg_rng_age),
       .msg_room          (msg_room),
       .msg_cnt_refused   (msg_cnt_refused),

@@ -37,6 +37,7 @@ module cw_msg_ingress #(
     output reg         msg_enq_urgent,
     output reg         msg_enq_bcast,
     output reg         msg_enq_delay,
+    output reg         msg_enq_deactivate,
     output reg  [ 7:0] msg_enq_assign_onu
 );
 
@@ -181,6 +182,7 @@ module cw_msg_ingress #(
       msg_enq_urgent <= ing_unicast_rng;
       msg_enq_bcast <= ing_bcast_rng;
       msg_enq_delay <= (rng_msg_type == MSG_TYPE_DELAY);
+      msg_enq_deactivate <= (rng_msg_type == MSG_TYPE_DEACTIVATE);
       msg_enq_assign_onu <= rng_msg_payload[71:64];
       ing_rng_payload <= rng_msg_payload;
       ing_rng_type <= rng_msg_type;
@@ -194,6 +196,7 @@ module cw_msg_ingress #(
       msg_enq_urgent <= 1'b0;
       msg_enq_bcast <= ing_bcast_cpu;
       msg_enq_delay <= 1'b0;
+      msg_enq_deactivate <= 1'b0;
     end else if ((ing_state == ING_CPU) && ing_cpu_beat && s_cpu_tlast) begin
       msg_enq_bad <= !(ing_ok && (ing_beat == 3'd6));
     end else if ((ing_state == ING_DRAIN) && ing_cpu_beat && s_cpu_tlast) begin

@@ -32,6 +32,7 @@ module cw_msg_queue #(
     input  wire                     msg_enq_urgent,
     input  wire                     msg_enq_bcast,
     input  wire                     msg_enq_delay,
+    input  wire                     msg_enq_deactivate,
     input  wire [              7:0] msg_enq_assign_onu,
     input  wire                     usd_bh_valid,
     input  wire [              7:0] usd_bh_onu,
@@ -53,6 +54,7 @@ module cw_msg_queue #(
     output reg                      msg_rng_valid,
     output reg  [              7:0] msg_rng_onu,
     output reg  [              1:0] msg_rng_event,
+    output reg                      msg_rng_kind,
     output reg  [              3:0] msg_rng_age,
     output reg                      msg_room,
     output reg                      msg_cnt_refused,
@@ -157,9 +159,9 @@ module cw_msg_queue #(
   reg  [QUEUE_W-1:0] op_queue_s2;
   reg  [       15:0] op_arg_s1;
   reg  [       15:0] op_arg_s2;
-  reg  [        5:0] op_flags_s1;
+  reg  [        6:0] op_flags_s1;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [        5:0] op_flags_s2;
+  reg  [        6:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   reg                assign_pending;
   wire               bcast_more;
@@ -176,7 +178,7 @@ module cw_msg_queue #(
   reg  [        1:0] issue_kind;
   reg  [QUEUE_W-1:0] issue_queue;
   reg  [       15:0] issue_arg;
-  reg  [        5:0] issue_flags;
+  reg  [        6:0] issue_flags;
   wire [QUEUE_W-1:0] enq_queue;
 
   // The state write lands one cycle after the decision, so the next
@@ -211,7 +213,7 @@ module cw_msg_queue #(
     issue_kind  = MSG_OP_SWEEP;
     issue_queue = sweep_queue;
     issue_arg   = 16'd0;
-    issue_flags = 6'd0;
+    issue_flags = 7'd0;
     if (msg_reset_valid) begin
       issue_kind  = MSG_OP_RESET;
       issue_queue = reset_onu_wide[QUEUE_W-1:0];
@@ -219,17 +221,23 @@ module cw_msg_queue #(
       issue_kind  = MSG_OP_ACK;
       issue_queue = ack_onu_wide[QUEUE_W-1:0];
       issue_arg   = {8'd0, ack_data[15:8]};
-      issue_flags = {5'd0, ack_data[16]};
+      issue_flags = {6'd0, ack_data[16]};
     end else if (assign_pending) begin
       issue_kind  = MSG_OP_RESET;
       issue_queue = assign_onu_wide[QUEUE_W-1:0];
-      issue_flags = 6'b010000;
+      issue_flags = 7'b0010000;
     end else if (msg_enq_valid) begin
       issue_kind = MSG_OP_ENQ;
       issue_queue = enq_queue;
       issue_arg = {msg_enq_assign_onu, msg_enq_slot};
       issue_flags = {
-        msg_enq_delay, msg_enq_urgent, msg_enq_assign, msg_enq_ranging, msg_enq_bad, msg_enq_noslot
+        msg_enq_deactivate,
+        msg_enq_delay,
+        msg_enq_urgent,
+        msg_enq_assign,
+        msg_enq_ranging,
+        msg_enq_bad,
+        msg_enq_noslot
       };
     end
   end
@@ -324,8 +332,10 @@ module cw_msg_queue #(
   // source of each queued message, for the event status
   reg [MSG_POOL_SLOTS-1:0] slot_ranging;
   reg [MSG_POOL_SLOTS-1:0] slot_delay;
+  reg [MSG_POOL_SLOTS-1:0] slot_deactivate;
   reg                      head_ranging_s2;
   reg                      head_delay_s2;
+  reg                      head_deactivate_s2;
   reg [   MSG_STATE_W-1:0] state_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -353,6 +363,7 @@ module cw_msg_queue #(
       state_s2 <= state_rdata;
       head_ranging_s2 <= slot_ranging[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
       head_delay_s2 <= slot_delay[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
+      head_deactivate_s2 <= slot_deactivate[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
     end
   end
 
@@ -378,6 +389,7 @@ module cw_msg_queue #(
   wire                   enq_assign;
   wire                   enq_urgent;
   wire                   enq_delay;
+  wire                   enq_deactivate;
   wire [            7:0] age_full;
   wire [            3:0] age;
   wire [MSG_COUNT_W-1:0] depth_limit;
@@ -405,7 +417,8 @@ module cw_msg_queue #(
   assign depth_limit = {1'b0, depth_eff} + {4'd0, enq_ranging};
   assign bcast_more = (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST) &&
       (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
-  assign {enq_delay, enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} = op_flags_s2;
+  assign {enq_deactivate, enq_delay, enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} =
+      op_flags_s2;
   // frame syncs since the sweep of the last transmission, for ranging
   assign age_full = msg_frame[7:0] - st_stamp;
   assign age = (age_full > 8'd15) ? 4'd15 : age_full[3:0];
@@ -420,6 +433,7 @@ module cw_msg_queue #(
   reg [MSG_STATUS_W-1:0] event_status;
   reg                    do_rng;
   reg [             1:0] rng_event;
+  reg                    rng_kind;
   reg                    do_tx;
   reg [             7:0] tx_seq;
   reg [             7:0] tx_flags;
@@ -447,6 +461,7 @@ module cw_msg_queue #(
     event_status = {MSG_STATUS_W{1'b0}};
     do_rng = 1'b0;
     rng_event = MSG_RNG_REFUSED;
+    rng_kind = 1'b0;
     do_tx = 1'b0;
     tx_seq = st_fseq;
     tx_flags = {7'd0, st_frestart};
@@ -479,8 +494,9 @@ module cw_msg_queue #(
           event_status[MSG_STATUS_RANGING] = enq_ranging;
           event_status[MSG_STATUS_BCAST] = (op_queue_s2 == QUEUE_BCAST);
           cnt_refused = 1'b1;
-          do_rng = enq_delay;
+          do_rng = enq_delay || enq_deactivate;
           rng_event = MSG_RNG_REFUSED;
+          rng_kind = enq_deactivate;
         end else if (enq_urgent) begin
           // A delay or deactivate from ranging goes to the head of the
           // queue and supersedes a message in flight, which may never be
@@ -560,8 +576,9 @@ module cw_msg_queue #(
           event_status[MSG_STATUS_RESET] = 1'b1;
           event_status[MSG_STATUS_UNSENT] = 1'b1;
           cnt_failed = 1'b1;
-          do_rng = head_delay_s2;
+          do_rng = head_delay_s2 || head_deactivate_s2;
           rng_event = MSG_RNG_FAILED;
+          rng_kind = head_deactivate_s2;
         end
         flush_more = op_flags_s2[4] && (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
         next_state[MSG_ST_HELD] = 1'b0;
@@ -615,8 +632,9 @@ module cw_msg_queue #(
           tx_seq = st_nseq;
           tx_flags = {7'd0, st_restart};
           cnt_sent = 1'b1;
-          do_rng = head_delay_s2;
+          do_rng = head_delay_s2 || head_deactivate_s2;
           rng_event = MSG_RNG_SENT;
+          rng_kind = head_deactivate_s2;
           next_state[MSG_ST_FLIGHT] = 1'b1;
           next_state[MSG_ST_FSEQ+:8] = st_nseq;
           next_state[MSG_ST_FRESTART] = st_restart;
@@ -687,6 +705,7 @@ module cw_msg_queue #(
       msg_tx_flags <= tx_flags;
       msg_rng_onu <= op_onu;
       msg_rng_event <= rng_event;
+      msg_rng_kind <= rng_kind;
       msg_rng_age <= (rng_event == MSG_RNG_ACKED) ? age : 4'd0;
       if (do_assign) begin
         assign_onu <= op_arg_s2[15:8];
@@ -697,10 +716,12 @@ module cw_msg_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_ranging <= {MSG_POOL_SLOTS{1'b0}};
-      slot_delay   <= {MSG_POOL_SLOTS{1'b0}};
+      slot_delay <= {MSG_POOL_SLOTS{1'b0}};
+      slot_deactivate <= {MSG_POOL_SLOTS{1'b0}};
     end else if (op_valid_s2 && (op_kind_s2 == MSG_OP_ENQ) && !enq_bad && !enq_noslot) begin
       slot_ranging[enq_slot] <= enq_ranging;
-      slot_delay[enq_slot]   <= enq_delay;
+      slot_delay[enq_slot] <= enq_delay;
+      slot_deactivate[enq_slot] <= enq_deactivate;
     end
   end
 
