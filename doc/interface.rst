@@ -965,10 +965,14 @@ build at the reset values this does not hold. A refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
-message and a CPU transfer wait together, the ranging message goes first, and
-the engine lowers ``s_cpu_tready`` while it stores it (six pool writes and
-one queue operation, normally under 20 cycles). A ranging message that
-arrives during a CPU transfer waits for the end of that transfer.
+message that has a slot and a CPU transfer wait together, the ranging message
+goes first, and the engine lowers ``s_cpu_tready`` while it stores it (six
+pool writes and one queue operation, normally under 20 cycles). A ranging
+message that arrives during a CPU transfer waits for the end of that
+transfer. A ranging message that waits for a free slot does not hold the CPU
+channel: ``s_cpu_tready`` stays high, and every CPU transfer taken meanwhile
+is refused with a 0x83 event, because no slot it may take is free. The
+ranging message takes the first slot that comes back.
 
 A CPU transfer is checked before it is queued. It is discarded and counted in
 CPU_BAD, with no event, when ``tlast`` is not on the seventh beat (the
@@ -1379,6 +1383,9 @@ CPU transfer against the last 16 free pool   Refused with a 0x83 event; the
 slots                                        slots stay for ranging's messages
 Ranging delay or deactivate for a queue the  Accepted while a pool slot is
 CPU has filled                               free, at the head of the queue
+CPU transfer while a ranging message waits   Taken at once and refused with a
+for a pool slot                              0x83 event; the ranging message
+                                             gets the next free slot
 Offset of a ranging burst against the        Either order: an offset that
 acknowledgment of the delay                  comes first is judged by the rule
                                              for unacknowledged delays

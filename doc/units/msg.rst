@@ -145,9 +145,11 @@ the data beats into it and, at ``tlast``, sends one enqueue request that
 says whether the transfer was good. The operation unit then links the slot
 into its queue, refuses it with a 0x83 event, or frees it and counts a bad
 transfer. A ranging message is written as six words (bytes 0 to 15 from its
-fields, zeros after) between CPU transfers, ahead of a waiting transfer.
-``s_cpu_tready`` is low while a request waits and while the event buffer
-lacks room for one refusal.
+fields, zeros after) between CPU transfers, ahead of a waiting transfer,
+once a slot is free for it. ``s_cpu_tready`` is low while a request waits,
+while a ranging message that has a slot is taken, and while the event buffer
+lacks room for one refusal. A ranging message that waits for a slot does not
+close it, so the CPU's transfers are still taken (and refused).
 
 The egress reads the six words of each transmit request at one word per
 cycle, puts the ONU ID, sequence number and flags (bit 1 marks a broadcast)
@@ -235,6 +237,9 @@ deactivate_events        A deactivate to a silent ONU gives one
                          first-transmission event and none at its failure;
                          one given up by an assignment before the sweep gives
                          one failure event
+ranging_wait_open        The pool full and a ranging deactivate waiting for
+                         a slot: ``s_cpu_tready`` stays high, a CPU transfer
+                         is taken and refused with 0x83
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU

@@ -1181,6 +1181,72 @@ module tb_msg #(
     final_checks("kept_slots");
   endtask
 
+  // A ranging message that waits for a pool slot leaves the CPU ingress
+  // open: a CPU transfer in that state is taken at once and refused
+  task automatic test_ranging_wait_open();
+    logic [31:0] value;
+    int offered;
+    int open_cycles;
+    bit waiting;
+    bit cpu_done;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    offered = 0;
+    for (int n = 0; n < ONU_COUNT - 1 && offered < 256 - 16; n++) begin
+      for (int m = 0; m < 15 && offered < 256 - 16; m++) begin
+        cpu_send(n);
+        offered++;
+      end
+    end
+    while (offered < 256 - 16) begin
+      cpu_send(8'hff);
+      offered++;
+    end
+    for (int n = 0; n < 16; n++) rng_send(n % ONU_COUNT, 8'h43, 96'd0);
+    repeat (50) @(posedge clk);
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 0, $sformatf("FREE_SLOTS %0d with the pool full", value));
+    waiting = 1'b1;
+    cpu_done = 1'b0;
+    open_cycles = 0;
+    fork
+      begin
+        rng_send(ONU_COUNT - 2, 8'h43, 96'd0);
+        waiting = 1'b0;
+      end
+      begin
+        repeat (100) @(posedge clk);
+        cpu_send(3);
+        cpu_done = 1'b1;
+      end
+      begin
+        repeat (400) begin
+          @(negedge clk);
+          if (rng_msg_valid && !rng_msg_ready && s_cpu_tready) open_cycles++;
+        end
+      end
+    join_none
+    repeat (400) @(posedge clk);
+    check(waiting, "a ranging message was taken with no free slot");
+    check(open_cycles > 0, "s_cpu_tready low while a ranging message waits for a slot");
+    check(cpu_done, "CPU transfer held behind a ranging message that waits for a slot");
+    check(refused_seen[3] == 1, $sformatf("%0d refusals for ONU 3, 1 expected", refused_seen[3]));
+    sync_off = 1'b0;
+    for (int f = 0; f < 80 && (waiting || !cpu_done); f++) repeat (FRAME) @(posedge clk);
+    check(!waiting && cpu_done, "ranging message or CPU transfer still waiting");
+    begin
+      int seen = 0;
+      for (int f = 0; f < 80 && unresolved() > 0; f++) begin
+        repeat (FRAME) @(posedge clk);
+        reset_failed(seen);
+      end
+    end
+    wait_settled(80);
+    final_checks("ranging_wait_open");
+  endtask
+
   // In the 256-ONU build ONU 255 is reached by a CPU transfer to 0xFF with
   // header bit 32 set and by ranging's delay; broadcasts carry flag bit 1
   task automatic test_onu_255();
@@ -1304,6 +1370,7 @@ module tb_msg #(
     test_kept_slots();
     test_delay_past_depth();
     test_deactivate_events();
+    test_ranging_wait_open();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -60,6 +60,7 @@ module cw_msg_ingress #(
   reg  [ 7:0] ing_rng_type;
 
   wire        ing_open;
+  wire        ing_rng_go;
   wire        ing_take_rng;
   wire        ing_take_cpu;
   wire        ing_cpu_beat;
@@ -72,11 +73,14 @@ module cw_msg_ingress #(
   wire        ing_cpu_slot;
 
   assign ing_open = msg_ready && (ing_state == ING_IDLE) && !msg_enq_valid && msg_room;
+
   // A ranging message waits for a free slot rather than being refused, so a
-  // deactivate is never lost to a full pool.
-  assign ing_take_rng = ing_open && rng_msg_valid && (msg_free_valid || !ing_onu_ok_rng);
+  // deactivate is never lost to a full pool. While it waits, CPU transfers
+  // are still taken and refused, so the CPU channel never blocks.
+  assign ing_rng_go = rng_msg_valid && (msg_free_valid || !ing_onu_ok_rng);
+  assign ing_take_rng = ing_open && ing_rng_go;
   assign rng_msg_ready = ing_take_rng;
-  assign s_cpu_tready = (ing_open && !rng_msg_valid) || (ing_state == ING_CPU) ||
+  assign s_cpu_tready = (ing_open && !ing_rng_go) || (ing_state == ING_CPU) ||
       (ing_state == ING_DRAIN);
   assign ing_cpu_beat = s_cpu_tvalid && s_cpu_tready;
   assign ing_take_cpu = ing_cpu_beat && (ing_state == ING_IDLE);
