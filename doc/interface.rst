@@ -1118,25 +1118,53 @@ Broadcast messages
 ~~~~~~~~~~~~~~~~~~
 
 A message for ONU 0xFF joins the broadcast queue, which has the same depth
-limit. Each sweep sends every queued broadcast message, oldest first, before
-it visits any ONU. A broadcast message is sent once, is never acknowledged or
-retried, produces no event, and carries sequence number 0 and no flags.
+limit. The sweep sends broadcast messages oldest first, one at each of its
+broadcast steps (see *Messages per frame*). A broadcast message is sent once,
+is never acknowledged or retried, produces no event, and carries sequence
+number 0 and only the ``broadcast`` flag.
 
-An ONU assignment (0x41) therefore reaches the line ahead of the messages
-that follow it for the ONU it names. If the engine accepts the 0x41 after the
-current sweep has visited the broadcast queue, that ONU is skipped for the
-rest of the sweep, and the next sweep sends the 0x41 first and then the
-ONU's next message, both in the same TC frame or the 0x41 earlier.
+An ONU assignment (0x41) reaches the line ahead of the messages that follow
+it for the ONU it names. From the moment the engine accepts the 0x41 until
+the sweep has sent it, every ONU step for that ONU does nothing. The ONU's
+next message then goes out at its first ONU step after the 0x41, in the same
+TC frame as the 0x41 or a later one. A 0x41 that is refused holds nothing
+back.
 
 Messages per frame
 ~~~~~~~~~~~~~~~~~~
 
-A message is staged for the framer after its sweep, and a TC frame carries
-every message that is staged when its header is built, at most 16. The sweep
-of a frame visits the broadcast queue and then the ONUs, starting at ONU
-(*k* mod the number of ONUs) in frame *k* and wrapping around; it pauses while
-16 messages are staged or being read, so every ONU gets its turn within the
-frame unless more than about 16 messages per frame are wanted.
+A message is staged for the framer when the sweep requests it, and a TC
+frame carries every message that is staged when its header is built, at most
+16. A sweep starts at each frame sync, or at the end of the previous sweep
+when that one was still running at the sync. It makes 2 x ONU_COUNT steps,
+which alternate between the broadcast queue and the ONUs:
+
+   broadcast, ONU *s*, broadcast, ONU *s* + 1, ..., broadcast, ONU *s* - 1
+
+with ONU numbers modulo ONU_COUNT. The start *s* is 0 at the first frame
+sync after reset and moves on by one at every later sync, and a sweep takes
+the *s* of the last sync before it starts. A broadcast step sends the oldest
+broadcast message, if there is one. An ONU step sends the ONU's next message,
+sends the message in flight again or gives it up (see *Acknowledgment and
+retry*), or does nothing. The sweep pauses while 16 messages are staged or
+being read.
+
+For example, with 16 ONUs and *s* = 5, three broadcasts B1 to B3 queued, and
+one message each for ONUs 6 and 9, the sweep requests B1, B2, ONU 6's
+message, B3 and ONU 9's message, in that order. ONU 5's step and the
+broadcast steps after B3 request nothing.
+
+A sweep thus requests at most 2 x ONU_COUNT messages, and while the broadcast
+queue holds a message no two unicast messages follow each other. A CPU that
+keeps the broadcast queue full therefore takes at most every other message.
+A unicast message that can be sent (at the head of its queue, with no
+message in flight and the ONU neither held nor waiting for its assignment)
+is requested at the first step of its ONU, with at most 4 x ONU_COUNT - 3
+other messages requested in between. Since the framer takes 16 messages per
+TC frame, it is requested within ONU_COUNT / 4 + 1 frame syncs (5 in the
+16-ONU build, 33 at 128 ONUs), whatever the broadcast queue holds. A ranging
+delay or deactivate can be sent from the moment it is accepted, unless its
+ONU waits for its assignment.
 
 Upstream messages and discovery responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

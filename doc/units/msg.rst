@@ -72,11 +72,11 @@ Pool and queues
 A message occupies one slot of the pool RAM (2,048 words of 64 bits, eight
 words per slot, six of them used), stored as the CPU sent it. Each queue is a
 linked list through a link RAM of 256 entries. The state of each of the
-ONU_COUNT + 1 queues is one 54-bit word in a two-port RAM: head, tail, count
+ONU_COUNT + 1 queues is one 64-bit word in a two-port RAM: head, tail, count
 (5 bits, since ranging may add two urgent messages to 15 queued ones),
 the in-flight flag with its sequence number, restart flag, retries and
-time stamp, the next sequence number, the pending restart, the held flag and
-the flag that keeps an ONU out of the sweep in which its assignment came in.
+time stamp, the next sequence number, the pending restart, the held flag,
+and the wait flag with the broadcast number of the ONU's ID assignment.
 Free slots sit in a RAM FIFO. A slot that a queue operation frees waits 20
 cycles in a delay line before it returns to that FIFO, because the egress
 may still be reading it for a retransmission requested just before the
@@ -127,10 +127,20 @@ queue deep enough for them, so there is no ready.
 
 At four cycles per operation the unit handles a CPU message every seven
 cycles, every burst header and the sweep with a large margin. The sweep
-starts at each frame sync (or as soon as the previous one ends), stays on the
-broadcast queue until it is empty, then visits every ONU from ONU
-(*k* mod ONU_COUNT) on, and waits before each step until the egress has room
-for one more message.
+starts at each frame sync (or as soon as the previous one ends) and takes
+the broadcast queue and the next ONU in turns, starting at the ONU that the
+frame's rotation gives, so a CPU that keeps the broadcast queue full gets at
+most every other message. It waits before each step until the egress has
+room for one more message. A sweep of 128 ONUs is 256 operations, about
+1,000 cycles when the egress has room.
+
+An ID assignment must reach the line before the ONU's next message. We
+number the broadcasts as they are queued and sent (two 10-bit counters), and
+the assignment's reset operation stores the 0x41's number and a wait flag in
+the ONU's state word. An ONU step passes over the ONU while that number is
+still among the queued broadcasts. Between the 0x41 going out and the ONU's
+next step at most 2 x ONU_COUNT broadcasts are sent, so the 10-bit numbers
+cannot wrap onto a queued one.
 
 Ingress and egress
 ------------------
@@ -216,9 +226,9 @@ assign_reset             Ranging 0x41 ahead of a CPU transfer: the in-flight
                          bits, the next one restarts the sequence
 supersede                A ranging delay gives up the unacknowledged message,
                          passes a queued one and restarts the sequence
-assign_order             A 0x41 accepted after the broadcast visit, alone and
-                         behind two CPU broadcasts, reaches the line before
-                         the delay that follows it
+assign_order             A 0x41 accepted in mid-sweep, alone and behind two
+                         CPU broadcasts, reaches the line before the delay
+                         that follows it
 kept_slots               Without sweeps the CPU fills 240 slots and is
                          refused there, unicast and broadcast, while a
                          ranging delay still takes one of the 16 kept slots
@@ -240,6 +250,11 @@ deactivate_events        A deactivate to a silent ONU gives one
 ranging_wait_open        The pool full and a ranging deactivate waiting for
                          a slot: ``s_cpu_tready`` stays high, a CPU transfer
                          is taken and refused with 0x83
+broadcast_flood          The CPU keeps the broadcast queue full while
+                         ranging sends eight delays: each is sent within
+                         ONU_COUNT / 4 + 1 frame syncs, no two unicast
+                         messages meet on the line, broadcasts keep at least
+                         half the line
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU
@@ -265,7 +280,3 @@ Limits
 * At most 16 messages go out per frame.
 * A deactivate to an ONU that is no longer granted is never acknowledged and
   fails after the retries. Ranging hears only of its first transmission.
-* A CPU that keeps the broadcast queue full keeps the sweep on it, and with
-  16 messages per frame the unicast messages wait, ranging's delays included.
-  No test drives this for long; ``test-act-refused`` floods it only until the
-  first refusal.

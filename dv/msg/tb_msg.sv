@@ -175,6 +175,13 @@ module tb_msg #(
   int rng_events[ONU_COUNT][4];
   int deactivate_events[ONU_COUNT][4];
   bit sync_off;
+  // unicast messages that followed another unicast on the line
+  bit pair_watch;
+  bit last_unicast;
+  int unicast_pairs;
+  int bcast_on_line;
+  // frame of each ONU's latest delay first-transmission event
+  int delay_sent_frame[ONU_COUNT];
 
   typedef struct {
     int frame;
@@ -265,6 +272,9 @@ module tb_msg #(
     end
     item = items[id];
     line_position++;
+    if (pair_watch && !item.bcast && last_unicast) unicast_pairs++;
+    last_unicast = !item.bcast;
+    if (item.bcast) bcast_on_line++;
     if (item.transmissions == 0) item.line_position = line_position;
     for (int i = 4; i < 48; i++) begin
       if (b[i] != item.bytes[i]) begin
@@ -367,6 +377,8 @@ module tb_msg #(
       check(!(msg_rng_kind && msg_rng_event == 2'd1), "acknowledgment event for a deactivate");
       if (msg_rng_onu < ONU_COUNT && msg_rng_kind) deactivate_events[msg_rng_onu][msg_rng_event]++;
       else if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
+      if (msg_rng_onu < ONU_COUNT && !msg_rng_kind && msg_rng_event == 2'd0)
+        delay_sent_frame[msg_rng_onu] = frame_no;
     end
   end
 
@@ -624,6 +636,11 @@ module tb_msg #(
       end
     end
     sync_off = 1'b0;
+    pair_watch = 1'b0;
+    last_unicast = 1'b0;
+    unicast_pairs = 0;
+    bcast_on_line = 0;
+    foreach (delay_sent_frame[n]) delay_sent_frame[n] = -1;
     foreach (refused_seen[n]) refused_seen[n] = 0;
     rst_n <= 1'b1;
     @(negedge clk);
@@ -1299,6 +1316,64 @@ module tb_msg #(
     final_checks("deactivate_events");
   endtask
 
+  // The CPU keeps the broadcast queue full. The sweep still alternates, so
+  // each delay is sent within ONU_COUNT / 4 + 1 frame syncs of its
+  // acceptance and no two unicast messages meet on the line.
+  task automatic test_broadcast_flood();
+    int bound;
+    int flood_start;
+    int flood_bcast;
+    bit flooding;
+    bit flood_done;
+    bound = ONU_COUNT / 4 + 1;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    framer_gap_pct = 0;
+    flooding = 1'b1;
+    flood_done = 1'b0;
+    fork
+      begin
+        while (flooding) cpu_send(8'hff);
+        flood_done = 1'b1;
+      end
+    join_none
+    repeat (3 * FRAME) @(posedge clk);
+    pair_watch = 1'b1;
+    flood_start = frame_no;
+    flood_bcast = bcast_on_line;
+    for (int r = 0; r < 8; r++) begin
+      int onu = (r * 5 + 3) % ONU_COUNT;
+      int accepted;
+      @(posedge dsf_sync);
+      repeat ($urandom_range(10, FRAME - 60)) @(posedge clk);
+      rng_send(onu, 8'h42, {64'd0, 32'(1000 + r)});
+      accepted = frame_no;
+      fork
+        begin
+          int guard = 0;
+          while (delay_sent_frame[onu] < accepted && guard < (bound + 2) * FRAME) begin
+            @(posedge clk);
+            guard++;
+          end
+          check(delay_sent_frame[onu] >= accepted && delay_sent_frame[onu] - accepted <= bound,
+                $sformatf("delay to ONU %0d accepted in frame %0d, sent in frame %0d, bound %0d",
+                          onu, accepted, delay_sent_frame[onu], bound));
+        end
+      join_none
+    end
+    repeat ((bound + 3) * FRAME) @(posedge clk);
+    check(unicast_pairs == 0, $sformatf("%0d unicast messages followed another on the line",
+                                        unicast_pairs));
+    check(bcast_on_line - flood_bcast >= 8 * (frame_no - flood_start - 1), $sformatf(
+          "%0d broadcasts in %0d frames of flood", bcast_on_line - flood_bcast,
+          frame_no - flood_start));
+    pair_watch = 1'b0;
+    flooding = 1'b0;
+    while (!flood_done) @(posedge clk);
+    wait_settled(40);
+    final_checks("broadcast_flood");
+  endtask
+
   // a ranging delay is refused only for want of a slot, never for depth
   task automatic test_delay_past_depth();
     reset_dut();
@@ -1371,6 +1446,7 @@ module tb_msg #(
     test_delay_past_depth();
     test_deactivate_events();
     test_ranging_wait_open();
+    test_broadcast_flood();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -58,7 +58,7 @@ localparam [1:0] MSG_RNG_REFUSED = 2'd3;
 // per-queue state word
 localparam MSG_COUNT_W = 5;
 localparam MSG_RETRY_W = 4;
-localparam MSG_STATE_W = 54;
+localparam MSG_STATE_W = 64;
 localparam MSG_ST_HEAD = 0;
 localparam MSG_ST_TAIL = 8;
 localparam MSG_ST_COUNT = 16;
@@ -71,6 +71,9 @@ localparam MSG_ST_NSEQ = 43;
 localparam MSG_ST_RESTART = 51;
 localparam MSG_ST_HELD = 52;
 localparam MSG_ST_WAIT = 53;
+localparam MSG_ST_TICKET = 54;
+// broadcast serial numbers, for an ONU that waits for its ID assignment
+localparam MSG_TICKET_W = 10;
 
 // queue operations
 localparam [1:0] MSG_OP_ENQ = 2'd0;

@@ -2,8 +2,8 @@
 // reads a queue's state word, then the link of its head slot, decides in the
 // third cycle and writes back in the fourth, so operations never overlap and
 // need no forwarding. Register resets go first, then acknowledgments, ID
-// assignments, enqueues and the per-frame sweep, which sends, retransmits or
-// gives up one queue per step. Queue ONU_COUNT is the broadcast queue.
+// assignments, enqueues and the per-frame sweep, which alternates between
+// the broadcast queue (queue ONU_COUNT) and the next ONU.
 module cw_msg_queue #(
     parameter ONU_COUNT = 128,
     parameter EVENT_DEPTH = 512,
@@ -122,21 +122,28 @@ module cw_msg_queue #(
       .fifo_count    (ack_count)
   );
 
-  // sweep: broadcast queue first, then every ONU from a start that moves by
+  // sweep: a broadcast step before every ONU, from a start that moves by
   // one each frame
   reg  [QUEUE_W-1:0] sweep_rotate;
   reg  [QUEUE_W-1:0] sweep_next_start;
   reg  [        7:0] sweep_next_frame;
   reg                sweep_pending;
   reg                sweep_active;
-  reg  [QUEUE_W-1:0] sweep_queue;
+  reg                sweep_bcast;
+  reg  [QUEUE_W-1:0] sweep_onu;
   reg  [QUEUE_W-1:0] sweep_left;
   reg  [        7:0] sweep_frame;
-  reg  [QUEUE_W-1:0] sweep_start;
+  wire [QUEUE_W-1:0] sweep_queue;
+
+  assign sweep_queue = sweep_bcast ? QUEUE_BCAST : sweep_onu;
+
+  // serial numbers of broadcasts queued and sent
+  reg  [MSG_TICKET_W-1:0] bcast_in;
+  reg  [MSG_TICKET_W-1:0] bcast_out;
 
   // event room: every accepted unicast message owns one future event
-  reg  [        8:0] queued_total;
-  wire [SPACE_W-1:0] event_space;
+  reg  [             8:0] queued_total;
+  wire [     SPACE_W-1:0] event_space;
   assign event_space = EVENT_LIMIT - {{(SPACE_W - EVENT_COUNT_W) {1'b0}}, msg_ev_count} -
       {3'd0, queued_total};
 
@@ -151,35 +158,36 @@ module cw_msg_queue #(
   end
 
   // operation select
-  reg                op_valid_s1;
-  reg                op_valid_s2;
-  reg  [        1:0] op_kind_s1;
-  reg  [        1:0] op_kind_s2;
-  reg  [QUEUE_W-1:0] op_queue_s1;
-  reg  [QUEUE_W-1:0] op_queue_s2;
-  reg  [       15:0] op_arg_s1;
-  reg  [       15:0] op_arg_s2;
-  reg  [        6:0] op_flags_s1;
+  reg                     op_valid_s1;
+  reg                     op_valid_s2;
+  reg  [             1:0] op_kind_s1;
+  reg  [             1:0] op_kind_s2;
+  reg  [     QUEUE_W-1:0] op_queue_s1;
+  reg  [     QUEUE_W-1:0] op_queue_s2;
+  reg  [            15:0] op_arg_s1;
+  reg  [            15:0] op_arg_s2;
+  reg  [             6:0] op_flags_s1;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [        6:0] op_flags_s2;
+  reg  [             6:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                assign_pending;
-  wire               bcast_more;
-  reg  [        7:0] assign_onu;
-  reg                state_write;
+  reg                     assign_pending;
+  reg  [             7:0] assign_onu;
+  reg                     assign_queued;
+  reg  [MSG_TICKET_W-1:0] assign_ticket;
+  reg                     state_write;
 
-  wire               op_idle;
-  wire               issue_ack;
-  wire               issue_reset;
-  wire               issue_assign;
-  wire               issue_enq;
-  wire               issue_sweep;
-  wire               issue;
-  reg  [        1:0] issue_kind;
-  reg  [QUEUE_W-1:0] issue_queue;
-  reg  [       15:0] issue_arg;
-  reg  [        6:0] issue_flags;
-  wire [QUEUE_W-1:0] enq_queue;
+  wire                    op_idle;
+  wire                    issue_ack;
+  wire                    issue_reset;
+  wire                    issue_assign;
+  wire                    issue_enq;
+  wire                    issue_sweep;
+  wire                    issue;
+  reg  [             1:0] issue_kind;
+  reg  [     QUEUE_W-1:0] issue_queue;
+  reg  [            15:0] issue_arg;
+  reg  [             6:0] issue_flags;
+  wire [     QUEUE_W-1:0] enq_queue;
 
   // The state write lands one cycle after the decision, so the next
   // operation waits for it rather than forwarding.
@@ -250,10 +258,10 @@ module cw_msg_queue #(
       sweep_next_frame <= 8'd0;
       sweep_pending <= 1'b0;
       sweep_active <= 1'b0;
-      sweep_queue <= {QUEUE_W{1'b0}};
+      sweep_bcast <= 1'b0;
+      sweep_onu <= {QUEUE_W{1'b0}};
       sweep_left <= {QUEUE_W{1'b0}};
       sweep_frame <= 8'd0;
-      sweep_start <= {QUEUE_W{1'b0}};
     end else begin
       if (dsf_sync && msg_init_done) begin
         sweep_pending <= 1'b1;
@@ -265,17 +273,15 @@ module cw_msg_queue #(
       if (!sweep_active && sweep_pending && !(dsf_sync && msg_init_done)) begin
         sweep_pending <= 1'b0;
         sweep_active <= 1'b1;
-        sweep_queue <= QUEUE_BCAST;
+        sweep_bcast <= 1'b1;
+        sweep_onu <= sweep_next_start;
         sweep_left <= ONU_COUNT[QUEUE_W-1:0];
         sweep_frame <= sweep_next_frame;
-        sweep_start <= sweep_next_start;
-      end else if (op_valid_s2 && (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST)) begin
-        // every queued broadcast goes out before the ONUs
-        if (!bcast_more) begin
-          sweep_queue <= sweep_start;
-        end
-      end else if (issue_sweep && (sweep_queue != QUEUE_BCAST)) begin
-        sweep_queue <= (sweep_queue == QUEUE_LAST) ? {QUEUE_W{1'b0}} : sweep_queue + 1'b1;
+      end else if (issue_sweep && sweep_bcast) begin
+        sweep_bcast <= 1'b0;
+      end else if (issue_sweep) begin
+        sweep_bcast <= 1'b1;
+        sweep_onu   <= (sweep_onu == QUEUE_LAST) ? {QUEUE_W{1'b0}} : sweep_onu + 1'b1;
         sweep_left  <= sweep_left - 1'b1;
         if (sweep_left == {{(QUEUE_W - 1) {1'b0}}, 1'b1}) begin
           sweep_active <= 1'b0;
@@ -368,33 +374,35 @@ module cw_msg_queue #(
   end
 
   // decision
-  wire [ MSG_SLOT_W-1:0] st_head;
-  wire [ MSG_SLOT_W-1:0] st_tail;
-  wire [MSG_COUNT_W-1:0] st_count;
-  wire                   st_flight;
-  wire [            7:0] st_fseq;
-  wire                   st_frestart;
-  wire [MSG_RETRY_W-1:0] st_retries;
-  wire [            7:0] st_stamp;
-  wire [            7:0] st_nseq;
-  wire                   st_restart;
-  wire                   st_held;
-  wire [            7:0] op_onu;
-  wire [            7:0] elapsed;
-  wire [            7:0] timeout_eff;
-  wire [            3:0] depth_eff;
-  wire                   enq_noslot;
-  wire                   enq_bad;
-  wire                   enq_ranging;
-  wire                   enq_assign;
-  wire                   enq_urgent;
-  wire                   enq_delay;
-  wire                   enq_deactivate;
-  wire [            7:0] age_full;
-  wire [            3:0] age;
-  wire [MSG_COUNT_W-1:0] depth_limit;
-  wire                   st_wait;
-  wire [ MSG_SLOT_W-1:0] enq_slot;
+  wire [  MSG_SLOT_W-1:0] st_head;
+  wire [  MSG_SLOT_W-1:0] st_tail;
+  wire [ MSG_COUNT_W-1:0] st_count;
+  wire                    st_flight;
+  wire [             7:0] st_fseq;
+  wire                    st_frestart;
+  wire [ MSG_RETRY_W-1:0] st_retries;
+  wire [             7:0] st_stamp;
+  wire [             7:0] st_nseq;
+  wire                    st_restart;
+  wire                    st_held;
+  wire [             7:0] op_onu;
+  wire [             7:0] elapsed;
+  wire [             7:0] timeout_eff;
+  wire [             3:0] depth_eff;
+  wire                    enq_noslot;
+  wire                    enq_bad;
+  wire                    enq_ranging;
+  wire                    enq_assign;
+  wire                    enq_urgent;
+  wire                    enq_delay;
+  wire                    enq_deactivate;
+  wire [             7:0] age_full;
+  wire [             3:0] age;
+  wire [ MSG_COUNT_W-1:0] depth_limit;
+  wire                    st_wait;
+  wire [MSG_TICKET_W-1:0] st_ticket;
+  wire                    assign_waits;
+  wire [  MSG_SLOT_W-1:0] enq_slot;
 
   assign st_head = state_s2[MSG_ST_HEAD+:MSG_SLOT_W];
   assign st_tail = state_s2[MSG_ST_TAIL+:MSG_SLOT_W];
@@ -408,6 +416,9 @@ module cw_msg_queue #(
   assign st_restart = state_s2[MSG_ST_RESTART];
   assign st_held = state_s2[MSG_ST_HELD];
   assign st_wait = state_s2[MSG_ST_WAIT];
+  assign st_ticket = state_s2[MSG_ST_TICKET+:MSG_TICKET_W];
+  // the ONU's ID assignment is still in the broadcast queue
+  assign assign_waits = st_wait && ((st_ticket - bcast_out) < (bcast_in - bcast_out));
 
   assign op_queue_wide = {{(9 - QUEUE_W) {1'b0}}, op_queue_s2};
   assign op_onu = (op_queue_s2 == QUEUE_BCAST) ? MSG_ONU_ALL : op_queue_wide[7:0];
@@ -415,8 +426,6 @@ module cw_msg_queue #(
   assign timeout_eff = (msg_timeout == 8'd0) ? 8'd1 : msg_timeout;
   assign depth_eff = (msg_queue_depth == 4'd0) ? 4'd1 : msg_queue_depth;
   assign depth_limit = {1'b0, depth_eff} + {4'd0, enq_ranging};
-  assign bcast_more = (op_kind_s2 == MSG_OP_SWEEP) && (op_queue_s2 == QUEUE_BCAST) &&
-      (st_count > {{(MSG_COUNT_W - 1) {1'b0}}, 1'b1});
   assign {enq_deactivate, enq_delay, enq_urgent, enq_assign, enq_ranging, enq_bad, enq_noslot} =
       op_flags_s2;
   // frame syncs since the sweep of the last transmission, for ranging
@@ -450,6 +459,7 @@ module cw_msg_queue #(
   reg                    cnt_sent;
   reg                    cnt_acked;
   reg                    do_assign;
+  reg                    bcast_queued;
 
   always @(*) begin
     next_state = state_s2;
@@ -478,6 +488,7 @@ module cw_msg_queue #(
     cnt_sent = 1'b0;
     cnt_acked = 1'b0;
     do_assign = 1'b0;
+    bcast_queued = 1'b0;
 
     case (op_kind_s2)
       MSG_OP_ENQ: begin
@@ -540,6 +551,7 @@ module cw_msg_queue #(
           next_state[MSG_ST_TAIL+:MSG_SLOT_W] = enq_slot;
           next_state[MSG_ST_COUNT+:MSG_COUNT_W] = st_count + 1'b1;
           queued_up = (op_queue_s2 != QUEUE_BCAST);
+          bcast_queued = (op_queue_s2 == QUEUE_BCAST);
         end
       end
 
@@ -584,12 +596,11 @@ module cw_msg_queue #(
         next_state[MSG_ST_HELD] = 1'b0;
         next_state[MSG_ST_RESTART] = 1'b1;
 
-        // After an assignment that came in behind this sweep's broadcast
-        // visit, the ONU sits out the rest of the sweep, so that its next
-        // message cannot leave ahead of the assignment.
+        // The sweep passes over the ONU until its assignment has been sent,
+        // so that its next message cannot leave ahead of the assignment.
         if (op_flags_s2[4]) begin
-          next_state[MSG_ST_WAIT] = sweep_active && (sweep_queue != QUEUE_BCAST);
-          next_state[MSG_ST_STAMP+:8] = sweep_frame;
+          next_state[MSG_ST_WAIT] = assign_queued;
+          next_state[MSG_ST_TICKET+:MSG_TICKET_W] = assign_ticket;
         end
       end
 
@@ -605,7 +616,7 @@ module cw_msg_queue #(
             do_pop = 1'b1;
             cnt_sent = 1'b1;
           end
-        end else if (st_held || (st_wait && (st_stamp == sweep_frame))) begin
+        end else if (st_held || assign_waits) begin
           next_state[MSG_ST_WAIT] = st_wait;
           do_tx = 1'b0;
         end else if (st_flight) begin
@@ -667,6 +678,10 @@ module cw_msg_queue #(
       msg_rng_valid <= 1'b0;
       queued_total <= 9'd0;
       assign_pending <= 1'b0;
+      assign_queued <= 1'b0;
+      assign_ticket <= {MSG_TICKET_W{1'b0}};
+      bcast_in <= {MSG_TICKET_W{1'b0}};
+      bcast_out <= {MSG_TICKET_W{1'b0}};
       msg_cnt_refused <= 1'b0;
       msg_cnt_failed <= 1'b0;
       msg_cnt_bad <= 1'b0;
@@ -683,6 +698,16 @@ module cw_msg_queue #(
         assign_pending <= 1'b1;
       end else if (issue_assign) begin
         assign_pending <= 1'b0;
+      end
+      if (op_valid_s2 && do_assign) begin
+        assign_queued <= bcast_queued;
+        assign_ticket <= bcast_in;
+      end
+      if (op_valid_s2 && bcast_queued) begin
+        bcast_in <= bcast_in + 1'b1;
+      end
+      if (op_valid_s2 && do_pop && (op_queue_s2 == QUEUE_BCAST)) begin
+        bcast_out <= bcast_out + 1'b1;
       end
       msg_cnt_refused <= op_valid_s2 && cnt_refused;
       msg_cnt_failed <= op_valid_s2 && cnt_failed;
