@@ -24,8 +24,11 @@ Module             Job
 ``cw_msg``         Top: frame number, message pool, wiring
 ``cw_msg_ingress`` CPU transfers and ranging messages into pool slots, checks,
                    enqueue requests
-``cw_msg_queue``   Per-queue state, free list, acknowledgments, ONU resets,
-                   per-frame sweep, events
+``cw_msg_queue``   Per-queue state and link RAMs, operation select and write
+                   back, acknowledgment buffer, events
+``cw_msg_decide``  Decision of one queue operation
+``cw_msg_sweep``   Per-frame sweep order
+``cw_msg_free``    Free slot list and the delay before a slot's reuse
 ``cw_msg_egress``  Pool reads for transmit requests, byte patching, staging
                    for the framer and its count
 ``cw_msg_cpu_out`` Event, discovery and upstream buffers, transfers to the

@@ -160,7 +160,8 @@ module cw_msg #(
   wire [7:0] msg_enq_assign_onu;
 
   cw_msg_ingress #(
-      .ONU_COUNT(ONU_COUNT)
+      .ONU_COUNT (ONU_COUNT),
+      .KEPT_SLOTS(MSG_KEPT_SLOTS)
   ) u_ingress (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -210,7 +211,8 @@ module cw_msg #(
 
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),
-      .EVENT_DEPTH(EVENT_DEPTH)
+      .EVENT_DEPTH(EVENT_DEPTH),
+      .POOL_SLOTS (MSG_POOL_SLOTS)
   ) u_queue (
       .clk               (clk),
       .rst_n             (rst_n),

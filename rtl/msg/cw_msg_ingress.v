@@ -4,7 +4,8 @@
 // transfer still ends in a request, so that its slot comes back. Ranging goes
 // first between CPU transfers, and nothing new is taken while a request waits.
 module cw_msg_ingress #(
-    parameter ONU_COUNT = 128
+    parameter ONU_COUNT  = 128,
+    parameter KEPT_SLOTS = 16
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -44,7 +45,7 @@ module cw_msg_ingress #(
   `include "cw_msg_defs.vh"
 
   localparam [8:0] ONU_LIMIT = ONU_COUNT[8:0];
-  localparam [8:0] KEPT = MSG_KEPT_SLOTS[8:0];
+  localparam [8:0] KEPT = KEPT_SLOTS[8:0];
 
   localparam [1:0] ING_IDLE = 2'd0;
   localparam [1:0] ING_CPU = 2'd1;
@@ -96,7 +97,7 @@ module cw_msg_ingress #(
       ({1'b0, rng_msg_payload[71:64]} < ONU_LIMIT);
 
   // A slot is taken at the header of every transfer and ranging message. A
-  // CPU transfer leaves the last MSG_KEPT_SLOTS free slots to ranging.
+  // CPU transfer leaves the last KEPT_SLOTS free slots to ranging.
   assign ing_cpu_slot = (msg_free_count > KEPT);
   assign msg_free_pop = msg_free_valid && ((ing_take_cpu && ing_cpu_slot) ||
       (ing_take_rng && ing_onu_ok_rng));

@@ -85,6 +85,9 @@
 ../aes/cw_aes_us.v
 ../aes/cw_aes.v
 ../msg/cw_msg_ingress.v
+../msg/cw_msg_sweep.v
+../msg/cw_msg_decide.v
+../msg/cw_msg_free.v
 ../msg/cw_msg_queue.v
 ../msg/cw_msg_egress.v
 ../msg/cw_msg_cpu_out.v
