@@ -965,10 +965,14 @@ build at the reset values this does not hold. A refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
-message and a CPU transfer wait together, the ranging message goes first, and
-the engine lowers ``s_cpu_tready`` while it stores it (six pool writes and
-one queue operation, normally under 20 cycles). A ranging message that
-arrives during a CPU transfer waits for the end of that transfer.
+message that has a slot and a CPU transfer wait together, the ranging message
+goes first, and the engine lowers ``s_cpu_tready`` while it stores it (six
+pool writes and one queue operation, normally under 20 cycles). A ranging
+message that arrives during a CPU transfer waits for the end of that
+transfer. A ranging message that waits for a free slot does not hold the CPU
+channel: ``s_cpu_tready`` stays high, and every CPU transfer taken meanwhile
+is refused with a 0x83 event, because no slot it may take is free. The
+ranging message takes the first slot that comes back.
 
 A CPU transfer is checked before it is queued. It is discarded and counted in
 CPU_BAD, with no event, when ``tlast`` is not on the seventh beat (the
@@ -987,6 +991,17 @@ acknowledge the message ahead of it. The delay or deactivate then goes out at
 the next sweep with ``restart`` set, because the ONU may or may not have
 taken the message given up. It also releases a held ONU, again with
 ``restart`` set.
+
+The engine tells ranging what became of each delay and deactivate it
+accepted. A delay is reported at its first transmission and once more at its
+end, acknowledged (with the frame syncs since its last transmission), failed
+or refused. A deactivate is reported exactly once: at its first
+transmission, or, when it ends without ever having been sent, at that end
+(failed when an ID assignment gives it up, refused when its ONU ID is out of
+range). Nothing more is reported about a deactivate once it has been sent,
+since a lost ONU may never acknowledge it. Ranging keeps a lost ONU's ID
+until this report, so the deactivate is on the line before the ID can be
+given to another ONU, however long it waits for a pool slot.
 
 Sequence numbers and flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1103,25 +1118,53 @@ Broadcast messages
 ~~~~~~~~~~~~~~~~~~
 
 A message for ONU 0xFF joins the broadcast queue, which has the same depth
-limit. Each sweep sends every queued broadcast message, oldest first, before
-it visits any ONU. A broadcast message is sent once, is never acknowledged or
-retried, produces no event, and carries sequence number 0 and no flags.
+limit. The sweep sends broadcast messages oldest first, one at each of its
+broadcast steps (see *Messages per frame*). A broadcast message is sent once,
+is never acknowledged or retried, produces no event, and carries sequence
+number 0 and only the ``broadcast`` flag.
 
-An ONU assignment (0x41) therefore reaches the line ahead of the messages
-that follow it for the ONU it names. If the engine accepts the 0x41 after the
-current sweep has visited the broadcast queue, that ONU is skipped for the
-rest of the sweep, and the next sweep sends the 0x41 first and then the
-ONU's next message, both in the same TC frame or the 0x41 earlier.
+An ONU assignment (0x41) reaches the line ahead of the messages that follow
+it for the ONU it names. From the moment the engine accepts the 0x41 until
+the sweep has sent it, every ONU step for that ONU does nothing. The ONU's
+next message then goes out at its first ONU step after the 0x41, in the same
+TC frame as the 0x41 or a later one. A 0x41 that is refused holds nothing
+back.
 
 Messages per frame
 ~~~~~~~~~~~~~~~~~~
 
-A message is staged for the framer after its sweep, and a TC frame carries
-every message that is staged when its header is built, at most 16. The sweep
-of a frame visits the broadcast queue and then the ONUs, starting at ONU
-(*k* mod the number of ONUs) in frame *k* and wrapping around; it pauses while
-16 messages are staged or being read, so every ONU gets its turn within the
-frame unless more than about 16 messages per frame are wanted.
+A message is staged for the framer when the sweep requests it, and a TC
+frame carries every message that is staged when its header is built, at most
+16. A sweep starts at each frame sync, or at the end of the previous sweep
+when that one was still running at the sync. It makes 2 x ONU_COUNT steps,
+which alternate between the broadcast queue and the ONUs:
+
+   broadcast, ONU *s*, broadcast, ONU *s* + 1, ..., broadcast, ONU *s* - 1
+
+with ONU numbers modulo ONU_COUNT. The start *s* is 0 at the first frame
+sync after reset and moves on by one at every later sync, and a sweep takes
+the *s* of the last sync before it starts. A broadcast step sends the oldest
+broadcast message, if there is one. An ONU step sends the ONU's next message,
+sends the message in flight again or gives it up (see *Acknowledgment and
+retry*), or does nothing. The sweep pauses while 16 messages are staged or
+being read.
+
+For example, with 16 ONUs and *s* = 5, three broadcasts B1 to B3 queued, and
+one message each for ONUs 6 and 9, the sweep requests B1, B2, ONU 6's
+message, B3 and ONU 9's message, in that order. ONU 5's step and the
+broadcast steps after B3 request nothing.
+
+A sweep thus requests at most 2 x ONU_COUNT messages, and while the broadcast
+queue holds a message no two unicast messages follow each other. A CPU that
+keeps the broadcast queue full therefore takes at most every other message.
+A unicast message that can be sent (at the head of its queue, with no
+message in flight and the ONU neither held nor waiting for its assignment)
+is requested at the first step of its ONU, with at most 4 x ONU_COUNT - 3
+other messages requested in between. Since the framer takes 16 messages per
+TC frame, it is requested within ONU_COUNT / 4 + 1 frame syncs (5 in the
+16-ONU build, 33 at 128 ONUs), whatever the broadcast queue holds. A ranging
+delay or deactivate can be sent from the moment it is accepted, unless its
+ONU waits for its assignment.
 
 Upstream messages and discovery responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1368,6 +1411,9 @@ CPU transfer against the last 16 free pool   Refused with a 0x83 event; the
 slots                                        slots stay for ranging's messages
 Ranging delay or deactivate for a queue the  Accepted while a pool slot is
 CPU has filled                               free, at the head of the queue
+CPU transfer while a ranging message waits   Taken at once and refused with a
+for a pool slot                              0x83 event; the ranging message
+                                             gets the next free slot
 Offset of a ranging burst against the        Either order: an offset that
 acknowledgment of the delay                  comes first is judged by the rule
                                              for unacknowledged delays

@@ -71,6 +71,7 @@ module tb_msg #(
   logic msg_rng_valid;
   logic [7:0] msg_rng_onu;
   logic [1:0] msg_rng_event;
+  logic msg_rng_kind;
   logic [3:0] msg_rng_age;
   logic rng_msg_valid = 1'b0;
   logic rng_msg_ready;
@@ -128,6 +129,7 @@ module tb_msg #(
       .msg_rng_valid    (msg_rng_valid),
       .msg_rng_onu      (msg_rng_onu),
       .msg_rng_event    (msg_rng_event),
+      .msg_rng_kind     (msg_rng_kind),
       .msg_rng_age      (msg_rng_age),
       .msg_cfg_req      (msg_cfg_req),
       .msg_cfg_write    (msg_cfg_write),
@@ -169,9 +171,17 @@ module tb_msg #(
   msg_transfer events[$];
   msg_transfer uplinks[$];
   msg_transfer discoveries[$];
-  // events to ranging about its delay messages, per ONU and kind
+  // events to ranging per ONU and event, for delays and for deactivates
   int rng_events[ONU_COUNT][4];
+  int deactivate_events[ONU_COUNT][4];
   bit sync_off;
+  // unicast messages that followed another unicast on the line
+  bit pair_watch;
+  bit last_unicast;
+  int unicast_pairs;
+  int bcast_on_line;
+  // frame of each ONU's latest delay first-transmission event
+  int delay_sent_frame[ONU_COUNT];
 
   typedef struct {
     int frame;
@@ -262,6 +272,9 @@ module tb_msg #(
     end
     item = items[id];
     line_position++;
+    if (pair_watch && !item.bcast && last_unicast) unicast_pairs++;
+    last_unicast = !item.bcast;
+    if (item.bcast) bcast_on_line++;
     if (item.transmissions == 0) item.line_position = line_position;
     for (int i = 4; i < 48; i++) begin
       if (b[i] != item.bytes[i]) begin
@@ -356,12 +369,16 @@ module tb_msg #(
     end
   end
 
-  // events to ranging: only for ranging's delay messages
+  // events to ranging: only for ranging's delays and deactivates
   always @(negedge clk) begin
     if (rst_n && msg_rng_valid) begin
       check(msg_rng_onu < ONU_COUNT, $sformatf("ranging event for ONU %0d", msg_rng_onu));
       check(msg_rng_event == 2'd1 || msg_rng_age == 0, "age on an event other than an acknowledgment");
-      if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
+      check(!(msg_rng_kind && msg_rng_event == 2'd1), "acknowledgment event for a deactivate");
+      if (msg_rng_onu < ONU_COUNT && msg_rng_kind) deactivate_events[msg_rng_onu][msg_rng_event]++;
+      else if (msg_rng_onu < ONU_COUNT) rng_events[msg_rng_onu][msg_rng_event]++;
+      if (msg_rng_onu < ONU_COUNT && !msg_rng_kind && msg_rng_event == 2'd0)
+        delay_sent_frame[msg_rng_onu] = frame_no;
     end
   end
 
@@ -613,9 +630,17 @@ module tb_msg #(
       flight_acked[n] = 1'b0;
       last_delivered[n] = 0;
       for (int s = 0; s < 256; s++) seq_owner[n][s] = 0;
-      for (int k = 0; k < 4; k++) rng_events[n][k] = 0;
+      for (int k = 0; k < 4; k++) begin
+        rng_events[n][k] = 0;
+        deactivate_events[n][k] = 0;
+      end
     end
     sync_off = 1'b0;
+    pair_watch = 1'b0;
+    last_unicast = 1'b0;
+    unicast_pairs = 0;
+    bcast_on_line = 0;
+    foreach (delay_sent_frame[n]) delay_sent_frame[n] = -1;
     foreach (refused_seen[n]) refused_seen[n] = 0;
     rst_n <= 1'b1;
     @(negedge clk);
@@ -686,6 +711,22 @@ module tb_msg #(
             "ONU %0d ranging events sent %0d acked %0d failed %0d refused %0d for %0d delays (%0d sent, %0d acked, %0d failed)",
             n, rng_events[n][0], rng_events[n][1], rng_events[n][2], rng_events[n][3], total, sent,
             acked, failed));
+    end
+    // a deactivate gives its first transmission, or its end if never sent
+    for (int n = 0; n < ONU_COUNT; n++) begin
+      int sent = 0, unsent_failed = 0, total = 0;
+      foreach (items[id]) begin
+        if (!items[id].ranging || items[id].bytes[1] != 8'h43 || items[id].onu != n) continue;
+        total++;
+        if (items[id].transmissions > 0) sent++;
+        else if (items[id].fate == 8'h84) unsent_failed++;
+      end
+      check(deactivate_events[n][0] == sent && deactivate_events[n][2] == unsent_failed &&
+            deactivate_events[n][0] + deactivate_events[n][2] + deactivate_events[n][3] == total,
+            $sformatf(
+            "ONU %0d deactivate events sent %0d failed %0d refused %0d for %0d deactivates (%0d sent, %0d failed unsent)",
+            n, deactivate_events[n][0], deactivate_events[n][2], deactivate_events[n][3], total,
+            sent, unsent_failed));
     end
     if (counters) begin
       int refused_total = 0;
@@ -1157,6 +1198,72 @@ module tb_msg #(
     final_checks("kept_slots");
   endtask
 
+  // A ranging message that waits for a pool slot leaves the CPU ingress
+  // open: a CPU transfer in that state is taken at once and refused
+  task automatic test_ranging_wait_open();
+    logic [31:0] value;
+    int offered;
+    int open_cycles;
+    bit waiting;
+    bit cpu_done;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    offered = 0;
+    for (int n = 0; n < ONU_COUNT - 1 && offered < 256 - 16; n++) begin
+      for (int m = 0; m < 15 && offered < 256 - 16; m++) begin
+        cpu_send(n);
+        offered++;
+      end
+    end
+    while (offered < 256 - 16) begin
+      cpu_send(8'hff);
+      offered++;
+    end
+    for (int n = 0; n < 16; n++) rng_send(n % ONU_COUNT, 8'h43, 96'd0);
+    repeat (50) @(posedge clk);
+    cfg_read(REG_FREE_SLOTS, value);
+    check(value == 0, $sformatf("FREE_SLOTS %0d with the pool full", value));
+    waiting = 1'b1;
+    cpu_done = 1'b0;
+    open_cycles = 0;
+    fork
+      begin
+        rng_send(ONU_COUNT - 2, 8'h43, 96'd0);
+        waiting = 1'b0;
+      end
+      begin
+        repeat (100) @(posedge clk);
+        cpu_send(3);
+        cpu_done = 1'b1;
+      end
+      begin
+        repeat (400) begin
+          @(negedge clk);
+          if (rng_msg_valid && !rng_msg_ready && s_cpu_tready) open_cycles++;
+        end
+      end
+    join_none
+    repeat (400) @(posedge clk);
+    check(waiting, "a ranging message was taken with no free slot");
+    check(open_cycles > 0, "s_cpu_tready low while a ranging message waits for a slot");
+    check(cpu_done, "CPU transfer held behind a ranging message that waits for a slot");
+    check(refused_seen[3] == 1, $sformatf("%0d refusals for ONU 3, 1 expected", refused_seen[3]));
+    sync_off = 1'b0;
+    for (int f = 0; f < 80 && (waiting || !cpu_done); f++) repeat (FRAME) @(posedge clk);
+    check(!waiting && cpu_done, "ranging message or CPU transfer still waiting");
+    begin
+      int seen = 0;
+      for (int f = 0; f < 80 && unresolved() > 0; f++) begin
+        repeat (FRAME) @(posedge clk);
+        reset_failed(seen);
+      end
+    end
+    wait_settled(80);
+    final_checks("ranging_wait_open");
+  endtask
+
   // In the 256-ONU build ONU 255 is reached by a CPU transfer to 0xFF with
   // header bit 32 set and by ranging's delay; broadcasts carry flag bit 1
   task automatic test_onu_255();
@@ -1173,6 +1280,99 @@ module tb_msg #(
     final_checks("onu_255");
   endtask
 
+
+  // Ranging hears of each deactivate once: its first transmission, or its
+  // failure when an assignment gives it up before the sweep sends it. A
+  // deactivate that is never acknowledged gives no second event.
+  task automatic test_deactivate_events();
+    int silent_id;
+    int flushed_id;
+    reset_dut();
+    set_protocol(2, 1);
+    bursting[8] = 1'b0;
+    silent_id = next_id;
+    rng_send(8, 8'h43, 96'd0);
+    repeat (3 * FRAME) @(posedge clk);
+    check(deactivate_events[8][0] == 1 && items[silent_id].transmissions >= 1,
+          $sformatf("deactivate to ONU 8: %0d first-transmission events after %0d transmissions",
+                    deactivate_events[8][0], items[silent_id].transmissions));
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    flushed_id = next_id;
+    rng_send(11, 8'h43, 96'd0);
+    rng_send(8'hff, 8'h41, {24'd0, 8'd11, 64'h0a0b_0c0d_0e0f_1011});
+    repeat (50) @(posedge clk);
+    check(deactivate_events[11][2] == 1 && deactivate_events[11][0] == 0,
+          $sformatf("deactivate given up by an assignment: %0d failed, %0d sent events",
+                    deactivate_events[11][2], deactivate_events[11][0]));
+    onus[11].restart();
+    restart_due[11] = 1'b1;
+    sync_off = 1'b0;
+    wait_settled(30);
+    check(items[silent_id].fate == 8'h84 && items[flushed_id].transmissions == 0,
+          "silent ONU's deactivate fails, the given-up one never leaves");
+    check(deactivate_events[8][0] == 1 && deactivate_events[8][2] == 0,
+          "a deactivate that was sent gives no end event");
+    final_checks("deactivate_events");
+  endtask
+
+  // The CPU keeps the broadcast queue full. The sweep still alternates, so
+  // each delay is sent within ONU_COUNT / 4 + 1 frame syncs of its
+  // acceptance and no two unicast messages meet on the line.
+  task automatic test_broadcast_flood();
+    int bound;
+    int flood_start;
+    int flood_bcast;
+    bit flooding;
+    bit flood_done;
+    bound = ONU_COUNT / 4 + 1;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    framer_gap_pct = 0;
+    flooding = 1'b1;
+    flood_done = 1'b0;
+    fork
+      begin
+        while (flooding) cpu_send(8'hff);
+        flood_done = 1'b1;
+      end
+    join_none
+    repeat (3 * FRAME) @(posedge clk);
+    pair_watch = 1'b1;
+    flood_start = frame_no;
+    flood_bcast = bcast_on_line;
+    for (int r = 0; r < 8; r++) begin
+      int onu = (r * 5 + 3) % ONU_COUNT;
+      int accepted;
+      @(posedge dsf_sync);
+      repeat ($urandom_range(10, FRAME - 60)) @(posedge clk);
+      rng_send(onu, 8'h42, {64'd0, 32'(1000 + r)});
+      accepted = frame_no;
+      fork
+        begin
+          int guard = 0;
+          while (delay_sent_frame[onu] < accepted && guard < (bound + 2) * FRAME) begin
+            @(posedge clk);
+            guard++;
+          end
+          check(delay_sent_frame[onu] >= accepted && delay_sent_frame[onu] - accepted <= bound,
+                $sformatf("delay to ONU %0d accepted in frame %0d, sent in frame %0d, bound %0d",
+                          onu, accepted, delay_sent_frame[onu], bound));
+        end
+      join_none
+    end
+    repeat ((bound + 3) * FRAME) @(posedge clk);
+    check(unicast_pairs == 0, $sformatf("%0d unicast messages followed another on the line",
+                                        unicast_pairs));
+    check(bcast_on_line - flood_bcast >= 8 * (frame_no - flood_start - 1), $sformatf(
+          "%0d broadcasts in %0d frames of flood", bcast_on_line - flood_bcast,
+          frame_no - flood_start));
+    pair_watch = 1'b0;
+    flooding = 1'b0;
+    while (!flood_done) @(posedge clk);
+    wait_settled(40);
+    final_checks("broadcast_flood");
+  endtask
 
   // a ranging delay is refused only for want of a slot, never for depth
   task automatic test_delay_past_depth();
@@ -1244,6 +1444,9 @@ module tb_msg #(
     test_reset_mid_traffic();
     test_kept_slots();
     test_delay_past_depth();
+    test_deactivate_events();
+    test_ranging_wait_open();
+    test_broadcast_flood();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

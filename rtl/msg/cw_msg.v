@@ -47,6 +47,7 @@ module cw_msg #(
     output wire         msg_rng_valid,
     output wire [  7:0] msg_rng_onu,
     output wire [  1:0] msg_rng_event,
+    output wire         msg_rng_kind,
     output wire [  3:0] msg_rng_age,
     input  wire         msg_cfg_req,
     input  wire         msg_cfg_write,
@@ -155,10 +156,12 @@ module cw_msg #(
   wire       msg_enq_urgent;
   wire       msg_enq_bcast;
   wire       msg_enq_delay;
+  wire       msg_enq_deactivate;
   wire [7:0] msg_enq_assign_onu;
 
   cw_msg_ingress #(
-      .ONU_COUNT(ONU_COUNT)
+      .ONU_COUNT (ONU_COUNT),
+      .KEPT_SLOTS(MSG_KEPT_SLOTS)
   ) u_ingress (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -191,6 +194,7 @@ module cw_msg #(
       .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_bcast     (msg_enq_bcast),
       .msg_enq_delay     (msg_enq_delay),
+      .msg_enq_deactivate(msg_enq_deactivate),
       .msg_enq_assign_onu(msg_enq_assign_onu)
   );
 
@@ -207,7 +211,8 @@ module cw_msg #(
 
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),
-      .EVENT_DEPTH(EVENT_DEPTH)
+      .EVENT_DEPTH(EVENT_DEPTH),
+      .POOL_SLOTS (MSG_POOL_SLOTS)
   ) u_queue (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -231,6 +236,7 @@ module cw_msg #(
       .msg_enq_urgent    (msg_enq_urgent),
       .msg_enq_bcast     (msg_enq_bcast),
       .msg_enq_delay     (msg_enq_delay),
+      .msg_enq_deactivate(msg_enq_deactivate),
       .msg_enq_assign_onu(msg_enq_assign_onu),
       .usd_bh_valid      (usd_bh_valid),
       .usd_bh_onu        (usd_bh_onu),
@@ -252,6 +258,7 @@ module cw_msg #(
       .msg_rng_valid     (msg_rng_valid),
       .msg_rng_onu       (msg_rng_onu),
       .msg_rng_event     (msg_rng_event),
+      .msg_rng_kind      (msg_rng_kind),
       .msg_rng_age       (msg_rng_age),
       .msg_room          (msg_room),
       .msg_cnt_refused   (msg_cnt_refused),
