@@ -346,6 +346,7 @@ module cw_olt #(
   wire [          7:0] rng_msg_type;
   wire [         95:0] rng_msg_payload;
   wire                 msg_rng_valid;
+  wire                 msg_rng_kind;
   wire [          7:0] msg_rng_onu;
   wire [          1:0] msg_rng_event;
   wire [          3:0] msg_rng_age;
@@ -783,6 +784,7 @@ module cw_olt #(
 
   // message engine events to ranging
   reg       msg_rng_valid_r;
+  reg       msg_rng_kind_r;
   reg [7:0] msg_rng_onu_r;
   reg [1:0] msg_rng_event_r;
   reg [3:0] msg_rng_age_r;
@@ -796,6 +798,7 @@ module cw_olt #(
   end
 
   always @(posedge clk) begin
+    msg_rng_kind_r  <= msg_rng_kind;
     msg_rng_onu_r   <= msg_rng_onu;
     msg_rng_event_r <= msg_rng_event;
     msg_rng_age_r   <= msg_rng_age;
@@ -1278,6 +1281,7 @@ module cw_olt #(
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
       .msg_rng_valid    (msg_rng_valid_r),
+      .msg_rng_kind     (msg_rng_kind_r),
       .msg_rng_onu      (msg_rng_onu_r),
       .msg_rng_event    (msg_rng_event_r),
       .msg_rng_age      (msg_rng_age_r),
@@ -1550,6 +1554,7 @@ module cw_olt #(
       .rng_msg_type     (rng_msg_type_r),
       .rng_msg_payload  (rng_msg_payload_r),
       .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_kind     (msg_rng_kind),
       .msg_rng_onu      (msg_rng_onu),
       .msg_rng_event    (msg_rng_event),
       .msg_rng_age      (msg_rng_age),
