@@ -890,6 +890,180 @@ module tb_rng #(
     check_counters("known serial");
   endtask
 
+  // a discovered ONU ranged on time
+  task automatic bring_up(longint unsigned serial, output int onu);
+    discover(serial, onu);
+    if (onu < 0) return;
+    tick();
+    grant_ranging(onu);
+    offset(onu, 0);
+    check(model.state[onu] == STATE_OPERATION, $sformatf("ONU %0d not in operation", onu));
+  endtask
+
+  // every ONU waiting for ranging, in the order the context takes them
+  task automatic range_all();
+    for (int guard = 0; guard < 16 && model.ctx != 0; guard++) begin
+      int n = model.ctx_onu;
+      grant_ranging(n);
+      offset(n, 0);
+    end
+    check(model.ctx == 0 && model.discovered.size() == 0, "ONUs left waiting for ranging");
+  endtask
+
+  // disable and enable, which leaves the ID free
+  task automatic release_id(int onu);
+    command(onu, 1);
+    command(onu, 2);
+  endtask
+
+  function automatic int lowest_free();
+    for (int n = 0; n < ONU_COUNT; n++) if (model.state[n] == STATE_FREE && !model.deact_out[n]) return n;
+    return -1;
+  endfunction
+
+  // A lost ID whose deactivate waits for a pool slot (the engine holds its
+  // ready low) is not given out, even once the sweep has freed it. The first
+  // transmission of the deactivate releases it.
+  task automatic test_deactivate_wait();
+    int onu, low, other, third, frames;
+    int extra[$];
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    low = lowest_free();
+    bring_up(64'h50de_0001, onu);
+    if (onu < 0) return;
+    check(onu == low, $sformatf("ONU given ID %0d, lowest free %0d", onu, low));
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < settings.lob_count; i++) token(onu, 2, 1);
+    check(model.state[onu] == STATE_LOST && model.deact_out[onu], "ONU not lost with its deactivate out");
+    frames = 0;
+    while (model.state[onu] != STATE_FREE && frames < 3 * ONU_COUNT) begin
+      tick();
+      frames++;
+    end
+    check(model.state[onu] == STATE_FREE, "lost ONU not freed by the sweep");
+    check(rng_msg_valid && rng_msg_type == MSG_DEACTIVATE && rng_msg_onu == onu,
+          "the deactivate does not wait at the engine");
+    snapshot(onu);
+    discover(64'h50de_0002, other);
+    check(other != onu, $sformatf("ID %0d given out while its deactivate waits", onu));
+    snapshot(onu);
+    ready_pct = 100;
+    settle("engine takes messages again");
+    check(!model.deact_out[onu], "deactivate not reported sent");
+    // the sweep may have freed lower IDs meanwhile, which go first
+    third = -1;
+    for (int tries = 0; tries < 4 && third != onu; tries++) begin
+      tick();
+      discover(64'h50de_0003 + tries, third);
+      if (third >= 0) extra.push_back(third);
+    end
+    check(third == onu, $sformatf("ID %0d not given out after its deactivate, got %0d", onu, third));
+    range_all();
+    if (other >= 0) release_id(other);
+    foreach (extra[i]) release_id(extra[i]);
+    check_counters("deactivate wait");
+  endtask
+
+  // A disable is followed by a deactivate for the ID, which the engine
+  // never refuses, and the ID stays out of use until that deactivate is out.
+  task automatic test_disable_deactivate();
+    int onu, other;
+    bring_up(64'h5d5d_0001, onu);
+    if (onu < 0) return;
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    command(onu, 1);
+    command(onu, 2);
+    check(model.state[onu] == STATE_FREE && model.deact_out[onu], "enabled ID not held for its deactivate");
+    discover(64'h5d5d_0002, other);
+    check(other != onu, $sformatf("ID %0d given out before its deactivate", onu));
+    ready_pct = 100;
+    settle("engine takes messages again");
+    range_all();
+    if (other >= 0) release_id(other);
+    check_counters("disable and deactivate");
+  endtask
+
+  // A correction at Teqd 3 whose delay goes out one TC frame late, with
+  // DRIFT_HOLD at its reset value. The sweep of frame t sends it, the ONU
+  // applies it from upstream frame t + 4, and bursts under the old delay are
+  // measured up to frame t + Teqd + 4. Every offset of the old delay through
+  // frame t + 7 must be held (no second correction, and 100 >>> 3 stays under
+  // DRIFT_THRESHOLD2), and the same offset in frame t + 8 is filtered again
+  // and corrects.
+  task automatic test_late_delay();
+    int onu, delays, corrections;
+    check_register(REG_HOLD, 8, "DRIFT_HOLD");
+    settings.teqd = 3;
+    cfg_teqd = 2'd3;
+    bring_up(64'h1a7e_0001, onu);
+    if (onu < 0) return;
+    engine_auto = 1'b0;
+    model.auto_ack = 0;
+    offset(onu, 100);
+    check(model.delay_out[onu], "no correction for 100 bits");
+    delays = delays_taken[onu];
+    corrections = model.counters["CORRECTIONS"];
+    tick();
+    engine_event(onu, EV_SENT);
+    for (int k = 1; k <= 7; k++) begin
+      tick();
+      offset(onu, 100);
+      if (k == 6) engine_event(onu, EV_ACKED, 6);
+    end
+    check(delays_taken[onu] == delays && model.counters["CORRECTIONS"] == corrections,
+          "an offset under the old delay was filtered inside the hold");
+    check(rng_onu_active[onu], "ONU stopped inside the hold");
+    tick();
+    offset(onu, 100);
+    check(delays_taken[onu] == delays + 1 && model.counters["CORRECTIONS"] == corrections + 1,
+          "the offset after the hold was not filtered");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_ACKED, 0);
+    engine_auto = 1'b1;
+    model.auto_ack = 1;
+    release_id(onu);
+    settings.teqd = 1;
+    cfg_teqd = 2'd1;
+    check_counters("late delay");
+  endtask
+
+  // A software window acknowledged in map m + 3, behind ranging's window of
+  // maps m to m + 2, before the aligner has taken the sub-windows of m + 1
+  // and m + 2. Those are measured from ranging's window start, and the
+  // software window's from its own.
+  task automatic test_window_behind();
+    int base, s1, s2, s3;
+    int onus[3];
+    longint unsigned serials[3] = '{64'hb0b0_0001, 64'hb0b0_0002, 64'hb0b0_0003};
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    base = frame;
+    quiet_ack(60000);
+    frame = base + 3;
+    quiet_ack(30000, 0);
+    descriptor(1, base + 1, 0, s1);
+    descriptor(1, base + 2, 0, s2);
+    descriptor(1, base + 3, 30000, s3);
+    // each response 5,000 bits of round trip at 16 bits per unit
+    response(s1, 1000, serials[0], 18125 * 16 + 1000 - 5000, 0);
+    response(s2, 1000, serials[1], 96250 * 16 + 1000 - 5000, 0);
+    response(s3, 6000, serials[2], 1000, 0);
+    tick();
+    foreach (serials[i]) begin
+      onus[i] = onu_of(serials[i]);
+      check(onus[i] >= 0 && model.eqd[onus[i]] == target_bits(0) - 5000,
+            $sformatf("response %0d not measured from its own window", i));
+    end
+    range_all();
+    foreach (onus[i]) if (onus[i] >= 0) release_id(onus[i]);
+    frame = base;
+    quiet_ack(1000);
+    check_counters("window behind");
+  endtask
+
   task automatic test_loss_of_burst();
     int lost_at;
     // ONU 1: three missing, one found, then four missing
@@ -1205,6 +1379,10 @@ module tb_rng #(
     test_drift_step_in_hold();
     test_delay_events();
     test_known_serial();
+    test_deactivate_wait();
+    test_disable_deactivate();
+    test_late_delay();
+    test_window_behind();
     test_overflow();
     test_freeze();
     test_window_rules();
