@@ -43,7 +43,9 @@ module cw_rng_checker #(
     input logic [ONU_COUNT-1:0] rng_deact_out,
     input logic                 rng_id_given,
     input logic [          7:0] rng_id_given_onu,
-    input logic                 rng_ack_ready
+    input logic                 rng_ack_ready,
+    input logic                 rng_deact_push,
+    input logic [          7:0] rng_deact_onu
 );
 
   localparam int ONU_ADDR_W = (ONU_COUNT > 1) ? $clog2(ONU_COUNT) : 1;
@@ -146,6 +148,11 @@ module cw_rng_checker #(
       msg_rng_valid && msg_rng_kind |-> rng_deact_out[msg_rng_onu[ONU_ADDR_W-1:0]])
   else $error("deactivate event for ONU %0d with no deactivate out", msg_rng_onu);
 
+  deact_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_deact_push |-> !rng_deact_out[rng_deact_onu[ONU_ADDR_W-1:0]])
+  else $error("second deactivate for ONU %0d while one is out", rng_deact_onu);
+
   held_id_not_given :
   assert property (@(posedge clk) disable iff (!rst_n)
       rng_id_given |-> !rng_deact_out[rng_id_given_onu[ONU_ADDR_W-1:0]])
@@ -211,5 +218,7 @@ bind cw_rng cw_rng_checker #(
     .rng_deact_out  (u_ctl.rng_deact_out),
     .rng_id_given   (u_ctl.rng_write && u_ctl.rng_w_fold),
     .rng_id_given_onu(u_ctl.rng_w_onu),
-    .rng_ack_ready  (u_disc.rng_ack_ready)
+    .rng_ack_ready  (u_disc.rng_ack_ready),
+    .rng_deact_push (u_ctl.rng_deact_push),
+    .rng_deact_onu  (u_ctl.rng_w_onu)
 );

@@ -550,7 +550,7 @@ package rng_env_pkg;
         alarm[onu] = 0;
         send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 1);
         // a refused disable must not leave the ONU its ID
-        send(onu, MSG_DEACTIVATE);
+        if (!deact_out[onu]) send(onu, MSG_DEACTIVATE);
       end else if (op == 2 && state[onu] == STATE_DISABLED) begin
         state[onu] = STATE_FREE;
         send(8'hff, MSG_DISABLE, 0, 8, serial[onu], 8, 0);

@@ -983,6 +983,20 @@ module tb_rng #(
     settle("engine takes messages again");
     range_all();
     if (other >= 0) release_id(other);
+    // a lost ID whose deactivate is out gets no second one with its disable
+    bring_up(64'h5d5d_0003, onu);
+    if (onu < 0) return;
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < settings.lob_count; i++) token(onu, 2, 1);
+    command(onu, 1);
+    command(onu, 2);
+    discover(64'h5d5d_0004, other);
+    check(other != onu, $sformatf("ID %0d given out before its deactivate", onu));
+    ready_pct = 100;
+    settle("engine takes messages again");
+    range_all();
+    if (other >= 0) release_id(other);
     check_counters("disable and deactivate");
   endtask
 

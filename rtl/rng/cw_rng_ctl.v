@@ -174,6 +174,7 @@ module cw_rng_ctl #(
   reg        [          RNG_STATE_W-1:0] rng_job_state;
   reg                                    rng_job_aged;
   reg                                    rng_job_delay_out;
+  reg                                    rng_job_deact_out;
   reg        [          RNG_ENTRY_W-1:0] rng_entry;
   wire       [          RNG_ENTRY_W-1:0] rng_ram_rdata;
   wire                                   rng_any;
@@ -420,6 +421,7 @@ module cw_rng_ctl #(
       rng_job_state <= RNG_FREE;
       rng_job_aged <= 1'b0;
       rng_job_delay_out <= 1'b0;
+      rng_job_deact_out <= 1'b0;
       rng_entry <= {RNG_ENTRY_W{1'b0}};
     end else begin
       if (rng_start) begin
@@ -442,6 +444,7 @@ module cw_rng_ctl #(
         rng_job_state <= rng_state[rng_job_onu[ONU_ADDR_W-1:0]*RNG_STATE_W+:RNG_STATE_W];
         rng_job_aged <= rng_aged[rng_job_onu[ONU_ADDR_W-1:0]];
         rng_job_delay_out <= rng_delay_out[rng_job_onu[ONU_ADDR_W-1:0]];
+        rng_job_deact_out <= rng_deact_out[rng_job_onu[ONU_ADDR_W-1:0]];
       end
     end
   end
@@ -501,6 +504,7 @@ module cw_rng_ctl #(
       .rng_job_age           (rng_job_age),
       .rng_job_offset        (rng_job_offset),
       .rng_job_delay_out     (rng_job_delay_out),
+      .rng_job_deact_out     (rng_job_deact_out),
       .rng_job_stale         ((rng_ctx_stale != 4'd0) && (rng_ctx_onu == rng_job_onu)),
       .rng_entry             (rng_entry),
       .rng_x1_hold_active    (rng_x1_hold_active),

@@ -11,6 +11,7 @@ module cw_rng_decide (
     input  wire [  3:0] rng_job_age,
     input  wire [ 15:0] rng_job_offset,
     input  wire         rng_job_delay_out,
+    input  wire         rng_job_deact_out,
     input  wire         rng_job_stale,
     input  wire [129:0] rng_entry,
     input  wire         rng_x1_hold_active,
@@ -216,8 +217,9 @@ module cw_rng_decide (
             rng_n_msg_data =
                 message(CW_ONU_BROADCAST, RNG_MSG_DISABLE, {24'd0, 8'd1, swap8(rng_e_serial)});
             // The broadcast can be refused for its queue's depth, and the
-            // deactivate behind it cannot, so the ONU never keeps the ID.
-            rng_n_also = 1'b1;
+            // deactivate behind it cannot, so the ONU never keeps the ID. A
+            // lost ID may have its deactivate out already, which does the same.
+            rng_n_also = !rng_job_deact_out;
             if (rng_ctx != RNG_CTX_IDLE && rng_ctx_onu == rng_job_onu) begin
               rng_n_ctx_abort = 1'b1;
             end
