@@ -465,8 +465,12 @@ rng_msg_type              8     Message type (byte 1)
 rng_msg_payload           96    Message bytes 4 to 15, byte 4 in bits 7:0; the
                                 rest of the payload is zero
 msg_rng_valid             1     Pulse, no ready: an event about one of
-                                ranging's delay messages (0x42)
-msg_rng_onu               8     The delay's ONU
+                                ranging's delay (0x42) or deactivate (0x43)
+                                messages
+msg_rng_kind              1     0 a delay, 1 a deactivate, which gets one
+                                event only: 0 at its first transmission, or 2
+                                or 3 when it ends unsent
+msg_rng_onu               8     The message's ONU
 msg_rng_event             2     0 first transmission, 1 acknowledged, 2
                                 failed (retry limit, ONU reset, assignment or
                                 superseded), 3 refused

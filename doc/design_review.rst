@@ -679,17 +679,15 @@ rule that one of these cases ran into.
        bursts overlap. Fifteen corrections and one ranging delay out at once
        use the kept slots up as well.
      - serious
-     - Partly fixed (135ca6a, 750ed34). A ranging message now waits at
-       ``rng_msg_ready`` for a free slot instead of being refused. That is
-       enough only while (RETRY_LIMIT + 1) x TIMEOUT frames is shorter than
-       the ONU_COUNT frames for which a lost ID is held. In the 16-ONU build
-       at reset values (32 against 16 to 32 frames), or at 128 ONUs with
-       TIMEOUT 40, ID 20 can still be given out while its deactivate waits.
-       Open: keep a lost ID until its deactivate has gone out, with the
-       engine reporting a deactivate's first transmission as it does a
-       delay's.
-     - not yet covered (no test in the message engine or ranging documents
-       makes a deactivate wait for a slot)
+     - Fixed (135ca6a, 750ed34, f0b10e0, d1deaa7). A ranging message waits
+       at ``rng_msg_ready`` for a free slot instead of being refused. The
+       engine reports each deactivate once on ``msg_rng_kind``, at its first
+       transmission or at its end unsent, and ranging gives no ID out while
+       its deactivate has not been reported (*Reuse of an ONU ID*), at any
+       TIMEOUT, RETRY_LIMIT and ONU count.
+     - ``make test-rng`` (a lost ID freed by the sweep while its deactivate
+       waits at a stalled engine is not given out until the deactivate is
+       reported, in the 16-, 128- and 256-ONU runs)
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
@@ -790,11 +788,13 @@ rule that one of these cases ran into.
        start and come out negative, so every response in them is discarded
        as RANGE_ERROR.
      - minor
-     - Open. Queue each acknowledged frame and start, and move the tap's
-       reference when the aligner accepts the quiet descriptor with that
-       frame and start, rather than at the acknowledgment.
-     - not yet covered (``make test-rng`` has a software window's response
-       measured from its own start, with no ranging window before it)
+     - Fixed (f0b10e0). Ranging queues each acknowledged frame and start
+       (eight entries) and moves the tap's reference when the aligner accepts
+       the quiet descriptor with that frame and start, not at the
+       acknowledgment.
+     - ``make test-rng`` (a software window acknowledged in map *m* + 3
+       before the sub-windows of maps *m* + 1 and *m* + 2 of ranging's
+       window: every response is measured from its own window)
    * - R57
      - *Queues* (message protocol), after the slot wait of R50. The pool has
        no free slot, and a ranging deactivate waits with ``rng_msg_ready``
@@ -822,7 +822,13 @@ rule that one of these cases ran into.
        the enable message, whose ONU action does not make X forget its ID,
        so the next ONU given ID 7 shares it with X and their bursts overlap.
      - moderate
-     - Open. Never refuse a ranging disable for the broadcast queue's depth,
-       as for a delay or deactivate, or have the enable message make every
-       ONU with that serial number forget its ONU ID.
-     - not yet covered
+     - Fixed on ranging's side (f0b10e0, d1deaa7). A disable command also
+       sends a deactivate for the ID, which is never refused, unless the ID
+       (a lost one) has one out already, and the ID is not given out before
+       that deactivate is reported. X forgets ID 7 even when the disable is
+       refused, and is sent the disable again when it answers a window. A
+       refused enable still leaves X disabled and silent (a README known
+       issue), which loses no data and shares no ID.
+     - ``make test-rng`` (disable and enable with the engine stalled: the
+       deactivate follows the disable and the ID stays held until it is
+       reported). No test makes the broadcast queue refuse a disable

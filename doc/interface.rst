@@ -767,10 +767,24 @@ The allocator acknowledges every window it places, whether ranging or
 software (QUIET) asked for it, with the frame and first unit of the window's
 first sub-window (``bwa_quiet_ack``). Each ranging window has one rate, which
 ranging chooses by its QUIET_RATE register and passes with its request.
-Ranging measures every response from the
-window acknowledged last, so responses to a software window are ranged
-against that window's own start. An acknowledgment that comes while
-ranging's own request is up also answers that request.
+An acknowledgment that comes while ranging's own request is up also answers
+that request.
+
+Ranging measures every response from the start of its own window, whether
+ranging or software asked for it. It keeps each acknowledged window until
+the aligner accepts the quiet descriptor with that window's frame and first
+unit, and from then on measures every quiet sub-window from that window. The
+sub-windows of a window that are accepted after a later window's
+acknowledgment are therefore still measured from their own window. For
+example, at Teqd 2 ranging's window of 156,250 units from unit 60,000 is
+acknowledged in map *m*, and a software window is acknowledged in map *m* +
+3 before the aligner has accepted the sub-windows of maps *m* + 1 and *m* +
+2. A response in the sub-window at unit 0 of frame *m* + 1 is at distance
+18,125 units from its window's start. Up to eight acknowledged windows can
+wait for their first sub-window, and an acknowledgment beyond that is
+dropped. The allocator acknowledges a window before it publishes that map's
+descriptors, and the aligner accepts each descriptor before its window
+opens, so no more than Teqd + 2 windows wait.
 
 Round-trip time and equalization delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -875,9 +889,9 @@ grant that finds no burst within RANGE_TIMEOUT frames is also asked for again.
 A delay message that fails or is refused is sent again, with the same value,
 RANGE_TIMEOUT frame syncs later. Each new request and each delay sent again
 counts one retry, and when one more is needed after RANGE_RETRIES of them
-the ONU is sent a deactivate message and its ONU ID is freed. So every delay
-and every offset is applied exactly once, whatever message or acknowledgment
-is lost.
+the ONU is sent a deactivate message and its ONU ID is freed (see *Reuse of
+an ONU ID* for when it can be given out again). So every delay and every
+offset is applied exactly once, whatever message or acknowledgment is lost.
 
 Operation
 ~~~~~~~~~
@@ -914,6 +928,37 @@ it leaves operation, is sent a deactivate message and is lost. A lost ONU
 keeps its ONU ID for between ONU_COUNT and 2 x ONU_COUNT frames, so the
 reassembly sweep can close its open frames, and the ID is then freed. Its
 loss-of-burst alarm falls with it.
+
+Reuse of an ONU ID
+~~~~~~~~~~~~~~~~~~
+
+Ranging sends a deactivate message whenever it takes an ID from an ONU: when
+the ONU is stopped or loses its bursts, when its ranging fails, when its
+serial number answers a quiet window while it is in operation, and when it is
+disabled. A free ID is given to a new ONU only once the message engine has
+reported that ID's last deactivate, either at its first transmission or, for
+one that ended without ever being sent, at its failure or refusal. Until
+then the ONU that held the ID may still answer to it, because the deactivate
+can wait for a pool slot for as long as the CPU keeps the pool full. The
+state of the ID (free, as ONU_STATUS shows it) and ``rng_onu_down`` are not
+affected. A response that would have been given the ID takes the lowest free
+ID that has no deactivate waiting, or is dropped (DROPPED) when there is
+none. The rule holds for every TIMEOUT, RETRY_LIMIT and ONU count.
+
+For example, in the 16-ONU build ONU 3 loses its bursts while the pool has
+no free slot. Its deactivate waits at the message engine, and the sweep frees
+ID 3 between 16 and 32 frames later. A discovery response then gets ID 4 (if
+that is free), and ID 3 can be given out again once the deactivate has been
+sent.
+
+A disable command sends the disable message and then a deactivate message
+for the ONU's ID, unless the ID is a lost one whose deactivate has not been
+reported yet. The disable is a broadcast, which the message engine can
+refuse for its queue's depth, while the deactivate is never refused. A
+disabled ONU that missed its disable therefore still forgets its ID,
+answers the next quiet window and is sent the disable again (see the table
+of known serial numbers above), so a later enable never leaves two ONUs with
+one ID.
 
 ONU states
 ~~~~~~~~~~
@@ -957,11 +1002,7 @@ slot is free the engine holds ``rng_msg_ready`` low, and the message waits
 until an acknowledgment or a failure frees one. A broadcast from ranging is
 refused only at QUEUE_DEPTH + 1 messages, and a delay or deactivate from
 ranging is never refused, so that CPU messages cannot hold up activation. A
-deactivate then reaches the line before its ID can be given out again as
-long as a kept slot comes back sooner than a lost ID is freed: a ranging
-message ends within (RETRY_LIMIT + 1) x TIMEOUT frames (32 at the reset
-values), and a lost ID is held for at least ONU_COUNT frames. In the 16-ONU
-build at the reset values this does not hold. A refused message from
+refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
@@ -1414,6 +1455,11 @@ CPU has filled                               free, at the head of the queue
 CPU transfer while a ranging message waits   Taken at once and refused with a
 for a pool slot                              0x83 event; the ranging message
                                              gets the next free slot
+Discovery response against a free ID whose   The ID is skipped until the
+deactivate waits                             deactivate is reported; the
+                                             response takes another free ID
+Quiet window acknowledgment against the      Those sub-windows are measured
+later sub-windows of the window before       from their own window's start
 Offset of a ranging burst against the        Either order: an offset that
 acknowledgment of the delay                  comes first is judged by the rule
                                              for unacknowledged delays

@@ -73,8 +73,9 @@ A write to a read-only register answers with an error.
 A write to ONU_COMMAND while COMMAND_STATUS is 1, with an ONU ID of
 ONU_COUNT or more, or with command 0 or 3 answers with an error and is
 ignored. Disable moves any ONU that is not free or disabled to disabled and
-sends it the disable message. Enable moves a disabled ONU to free and sends
-the enable message. A command that does not fit the ONU's state is dropped
+sends the disable message, followed by a deactivate message for its ID
+unless a deactivate for that ID is still waiting.
+Enable moves a disabled ONU to free and sends the enable message. A command that does not fit the ONU's state is dropped
 without a message. Snapshot fields read 0 until the snapshot is taken, which
 happens within a few hundred cycles of the write, and the snapshot is not
 updated afterwards.

@@ -17,8 +17,10 @@ Module             Job
 ``cw_rng``         Top: frame count, event inputs, output levels
 ``cw_rng_disc``    Sub-window table, discovery queue, round-trip and delay
                    pipeline
-``cw_rng_ctl``     ONU table, job sequencer, event and message queues, first
-                   two compute stages
+``cw_rng_ctl``     ONU table, job sequencer, IDs held for a deactivate
+``cw_rng_queues``  Offset, missing burst, discovered ONU, event and message
+                   queues
+``cw_rng_filter``  First two compute stages: drift filter, hold, thresholds
 ``cw_rng_decide``  Third compute stage: what each job does
 ``cw_rng_look``    Free ID search and serial number look-up
 ``cw_rng_ctx``     Ranging context: grant request, timers, acknowledgment
@@ -85,13 +87,15 @@ A job takes six cycles and an idle one: read the entry, wait for the RAM,
 three compute stages, write the entry and the state with its message, and
 the gap that lets the free ID search catch up. A job sends at most
 one message and starts only while the message queue (four entries) has room
-for it, so a job never waits half-way. The sources, highest
-priority first:
+for it, so a job never waits half-way. The one exception is a disable
+command, which sends the disable in its write cycle and a deactivate for the
+same ID in its gap cycle. While a command waits, no job other than a
+snapshot starts unless the queue has room for two. The sources, highest priority first:
 
 ============== ================================================================
 Job            Work
 ============== ================================================================
-command        Disable or enable from ONU_COMMAND
+command        Disable (and deactivate) or enable from ONU_COMMAND
 offset         An arrival offset from the aligner (``usa_drift_*``)
 missing        A missing burst from the aligner's empty tokens
 snapshot       Copy one entry for the ONU_* registers
@@ -194,12 +198,19 @@ rate for every window or alternates them, so that on a PON with both rates
 ONUs of either rate are found. The message engine puts a
 message on the line at most three frames after it is handed over, so an ONU
 that has just started has the parameters before the window's first map.
-Clearing ENABLE or DISCOVERY during the wait drops the request. At every
-``bwa_quiet_ack``, also one for a window that software asked for, the
-window's frame and start become the reference for the following
-sub-windows. A period of at least
-8 frames keeps every sub-window descriptor of one window ahead of the next
-acknowledgment, so each sub-window is measured from its own window's start.
+Clearing ENABLE or DISCOVERY during the wait drops the request.
+
+Every ``bwa_quiet_ack``, also one for a window that software asked for,
+puts the window's frame and start into an eight-entry queue. The reference
+for measuring sub-windows moves only when the aligner accepts the quiet
+descriptor whose frame and start equal the oldest entry, and that entry then
+leaves the queue. We cannot move it at the acknowledgment, because a software
+window can be taken right behind one of ranging's and acknowledged while the
+aligner still has to accept the earlier window's later sub-windows (review
+case R56). The tap registers each accepted descriptor first and compares it
+with the queue head in the next cycle, and a descriptor that matches gets
+distance 0. The checker asserts that an acknowledgment never finds the queue
+full.
 
 Discovery pipeline
 ------------------
@@ -226,7 +237,7 @@ Delay messages
 --------------
 
 Every delay message that ranging hands over ends in exactly one event from
-the message engine (acknowledged, failed or refused), and a first
+the message engine (``msg_rng_kind`` 0: acknowledged, failed or refused), and a first
 transmission event comes before the first two. The first transmission goes
 straight to the context and is not queued; only the end events are. Ranging
 marks an ONU's bit when it hands over a delay and clears it at the end
@@ -251,6 +262,28 @@ from there. A correction that fails or is refused is sent again at once with
 the value in the entry. Only one failed or refused event is taken per frame,
 so that a queue that refuses is not hit every job.
 
+Deactivate messages and held IDs
+--------------------------------
+
+Every deactivate that ranging hands over sets the ID's bit in
+``rng_deact_out`` (flops, one per ID), and the free ID search skips every ID
+with its bit set. The message engine reports each deactivate exactly once,
+with ``msg_rng_kind`` set: event 0 at its first transmission, or event 2 or
+3 when it ends without ever having been sent. That event clears the bit
+directly, without a job, and is not queued. The state of the ID is not
+touched, so the sweep still frees a lost ID after one to two passes and a
+failed ranging or an enable still frees its ID at once. Only handing it to a
+new ONU waits. For example, with 16 ONUs and the pool kept full by the CPU,
+ONU 3 is lost and its deactivate waits at ``rng_msg_ready``. The sweep frees
+ID 3 some 16 to 32 frames later, a response then gets ID 4, and ID 3 is given
+out again after the deactivate's first transmission has been reported.
+
+An ID never has two deactivates out. It is not given out while one is out,
+a lost or free ID is not stopped again, and a disable command reads the bit
+in its data cycle and sends no deactivate after the disable when the ID
+(a lost one) already has one out. The checker asserts both rules and that
+every report finds its bit set.
+
 Known serial numbers
 --------------------
 
@@ -270,13 +303,16 @@ Limits
   sequence, about RANGE_DELAY plus Teqd plus three frames each, and twice that
   when the first ranging burst needs a correction. Sixteen ONUs found
   together therefore need 100 to 200 frames.
-* The outcome of a deactivate message is not reported to ranging. An ONU
-  that is lost or disabled is not granted, so its deactivate is never
-  acknowledged and fails after the message engine's retries.
+* Only a deactivate's first transmission (or its end unsent) is reported to
+  ranging. An ONU that is lost or disabled is not granted, so its deactivate
+  is never acknowledged and fails after the message engine's retries.
 * Refusals of ranging's broadcasts (parameters, assign, disable) are not
   reported. A refused assign is recovered when the ONU answers the next
   window, and a refused parameters message when the next window is asked
-  for.
+  for. A refused disable leaves the ONU without its ID through the
+  deactivate behind it, and the ONU is sent the disable again when it
+  answers a window. A refused enable leaves a disabled ONU silent, and
+  ranging cannot tell.
 * The frame counts of the context are 8 bits wide, so a grant asked for more
   than 127 frames after the delay's last transmission is taken for one asked
   before it and asked again.
@@ -328,6 +364,26 @@ Directed cases:
 * a serial number answering again while discovered (same ID, assign again),
   in operation (stopped), lost (dropped) and disabled (disable again);
 * ENABLE refused at Teqd 0 and DRIFT_HOLD's reset value of 8;
+* a lost ID whose deactivate waits at a stalled engine (``rng_msg_ready``
+  low) through the sweep that frees it: a response then gets another ID, and
+  the ID is given out again only after the deactivate is reported sent
+  (review case R50, at every ONU count including 16);
+* a disable and an enable while the engine is stalled: the deactivate
+  follows the disable and the ID stays out of use until it is reported, and
+  a lost ID with its deactivate out gets no second one with its disable
+  (review case R58);
+* a correction at Teqd 3 whose delay goes out one TC frame late, with
+  DRIFT_HOLD at its reset value: the delay's first transmission is reported
+  in frame *t* and its acknowledgment in *t* + 6 with age 6, and an offset
+  of 100 bits under the old delay arrives in every frame from *t* + 1 to *t*
+  + 7, the last frame in which such a burst can be measured. None of them
+  may correct or stop the ONU, and the same offset in frame *t* + 8 must be
+  filtered and correct, so the hold ends exactly DRIFT_HOLD frames after the
+  last transmission;
+* a software window acknowledged in map *m* + 3 before the aligner accepts
+  the sub-windows of maps *m* + 1 and *m* + 2 of ranging's window from unit
+  60,000 of map *m*: responses in all three are measured from their own
+  window's start (review case R56);
 * 24 back-to-back events that overflow the event queues (the count is checked
   against the bound given by the queue depth and job length);
 * activation frozen with events, responses and frame syncs arriving;
@@ -361,10 +417,10 @@ Results
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``make test-rng``               4 runs, 7,393 to 11,187 checks each, 0 failed
+``make test-rng``               4 runs, 8,619 to 13,352 checks each, 0 failed
 ``make target-rng``             20 seeds at 128 ONUs, 0 failed
 ``make verilate-rng``           seed 1 passes
-``make synth-unit UNIT=rng``    25,094 cells, 6,470 registers, slack 450 ps
-                                (404 ps with an ideal clock) at 360 MHz at
+``make synth-unit UNIT=rng``    26,972 cells, 6,925 registers, slack 261 ps
+                                (272 ps with an ideal clock) at 360 MHz at
                                 the slow corner
 =============================== ============================================
