@@ -90,7 +90,8 @@ one message and starts only while the message queue (four entries) has room
 for it, so a job never waits half-way. The one exception is a disable
 command, which sends the disable in its write cycle and a deactivate for the
 same ID in its gap cycle. While a command waits, no job other than a
-snapshot starts unless the queue has room for two. The sources, highest priority first:
+snapshot starts unless the queue has room for two. The sources, highest
+priority first:
 
 ============== ================================================================
 Job            Work
@@ -237,8 +238,8 @@ Delay messages
 --------------
 
 Every delay message that ranging hands over ends in exactly one event from
-the message engine (``msg_rng_kind`` 0: acknowledged, failed or refused), and a first
-transmission event comes before the first two. The first transmission goes
+the message engine (acknowledged, failed or refused, with ``msg_rng_kind``
+0), and a first transmission event comes before the first two. The first transmission goes
 straight to the context and is not queued; only the end events are. Ranging
 marks an ONU's bit when it hands over a delay and clears it at the end
 event, and it ignores an end event whose ONU has no bit set. Only the context
