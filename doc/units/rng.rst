@@ -333,7 +333,9 @@ the deframer (decoded discovery codewords, which go through the deframer's
 ``cw_usd_disc`` into ``cw_rng`` as in the top) and the message engine with
 random ``ready``. Unless a test plays the engine's events itself, each delay
 message is reported sent 8 cycles after it is taken and acknowledged 8
-cycles later. Its reference model in ``rng_env_pkg`` is written from the
+cycles later. Every deactivate is reported sent once the unit is idle after
+the stimulus that handed it over, and the allocator publishes each window's
+first sub-window right after its acknowledgment. Its reference model in ``rng_env_pkg`` is written from the
 interface specification. After every stimulus the testbench waits until the
 unit is idle and compares every message in order, the active and down level
 of every ONU, the loss-of-burst alarm and both requests; snapshots and all
@@ -406,9 +408,12 @@ A random phase of 600 steps follows, with ONU agents that have their own
 round-trip time and drift, random register settings, stale and failed
 responses, commands and backpressure. The bound checker
 (``dv/checkers/cw_rng_checker.sv``) asserts the request and message
-handshakes, room in every internal queue (the delay event queue included),
-the count of delay messages out against the per-ONU bits and its bound of
-16, a response either taken or its candidate checked, one job at a time with
+handshakes, room in every internal queue (the delay event queue and the
+queue of acknowledged windows included), the count of delay messages out
+against the per-ONU bits and its bound of 16, one deactivate out per ID at
+most, a report for every deactivate out and no ID given out while its
+deactivate is out, a response either taken or its candidate checked, one
+job at a time with
 table writes only in the write phase, the level rules and the configuration
 answer within 12 cycles.
 
