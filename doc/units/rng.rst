@@ -335,8 +335,8 @@ random ``ready``. Unless a test plays the engine's events itself, each delay
 message is reported sent 8 cycles after it is taken and acknowledged 8
 cycles later. Every deactivate is reported sent once the unit is idle after
 the stimulus that handed it over, and the allocator publishes each window's
-first sub-window right after its acknowledgment. Its reference model in ``rng_env_pkg`` is written from the
-interface specification. After every stimulus the testbench waits until the
+first sub-window right after its acknowledgment. Its reference model in
+``rng_env_pkg`` is written from the interface specification. After every stimulus the testbench waits until the
 unit is idle and compares every message in order, the active and down level
 of every ONU, the loss-of-burst alarm and both requests; snapshots and all
 counters are read through the registers and compared with the model. The
