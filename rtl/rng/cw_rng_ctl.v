@@ -348,7 +348,6 @@ module cw_rng_ctl #(
   assign rng_also_push = rng_job_active && rng_phase == PH_GAP && rng_w_also;
   assign rng_msg_room = (rng_enable && rng_cmd_valid) ? (rng_mq_count <= 3'd2) : (rng_mq_count <= 3'd3);
 
-
   // job selection, highest priority first
   // A new context waits until no older delay of its ONU is out, and a
   // response waits for the look-up to settle.
