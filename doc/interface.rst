@@ -783,10 +783,24 @@ The allocator acknowledges every window it places, whether ranging or
 software (QUIET) asked for it, with the frame and first unit of the window's
 first sub-window (``bwa_quiet_ack``). Each ranging window has one rate, which
 ranging chooses by its QUIET_RATE register and passes with its request.
-Ranging measures every response from the
-window acknowledged last, so responses to a software window are ranged
-against that window's own start. An acknowledgment that comes while
-ranging's own request is up also answers that request.
+An acknowledgment that comes while ranging's own request is up also answers
+that request.
+
+Ranging measures every response from the start of its own window, whether
+ranging or software asked for it. It keeps each acknowledged window until
+the aligner accepts the quiet descriptor with that window's frame and first
+unit, and from then on measures every quiet sub-window from that window. The
+sub-windows of a window that are accepted after a later window's
+acknowledgment are therefore still measured from their own window. For
+example, at Teqd 2 ranging's window of 156,250 units from unit 60,000 is
+acknowledged in map *m*, and a software window is acknowledged in map *m* +
+3 before the aligner has accepted the sub-windows of maps *m* + 1 and *m* +
+2. A response in the sub-window at unit 0 of frame *m* + 1 is at distance
+18,125 units from its window's start. Up to eight acknowledged windows can
+wait for their first sub-window, and an acknowledgment beyond that is
+dropped. The allocator acknowledges a window before it publishes that map's
+descriptors, and the aligner accepts each descriptor before its window
+opens, so no more than Teqd + 2 windows wait.
 
 Round-trip time and equalization delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -891,9 +905,9 @@ grant that finds no burst within RANGE_TIMEOUT frames is also asked for again.
 A delay message that fails or is refused is sent again, with the same value,
 RANGE_TIMEOUT frame syncs later. Each new request and each delay sent again
 counts one retry, and when one more is needed after RANGE_RETRIES of them
-the ONU is sent a deactivate message and its ONU ID is freed. So every delay
-and every offset is applied exactly once, whatever message or acknowledgment
-is lost.
+the ONU is sent a deactivate message and its ONU ID is freed (see *Reuse of
+an ONU ID* for when it can be given out again). So every delay and every
+offset is applied exactly once, whatever message or acknowledgment is lost.
 
 Operation
 ~~~~~~~~~
@@ -930,6 +944,37 @@ it leaves operation, is sent a deactivate message and is lost. A lost ONU
 keeps its ONU ID for between ONU_COUNT and 2 x ONU_COUNT frames, so the
 reassembly sweep can close its open frames, and the ID is then freed. Its
 loss-of-burst alarm falls with it.
+
+Reuse of an ONU ID
+~~~~~~~~~~~~~~~~~~
+
+Ranging sends a deactivate message whenever it takes an ID from an ONU: when
+the ONU is stopped or loses its bursts, when its ranging fails, when its
+serial number answers a quiet window while it is in operation, and when it is
+disabled. A free ID is given to a new ONU only once the message engine has
+reported that ID's last deactivate, either at its first transmission or, for
+one that ended without ever being sent, at its failure or refusal. Until
+then the ONU that held the ID may still answer to it, because the deactivate
+can wait for a pool slot for as long as the CPU keeps the pool full. The
+state of the ID (free, as ONU_STATUS shows it) and ``rng_onu_down`` are not
+affected. A response that would have been given the ID takes the lowest free
+ID that has no deactivate waiting, or is dropped (DROPPED) when there is
+none. The rule holds for every TIMEOUT, RETRY_LIMIT and ONU count.
+
+For example, in the 16-ONU build ONU 3 loses its bursts while the pool has
+no free slot. Its deactivate waits at the message engine, and the sweep frees
+ID 3 between 16 and 32 frames later. A discovery response then gets ID 4 (if
+that is free), and ID 3 can be given out again once the deactivate has been
+sent.
+
+A disable command sends the disable message and then a deactivate message
+for the ONU's ID, unless the ID is a lost one whose deactivate has not been
+reported yet. The disable is a broadcast, which the message engine can
+refuse for its queue's depth, while the deactivate is never refused. A
+disabled ONU that missed its disable therefore still forgets its ID,
+answers the next quiet window and is sent the disable again (see the table
+of known serial numbers above), so a later enable never leaves two ONUs with
+one ID.
 
 ONU states
 ~~~~~~~~~~
@@ -973,18 +1018,18 @@ slot is free the engine holds ``rng_msg_ready`` low, and the message waits
 until an acknowledgment or a failure frees one. A broadcast from ranging is
 refused only at QUEUE_DEPTH + 1 messages, and a delay or deactivate from
 ranging is never refused, so that CPU messages cannot hold up activation. A
-deactivate then reaches the line before its ID can be given out again as
-long as a kept slot comes back sooner than a lost ID is freed: a ranging
-message ends within (RETRY_LIMIT + 1) x TIMEOUT frames (32 at the reset
-values), and a lost ID is held for at least ONU_COUNT frames. In the 16-ONU
-build at the reset values this does not hold. A refused message from
+refused message from
 the CPU produces a 0x83 event and counts in REFUSED; it never lowers
 ``s_cpu_tready``. A message from ranging (``rng_msg_*``) is accepted or
 refused in the same way, with bit 0 of the event's status set. When a ranging
-message and a CPU transfer wait together, the ranging message goes first, and
-the engine lowers ``s_cpu_tready`` while it stores it (six pool writes and
-one queue operation, normally under 20 cycles). A ranging message that
-arrives during a CPU transfer waits for the end of that transfer.
+message that has a slot and a CPU transfer wait together, the ranging message
+goes first, and the engine lowers ``s_cpu_tready`` while it stores it (six
+pool writes and one queue operation, normally under 20 cycles). A ranging
+message that arrives during a CPU transfer waits for the end of that
+transfer. A ranging message that waits for a free slot does not hold the CPU
+channel: ``s_cpu_tready`` stays high, and every CPU transfer taken meanwhile
+is refused with a 0x83 event, because no slot it may take is free. The
+ranging message takes the first slot that comes back.
 
 A CPU transfer is checked before it is queued. It is discarded and counted in
 CPU_BAD, with no event, when ``tlast`` is not on the seventh beat (the
@@ -1003,6 +1048,17 @@ acknowledge the message ahead of it. The delay or deactivate then goes out at
 the next sweep with ``restart`` set, because the ONU may or may not have
 taken the message given up. It also releases a held ONU, again with
 ``restart`` set.
+
+The engine tells ranging what became of each delay and deactivate it
+accepted. A delay is reported at its first transmission and once more at its
+end, acknowledged (with the frame syncs since its last transmission), failed
+or refused. A deactivate is reported exactly once: at its first
+transmission, or, when it ends without ever having been sent, at that end
+(failed when an ID assignment gives it up, refused when its ONU ID is out of
+range). Nothing more is reported about a deactivate once it has been sent,
+since a lost ONU may never acknowledge it. Ranging keeps a lost ONU's ID
+until this report, so the deactivate is on the line before the ID can be
+given to another ONU, however long it waits for a pool slot.
 
 Sequence numbers and flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1119,25 +1175,53 @@ Broadcast messages
 ~~~~~~~~~~~~~~~~~~
 
 A message for ONU 0xFF joins the broadcast queue, which has the same depth
-limit. Each sweep sends every queued broadcast message, oldest first, before
-it visits any ONU. A broadcast message is sent once, is never acknowledged or
-retried, produces no event, and carries sequence number 0 and no flags.
+limit. The sweep sends broadcast messages oldest first, one at each of its
+broadcast steps (see *Messages per frame*). A broadcast message is sent once,
+is never acknowledged or retried, produces no event, and carries sequence
+number 0 and only the ``broadcast`` flag.
 
-An ONU assignment (0x41) therefore reaches the line ahead of the messages
-that follow it for the ONU it names. If the engine accepts the 0x41 after the
-current sweep has visited the broadcast queue, that ONU is skipped for the
-rest of the sweep, and the next sweep sends the 0x41 first and then the
-ONU's next message, both in the same TC frame or the 0x41 earlier.
+An ONU assignment (0x41) reaches the line ahead of the messages that follow
+it for the ONU it names. From the moment the engine accepts the 0x41 until
+the sweep has sent it, every ONU step for that ONU does nothing. The ONU's
+next message then goes out at its first ONU step after the 0x41, in the same
+TC frame as the 0x41 or a later one. A 0x41 that is refused holds nothing
+back.
 
 Messages per frame
 ~~~~~~~~~~~~~~~~~~
 
-A message is staged for the framer after its sweep, and a TC frame carries
-every message that is staged when its header is built, at most 16. The sweep
-of a frame visits the broadcast queue and then the ONUs, starting at ONU
-(*k* mod the number of ONUs) in frame *k* and wrapping around; it pauses while
-16 messages are staged or being read, so every ONU gets its turn within the
-frame unless more than about 16 messages per frame are wanted.
+A message is staged for the framer when the sweep requests it, and a TC
+frame carries every message that is staged when its header is built, at most
+16. A sweep starts at each frame sync, or at the end of the previous sweep
+when that one was still running at the sync. It makes 2 x ONU_COUNT steps,
+which alternate between the broadcast queue and the ONUs:
+
+   broadcast, ONU *s*, broadcast, ONU *s* + 1, ..., broadcast, ONU *s* - 1
+
+with ONU numbers modulo ONU_COUNT. The start *s* is 0 at the first frame
+sync after reset and moves on by one at every later sync, and a sweep takes
+the *s* of the last sync before it starts. A broadcast step sends the oldest
+broadcast message, if there is one. An ONU step sends the ONU's next message,
+sends the message in flight again or gives it up (see *Acknowledgment and
+retry*), or does nothing. The sweep pauses while 16 messages are staged or
+being read.
+
+For example, with 16 ONUs and *s* = 5, three broadcasts B1 to B3 queued, and
+one message each for ONUs 6 and 9, the sweep requests B1, B2, ONU 6's
+message, B3 and ONU 9's message, in that order. ONU 5's step and the
+broadcast steps after B3 request nothing.
+
+A sweep thus requests at most 2 x ONU_COUNT messages, and while the broadcast
+queue holds a message no two unicast messages follow each other. A CPU that
+keeps the broadcast queue full therefore takes at most every other message.
+A unicast message that can be sent (at the head of its queue, with no
+message in flight and the ONU neither held nor waiting for its assignment)
+is requested at the first step of its ONU, with at most 4 x ONU_COUNT - 3
+other messages requested in between. Since the framer takes 16 messages per
+TC frame, it is requested within ONU_COUNT / 4 + 1 frame syncs (5 in the
+16-ONU build, 33 at 128 ONUs), whatever the broadcast queue holds. A ranging
+delay or deactivate can be sent from the moment it is accepted, unless its
+ONU waits for its assignment.
 
 Upstream messages and discovery responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1384,6 +1468,14 @@ CPU transfer against the last 16 free pool   Refused with a 0x83 event; the
 slots                                        slots stay for ranging's messages
 Ranging delay or deactivate for a queue the  Accepted while a pool slot is
 CPU has filled                               free, at the head of the queue
+CPU transfer while a ranging message waits   Taken at once and refused with a
+for a pool slot                              0x83 event; the ranging message
+                                             gets the next free slot
+Discovery response against a free ID whose   The ID is skipped until the
+deactivate waits                             deactivate is reported; the
+                                             response takes another free ID
+Quiet window acknowledgment against the      Those sub-windows are measured
+later sub-windows of the window before       from their own window's start
 Offset of a ranging burst against the        Either order: an offset that
 acknowledgment of the delay                  comes first is judged by the rule
                                              for unacknowledged delays

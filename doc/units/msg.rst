@@ -24,8 +24,11 @@ Module             Job
 ``cw_msg``         Top: frame number, message pool, wiring
 ``cw_msg_ingress`` CPU transfers and ranging messages into pool slots, checks,
                    enqueue requests
-``cw_msg_queue``   Per-queue state, free list, acknowledgments, ONU resets,
-                   per-frame sweep, events
+``cw_msg_queue``   Per-queue state and link RAMs, operation select and write
+                   back, acknowledgment buffer, events
+``cw_msg_decide``  Decision of one queue operation
+``cw_msg_sweep``   Per-frame sweep order
+``cw_msg_free``    Free slot list and the delay before a slot's reuse
 ``cw_msg_egress``  Pool reads for transmit requests, byte patching, staging
                    for the framer and its count
 ``cw_msg_cpu_out`` Event, discovery and upstream buffers, transfers to the
@@ -53,10 +56,13 @@ usd_msg_*          in/out       Upstream message beats; ready is always high
                                 once initialized
 usd_disc_*         in           Discovery responses (pulses)
 rng_msg_*          in/out       Ranging messages (ready/valid)
-msg_rng_valid      out    1     Pulse: an event about a ranging delay message
+msg_rng_valid      out    1     Pulse: an event about a ranging delay or
+                                deactivate message
 msg_rng_onu        out    8     Its ONU
 msg_rng_event      out    2     0 first transmission, 1 acknowledged, 2
                                 failed, 3 refused
+msg_rng_kind       out    1     0 the event is about a delay, 1 about a
+                                deactivate
 msg_rng_age        out    4     Acknowledged: frame syncs since the sweep of
                                 the last transmission, at most 15
 msg_cfg_*          in/out       Configuration port, unit 9
@@ -69,11 +75,11 @@ Pool and queues
 A message occupies one slot of the pool RAM (2,048 words of 64 bits, eight
 words per slot, six of them used), stored as the CPU sent it. Each queue is a
 linked list through a link RAM of 256 entries. The state of each of the
-ONU_COUNT + 1 queues is one 54-bit word in a two-port RAM: head, tail, count
+ONU_COUNT + 1 queues is one 64-bit word in a two-port RAM: head, tail, count
 (5 bits, since ranging may add two urgent messages to 15 queued ones),
 the in-flight flag with its sequence number, restart flag, retries and
-time stamp, the next sequence number, the pending restart, the held flag and
-the flag that keeps an ONU out of the sweep in which its assignment came in.
+time stamp, the next sequence number, the pending restart, the held flag,
+and the wait flag with the broadcast number of the ONU's ID assignment.
 Free slots sit in a RAM FIFO. A slot that a queue operation frees waits 20
 cycles in a delay line before it returns to that FIFO, because the egress
 may still be reading it for a retransmission requested just before the
@@ -106,21 +112,38 @@ at ``rng_msg_ready`` for a free slot instead of being refused: slots come
 back as messages end, within (RETRY_LIMIT + 1) x TIMEOUT frames, well
 before a lost ONU's ID is freed.
 
-The queue decision also tells ranging about its delay messages, which a
-per-slot bit marks. It reports the first transmission (the sweep that sends
-the message for the first time), the acknowledgment with the frame syncs
-since the sweep of the last transmission (``msg_rng_age``), the failure for
-any reason (retry limit, ONU reset, assignment, superseded) and the refusal.
-Every delay thus ends in exactly one of the last three. The events come from
-the queue decision, at most one per operation, and ranging keeps a queue
-deep enough for them, so there is no ready.
+The queue decision also tells ranging about its delay and deactivate
+messages, which two per-slot bits mark. For a delay (``msg_rng_kind`` 0) it
+reports the first transmission (the sweep that sends the message for the
+first time), the acknowledgment with the frame syncs since the sweep of the
+last transmission (``msg_rng_age``), the failure for any reason (retry limit,
+ONU reset, assignment, superseded) and the refusal. Every delay thus ends in
+exactly one of the last three. A deactivate (``msg_rng_kind`` 1) gets exactly
+one event: the first transmission (event 0), or, when it ends without ever
+having been sent, its failure (event 2, given up by an ID assignment) or
+refusal (event 3). Once a deactivate has been sent, its acknowledgment or
+failure is not reported, because a lost ONU may never answer. Ranging holds
+a lost ID until it has seen this event, so that a deactivate waiting for a
+slot or for the sweep cannot let the ID be given out again. The events come
+from the queue decision, at most one per operation, and ranging keeps a
+queue deep enough for them, so there is no ready.
 
 At four cycles per operation the unit handles a CPU message every seven
 cycles, every burst header and the sweep with a large margin. The sweep
-starts at each frame sync (or as soon as the previous one ends), stays on the
-broadcast queue until it is empty, then visits every ONU from ONU
-(*k* mod ONU_COUNT) on, and waits before each step until the egress has room
-for one more message.
+starts at each frame sync (or as soon as the previous one ends) and takes
+the broadcast queue and the next ONU in turns, starting at the ONU that the
+frame's rotation gives, so a CPU that keeps the broadcast queue full gets at
+most every other message. It waits before each step until the egress has
+room for one more message. A sweep of 128 ONUs is 256 operations, about
+1,000 cycles when the egress has room.
+
+An ID assignment must reach the line before the ONU's next message. We
+number the broadcasts as they are queued and sent (two 10-bit counters), and
+the assignment's reset operation stores the 0x41's number and a wait flag in
+the ONU's state word. An ONU step passes over the ONU while that number is
+still among the queued broadcasts. Between the 0x41 going out and the ONU's
+next step at most 2 x ONU_COUNT broadcasts are sent, so the 10-bit numbers
+cannot wrap onto a queued one.
 
 Ingress and egress
 ------------------
@@ -135,9 +158,11 @@ the data beats into it and, at ``tlast``, sends one enqueue request that
 says whether the transfer was good. The operation unit then links the slot
 into its queue, refuses it with a 0x83 event, or frees it and counts a bad
 transfer. A ranging message is written as six words (bytes 0 to 15 from its
-fields, zeros after) between CPU transfers, ahead of a waiting transfer.
-``s_cpu_tready`` is low while a request waits and while the event buffer
-lacks room for one refusal.
+fields, zeros after) between CPU transfers, ahead of a waiting transfer,
+once a slot is free for it. ``s_cpu_tready`` is low while a request waits,
+while a ranging message that has a slot is taken, and while the event buffer
+lacks room for one refusal. A ranging message that waits for a slot does not
+close it, so the CPU's transfers are still taken (and refused).
 
 The egress reads the six words of each transmit request at one word per
 cycle, puts the ONU ID, sequence number and flags (bit 1 marks a broadcast)
@@ -204,9 +229,9 @@ assign_reset             Ranging 0x41 ahead of a CPU transfer: the in-flight
                          bits, the next one restarts the sequence
 supersede                A ranging delay gives up the unacknowledged message,
                          passes a queued one and restarts the sequence
-assign_order             A 0x41 accepted after the broadcast visit, alone and
-                         behind two CPU broadcasts, reaches the line before
-                         the delay that follows it
+assign_order             A 0x41 accepted in mid-sweep, alone and behind two
+                         CPU broadcasts, reaches the line before the delay
+                         that follows it
 kept_slots               Without sweeps the CPU fills 240 slots and is
                          refused there, unicast and broadcast, while a
                          ranging delay still takes one of the 16 kept slots
@@ -221,6 +246,18 @@ upstream_backpressure    20 upstream messages and 6 discovery responses
 reset_mid_traffic        ``rst_n`` while CPU transfers and upstream messages
                          flow: ports closed, pool, stream and counters clear,
                          ports open in the first ready cycle, messages flow
+deactivate_events        A deactivate to a silent ONU gives one
+                         first-transmission event and none at its failure;
+                         one given up by an assignment before the sweep gives
+                         one failure event
+ranging_wait_open        The pool full and a ranging deactivate waiting for
+                         a slot: ``s_cpu_tready`` stays high, a CPU transfer
+                         is taken and refused with 0x83
+broadcast_flood          The CPU keeps the broadcast queue full while
+                         ranging sends eight delays: each is sent within
+                         ONU_COUNT / 4 + 1 frame syncs, no two unicast
+                         messages meet on the line, broadcasts keep at least
+                         half the line
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU
@@ -244,9 +281,5 @@ Limits
 * The sequence can alias only after 255 consecutive failures of one ONU whose
   headers still arrive, each followed by an ONU reset.
 * At most 16 messages go out per frame.
-* Only delay messages are reported to ranging. A deactivate to an ONU that is
-  no longer granted is never acknowledged and fails after the retries.
-* A CPU that keeps the broadcast queue full keeps the sweep on it, and with
-  16 messages per frame the unicast messages wait, ranging's delays included.
-  No test drives this for long; ``test-act-refused`` floods it only until the
-  first refusal.
+* A deactivate to an ONU that is no longer granted is never acknowledged and
+  fails after the retries. Ranging hears only of its first transmission.

@@ -68,6 +68,7 @@ module tb_rng #(
   logic [          7:0] rng_msg_type;
   logic [         95:0] rng_msg_payload;
   logic                 msg_rng_valid = 1'b0;
+  logic                 msg_rng_kind = 1'b0;
   logic [          7:0] msg_rng_onu = '0;
   logic [          1:0] msg_rng_event = '0;
   logic [          3:0] msg_rng_age = '0;
@@ -140,6 +141,7 @@ module tb_rng #(
       .rng_msg_type     (rng_msg_type),
       .rng_msg_payload  (rng_msg_payload),
       .msg_rng_valid    (msg_rng_valid),
+      .msg_rng_kind     (msg_rng_kind),
       .msg_rng_onu      (msg_rng_onu),
       .msg_rng_event    (msg_rng_event),
       .msg_rng_age      (msg_rng_age),
@@ -188,16 +190,20 @@ module tb_rng #(
 
   // Message engine: random ready, every message recorded. Unless a test
   // plays the engine's events itself, each delay message is sent at once
-  // and acknowledged in the same frame.
+  // and acknowledged in the same frame, and every deactivate taken is
+  // reported sent once the unit is idle.
   typedef struct {
     longint due;
     int onu;
     int kind;
     int age;
+    bit deactivate;
   } engine_event_t;
   engine_event_t engine_events[$];
   bit engine_auto = 1'b1;
+  bit deact_auto = 1'b1;
   int delays_taken[256];
+  int deacts_taken[$];
 
   always @(posedge clk) begin
     rng_msg_ready <= ($urandom_range(99) < ready_pct);
@@ -208,10 +214,11 @@ module tb_rng #(
       if (rng_msg_type == MSG_EQD) begin
         delays_taken[rng_msg_onu]++;
         if (engine_auto) begin
-          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0});
-          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0});
+          engine_events.push_back('{cycle + 8, rng_msg_onu, EV_SENT, 0, 1'b0});
+          engine_events.push_back('{cycle + 16, rng_msg_onu, EV_ACKED, 0, 1'b0});
         end
       end
+      if (rng_msg_type == MSG_DEACTIVATE) deacts_taken.push_back(rng_msg_onu);
     end
   end
 
@@ -222,6 +229,7 @@ module tb_rng #(
     end else if (engine_events.size() != 0 && engine_events[0].due <= cycle) begin
       automatic engine_event_t e = engine_events.pop_front();
       msg_rng_valid <= 1'b1;
+      msg_rng_kind  <= e.deactivate;
       msg_rng_onu   <= e.onu[7:0];
       msg_rng_event <= e.kind[1:0];
       msg_rng_age   <= e.age[3:0];
@@ -230,10 +238,17 @@ module tb_rng #(
 
   // an event from the engine, as a test plays it
   task automatic engine_event(int onu, int kind, int age = 0);
-    engine_events.push_back('{cycle, onu, kind, age});
+    engine_events.push_back('{cycle, onu, kind, age, 1'b0});
     if (kind == EV_SENT) model.engine_sent(onu);
     else model.engine_end(onu, kind, age);
     settle("message engine event");
+  endtask
+
+  // the engine's one event about a deactivate: sent, failed or refused
+  task automatic deact_event(int onu, int kind);
+    engine_events.push_back('{cycle, onu, kind, 0, 1'b1});
+    model.deact_end(onu);
+    settle("deactivate event");
   endtask
 
   // configuration port
@@ -278,27 +293,41 @@ module tb_rng #(
 
   // wait until nothing moves, then compare with the model
   task automatic settle(string what);
-    int still = 0;
-    while (still < 16) begin
-      @(posedge clk);
-      // a response held for the next frame's assign budget counts as idle
-      if (u_dut.u_ctl.rng_job_active || rng_msg_valid || usd_disc_valid ||
-          engine_events.size() != 0 || msg_rng_valid ||
-          ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
-           !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
-        still = 0;
-      else still++;
+    int still;
+    bit stalled = (ready_pct == 0);
+    forever begin
+      still = 0;
+      while (still < 16) begin
+        @(posedge clk);
+        // A response held for the next frame's assign budget counts as idle,
+        // and so does a message while the engine takes none.
+        if (u_dut.u_ctl.rng_job_active || (rng_msg_valid && !stalled) || usd_disc_valid ||
+            engine_events.size() != 0 || msg_rng_valid ||
+            ((u_dut.u_disc.rng_busy || u_dut.u_disc.rng_q_valid) &&
+             !(u_dut.u_disc.rng_res_valid && !u_dut.u_ctl.rng_assign_room)))
+          still = 0;
+        else still++;
+      end
+      if (!deact_auto || deacts_taken.size() == 0) break;
+      foreach (deacts_taken[i]) begin
+        engine_events.push_back('{cycle, deacts_taken[i], EV_SENT, 0, 1'b1});
+        model.deact_end(deacts_taken[i]);
+      end
+      deacts_taken.delete();
     end
-    check(seen.size() == model.expected.size(), $sformatf("%s: %0d messages, expected %0d", what,
-                                                          seen.size(), model.expected.size()));
-    while (seen.size() > 0 && model.expected.size() > 0) begin
-      rng_message got = seen.pop_front();
-      rng_message want = model.expected.pop_front();
-      check(got.image() == want.image(), $sformatf("%s: message %s, expected %s", what, got.image(),
-                                                   want.image()));
+    // messages held back by a stalled engine are compared once it takes them
+    if (!stalled) begin
+      check(seen.size() == model.expected.size(), $sformatf("%s: %0d messages, expected %0d", what,
+                                                            seen.size(), model.expected.size()));
+      while (seen.size() > 0 && model.expected.size() > 0) begin
+        rng_message got = seen.pop_front();
+        rng_message want = model.expected.pop_front();
+        check(got.image() == want.image(), $sformatf("%s: message %s, expected %s", what, got.image(),
+                                                     want.image()));
+      end
+      seen.delete();
+      model.expected.delete();
     end
-    seen.delete();
-    model.expected.delete();
     for (int onu = 0; onu < ONU_COUNT; onu++) begin
       if (rng_onu_active[onu] != model.active(onu) || rng_onu_down[onu] != model.down(onu)) begin
         check(0, $sformatf("%s: ONU %0d active %0b down %0b, model state %0d", what, onu, rng_onu_active[onu],
@@ -333,7 +362,10 @@ module tb_rng #(
   endtask
 
   // stimulus: allocator
-  task automatic quiet_ack(int start);
+  // The allocator publishes a window's first sub-window right after its
+  // acknowledgment; a test may hold it back.
+  task automatic quiet_ack(int start, bit first_sub = 1);
+    int unused;
     @(posedge clk);
     bwa_quiet_ack   <= 1'b1;
     bwa_quiet_frame <= frame[15:0];
@@ -342,6 +374,7 @@ module tb_rng #(
     bwa_quiet_ack <= 1'b0;
     model.quiet_ack(frame, start);
     settle("quiet acknowledgment");
+    if (first_sub) descriptor(1, frame, start, unused);
   endtask
 
   task automatic range_ack();
@@ -857,6 +890,194 @@ module tb_rng #(
     check_counters("known serial");
   endtask
 
+  // a discovered ONU ranged on time
+  task automatic bring_up(longint unsigned serial, output int onu);
+    discover(serial, onu);
+    if (onu < 0) return;
+    tick();
+    grant_ranging(onu);
+    offset(onu, 0);
+    check(model.state[onu] == STATE_OPERATION, $sformatf("ONU %0d not in operation", onu));
+  endtask
+
+  // every ONU waiting for ranging, in the order the context takes them
+  task automatic range_all();
+    for (int guard = 0; guard < 16 && model.ctx != 0; guard++) begin
+      int n = model.ctx_onu;
+      grant_ranging(n);
+      offset(n, 0);
+    end
+    check(model.ctx == 0 && model.discovered.size() == 0, "ONUs left waiting for ranging");
+  endtask
+
+  // disable and enable, which leaves the ID free
+  task automatic release_id(int onu);
+    command(onu, 1);
+    command(onu, 2);
+  endtask
+
+  function automatic int lowest_free();
+    for (int n = 0; n < ONU_COUNT; n++) if (model.state[n] == STATE_FREE && !model.deact_out[n]) return n;
+    return -1;
+  endfunction
+
+  // A lost ID whose deactivate waits for a pool slot (the engine holds its
+  // ready low) is not given out, even once the sweep has freed it. The first
+  // transmission of the deactivate releases it.
+  task automatic test_deactivate_wait();
+    int onu, low, other, third, frames;
+    int extra[$];
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    low = lowest_free();
+    bring_up(64'h50de_0001, onu);
+    if (onu < 0) return;
+    check(onu == low, $sformatf("ONU given ID %0d, lowest free %0d", onu, low));
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < settings.lob_count; i++) token(onu, 2, 1);
+    check(model.state[onu] == STATE_LOST && model.deact_out[onu], "ONU not lost with its deactivate out");
+    frames = 0;
+    while (model.state[onu] != STATE_FREE && frames < 3 * ONU_COUNT) begin
+      tick();
+      frames++;
+    end
+    check(model.state[onu] == STATE_FREE, "lost ONU not freed by the sweep");
+    check(rng_msg_valid && rng_msg_type == MSG_DEACTIVATE && rng_msg_onu == onu,
+          "the deactivate does not wait at the engine");
+    snapshot(onu);
+    discover(64'h50de_0002, other);
+    check(other != onu, $sformatf("ID %0d given out while its deactivate waits", onu));
+    snapshot(onu);
+    ready_pct = 100;
+    settle("engine takes messages again");
+    check(!model.deact_out[onu], "deactivate not reported sent");
+    // the sweep may have freed lower IDs meanwhile, which go first
+    third = -1;
+    for (int tries = 0; tries < 4 && third != onu; tries++) begin
+      tick();
+      discover(64'h50de_0003 + tries, third);
+      if (third >= 0) extra.push_back(third);
+    end
+    check(third == onu, $sformatf("ID %0d not given out after its deactivate, got %0d", onu, third));
+    range_all();
+    if (other >= 0) release_id(other);
+    foreach (extra[i]) release_id(extra[i]);
+    check_counters("deactivate wait");
+  endtask
+
+  // A disable is followed by a deactivate for the ID, which the engine
+  // never refuses, and the ID stays out of use until that deactivate is out.
+  task automatic test_disable_deactivate();
+    int onu, other;
+    bring_up(64'h5d5d_0001, onu);
+    if (onu < 0) return;
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    command(onu, 1);
+    command(onu, 2);
+    check(model.state[onu] == STATE_FREE && model.deact_out[onu], "enabled ID not held for its deactivate");
+    discover(64'h5d5d_0002, other);
+    check(other != onu, $sformatf("ID %0d given out before its deactivate", onu));
+    ready_pct = 100;
+    settle("engine takes messages again");
+    range_all();
+    if (other >= 0) release_id(other);
+    // a lost ID whose deactivate is out gets no second one with its disable
+    bring_up(64'h5d5d_0003, onu);
+    if (onu < 0) return;
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < settings.lob_count; i++) token(onu, 2, 1);
+    command(onu, 1);
+    command(onu, 2);
+    discover(64'h5d5d_0004, other);
+    check(other != onu, $sformatf("ID %0d given out before its deactivate", onu));
+    ready_pct = 100;
+    settle("engine takes messages again");
+    range_all();
+    if (other >= 0) release_id(other);
+    check_counters("disable and deactivate");
+  endtask
+
+  // A correction at Teqd 3 whose delay goes out one TC frame late, with
+  // DRIFT_HOLD at its reset value. The sweep of frame t sends it, the ONU
+  // applies it from upstream frame t + 4, and bursts under the old delay are
+  // measured up to frame t + Teqd + 4. Every offset of the old delay through
+  // frame t + 7 must be held (no second correction, and 100 >>> 3 stays under
+  // DRIFT_THRESHOLD2), and the same offset in frame t + 8 is filtered again
+  // and corrects.
+  task automatic test_late_delay();
+    int onu, delays, corrections;
+    check_register(REG_HOLD, 8, "DRIFT_HOLD");
+    settings.teqd = 3;
+    cfg_teqd = 2'd3;
+    bring_up(64'h1a7e_0001, onu);
+    if (onu < 0) return;
+    engine_auto = 1'b0;
+    model.auto_ack = 0;
+    offset(onu, 100);
+    check(model.delay_out[onu], "no correction for 100 bits");
+    delays = delays_taken[onu];
+    corrections = model.counters["CORRECTIONS"];
+    tick();
+    engine_event(onu, EV_SENT);
+    for (int k = 1; k <= 7; k++) begin
+      tick();
+      offset(onu, 100);
+      if (k == 6) engine_event(onu, EV_ACKED, 6);
+    end
+    check(delays_taken[onu] == delays && model.counters["CORRECTIONS"] == corrections,
+          "an offset under the old delay was filtered inside the hold");
+    check(rng_onu_active[onu], "ONU stopped inside the hold");
+    tick();
+    offset(onu, 100);
+    check(delays_taken[onu] == delays + 1 && model.counters["CORRECTIONS"] == corrections + 1,
+          "the offset after the hold was not filtered");
+    engine_event(onu, EV_SENT);
+    engine_event(onu, EV_ACKED, 0);
+    engine_auto = 1'b1;
+    model.auto_ack = 1;
+    release_id(onu);
+    settings.teqd = 1;
+    cfg_teqd = 2'd1;
+    check_counters("late delay");
+  endtask
+
+  // A software window acknowledged in map m + 3, behind ranging's window of
+  // maps m to m + 2, before the aligner has taken the sub-windows of m + 1
+  // and m + 2. Those are measured from ranging's window start, and the
+  // software window's from its own.
+  task automatic test_window_behind();
+    int base, s1, s2, s3;
+    int onus[3];
+    longint unsigned serials[3] = '{64'hb0b0_0001, 64'hb0b0_0002, 64'hb0b0_0003};
+    set_control(1, 0);
+    if (rng_quiet_req) quiet_ack(1000);
+    base = frame;
+    quiet_ack(60000);
+    frame = base + 3;
+    quiet_ack(30000, 0);
+    descriptor(1, base + 1, 0, s1);
+    descriptor(1, base + 2, 0, s2);
+    descriptor(1, base + 3, 30000, s3);
+    // each response 5,000 bits of round trip at 16 bits per unit
+    response(s1, 1000, serials[0], 18125 * 16 + 1000 - 5000, 0);
+    response(s2, 1000, serials[1], 96250 * 16 + 1000 - 5000, 0);
+    response(s3, 6000, serials[2], 1000, 0);
+    tick();
+    foreach (serials[i]) begin
+      onus[i] = onu_of(serials[i]);
+      check(onus[i] >= 0 && model.eqd[onus[i]] == target_bits(0) - 5000,
+            $sformatf("response %0d not measured from its own window", i));
+    end
+    range_all();
+    foreach (onus[i]) if (onus[i] >= 0) release_id(onus[i]);
+    frame = base;
+    quiet_ack(1000);
+    check_counters("window behind");
+  endtask
+
   task automatic test_loss_of_burst();
     int lost_at;
     // ONU 1: three missing, one found, then four missing
@@ -1172,6 +1393,10 @@ module tb_rng #(
     test_drift_step_in_hold();
     test_delay_events();
     test_known_serial();
+    test_deactivate_wait();
+    test_disable_deactivate();
+    test_late_delay();
+    test_window_behind();
     test_overflow();
     test_freeze();
     test_window_rules();

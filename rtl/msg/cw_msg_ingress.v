@@ -4,7 +4,8 @@
 // transfer still ends in a request, so that its slot comes back. Ranging goes
 // first between CPU transfers, and nothing new is taken while a request waits.
 module cw_msg_ingress #(
-    parameter ONU_COUNT = 128
+    parameter ONU_COUNT  = 128,
+    parameter KEPT_SLOTS = 16
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -37,13 +38,14 @@ module cw_msg_ingress #(
     output reg         msg_enq_urgent,
     output reg         msg_enq_bcast,
     output reg         msg_enq_delay,
+    output reg         msg_enq_deactivate,
     output reg  [ 7:0] msg_enq_assign_onu
 );
 
   `include "cw_msg_defs.vh"
 
   localparam [8:0] ONU_LIMIT = ONU_COUNT[8:0];
-  localparam [8:0] KEPT = MSG_KEPT_SLOTS[8:0];
+  localparam [8:0] KEPT = KEPT_SLOTS[8:0];
 
   localparam [1:0] ING_IDLE = 2'd0;
   localparam [1:0] ING_CPU = 2'd1;
@@ -59,6 +61,7 @@ module cw_msg_ingress #(
   reg  [ 7:0] ing_rng_type;
 
   wire        ing_open;
+  wire        ing_rng_go;
   wire        ing_take_rng;
   wire        ing_take_cpu;
   wire        ing_cpu_beat;
@@ -71,11 +74,14 @@ module cw_msg_ingress #(
   wire        ing_cpu_slot;
 
   assign ing_open = msg_ready && (ing_state == ING_IDLE) && !msg_enq_valid && msg_room;
+
   // A ranging message waits for a free slot rather than being refused, so a
-  // deactivate is never lost to a full pool.
-  assign ing_take_rng = ing_open && rng_msg_valid && (msg_free_valid || !ing_onu_ok_rng);
+  // deactivate is never lost to a full pool. While it waits, CPU transfers
+  // are still taken and refused, so the CPU channel never blocks.
+  assign ing_rng_go = rng_msg_valid && (msg_free_valid || !ing_onu_ok_rng);
+  assign ing_take_rng = ing_open && ing_rng_go;
   assign rng_msg_ready = ing_take_rng;
-  assign s_cpu_tready = (ing_open && !rng_msg_valid) || (ing_state == ING_CPU) ||
+  assign s_cpu_tready = (ing_open && !ing_rng_go) || (ing_state == ING_CPU) ||
       (ing_state == ING_DRAIN);
   assign ing_cpu_beat = s_cpu_tvalid && s_cpu_tready;
   assign ing_take_cpu = ing_cpu_beat && (ing_state == ING_IDLE);
@@ -91,7 +97,7 @@ module cw_msg_ingress #(
       ({1'b0, rng_msg_payload[71:64]} < ONU_LIMIT);
 
   // A slot is taken at the header of every transfer and ranging message. A
-  // CPU transfer leaves the last MSG_KEPT_SLOTS free slots to ranging.
+  // CPU transfer leaves the last KEPT_SLOTS free slots to ranging.
   assign ing_cpu_slot = (msg_free_count > KEPT);
   assign msg_free_pop = msg_free_valid && ((ing_take_cpu && ing_cpu_slot) ||
       (ing_take_rng && ing_onu_ok_rng));
@@ -181,6 +187,7 @@ module cw_msg_ingress #(
       msg_enq_urgent <= ing_unicast_rng;
       msg_enq_bcast <= ing_bcast_rng;
       msg_enq_delay <= (rng_msg_type == MSG_TYPE_DELAY);
+      msg_enq_deactivate <= (rng_msg_type == MSG_TYPE_DEACTIVATE);
       msg_enq_assign_onu <= rng_msg_payload[71:64];
       ing_rng_payload <= rng_msg_payload;
       ing_rng_type <= rng_msg_type;
@@ -194,6 +201,7 @@ module cw_msg_ingress #(
       msg_enq_urgent <= 1'b0;
       msg_enq_bcast <= ing_bcast_cpu;
       msg_enq_delay <= 1'b0;
+      msg_enq_deactivate <= 1'b0;
     end else if ((ing_state == ING_CPU) && ing_cpu_beat && s_cpu_tlast) begin
       msg_enq_bad <= !(ing_ok && (ing_beat == 3'd6));
     end else if ((ing_state == ING_DRAIN) && ing_cpu_beat && s_cpu_tlast) begin

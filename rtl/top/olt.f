@@ -76,6 +76,8 @@
 ../rng/cw_rng_ctx.v
 ../rng/cw_rng_quiet.v
 ../rng/cw_rng_decide.v
+../rng/cw_rng_filter.v
+../rng/cw_rng_queues.v
 ../rng/cw_rng_ctl.v
 ../rng/cw_rng.v
 ../aes/cw_aes_sbox.v
@@ -87,6 +89,9 @@
 ../aes/cw_aes_us.v
 ../aes/cw_aes.v
 ../msg/cw_msg_ingress.v
+../msg/cw_msg_sweep.v
+../msg/cw_msg_decide.v
+../msg/cw_msg_free.v
 ../msg/cw_msg_queue.v
 ../msg/cw_msg_egress.v
 ../msg/cw_msg_cpu_out.v
