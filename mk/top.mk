@@ -21,9 +21,14 @@ TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
 	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
+# Resets in mid-transfer on each port, pad bytes at 25 Gb/s, and an ONU
+# disabled while lost with its loss-of-burst alarm
+TOP_PORT_TESTS := port_reset_ds port_reset_us port_reset_cpu_in port_reset_cpu_out port_reset_apb \
+	port_reset_rx port_reset_ser pad_bytes lob_disable
+UNIT_TESTS += $(addprefix test-top-,$(TOP_PORT_TESTS))
 UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
 
-.PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
+.PHONY: test-top test-top-ports test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
@@ -81,6 +86,7 @@ test-top-alloc2048-%:
 	$(call top_run,alloc2048_$*,$*,$(TOP_ALLOC2048))
 
 test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
+test-top-ports: $(addprefix test-top-,$(TOP_PORT_TESTS))
 test-top-seeds: $(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 test-top-p8: $(addprefix test-top-p8-,$(TOP_P8_TESTS))
 test-top-p4: $(addprefix test-top-p4-,$(TOP_P4_TESTS))

@@ -12,6 +12,9 @@ class cw_ser_model;
   longint unsigned t0_cycle;
   longint unsigned words;
   int unsigned underruns;
+  // set by a test around an rst_n that it drives itself, so that the cycle
+  // in which valid falls with the reset is not counted as an underrun
+  bit in_reset;
   cw_ds_parser listeners[$];
 
   function new(virtual cw_ser_if ser_vif);
@@ -59,7 +62,7 @@ class cw_ser_model;
           started = 1;
           words++;
           foreach (listeners[i]) listeners[i].put_word(vif.data, cycle);
-        end else if (started) begin
+        end else if (started && !in_reset) begin
           underruns++;
           if (underruns <= 5) $error("serializer: ready high without valid after the first word");
         end
