@@ -21,10 +21,10 @@ TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
 	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
-# Resets in mid-transfer on each port, pad bytes at 25 Gb/s, and an ONU
-# disabled while lost with its loss-of-burst alarm
+# Resets in mid-transfer on each port, pad bytes at 25 Gb/s, a TC frame that
+# ends 8 bytes after a whole frame, and an ONU disabled while lost
 TOP_PORT_TESTS := port_reset_ds port_reset_us port_reset_cpu_in port_reset_cpu_out port_reset_apb \
-	port_reset_rx port_reset_ser pad_bytes lob_disable
+	port_reset_rx port_reset_ser pad_bytes last_lane lob_disable
 UNIT_TESTS += $(addprefix test-top-,$(TOP_PORT_TESTS))
 UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
 

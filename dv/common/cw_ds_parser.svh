@@ -80,6 +80,12 @@ class cw_ds_parser;
     if (errors <= 20) $error("%s: %s", name, text);
   endfunction
 
+  // Idle headers of length 0 in the last lane of a TC frame right after the
+  // last fragment of a frame, where no fragment could be cut
+  int unsigned last_lane_idles;
+  longint unsigned last_lane_idle_frame;
+  bit previous_last;
+
   function void reset();
     frames_seen = 0;
     hunted_bytes = 0;
@@ -283,12 +289,18 @@ class cw_ds_parser;
       return CW_TC_FRAME_BYTES;
     end
     if (value[CW_EH_IDLE]) begin
+      if (offset == CW_TC_FRAME_BYTES - 8 && length == 0 && previous_last) begin
+        last_lane_idles++;
+        last_lane_idle_frame = frame_counter;
+      end
+      previous_last = 0;
       idle_bytes += length + 8;
       idle_bytes_frame += length + 8;
       if (owner != null) owner.idle_seen(frame_counter, offset, length, cycle);
       return offset + 8 + cw_util::round_up8(length);
     end
     if (room >= 16 && length == 0) error("empty fragment");
+    previous_last = value[CW_EH_LAST];
     // The port's own ONU decrypts; others leave the bytes alone
     if (value[CW_EH_KEY_HI:CW_EH_KEY_LO] != CW_KEY_CLEAR) begin
       clear = owner == null ? 0 : owner.ds_decrypt(

@@ -1,8 +1,9 @@
-// Resets in mid-transfer per port, pad bytes at both rates, an ONU disabled while lost
+// Resets in mid-transfer per port, pad bytes at 25 Gb/s, the last lane of a TC frame, an ONU disabled while lost
 
 typedef class cw_port_reset_test;
 typedef class cw_pad_bytes_test;
 typedef class cw_lob_disable_test;
+typedef class cw_last_lane_test;
 
 // rst_n lands while one port has a transfer open, first with the rest of the
 // block quiet and then in mid-traffic. From the reset to the first ready
@@ -21,13 +22,13 @@ class cw_port_reset_test extends cw_top_test;
   bit closing;
   int unsigned opened[string];
   int unsigned resets;
-  longint unsigned fall_cycle;
 
   // cycle at which the first ready cycle began, and what each port did in it
   longint unsigned rise_cycle;
   bit first_ds_taken;
   bit first_cpu_taken;
   bit first_cpu_ready;
+  int unsigned flag_before_rise;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -64,6 +65,7 @@ class cw_port_reset_test extends cw_top_test;
       note_open("ser_valid", env.ser_vif.valid);
       note_open("win_valid", env.rx_vif.win_valid);
       if (env.reset_vif.rst_n !== 1'b1) note_open("pready", env.apb_vif.pready);
+      if (tb_top.u_olt.u_reg.reg_ready_q === 1'b1) flag_before_rise++;
     end
   endtask
 
@@ -76,7 +78,6 @@ class cw_port_reset_test extends cw_top_test;
              env.rx_vif.rx_valid, env.ser_vif.valid, env.ser_vif.ready);
     env.reset_vif.rst_n <= 0;
     env.ser.in_reset = 1;
-    fall_cycle = env.cycle;
     resets++;
     @(posedge env.ds_vif.clk);
     closing = 1;
@@ -139,6 +140,12 @@ class cw_port_reset_test extends cw_top_test;
         first_ds_taken  = env.ds_vif.tvalid === 1'b1 && env.ds_vif.tready === 1'b1;
         first_cpu_ready = env.cpu_vif.s_tready === 1'b1;
         first_cpu_taken = env.cpu_vif.s_tvalid === 1'b1 && first_cpu_ready;
+        // The ready flag behind STATUS is read here for the log only, to
+        // show that the APB setup phase fell in its first cycle
+        $display("port reset %0d: first ready cycle has psel %b penable %b, ready flag %b (%0d cycles before)",
+                 resets, env.apb_vif.psel, env.apb_vif.penable, tb_top.u_olt.u_reg.reg_ready_q,
+                 flag_before_rise);
+        flag_before_rise = 0;
       end
     join_none
     env.regs.read(CW_UNIT_GLOBAL, GlobalId, value, slverr);
@@ -452,10 +459,10 @@ class cw_pad_bytes_test extends cw_top_test;
   endfunction
 endclass
 
-// One ranged ONU goes dark until loss of burst. The alarm is held masked,
-// then unmasked, survives a clear while it is raised, and the lost ONU is
-// disabled. Enabling it frees the ID, which takes the alarm down, and the
-// clear then holds.
+// One ranged ONU goes dark until loss of burst and loss of signal. Both
+// alarms are held masked, then unmasked, and survive a clear while raised.
+// The lost ONU is disabled, and enabling it frees the ID, which takes loss
+// of burst down, so its clear then holds.
 class cw_lob_disable_test extends cw_closes_ranged_test;
   localparam bit [19:0] RngOnuCommand = 20'h03C;
   localparam bit [19:0] RngCommandStatus = 20'h040;
@@ -549,10 +556,18 @@ class cw_lob_disable_test extends cw_closes_ranged_test;
               "ONU %0d status 0x%08h after loss of burst, expected lost with its alarm", onu_id,
               value));
 
+    // The only ONU is dark, so loss of signal follows after LOS_FRAMES (reset
+    // 4) dark periods and stays, since no window is due once the ONU is lost
+    wait_frames(2);
+    env.regs.read(CW_UNIT_STAT, 20'h00008, value, slverr);
+    env.check(!slverr && value[0], $sformatf("LOS_STATUS 0x%04h with the only ONU dark", value));
+
     // held masked, then unmasked, and a clear while raised does not hold
-    check_irq(0, "with loss of burst set and masked");
+    check_irq(0, "with loss of burst and loss of signal set and masked");
     read_global(GlobalAlarmStatus, value);
-    env.check(value[1], $sformatf("ALARM_STATUS 0x%02h while the ONU is lost", value));
+    env.check(value[1:0] == 2'b11, $sformatf("ALARM_STATUS 0x%02h while the ONU is lost", value));
+    read_global(GlobalAlarm, value);
+    env.check(value[1:0] == 2'b11, $sformatf("ALARM 0x%02h while the ONU is lost", value));
     env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h2, slverr);
     env.check(!slverr, "ALARM_MASK write refused");
     check_irq(1, "with loss of burst unmasked while raised");
@@ -586,11 +601,74 @@ class cw_lob_disable_test extends cw_closes_ranged_test;
     check_irq(0, "after the loss of burst clear");
     env.regs.read(CW_UNIT_RNG, RngLossOfBurst, value, slverr);
     env.check(!slverr && value == 1, $sformatf("LOSS_OF_BURST %0d, expected 1", value));
+
+    // loss of signal unmasked while held, and a clear does not hold either
+    env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h1, slverr);
+    check_irq(1, "with loss of signal unmasked while raised");
+    env.regs.write(CW_UNIT_GLOBAL, GlobalAlarm, 32'h1, slverr);
+    read_global(GlobalAlarm, value);
+    env.check(value[0], "loss of signal cleared while no burst is found");
+    env.regs.write(CW_UNIT_GLOBAL, GlobalAlarmMask, 32'h0, slverr);
+    check_irq(0, "with every alarm masked again");
     foreach (onu.faults[f]) onu.faults[f].applied = 1;
   endtask
 
   virtual task check_more();
   endtask
+endclass
+
+// Back-to-back 64-byte frames (72 bytes encapsulated) on one port ID. With
+// two map structures and no message the payload partition is 659,560 bytes,
+// so the bytes left after the last whole frame of a TC frame step by 32
+// modulo 72 from frame to frame and come to exactly 8 within nine frames.
+// Those 8 bytes can only hold an idle header of length 0.
+class cw_last_lane_test extends cw_top_test;
+  localparam int Batch = 4000;
+  localparam int MaxFrames = 16;
+
+  function new(cw_env test_env, string test_name);
+    super.new(test_env, test_name);
+    ds_frames = 0;
+    us_frames = 0;
+    drain_frames = 2;
+  endfunction
+
+  virtual function void setup();
+    super.setup();
+    env.grants[1].bursts = 1;
+    env.source.gap_percent = 0;
+  endfunction
+
+  function void queue_short_frames(int count);
+    for (int i = 0; i < count; i++) begin
+      cw_eth_frame frame = new;
+      frame.id = ds_next_id++;
+      frame.fill(CW_FRAME_MIN_BYTES, ds_ports[0]);
+      env.source.pending.push_back(frame);
+    end
+  endfunction
+
+  virtual task body();
+    cw_ds_parser parser = env.onus[0].parser;
+    longint unsigned start = parser.frames_seen;
+    while (parser.last_lane_idles == 0 && parser.frames_seen < start + MaxFrames) begin
+      if (env.source.pending.size() < Batch) queue_short_frames(Batch);
+      repeat (1000) @(posedge env.ds_vif.clk);
+    end
+    env.source.pending.delete();
+    if (parser.last_lane_idles != 0)
+      $display("downstream: TC frame %0d ends in an idle header of length 0 right after a whole frame, %0d frames after the traffic started",
+               parser.last_lane_idle_frame, parser.frames_seen - start);
+    env.check(parser.last_lane_idles != 0, $sformatf(
+              "no TC frame ended 8 bytes after a whole frame in %0d frames", MaxFrames));
+  endtask
+
+  virtual function void final_checks();
+    super.final_checks();
+    env.check(env.scoreboard.ds_accepted_frames > 10000 && env.onus[0].parser.errors == 0,
+              $sformatf("%0d short frames accepted, %0d line errors",
+                        env.scoreboard.ds_accepted_frames, env.onus[0].parser.errors));
+  endfunction
 endclass
 
 function automatic cw_top_test cw_port_reset_create(string test_name, cw_env test_env);
@@ -602,6 +680,10 @@ function automatic cw_top_test cw_port_reset_create(string test_name, cw_env tes
     end
     "pad_bytes": begin
       cw_pad_bytes_test t = new(test_env, test_name);
+      return t;
+    end
+    "last_lane": begin
+      cw_last_lane_test t = new(test_env, test_name);
       return t;
     end
     "lob_disable": begin
