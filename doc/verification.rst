@@ -367,6 +367,76 @@ Target                 Runs
                        the longest ``dec_out_ready`` hold is reported
 ====================== ========================================================
 
+Port reset tests
+~~~~~~~~~~~~~~~~
+
+``make test-top-ports`` runs the tests of ``dv/top/tests/cw_port_reset_tests.svh``
+in the default build, each on seed 1 and each also in ``make test``. A
+``port_reset`` test resets the block twice, first with the rest of the block
+quiet and then in mid-traffic, and lets ``rst_n`` fall right after a cycle in
+which its own port has a transfer open. From the falling edge to the first
+ready cycle ``s_ds_tready``, ``s_cpu_tready``, ``m_us_tvalid``,
+``m_cpu_tvalid``, ``ser_valid`` and ``win_valid`` must stay low, and PREADY
+too while ``rst_n`` is low. A fabric frame and a CPU transfer wait at the
+closed ports through the reset. We take the cycle in which ``s_ds_tready``
+rises as the first ready cycle, because the specification opens every port
+in it, and in that same cycle an APB read of ID begins. The read must answer
+the ID without PSLVERR, ``s_cpu_tready`` must be high as well, both waiting
+transfers must be taken in that cycle, and it must come at most 8,320 cycles
+after the release. The CPU transfer cut by a reset must never reach the ONU,
+and the one taken in the first ready cycle must arrive as the first message
+of a restarted sequence (sequence number 0, ``restart`` set).
+
+====================== ========================================================
+Test                   Stimulus and checks
+====================== ========================================================
+``port_reset_ds``      A 9,600-byte frame is ten beats in; its remaining beats
+                       are taken as a frame of their own from the first ready
+                       cycle and must reach the line
+``port_reset_us``      ``m_us_tready`` held low with a frame offered; no frame
+                       from before the reset may leave
+``port_reset_cpu_in``  Three beats of a transfer for the ONU already taken
+``port_reset_cpu_out`` ``m_cpu_tready`` held low with a 0x83 event offered (five
+                       messages for an ONU ID nobody holds). After the reset no
+                       transfer for that ID may come until five new messages
+                       give exactly one new 0x83 event
+``port_reset_apb``     A write of ALARM_MASK whose access phase begins as
+                       ``rst_n`` falls must complete with PSLVERR after the
+                       release, and ALARM_MASK must then read its reset value
+``port_reset_rx``      Four words into a burst; the receiver model finishes the
+                       window while the block is in reset, and the aligner's
+                       FOUND, LATE, MISSING, CUT_SHORT and TIMED_OUT must read 0
+                       once it is ready
+``port_reset_ser``     Bursty serializer ready, reset inside a gap; the first word
+                       taken afterwards must start frame 0
+``pad_bytes``          Four 25 Gb/s ONUs with one allocation of 196, 199, 197 and
+                       198 words, so that their one-codeword bursts of 1,920,
+                       1,945, 1,930 and 1,940 bytes carry 0, 1, 2 and 4 pad bytes;
+                       each ONU's frames must arrive
+``last_lane``          Back-to-back 64-byte frames on one port ID with two map
+                       structures per frame, until a TC frame ends with an idle
+                       header of length 0 right after the last fragment of a
+                       frame (within 16 frames); every frame must arrive
+``lob_disable``        One ONU is ranged (as in ``closes_ranged``) and goes dark.
+                       Loss of burst and loss of signal must set ALARM bits 1
+                       and 0 and ALARM_STATUS, keep ``irq`` low while masked,
+                       raise it when unmasked, and survive a clear while
+                       raised. The lost ONU is disabled (ONU_STATUS state 5,
+                       disable message for its serial number), then enabled
+                       (state 0, enable message), after which ALARM_STATUS
+                       bit 1 is low and its clear holds. Loss of signal stays,
+                       because no window is due once the ONU is lost
+====================== ========================================================
+
+At 10 Gb/s a unit is 2 bytes and every coded length is even, so no grant
+leaves a pad byte there, and the 10 Gb/s pad points stay waived for that
+reason. From the line, an idle header of length 0 in the last 8 bytes looks
+the same whether the framer counts it as end fill or as an idle item with no
+payload, so ``last_lane`` checks the line only and does not tell the two apart.
+
+All ten passed on seed 1 on the RTL of ``5ec7205``, in 34 to 64 s each under
+``make -j2 test-top-ports`` on the shared machine.
+
 ``make test-top-enc_counters`` runs the ``traffic`` stimulus in the default
 build and then reads the encoder's CODEWORDS and SHORTENED. They must lead
 the codewords and TC frames that the line parser found by at most four
@@ -661,6 +731,19 @@ Cover point                              Coded in                   Hit by (seed
 ``fragment_continued_upstream``          ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
 ``fragment_split_upstream``              ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
 ======================================== ========================== ============================================================
+
+The recorded run predates the port tests. ``port_reset_*`` reach the seven
+``reset_in_*`` points and ``apb_first_cycle`` (each log shows the port's
+state in the cycle before ``rst_n`` falls and the ready flag in the first
+ready cycle), ``pad_bytes`` the 25 Gb/s pad points, ``last_lane`` the line
+condition of ``idle_of_no_payload``, and ``lob_disable`` ``held_unmasked_1``
+and ``lost_to_disabled``. Their waivers are gone, and ``make coverage`` now
+runs these tests in the default test build, but it has not been run again
+since. The 10 Gb/s pad points stay waived, because the burst format rules them
+out. The waivers of ``cleared_3``, ``cleared_4``, ``cleared_6`` and
+``held_unmasked_3`` to ``held_unmasked_7`` are gone too: ``alarms`` and
+``alarm_bits`` check ``irq`` high with each of those bits set and unmasked,
+and each bit cleared, in runs that ``make coverage`` already makes.
 
 Points of the plan that are not coded, and why:
 

@@ -104,7 +104,7 @@ $(COV_BUILD)/dat/ctl_alarms.dat: $(COV_BUILD)/top_usr1k/Vtb_top
 $(COV_BUILD)/dat/top_backlog.dat: $(COV_BUILD)/top_usr1k/Vtb_top
 	$(call cov_top_recipe,top_usr1k,backlog,)
 
-COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_TESTS) backlog) \
+COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_TESTS) $(TOP_PORT_TESTS) backlog) \
 	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_TESTS))
 
 # Unit testbenches, with the runs of their make test targets that need no other build
