@@ -434,8 +434,8 @@ reason. From the line, an idle header of length 0 in the last 8 bytes looks
 the same whether the framer counts it as end fill or as an idle item with no
 payload, so ``last_lane`` checks the line only and does not tell the two apart.
 
-All ten passed on seed 1 on the RTL of ``5ec7205``, in 34 to 64 s each under
-``make -j2 test-top-ports`` on the shared machine.
+All ten passed on seeds 1, 2 and 3 (``TOP_SEED``) on the RTL of ``5ec7205``,
+in 18 to 64 s each under ``make -j2 test-top-ports`` on the shared machine.
 
 ``make test-top-enc_counters`` runs the ``traffic`` stimulus in the default
 build and then reads the encoder's CODEWORDS and SHORTENED. They must lead
