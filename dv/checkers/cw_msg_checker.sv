@@ -43,7 +43,23 @@ module cw_msg_checker #(
     input logic         msg_rng_kind,
     input logic [  3:0] msg_rng_age,
     input logic         cpu_slot_pop,
-    input logic [  8:0] free_count
+    input logic [  8:0] free_count,
+    input logic         op_valid,
+    input logic [  1:0] op_kind,
+    input logic [  8:0] op_queue,
+    input logic [  7:0] op_slot,
+    input logic         op_noslot,
+    input logic         op_bad,
+    input logic         op_refused,
+    input logic         op_free,
+    input logic [  7:0] op_free_slot,
+    input logic         op_tx,
+    input logic [  7:0] head,
+    input logic [  7:0] tail,
+    input logic         queue_empty,
+    input logic         in_flight,
+    input logic [  7:0] msg_timeout,
+    input logic [  3:0] msg_retry_limit
 );
 
   cw_stream_checker #(
@@ -156,6 +172,89 @@ module cw_msg_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cpu_slot_pop |-> free_count > 16)
   else $error("msg: CPU transfer took one of the slots kept for ranging");
 
+  // Owner of every slot: free (or on its way back), the ingress, or one
+  // queue. A slot is linked only from the ingress, freed only by its holder,
+  // and met at a head or tail only by the queue that holds it.
+  localparam [1:0] OWNER_FREE = 2'd0;
+  localparam [1:0] OWNER_INGRESS = 2'd1;
+  localparam [1:0] OWNER_QUEUE = 2'd2;
+  localparam [1:0] OP_ENQ = 2'd0;
+  localparam [1:0] OP_SWEEP = 2'd3;
+
+  logic [1:0] slot_owner [256];
+  logic [8:0] slot_queue [256];
+  logic       enq_linked;
+  logic       freed_ok;
+  logic       linked_ok;
+  logic       head_ok;
+  logic       tail_ok;
+
+  assign enq_linked = op_valid && op_kind == OP_ENQ && !op_noslot && !op_bad && !op_refused;
+  assign freed_ok = (op_kind == OP_ENQ && op_slot == op_free_slot &&
+                     slot_owner[op_free_slot] == OWNER_INGRESS) ||
+      (slot_owner[op_free_slot] == OWNER_QUEUE && slot_queue[op_free_slot] == op_queue);
+  assign linked_ok = slot_owner[op_slot] == OWNER_INGRESS;
+  assign head_ok = queue_empty || op_queue > ONU_COUNT ||
+      (slot_owner[head] == OWNER_QUEUE && slot_queue[head] == op_queue);
+  assign tail_ok = queue_empty || op_queue > ONU_COUNT ||
+      (slot_owner[tail] == OWNER_QUEUE && slot_queue[tail] == op_queue);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (slot_owner[index]) slot_owner[index] <= OWNER_FREE;
+    end else begin
+      if (free_pop) slot_owner[free_slot] <= OWNER_INGRESS;
+      if (enq_linked) begin
+        slot_owner[op_slot] <= OWNER_QUEUE;
+        slot_queue[op_slot] <= op_queue;
+      end
+      if (op_valid && op_free) slot_owner[op_free_slot] <= OWNER_FREE;
+    end
+  end
+
+  slot_linked_from_ingress :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_linked |-> linked_ok)
+  else $error("msg: slot %0d linked into queue %0d without coming from the ingress", op_slot,
+              op_queue);
+
+  slot_freed_by_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && op_free |-> freed_ok)
+  else $error("msg: slot %0d freed by queue %0d, which does not hold it", op_free_slot, op_queue);
+
+  slot_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> head_ok)
+  else $error("msg: queue %0d meets slot %0d at its head without holding it", op_queue, head);
+
+  slot_tail_held :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> tail_ok)
+  else $error("msg: queue %0d meets slot %0d at its tail without holding it", op_queue, tail);
+
+  // A message in flight ends by the (RETRY_LIMIT + 1) x TIMEOUT-th sweep
+  // step of its ONU after its first transmission.
+  int         visits    [ONU_COUNT + 1];
+  logic [7:0] timeout_eff;
+  logic       step;
+  int         visit_now;
+
+  assign timeout_eff = (msg_timeout == 8'd0) ? 8'd1 : msg_timeout;
+  assign step = op_valid && op_kind == OP_SWEEP && op_queue < ONU_COUNT;
+  assign visit_now = (step && in_flight) ? visits[op_queue] + 1 : 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (visits[index]) visits[index] <= 0;
+    end else if (step && !in_flight && op_tx) begin
+      visits[op_queue] <= 0;
+    end else if (step && in_flight) begin
+      visits[op_queue] <= visit_now;
+    end
+  end
+
+  flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step && in_flight |-> visit_now <= (int'(msg_retry_limit) + 1) * int'(timeout_eff))
+  else $error("msg: a message in flight outlived its retries and time-outs");
+
   // slot ownership: a slot leaves the free list once and comes back once
   bit slot_free[256];
   always @(posedge clk or negedge rst_n) begin
@@ -218,5 +317,21 @@ bind cw_msg cw_msg_checker #(
     .msg_rng_kind  (msg_rng_kind),
     .msg_rng_age   (msg_rng_age),
     .cpu_slot_pop  (u_ingress.msg_free_pop && u_ingress.ing_take_cpu),
-    .free_count    (u_queue.msg_free_count)
+    .free_count    (u_queue.msg_free_count),
+    .op_valid      (u_queue.op_valid_s2),
+    .op_kind       (u_queue.op_kind_s2),
+    .op_queue      (9'(u_queue.op_queue_s2)),
+    .op_slot       (u_queue.op_arg_s2[7:0]),
+    .op_noslot     (u_queue.op_flags_s2[0]),
+    .op_bad        (u_queue.op_flags_s2[1]),
+    .op_refused    (u_queue.do_event && u_queue.event_code == 2'd0),
+    .op_free       (u_queue.do_free),
+    .op_free_slot  (u_queue.free_slot),
+    .op_tx         (u_queue.do_tx),
+    .head          (u_queue.state_s2[7:0]),
+    .tail          (u_queue.state_s2[15:8]),
+    .queue_empty   (u_queue.state_s2[20:16] == 5'd0),
+    .in_flight     (u_queue.state_s2[21]),
+    .msg_timeout   (u_queue.msg_timeout),
+    .msg_retry_limit(u_queue.msg_retry_limit)
 );

@@ -455,7 +455,9 @@ module cw_msg_queue #(
       msg_cnt_sent <= 1'b0;
       msg_cnt_acked <= 1'b0;
     end else begin
-      state_write <= op_valid_s2;
+      // A bad transfer to an ONU past the last leaves the state RAM alone,
+      // since its queue number lies beyond the RAM.
+      state_write <= op_valid_s2 && (op_queue_s2 <= QUEUE_BCAST);
       link_write <= op_valid_s2 && do_link;
       msg_ev_valid <= op_valid_s2 && do_event;
       msg_tx_valid <= op_valid_s2 && do_tx;
