@@ -687,9 +687,10 @@ rule that one of these cases ran into.
        TIMEOUT 40, ID 20 can still be given out while its deactivate waits.
        Open: keep a lost ID until its deactivate has gone out, with the
        engine reporting a deactivate's first transmission as it does a
-       delay's.
-     - not yet covered (no test in the message engine or ranging documents
-       makes a deactivate wait for a slot)
+       delay's. The engine now reports it (``msg_rng_kind`` 1 with event 0,
+       or event 2 or 3 for a deactivate that ends unsent, 51ea22b).
+     - ``make test-msg`` (``deactivate_events``) for the engine's report.
+       The hold of the lost ID is not yet covered
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
@@ -806,9 +807,10 @@ rule that one of these cases ran into.
        0x83 event at once or waits behind the deactivate for those frames,
        so a testbench cannot predict ``s_cpu_tready``.
      - minor
-     - Open. State that a ranging message that waits for a slot does not
-       hold the ingress, so CPU transfers are still taken and refused.
-     - not yet covered
+     - Fixed (6b88cdb). A ranging message that waits for a slot does not
+       hold the ingress. CPU transfers are still taken and refused with a
+       0x83 event, and *Queues* and *Where requests meet* say so.
+     - ``make test-msg`` (``ranging_wait_open``)
    * - R58
      - *Ranging messages* and *Queues*, with the limit on refused ranging
        broadcasts (ranging unit document), which names a recovery for a
