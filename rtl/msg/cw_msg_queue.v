@@ -156,6 +156,10 @@ module cw_msg_queue #(
   reg  [            15:0] op_arg_s1;
   reg  [            15:0] op_arg_s2;
   reg  [             6:0] op_flags_s1;
+  // A sweep may end and the next one start while its last step is decided,
+  // so each step carries the frame of its own sweep.
+  reg  [             7:0] op_frame_s1;
+  reg  [             7:0] op_frame_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [             6:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -322,12 +326,14 @@ module cw_msg_queue #(
       op_queue_s1 <= issue_queue;
       op_arg_s1   <= issue_arg;
       op_flags_s1 <= issue_flags;
+      op_frame_s1 <= sweep_frame;
     end
     if (op_valid_s1) begin
       op_kind_s2 <= op_kind_s1;
       op_queue_s2 <= op_queue_s1;
       op_arg_s2 <= op_arg_s1;
       op_flags_s2 <= op_flags_s1;
+      op_frame_s2 <= op_frame_s1;
       state_s2 <= state_rdata;
       head_ranging_s2 <= slot_ranging[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
       head_delay_s2 <= slot_delay[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
@@ -378,7 +384,7 @@ module cw_msg_queue #(
       .head_ranging   (head_ranging_s2),
       .head_delay     (head_delay_s2),
       .head_deactivate(head_deactivate_s2),
-      .sweep_frame    (sweep_frame),
+      .sweep_frame    (op_frame_s2),
       .msg_frame      (msg_frame[7:0]),
       .msg_timeout    (msg_timeout),
       .msg_retry_limit(msg_retry_limit),
