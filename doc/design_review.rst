@@ -687,10 +687,9 @@ rule that one of these cases ran into.
        TIMEOUT 40, ID 20 can still be given out while its deactivate waits.
        Open: keep a lost ID until its deactivate has gone out, with the
        engine reporting a deactivate's first transmission as it does a
-       delay's. The engine now reports it (``msg_rng_kind`` 1 with event 0,
-       or event 2 or 3 for a deactivate that ends unsent, 51ea22b).
-     - ``make test-msg`` (``deactivate_events``) for the engine's report.
-       The hold of the lost ID is not yet covered
+       delay's.
+     - not yet covered (no test in the message engine or ranging documents
+       makes a deactivate wait for a slot)
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
