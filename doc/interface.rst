@@ -1064,7 +1064,11 @@ the message goes out in one of the next TC frames that the framer builds
 and still unacknowledged at the sweep of frame *k* + TIMEOUT is sent again
 there. After RETRY_LIMIT retransmissions, the sweep that would send one more
 instead gives up: the slot is freed, FAILED counts the message, and a 0x84
-event with the ONU and the sequence number goes to the CPU. An
+event with the ONU and the sequence number goes to the CPU. Since every later
+sweep has a later frame, a message in flight ends (acknowledged, failed,
+superseded or reset) at the latest in the (RETRY_LIMIT + 1) x TIMEOUT-th
+sweep after the one that first sent it. A queued message has no such bound
+while its ONU is held. An
 acknowledgment that arrives in the frame in which the time-out expires may
 come before or after the retransmission; either outcome is correct. In the
 same way, an acknowledgment of a message that meets an ONU reset, an

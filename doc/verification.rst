@@ -934,8 +934,10 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
 ``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
 ``cw_dec_in_checker``, ``taken_once``, ``free_accounted`` and
-``free_cell_ready`` in ``cw_dsq_checker``, and ``frame_left_once`` and
-``frame_none_lost`` in ``cw_usd_rsm_checker``.
+``free_cell_ready`` in ``cw_dsq_checker``, ``frame_left_once`` and
+``frame_none_lost`` in ``cw_usd_rsm_checker``, and ``slot_linked_from_ingress``,
+``slot_freed_by_holder``, ``slot_head_held``, ``slot_tail_held``,
+``kept_slots`` and ``flight_bounded`` in ``cw_msg_checker``.
 
 Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
 inductive invariant and so proves the property for every reachable state with
@@ -995,6 +997,17 @@ Proof             RTL and size            Properties
                                           never a frame that did not start, and
                                           a new frame of the port ID closes the
                                           one before it within two cycles
+``msg_queue``     ``cw_msg_ingress`` and  A pool slot leaves the free list only
+                  ``cw_msg_queue``, 1     while free and comes back once, is
+                  ONU, 4 slots, 1 kept    linked only from the ingress, freed
+                  slot                    only by the queue that holds it and
+                                          met at a head or tail only by that
+                                          queue (task ``own``). A CPU transfer
+                                          never takes a kept slot (``kept``).
+                                          A message in flight ends by the
+                                          (RETRY_LIMIT + 1) x TIMEOUT-th sweep
+                                          step of its ONU after its first
+                                          transmission (``bound``)
 ================= ======================= ======================================
 
 The harnesses abstract the neighbours as follows.
@@ -1025,6 +1038,17 @@ The harnesses abstract the neighbours as follows.
 * ``reg_apb`` assumes an APB4 master: a setup cycle before every access
   phase, address and data held until PREADY, and no access phase in the cycle
   after PREADY.
+* ``msg_queue`` leaves out the egress, the pool RAM and the CPU output. The
+  CPU and ranging keep valid and their fields until ready, register resets
+  name a real ONU, burst headers never meet a full acknowledgment buffer,
+  and the frame number moves on by one at each sync. Only the message fields
+  that the queues read are free (ONUs 0, 1 and 0xFF, the header type and
+  bit 32, message byte 1, the ranging type and the assigned ONU), and the
+  event buffer's fill is free. TIMEOUT is 1 or 2, RETRY_LIMIT 0 or 1 and
+  QUEUE_DEPTH 1 to 3, fixed from reset. A freed slot waits 2 cycles before
+  reuse instead of 20, since that delay only guards the egress's read. The
+  ownership properties follow one slot, picked freely, and the bound one
+  ONU.
 
 Each proof was also run once on a copy of the RTL with a planted fault, and
 each made the target fail: a FIFO that takes a word while full whenever its
@@ -1059,18 +1083,47 @@ Proof           Depth                    Engine         Time
 ``dsq_cells``   unbounded (PDR)          abc pdr        44 s
 ``usd_order``   bounded, depth 18        smtbmc yices   46 s
 (cover task)    all three covers reached smtbmc yices   22 s
+``msg_queue``   bounded, depth 32        abc bmc3       114 s
+(``own``)
+(``kept``)      unbounded (PDR)          abc pdr        9 s
+(``bound``)     bounded, depth 44        abc bmc3       38 s
 =============== ======================== ============== ========
 
-The whole target took 74 s.
+The whole target took 74 s before ``msg_queue`` was added. Its three tasks
+were run on their own with ``formal/run.py`` (three side by side, 114 s in
+all); the full target has not been run since. The ``msg_queue`` tasks have a
+time limit of 600 s, since ``own`` took up to 406 s on the loaded machine.
 
-Two rules of the plan have no proof yet. The queue manager's queues are
+One rule of the plan has no proof yet. The queue manager's queues are
 chains in the link and frame-record RAMs behind a 150-cell admission reserve
 that is a fixed value, so the unit admits nothing at a size small enough to
 prove. Only its free cell list is proved, and the queues rely on the
-simulation checks. The message engine's pool ownership and acknowledgment
-bound are not proved: its pool has a fixed 256 slots, filled over 256 cycles
-after reset and linked in RAM, and the unit was being changed while the
-proofs were written. The Murphi models of ``make model`` cover its protocol.
+simulation checks.
+
+The message engine's proof ``msg_queue`` is bounded in two of its three
+tasks. The kept slots close with PDR. PDR did not close the ownership rules
+in the three minutes it was given once, and no k-induction was written,
+since its invariants would run through the queue lists in the link RAM. The
+ownership and in-flight rules are therefore checked by ABC's ``bmc3`` from
+reset: ``own`` to depth 32 and ``bound`` to depth 44. With one ONU a sweep is two operations
+of four cycles, so depth 44 reaches a message sent, a second sweep that
+retransmits or gives it up, and a third visit. Depth 32 reaches a slot
+taken, freed by a bad or refused transfer or by an ID assignment's flush,
+returned and taken again, but not a queue of two messages popped after its
+first was sent. A planted fault that loads the head from the tail at a pop
+is therefore not found by ``own`` (it fails the checker's ``slot_head_held``
+in ``make test-msg``), while one that frees the head slot instead of the
+slot of a bad transfer fails ``own`` at cycle 13, and one that lets the CPU
+take the last kept slot fails ``kept`` at cycle 26. These copies are not
+kept. The ``bound`` task found a real
+fault: a sweep step decided after its sweep had ended took the next sweep's
+frame as its time stamp, so the message waited one sweep too many (cycle 35
+of the trace). The RTL now carries each step's frame down the pipeline.
+ABC's counterexamples from this harness cannot be turned into a Yosys
+witness (``yosys-witness`` stops with an assertion error), so ``sby``
+reports them as ERROR rather than FAIL. Either way the target fails. The
+traces were read by replaying ABC's inputs and initial values in the
+simulator. The Murphi models of ``make model`` cover the protocol.
 The reassembly check is bounded, as above, and does not cover frame data.
 The decoder proof stops at the order queue entries, and that the output
 follows the order queue is checked in simulation only.

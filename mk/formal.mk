@@ -7,3 +7,4 @@ FORMAL_PROOFS += formal/usd_order.sby:check formal/usd_order.sby:cover
 
 formal:
 	$(PYTHON) formal/run.py --known dv/known_failures.txt --out $(BUILD)/formal $(FORMAL_PROOFS)
+FORMAL_PROOFS += formal/msg_queue.sby:own formal/msg_queue.sby:kept formal/msg_queue.sby:bound

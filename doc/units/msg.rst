@@ -203,7 +203,14 @@ the free slot count. The bound checker ``cw_msg_checker`` asserts the
 handshakes, closed ports before initialization, ``usd_msg_ready`` high after
 it, room in every buffer that has no ready, one queue operation at a time,
 slot ownership, seven-beat transfers to the CPU, ranging events only from
-queue operations and CPU transfers never taking a kept slot.
+queue operations and CPU transfers never taking a kept slot. It also
+follows the owner of every pool slot (free, the ingress or one queue) and
+asserts that a slot is linked only from the ingress, freed only by the queue
+that holds it and met at a head or tail only by that queue, and that a
+message in flight ends by the (RETRY_LIMIT + 1) x TIMEOUT-th sweep step of
+its ONU after its first transmission. ``make formal`` proves the same rules
+on a build of one ONU and four pool slots (``msg_queue`` in the verification
+plan).
 
 ======================== ======================================================
 Test                     What it covers

@@ -212,7 +212,8 @@ module cw_msg #(
   cw_msg_queue #(
       .ONU_COUNT  (ONU_COUNT),
       .EVENT_DEPTH(EVENT_DEPTH),
-      .POOL_SLOTS (MSG_POOL_SLOTS)
+      .POOL_SLOTS (MSG_POOL_SLOTS),
+      .FREE_DELAY (MSG_FREE_DELAY)
   ) u_queue (
       .clk               (clk),
       .rst_n             (rst_n),

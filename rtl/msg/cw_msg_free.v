@@ -1,7 +1,8 @@
 // Free pool slots: filled once at initialization, then fed by the slots
 // that queue operations free, each after a fixed delay.
 module cw_msg_free #(
-    parameter POOL_SLOTS = 256
+    parameter POOL_SLOTS = 256,
+    parameter FREE_DELAY = 20
 ) (
     input  wire       clk,
     input  wire       rst_n,
@@ -19,24 +20,24 @@ module cw_msg_free #(
 
   localparam [8:0] POOL_LIMIT = POOL_SLOTS[8:0];
 
-  // Freed slots wait MSG_FREE_DELAY cycles before reuse, longer than the
-  // egress takes to read a message already requested, so a slot freed by an
+  // Freed slots wait FREE_DELAY cycles before reuse, longer than the egress
+  // takes to read a message already requested, so a slot freed by an
   // acknowledgment is never rewritten under a retransmission's read.
-  reg     [MSG_FREE_DELAY-1:0] free_delay_valid;
-  reg     [    MSG_SLOT_W-1:0] free_delay_slot  [0:MSG_FREE_DELAY-1];
-  integer                      stage;
+  reg     [FREE_DELAY-1:0] free_delay_valid;
+  reg     [MSG_SLOT_W-1:0] free_delay_slot  [0:FREE_DELAY-1];
+  integer                  stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_delay_valid <= {MSG_FREE_DELAY{1'b0}};
+      free_delay_valid <= {FREE_DELAY{1'b0}};
     end else begin
-      free_delay_valid <= {free_delay_valid[MSG_FREE_DELAY-2:0], free_valid};
+      free_delay_valid <= {free_delay_valid[FREE_DELAY-2:0], free_valid};
     end
   end
 
   always @(posedge clk) begin
     free_delay_slot[0] <= free_slot;
-    for (stage = 1; stage < MSG_FREE_DELAY; stage = stage + 1) begin
+    for (stage = 1; stage < FREE_DELAY; stage = stage + 1) begin
       free_delay_slot[stage] <= free_delay_slot[stage-1];
     end
   end
@@ -48,9 +49,8 @@ module cw_msg_free #(
   wire       free_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign free_push = (init_busy && (init_index < POOL_LIMIT)) || free_delay_valid[MSG_FREE_DELAY-1];
-  assign free_push_slot = init_busy ? init_index[MSG_SLOT_W-1:0] :
-      free_delay_slot[MSG_FREE_DELAY-1];
+  assign free_push = (init_busy && (init_index < POOL_LIMIT)) || free_delay_valid[FREE_DELAY-1];
+  assign free_push_slot = init_busy ? init_index[MSG_SLOT_W-1:0] : free_delay_slot[FREE_DELAY-1];
 
   cw_fifo_ram #(
       .WIDTH  (MSG_SLOT_W),

@@ -8,6 +8,7 @@ module cw_msg_queue #(
     parameter ONU_COUNT = 128,
     parameter EVENT_DEPTH = 512,
     parameter POOL_SLOTS = 256,
+    parameter FREE_DELAY = 20,
     parameter QUEUE_W = $clog2(ONU_COUNT + 1),
     parameter EVENT_COUNT_W = $clog2(EVENT_DEPTH + 4)
 ) (
@@ -527,7 +528,8 @@ module cw_msg_queue #(
 
   // free slot list
   cw_msg_free #(
-      .POOL_SLOTS(POOL_SLOTS)
+      .POOL_SLOTS(POOL_SLOTS),
+      .FREE_DELAY(FREE_DELAY)
   ) u_free (
       .clk           (clk),
       .rst_n         (rst_n),
