@@ -1083,8 +1083,8 @@ Proof           Depth                    Engine         Time
 ``dsq_cells``   unbounded (PDR)          abc pdr        44 s
 ``usd_order``   bounded, depth 18        smtbmc yices   46 s
 (cover task)    all three covers reached smtbmc yices   22 s
-``msg_queue``   bounded, depth 32        abc bmc3       114 s
-(``own``)
+``msg_queue``   three tasks
+(``own``)       bounded, depth 32        abc bmc3       114 s
 (``kept``)      unbounded (PDR)          abc pdr        9 s
 (``bound``)     bounded, depth 44        abc bmc3       38 s
 =============== ======================== ============== ========
