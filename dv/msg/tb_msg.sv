@@ -182,6 +182,10 @@ module tb_msg #(
   int bcast_on_line;
   // frame of each ONU's latest delay first-transmission event
   int delay_sent_frame[ONU_COUNT];
+  // The broadcast filler is stopped through module variables, because a
+  // forked process under Verilator keeps its own copy of a task's locals.
+  bit flooding;
+  bit flood_done;
 
   typedef struct {
     int frame;
@@ -1323,8 +1327,6 @@ module tb_msg #(
     int bound;
     int flood_start;
     int flood_bcast;
-    bit flooding;
-    bit flood_done;
     bound = ONU_COUNT / 4 + 1;
     reset_dut();
     cfg_write(REG_QUEUE_DEPTH, 15);
