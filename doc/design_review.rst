@@ -704,7 +704,9 @@ tests of the corner case of a delimiter hit by errors were written.
        TIMEOUT, RETRY_LIMIT and ONU count.
      - ``make test-rng`` (a lost ID freed by the sweep while its deactivate
        waits at a stalled engine is not given out until the deactivate is
-       reported, in the 16-, 128- and 256-ONU runs)
+       reported, in the 16-, 128- and 256-ONU runs); ``make test-msg``
+       (one report per deactivate, at its first transmission or at its end
+       unsent)
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
@@ -823,9 +825,10 @@ tests of the corner case of a delimiter hit by errors were written.
        0x83 event at once or waits behind the deactivate for those frames,
        so a testbench cannot predict ``s_cpu_tready``.
      - minor
-     - Open. State that a ranging message that waits for a slot does not
-       hold the ingress, so CPU transfers are still taken and refused.
-     - not yet covered
+     - Fixed (6b88cdb). A ranging message that waits for a slot does not
+       hold the ingress. CPU transfers are still taken and refused with a
+       0x83 event, and *Queues* and *Where requests meet* say so.
+     - ``make test-msg`` (``ranging_wait_open``)
    * - R58
      - *Ranging messages* and *Queues*, with the limit on refused ranging
        broadcasts (ranging unit document), which names a recovery for a

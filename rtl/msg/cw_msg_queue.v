@@ -8,6 +8,7 @@ module cw_msg_queue #(
     parameter ONU_COUNT = 128,
     parameter EVENT_DEPTH = 512,
     parameter POOL_SLOTS = 256,
+    parameter FREE_DELAY = 20,
     parameter QUEUE_W = $clog2(ONU_COUNT + 1),
     parameter EVENT_COUNT_W = $clog2(EVENT_DEPTH + 4)
 ) (
@@ -156,6 +157,10 @@ module cw_msg_queue #(
   reg  [            15:0] op_arg_s1;
   reg  [            15:0] op_arg_s2;
   reg  [             6:0] op_flags_s1;
+  // A sweep may end and the next one start while its last step is decided,
+  // so each step carries the frame of its own sweep.
+  reg  [             7:0] op_frame_s1;
+  reg  [             7:0] op_frame_s2;
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [             6:0] op_flags_s2;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -322,12 +327,14 @@ module cw_msg_queue #(
       op_queue_s1 <= issue_queue;
       op_arg_s1   <= issue_arg;
       op_flags_s1 <= issue_flags;
+      op_frame_s1 <= sweep_frame;
     end
     if (op_valid_s1) begin
       op_kind_s2 <= op_kind_s1;
       op_queue_s2 <= op_queue_s1;
       op_arg_s2 <= op_arg_s1;
       op_flags_s2 <= op_flags_s1;
+      op_frame_s2 <= op_frame_s1;
       state_s2 <= state_rdata;
       head_ranging_s2 <= slot_ranging[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
       head_delay_s2 <= slot_delay[state_rdata[MSG_ST_HEAD+:MSG_SLOT_W]];
@@ -378,7 +385,7 @@ module cw_msg_queue #(
       .head_ranging   (head_ranging_s2),
       .head_delay     (head_delay_s2),
       .head_deactivate(head_deactivate_s2),
-      .sweep_frame    (sweep_frame),
+      .sweep_frame    (op_frame_s2),
       .msg_frame      (msg_frame[7:0]),
       .msg_timeout    (msg_timeout),
       .msg_retry_limit(msg_retry_limit),
@@ -455,7 +462,9 @@ module cw_msg_queue #(
       msg_cnt_sent <= 1'b0;
       msg_cnt_acked <= 1'b0;
     end else begin
-      state_write <= op_valid_s2;
+      // A bad transfer to an ONU past the last leaves the state RAM alone,
+      // since its queue number lies beyond the RAM.
+      state_write <= op_valid_s2 && (op_queue_s2 <= QUEUE_BCAST);
       link_write <= op_valid_s2 && do_link;
       msg_ev_valid <= op_valid_s2 && do_event;
       msg_tx_valid <= op_valid_s2 && do_tx;
@@ -519,7 +528,8 @@ module cw_msg_queue #(
 
   // free slot list
   cw_msg_free #(
-      .POOL_SLOTS(POOL_SLOTS)
+      .POOL_SLOTS(POOL_SLOTS),
+      .FREE_DELAY(FREE_DELAY)
   ) u_free (
       .clk           (clk),
       .rst_n         (rst_n),
