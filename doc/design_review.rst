@@ -828,7 +828,8 @@ tests of the corner case of a delimiter hit by errors were written.
      - Fixed (6b88cdb). A ranging message that waits for a slot does not
        hold the ingress. CPU transfers are still taken and refused with a
        0x83 event, and *Queues* and *Where requests meet* say so.
-     - ``make test-msg`` (``ranging_wait_open``)
+     - ``make test-msg`` (the CPU ingress stays open while a ranging
+       message waits for a slot)
    * - R58
      - *Ranging messages* and *Queues*, with the limit on refused ranging
        broadcasts (ranging unit document), which names a recovery for a
