@@ -6,11 +6,13 @@ CTL_SEED ?= 1
 # seeds beside CTL_SEED on which make test runs every control test
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
-CTL_LONG := activation_small collide drift act25 act_mixed
-ACT_TESTS := reassign lost_delay refused teqd rate25
-ACT_LONG := mixed pool
+CTL_LONG := activation_small collide drift act25 act_mixed cpu_wait
+ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full delay_late
+ACT_LONG := mixed pool lost_pool quiet_behind
+# control tests that make test runs on CTL_SEED alone
+CTL_ONCE := bcast_full
 
-UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS)) $(addprefix test-act-,$(ACT_TESTS)) \
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS) $(CTL_ONCE)) $(addprefix test-act-,$(ACT_TESTS)) \
 	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
 
 .PHONY: test-ctl target-ctl target-ctl-activation

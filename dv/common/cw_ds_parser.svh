@@ -17,6 +17,13 @@ class cw_map_entry;
   localparam int RateBit = 13;
 endclass
 
+// A downstream message as it left on the line
+class cw_line_message;
+  longint unsigned frame;
+  longint unsigned cycle;
+  u8 body[CW_MSG_BYTES];
+endclass
+
 class cw_ds_parser;
   string name;
   cw_onu owner;
@@ -24,6 +31,16 @@ class cw_ds_parser;
   bit local_check = 1;
   cw_map_check map_check;
   cw_onu map_listeners[$];
+
+  // ONUs that share this parser's messages as well as its maps, and a log of
+  // every message, kept only when a test asks for it
+  cw_onu message_listeners[$];
+  bit keep_messages;
+  cw_line_message line_messages[$];
+
+  // the most recent map, for tests that place responses by it
+  cw_map_entry last_map[$];
+  longint unsigned last_map_frame;
 
   // line state
   localparam int FrameBytes = CW_PHY_FRAME_BYTES;
@@ -224,6 +241,8 @@ class cw_ds_parser;
         map_check.take(frame_counter, map);
         map_check.msg_counts.push_back(msg_count);
       end
+      last_map = map;
+      last_map_frame = frame_counter;
       if (owner != null) owner.take_map(frame_counter, map, cycle);
       foreach (map_listeners[i]) map_listeners[i].take_map(frame_counter, map, cycle);
     end
@@ -236,6 +255,17 @@ class cw_ds_parser;
     if (payload_offset < 0) begin
       if (tc_fill < 8 + 8 * map_count + CW_MSG_BYTES * msg_count) return;
       if (owner != null) owner.take_messages(frame_counter, tc, 8 + 8 * map_count, msg_count, cycle);
+      foreach (message_listeners[i])
+        message_listeners[i].take_messages(frame_counter, tc, 8 + 8 * map_count, msg_count, cycle);
+      if (keep_messages)
+        for (int m = 0; m < msg_count; m++) begin
+          cw_line_message message = new;
+          message.frame = frame_counter;
+          message.cycle = cycle;
+          for (int i = 0; i < CW_MSG_BYTES; i++)
+            message.body[i] = tc[8+8*map_count+CW_MSG_BYTES*m+i];
+          line_messages.push_back(message);
+        end
       payload_offset = 8 + 8 * map_count + CW_MSG_BYTES * msg_count;
       payload_bytes_frame = 0;
       idle_bytes_frame = 0;

@@ -243,6 +243,16 @@ class cw_onu;
   int drop_assigns;
   int assign_ids[$];
 
+  // A cut feeder: the ONU neither hears the line nor sends anything
+  bit dark;
+
+  // Unicast messages of this type are lost, others still arrive
+  int drop_type = -1;
+
+  // Bits into the window's first upstream frame where the next response's
+  // delimiter should land; the delay is drawn to fit, once
+  longint forced_position = -1;
+
   // what an ONU ID brings with it: allocation and port IDs at these bases
   int id_alloc_base = -1;
   int id_us_port_base;
@@ -347,6 +357,7 @@ class cw_onu;
     cw_map_entry group[$];
     int index = 0;
     map_frames++;
+    if (dark) return;
     if (verbose && map_frames < 8) begin
       $display("%s: map %0d with %0d structures", name, frame, map.size());
       foreach (map[i])
@@ -429,6 +440,7 @@ class cw_onu;
   // downstream messages for us or for all ONUs
   function void take_messages(longint unsigned frame, const ref u8 tc[], input int offset,
                               input int count, input longint unsigned cycle);
+    if (dark) return;
     for (int m = 0; m < count; m++) begin
       cw_ds_message message = new;
       message.frame = frame;
@@ -437,6 +449,10 @@ class cw_onu;
       if (message.kind() == 0) error($sformatf("idle message sent downstream in frame %0d", frame));
       if (!message.broadcast() && (message.onu() != onu_id || onu_id == Unassigned)) continue;
       if (disabled && message.kind() != MsgDisable) continue;
+      if (drop_type >= 0 && !message.broadcast() && message.kind() == drop_type) begin
+        messages_dropped++;
+        continue;
+      end
       if (drop_messages > 0 && !message.broadcast()) begin
         drop_messages--;
         messages_dropped++;
@@ -567,6 +583,8 @@ class cw_onu;
     int delay = forced_delay >= 0 ? forced_delay : $urandom_range(max_delay_bits, 0);
     int coded = 32 + CW_PARITY_BYTES;
     longint trip = round_trip(frame);
+    if (forced_position >= 0) delay = int'(forced_position - longint'(start) * bits_per_unit() - trip);
+    forced_position = -1;
     forced_delay = -1;
     foreach (info[i]) info[i] = 0;
     for (int i = 0; i < 8; i++) info[i] = serial[63-8*i-:8];

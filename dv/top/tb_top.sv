@@ -145,6 +145,7 @@ module tb_top #(
   `include "tests/cw_grant_tests.svh"
   `include "tests/cw_act25_tests.svh"
   `include "tests/cw_bwa_top_tests.svh"
+  `include "tests/cw_fix_ctl_tests.svh"
 
   initial begin
     string name;
@@ -168,6 +169,7 @@ module tb_top #(
     if (test == null) test = cw_grant_create(name, env);
     if (test == null) test = cw_bwa_create(name, env);
     if (test == null) test = cw_cov_create(name, env);
+    if (test == null) test = cw_fix_ctl_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
