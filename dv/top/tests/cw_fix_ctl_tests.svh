@@ -274,6 +274,23 @@ class cw_fix_ctl_test extends cw_act_test;
     onu.parameters_frame = line_frame();
   endfunction
 
+  // ranging counters and discovery events, for the log
+  task show_counters();
+    bit [31:0] counts[12];
+    for (int i = 0; i < 12; i++) read_reg(CW_UNIT_RNG, 20'h080 + 4 * i, counts[i]);
+    $display(
+        "activation: RESPONSES %0d DROPPED %0d RANGE_ERROR %0d RANGED %0d RANGE_RETRY %0d RANGE_FAILED %0d KNOWN %0d",
+        counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], counts[11]);
+    foreach (env.cpu.from_block[i])
+    if (env.cpu.from_block[i].kind == CW_CPU_DISCOVERY) begin
+      cw_cpu_msg response = env.cpu.from_block[i];
+      $display("activation: response of serial %02h, delay %0d, sequence %0d, position %0d",
+               response.body[7], {response.body[8], response.body[9], response.body[10],
+                                  response.body[11]}, {response.body[14], response.body[15]},
+               {response.body[16], response.body[17], response.body[18]});
+    end
+  endtask
+
   // ---------------------------------------------------------------- pool
 
   // The CPU fills every unicast queue of the 16-ONU build to 15. The ONUs
@@ -350,23 +367,23 @@ class cw_fix_ctl_test extends cw_act_test;
     write_ok(CW_UNIT_RNG, RngControl, 32'h1, "ranging CONTROL");
     fill_pool();
 
-    // deactivates and the correction outlive the 16 to 32 frames of a lost ID
+    // Deactivates and the correction outlive the 16 to 32 frames of a lost
+    // ID. The correction and the 15 deactivates go out within a sweep or
+    // two of each other, so that they end together and their slots come
+    // back in one sweep, to ID 0's deactivate and the next assign at once.
     write_ok(CW_UNIT_MSG, MsgTimeout, 12, "TIMEOUT");
     write_ok(CW_UNIT_MSG, MsgRetryLimit, 3, "RETRY_LIMIT");
     keeper.drop_acks = 1 << 30;
     keeper.step_frame = line_frame() + 1;
     keeper.step_bits = 30;
-    for (waited = 0; waited < 20; waited++) begin
-      wait_frames(1);
-      read_reg(CW_UNIT_RNG, RngCorrections, corrections);
-      if (corrections >= 1) break;
-    end
-    env.check(corrections >= 1, $sformatf("no correction for %s after a 30-bit step", keeper.name));
-    wait_frames(2);
-
     foreach (env.onus[i]) if (env.onus[i] != keeper && i < first_count) env.onus[i].dark = 1;
-    wait_free(0, 12, "with 15 deactivates and the correction out");
+
+    // the third burst after the step trips the filter, then ID 0 goes dark
+    wait_line_frame(keeper.step_frame + 3);
     keeper.dark = 1;
+    wait_free(0, 12, "with 15 deactivates and the correction out");
+    read_reg(CW_UNIT_RNG, RngCorrections, corrections);
+    env.check(corrections >= 1, $sformatf("no correction for %s after a 30-bit step", keeper.name));
     deactivate_seen = line_count();
     wait_frames(6);
 
@@ -698,7 +715,15 @@ class cw_fix_ctl_test extends cw_act_test;
     $display("windows: ranging's window from map %0d, %s answered in map %0d, %s in map %0d",
              quiet_map, late_one.name, late_one.window_frame, software_one.name,
              software_one.window_frame);
+    show_counters();
+    foreach (late_one.response_delays[i])
+      $display("windows: %s response %0d with delay %0d bits", late_one.name, i,
+               late_one.response_delays[i]);
+    foreach (software_one.response_delays[i])
+      $display("windows: %s response %0d with delay %0d bits", software_one.name, i,
+               software_one.response_delays[i]);
     check_register(CW_UNIT_RNG, RngRangeError, 0, "RANGE_ERROR");
+    check_register(CW_UNIT_RNG, RngDropped, 0, "DROPPED");
     for (int i = first_count; i < env.onus.size(); i++) begin
       cw_onu onu = env.onus[i];
       longint expected = longint'(env.teqd) * CW_US_UNITS_PER_FRAME * 16 - onu.rtt_bits;
@@ -713,20 +738,22 @@ class cw_fix_ctl_test extends cw_act_test;
     check_one_holder("after both windows");
   endtask
 
-  // Eight bursts per frame for each ONU in operation; the shadow bank holds
-  // the table from before the last commit, so every entry is written again
+  // Eight bursts per frame for each ONU in operation. A fixed allocation
+  // reserves its ONU's region whether or not the ONU is active, so IDs
+  // without an ONU get no allocation and leave their time to the window.
+  // The shadow bank holds the reset table from before the first commit.
   task multiburst();
     bit slverr;
     for (int id = 0; id < 16; id++) begin
       cw_grant_setup grant = new;
-      bit active = holder_of(id) != null;
       env.regs.write(CW_UNIT_BWA, 20'h30000 + 4 * id, {1'b1, 6'd0, CW_RATE_10G, 8'd0, 4'd0, 12'd44},
                      slverr);
       env.check(!slverr, "ONU profile write refused");
+      if (holder_of(id) == null) continue;
       grant.alloc = 12'h060 + id;
       grant.onu_id = id;
-      grant.size = active ? 2 : 60;
-      grant.bursts = active ? 8 : 1;
+      grant.size = 2;
+      grant.bursts = 8;
       env.regs.add_grant(grant, env);
     end
     env.regs.commit(env);
