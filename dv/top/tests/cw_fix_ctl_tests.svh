@@ -410,6 +410,14 @@ class cw_fix_ctl_test extends cw_act_test;
     wait_frames(4);
     handovers = check_handovers();
     $display("activation: %0d IDs went to a new serial number on the line", handovers);
+    for (int i = deactivate_seen; i < line_count(); i++) begin
+      cw_line_message message = line_log(i);
+      bit [7:0] kind = message.body[CW_MSG_TYPE_BYTE];
+      if (kind == cw_onu::MsgAssign && message.body[12] == 0
+          || kind == cw_onu::MsgDeactivate && message.body[CW_MSG_ONU_BYTE] == 0)
+        $display("activation: TC frame %0d carries type 0x%02h for ID 0, message %0d of the log",
+                 message.frame, kind, i);
+    end
     check_one_holder("after the feeder cut");
   endtask
 
@@ -598,13 +606,25 @@ class cw_fix_ctl_test extends cw_act_test;
         first_seen[tag] = message.frame;
         order.push_back(tag);
       end
+      // A message can be sent once it is taken and the ONU's message before
+      // it has ended, by the last 0x84 or 0x85 event of the ONU that arose
+      // before the message reached the line. It is requested within the
+      // bound, then on the line by the second TC frame after, or the third
+      // when the partition was full.
       foreach (tags[m]) begin
-        // requested within the bound, then on the line by the second TC
-        // frame after, or the third when the partition was full
-        longint unsigned limit = taken_frame[m] + bound + 3;
-        env.check(first_seen.exists(tags[m]) && first_seen[tags[m]] <= limit, $sformatf(
-                  "CPU message %0d taken in frame %0d is on the line in frame %0d (-1 never), later than %0d",
-                  m, taken_frame[m], first_seen.exists(tags[m]) ? longint'(first_seen[tags[m]]) : -1,
+        longint unsigned sendable = taken_frame[m];
+        longint unsigned limit;
+        longint unsigned seen = first_seen.exists(tags[m]) ? first_seen[tags[m]] : '1;
+        foreach (env.cpu.from_block[e]) begin
+          cw_cpu_msg event_message = env.cpu.from_block[e];
+          if (event_message.onu != onu.onu_id || event_message.frame >= seen) continue;
+          if (event_message.kind != CW_CPU_ACKED && event_message.kind != CW_CPU_FAILED) continue;
+          if (event_message.frame > sendable) sendable = event_message.frame;
+        end
+        limit = sendable + bound + 3;
+        env.check(first_seen.exists(tags[m]) && seen <= limit, $sformatf(
+                  "CPU message %0d taken in frame %0d, sendable from %0d, is on the line in frame %0d (-1 never), later than %0d",
+                  m, taken_frame[m], sendable, first_seen.exists(tags[m]) ? longint'(seen) : -1,
                   limit));
       end
       env.check(order.size() == tags.size() && order == tags, $sformatf(
