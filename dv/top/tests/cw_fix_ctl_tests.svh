@@ -747,7 +747,9 @@ class cw_fix_ctl_test extends cw_act_test;
     for (int i = first_count; i < env.onus.size(); i++) begin
       cw_onu onu = env.onus[i];
       longint expected = longint'(env.teqd) * CW_US_UNITS_PER_FRAME * 16 - onu.rtt_bits;
-      env.check(onu.responses_sent == 1 && onu.eqd_bits.size() != 0, $sformatf(
+      // An ONU whose response lands two frames into the window is assigned
+      // after its three ignored maps, so it may answer the next window too
+      env.check(onu.responses_sent >= 1 && onu.eqd_bits.size() != 0, $sformatf(
                 "%s: %0d responses, %0d delays", onu.name, onu.responses_sent,
                 onu.eqd_bits.size()));
       if (onu.eqd_bits.size() != 0)
