@@ -845,10 +845,16 @@ class cw_fix_ctl_test extends cw_act_test;
 
     while (attempts < 4 && late_seen == 0) begin
       longint unsigned handed = 0;
-      int first_load = -1;
       int load_tag;
       int line_mark;
+      int step;
       attempts++;
+
+      // The correction is handed about four frames after the step. Starting
+      // at a line frame of 14 modulo 16 puts the sweep that sends it at a
+      // start s of 3 or 4, so the ONU's step comes twelve or more ONU steps
+      // in, behind as many broadcasts and messages of other IDs.
+      while (line_frame() % 16 != 14) wait_cycles(1000);
       onu.step_frame = line_frame() + 1;
       onu.step_bits += (attempts % 2) ? 24 : -24;
 
@@ -864,8 +870,10 @@ class cw_fix_ctl_test extends cw_act_test;
       end
       last_corrections = corrections;
       handed = line_frame();
-      if (env.cycle - frame_cycle[handed] > 30000) begin
-        $display("delay: correction %0d handed late in frame %0d, no load", attempts, handed);
+      step = (onu.onu_id - int'((handed + 1) % 16) + 16) % 16;
+      if (env.cycle - frame_cycle[handed] > 30000 || step < 8) begin
+        $display("delay: correction %0d handed in frame %0d, %0d cycles in, ONU step %0d: no load",
+                 attempts, handed, env.cycle - frame_cycle[handed], step);
         wait_frames(12);
         continue;
       end
@@ -875,7 +883,7 @@ class cw_fix_ctl_test extends cw_act_test;
       for (int id = 1; id < 16; id++) write_ok(CW_UNIT_MSG, MsgOnuReset, id, "ONU_RESET");
       repeat (15) env.cpu.send(make_message(8'hff));
       for (int id = 1; id < 16; id++) env.cpu.send(make_message(id));
-      wait_frames(5);
+      wait_frames(ONU_COUNT / 4 + 4);
 
       // late when it follows a TC frame that the load filled with 16
       begin
@@ -894,10 +902,15 @@ class cw_fix_ctl_test extends cw_act_test;
                  attempts, handed, load_frame, delay_frame);
         if (load_frame != 0 && delay_frame == load_frame + 1) late_seen++;
       end
-      wait_frames(10);
+      wait_frames(4);
     end
     env.check(late_seen != 0, $sformatf(
               "no correction went out one TC frame late in %0d attempts", attempts));
+    for (int i = 0; i < line_count(); i++)
+    if (line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
+        && line_log(i).body[CW_MSG_ONU_BYTE] == onu.onu_id)
+      $display("delay: TC frame %0d carries a delay for the ONU, sequence %0d", line_log(i).frame,
+               line_log(i).body[CW_MSG_SEQ_BYTE]);
 
     // the burst lands where the delays put it: no overshoot, no offset left
     for (int f = 0; f < 20; f++) begin
