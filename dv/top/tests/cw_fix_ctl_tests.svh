@@ -381,11 +381,20 @@ class cw_fix_ctl_test extends cw_act_test;
     // the third burst after the step trips the filter, then ID 0 goes dark
     wait_line_frame(keeper.step_frame + 3);
     keeper.dark = 1;
+    deactivate_seen = line_count();
     wait_free(0, 12, "with 15 deactivates and the correction out");
     read_reg(CW_UNIT_RNG, RngCorrections, corrections);
     env.check(corrections >= 1, $sformatf("no correction for %s after a 30-bit step", keeper.name));
-    deactivate_seen = line_count();
-    wait_frames(6);
+
+    // ID 0 is lost after LOB_COUNT missing bursts, and its deactivate waits
+    for (int f = 0; f < 8; f++) begin
+      bit [31:0] free;
+      wait_frames(1);
+      read_reg(CW_UNIT_MSG, MsgFreeSlots, free);
+      onu_state(0, state);
+      $display("activation: line frame %0d, ID 0 in state %0d, %0d free slots", line_frame(),
+               state, free[8:0]);
+    end
 
     // ID 0 may be given out once it is free
     for (waited = 0; waited < 60; waited++) begin
