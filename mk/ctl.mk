@@ -7,8 +7,8 @@ CTL_SEED ?= 1
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift act25 act_mixed cpu_wait
-ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full delay_late
-ACT_LONG := mixed pool lost_pool quiet_behind
+ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full
+ACT_LONG := mixed pool lost_pool quiet_behind delay_late
 # control tests that make test runs on CTL_SEED alone
 CTL_ONCE := bcast_full
 

@@ -852,18 +852,13 @@ class cw_fix_ctl_test extends cw_act_test;
     corrections_before = last_corrections;
     eqd_before = onu.eqd_bits.size();
 
-    while (attempts < 4 && late_seen == 0) begin
+    while (attempts < 6 && late_seen == 0) begin
       longint unsigned handed = 0;
       int load_tag;
       int line_mark;
       int step;
       attempts++;
 
-      // The correction is handed about four frames after the step. Starting
-      // at a line frame of 14 modulo 16 puts the sweep that sends it at a
-      // start s of 3 or 4, so the ONU's step comes twelve or more ONU steps
-      // in, behind as many broadcasts and messages of other IDs.
-      while (line_frame() % 16 != 14) wait_cycles(1000);
       onu.step_frame = line_frame() + 1;
       onu.step_bits += (attempts % 2) ? 24 : -24;
 
@@ -879,8 +874,13 @@ class cw_fix_ctl_test extends cw_act_test;
       end
       last_corrections = corrections;
       handed = line_frame();
+      // The sweep at the sync after the hand-off must not have run yet, and
+      // the ONU's step must come at least eight ONU steps into it, so that
+      // 16 messages or more are requested ahead of the correction whichever
+      // order the sweep takes broadcasts in.
       step = (onu.onu_id - int'((handed + 1) % 16) + 16) % 16;
-      if (env.cycle - frame_cycle[handed] > 30000 || step < 8) begin
+      if (env.cycle - frame_cycle[handed] < 2000 || env.cycle - frame_cycle[handed] > 30000
+          || step < 8) begin
         $display("delay: correction %0d handed in frame %0d, %0d cycles in, ONU step %0d: no load",
                  attempts, handed, env.cycle - frame_cycle[handed], step);
         wait_frames(12);
