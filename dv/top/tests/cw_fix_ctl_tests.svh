@@ -824,12 +824,13 @@ class cw_fix_ctl_test extends cw_act_test;
 
   // ----------------------------------------------------------- late delay
 
-  // Teqd 3 and DRIFT_HOLD at its reset value. Right after ranging hands a
-  // correction to the engine, the CPU queues 15 broadcasts and releases 15
-  // messages for IDs that nobody holds, so the sweep that sends the
-  // correction requests 16 messages before it whenever the ONU's step
-  // comes late in the sweep. The burst must still land where the delays
-  // put it, with every correction applied once.
+  // Teqd 3 and DRIFT_HOLD at its reset value, and the round trip grows by
+  // 24 bits at a time. Right after ranging hands a correction to the
+  // engine, the CPU queues 15 broadcasts and releases 15 messages for IDs
+  // that nobody holds, so the sweep that sends the correction requests 16
+  // messages before it whenever the ONU's step comes late in the sweep. The
+  // burst must still land where the delays put it, with every correction
+  // applied once.
   task body_delay_late();
     cw_onu onu = env.onus[0];
     bit [31:0] corrections, last_corrections, stopped;
@@ -860,16 +861,17 @@ class cw_fix_ctl_test extends cw_act_test;
       attempts++;
 
       onu.step_frame = line_frame() + 1;
-      onu.step_bits += (attempts % 2) ? 24 : -24;
+      onu.step_bits += 24;
 
       // the correction shows in CORRECTIONS once it is handed over
-      for (int polls = 0; polls < 12 * CW_FRAME_CYCLES / 500; polls++) begin
+      // the hold of the correction before can last about 14 frames at Teqd 3
+      for (int polls = 0; polls < 24 * CW_FRAME_CYCLES / 500; polls++) begin
         wait_cycles(500);
         read_reg(CW_UNIT_RNG, RngCorrections, corrections);
         if (corrections != last_corrections) break;
       end
       if (corrections == last_corrections) begin
-        env.check(0, $sformatf("no correction within 12 frames of step %0d", attempts));
+        env.check(0, $sformatf("no correction within 24 frames of step %0d", attempts));
         break;
       end
       last_corrections = corrections;
