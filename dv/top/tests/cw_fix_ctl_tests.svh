@@ -355,6 +355,8 @@ class cw_fix_ctl_test extends cw_act_test;
     int waited;
     int deactivate_seen;
     int handovers;
+    longint unsigned free_frame;
+    longint deactivate_frame = -1;
     enable_ranging(ranging_started);
     if (!ranging_started) return;
     provision();
@@ -396,18 +398,26 @@ class cw_fix_ctl_test extends cw_act_test;
                state, free[8:0]);
     end
 
-    // ID 0 may be given out once it is free
-    for (waited = 0; waited < 60; waited++) begin
-      bit sent = 0;
+    // ID 0 may be given out once it is free, and ranging may free it only
+    // once its deactivate has gone out, so the deactivate must be on the
+    // line within three TC frames of the first snapshot that reads free
+    for (waited = 0; waited < 80; waited++) begin
       onu_state(0, state);
-      for (int i = deactivate_seen; i < line_count(); i++)
-      if (line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgDeactivate
-          && line_log(i).body[CW_MSG_ONU_BYTE] == 0)
-        sent = 1;
-      if (state == StateFree || sent) break;
+      if (state == StateFree) break;
       wait_frames(1);
     end
-    $display("activation: ID 0 in state %0d after %0d frames", state, waited);
+    free_frame = line_frame();
+    wait_frames(3);
+    for (int i = deactivate_seen; i < line_count(); i++)
+    if (deactivate_frame < 0 && line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgDeactivate
+        && line_log(i).body[CW_MSG_ONU_BYTE] == 0)
+      deactivate_frame = line_log(i).frame;
+    $display("activation: ID 0 free in line frame %0d, %0d frames after the loop, deactivate in TC frame %0d",
+             free_frame, waited, deactivate_frame);
+    env.check(state == StateFree, "ID 0 not freed within 80 frames of its loss");
+    env.check(deactivate_frame >= 0 && deactivate_frame <= longint'(free_frame) + 3, $sformatf(
+              "ID 0 read free in line frame %0d, its deactivate on the line in TC frame %0d (-1 never)",
+              free_frame, deactivate_frame));
     let_in(newcomer);
     for (waited = 0; waited < 80 && newcomer.onu_id == cw_onu::Unassigned; waited++) begin
       if (waited % 8 == 0) software_window(quiet_units);
