@@ -886,13 +886,12 @@ class cw_fix_ctl_test extends cw_act_test;
       end
       last_corrections = corrections;
       handed = line_frame();
-      // The sweep at the sync after the hand-off must not have run yet, and
-      // the ONU's step must come at least eight ONU steps into it, so that
-      // 16 messages or more are requested ahead of the correction whichever
+      // The load must go in before the next sync, and the ONU's step must
+      // come at least eight ONU steps into that sync's sweep, so that 16
+      // messages or more are requested ahead of the correction whichever
       // order the sweep takes broadcasts in.
       step = (onu.onu_id - int'((handed + 1) % 16) + 16) % 16;
-      if (env.cycle - frame_cycle[handed] < 2000 || env.cycle - frame_cycle[handed] > 30000
-          || step < 8) begin
+      if (env.cycle - frame_cycle[handed] > 30000 || step < 8) begin
         $display("delay: correction %0d handed in frame %0d, %0d cycles in, ONU step %0d: no load",
                  attempts, handed, env.cycle - frame_cycle[handed], step);
         wait_frames(12);
