@@ -834,26 +834,27 @@ class cw_fix_ctl_test extends cw_act_test;
 
   // ----------------------------------------------------------- late delay
 
-  // Teqd 3 and DRIFT_HOLD at its reset value, and the round trip grows by
-  // 24 bits at a time. Right after ranging hands a correction to the
-  // engine, the CPU queues 15 broadcasts and releases 15 messages for IDs
-  // that nobody holds, so the sweep that sends the correction requests 16
-  // messages before it whenever the ONU's step comes late in the sweep. The
-  // burst must still land where the delays put it, with every correction
-  // applied once.
+  // Teqd 3, DRIFT_HOLD at its reset value, and one 48-bit step in the
+  // round trip, which ranging takes off in about five corrections. Right
+  // after ranging hands a correction to the engine, the CPU queues 15
+  // broadcasts and releases 15 messages for IDs that nobody holds, so the
+  // sweep that sends the correction requests 16 messages before it whenever
+  // the ONU's step comes late in the sweep. The burst must still land where
+  // the delays put it, with every correction applied once.
   task body_delay_late();
     cw_onu onu = env.onus[0];
-    bit [31:0] corrections, last_corrections, stopped;
+    bit [31:0] corrections, last_corrections, stopped, corrections_before;
     int late_seen = 0;
-    int attempts = 0;
+    int loads = 0;
     int eqd_before;
-    bit [31:0] corrections_before;
-    bit overshoot = 0;
     int residual;
+    int worst = 0;
+    int quiet_frames = 0;
+    longint unsigned last_frame = 0;
     enable_ranging(ranging_started);
     if (!ranging_started) return;
     provision();
-    wait_ranged(1, activation_bound(), "before the steps");
+    wait_ranged(1, activation_bound(), "before the step");
     if (env.failed != 0 || onu.onu_id == cw_onu::Unassigned) return;
     write_ok(CW_UNIT_RNG, RngControl, 32'h1, "ranging CONTROL");
     write_ok(CW_UNIT_MSG, MsgQueueDepth, 15, "QUEUE_DEPTH");
@@ -862,53 +863,52 @@ class cw_fix_ctl_test extends cw_act_test;
     read_reg(CW_UNIT_RNG, RngCorrections, last_corrections);
     corrections_before = last_corrections;
     eqd_before = onu.eqd_bits.size();
+    onu.step_frame = line_frame() + 1;
+    onu.step_bits = 48;
 
-    while (attempts < 6 && late_seen == 0) begin
-      longint unsigned handed = 0;
-      int load_tag;
-      int line_mark;
+    for (int polls = 0; polls < 100 * CW_FRAME_CYCLES / 1000; polls++) begin
+      longint unsigned handed;
       int step;
-      attempts++;
+      wait_cycles(1000);
 
-      onu.step_frame = line_frame() + 1;
-      onu.step_bits += 24;
+      // no offset past the step, none the other way beyond the threshold
+      if (line_frame() != last_frame) begin
+        last_frame = line_frame();
+        residual = onu.arrival_offset(last_frame + 2);
+        if (residual < worst) worst = residual;
+        quiet_frames = residual <= 8 && residual >= -8 ? quiet_frames + 1 : 0;
+        if (quiet_frames >= 12) break;
+      end
 
-      // the correction shows in CORRECTIONS once it is handed over
-      // the hold of the correction before can last about 14 frames at Teqd 3
-      for (int polls = 0; polls < 24 * CW_FRAME_CYCLES / 500; polls++) begin
-        wait_cycles(500);
-        read_reg(CW_UNIT_RNG, RngCorrections, corrections);
-        if (corrections != last_corrections) break;
-      end
-      if (corrections == last_corrections) begin
-        env.check(0, $sformatf("no correction within 24 frames of step %0d", attempts));
-        break;
-      end
+      read_reg(CW_UNIT_RNG, RngCorrections, corrections);
+      if (corrections == last_corrections) continue;
       last_corrections = corrections;
-      handed = line_frame();
+      if (late_seen != 0) continue;
+
       // The load must go in before the next sync, and the ONU's step must
       // come at least eight ONU steps into that sync's sweep, so that 16
       // messages or more are requested ahead of the correction whichever
       // order the sweep takes broadcasts in.
+      handed = line_frame();
       step = (onu.onu_id - int'((handed + 1) % 16) + 16) % 16;
       if (env.cycle - frame_cycle[handed] > 30000 || step < 8) begin
-        $display("delay: correction %0d handed in frame %0d, %0d cycles in, ONU step %0d: no load",
-                 attempts, handed, env.cycle - frame_cycle[handed], step);
-        wait_frames(12);
+        $display("delay: correction handed in frame %0d, %0d cycles in, ONU step %0d: no load",
+                 handed, env.cycle - frame_cycle[handed], step);
         continue;
       end
-
-      line_mark = line_count();
-      load_tag = next_tag;
-      for (int id = 1; id < 16; id++) write_ok(CW_UNIT_MSG, MsgOnuReset, id, "ONU_RESET");
-      repeat (15) env.cpu.send(make_message(8'hff));
-      for (int id = 1; id < 16; id++) env.cpu.send(make_message(id));
-      wait_frames(ONU_COUNT / 4 + 4);
-
-      // late when it follows a TC frame that the load filled with 16
       begin
+        int load_tag = next_tag;
+        int line_mark = line_count();
         longint unsigned load_frame = 0;
         longint unsigned delay_frame = 0;
+        loads++;
+        for (int id = 1; id < 16; id++) write_ok(CW_UNIT_MSG, MsgOnuReset, id, "ONU_RESET");
+        repeat (15) env.cpu.send(make_message(8'hff));
+        for (int id = 1; id < 16; id++) env.cpu.send(make_message(id));
+        wait_frames(ONU_COUNT / 4 + 4);
+        polls += (ONU_COUNT / 4 + 4) * CW_FRAME_CYCLES / 1000;
+
+        // late when it comes after the first TC frame that the load filled
         for (int i = line_mark; i < line_count(); i++) begin
           cw_line_message message = line_log(i);
           int tag = {message.body[4], message.body[5]};
@@ -918,36 +918,31 @@ class cw_fix_ctl_test extends cw_act_test;
               && message.body[CW_MSG_ONU_BYTE] == onu.onu_id)
             delay_frame = message.frame;
         end
-        $display("delay: correction %0d handed in frame %0d, load from TC frame %0d, delay in %0d",
-                 attempts, handed, load_frame, delay_frame);
-        if (load_frame != 0 && delay_frame == load_frame + 1) late_seen++;
+        $display("delay: correction handed in frame %0d, load from TC frame %0d, delay in %0d",
+                 handed, load_frame, delay_frame);
+        if (load_frame != 0 && delay_frame > load_frame) late_seen++;
       end
-      wait_frames(4);
     end
-    env.check(late_seen != 0, $sformatf(
-              "no correction went out one TC frame late in %0d attempts", attempts));
+
     for (int i = 0; i < line_count(); i++)
     if (line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
         && line_log(i).body[CW_MSG_ONU_BYTE] == onu.onu_id)
       $display("delay: TC frame %0d carries a delay for the ONU, sequence %0d", line_log(i).frame,
                line_log(i).body[CW_MSG_SEQ_BYTE]);
-
-    // the burst lands where the delays put it: no overshoot, no offset left
-    for (int f = 0; f < 20; f++) begin
-      wait_frames(1);
-      residual = onu.arrival_offset(line_frame() + 2);
-      if (residual > 24 || residual < -24) overshoot = 1;
-    end
-    read_reg(CW_UNIT_RNG, RngStopped, stopped);
-    $display("delay: %0d corrections, %0d delays taken, residual %0d bits", corrections,
-             onu.eqd_bits.size(), residual);
-    env.check(!overshoot && residual <= 8 && residual >= -8, $sformatf(
-              "%s lands %0d bits off after the corrections", onu.name, residual));
-    env.check(stopped == 0, $sformatf("STOPPED %0d", stopped));
     read_reg(CW_UNIT_RNG, RngCorrections, corrections);
+    read_reg(CW_UNIT_RNG, RngStopped, stopped);
+    $display("delay: %0d corrections, %0d loads, %0d new delays taken, residual %0d bits, lowest %0d",
+             corrections - corrections_before, loads, onu.eqd_bits.size() - eqd_before, residual,
+             worst);
+    env.check(late_seen != 0, $sformatf(
+              "no correction went out behind a full TC frame (%0d loads)", loads));
+    env.check(quiet_frames >= 12, $sformatf(
+              "%s still lands %0d bits off 100 frames after a 48-bit step", onu.name, residual));
+    env.check(worst >= -8, $sformatf("%s overshot to %0d bits", onu.name, worst));
+    env.check(stopped == 0, $sformatf("STOPPED %0d", stopped));
     env.check(corrections - corrections_before == onu.eqd_bits.size() - eqd_before, $sformatf(
-              "%0d corrections sent, the ONU took %0d new delays", corrections - corrections_before,
-              onu.eqd_bits.size() - eqd_before));
+              "%0d corrections sent, the ONU took %0d new delays",
+              corrections - corrections_before, onu.eqd_bits.size() - eqd_before));
     env.cpu.to_block.delete();
   endtask
 
