@@ -835,22 +835,22 @@ class cw_fix_ctl_test extends cw_act_test;
   // ----------------------------------------------------------- late delay
 
   // Teqd 3, DRIFT_HOLD at its reset value, and one 48-bit step in the
-  // round trip, which ranging takes off in about five corrections. Right
-  // after ranging hands a correction to the engine, the CPU queues 15
-  // broadcasts and releases 15 messages for IDs that nobody holds, so the
-  // sweep that sends the correction requests 16 messages before it whenever
-  // the ONU's step comes late in the sweep. The burst must still land where
-  // the delays put it, with every correction applied once.
+  // round trip, which ranging takes off in about five corrections. The CPU
+  // keeps the broadcast queue full until a correction has reached the line
+  // behind a TC frame whose message partition was full, so that it went out
+  // at least one TC frame late. The burst must still land where the delays
+  // put it, with every correction applied once.
   task body_delay_late();
     cw_onu onu = env.onus[0];
-    bit [31:0] corrections, last_corrections, stopped, corrections_before;
+    bit [31:0] corrections, stopped, corrections_before;
     int late_seen = 0;
-    int loads = 0;
     int eqd_before;
     int residual;
     int worst = 0;
     int quiet_frames = 0;
-    longint unsigned last_frame = 0;
+    int line_mark;
+    int per_frame[longint unsigned];
+    longint unsigned flood_end = 0;
     enable_ranging(ranging_started);
     if (!ranging_started) return;
     provision();
@@ -858,84 +858,49 @@ class cw_fix_ctl_test extends cw_act_test;
     if (env.failed != 0 || onu.onu_id == cw_onu::Unassigned) return;
     write_ok(CW_UNIT_RNG, RngControl, 32'h1, "ranging CONTROL");
     write_ok(CW_UNIT_MSG, MsgQueueDepth, 15, "QUEUE_DEPTH");
-    for (int id = 1; id < 16; id++) repeat (3) env.cpu.send(make_message(id));
-    wait_frames(2);
-    read_reg(CW_UNIT_RNG, RngCorrections, last_corrections);
-    corrections_before = last_corrections;
+    read_reg(CW_UNIT_RNG, RngCorrections, corrections_before);
     eqd_before = onu.eqd_bits.size();
+    line_mark = line_count();
     onu.step_frame = line_frame() + 1;
     onu.step_bits = 48;
+    flood_broadcast = 1;
 
-    for (int polls = 0; polls < 100 * CW_FRAME_CYCLES / 1000; polls++) begin
-      longint unsigned handed;
-      int step;
-      wait_cycles(1000);
+    for (int f = 0; f < 100 && quiet_frames < 12; f++) begin
+      wait_frames(1);
+      residual = onu.arrival_offset(line_frame() + 2);
+      if (residual < worst) worst = residual;
+      quiet_frames = residual <= 8 && residual >= -8 ? quiet_frames + 1 : 0;
+      if (!flood_broadcast) continue;
 
-      // no offset past the step, none the other way beyond the threshold
-      if (line_frame() != last_frame) begin
-        last_frame = line_frame();
-        residual = onu.arrival_offset(last_frame + 2);
-        if (residual < worst) worst = residual;
-        quiet_frames = residual <= 8 && residual >= -8 ? quiet_frames + 1 : 0;
-        if (quiet_frames >= 12) break;
+      // a delay in TC frame n after a full TC frame n - 1
+      per_frame.delete();
+      for (int i = line_mark; i < line_count(); i++) per_frame[line_log(i).frame]++;
+      for (int i = line_mark; i < line_count(); i++) begin
+        cw_line_message message = line_log(i);
+        if (message.body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
+            && message.body[CW_MSG_ONU_BYTE] == onu.onu_id && per_frame.exists(message.frame - 1)
+            && per_frame[message.frame-1] == 16)
+          late_seen++;
       end
-
-      read_reg(CW_UNIT_RNG, RngCorrections, corrections);
-      if (corrections == last_corrections) continue;
-      last_corrections = corrections;
-      if (late_seen != 0) continue;
-
-      // The load must go in before the next sync, and the ONU's step must
-      // come at least eight ONU steps into that sync's sweep, so that 16
-      // messages or more are requested ahead of the correction whichever
-      // order the sweep takes broadcasts in.
-      handed = line_frame();
-      step = (onu.onu_id - int'((handed + 1) % 16) + 16) % 16;
-      if (env.cycle - frame_cycle[handed] > 30000 || step < 8) begin
-        $display("delay: correction handed in frame %0d, %0d cycles in, ONU step %0d: no load",
-                 handed, env.cycle - frame_cycle[handed], step);
-        continue;
-      end
-      begin
-        int load_tag = next_tag;
-        int line_mark = line_count();
-        longint unsigned load_frame = 0;
-        longint unsigned delay_frame = 0;
-        loads++;
-        for (int id = 1; id < 16; id++) write_ok(CW_UNIT_MSG, MsgOnuReset, id, "ONU_RESET");
-        repeat (15) env.cpu.send(make_message(8'hff));
-        for (int id = 1; id < 16; id++) env.cpu.send(make_message(id));
-        wait_frames(ONU_COUNT / 4 + 4);
-        polls += (ONU_COUNT / 4 + 4) * CW_FRAME_CYCLES / 1000;
-
-        // late when it comes after the first TC frame that the load filled
-        for (int i = line_mark; i < line_count(); i++) begin
-          cw_line_message message = line_log(i);
-          int tag = {message.body[4], message.body[5]};
-          if (load_frame == 0 && message.body[CW_MSG_TYPE_BYTE] == CpuType && tag >= load_tag)
-            load_frame = message.frame;
-          if (delay_frame == 0 && message.body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
-              && message.body[CW_MSG_ONU_BYTE] == onu.onu_id)
-            delay_frame = message.frame;
-        end
-        $display("delay: correction handed in frame %0d, load from TC frame %0d, delay in %0d",
-                 handed, load_frame, delay_frame);
-        if (load_frame != 0 && delay_frame > load_frame) late_seen++;
+      if (late_seen != 0 || f >= 40) begin
+        flood_broadcast = 0;
+        flood_end = line_frame();
       end
     end
+    env.cpu.to_block.delete();
 
-    for (int i = 0; i < line_count(); i++)
+    for (int i = line_mark; i < line_count(); i++)
     if (line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
         && line_log(i).body[CW_MSG_ONU_BYTE] == onu.onu_id)
-      $display("delay: TC frame %0d carries a delay for the ONU, sequence %0d", line_log(i).frame,
-               line_log(i).body[CW_MSG_SEQ_BYTE]);
+      $display("delay: TC frame %0d carries a delay for the ONU, sequence %0d, %0d messages before it",
+               line_log(i).frame, line_log(i).body[CW_MSG_SEQ_BYTE],
+               per_frame.exists(line_log(i).frame - 1) ? per_frame[line_log(i).frame-1] : 0);
     read_reg(CW_UNIT_RNG, RngCorrections, corrections);
     read_reg(CW_UNIT_RNG, RngStopped, stopped);
-    $display("delay: %0d corrections, %0d loads, %0d new delays taken, residual %0d bits, lowest %0d",
-             corrections - corrections_before, loads, onu.eqd_bits.size() - eqd_before, residual,
-             worst);
-    env.check(late_seen != 0, $sformatf(
-              "no correction went out behind a full TC frame (%0d loads)", loads));
+    $display("delay: %0d corrections, %0d new delays taken, flood until line frame %0d, residual %0d bits, lowest %0d",
+             corrections - corrections_before, onu.eqd_bits.size() - eqd_before, flood_end,
+             residual, worst);
+    env.check(late_seen != 0, "no correction reached the line behind a full TC frame");
     env.check(quiet_frames >= 12, $sformatf(
               "%s still lands %0d bits off 100 frames after a 48-bit step", onu.name, residual));
     env.check(worst >= -8, $sformatf("%s overshot to %0d bits", onu.name, worst));
@@ -943,7 +908,6 @@ class cw_fix_ctl_test extends cw_act_test;
     env.check(corrections - corrections_before == onu.eqd_bits.size() - eqd_before, $sformatf(
               "%0d corrections sent, the ONU took %0d new delays",
               corrections - corrections_before, onu.eqd_bits.size() - eqd_before));
-    env.cpu.to_block.delete();
   endtask
 
   virtual task body();
