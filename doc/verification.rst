@@ -915,6 +915,98 @@ activation test checks DRIFT_HOLD's reset value of 8, which read 6 in those
 runs and in a run of ``rate25``; ``refused``, ``teqd`` and ``mixed`` were not
 run on that RTL.
 
+Review cases at the top level
+-----------------------------
+
+The tests of ``dv/top/tests/cw_fix_ctl_tests.svh`` drive the review cases
+R50, R56, R57 and R58, a broadcast flood and a delay sent one TC frame late
+through the whole block. They were written from the specification alone. All
+their ONUs share one downstream parser, which hands every map and message to
+each of them and logs every message on the line, so 17 ONUs cost little more
+than one. A cut feeder is an ONU that neither hears the line nor sends.
+``disable_full`` and ``bcast_full`` run in ``make test``. The other four run
+in ``make target-ctl``: three first activate five or 16 ONUs (about 50 and 120
+frames), and ``delay_late`` waits up to 100 frames for a 48-bit step to be
+taken off at Teqd 3.
+
+========================= =====================================================
+Target                    Stimulus and checks
+========================= =====================================================
+``test-act-lost_pool``    16 ONUs in operation. The CPU fills every unicast
+                          queue to 15 messages, which the ONUs lose, so every
+                          queue is held and the CPU keeps 240 slots. With
+                          TIMEOUT 12, ID 0's ONU drifts 30 bits and never
+                          acknowledges its correction while the other 15 are
+                          cut, and their deactivates take the rest of the kept
+                          slots (FREE_SLOTS 0). ID 0 is cut next, so its
+                          deactivate waits for a slot. Ranging may free ID 0
+                          only once its deactivate has gone out, so the
+                          deactivate must be on the line within three TC
+                          frames of the first snapshot that reads ID 0 free.
+                          A new ONU then answers software windows. An assign
+                          that gives an ID to a new serial number must follow,
+                          on the line, a deactivate for that ID or a disable of
+                          its holder, and no two ONUs that hear the line hold
+                          one ID
+``test-ctl-cpu_wait``     The same pool and all 16 ONUs cut, so 16
+                          deactivates take the kept slots, then a disable of a
+                          lost ID that waits for a slot. Four CPU transfers
+                          must be taken within two frames, no beat waiting
+                          over 32 cycles, each refused with a 0x83 event
+                          without the ranging bit, while FREE_SLOTS stays 0 and
+                          no disable reaches the line
+``test-act-disable_full`` Two ONUs in operation. The CPU keeps broadcasts
+                          coming at QUEUE_DEPTH 4, and once one is refused both
+                          ONUs are disabled, one right after the other. The
+                          second is enabled and a third ONU joins through a
+                          ranging window. No two ONUs may hold one ID (the ONU
+                          models, and overlapping bursts at the receiver),
+                          every ID handed to a new serial number on the line
+                          follows a deactivate or disable, and the disabled ONU
+                          holds no ID
+``test-ctl-bcast_full``   One ONU, QUEUE_DEPTH 15 and the CPU refilling the
+                          broadcast queue for about 30 frames, while it sends
+                          six messages to the ONU and the ONU's round trip
+                          grows by 24 bits. Each message must reach the line
+                          within ONU_COUNT / 4 + 1 frame syncs plus three TC
+                          frames of the later of its transfer and the end of
+                          the ONU's message before it, in order. A correction
+                          must reach the ONU within the same bound of the
+                          offset that trips it, CORRECTIONS must equal the
+                          delays the ONU took, the ONU must land within 16
+                          bits, and no two unicast messages may follow each
+                          other in a TC frame during the flood
+``test-act-quiet_behind`` Teqd 2 and five ONUs with a fixed flow of eight
+                          bursts a frame (about 48 descriptors a frame).
+                          Ranging's window of 156,250 units from unit 60,000,
+                          and a software window of 30,000 units asked for while
+                          it is in progress. One new ONU aims its response at a
+                          gap in the last frame of ranging's window, the other
+                          answers the software window. RANGE_ERROR and DROPPED
+                          stay 0, and each ONU's first delay is within 24 bits
+                          of Teqd x 78,125 x 16 minus its round trip
+``test-act-delay_late``   Teqd 3, DRIFT_HOLD at its reset value and one 48-bit
+                          step in the ONU's round trip, taken off in about
+                          five corrections. The CPU keeps the broadcast queue
+                          full (QUEUE_DEPTH 15) until a delay for the ONU has
+                          reached the line right after a TC frame with 16
+                          messages, at most 40 frames. The ONU must then land
+                          within 8 bits for 12 frames in a row within 100
+                          frames of the step, never 8 bits early, STOPPED
+                          stays 0, and CORRECTIONS equals the delays the ONU
+                          took
+========================= =====================================================
+
+Results on seed 1. The RTL of this branch is the release before the fixes of
+the ranging unit and the message engine for these cases; the merged RTL has
+both fixes.
+
+========================= ================================== ==================================
+Target                    RTL of this branch                 Merged RTL
+========================= ================================== ==================================
+RESULTS_TABLE
+========================= ================================== ==================================
+
 Formal proofs
 -------------
 

@@ -889,6 +889,8 @@ class cw_fix_ctl_test extends cw_act_test;
     end
     env.cpu.to_block.delete();
 
+    per_frame.delete();
+    for (int i = line_mark; i < line_count(); i++) per_frame[line_log(i).frame]++;
     for (int i = line_mark; i < line_count(); i++)
     if (line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgEqd
         && line_log(i).body[CW_MSG_ONU_BYTE] == onu.onu_id)
