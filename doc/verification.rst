@@ -997,15 +997,40 @@ Target                    Stimulus and checks
                           took
 ========================= =====================================================
 
-Results on seed 1. The RTL of this branch is the release before the fixes of
-the ranging unit and the message engine for these cases; the merged RTL has
-both fixes.
+Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine.
+The first column is the RTL before the fixes of the ranging unit and the
+message engine for these cases, the second the same tree with both fixes
+merged.
 
 ========================= ================================== ==================================
-Target                    RTL of this branch                 Merged RTL
+Target                    Before the fixes                   With the fixes
 ========================= ================================== ==================================
-RESULTS_TABLE
+``test-act-lost_pool``    failed: ID 0 read free in line     failed: ID 0 read free in line
+                          frame 161, its deactivate reached  frame 161, its deactivate reached
+                          the line in TC frame 177 and the   the line in TC frame 177; the new
+                          new ONU's assign of ID 0 in 178    ONU was given ID 1, not ID 0
+                          (seeds 1 and 2 alike)
+``test-ctl-cpu_wait``     failed: no CPU transfer taken in   passed: four transfers in 40
+                          90,000 cycles, no 0x83 event       cycles, each refused with 0x83
+``test-act-disable_full`` failed: the second disable         passed: the second disable still
+                          refused, two ONUs on ID 1, their   refused, but its ONU forgot its
+                          bursts overlapping                 ID; the new ONU on ID 2
+``test-ctl-bcast_full``   failed: none of six messages and   passed: all six in time and in
+                          no correction on the line during   order, two corrections, the ONU
+                          the flood                          5 bits off
+``test-act-quiet_behind`` failed: the response in the        passed: RANGE_ERROR and DROPPED
+                          window's last frame dropped        0, both first delays within 24
+                          (DROPPED 1), no delay              bits
+``test-act-delay_late``   failed: the flood kept every       passed: the first correction in
+                          correction off the line for 40     the TC frame after a full one,
+                          frames (as in ``bcast_full``);     four corrections, the ONU 6 bits
+                          the step was still taken off       off and never early
 ========================= ================================== ==================================
+
+``test-act-lost_pool`` with the fixes keeps ID 0 from the new ONU until its
+deactivate has gone out, as the specification requires, but ONU_STATUS
+reads ID 0 as free while it is held, which the test takes as a violation of
+the state table (free means the ID is unused). This is listed in Known issues.
 
 Formal proofs
 -------------
