@@ -2,7 +2,6 @@
 // the broadcast queue and the quiet window tap
 
 class cw_fix_ctl_test extends cw_act_test;
-  localparam bit [19:0] RngLobCount = 20'h024;
   localparam bit [19:0] RngOnuCommand = 20'h03C;
   localparam bit [19:0] RngCommandStatus = 20'h040;
   localparam bit [19:0] RngRangeError = 20'h088;
@@ -14,9 +13,7 @@ class cw_fix_ctl_test extends cw_act_test;
   localparam bit [19:0] BwaQuietStart = 20'h02C;
   localparam bit [7:0] CpuType = 8'h10;
   localparam int KeptSlots = 16;
-  localparam int PoolSlots = 256;
   localparam int StateFree = 0;
-  localparam int StateLost = 4;
   localparam int CommandDisable = 1;
   localparam int CommandEnable = 2;
 
