@@ -354,6 +354,7 @@ class cw_fix_ctl_test extends cw_act_test;
     int handovers;
     longint unsigned free_frame;
     longint deactivate_frame = -1;
+    longint response_frame = -1;
     enable_ranging(ranging_started);
     if (!ranging_started) return;
     provision();
@@ -395,26 +396,15 @@ class cw_fix_ctl_test extends cw_act_test;
                state, free[8:0]);
     end
 
-    // ID 0 may be given out once it is free, and ranging may free it only
-    // once its deactivate has gone out, so the deactivate must be on the
-    // line within three TC frames of the first snapshot that reads free
+    // ID 0 reads free after one or two sweep passes, whether or not its
+    // deactivate has gone out. Only handing it to a new ONU must wait.
     for (waited = 0; waited < 80; waited++) begin
       onu_state(0, state);
       if (state == StateFree) break;
       wait_frames(1);
     end
     free_frame = line_frame();
-    wait_frames(3);
-    for (int i = deactivate_seen; i < line_count(); i++)
-    if (deactivate_frame < 0 && line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgDeactivate
-        && line_log(i).body[CW_MSG_ONU_BYTE] == 0)
-      deactivate_frame = line_log(i).frame;
-    $display("activation: ID 0 free in line frame %0d, %0d frames after the loop, deactivate in TC frame %0d",
-             free_frame, waited, deactivate_frame);
     env.check(state == StateFree, "ID 0 not freed within 80 frames of its loss");
-    env.check(deactivate_frame >= 0 && deactivate_frame <= longint'(free_frame) + 3, $sformatf(
-              "ID 0 read free in line frame %0d, its deactivate on the line in TC frame %0d (-1 never)",
-              free_frame, deactivate_frame));
     let_in(newcomer);
     for (waited = 0; waited < 80 && newcomer.onu_id == cw_onu::Unassigned; waited++) begin
       if (waited % 8 == 0) software_window(quiet_units);
@@ -424,6 +414,27 @@ class cw_fix_ctl_test extends cw_act_test;
     env.check(newcomer.onu_id != cw_onu::Unassigned, $sformatf(
               "%s got no ONU ID in %0d frames of software windows", newcomer.name, waited));
     wait_frames(4);
+
+    // A response taken while ID 0's deactivate still waits must get another
+    // free ID. Its 0x82 event names the frame it arose in, and the
+    // deactivate reaches the line at most three TC frames after the sweep
+    // that sends it.
+    for (int i = deactivate_seen; i < line_count(); i++)
+    if (deactivate_frame < 0 && line_log(i).body[CW_MSG_TYPE_BYTE] == cw_onu::MsgDeactivate
+        && line_log(i).body[CW_MSG_ONU_BYTE] == 0)
+      deactivate_frame = line_log(i).frame;
+    foreach (env.cpu.from_block[i])
+    if (response_frame < 0 && env.cpu.from_block[i].kind == CW_CPU_DISCOVERY) begin
+      bit [63:0] serial = '0;
+      for (int b = 0; b < 8; b++) serial = {serial[55:0], env.cpu.from_block[i].body[b]};
+      if (serial == newcomer.serial) response_frame = env.cpu.from_block[i].frame;
+    end
+    $display("activation: ID 0 free in line frame %0d, its deactivate in TC frame %0d, %s's response in frame %0d, given ID %0d",
+             free_frame, deactivate_frame, newcomer.name, response_frame, newcomer.onu_id);
+    if (newcomer.onu_id == 0)
+      env.check(deactivate_frame >= 0 && deactivate_frame <= response_frame + 3, $sformatf(
+                "%s was given ID 0 for a response of frame %0d while ID 0's deactivate waited until TC frame %0d",
+                newcomer.name, response_frame, deactivate_frame));
     handovers = check_handovers();
     $display("activation: %0d IDs went to a new serial number on the line", handovers);
     for (int i = deactivate_seen; i < line_count(); i++) begin
