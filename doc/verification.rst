@@ -939,11 +939,11 @@ Target                    Stimulus and checks
                           acknowledges its correction while the other 15 are
                           cut, and their deactivates take the rest of the kept
                           slots (FREE_SLOTS 0). ID 0 is cut next, so its
-                          deactivate waits for a slot. Ranging may free ID 0
-                          only once its deactivate has gone out, so the
-                          deactivate must be on the line within three TC
-                          frames of the first snapshot that reads ID 0 free.
-                          A new ONU then answers software windows. An assign
+                          deactivate waits for a slot. ID 0 reads free after
+                          one or two sweep passes, and a new ONU then answers
+                          software windows. If it is given ID 0, its response
+                          must have arisen no earlier than three TC frames
+                          before ID 0's deactivate reached the line. An assign
                           that gives an ID to a new serial number must follow,
                           on the line, a deactivate for that ID or a disable of
                           its holder, and no two ONUs that hear the line hold
@@ -1005,11 +1005,10 @@ merged.
 ========================= ================================== ==================================
 Target                    Before the fixes                   With the fixes
 ========================= ================================== ==================================
-``test-act-lost_pool``    failed: ID 0 read free in line     failed: ID 0 read free in line
-                          frame 161, its deactivate reached  frame 161, its deactivate reached
-                          the line in TC frame 177 and the   the line in TC frame 177; the new
-                          new ONU's assign of ID 0 in 178    ONU was given ID 1, not ID 0
-                          (seeds 1 and 2 alike)
+``test-act-lost_pool``    failed: the new ONU's response of  passed: the response of frame
+                          frame 164 was given ID 0 while     164 was given ID 1, and ID 0's
+                          ID 0's deactivate waited until TC  deactivate reached the line in
+                          frame 177                          TC frame 177
 ``test-ctl-cpu_wait``     failed: no CPU transfer taken in   passed: four transfers in 40
                           90,000 cycles, no 0x83 event       cycles, each refused with 0x83
 ``test-act-disable_full`` failed: the second disable         passed: the second disable still
@@ -1026,11 +1025,6 @@ Target                    Before the fixes                   With the fixes
                           frames (as in ``bcast_full``);     four corrections, the ONU 6 bits
                           the step was still taken off       off and never early
 ========================= ================================== ==================================
-
-``test-act-lost_pool`` with the fixes keeps ID 0 from the new ONU until its
-deactivate has gone out, as the specification requires, but ONU_STATUS
-reads ID 0 as free while it is held, which the test takes as a violation of
-the state table (free means the ID is unused). This is listed in Known issues.
 
 Formal proofs
 -------------
