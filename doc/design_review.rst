@@ -706,7 +706,9 @@ tests of the corner case of a delimiter hit by errors were written.
        waits at a stalled engine is not given out until the deactivate is
        reported, in the 16-, 128- and 256-ONU runs); ``make test-msg``
        (one report per deactivate, at its first transmission or at its end
-       unsent)
+       unsent); ``make target-ctl``
+       (``test-act-lost_pool``: the pool full of CPU messages, a feeder cut,
+       and a new ONU never given an ID whose deactivate waits)
    * - R51
      - *Delay messages* (ranging). The 16-entry event queue is said never to
        overflow because at most 16 delays are out, but each delay gives two
@@ -813,7 +815,9 @@ tests of the corner case of a delimiter hit by errors were written.
        acknowledgment.
      - ``make test-rng`` (a software window acknowledged in map *m* + 3
        before the sub-windows of maps *m* + 1 and *m* + 2 of ranging's
-       window: every response is measured from its own window)
+       window: every response is measured from its own window); ``make
+       target-ctl`` (``test-act-quiet_behind`` at Teqd 2 with fixed bursts in every
+       frame)
    * - R57
      - *Queues* (message protocol), after the slot wait of R50. The pool has
        no free slot, and a ranging deactivate waits with ``rng_msg_ready``
@@ -829,7 +833,9 @@ tests of the corner case of a delimiter hit by errors were written.
        hold the ingress. CPU transfers are still taken and refused with a
        0x83 event, and *Queues* and *Where requests meet* say so.
      - ``make test-msg`` (the CPU ingress stays open while a ranging
-       message waits for a slot)
+       message waits for a slot); ``make target-ctl``
+       (``test-ctl-cpu_wait``: four CPU transfers taken and refused while
+       the kept slots are held by waiting deactivates)
    * - R58
      - *Ranging messages* and *Queues*, with the limit on refused ranging
        broadcasts (ranging unit document), which names a recovery for a
@@ -852,7 +858,9 @@ tests of the corner case of a delimiter hit by errors were written.
        issue), which loses no data and shares no ID.
      - ``make test-rng`` (disable and enable with the engine stalled: the
        deactivate follows the disable and the ID stays held until it is
-       reported). No test makes the broadcast queue refuse a disable
+       reported); ``make test-act-disable_full`` (the broadcast queue held
+       full by the CPU refuses a disable, and after an enable no two ONUs
+       answer one ID)
    * - R59
      - *Dynamic bursts* (allocator). The fixed structures leave 8 of the 256
        structures of the 128-ID build, and 22 non-fixed allocations on six

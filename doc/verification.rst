@@ -1032,6 +1032,117 @@ activation test checks DRIFT_HOLD's reset value of 8, which read 6 in those
 runs and in a run of ``rate25``; ``refused``, ``teqd`` and ``mixed`` were not
 run on that RTL.
 
+Review cases at the top level
+-----------------------------
+
+The tests of ``dv/top/tests/cw_fix_ctl_tests.svh`` drive the review cases
+R50, R56, R57 and R58, a broadcast flood and a delay sent one TC frame late
+through the whole block. They were written from the specification alone. All
+their ONUs share one downstream parser, which hands every map and message to
+each of them and logs every message on the line, so 17 ONUs cost little more
+than one. A cut feeder is an ONU that neither hears the line nor sends.
+``disable_full`` and ``bcast_full`` run in ``make test``. The other four run
+in ``make target-ctl``: three first activate five or 16 ONUs (about 50 and 120
+frames), and ``delay_late`` waits up to 100 frames for a 48-bit step to be
+taken off at Teqd 3.
+
+========================= =====================================================
+Target                    Stimulus and checks
+========================= =====================================================
+``test-act-lost_pool``    16 ONUs in operation. The CPU fills every unicast
+                          queue to 15 messages, which the ONUs lose, so every
+                          queue is held and the CPU keeps 240 slots. With
+                          TIMEOUT 12, ID 0's ONU drifts 30 bits and never
+                          acknowledges its correction while the other 15 are
+                          cut, and their deactivates take the rest of the kept
+                          slots (FREE_SLOTS 0). ID 0 is cut next, so its
+                          deactivate waits for a slot. ID 0 reads free after
+                          one or two sweep passes, and a new ONU then answers
+                          software windows. If it is given ID 0, its response
+                          must have arisen no earlier than three TC frames
+                          before ID 0's deactivate reached the line. An assign
+                          that gives an ID to a new serial number must follow,
+                          on the line, a deactivate for that ID or a disable of
+                          its holder, and no two ONUs that hear the line hold
+                          one ID
+``test-ctl-cpu_wait``     The same pool and all 16 ONUs cut, so 16
+                          deactivates take the kept slots, then a disable of a
+                          lost ID that waits for a slot. Four CPU transfers
+                          must be taken within two frames, no beat waiting
+                          over 32 cycles, each refused with a 0x83 event
+                          without the ranging bit, while FREE_SLOTS stays 0 and
+                          no disable reaches the line
+``test-act-disable_full`` Two ONUs in operation. The CPU keeps broadcasts
+                          coming at QUEUE_DEPTH 4, and once one is refused both
+                          ONUs are disabled, one right after the other. The
+                          second is enabled and a third ONU joins through a
+                          ranging window. No two ONUs may hold one ID (the ONU
+                          models, and overlapping bursts at the receiver),
+                          every ID handed to a new serial number on the line
+                          follows a deactivate or disable, and the disabled ONU
+                          holds no ID
+``test-ctl-bcast_full``   One ONU, QUEUE_DEPTH 15 and the CPU refilling the
+                          broadcast queue for about 30 frames, while it sends
+                          six messages to the ONU and the ONU's round trip
+                          grows by 24 bits. Each message must reach the line
+                          within ONU_COUNT / 4 + 1 frame syncs plus three TC
+                          frames of the later of its transfer and the end of
+                          the ONU's message before it, in order. A correction
+                          must reach the ONU within the same bound of the
+                          offset that trips it, CORRECTIONS must equal the
+                          delays the ONU took, the ONU must land within 16
+                          bits, and no two unicast messages may follow each
+                          other in a TC frame during the flood
+``test-act-quiet_behind`` Teqd 2 and five ONUs with a fixed flow of eight
+                          bursts a frame (about 48 descriptors a frame).
+                          Ranging's window of 156,250 units from unit 60,000,
+                          and a software window of 30,000 units asked for while
+                          it is in progress. One new ONU aims its response at a
+                          gap in the last frame of ranging's window, the other
+                          answers the software window. RANGE_ERROR and DROPPED
+                          stay 0, and each ONU's first delay is within 24 bits
+                          of Teqd x 78,125 x 16 minus its round trip
+``test-act-delay_late``   Teqd 3, DRIFT_HOLD at its reset value and one 48-bit
+                          step in the ONU's round trip, taken off in about
+                          five corrections. The CPU keeps the broadcast queue
+                          full (QUEUE_DEPTH 15) until a delay for the ONU has
+                          reached the line right after a TC frame with 16
+                          messages, at most 40 frames. The ONU must then land
+                          within 8 bits for 12 frames in a row within 100
+                          frames of the step, never 8 bits early, STOPPED
+                          stays 0, and CORRECTIONS equals the delays the ONU
+                          took
+========================= =====================================================
+
+Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine.
+The first column is the RTL before the fixes of the ranging unit and the
+message engine for these cases, the second the same tree with both fixes
+merged.
+
+========================= ================================== ==================================
+Target                    Before the fixes                   With the fixes
+========================= ================================== ==================================
+``test-act-lost_pool``    failed: the new ONU's response of  passed: the response of frame
+                          frame 164 was given ID 0 while     164 was given ID 1, and ID 0's
+                          ID 0's deactivate waited until TC  deactivate reached the line in
+                          frame 177                          TC frame 177
+``test-ctl-cpu_wait``     failed: no CPU transfer taken in   passed: four transfers in 40
+                          90,000 cycles, no 0x83 event       cycles, each refused with 0x83
+``test-act-disable_full`` failed: the second disable         passed: the second disable still
+                          refused, two ONUs on ID 1, their   refused, but its ONU forgot its
+                          bursts overlapping                 ID; the new ONU on ID 2
+``test-ctl-bcast_full``   failed: none of six messages and   passed: all six in time and in
+                          no correction on the line during   order, two corrections, the ONU
+                          the flood                          5 bits off
+``test-act-quiet_behind`` failed: the response in the        passed: RANGE_ERROR and DROPPED
+                          window's last frame dropped        0, both first delays within 24
+                          (DROPPED 1), no delay              bits
+``test-act-delay_late``   failed: the flood kept every       passed: the first correction in
+                          correction off the line for 40     the TC frame after a full one,
+                          frames (as in ``bcast_full``);     four corrections, the ONU 6 bits
+                          the step was still taken off       off and never early
+========================= ================================== ==================================
+
 Formal proofs
 -------------
 
