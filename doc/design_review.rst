@@ -313,7 +313,10 @@ tests of the corner case of a delimiter hit by errors were written.
      - Accepting an assign also gives up every message still queued for
        that ONU, each with a 0x84 event (status bits 1 and 2). The event
        buffer keeps one place per accepted unicast message (512 events).
-     - not yet covered
+     - ``make test-msg`` (a ranging deactivate and a CPU message queued for
+       ID 5 when an assignment of ID 5 is accepted: both end unsent in 0x84
+       events with status bits 1 and 2, and the new ONU's delay and the
+       message queued after the assignment are acknowledged)
    * - R22
      - Responses to a software quiet window are ranged against ranging's
        own window. A window one frame later gives a delay short by one
@@ -352,7 +355,11 @@ tests of the corner case of a delimiter hit by errors were written.
        to be granted a burst at least every TIMEOUT - Teqd - 3 frames (its
        traffic, a message-slot period or polls). The engine asks for no
        grants.
-     - none (a rule for software)
+     - ``make test-msg`` (an ONU with a burst every TIMEOUT - Teqd - 3 = 4
+       frames, for TIMEOUT 8 and the testbench's two-frame header delay
+       standing for Teqd 1, gets every message acknowledged at its first
+       transmission, and an idle ONU with no burst has its delivered message
+       fail at the retry limit). The engine itself checks nothing here
    * - R26
      - With Teqd of 3 frames a corrected delay shows at the OLT after 6
        frames, but DRIFT_HOLD is 4. Stale offsets trigger a second
@@ -401,8 +408,11 @@ tests of the corner case of a delimiter hit by errors were written.
        limit of 0, so activation ranges no ONU.
      - minor
      - The specification states that activation needs Teqd of at least 1.
-       ENABLE is not refused at Teqd 0.
-     - none (a configuration rule)
+       ENABLE was not refused at Teqd 0 at first. Since R53 a write of
+       ENABLE at Teqd 0 is refused, and Teqd 0 written later freezes
+       activation.
+     - ``make test-act-teqd`` (ENABLE refused at Teqd 0 at the top level);
+       ``make test-rng`` (the same refusal in the unit testbench)
    * - R32
      - An ONU more than LATE_THRESHOLD late sends no header, so its first
        correction is never acknowledged and later corrections wait behind
@@ -439,7 +449,11 @@ tests of the corner case of a delimiter hit by errors were written.
      - *Where requests meet* gives 0x85 if the acknowledgment is taken
        first and 0x84 otherwise, never both. A reset written in the cycle
        of the header may give either.
-     - not yet covered
+     - ``make test-msg`` (the ONU reset's request placed from 20 cycles
+       before to 4 cycles after the header that acknowledges the message:
+       exactly one event at every offset, 0x84 when the reset's access
+       ended two cycles before the header and 0x85 when it began two cycles
+       after). Run at the unit's register port only, not through APB
    * - R35
      - A KEY_WRITE in the sync cycle that ends a lock, and a SWITCH_ARM
        written while the builder may already have started frame *S*, have
@@ -752,8 +766,9 @@ tests of the corner case of a delimiter hit by errors were written.
      - minor
      - Fixed in the text (135ca6a). Teqd 0 freezes activation as a clear
        ENABLE does, whenever it is written.
-     - not yet covered (the ranging test list names the refusal of ENABLE at
-       Teqd 0 only)
+     - ``make test-rng`` (in the register test, Teqd 0 set while ENABLE is
+       set leaves every ONU active as a clear ENABLE does, and CONTROL reads
+       back unchanged)
    * - R54
      - *Queue reports*. The text derives that a report is taken before map
        *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps

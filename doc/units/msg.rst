@@ -221,6 +221,19 @@ upstream_backpressure    20 upstream messages and 6 discovery responses
 reset_mid_traffic        ``rst_n`` while CPU transfers and upstream messages
                          flow: ports closed, pool, stream and counters clear,
                          ports open in the first ready cycle, messages flow
+assign_drops_deactivate  With frame syncs held, a ranging deactivate and a CPU
+                         message for ONU 5 and then an assignment of ID 5: both
+                         end unsent in 0x84 events with status bits 1 and 2,
+                         the delay and message that follow are acknowledged
+ack_meets_reset          An ONU reset requested from 20 cycles before to 4
+                         after the header that acknowledges the message: one
+                         event each time, 0x84 when the reset ended two
+                         cycles before the header, 0x85 when it began two
+                         cycles after
+burst_period_rule        A burst every TIMEOUT - 4 frames (Teqd 1 in the
+                         grant rule) gets each message acknowledged at the
+                         first transmission, an ONU with no burst fails its
+                         delivered message at the retry limit
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU

@@ -148,6 +148,7 @@ module tb_msg #(
   int retry_limit;
   int errors;
   bit bursting[ONU_COUNT];
+  int burst_period[ONU_COUNT];
   bit mute_down[ONU_COUNT];
   bit mute_up[ONU_COUNT];
   int loss_down_pct;
@@ -327,7 +328,7 @@ module tb_msg #(
       @(posedge clk);
       if (dsf_sync && rst_n) begin
         for (int n = 0; n < ONU_COUNT; n++) begin
-          if (bursting[n]) begin
+          if (bursting[n] && frame_no % burst_period[n] == 0) begin
             header_t h;
             h.frame = frame_no + RTT;
             h.onu = n;
@@ -605,6 +606,7 @@ module tb_msg #(
       onus[n] = new();
       // a large build keeps the header stream to the ONUs its tests use
       bursting[n] = (ONU_COUNT <= 16) || (n < 8) || (n == ONU_COUNT - 1);
+      burst_period[n] = 1;
       mute_down[n] = 1'b0;
       mute_up[n] = 1'b0;
       restart_due[n] = 1'b1;
@@ -721,6 +723,158 @@ module tb_msg #(
   endfunction
 
   // tests
+
+  // A deactivate still queued for an ID that ranging assigns again is given
+  // up with the other queued messages, so the new ONU never receives it.
+  // Syncs are held off while the three messages arrive, so no sweep can send
+  // the deactivate before the assignment is accepted.
+  task automatic test_assign_drops_deactivate();
+    int deactivate_id;
+    int queued_id;
+    int assign_id;
+    int later_id;
+    int delay_id;
+    int unsent_events;
+    reset_dut();
+    set_protocol(3, 3);
+    bursting[5] = 1'b0;
+    sync_off = 1'b1;
+    repeat (FRAME) @(posedge clk);
+    deactivate_id = next_id;
+    rng_send(5, 8'h43, 96'd0);
+    queued_id = next_id;
+    cpu_send(5);
+    assign_id = next_id;
+    rng_send(8'hff, 8'h41, {24'd0, 8'd5, 64'h0bad_cafe_0000_0005});
+    later_id = next_id;
+    cpu_send(5);
+    flight_id[5] = 0;
+    restart_due[5] = 1'b1;
+    onus[5].restart();
+    bursting[5] = 1'b1;
+    repeat (50) @(posedge clk);
+    unsent_events = 0;
+    foreach (events[e]) begin
+      if (events[e].kind() == 8'h84 && events[e].onu() == 5 && events[e].status()[2:1] == 2'b11)
+        unsent_events++;
+    end
+    check(unsent_events == 2, $sformatf("%0d events with status bits 1 and 2 for ONU 5, 2 expected",
+                                        unsent_events));
+    sync_off = 1'b0;
+    delay_id = next_id;
+    rng_send(5, 8'h42, {64'd0, 32'd2468});
+    wait_settled(30);
+    check(items[deactivate_id].fate == 8'h84 && items[deactivate_id].transmissions == 0,
+          $sformatf("stale deactivate: event %0h after %0d transmissions",
+                    items[deactivate_id].fate, items[deactivate_id].transmissions));
+    check(items[queued_id].fate == 8'h84 && items[queued_id].transmissions == 0,
+          "message queued before the assignment given up unsent");
+    check(items[assign_id].delivered, "assignment broadcast sent");
+    check(items[later_id].fate == 8'h85 && items[later_id].delivered,
+          $sformatf("message queued after the assignment: event %0h, restart %0d",
+                    items[later_id].fate, items[later_id].restart_flag));
+    check(items[delay_id].fate == 8'h85 && items[delay_id].restart_flag,
+          "delay to the new ONU sent first with restart and acknowledged");
+    final_checks("assign_drops_deactivate");
+  endtask
+
+  // An acknowledgment and an ONU reset of the same ONU, with the reset's
+  // request from 20 cycles before to 4 after the header. Each offset must end
+  // the message in exactly one event. A reset whose access completed two or
+  // more cycles before the header must win, and one requested two or more
+  // cycles after it must lose.
+  task automatic test_ack_meets_reset();
+    int message_id;
+    int reset_done;
+    int header_cycle;
+    int reset_start;
+    int outcome_84;
+    int outcome_85;
+    reset_dut();
+    set_protocol(8, 3);
+    for (int n = 0; n < ONU_COUNT; n++) bursting[n] = 1'b0;
+    outcome_84 = 0;
+    outcome_85 = 0;
+    for (int offset = -20; offset <= 4; offset++) begin
+      int guard = 0;
+      message_id = next_id;
+      cpu_send(6);
+      while (!items[message_id].delivered && guard < 6 * FRAME) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(items[message_id].delivered, "message delivered before the header");
+      repeat (100) @(posedge clk);
+      fork
+        begin
+          repeat (24 + offset) @(posedge clk);
+          reset_start = cycle;
+          onu_reset(6);
+          reset_done = cycle;
+        end
+        begin
+          repeat (24) @(posedge clk);
+          header_cycle = cycle;
+          usd_bh_valid <= 1'b1;
+          usd_bh_onu <= 8'd6;
+          usd_bh_ack <= onus[6].last;
+          usd_bh_ack_valid <= 1'b1;
+          flight_acked[6] = 1'b1;
+          @(posedge clk);
+          usd_bh_valid <= 1'b0;
+        end
+      join
+      repeat (2 * FRAME) @(posedge clk);
+      check(items[message_id].fate == 8'h84 || items[message_id].fate == 8'h85,
+            $sformatf("offset %0d: message ends with %0h", offset, items[message_id].fate));
+      if (items[message_id].fate == 8'h84) outcome_84++;
+      if (items[message_id].fate == 8'h85) outcome_85++;
+      if (reset_done <= header_cycle - 2)
+        check(items[message_id].fate == 8'h84, $sformatf(
+              "offset %0d: reset done at %0d, header at %0d, acknowledged", offset, reset_done,
+              header_cycle));
+      if (reset_start >= header_cycle + 2)
+        check(items[message_id].fate == 8'h85, $sformatf(
+              "offset %0d: reset asked at %0d, header at %0d, given up", offset, reset_start,
+              header_cycle));
+    end
+    $display("ack_meets_reset: %0d given up, %0d acknowledged", outcome_84, outcome_85);
+    check(outcome_84 > 0 && outcome_85 > 0, "both outcomes seen over the offsets");
+    final_checks("ack_meets_reset");
+  endtask
+
+  // ONU 2 keeps the grant rule of Acknowledgment and retry, with a burst
+  // every TIMEOUT - Teqd - 3 frames for Teqd 1, which the header delay of RTT
+  // frames stands for, and gets every message acknowledged at the first
+  // transmission. ONU 3 is idle with no burst at all, and its delivered
+  // message fails at the retry limit.
+  task automatic test_burst_period_rule();
+    int kept_ids[$];
+    int idle_id;
+    reset_dut();
+    set_protocol(8, 3);
+    burst_period[2] = timeout_frames - 1 - 3;
+    bursting[3] = 1'b0;
+    idle_id = next_id;
+    cpu_send(3);
+    for (int m = 0; m < 4; m++) begin
+      kept_ids.push_back(next_id);
+      cpu_send(2);
+      repeat ($urandom_range(FRAME, 3 * FRAME)) @(posedge clk);
+    end
+    wait_settled(60);
+    check(refused_seen[2] == 0, "ONU 2 message refused");
+    foreach (kept_ids[k]) begin
+      check(items[kept_ids[k]].fate == 8'h85 && items[kept_ids[k]].transmissions == 1, $sformatf(
+            "ONU 2 with a burst every %0d frames: id %0d ends %0h after %0d transmissions",
+            burst_period[2], kept_ids[k], items[kept_ids[k]].fate,
+            items[kept_ids[k]].transmissions));
+    end
+    check(items[idle_id].delivered && items[idle_id].fate == 8'h84 &&
+          items[idle_id].transmissions == retry_limit + 1,
+          "idle ONU's delivered message fails at the retry limit");
+    final_checks("burst_period_rule");
+  endtask
 
   task automatic test_round_trip();
     reset_dut();
@@ -1244,6 +1398,9 @@ module tb_msg #(
     test_reset_mid_traffic();
     test_kept_slots();
     test_delay_past_depth();
+    test_assign_drops_deactivate();
+    test_ack_meets_reset();
+    test_burst_period_rule();
     test_random_loss(80);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
