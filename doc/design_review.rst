@@ -345,7 +345,11 @@ tests of the corner case of a delimiter hit by errors were written.
      - The window is acknowledged at the end of the grant pass of the first
        normal map that holds one of its sub-windows, with that sub-window's
        frame and first unit, which is where the ONUs take it to start.
-     - not yet covered (no run with a fallback first map)
+     - ``make test-bwa`` (a software window of 156,250 units from unit
+       60,000 whose first map is forced to fall back by an early sync: no
+       acknowledgment in that map, then one with the frame and first unit
+       of the next map's first sub-window, against the unit model). Not run
+       at the top level
    * - R25
      - An idle ONU with no fixed grant, no poll and no message-slot period
        has no burst to carry an acknowledgment. A delivered message fails
@@ -386,14 +390,20 @@ tests of the corner case of a delimiter hit by errors were written.
      - *Ranging messages* says per type which ONUs act on a broadcast. The
        disable and enable message is taken by the ONU whose serial number
        matches, whatever its state.
-     - none (an ONU rule for the testbench model)
+     - not yet covered. The ONU model acts on a disable or enable message
+       whose serial number matches in any state, but no top-level test
+       disables an ONU that holds an ID and enables it again. The ranging
+       unit testbench runs that case without ONUs
    * - R29
      - The frame counter restarts at 0 after a reset. A key that software
        loads again after the reset repeats every counter block.
      - minor
      - *Encryption* states that every counter block restarts after a reset,
        so software must load new keys after every reset.
-     - none (a rule for software)
+     - ``make test-top-reset`` (the ONU model's line parser requires the
+       first frame counter after the reset to be 0, so every counter block
+       starts again, which is the stated consequence). That software loads
+       new keys is not something the block can check
    * - R30
      - DS_ENABLE is read at the header and again at the lanes. A change in
        between sends a key field that does not match the payload.

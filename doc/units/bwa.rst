@@ -585,6 +585,9 @@ The full tests are:
 * message slots asked for by burst headers, and ONUs taken out of operation;
 * a software quiet window of 156,250 units from unit 60,000, which touches
   three maps, and a ranging request for 40,000 units from unit 1,000;
+* the same software window with its first map forced to fall back by an
+  early sync: that map acknowledges nothing, and the window is acknowledged
+  with the frame and first unit of the next map's first sub-window;
 * a ranging burst;
 * crowded maps, in which every ONU may ask for up to 30,000 words while a
   100,000-unit window and a ranging burst take their share, so that assured

@@ -1213,6 +1213,33 @@ module tb_bwa_env #(
     check(model.quiet_acks.size() == 0, "quiet window not acknowledged");
   endtask
 
+  // A software window whose first map falls back loses that map's
+  // sub-windows, so it must be acknowledged with the first sub-window of the
+  // next normal map instead.
+  task automatic quiet_window_after_fallback();
+    int cycles;
+    int alarms_before = alarms;
+    cfg_write_ok(REG_QUIET_START, {7'd0, 1'b1, 7'd0, 17'(60000)});
+    model.quiet_start = 60000;
+    model.quiet_rate = 1;
+    cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'(156250)});
+    model.quiet_sw_request = 1;
+    model.quiet_sw_units = 156250;
+    sync(1);
+    repeat (ONU_COUNT / 2) @(negedge clk);
+    check(model.quiet_acks.size() == 0, "window acknowledged in its fallback map");
+    sync(0);
+    drain(cycles);
+    for (int f = 0; f < 3; f++) begin
+      sync();
+      drain(cycles);
+    end
+    check(alarms == alarms_before + 1, $sformatf(
+          "%0d deadline alarms, expected 1", alarms - alarms_before));
+    check(model.quiet_acks.size() == 0, "window after a fallback map not acknowledged");
+    check_status();
+  endtask
+
   // a ranging burst for an ONU, asked for until it is placed
   task automatic ranging_burst(int onu);
     int cycles;
@@ -1298,6 +1325,7 @@ module tb_bwa_env #(
     class_build_time();
     if (FULL && ALLOC_COUNT >= 1024) sequence_wrap();
     if (FULL) begin
+      quiet_window_after_fallback();
       reset_mid_map();
       random_tables(2);
       // no grants are kept across the reset
