@@ -390,10 +390,11 @@ tests of the corner case of a delimiter hit by errors were written.
      - *Ranging messages* says per type which ONUs act on a broadcast. The
        disable and enable message is taken by the ONU whose serial number
        matches, whatever its state.
-     - not yet covered. The ONU model acts on a disable or enable message
-       whose serial number matches in any state, but no top-level test
-       disables an ONU that holds an ID and enables it again. The ranging
-       unit testbench runs that case without ONUs
+     - ``make target-review`` (``disable``: an ONU in operation is
+       disabled and enabled by ONU_COMMAND, forgets its ID on the disable
+       message, and is found and ranged again with an ID that the other
+       ONU does not hold). The ONU model follows the rule, so this shows the
+       block's part, the disable and enable messages with the serial number
    * - R29
      - The frame counter restarts at 0 after a reset. A key that software
        loads again after the reset repeats every counter block.
@@ -473,7 +474,13 @@ tests of the corner case of a delimiter hit by errors were written.
        KEY_WRITE counting in the sync cycle that ends the lock still finds
        it locked, and that an arm counting after the frame sync of *S* - 1
        may take effect at *S* or *S* + 1.
-     - not yet covered
+     - ``make test-review-key_timing`` (KEY_WRITE to the old slot with its
+       APB access phase taken from the bus: refused when it counts in the
+       sync cycle that ends the lock, accepted when it counts in the cycle
+       after. SWITCH_ARM counting before the sync of *S* - 1 must switch at
+       *S*, and arms counting in that sync cycle or after it at *S* or
+       *S* + 1, told apart by a KEY_WRITE to the old slot in frame
+       *S* + Teqd + 2)
    * - R36
      - A discovery response is scrambled with the quiet window's start,
        which the ONU can only take as the first sub-window's. The aligner
@@ -656,7 +663,11 @@ tests of the corner case of a delimiter hit by errors were written.
        states the long-stall case and its outcome. The table stays at 128
        entries, so the decoded bursts of such a case are still lost as
        errored frames.
-     - not yet covered
+     - ``make test-aes`` (at the end of the upstream run the descriptors
+       run 136 ahead, so the last bursts find their entries overwritten and
+       their lanes must come out undecrypted, marked bad and counted in
+       US_UNMATCHED, which is the outcome stated). The long stall of the
+       deframer's input that leads there is not run at the top level
    * - R47
      - *Codeword stream* (architecture). The closing word that ends a cut
        codeword has ``eop``, no ``sop`` and count 0, as the aligner and
@@ -794,8 +805,12 @@ tests of the corner case of a delimiter hit by errors were written.
      - Fixed in the text. *Queue reports* now says that the report counts
        in map *F* + Teqd + 3 at the latest, with at most Teqd + 2 maps of
        grants between.
-     - not yet covered (the top-level drain at Teqd 3 does not check the
-       distance)
+     - ``make test-review-report_distance`` (the drain of ``make
+       test-top-bwa`` at Teqd 3 with a fixed region up to about unit
+       77,000, so the dynamic burst ends the frame: reports count 6 maps
+       after their burst's map, which must be reached, every map equals the
+       grant model's with five maps taken off, and the model fails any
+       report that counts later than Teqd + 3 maps on)
    * - R55
      - *Delay messages* and *Ranging context* (ranging unit document). ONU 7
        is being ranged with delay D1 out. The grant's burst comes 200 bits

@@ -949,6 +949,57 @@ activation test checks DRIFT_HOLD's reset value of 8, which read 6 in those
 runs and in a run of ``rate25``; ``refused``, ``teqd`` and ``mixed`` were not
 run on that RTL.
 
+Design review cases
+-------------------
+
+The tests of ``dv/top/tests/cw_review_tests.svh`` (``make test-review-<name>``)
+drive design review cases that need the whole block. ``key_timing`` and
+``report_distance`` run in ``make test``, and ``disable`` in ``make
+target-review``.
+
+===================== =========================================================
+Test                  Stimulus and checks
+===================== =========================================================
+``key_timing``        Review R35 in two rounds, each with one switch frame *S*
+                      for four ONU IDs that carry no traffic. Two are armed
+                      early, and a KEY_WRITE to their old slot is placed at the
+                      frame sync of *S* + Teqd + 2, one in each round with its
+                      access phase one cycle before that sync (so it counts in
+                      the sync cycle and must be refused) and one in that sync
+                      cycle (accepted). The other two are armed around the
+                      frame sync of *S* - 1, and a KEY_WRITE to their old slot
+                      in frame *S* + Teqd + 2 tells a switch at *S* from one at
+                      *S* + 1. An arm that counts before that sync must switch
+                      at *S*. Every access phase is read off the APB signals,
+                      and the frame syncs are predicted as in ``shadow``
+``report_distance``   Review R54: the drain of ``bwa_drain`` at Teqd 3 with
+                      four frames of backlog on each allocation and a fixed
+                      allocation of 16,200 words, whose region reaches about
+                      unit 77,000. The dynamic burst then ends the frame, and
+                      the report in its first codeword reaches the allocator
+                      after map *F* + Teqd + 2 has started. The grant model must
+                      see a report counted Teqd + 3 maps after its burst's map,
+                      and every map must equal the model's
+``disable``           Review R28: two ONUs are activated, then the first is
+                      disabled and enabled by ONU_COMMAND. It must forget its
+                      ID on the disable message, read as disabled in
+                      ONU_STATUS, and be found and ranged again after the
+                      enable, within the activation bound and with an ID that
+                      the other ONU does not hold
+===================== =========================================================
+
+On seed 1, ``key_timing`` placed the KEY_WRITEs at -1, 5, 0 and 6 cycles
+from the sync that ends the lock and the arms at -2, 4, -1 and 5 cycles from
+the sync of *S* - 1, and every arm took effect at *S*. ``report_distance``
+compared 20 maps, 14 of them with reports near their start, and counted
+reports up to 6 maps on, in 90 s. ``disable`` ranged both ONUs in 20
+frames and the enabled ONU again 13 frames after its enable, as ONU ID 0.
+
+The grant model also checks the rule of *Queue reports* that a report counts
+by map *F* + Teqd + 3 at the latest, *F* being its burst's map, with Teqd
+taken as the largest written in the test. It makes such a report count in
+every state it keeps and prints the longest distance it saw.
+
 Formal proofs
 -------------
 

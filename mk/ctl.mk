@@ -83,6 +83,22 @@ test-act-%:
 .PHONY: test-act
 test-act: $(addprefix test-act-,$(ACT_TESTS))
 
+# design review cases at the top level; the activation case takes about 40
+# frames and runs outside the CI set
+REVIEW_TESTS := key_timing report_distance
+REVIEW_LONG := disable
+UNIT_TESTS += $(addprefix test-review-,$(REVIEW_TESTS))
+
+.PHONY: test-review target-review
+test-review: $(addprefix test-review-,$(REVIEW_TESTS))
+target-review: $(addprefix test-review-,$(REVIEW_LONG))
+
+test-review-report_distance:
+	$(call top_run,review_report_distance,review_report_distance,)
+
+test-review-%:
+	$(call ctl_run,review_$*)
+
 # Activation runs take 50 to 100 frames each and stay out of the CI set
 target-ctl: $(addprefix test-ctl-,$(CTL_LONG)) $(addprefix test-act-,$(ACT_LONG))
 

@@ -138,6 +138,7 @@ endclass
 // A state the allocator may be in, with the first report it has not taken
 class cw_grant_candidate;
   cw_grant_state state;
+  int first_report;
   int next_report;
   cw_grant_counts counts;
 
@@ -245,6 +246,10 @@ class cw_grant_model;
   int cap_wait[int];
   int cap_room[int];
   int unsigned longest_cap_wait;
+  // A report counts by map F + Teqd + 3 at the latest, F being its burst's
+  // map. Teqd is taken as the largest seen, since it may rise in a test.
+  int largest_teqd;
+  int longest_distance;
   string skip_reason;
   bit stopped;
 
@@ -825,7 +830,10 @@ class cw_grant_model;
       cw_grant_candidate from = candidates[c];
       int sure = from.next_report;
       int last;
-      while (sure < reports.size() && reports[sure].cycle + report_latency < start) sure++;
+      if (rx != null && rx.teqd > largest_teqd) largest_teqd = rx.teqd;
+      while (sure < reports.size() && (reports[sure].cycle + report_latency < start
+             || reports[sure].frame + largest_teqd + 3 <= longint'(frame)))
+        sure++;
       last = sure;
       while (last < reports.size() && reports[last].cycle < start) last++;
       if (last > sure) reports_near = 1;
@@ -873,6 +881,7 @@ class cw_grant_model;
         foreach (kept[k]) if (kept[k].next_report == cut && kept[k].state.same(next)) known = 1;
         if (!known) begin
           cw_grant_candidate candidate = new(next, cut);
+          candidate.first_report = from.next_report;
           candidate.counts = counts;
           kept.push_back(candidate);
         end
@@ -887,6 +896,14 @@ class cw_grant_model;
           "map %0d: %0d dynamic bursts, and none of the %0d states kept gives them", frame,
           seen.size(), candidates.size()));
     if (kept.size() != 0) check_cap_wait(frame, kept[0].counts);
+    if (kept.size() != 0)
+      for (int r = kept[0].first_report; r < kept[0].next_report; r++) begin
+        int distance = int'(longint'(frame) - reports[r].frame);
+        if (distance > longest_distance) longest_distance = distance;
+        check(distance <= largest_teqd + 3, $sformatf(
+              "map %0d: a report from map %0d counts %0d maps on, past Teqd %0d + 3", frame,
+              reports[r].frame, distance, largest_teqd));
+      end
     if (kept.size() == 0) begin
       describe(frame, fallback_bursts, seen);
       kept.push_back(fallback);
@@ -977,6 +994,8 @@ class cw_grant_model;
         maps_compared, quiet_maps, bursts_compared, grants_compared, uncertain_maps,
         totals.shares, totals.budget_cut, totals.assured_cut, totals.polls, totals.slots,
         totals.forced, totals.capped, longest_cap_wait, totals.deferred, most_candidates);
+    $display("grants: reports counted at most %0d maps after their burst's map, Teqd up to %0d",
+             longest_distance, largest_teqd);
     check(candidates_dropped == 0, $sformatf(
           "%0d states dropped past the %0d kept, so a later map may fail for want of the right one",
           candidates_dropped, max_candidates));

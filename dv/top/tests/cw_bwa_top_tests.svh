@@ -55,6 +55,7 @@ class cw_bwa_drain_test extends cw_top_test;
   int maximum[2] = '{400, 600};
   int weight[2] = '{1, 2};
   int frames_each = 24;
+  int fixed_size = 40;
   longint backlog[2];
   longint granted_before[2];
   int polls_before[2];
@@ -83,7 +84,7 @@ class cw_bwa_drain_test extends cw_top_test;
     fixed = new;
     fixed.alloc = 12'h022;
     fixed.onu_id = onu.onu_id;
-    fixed.size = 40;
+    fixed.size = fixed_size;
     map_check.alloc_onu[12'h022] = onu.onu_id;
     foreach (allocs[a]) begin
       map_check.alloc_onu[allocs[a]] = onu.onu_id;
