@@ -313,7 +313,10 @@ tests of the corner case of a delimiter hit by errors were written.
      - Accepting an assign also gives up every message still queued for
        that ONU, each with a 0x84 event (status bits 1 and 2). The event
        buffer keeps one place per accepted unicast message (512 events).
-     - not yet covered
+     - ``make test-msg`` (a ranging deactivate and a CPU message queued for
+       ID 5 when an assignment of ID 5 is accepted: both end unsent in 0x84
+       events with status bits 1 and 2, and the new ONU's delay and the
+       message queued after the assignment are acknowledged)
    * - R22
      - Responses to a software quiet window are ranged against ranging's
        own window. A window one frame later gives a delay short by one
@@ -342,7 +345,11 @@ tests of the corner case of a delimiter hit by errors were written.
      - The window is acknowledged at the end of the grant pass of the first
        normal map that holds one of its sub-windows, with that sub-window's
        frame and first unit, which is where the ONUs take it to start.
-     - not yet covered (no run with a fallback first map)
+     - ``make test-bwa`` (a software window of 156,250 units from unit
+       60,000 whose first map is forced to fall back by an early sync: no
+       acknowledgment in that map, then one with the frame and first unit
+       of the next map's first sub-window, against the unit model). Not run
+       at the top level
    * - R25
      - An idle ONU with no fixed grant, no poll and no message-slot period
        has no burst to carry an acknowledgment. A delivered message fails
@@ -352,7 +359,11 @@ tests of the corner case of a delimiter hit by errors were written.
        to be granted a burst at least every TIMEOUT - Teqd - 3 frames (its
        traffic, a message-slot period or polls). The engine asks for no
        grants.
-     - none (a rule for software)
+     - ``make test-msg`` (an ONU with a burst every TIMEOUT - Teqd - 3 = 4
+       frames, for TIMEOUT 8 and the testbench's two-frame header delay
+       standing for Teqd 1, gets every message acknowledged at its first
+       transmission, and an idle ONU with no burst has its delivered message
+       fail at the retry limit). The engine itself checks nothing here
    * - R26
      - With Teqd of 3 frames a corrected delay shows at the OLT after 6
        frames, but DRIFT_HOLD is 4. Stale offsets trigger a second
@@ -379,14 +390,21 @@ tests of the corner case of a delimiter hit by errors were written.
      - *Ranging messages* says per type which ONUs act on a broadcast. The
        disable and enable message is taken by the ONU whose serial number
        matches, whatever its state.
-     - none (an ONU rule for the testbench model)
+     - ``make target-review`` (``disable``: an ONU in operation is
+       disabled and enabled by ONU_COMMAND, forgets its ID on the disable
+       message, and is found and ranged again with an ID that the other
+       ONU does not hold). The ONU model follows the rule, so this shows the
+       block's part, the disable and enable messages with the serial number
    * - R29
      - The frame counter restarts at 0 after a reset. A key that software
        loads again after the reset repeats every counter block.
      - minor
      - *Encryption* states that every counter block restarts after a reset,
        so software must load new keys after every reset.
-     - none (a rule for software)
+     - ``make test-top-reset`` (the ONU model's line parser requires the
+       first frame counter after the reset to be 0, so every counter block
+       starts again, which is the stated consequence). That software loads
+       new keys is not something the block can check
    * - R30
      - DS_ENABLE is read at the header and again at the lanes. A change in
        between sends a key field that does not match the payload.
@@ -401,8 +419,11 @@ tests of the corner case of a delimiter hit by errors were written.
        limit of 0, so activation ranges no ONU.
      - minor
      - The specification states that activation needs Teqd of at least 1.
-       ENABLE is not refused at Teqd 0.
-     - none (a configuration rule)
+       ENABLE was not refused at Teqd 0 at first. Since R53 a write of
+       ENABLE at Teqd 0 is refused, and Teqd 0 written later freezes
+       activation.
+     - ``make test-act-teqd`` (ENABLE refused at Teqd 0 at the top level);
+       ``make test-rng`` (the same refusal in the unit testbench)
    * - R32
      - An ONU more than LATE_THRESHOLD late sends no header, so its first
        correction is never acknowledged and later corrections wait behind
@@ -439,7 +460,11 @@ tests of the corner case of a delimiter hit by errors were written.
      - *Where requests meet* gives 0x85 if the acknowledgment is taken
        first and 0x84 otherwise, never both. A reset written in the cycle
        of the header may give either.
-     - not yet covered
+     - ``make test-msg`` (the ONU reset's request placed from 20 cycles
+       before to 4 cycles after the header that acknowledges the message:
+       exactly one event at every offset, 0x84 when the reset's access
+       ended two cycles before the header and 0x85 when it began two cycles
+       after). Run at the unit's register port only, not through APB
    * - R35
      - A KEY_WRITE in the sync cycle that ends a lock, and a SWITCH_ARM
        written while the builder may already have started frame *S*, have
@@ -449,7 +474,13 @@ tests of the corner case of a delimiter hit by errors were written.
        KEY_WRITE counting in the sync cycle that ends the lock still finds
        it locked, and that an arm counting after the frame sync of *S* - 1
        may take effect at *S* or *S* + 1.
-     - not yet covered
+     - ``make test-review-key_timing`` (KEY_WRITE to the old slot with its
+       APB access phase taken from the bus: refused when it counts in the
+       sync cycle that ends the lock, accepted when it counts in the cycle
+       after. SWITCH_ARM counting before the sync of *S* - 1 must switch at
+       *S*, and arms counting in that sync cycle or after it at *S* or
+       *S* + 1, told apart by a KEY_WRITE to the old slot in frame
+       *S* + Teqd + 2)
    * - R36
      - A discovery response is scrambled with the quiet window's start,
        which the ONU can only take as the first sub-window's. The aligner
@@ -632,7 +663,11 @@ tests of the corner case of a delimiter hit by errors were written.
        states the long-stall case and its outcome. The table stays at 128
        entries, so the decoded bursts of such a case are still lost as
        errored frames.
-     - not yet covered
+     - ``make test-aes`` (at the end of the upstream run the descriptors
+       run 136 ahead, so the last bursts find their entries overwritten and
+       their lanes must come out undecrypted, marked bad and counted in
+       US_UNMATCHED, which is the outcome stated). The long stall of the
+       deframer's input that leads there is not run at the top level
    * - R47
      - *Codeword stream* (architecture). The closing word that ends a cut
        codeword has ``eop``, no ``sop`` and count 0, as the aligner and
@@ -754,8 +789,9 @@ tests of the corner case of a delimiter hit by errors were written.
      - minor
      - Fixed in the text (135ca6a). Teqd 0 freezes activation as a clear
        ENABLE does, whenever it is written.
-     - not yet covered (the ranging test list names the refusal of ENABLE at
-       Teqd 0 only)
+     - ``make test-rng`` (in the register test, Teqd 0 set while ENABLE is
+       set leaves every ONU active as a clear ENABLE does, and CONTROL reads
+       back unchanged)
    * - R54
      - *Queue reports*. The text derives that a report is taken before map
        *F* + Teqd + 3 starts and then says it counts at most Teqd + 2 maps
@@ -771,8 +807,12 @@ tests of the corner case of a delimiter hit by errors were written.
      - Fixed in the text. *Queue reports* now says that the report counts
        in map *F* + Teqd + 3 at the latest, with at most Teqd + 2 maps of
        grants between.
-     - not yet covered (the top-level drain at Teqd 3 does not check the
-       distance)
+     - ``make test-review-report_distance`` (the drain of ``make
+       test-top-bwa`` at Teqd 3 with a fixed region up to about unit
+       77,000, so the dynamic burst ends the frame: reports count 6 maps
+       after their burst's map, which must be reached, every map equals the
+       grant model's with five maps taken off, and the model fails any
+       report that counts later than Teqd + 3 maps on)
    * - R55
      - *Delay messages* and *Ranging context* (ranging unit document). ONU 7
        is being ranged with delay D1 out. The grant's burst comes 200 bits

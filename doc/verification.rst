@@ -1046,9 +1046,7 @@ in ``make target-ctl``: three first activate five or 16 ONUs (about 50 and 120
 frames), and ``delay_late`` waits up to 100 frames for a 48-bit step to be
 taken off at Teqd 3.
 
-========================= =====================================================
 Target                    Stimulus and checks
-========================= =====================================================
 ``test-act-lost_pool``    16 ONUs in operation. The CPU fills every unicast
                           queue to 15 messages, which the ONUs lose, so every
                           queue is held and the CPU keeps 240 slots. With
@@ -1112,16 +1110,13 @@ Target                    Stimulus and checks
                           frames of the step, never 8 bits early, STOPPED
                           stays 0, and CORRECTIONS equals the delays the ONU
                           took
-========================= =====================================================
 
 Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine.
 The first column is the RTL before the fixes of the ranging unit and the
 message engine for these cases, the second the same tree with both fixes
 merged.
 
-========================= ================================== ==================================
 Target                    Before the fixes                   With the fixes
-========================= ================================== ==================================
 ``test-act-lost_pool``    failed: the new ONU's response of  passed: the response of frame
                           frame 164 was given ID 0 while     164 was given ID 1, and ID 0's
                           ID 0's deactivate waited until TC  deactivate reached the line in
@@ -1141,7 +1136,53 @@ Target                    Before the fixes                   With the fixes
                           correction off the line for 40     the TC frame after a full one,
                           frames (as in ``bcast_full``);     four corrections, the ONU 6 bits
                           the step was still taken off       off and never early
-========================= ================================== ==================================
+Design review cases
+-------------------
+
+The tests of ``dv/top/tests/cw_review_tests.svh`` (``make test-review-<name>``)
+drive design review cases that need the whole block. ``key_timing`` and
+``report_distance`` run in ``make test``, and ``disable`` in ``make
+target-review``.
+
+Test                  Stimulus and checks
+``key_timing``        Review R35 in two rounds, each with one switch frame *S*
+                      for four ONU IDs that carry no traffic. Two are armed
+                      early, and a KEY_WRITE to their old slot is placed at the
+                      frame sync of *S* + Teqd + 2, one in each round with its
+                      access phase one cycle before that sync (so it counts in
+                      the sync cycle and must be refused) and one in that sync
+                      cycle (accepted). The other two are armed around the
+                      frame sync of *S* - 1, and a KEY_WRITE to their old slot
+                      in frame *S* + Teqd + 2 tells a switch at *S* from one at
+                      *S* + 1. An arm that counts before that sync must switch
+                      at *S*. Every access phase is read off the APB signals,
+                      and the frame syncs are predicted as in ``shadow``
+``report_distance``   Review R54: the drain of ``bwa_drain`` at Teqd 3 with
+                      four frames of backlog on each allocation and a fixed
+                      allocation of 16,200 words, whose region reaches about
+                      unit 77,000. The dynamic burst then ends the frame, and
+                      the report in its first codeword reaches the allocator
+                      after map *F* + Teqd + 2 has started. The grant model must
+                      see a report counted Teqd + 3 maps after its burst's map,
+                      and every map must equal the model's
+``disable``           Review R28: two ONUs are activated, then the first is
+                      disabled and enabled by ONU_COMMAND. It must forget its
+                      ID on the disable message, read as disabled in
+                      ONU_STATUS, and be found and ranged again after the
+                      enable, within the activation bound and with an ID that
+                      the other ONU does not hold
+
+On seed 1, ``key_timing`` placed the KEY_WRITEs at -1, 5, 0 and 6 cycles
+from the sync that ends the lock and the arms at -2, 4, -1 and 5 cycles from
+the sync of *S* - 1, and every arm took effect at *S*. ``report_distance``
+compared 20 maps, 14 of them with reports near their start, and counted
+reports up to 6 maps on, in 90 s. ``disable`` ranged both ONUs in 20
+frames and the enabled ONU again 13 frames after its enable, as ONU ID 0.
+
+The grant model also checks the rule of *Queue reports* that a report counts
+by map *F* + Teqd + 3 at the latest, *F* being its burst's map, with Teqd
+taken as the largest written in the test. It makes such a report count in
+every state it keeps and prints the longest distance it saw.
 
 Formal proofs
 -------------

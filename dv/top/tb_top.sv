@@ -149,6 +149,7 @@ module tb_top #(
   `include "tests/cw_usa_top_tests.svh"
   `include "tests/cw_port_reset_tests.svh"
   `include "tests/cw_fix_ctl_tests.svh"
+  `include "tests/cw_review_tests.svh"
 
   initial begin
     string name;
@@ -173,6 +174,7 @@ module tb_top #(
     if (test == null) test = cw_bwa_create(name, env);
     if (test == null) test = cw_bwa_fix_create(name, env);
     if (test == null) test = cw_usa_create(name, env);
+    if (test == null) test = cw_review_create(name, env);
     if (test == null) test = cw_cov_create(name, env);
     if (test == null) test = cw_port_reset_create(name, env);
     if (test == null) test = cw_fix_ctl_create(name, env);
