@@ -1046,7 +1046,9 @@ in ``make target-ctl``: three first activate five or 16 ONUs (about 50 and 120
 frames), and ``delay_late`` waits up to 100 frames for a 48-bit step to be
 taken off at Teqd 3.
 
+========================= =====================================================
 Target                    Stimulus and checks
+========================= =====================================================
 ``test-act-lost_pool``    16 ONUs in operation. The CPU fills every unicast
                           queue to 15 messages, which the ONUs lose, so every
                           queue is held and the CPU keeps 240 slots. With
@@ -1110,13 +1112,16 @@ Target                    Stimulus and checks
                           frames of the step, never 8 bits early, STOPPED
                           stays 0, and CORRECTIONS equals the delays the ONU
                           took
+========================= =====================================================
 
 Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine.
 The first column is the RTL before the fixes of the ranging unit and the
 message engine for these cases, the second the same tree with both fixes
 merged.
 
+========================= ================================== ==================================
 Target                    Before the fixes                   With the fixes
+========================= ================================== ==================================
 ``test-act-lost_pool``    failed: the new ONU's response of  passed: the response of frame
                           frame 164 was given ID 0 while     164 was given ID 1, and ID 0's
                           ID 0's deactivate waited until TC  deactivate reached the line in
@@ -1136,6 +1141,8 @@ Target                    Before the fixes                   With the fixes
                           correction off the line for 40     the TC frame after a full one,
                           frames (as in ``bcast_full``);     four corrections, the ONU 6 bits
                           the step was still taken off       off and never early
+========================= ================================== ==================================
+
 Design review cases
 -------------------
 
@@ -1144,7 +1151,9 @@ drive design review cases that need the whole block. ``key_timing`` and
 ``report_distance`` run in ``make test``, and ``disable`` in ``make
 target-review``.
 
+===================== =========================================================
 Test                  Stimulus and checks
+===================== =========================================================
 ``key_timing``        Review R35 in two rounds, each with one switch frame *S*
                       for four ONU IDs that carry no traffic. Two are armed
                       early, and a KEY_WRITE to their old slot is placed at the
@@ -1171,6 +1180,7 @@ Test                  Stimulus and checks
                       ONU_STATUS, and be found and ranged again after the
                       enable, within the activation bound and with an ID that
                       the other ONU does not hold
+===================== =========================================================
 
 On seed 1, ``key_timing`` placed the KEY_WRITEs at -1, 5, 0 and 6 cycles
 from the sync that ends the lock and the arms at -2, 4, -1 and 5 cycles from
