@@ -299,6 +299,13 @@ module cw_usd_skip_checker #(
     input logic             rec_last,
     input logic             rec_pending,
     input logic             loss_read,
+    input logic [     10:0] loss_raddr,
+    input logic             tab_write,
+    input logic [PTR_W-1:0] tab_wr_ptr,
+    input logic             tab_alloc,
+    input logic [     10:0] tab_alloc_id,
+    input logic             lost_write,
+    input logic [     10:0] lost_write_alloc,
     input logic             skip,
     input logic             skip_ready,
     input logic             bend_valid,
@@ -365,10 +372,39 @@ module cw_usd_skip_checker #(
       skip && skip_ready |-> !(rec_valid && rec_ready) && skip_span < TABLE_DEPTH)
   else $error("skip to %0d from head %0d", $sampled(bend_ptr), $sampled(head_ptr));
 
-  // no loss row is read while skipped allocations of its ONU are counted
+  // Skipped records still to be counted, per allocation ID, from a copy of
+  // the table's allocation IDs. A row read by the walk must have none.
+  logic [11:0] table_alloc[TABLE_DEPTH];
+  int unsigned uncounted[int];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) uncounted.delete();
+    else begin
+      if (skip && skip_ready)
+        for (logic [PTR_W-1:0] p = head_ptr; p != bend_ptr + 1'b1; p++)
+        if (!table_alloc[p%TABLE_DEPTH][11]) uncounted[table_alloc[p%TABLE_DEPTH]]++;
+      if (lost_write) begin
+        if (uncounted.exists(lost_write_alloc) && uncounted[lost_write_alloc] != 0)
+          uncounted[lost_write_alloc]--;
+        else $error("allocation %0d counted without a skipped record", lost_write_alloc);
+      end
+    end
+  end
+
+  always_ff @(posedge clk)
+    if (tab_write) table_alloc[tab_wr_ptr%TABLE_DEPTH] <= {!tab_alloc, 1'b0, tab_alloc_id};
+
   pending_read :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_read |-> !rec_pending)
-  else $error("loss row read while its ONU has skipped allocations pending");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loss_read |-> !uncounted.exists(loss_raddr) || uncounted[loss_raddr] == 0)
+  else $error("loss row %0d read while %0d skipped records of it wait to be counted",
+              $sampled(loss_raddr), uncounted[$sampled(loss_raddr)]);
+
+  // cycles in which the walk waited for the count, for the testbench
+  int unsigned hold_cycles;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) hold_cycles <= 0;
+    else if (rec_valid && rec_pending) hold_cycles <= hold_cycles + 1;
 
 endmodule
 
@@ -384,6 +420,13 @@ bind cw_usd cw_usd_skip_checker #(
     .rec_last    (u_parse.rec_data[1]),
     .rec_pending (u_parse.rec_pending),
     .loss_read   (u_parse.loss_read),
+    .loss_raddr  (11'(u_parse.loss_raddr)),
+    .tab_write   (u_parse.u_rtab.tab_write),
+    .tab_wr_ptr  (u_parse.u_rtab.tab_wr_ptr),
+    .tab_alloc   (u_parse.u_rtab.eng_wdata[$bits(u_parse.u_rtab.eng_wdata)-1]),
+    .tab_alloc_id(11'(u_parse.u_rtab.eng_wdata[$clog2(ALLOC_COUNT)-1:0])),
+    .lost_write  (u_parse.u_loss.lost_write),
+    .lost_write_alloc(11'(u_parse.u_loss.lost_s2_addr)),
     .skip        (u_parse.skip),
     .skip_ready  (u_parse.skip_ready),
     .bend_valid  (u_parse.u_rtab.bend_valid),

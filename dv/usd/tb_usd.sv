@@ -1601,6 +1601,59 @@ module tb_usd;
     final_checks("skip runs");
   endtask
 
+  // Allocation 50 moves from ONU 9 to ONU 12 while records of both are in
+  // the record table. It has six words in the bursts of ONU 9 and 40 in
+  // those of ONU 12, so many frames start in one round's first burst, lose
+  // a middle fragment in its second and end in its third. Each round cuts a burst of ONU 9 in codeword 1,
+  // which skips 56 size-0 allocations and allocation 50 at once, and the
+  // next burst, of ONU 12, starts with allocation 50. The walk must wait
+  // there until the skipped records are counted, or a frame whose middle
+  // fragment was lost leaves without the errored flag.
+  task automatic test_moved_alloc();
+    usd_gen gen = new(9, 21000);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    int unsigned holds_before;
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    gen.max_frame = 600;
+    holds_before = dut.u_skip_checker.hold_cycles;
+    for (int round = 0; round < 8; round++) begin
+      ids = '{60, 50};
+      sizes = '{20, 6};
+      send_burst(gen.burst(ids, sizes, 1'b0));
+
+      ids = '{60};
+      sizes = '{CW_LANES - 2};
+      for (int a = 0; a < 56; a++) begin
+        ids.push_back(70 + a);
+        sizes.push_back(0);
+      end
+      ids.push_back(50);
+      sizes.push_back(6);
+      b = gen.burst(ids, sizes, 1'b0);
+      b.build();
+      b.cut_at = 1;
+      b.cut_inside = round % 2;
+      send_burst(b);
+
+      ids = '{50, 20};
+      sizes = '{40, 10};
+      b = gen.burst(ids, sizes, 1'b0);
+      b.onu = 12;
+      send_burst(b);
+    end
+    drain(400);
+    $display("moved allocation: the walk waited %0d cycles for skipped records",
+             dut.u_skip_checker.hold_cycles - holds_before);
+    check(dut.u_skip_checker.hold_cycles - holds_before >= 8,
+          "the walk never waited at the moved allocation");
+    sweep_all();
+    final_checks("moved allocation");
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1627,6 +1680,7 @@ module tb_usd;
     test_random_runs();
     test_long_run();
     test_skip_runs();
+    test_moved_alloc();
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

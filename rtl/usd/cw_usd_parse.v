@@ -161,7 +161,6 @@ module cw_usd_parse #(
   wire skip_ready;
   wire skip_stuck;
   wire skip;
-  wire [CW_ONU_W-1:0] skip_onu;
   wire lost_valid;
   wire lost_ready;
   wire [ALLOC_AW-1:0] lost_alloc;
@@ -181,10 +180,11 @@ module cw_usd_parse #(
       .rec_data   (rec_data),
       .rec_pending(rec_pending),
       .rec_empty  (rec_empty),
+      .init_clear (init_clear),
+      .init_addr  (init_addr),
       .skip_ready (skip_ready),
       .skip_stuck (skip_stuck),
       .skip       (skip),
-      .skip_onu   (skip_onu),
       .lost_valid (lost_valid),
       .lost_ready (lost_ready),
       .lost_alloc (lost_alloc),
@@ -257,7 +257,6 @@ module cw_usd_parse #(
       .skip_ready      (skip_ready),
       .skip_stuck      (skip_stuck),
       .skip            (skip),
-      .skip_onu        (skip_onu),
       .loss_read       (loss_read),
       .loss_raddr      (loss_raddr),
       .loss_write      (loss_write),

@@ -3,7 +3,9 @@
 // of every burst's last record. When the rest of a burst is lost, the walk
 // moves its head past that last record in one step, and a background engine
 // reads the skipped records again and sends each allocation among them to the
-// loss counts, while the walk goes on with the next bursts.
+// loss counts, while the walk goes on with the next bursts. Each record also
+// carries the index of the previous record of its allocation ID, so the walk
+// waits only at an allocation whose earlier record is still being counted.
 module cw_usd_rtab #(
     parameter ALLOC_COUNT = 1024,
     parameter ALLOC_AW = $clog2(ALLOC_COUNT),
@@ -21,10 +23,11 @@ module cw_usd_rtab #(
     rec_data,
     rec_pending,
     rec_empty,
+    init_clear,
+    init_addr,
     skip_ready,
     skip_stuck,
     skip,
-    skip_onu,
     lost_valid,
     lost_ready,
     lost_alloc,
@@ -47,11 +50,13 @@ module cw_usd_rtab #(
   output wire [CW_REC_W-1:0] rec_data;
   output wire rec_pending;
   output wire rec_empty;
+  // clearing of the newest-record index after reset
+  input wire init_clear;
+  input wire [ALLOC_AW-1:0] init_addr;
   // skip of every record up to the next burst's last one
   output wire skip_ready;
   output reg skip_stuck;
   input wire skip;
-  input wire [CW_ONU_W-1:0] skip_onu;
   // skipped allocations to the loss counts
   output reg lost_valid;
   input wire lost_ready;
@@ -67,6 +72,21 @@ module cw_usd_rtab #(
   localparam [PTR_W-1:0] TABLE_FULL = TABLE_DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [1:0] OUT_DEPTH = 2'd3;
+  localparam PREV_W = PTR_W + 1;
+  localparam OUT_W = CW_REC_W + PREV_W;
+
+  // arrival stage: the index of the allocation's previous record is read
+  // while the record waits here
+  wire in_take;
+  reg [PTR_W-1:0] in_ptr;
+  reg stage_valid;
+  reg stage_alloc;
+  reg [CW_REC_W-1:0] stage_data;
+  wire newest_write;
+  wire [ALLOC_AW-1:0] newest_waddr;
+  wire [PREV_W-1:0] newest_wdata;
+  wire [PREV_W-1:0] newest_rdata;
+  wire [PREV_W-1:0] stage_prev;
 
   // table pointers: write, walk head, next read for the head queue, oldest kept
   reg [PTR_W-1:0] tab_wr_ptr;
@@ -76,12 +96,13 @@ module cw_usd_rtab #(
   wire tab_write;
   wire tab_read;
   wire [CW_REC_W-1:0] tab_rdata;
+  wire [PREV_W-1:0] prev_rdata;
   reg tab_read_s1;
 
-  // head queue, entry 0 is the head
-  reg [CW_REC_W-1:0] out_data[0:2];
+  // head queue, entry 0 is the head, each record with its previous index
+  reg [OUT_W-1:0] out_data[0:2];
   reg [1:0] out_count;
-  reg [CW_REC_W-1:0] out_data_n[0:2];
+  reg [OUT_W-1:0] out_data_n[0:2];
   reg [1:0] out_count_n;
   wire out_pop;
   wire skip_take;
@@ -100,25 +121,28 @@ module cw_usd_rtab #(
   // skipped ranges waiting for the engine
   reg [PTR_W-1:0] range_start[0:RANGE_DEPTH-1];
   reg [PTR_W-1:0] range_end[0:RANGE_DEPTH-1];
-  reg [CW_ONU_W-1:0] range_onu[0:RANGE_DEPTH-1];
   reg [RANGE_CNT_W-1:0] range_count;
   wire range_load;
   reg push_valid;
   reg [PTR_W-1:0] push_start;
   reg [PTR_W-1:0] push_end;
-  reg [CW_ONU_W-1:0] push_onu;
   // the top bit is always 0 where a slot is written
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RANGE_CNT_W-1:0] range_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [RANGE_DEPTH-1:0] range_match;
-  wire [CW_ONU_W-1:0] head_onu;
+
+  // hold of the walk
+  wire head_prev_valid;
+  wire [PTR_W-1:0] head_prev;
+  wire [PTR_W-1:0] count_start;
+  wire [PTR_W-1:0] count_span;
+  wire [PTR_W-1:0] prev_offset;
 
   // engine
   reg eng_active;
+  reg [PTR_W-1:0] eng_first;
   reg [PTR_W-1:0] eng_ptr;
   reg [PTR_W-1:0] eng_end;
-  reg [CW_ONU_W-1:0] eng_onu;
   reg eng_have;
   wire eng_move;
   wire eng_read;
@@ -128,14 +152,60 @@ module cw_usd_rtab #(
 
   integer i;
 
+  // arrival stage
+  assign in_take = in_valid && in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ptr <= {PTR_W{1'b0}};
+      stage_valid <= 1'b0;
+      stage_alloc <= 1'b0;
+    end else begin
+      if (in_take) begin
+        in_ptr <= in_ptr + PTR_ONE;
+      end
+      stage_valid <= in_take;
+      stage_alloc <= in_take && in_data[CW_REC_KIND] == CW_REC_KIND_ALLOC;
+    end
+  end
+
+  // record data needs no reset
+  always @(posedge clk) begin
+    if (in_take) begin
+      stage_data <= in_data;
+    end
+  end
+
+  // Newest record of every allocation ID. The read of an arriving record
+  // meets its own write in the same cycle and so returns the previous
+  // record, which is what we want.
+  assign newest_write = init_clear || (in_take && in_data[CW_REC_KIND] == CW_REC_KIND_ALLOC);
+  assign newest_waddr = init_clear ? init_addr : in_data[CW_REC_ALLOC_LO+:ALLOC_AW];
+  assign newest_wdata = init_clear ? {PREV_W{1'b0}} : {1'b1, in_ptr};
+
+  cw_ram_1r1w #(
+      .WIDTH(PREV_W),
+      .DEPTH(ALLOC_COUNT)
+  ) u_newest (
+      .clk      (clk),
+      .ram_read (in_take),
+      .ram_raddr(in_data[CW_REC_ALLOC_LO+:ALLOC_AW]),
+      .ram_rdata(newest_rdata),
+      .ram_write(newest_write),
+      .ram_waddr(newest_waddr),
+      .ram_wdata(newest_wdata)
+  );
+
+  assign stage_prev = stage_alloc ? newest_rdata : {PREV_W{1'b0}};
+
   // table
   assign tab_tail_ptr = eng_active ? eng_ptr : (range_count != {RANGE_CNT_W{1'b0}}) ?
       range_start[0] : push_valid ? push_start : tab_head_ptr;
-  assign in_ready = (tab_wr_ptr - tab_tail_ptr) != TABLE_FULL;
+  assign in_ready = (in_ptr - tab_tail_ptr) != TABLE_FULL;
 
   // no record past the head, here or on its way in
-  assign rec_empty = (tab_head_ptr == tab_wr_ptr) && !in_valid;
-  assign tab_write = in_valid && in_ready;
+  assign rec_empty = (tab_head_ptr == tab_wr_ptr) && !stage_valid && !in_valid;
+  assign tab_write = stage_valid;
 
   cw_ram_1r1w #(
       .WIDTH(CW_REC_W),
@@ -147,14 +217,25 @@ module cw_usd_rtab #(
       .ram_rdata(tab_rdata),
       .ram_write(tab_write),
       .ram_waddr(tab_wr_ptr[TABLE_AW-1:0]),
-      .ram_wdata(in_data)
+      .ram_wdata(stage_data)
+  );
+
+  cw_ram_1r1w #(
+      .WIDTH(PREV_W),
+      .DEPTH(TABLE_DEPTH)
+  ) u_prev_table (
+      .clk      (clk),
+      .ram_read (tab_read),
+      .ram_raddr(tab_rd_ptr[TABLE_AW-1:0]),
+      .ram_rdata(prev_rdata),
+      .ram_write(tab_write),
+      .ram_waddr(tab_wr_ptr[TABLE_AW-1:0]),
+      .ram_wdata(stage_prev)
   );
 
   // the engine's own copy holds only what the loss counts need
   assign eng_wdata = {
-    in_data[CW_REC_KIND] == CW_REC_KIND_ALLOC,
-    in_data[CW_REC_SIZE_LO+:CW_AS_SIZE_W],
-    in_data[CW_REC_ALLOC_LO+:ALLOC_AW]
+    stage_alloc, stage_data[CW_REC_SIZE_LO+:CW_AS_SIZE_W], stage_data[CW_REC_ALLOC_LO+:ALLOC_AW]
   };
 
   cw_ram_1r1w #(
@@ -174,7 +255,7 @@ module cw_usd_rtab #(
   // its end has reached the burst-end FIFO, so taking it always pops that
   // FIFO.
   assign rec_valid = (out_count != 2'd0) && (!out_data[0][CW_REC_LAST] || bend_valid);
-  assign rec_data = out_data[0];
+  assign rec_data = out_data[0][CW_REC_W-1:0];
   assign out_pop = rec_valid && rec_ready;
   assign skip_take = skip && skip_ready;
   // The read enable comes from registers alone. A skip in the same cycle
@@ -188,7 +269,7 @@ module cw_usd_rtab #(
     out_data_n[2] = out_data[2];
     out_count_n   = out_count - {1'b0, out_pop};
     if (tab_read_s1) begin
-      out_data_n[out_count_n] = tab_rdata;
+      out_data_n[out_count_n] = {prev_rdata, tab_rdata};
       out_count_n = out_count_n + 2'd1;
     end
   end
@@ -232,7 +313,7 @@ module cw_usd_rtab #(
   end
 
   // burst ends
-  assign bend_push = tab_write && in_data[CW_REC_LAST];
+  assign bend_push = tab_write && stage_data[CW_REC_LAST];
   assign bend_pop  = skip_take || (out_pop && rec_data[CW_REC_LAST]);
 
   cw_fifo_ram #(
@@ -276,13 +357,11 @@ module cw_usd_rtab #(
       push_valid <= 1'b0;
       push_start <= {PTR_W{1'b0}};
       push_end   <= {PTR_W{1'b0}};
-      push_onu   <= {CW_ONU_W{1'b0}};
     end else begin
       push_valid <= skip_take;
       if (skip_take) begin
         push_start <= tab_head_ptr;
         push_end   <= bend_ptr;
-        push_onu   <= skip_onu;
       end
     end
   end
@@ -293,20 +372,17 @@ module cw_usd_rtab #(
       for (i = 0; i < RANGE_DEPTH; i = i + 1) begin
         range_start[i] <= {PTR_W{1'b0}};
         range_end[i]   <= {PTR_W{1'b0}};
-        range_onu[i]   <= {CW_ONU_W{1'b0}};
       end
     end else begin
       if (range_load) begin
         for (i = 0; i < RANGE_DEPTH - 1; i = i + 1) begin
           range_start[i] <= range_start[i+1];
           range_end[i]   <= range_end[i+1];
-          range_onu[i]   <= range_onu[i+1];
         end
       end
       if (push_valid) begin
         range_start[range_slot[RANGE_AW-1:0]] <= push_start;
         range_end[range_slot[RANGE_AW-1:0]]   <= push_end;
-        range_onu[range_slot[RANGE_AW-1:0]]   <= push_onu;
       end
       range_count <= range_count + {{(RANGE_CNT_W - 1) {1'b0}}, push_valid} -
           {{(RANGE_CNT_W - 1) {1'b0}}, range_load};
@@ -322,9 +398,9 @@ module cw_usd_rtab #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_active <= 1'b0;
+      eng_first <= {PTR_W{1'b0}};
       eng_ptr <= {PTR_W{1'b0}};
       eng_end <= {PTR_W{1'b0}};
-      eng_onu <= {CW_ONU_W{1'b0}};
       eng_have <= 1'b0;
       lost_valid <= 1'b0;
       lost_alloc <= {ALLOC_AW{1'b0}};
@@ -332,9 +408,9 @@ module cw_usd_rtab #(
     end else begin
       if (range_load) begin
         eng_active <= 1'b1;
+        eng_first <= range_start[0];
         eng_ptr <= range_start[0];
         eng_end <= range_end[0];
-        eng_onu <= range_onu[0];
       end else if (eng_read) begin
         eng_ptr <= eng_ptr + PTR_ONE;
         if (eng_ptr == eng_end) begin
@@ -356,17 +432,18 @@ module cw_usd_rtab #(
     end
   end
 
-  // The walk must not take a record of an ONU whose skipped allocations are
-  // still being counted. The engine's ONU is covered up to the cycle of its
-  // last write, so a row that the walk reads afterwards is up to date.
-  always @(*) begin
-    for (i = 0; i < RANGE_DEPTH; i = i + 1) begin
-      range_match[i] = (i < range_count) && (range_onu[i] == head_onu);
-    end
-  end
-
-  assign head_onu = rec_data[CW_REC_ONU_LO+:CW_ONU_W];
-  assign rec_pending = (|range_match) || (push_valid && push_onu == head_onu) ||
-      (eng_busy && eng_onu == head_onu);
+  // The walk must not take an allocation record while an earlier record of
+  // its ID waits to be counted. Every such record lies between the start of
+  // the range being counted (or the oldest queued one) and the head, and so
+  // does the allocation's previous record if there is one. The range being
+  // counted stays covered up to the cycle of its last write, so a row that
+  // the walk reads afterwards is up to date.
+  assign count_start = eng_busy ? eng_first : (range_count != {RANGE_CNT_W{1'b0}}) ?
+      range_start[0] : push_valid ? push_start : tab_head_ptr;
+  assign count_span = tab_head_ptr - count_start;
+  assign head_prev_valid = out_data[0][OUT_W-1];
+  assign head_prev = out_data[0][CW_REC_W+:PTR_W];
+  assign prev_offset = head_prev - count_start;
+  assign rec_pending = head_prev_valid && (prev_offset < count_span);
 
 endmodule

@@ -33,7 +33,6 @@ module cw_usd_walk #(
     skip_ready,
     skip_stuck,
     skip,
-    skip_onu,
     loss_read,
     loss_raddr,
     loss_write,
@@ -103,7 +102,6 @@ module cw_usd_walk #(
   input wire skip_ready;
   input wire skip_stuck;
   output reg skip;
-  output reg [CW_ONU_W-1:0] skip_onu;
   // allocation counters
   output reg loss_read;
   output wire [ALLOC_AW-1:0] loss_raddr;
@@ -298,7 +296,6 @@ module cw_usd_walk #(
     tok_ready = 1'b0;
     bwa_rec_ready = 1'b0;
     skip = 1'b0;
-    skip_onu = bst_onu;
     loss_read = 1'b0;
     loss_write = 1'b0;
     loss_waddr = alloc_id[ALLOC_AW-1:0];
@@ -516,7 +513,6 @@ module cw_usd_walk #(
           end
         end else if (skip_ready) begin
           skip = 1'b1;
-          skip_onu = rec_onu;
         end else begin
           stall = 1'b1;
         end
