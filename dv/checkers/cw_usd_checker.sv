@@ -161,15 +161,15 @@ bind cw_usd cw_usd_checker #(
     .cell_taken   (cell_taken),
     .cell_frame_start(cell_frame_start),
     .cell_port    (cell_port),
-    .egq_valid    (egq_valid),
-    .egq_ready    (egq_ready),
+    .egq_valid    (u_buf.egq_valid),
+    .egq_ready    (u_buf.egq_ready),
     .egq_in_data  (egq_in_data),
-    .egq_out_data (egq_out_data),
-    .free_push    (free_push),
-    .free_cell_in (free_cell_in),
+    .egq_out_data (u_buf.egq_out_data),
+    .free_push    (u_buf.free_push),
+    .free_cell_in (u_buf.free_cell_in),
     .egq_push     (egq_push),
-    .egq_room     (egq_room),
-    .free_room    (free_room)
+    .egq_room     (u_buf.egq_room),
+    .free_room    (u_buf.free_room)
 );
 
 // Registered RAM writes of the parser and reassembly: the forwarding they rely on

@@ -61,12 +61,15 @@
 ../usd/cw_usd_split.v
 ../usd/cw_usd_disc.v
 ../usd/cw_usd_rtab.v
+../usd/cw_usd_walk_lost.v
 ../usd/cw_usd_walk.v
 ../usd/cw_usd_loss.v
 ../usd/cw_usd_emit.v
 ../usd/cw_usd_parse.v
 ../usd/cw_usd_rsm.v
 ../usd/cw_usd_egr.v
+../usd/cw_usd_buf.v
+../usd/cw_usd_regs.v
 ../usd/cw_usd.v
 ../rng/cw_rng_regs.v
 ../rng/cw_rng_disc.v

@@ -165,13 +165,10 @@ module cw_usd #(
   input wire usd_cfg_req;
   input wire usd_cfg_write;
   input wire [CW_CFG_ADDR_W-1:0] usd_cfg_addr;
-  // only the age limit is writable
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_REG_W-1:0] usd_cfg_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output reg usd_cfg_ack;
-  output reg [CW_REG_W-1:0] usd_cfg_rdata;
-  output reg usd_cfg_error;
+  output wire usd_cfg_ack;
+  output wire [CW_REG_W-1:0] usd_cfg_rdata;
+  output wire usd_cfg_error;
   output reg usd_init_done;
 
 
@@ -183,7 +180,6 @@ module cw_usd #(
   localparam INIT_W = $clog2(INIT_COUNT + 1);
   localparam FIFO_COUNT_W = $clog2(USR_CELLS + 4);
   localparam [INIT_W-1:0] INIT_LAST = INIT_COUNT[INIT_W-1:0] - 1'b1;
-  localparam [CELL_W:0] CELLS_TOTAL = USR_CELLS[CELL_W:0];
 
   // initialization
   reg [INIT_W-1:0] init_addr;
@@ -359,7 +355,7 @@ module cw_usd #(
   wire [               1:0] dcr_in_key;
   wire [      CW_ONU_W-1:0] dcr_in_onu;
   wire [USD_LANE_CNT_W-2:0] dcr_in_block;
-  reg                       alloc_cfg_req;
+  wire                      alloc_cfg_req;
   wire                      alloc_cfg_ack;
   wire [    USD_LOSS_W-1:0] alloc_cfg_loss;
   wire [    USD_SKIP_W-1:0] alloc_cfg_skip;
@@ -523,10 +519,10 @@ module cw_usd #(
   } = dcr_out_event;
 
   // reassembly
-  reg  [   USD_AGE_W-1:0] age_limit;
+  wire [   USD_AGE_W-1:0] age_limit;
   wire                    port_cfg_ack;
   wire [4*USD_PCNT_W-1:0] port_cfg_data;
-  reg                     port_cfg_req;
+  wire                    port_cfg_req;
   wire                    free_valid;
   wire [      CELL_W-1:0] free_cell_out;
   wire                    free_pop;
@@ -598,118 +594,33 @@ module cw_usd #(
       .egq_data        (egq_in_data)
   );
 
-  // egress queue: every queued frame owns at least one cell, so a queue as
-  // deep as the buffer never fills
-  wire                    egq_valid;
-  wire                    egq_ready;
-  wire [       EGQ_W-1:0] egq_out_data;
-  // occupancy and room are watched by the checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FIFO_COUNT_W-1:0] egq_count;
-  wire                    egq_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  cw_fifo_ram #(
-      .WIDTH(EGQ_W),
-      .DEPTH(USR_CELLS)
-  ) u_egq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (egq_push),
-      .fifo_in_ready (egq_room),
-      .fifo_in_data  (egq_in_data),
-      .fifo_out_valid(egq_valid),
-      .fifo_out_ready(egq_ready),
-      .fifo_out_data (egq_out_data),
-      .fifo_count    (egq_count)
-  );
-
-  // free list: cells above the watermark have never been used
-  wire                    free_push;
-  wire [      CELL_W-1:0] free_cell_in;
+  // cell storage and egress
   wire [FIFO_COUNT_W-1:0] free_count;
-  // the free list has a slot for every cell, so it is never full
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                    free_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  cw_fifo_ram #(
-      .WIDTH(CELL_W),
-      .DEPTH(USR_CELLS)
-  ) u_free (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (free_push),
-      .fifo_in_ready (free_room),
-      .fifo_in_data  (free_cell_in),
-      .fifo_out_valid(free_valid),
-      .fifo_out_ready(free_pop),
-      .fifo_out_data (free_cell_out),
-      .fifo_count    (free_count)
-  );
-
-  // cell buffer: one bank per 8-byte lane of a 32-byte half cell
-  wire                 cellr_en;
-  wire [     CELL_W:0] cellr_addr;
-  wire [CW_WORD_W-1:0] cellr_data;
-  wire                 linkr_en;
-  wire [   CELL_W-1:0] linkr_addr;
-  wire [   CELL_W-1:0] linkr_data;
-
-  generate
-    genvar bank;
-    for (bank = 0; bank < CW_LANE_COUNT; bank = bank + 1) begin : g_bank
-      cw_ram_1r1w #(
-          .WIDTH(64),
-          .DEPTH(2 * USR_CELLS)
-      ) u_cells (
-          .clk      (clk),
-          .ram_read (cellr_en),
-          .ram_raddr(cellr_addr),
-          .ram_rdata(cellr_data[64*bank+:64]),
-          .ram_write(cellw_en && cellw_bank == bank),
-          .ram_waddr(cellw_addr),
-          .ram_wdata(cellw_data)
-      );
-    end
-  endgenerate
-
-  cw_ram_1r1w #(
-      .WIDTH(CELL_W),
-      .DEPTH(USR_CELLS)
-  ) u_links (
-      .clk      (clk),
-      .ram_read (linkr_en),
-      .ram_raddr(linkr_addr),
-      .ram_rdata(linkr_data),
-      .ram_write(linkw_en),
-      .ram_waddr(linkw_addr),
-      .ram_wdata(linkw_data)
-  );
-
-  // egress
-  cw_usd_egr #(
+  cw_usd_buf #(
       .USR_CELLS(USR_CELLS)
-  ) u_egr (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .egq_valid  (egq_valid),
-      .egq_ready  (egq_ready),
-      .egq_data   (egq_out_data),
-      .cellr_en   (cellr_en),
-      .cellr_addr (cellr_addr),
-      .cellr_data (cellr_data),
-      .linkr_en   (linkr_en),
-      .linkr_addr (linkr_addr),
-      .linkr_data (linkr_data),
-      .free_push  (free_push),
-      .free_cell  (free_cell_in),
-      .m_us_tvalid(m_us_tvalid),
-      .m_us_tready(m_us_tready),
-      .m_us_tdata (m_us_tdata),
-      .m_us_tkeep (m_us_tkeep),
-      .m_us_tlast (m_us_tlast),
-      .m_us_tuser (m_us_tuser)
+  ) u_buf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .egq_push     (egq_push),
+      .egq_in_data  (egq_in_data),
+      .free_valid   (free_valid),
+      .free_cell_out(free_cell_out),
+      .free_pop     (free_pop),
+      .free_count   (free_count),
+      .cellw_en     (cellw_en),
+      .cellw_bank   (cellw_bank),
+      .cellw_addr   (cellw_addr),
+      .cellw_data   (cellw_data),
+      .linkw_en     (linkw_en),
+      .linkw_addr   (linkw_addr),
+      .linkw_data   (linkw_data),
+      .m_us_tvalid  (m_us_tvalid),
+      .m_us_tready  (m_us_tready),
+      .m_us_tdata   (m_us_tdata),
+      .m_us_tkeep   (m_us_tkeep),
+      .m_us_tlast   (m_us_tlast),
+      .m_us_tuser   (m_us_tuser)
   );
 
   // statistics events
@@ -719,119 +630,41 @@ module cw_usd #(
   assign usd_hec_failed = cnt_hec_failed;
   assign usd_overflow = rsm_drop;
 
-  // global counters
-  reg [USD_CNT_W-1:0] count_burst;
-  reg [USD_CNT_W-1:0] count_bh_bad;
-  reg [USD_CNT_W-1:0] count_hec_fixed;
-  reg [USD_CNT_W-1:0] count_msg_sent;
-  reg [USD_CNT_W-1:0] count_msg_discarded;
-  reg [USD_CNT_W-1:0] count_unmatched;
-  reg [USD_CNT_W-1:0] count_ah_bad;
-  reg [USD_CNT_W-1:0] count_rpt_suppressed;
-  reg [USD_CNT_W-1:0] count_eh_bad;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      count_burst <= {USD_CNT_W{1'b0}};
-      count_bh_bad <= {USD_CNT_W{1'b0}};
-      count_hec_fixed <= {USD_CNT_W{1'b0}};
-      count_msg_sent <= {USD_CNT_W{1'b0}};
-      count_msg_discarded <= {USD_CNT_W{1'b0}};
-      count_unmatched <= {USD_CNT_W{1'b0}};
-      count_ah_bad <= {USD_CNT_W{1'b0}};
-      count_rpt_suppressed <= {USD_CNT_W{1'b0}};
-      count_eh_bad <= {USD_CNT_W{1'b0}};
-    end else begin
-      count_burst <= count_burst + {{(USD_CNT_W - 1) {1'b0}}, cnt_burst};
-      count_bh_bad <= count_bh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_bh_bad};
-      count_hec_fixed <= count_hec_fixed + {{(USD_CNT_W - 1) {1'b0}}, cnt_hec_fixed};
-      count_msg_sent <= count_msg_sent + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_sent};
-      count_msg_discarded <= count_msg_discarded + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_discarded};
-      count_unmatched <= count_unmatched +
-          {{(USD_CNT_W - 1) {1'b0}}, cnt_unmatched || split_discovery};
-      count_ah_bad <= count_ah_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_ah_bad};
-      count_rpt_suppressed <= count_rpt_suppressed + {{(USD_CNT_W - 1) {1'b0}}, cnt_rpt_suppressed};
-      count_eh_bad <= count_eh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_eh_bad};
-    end
-  end
-
-  // configuration port
-  reg cfg_busy;
-  wire [3:0] cfg_window = usd_cfg_addr[19:16];
-  wire [   CELL_W+1:0] cells_free = {1'b0, CELLS_TOTAL - free_mark} +
-      {{(CELL_W + 2 - FIFO_COUNT_W) {1'b0}}, free_count};
-  reg [CW_REG_W-1:0] direct_rdata;
-  reg direct_hit;
-
-  always @(*) begin
-    direct_hit   = 1'b1;
-    direct_rdata = {CW_REG_W{1'b0}};
-    case (usd_cfg_addr)
-      USD_REG_AGE_LIMIT: direct_rdata = {{(CW_REG_W - USD_AGE_W) {1'b0}}, age_limit};
-      USD_REG_FREE_CELLS: direct_rdata = {{(CW_REG_W - CELL_W - 2) {1'b0}}, cells_free};
-      USD_REG_BURSTS: direct_rdata = count_burst;
-      USD_REG_BH_BAD: direct_rdata = count_bh_bad;
-      USD_REG_HEC_CORRECTED: direct_rdata = count_hec_fixed;
-      USD_REG_MSG_SENT: direct_rdata = count_msg_sent;
-      USD_REG_MSG_DISCARDED: direct_rdata = count_msg_discarded;
-      USD_REG_CW_UNMATCHED: direct_rdata = count_unmatched;
-      USD_REG_AH_BAD: direct_rdata = count_ah_bad;
-      USD_REG_RPT_SUPPRESSED: direct_rdata = count_rpt_suppressed;
-      USD_REG_EH_BAD: direct_rdata = count_eh_bad;
-      default: direct_hit = 1'b0;
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_limit <= USD_AGE_DEFAULT;
-      cfg_busy <= 1'b0;
-      port_cfg_req <= 1'b0;
-      alloc_cfg_req <= 1'b0;
-      usd_cfg_ack <= 1'b0;
-      usd_cfg_rdata <= {CW_REG_W{1'b0}};
-      usd_cfg_error <= 1'b0;
-    end else begin
-      usd_cfg_ack   <= 1'b0;
-      usd_cfg_error <= 1'b0;
-      if (usd_cfg_req && !cfg_busy && !usd_cfg_ack) begin
-        cfg_busy <= 1'b1;
-        if (cfg_window == 4'h0) begin
-          usd_cfg_ack   <= 1'b1;
-          usd_cfg_rdata <= usd_cfg_write ? {CW_REG_W{1'b0}} : direct_rdata;
-          usd_cfg_error <= !direct_hit || (usd_cfg_write && usd_cfg_addr != USD_REG_AGE_LIMIT);
-          if (usd_cfg_write && usd_cfg_addr == USD_REG_AGE_LIMIT) begin
-            age_limit <= usd_cfg_wdata[USD_AGE_W-1:0];
-          end
-        end else if (cfg_window == USD_WIN_PORT && !usd_cfg_write &&
-                     {20'd0, usd_cfg_addr[15:4]} < PORT_COUNT) begin
-          port_cfg_req <= 1'b1;
-        end else if (cfg_window == USD_WIN_ALLOC && !usd_cfg_write && usd_cfg_addr[15] == 1'b0 &&
-                     {20'd0, usd_cfg_addr[14:3]} < ALLOC_COUNT) begin
-          alloc_cfg_req <= 1'b1;
-        end else begin
-          usd_cfg_ack   <= 1'b1;
-          usd_cfg_rdata <= {CW_REG_W{1'b0}};
-          usd_cfg_error <= 1'b1;
-        end
-      end
-      if (port_cfg_ack) begin
-        port_cfg_req <= 1'b0;
-        usd_cfg_ack <= 1'b1;
-        usd_cfg_rdata <= {
-          {(CW_REG_W - USD_PCNT_W) {1'b0}}, port_cfg_data[usd_cfg_addr[3:2]*USD_PCNT_W+:USD_PCNT_W]
-        };
-      end
-      if (alloc_cfg_ack) begin
-        alloc_cfg_req <= 1'b0;
-        usd_cfg_ack <= 1'b1;
-        usd_cfg_rdata <= usd_cfg_addr[2] ? alloc_cfg_skip :
-            {{(CW_REG_W - USD_LOSS_W) {1'b0}}, alloc_cfg_loss};
-      end
-      if (usd_cfg_ack) begin
-        cfg_busy <= 1'b0;
-      end
-    end
-  end
+  // counters and configuration port
+  cw_usd_regs #(
+      .ALLOC_COUNT(ALLOC_COUNT),
+      .PORT_COUNT (PORT_COUNT),
+      .USR_CELLS  (USR_CELLS)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cnt_burst         (cnt_burst),
+      .cnt_bh_bad        (cnt_bh_bad),
+      .cnt_hec_fixed     (cnt_hec_fixed),
+      .cnt_msg_sent      (cnt_msg_sent),
+      .cnt_msg_discarded (cnt_msg_discarded),
+      .cnt_unmatched     (cnt_unmatched),
+      .split_discovery   (split_discovery),
+      .cnt_ah_bad        (cnt_ah_bad),
+      .cnt_rpt_suppressed(cnt_rpt_suppressed),
+      .cnt_eh_bad        (cnt_eh_bad),
+      .free_mark         (free_mark),
+      .free_count        (free_count),
+      .age_limit         (age_limit),
+      .port_cfg_req      (port_cfg_req),
+      .port_cfg_ack      (port_cfg_ack),
+      .port_cfg_data     (port_cfg_data),
+      .alloc_cfg_req     (alloc_cfg_req),
+      .alloc_cfg_ack     (alloc_cfg_ack),
+      .alloc_cfg_loss    (alloc_cfg_loss),
+      .alloc_cfg_skip    (alloc_cfg_skip),
+      .usd_cfg_req       (usd_cfg_req),
+      .usd_cfg_write     (usd_cfg_write),
+      .usd_cfg_addr      (usd_cfg_addr),
+      .usd_cfg_wdata     (usd_cfg_wdata),
+      .usd_cfg_ack       (usd_cfg_ack),
+      .usd_cfg_rdata     (usd_cfg_rdata),
+      .usd_cfg_error     (usd_cfg_error)
+  );
 
 endmodule

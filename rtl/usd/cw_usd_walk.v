@@ -234,11 +234,29 @@ module cw_usd_walk #(
   reg zero_end_n;
 
   reg stall;
-  reg [USD_LANE_CNT_W-1:0] chunk;
-  reg [USD_LANE_CNT_W-1:0] avail;
 
-  // lost lanes that run to the end of the burst
-  wire lost_to_end = bst_ending || lost_end;
+  // step over lost lanes
+  wire lost_stall;
+  wire lost_skip;
+  wire lost_take;
+  wire lost_tok_ready;
+  wire lost_bh_bad;
+  wire lost_cut;
+  wire [2:0] lost_item_n;
+  wire [USD_LANE_CNT_W-1:0] lost_item_left_n;
+  wire lost_recs_done_n;
+  wire [USD_LANE_CNT_W-1:0] lost_bst_left_n;
+  wire [USD_LANE_CNT_W-1:0] lost_bst_lane_n;
+  wire lost_bst_ending_n;
+  wire lost_busy_next;
+  wire [USD_LANE_CNT_W-1:0] lost_left_next;
+  wire lost_alloc_active_n;
+  wire [CW_ALLOC_W-1:0] lost_alloc_id_n;
+  wire lost_alloc_lost_n;
+  wire lost_alloc_hit_n;
+  wire [USD_LANE_CNT_W-1:0] lost_skip_lanes_n;
+  wire [1:0] lost_enc_n;
+  wire lost_zero_end;
 
   wire                        frag_ok = eh_len <= CW_FRAME_MAX_BYTES[CW_FRAME_LEN_W-1:0] &&
       (eh_last || eh_len[2:0] == 3'd0) && {6'd0, eh_lanes} < item_left;
@@ -260,6 +278,57 @@ module cw_usd_walk #(
   assign c_hec_failed = tok_valid && tok_ready && tok_kind == USD_TOK_DATA && !tok_hec_good &&
       bst_active && (item == USD_ITEM_BH || item == USD_ITEM_AH ||
       (item == USD_ITEM_PAY && enc == USD_ENC_HDR && !alloc_lost));
+
+  cw_usd_walk_lost u_lost (
+      .item               (item),
+      .item_left          (item_left),
+      .bst_msg            (bst_msg),
+      .bst_recs_done      (bst_recs_done),
+      .bst_left           (bst_left),
+      .bst_lane           (bst_lane),
+      .bst_ending         (bst_ending),
+      .lost_busy          (lost_busy),
+      .lost_left          (lost_left),
+      .lost_end           (lost_end),
+      .alloc_active       (alloc_active),
+      .alloc_id           (alloc_id),
+      .alloc_lost         (alloc_lost),
+      .alloc_hit          (alloc_hit),
+      .skip_lanes         (skip_lanes),
+      .enc                (enc),
+      .tok_kind           (tok_kind),
+      .tok_cw_last        (tok_cw_last),
+      .rec_valid          (bwa_rec_valid),
+      .rec_pending        (rec_pending),
+      .rec_last           (rec_last),
+      .rec_alloc          (rec_alloc),
+      .rec_size           (rec_size),
+      .loss_hold          (loss_hold),
+      .ev_hold            (ev_hold),
+      .skip_ready         (skip_ready),
+      .skip_stuck         (skip_stuck),
+      .step_stall         (lost_stall),
+      .step_skip          (lost_skip),
+      .step_take          (lost_take),
+      .step_tok_ready     (lost_tok_ready),
+      .step_bh_bad        (lost_bh_bad),
+      .step_cut           (lost_cut),
+      .item_n             (lost_item_n),
+      .item_left_n        (lost_item_left_n),
+      .bst_recs_done_n    (lost_recs_done_n),
+      .bst_left_n         (lost_bst_left_n),
+      .bst_lane_n         (lost_bst_lane_n),
+      .bst_ending_n       (lost_bst_ending_n),
+      .lost_busy_n        (lost_busy_next),
+      .lost_left_n        (lost_left_next),
+      .alloc_active_n     (lost_alloc_active_n),
+      .alloc_id_n         (lost_alloc_id_n),
+      .alloc_lost_n       (lost_alloc_lost_n),
+      .alloc_hit_n        (lost_alloc_hit_n),
+      .skip_lanes_n       (lost_skip_lanes_n),
+      .enc_n              (lost_enc_n),
+      .zero_end_n         (lost_zero_end)
+  );
 
   always @(*) begin
     mode_n = mode;
@@ -312,8 +381,6 @@ module cw_usd_walk #(
     msg_push = 1'b0;
     bh_fire = 1'b0;
     stall = 1'b0;
-    chunk = {USD_LANE_CNT_W{1'b0}};
-    avail = lost_to_end ? bst_left : lost_left;
     c_burst = 1'b0;
     c_bh_bad = 1'b0;
     c_msg_sent = 1'b0;
@@ -373,91 +440,34 @@ module cw_usd_walk #(
       tok_ready = 1'b1;
       bst_ending_n = tok_cw_last || tok_kind == USD_TOK_EMPTY;
 
-      // Lost lanes: whole structures per cycle, or to the end of the burst at
-      // once by a skip of its remaining records.
+      // lost lanes
     end else if (bst_active && (bst_ending ? bst_left != {USD_LANE_CNT_W{1'b0}} : lost_busy)) begin
-      case (item)
-        USD_ITEM_BH: begin
-          chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
-          // the header of a burst entered by a dropped item is not counted
-          c_bh_bad = tok_kind != USD_TOK_DROP;
-          item_n = bst_msg ? USD_ITEM_MSG : USD_ITEM_AH;
-          item_left_n = USD_MSG_BEATS;
-        end
-        USD_ITEM_MSG: begin
-          chunk = (avail < item_left) ? avail : item_left;
-          item_left_n = item_left - chunk;
-          if (item_left == chunk) begin
-            item_n = USD_ITEM_AH;
-          end
-        end
-        USD_ITEM_AH: begin
-          if (bst_recs_done) begin
-            item_n = USD_ITEM_PAD;
-          end else if (lost_to_end && !skip_stuck) begin
-            if (!skip_ready) begin
-              stall = 1'b1;
-            end else begin
-              skip = 1'b1;
-              bst_recs_done_n = 1'b1;
-              item_n = USD_ITEM_PAD;
-            end
-          end else if (!bwa_rec_valid || loss_hold || rec_pending) begin
-            stall = 1'b1;
-          end else begin
-            chunk = {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1};
-            bwa_rec_ready = 1'b1;
-            bst_recs_done_n = rec_last;
-            loss_read = 1'b1;
-            alloc_active_n = 1'b1;
-            skip_lanes_n = {USD_LANE_CNT_W{1'b0}};
-            alloc_id_n = rec_alloc;
-            alloc_lost_n = 1'b1;
-            alloc_hit_n = 1'b1;
-            item_n = USD_ITEM_PAY;
-            item_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
-            enc_n = USD_ENC_HDR;
-            if (rec_size == {CW_AS_SIZE_W{1'b0}}) begin
-              alloc_active_n = 1'b0;
-              zero_end_n = 1'b1;
-              item_n = (bst_left == {{(USD_LANE_CNT_W - 1) {1'b0}}, 1'b1}) ? USD_ITEM_PAD :
-                  USD_ITEM_AH;
-            end
-          end
-        end
-        USD_ITEM_PAY: begin
-          if (enc == USD_ENC_FRAG && !alloc_lost && ev_hold) begin
-            stall = 1'b1;
-          end else begin
-            chunk = (avail < item_left) ? avail : item_left;
-            if (enc == USD_ENC_FRAG && !alloc_lost) begin
-              ev_load   = 1'b1;
-              ev_kind_n = USD_EV_CUT;
-              ev_fin_n  = 1'b1;
-            end
-            alloc_lost_n = 1'b1;
-            alloc_hit_n = 1'b1;
-            skip_lanes_n = skip_lanes + chunk;
-            item_left_n = item_left - chunk;
-            enc_n = USD_ENC_HDR;
-          end
-        end
-        default: begin
-          chunk = avail;
-        end
-      endcase
-      bst_left_n = (item == USD_ITEM_PAD) ? {USD_LANE_CNT_W{1'b0}} : bst_left - chunk;
-      bst_lane_n = bst_lane + chunk;
-      if (!bst_ending) begin
-        lost_left_n = lost_to_end ? lost_left : lost_left - chunk;
-        if ((lost_to_end ? item == USD_ITEM_PAD : lost_left == chunk) && !stall) begin
-          lost_busy_n = 1'b0;
-          tok_ready   = 1'b1;
-          if (tok_cw_last || tok_kind == USD_TOK_EMPTY) begin
-            bst_ending_n = 1'b1;
-          end
-        end
+      stall = lost_stall;
+      skip = lost_skip;
+      bwa_rec_ready = lost_take;
+      loss_read = lost_take;
+      tok_ready = lost_tok_ready;
+      c_bh_bad = lost_bh_bad;
+      if (lost_cut) begin
+        ev_load   = 1'b1;
+        ev_kind_n = USD_EV_CUT;
+        ev_fin_n  = 1'b1;
       end
+      item_n = lost_item_n;
+      item_left_n = lost_item_left_n;
+      bst_recs_done_n = lost_recs_done_n;
+      bst_left_n = lost_bst_left_n;
+      bst_lane_n = lost_bst_lane_n;
+      bst_ending_n = lost_bst_ending_n;
+      lost_busy_n = lost_busy_next;
+      lost_left_n = lost_left_next;
+      alloc_active_n = lost_alloc_active_n;
+      alloc_id_n = lost_alloc_id_n;
+      alloc_lost_n = lost_alloc_lost_n;
+      alloc_hit_n = lost_alloc_hit_n;
+      skip_lanes_n = lost_skip_lanes_n;
+      enc_n = lost_enc_n;
+      zero_end_n = lost_zero_end;
 
       // end of a burst: drain its remaining records
     end else if (bst_active && bst_ending) begin
