@@ -15,7 +15,8 @@ reading of four later changes to the specification (grants in flight taken
 off queue reports, the deframer's one-step skip with its record table, the
 message engine's delay events and kept pool slots in ranging, and the
 registers between units), again from the documents alone. R56 is an older
-rule that one of these cases ran into.
+rule that one of these cases ran into. R59 and R60 are later cases of the deframer's record
+table and of the decoder's dropped items.
 
 .. list-table::
    :header-rows: 1
@@ -825,4 +826,36 @@ rule that one of these cases ran into.
      - Open. Never refuse a ranging disable for the broadcast queue's depth,
        as for a delay or deactivate, or have the enable message make every
        ONU with that serial number forget its ONU ID.
+     - not yet covered
+   * - R59
+     - *Skipping lost lanes* (deframer) and *Shadow tables*. The walk waited
+       for skipped allocations to be counted only while the ONU of the
+       record at its head matched a skipped range, which holds only while
+       every allocation ID belongs to one ONU. A commit moves allocation 50
+       from ONU 9 to ONU 12. Burst 100 of ONU 9 is cut after codeword 0 and
+       its record of allocation 50 is skipped, and burst 101 of ONU 12
+       starts with allocation 50. The walk reads row 50 before the engine
+       writes it, so a frame whose middle fragment was in burst 100 ends in
+       burst 101 without the errored flag.
+     - serious
+     - Fixed. Every record carries the table index of the previous record
+       of its allocation ID, and the walk waits at an allocation while that
+       record lies between the oldest uncounted skipped record and the head.
+       The allocator needs no change, and *Where requests meet* states the
+       outcome of such a commit.
+     - ``make test-usd`` (moved allocation: fails on the per-ONU hold with
+       unmarked frames and the skip checker's read check). ``make
+       test-top-usd-move`` moves an allocation ID by a commit with loss
+       around it, but its line timing gives the engine time to finish, so
+       it does not reach the race
+   * - R60
+     - *Decoded stream*, dropped item. A dropped item keeps only the newest
+       arrival's tag, so a missing burst's token merged into a run loses its
+       status. Separately, the decoder testbench matches an item to its run
+       by the codeword count, and a run that ends on the first of two
+       discovery responses of one quiet window (both count 0) is matched to
+       the wrong arrival.
+     - minor
+     - Open. Carry a count of merged missing-burst tokens in the item, and
+       match runs in the testbench by the arrivals the item names.
      - not yet covered

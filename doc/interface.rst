@@ -1386,4 +1386,10 @@ of the same ONU                              otherwise 0x84; a reset written in
                                              the same cycle as the header may
                                              give either
 Two frames of one port ID from the fabric    Leave the line in arrival order
+Commit that moves an allocation ID to        Allowed at any commit. Lanes of
+another ONU against lost lanes of its old    the old owner's grant that were
+owner still being counted                    lost raise the ID's loss count
+                                             before its first grant of the new
+                                             owner is parsed, so a frame that
+                                             lost a fragment leaves errored
 ============================================ ===================================

@@ -13,21 +13,23 @@ interface specification*. The streams are *Allocation records*, *Decoded
 stream* and *Reports* in the architecture document, and the registers are in
 *Upstream deframer registers*.
 
-================= ==============================================================
-Module            Job
-================= ==============================================================
-``cw_usd``        Top: initialization, record prefetch, lane register slice,
-                  decryption point, free list, egress queue, cell and link
-                  RAMs, registers
-``cw_usd_split``  Words to 8-byte lanes, HEC check and correction per lane
-``cw_usd_parse``  Parser: the four modules below
-``cw_usd_rtab``   Record table, burst ends and the count of skipped records
-``cw_usd_walk``   Record matching and the burst walk
-``cw_usd_loss``   Loss and skipped-byte counts per allocation ID
-``cw_usd_emit``   Event registers, report and message queues, event counts
-``cw_usd_rsm``    Port-ID state pipeline, cell allocation, sweep
-``cw_usd_egr``    Egress: cell chains to fabric beats, cell freeing
-================= ==============================================================
+==================== ===========================================================
+Module               Job
+==================== ===========================================================
+``cw_usd``           Top: initialization, record prefetch, lane register slice,
+                     decryption point
+``cw_usd_split``     Words to 8-byte lanes, HEC check and correction per lane
+``cw_usd_parse``     Parser: the five modules below
+``cw_usd_rtab``      Record table, burst ends and the count of skipped records
+``cw_usd_walk``      Record matching and the burst walk
+``cw_usd_walk_lost`` The walk's step over lost lanes
+``cw_usd_loss``      Loss and skipped-byte counts per allocation ID
+``cw_usd_emit``      Event registers, report and message queues, event counts
+``cw_usd_rsm``       Port-ID state pipeline, cell allocation, sweep
+``cw_usd_buf``       Free list, egress queue, cell and link RAMs
+``cw_usd_egr``       Egress: cell chains to fabric beats, cell freeing
+``cw_usd_regs``      Global counters and the configuration port
+==================== ===========================================================
 
 Ports
 -----
@@ -213,14 +215,26 @@ came, and bursts that a dropped item covers whole, are skipped the same
 way, one skip per burst.
 
 Until the engine has written them, the walk must not start an allocation
-whose row may still change. An allocation ID belongs to one ONU, so the
-table compares the ONU of the record at the walk's head with the ONUs of the
-queued ranges and of the range being counted, and the walk waits at that
-allocation header while one matches. Bursts of other ONUs go on at once.
+whose row may still change. We hold per allocation ID, not per ONU, because
+software can move an allocation ID to another ONU with a shadow-table commit
+while records of both owners are in the table. As a record arrives, a RAM
+of ALLOC_COUNT entries gives the table index of the newest earlier record of
+its allocation ID, and the record is written to the table one cycle later
+with that index beside it (the RAM is cleared during initialization, so the
+first record of an ID has none). Every skipped record still to be counted
+lies between the start of the range being counted, or of the oldest queued
+range, and the walk's head. The walk therefore waits at an allocation header
+while the previous record of its ID lies in that span. The range being
+counted stays in the span until its last loss row is written. A previous
+record that was walked, not skipped, but lies in the span also holds the
+walk, which costs time only.
+
 For example, a burst of ONU 0 with 2,040 size-0 allocations cut after its
 first codeword leaves about 1,800 records to count, about 1,900 cycles of
-engine time, and the eight bursts of other ONUs behind it are walked
-meanwhile.
+engine time, and the eight bursts of other allocation IDs behind it are
+walked meanwhile. If allocation 50 is among the skipped records and the next
+burst, of ONU 12 after a commit, starts with allocation 50, the walk waits
+at that header until the engine has written row 50.
 
 The bound checker asserts that a rest token of the walked burst waits at
 most four cycles at the parser before it is taken, so it costs at most five
@@ -514,8 +528,10 @@ row while a register read holds the port, and that the port matches taken at S1 
 and that a dropped item never reaches ``usd_disc_valid``. A fourth,
 ``cw_usd_skip_checker``, bounds the wait of a rest token, checks that
 taking a burst's last record pops its own entry of the burst-end FIFO, that
-a skip never goes backwards, and that no loss row is read while its ONU has
-skipped allocations pending. It also counts the skips and those over the
+a skip never goes backwards, and that no loss row is read while a skipped
+record of its allocation ID waits to be counted. For that check it keeps its
+own copy of the table's allocation IDs and a count per ID of skipped records
+not yet written to the loss RAM. It also counts the skips and those over the
 table's end for the testbench.
 
 Applied by hand to copies of the RTL, a free list that hands out the same
@@ -529,8 +545,10 @@ CW_UNMATCHED. The dropped-run and cut cases also fail on a copy of the
 earlier deframer, which took a dropped item as one lost codeword. For the
 record table, a copy whose engine left out the last allocation of each
 range failed the lost-fragment case, and a copy without the hold on the
-ONU failed the lost-fragment and random-error cases with frames that left
-unmarked. Copies without any one of the three forwards of the loss counts
+ONU (the hold of that time) failed the lost-fragment and random-error cases
+with frames that left unmarked. The RTL of commit ``5ec7205``, which held
+per ONU, fails the moved-allocation case: frames leave unmarked, and the
+skip checker reports loss row 50 read while its skipped record waits. Copies without any one of the three forwards of the loss counts
 (the update waiting to be written, the one just written, and the one
 decided in the read cycle), and one in which a lost size-0 allocation wrote
 no update, failed the skip-run case.
@@ -626,7 +644,21 @@ skip runs                            Sixteen bursts cut at or inside codeword
                                      another ONU and one of its own; at
                                      least eight skips and one over the
                                      table's end are required
+moved allocation                     Allocation 50 in bursts of ONU 9, each
+                                     second one cut in codeword 1 ahead of
+                                     56 size-0 allocations and allocation
+                                     50, then a burst of ONU 12 that starts
+                                     with allocation 50; eight rounds, and
+                                     the walk must wait at least 8 cycles
 ==================================== =========================================
+
+``make test-top-usd-move`` moves an allocation ID from ONU 1 to ONU 2 by a
+shadow-table commit at the top level, with ONU 1's bursts cut after codeword
+0 around the commit and both ONUs filling the allocation from one queue. It
+checks the loss counts and that every frame leaves once and in order or
+errored. There the line time that follows a cut burst lets the engine
+finish long before the new owner's burst arrives, so the test passes on the
+per-ONU hold as well and covers the commit path only.
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
 ``make target-usd`` with seeds 3 to 10. ``make usd-verilator`` builds and runs
@@ -650,10 +682,10 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +178 ps layout estimate,
-default build (``make synth-unit``)                   +127 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +101 ps layout estimate,
-(``make synth-unit``)                                 +46 ps ideal clock
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +2 ps layout estimate,
+default build (``make synth-unit``)                   +39 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +74 ps layout estimate,
+(``make synth-unit``)                                 +106 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
 ========================================== ========== ========================
@@ -670,18 +702,18 @@ Known limits
   of the record table gave between +31 and +65 ps by the estimate, on the
   path from the token slice's read pointer through the parser's decision.
   The RAM inputs of the parser, the record table and reassembly are driven
-  from registers. The figures are from the working tree of the commit that added
-  the record table, with the lines ``usd`` and ``usd_64k`` of the run list.
-* The skip waits for the engine only at an allocation of an ONU that still
-  has skipped allocations being counted, one cycle each, and ranges are
-  counted one after another with a few cycles between them. A burst right
-  behind a skipped burst of its own ONU therefore waits, and the long
-  dropped run above, all of one ONU, takes 157 cycles where the walk alone
-  took 126.
-* The hold on an ONU relies on every allocation ID belonging to one ONU. If
-  software moves an allocation ID to another ONU while records of both are
-  in flight, a frame of that ID could miss the errored flag. No test
-  covers it.
+  from registers. The slack figures are from the deframer with the hold per
+  allocation ID, with the lines ``usd`` and ``usd_64k`` of the run list. Its
+  worst paths are reassembly's write-back compare and the record table's
+  range count through the hold into the walk.
+* The skip waits for the engine only at an allocation whose ID has an
+  earlier record in the span still being counted, one cycle each, and
+  ranges are counted one after another with a few cycles between them. A
+  burst right behind a skipped burst with the same allocation IDs therefore
+  waits, and the long dropped run above, whose bursts all carry IDs 56 to
+  58, takes 157 cycles where the walk alone took 126.
+* The top-level moved-allocation test (``make test-top-usd-move``) does not
+  reach the race, see *Testbench*.
 * A dropped item that ends inside the burst being walked, without ``last``,
   is still skipped one structure per cycle.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
