@@ -379,14 +379,19 @@ Dropped item   Stands for a run of arrivals that were not decoded (at most
                Result: ``dropped`` set, and ``corrected`` the number of
                codewords of the newest arrival's burst in the run (a codeword
                counts 1, a rest token *r*, a burst token 1, a discovery
-               response 0)
+               response 0), and ``iterations`` the number of burst tokens in
+               the whole run, saturating at 15
 ============== ================================================================
 
 The decoder's arrival order queue holds 32 items, a rest token being one.
 Where a run starts depends on when items leave the decoder, so a test checks
 a dropped item against the arrivals it names and does not predict the run.
 The deframer takes every item with ``dropped`` set as a dropped item, whatever
-its status.
+its status. The burst-token count keeps the status of missing and late bursts
+that merge into a run: the deframer counts each of them in BURSTS and BH_BAD,
+as it would count the token itself. For example, a run of the burst tokens
+of bursts 33, 34 and 35 and the two codewords of burst 36 leaves as one item
+with *F* = 33, *S* = 36, ``corrected`` 2 and ``iterations`` 3.
 
 The deframer skips a dropped item's records from the oldest sequence number
 *F* to the newest *S*, compared modulo 2^16. Every burst record from *F* up

@@ -856,6 +856,12 @@ table and of the decoder's dropped items.
        discovery responses of one quiet window (both count 0) is matched to
        the wrong arrival.
      - minor
-     - Open. Carry a count of merged missing-burst tokens in the item, and
-       match runs in the testbench by the arrivals the item names.
-     - not yet covered
+     - Fixed. The item's ``iterations`` field counts the burst tokens of
+       the run (saturating at 15), and the deframer adds them to BURSTS and
+       BH_BAD. The testbench ends a run on the arrival whose tag the item
+       carries, since responses of one window differ in their position.
+     - ``make test-dec`` (``p8_runs``: three burst tokens in a run, a run
+       ending on the second and one ending on the first of two discovery
+       responses of one quiet window); ``make test-usd`` (dropped runs with
+       tokens and quiet windows, BURSTS and BH_BAD against the model). Both
+       fail on the RTL of ``5ec7205`` on the burst-token count

@@ -146,6 +146,7 @@ module cw_dec_in_formal (
       .order_kind        (order_kind),
       .order_tag         (order_tag),
       .order_number      (order_number),
+      .order_tokens      (),
       .order_count       (order_count),
       .in_force          (),
       .in_drop           (),

@@ -51,7 +51,9 @@ Offset Name              Description
 
 A burst that a dropped item enters or skips whole counts in neither BURSTS
 nor BH_BAD, and a dropped item whose newest arrival has no record does not
-count in CW_UNMATCHED. The allocations of such bursts count in LOSS and
+count in CW_UNMATCHED. The burst tokens that merged into a dropped item (its
+``iterations`` field) are the exception: each adds one to BURSTS and to
+BH_BAD, as the token would have on its own. The allocations of such bursts count in LOSS and
 SKIPPED_BYTES like every allocation that loses lanes.
 
 Unused bits read as 0. The global counters are 32 bits, the per-port-ID
@@ -71,4 +73,4 @@ to LOSS and SKIPPED_BYTES in the background, one allocation per cycle in the
 order of the skips. A read soon after such a skip can therefore return a
 value without some of them. The errored flag of a frame does not depend on
 this, because the deframer waits for them before it starts another
-allocation of the same ONU.
+allocation with the same allocation ID.

@@ -316,11 +316,18 @@ token 1. A discovery response counts 0, because a quiet window has no records
 for the deframer to skip. The count starts again whenever an arrival with a
 new sequence number merges, and it saturates at 32,767.
 
+The item's ``iterations`` field counts the burst tokens (empty tokens with
+``first`` set, a missing or late burst) of the whole run, saturating at 15,
+so the status of a missing burst survives the merge. The placeholder keeps
+this count beside its codeword count, and every order queue entry carries
+it, 0 for everything but a dropped item.
+
 For example, with the queue full, a burst token of burst 25, the first two
 codewords of burst 26 and then a rest token of burst 26 with *r* = 5 make one
-item. It carries the rest token's tag with ``offset`` 25 and ``corrected``
-7. The deframer then drops the records of burst 25 and seven codewords of
-burst 26 (all of it, since the rest token has ``last`` set).
+item. It carries the rest token's tag with ``offset`` 25, ``corrected`` 7
+and ``iterations`` 1. The deframer then drops the records of burst 25 and
+seven codewords of burst 26 (all of it, since the rest token has ``last``
+set), and counts burst 25 in BURSTS and BH_BAD.
 
 Order queue overflow
 ~~~~~~~~~~~~~~~~~~~~
@@ -459,13 +466,9 @@ Limits
   stops and drops, which are counted. With half of the codewords cut at
   ``DEC_P`` = 2, the ``dec-p2-short`` run had 6 forced stops and 2 drops, so
   that run now cuts a quarter of them.
-* A dropped item keeps only the newest tag and the oldest sequence number.
-  The other tags of the run, including the status of a merged empty token,
-  are lost.
-* The bound checker matches a dropped item to its run by the codeword count.
-  When a run ends on the first of two discovery responses of one quiet window
-  (both count 0), the checker takes the shorter run and reports the next item
-  as out of order. No test has such a run.
+* A dropped item keeps only the newest tag, the oldest sequence number and
+  the count of burst tokens. The other tags of the run are lost, and a run
+  of more than 15 burst tokens reports 15.
 
 Verification
 ------------
@@ -480,8 +483,11 @@ the output under random backpressure, checks order, framing and the counters
 against its own tally, and writes the decoded bytes. Its scoreboard is a model
 of the decoded stream rules of the architecture document. It expands rest
 tokens word by word, and for a dropped item it walks the arrivals from the
-oldest one named by ``offset`` and checks that the run ends on an arrival of
-the item's tag with exactly ``corrected`` codewords of that burst. The scorer compares every codeword with what was sent and
+oldest one named by ``offset`` and checks that the run ends on the arrival
+whose tag the item carries, with exactly ``corrected`` codewords of that
+burst and ``iterations`` equal to the run's burst tokens. Two discovery
+responses of one quiet window both count 0, so the run's end is found by the
+tag, whose ONU field holds the response's position. The scorer compares every codeword with what was sent and
 with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
@@ -525,10 +531,14 @@ p8_runs     8      Output held, then released one item at a time: a codeword
                    dropped at a full input buffer, then runs across three
                    bursts ending on a rest token, within one burst, ending
                    on a last codeword, a burst token and a whole burst, a
-                   codeword with a rest token of 180, and a last codeword
-                   with a discovery response. Every dropped item (newest and
-                   oldest sequence number, codewords) must equal the list
-                   that the generator wrote from the rules
+                   codeword with a rest token of 180, a last codeword
+                   with a discovery response, three burst tokens and a whole
+                   burst, a run that ends on the second of two discovery
+                   responses of one quiet window, and one that ends on the
+                   first, the second starting a run of its own. Every
+                   dropped item (newest and oldest sequence number,
+                   codewords, burst tokens) must equal the list that the
+                   generator wrote from the rules
 =========== ====== ===========================================================
 
 ``make dec-verilator`` builds the same testbench under Verilator with

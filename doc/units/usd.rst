@@ -174,7 +174,9 @@ with *F* = 7, *S* = 9, *n* = 2 and ``last`` clear arrives. Burst 7 loses lanes
 on from lane 456 by its codeword 2. The splitter saturates *n* x 228 at
 2^17 - 1 lanes, which is more than a burst holds. Bursts entered or drained
 this way count in neither BURSTS nor BH_BAD, because they are not missing
-bursts. Every allocation that loses lanes counts as lost and adds its skipped
+bursts. The burst tokens that merged into the item are, and the decoder
+counts them in the item's ``iterations`` field, so the splitter adds that
+count to BURSTS and BH_BAD when it takes the item. Every allocation that loses lanes counts as lost and adds its skipped
 bytes, and the frames it touched leave errored. The bound checker asserts
 that a burst still walked when a dropped item arrives is *F*, or *S* entered
 in the cycle before.

@@ -113,7 +113,7 @@ def generate_runs(args, rng):
     """Output held so that the order queue fills, then released one item at a
     time. Each X line is the dropped item that the stream rules give for the
     run before it: newest sequence number, oldest, codewords of the newest
-    burst."""
+    burst and burst tokens in the run."""
     records = []
     lines = ["H"]
     full = ldpc.K_BYTES
@@ -137,7 +137,7 @@ def generate_runs(args, rng):
     # then one finds the input buffer full
     lines.append("G 300")
     codeword(1, True, True, 600)
-    lines.append("X 1 1 1")
+    lines.append("X 1 1 1 0")
     # burst tokens up to the 32 entries of the order queue
     for seq in range(2, 25):
         token(seq)
@@ -147,33 +147,54 @@ def generate_runs(args, rng):
     codeword(26, True, False)
     codeword(26, False, False)
     rest(26, 5, 900)
-    lines += ["X 26 25 7", "W 1", "G 10"]
+    lines += ["X 26 25 7 1", "W 1", "G 10"]
     # within one burst
     codeword(27, True, False)
     codeword(27, False, False)
     codeword(27, False, False)
-    lines += ["X 27 27 3", "W 1", "G 10"]
+    lines += ["X 27 27 3 0", "W 1", "G 10"]
     # the same burst, ending on its last codeword
     codeword(27, False, False)
     codeword(27, False, True, 100)
-    lines += ["X 27 27 2", "W 1", "G 10"]
+    lines += ["X 27 27 2 0", "W 1", "G 10"]
     # a burst token, then a whole burst
     token(28)
     codeword(29, True, False)
     codeword(29, False, True, 8)
-    lines += ["X 29 28 2", "W 1", "G 10"]
+    lines += ["X 29 28 2 1", "W 1", "G 10"]
     # a codeword and a long rest token of one burst
     codeword(30, True, False)
     rest(30, 180, 1200)
-    lines += ["X 30 30 181", "W 1", "G 10"]
+    lines += ["X 30 30 181 0", "W 1", "G 10"]
     # the last codeword of a burst, then a discovery response, which counts 0
     codeword(31, False, True, 300)
     codeword(32, True, True, 32, status=3)
-    lines += ["X 32 31 0", "W 1", "G 10", "U", "G 600"]
+    lines += ["X 32 31 0 0", "W 1", "G 10"]
+    # three burst tokens, then a whole burst
+    for seq in (33, 34, 35):
+        token(seq)
+    codeword(36, True, False)
+    codeword(36, False, True, 200)
+    lines += ["X 36 33 2 3", "W 1", "G 10"]
+    # a run that ends on the second of two discovery responses of one quiet
+    # window; then three burst tokens that the queue takes, and a run that
+    # ends on the first of two, the second starting a run of its own
+    codeword(37, True, True, 100)
+    codeword(38, True, True, 32, status=3)
+    codeword(38, True, True, 32, status=3)
+    lines += ["X 38 37 0 0", "W 1", "G 10"]
+    for seq in (39, 40, 41):
+        token(seq)
+    codeword(42, True, True, 100)
+    codeword(43, True, True, 32, status=3)
+    lines += ["X 43 42 0 0", "W 1", "G 10"]
+    codeword(43, True, True, 32, status=3)
+    lines += ["X 43 43 0 0", "W 1", "G 10"]
+    lines += ["U", "G 600"]
     # traffic goes on normally after the runs
-    codeword(33, True, False)
-    rest(33, 3, 500)
-    codeword(34, True, True, 200)
+    codeword(44, True, False)
+    rest(44, 3, 500)
+    codeword(45, True, True, 200)
     return records, lines
 
 

@@ -139,17 +139,22 @@ package tb_dec_pkg;
 
     // A dropped item stands for the arrivals from the oldest, whose sequence
     // number is in the offset field, to the newest, whose tag it carries
-    // otherwise. Its count is the newest burst's codewords in the run.
+    // otherwise. Its count is the newest burst's codewords in the run, and
+    // its iteration field the burst tokens in the run, at most 15. The run
+    // ends on the arrival whose tag the item carries, so two discovery
+    // responses of one quiet window, which both count 0, are told apart by
+    // their positions.
     function void take_run(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
       int newest;
       int count;
       int counted;
+      int tokens;
       bit found;
       dec_item run[$];
       newest = tag[TAG_SEQ_LO+:16];
       count = result[RES_CORR_LO+:15];
-      runs_seen.push_back($sformatf("%0d %0d %0d", newest, tag[15:0], count));
-      check(data.size() == 0 && result[3:0] == 0 && !result[RES_OK] && !result[RES_FORCED],
+      runs_seen.push_back($sformatf("%0d %0d %0d %0d", newest, tag[15:0], count, result[3:0]));
+      check(data.size() == 0 && !result[RES_OK] && !result[RES_FORCED],
             $sformatf("dropped item %0d carries data or a decoding result", newest));
       check(rest_sent == 0, $sformatf("dropped item %0d inside a rest token", newest));
       check(expected.size() != 0 && (expected[0].seq & 16'hffff) == tag[15:0], $sformatf(
@@ -161,10 +166,15 @@ package tb_dec_pkg;
         dec_item item = expected.pop_front();
         run.push_back(item);
         counted = ((item.seq & 16'hffff) == newest) ? counted + item.codewords() : 0;
-        if (counted >= count && (item.seq & 16'hffff) == newest) found = 1;
+        if (counted > count) break;
+        if (counted == count && item.tag[55:16] == tag[55:16]) found = 1;
       end
-      check(found && counted == count, $sformatf(
+      check(found, $sformatf(
             "dropped item %0d: no run ends with %0d codewords of its burst", newest, count));
+      tokens = 0;
+      foreach (run[i]) if (run[i].empty && run[i].rest == 0 && tokens < 15) tokens++;
+      check(result[3:0] == tokens, $sformatf(
+            "dropped item %0d: %0d burst tokens, the run has %0d", newest, result[3:0], tokens));
       if (run.size() != 0) begin
         logic [55:0] want;
         want = run[$].tag;
@@ -275,8 +285,8 @@ package tb_dec_pkg;
           continue;
         end
         if (kind == "X") begin
-          void'($fscanf(fd, "%d %d %d", a, b, c));
-          runs_expected.push_back($sformatf("%0d %0d %0d", a, b, c));
+          void'($fscanf(fd, "%d %d %d %d", a, b, c, d));
+          runs_expected.push_back($sformatf("%0d %0d %0d %0d", a, b, c, d));
           continue;
         end
         if (kind == "H" || kind == "U") begin
@@ -520,7 +530,7 @@ package tb_dec_pkg;
       board.check(rest_bubbles == 0, $sformatf("%0d idle cycles inside rest tokens", rest_bubbles));
       if (runs_expected.size() == 0) return;
       board.check(board.runs_seen == runs_expected, $sformatf(
-                  "dropped items (newest, oldest, codewords) %p, expected %p", board.runs_seen,
+                  "dropped items (newest, oldest, codewords, burst tokens) %p, expected %p", board.runs_seen,
                   runs_expected));
     endfunction
 

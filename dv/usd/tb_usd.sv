@@ -262,14 +262,17 @@ module tb_usd;
         if (i == run_last[run]) begin
           int oldest = plan[run_first[run]].seq;
           int count = 0;
+          int tokens = 0;
           logic [55:0] tag = arrival.tag;
-          // a discovery response counts 0
-          for (int k = run_first[run]; k <= i; k++)
+          // a discovery response counts 0, and burst tokens are counted to 15
+          for (int k = run_first[run]; k <= i; k++) begin
             if (plan[k].seq == arrival.seq && plan[k].kind != ITEM_DISCOVERY) count += plan[k].count;
+            if (plan[k].kind == ITEM_BURST_TOKEN && tokens < 15) tokens++;
+          end
           if (run < run_count.size() && run_count[run] > 0) count = run_count[run];
           tag[15:0] = 16'(oldest);
-          words.push_back(token_word(tag, {1'b1, 2'b00, 15'(count), 4'd0}));
-          model.item(ITEM_DROPPED, arrival.seq, tag[30], 0, 1'b0, oldest, count);
+          words.push_back(token_word(tag, {1'b1, 2'b00, 15'(count), 4'(tokens)}));
+          model.item(ITEM_DROPPED, arrival.seq, tag[30], 0, 1'b0, oldest, count, tokens);
           run++;
         end
         continue;

@@ -414,7 +414,7 @@ package usd_tb_pkg;
 
     // one item: for a dropped item seq is S, oldest F and count n
     function void item(int kind, int seq, bit last, int info_len, bit ok, int oldest = 0,
-                       int count = 0);
+                       int count = 0, int tokens = 0);
       int lanes = (info_len + 7) / 8;
       if (kind == ITEM_DISCOVERY) begin
         unmatched++;
@@ -422,6 +422,9 @@ package usd_tb_pkg;
         return;
       end
       if (kind == ITEM_DROPPED) begin
+        // the run's burst tokens are missing bursts all the same
+        bursts_matched += tokens;
+        bh_bad += tokens;
         if (walked != null && walked.seq == seq) begin
           if (oldest != seq) plan_errors++;
           walked.lose(position, position + count * CW_LANES);

@@ -89,6 +89,7 @@ module cw_dec #(
   wire [DEC_KIND_W-1:0] order_kind;
   wire [CW_TAG_W-1:0] order_tag;
   wire [CW_RES_CORR_W-1:0] order_number;
+  wire [CW_RES_ITER_W-1:0] order_tokens;
   wire [5:0] order_count;
   wire in_force;
   wire in_arrival_dropped;
@@ -173,6 +174,7 @@ module cw_dec #(
       .order_kind        (order_kind),
       .order_tag         (order_tag),
       .order_number      (order_number),
+      .order_tokens      (order_tokens),
       .order_count       (order_count),
       .in_force          (in_force),
       .in_drop           (in_drop),
@@ -226,6 +228,7 @@ module cw_dec #(
       .order_kind     (order_kind),
       .order_tag      (order_tag),
       .order_number   (order_number),
+      .order_tokens   (order_tokens),
       .order_full     (order_full),
       .order_count    (order_count),
       .out_alloc      (load_start),

@@ -6,7 +6,8 @@
 // engine loads one place of every bank per cycle. A codeword that finds no
 // free slot is dropped whole. An arrival that finds the arrival order queue
 // full starts an overflow placeholder, and later arrivals merge into it until
-// the queue has room. A codeword that ends early records where its samples
+// the queue has room. The placeholder counts the burst tokens that merge, so
+// the missing bursts of a run are not lost with their tags. A codeword that ends early records where its samples
 // stopped, and everything from there on is an erasure.
 module cw_dec_in #(
     parameter DEC_P = 8
@@ -35,6 +36,7 @@ module cw_dec_in #(
     order_kind,
     order_tag,
     order_number,
+    order_tokens,
     order_count,
     in_force,
     in_drop,
@@ -81,6 +83,7 @@ module cw_dec_in #(
   output reg [DEC_KIND_W-1:0] order_kind;
   output reg [CW_TAG_W-1:0] order_tag;
   output reg [CW_RES_CORR_W-1:0] order_number;
+  output reg [CW_RES_ITER_W-1:0] order_tokens;
   input wire [5:0] order_count;
   output reg in_force;
   output reg in_drop;
@@ -100,6 +103,7 @@ module cw_dec_in #(
   reg ovf_valid;
   reg [CW_TAG_W-1:0] ovf_tag;
   reg [CW_RES_CORR_W-1:0] ovf_codewords;
+  reg [CW_RES_ITER_W-1:0] ovf_tokens;
 
   // accepted word, one cycle later
   reg a_valid;
@@ -176,6 +180,9 @@ module cw_dec_in #(
   wire discovery = (usa_cw_tag[CW_TAG_STATUS_LO+:CW_STATUS_W] == CW_STATUS_DISCOVERY);
   wire [7:0] arrival_codewords = discovery ? 8'd0 : rest_token ? usa_cw_count : 8'd1;
   wire [7:0] rest_extra = rest_token ? usa_cw_count - 8'd1 : 8'd0;
+  wire burst_token = word_empty && usa_cw_tag[CW_TAG_FIRST];
+  wire [CW_RES_ITER_W-1:0] tokens_merged = ovf_tokens + {{(CW_RES_ITER_W - 1) {1'b0}},
+      burst_token && !(&ovf_tokens)};
 
   // A run's tag carries the oldest sequence number in the offset field, which
   // is the tag's low field and exactly as wide as a sequence number.
@@ -213,9 +220,11 @@ module cw_dec_in #(
       order_kind         <= DEC_KIND_CODEWORD;
       order_tag          <= {CW_TAG_W{1'b0}};
       order_number       <= {CW_RES_CORR_W{1'b0}};
+      order_tokens       <= {CW_RES_ITER_W{1'b0}};
       ovf_valid          <= 1'b0;
       ovf_tag            <= {CW_TAG_W{1'b0}};
       ovf_codewords      <= {CW_RES_CORR_W{1'b0}};
+      ovf_tokens         <= {CW_RES_ITER_W{1'b0}};
       in_force           <= 1'b0;
       in_drop            <= 1'b0;
       in_arrival_dropped <= 1'b0;
@@ -237,10 +246,12 @@ module cw_dec_in #(
 
       // An empty token's entry holds the words it leaves as, less one, and a
       // codeword dropped here is a run of one.
+      order_tokens <= {CW_RES_ITER_W{1'b0}};
       if (ovf_push) begin
         order_kind   <= DEC_KIND_DROPPED;
         order_tag    <= ovf_tag;
         order_number <= ovf_codewords;
+        order_tokens <= ovf_tokens;
       end else if (word_empty) begin
         order_kind   <= DEC_KIND_EMPTY;
         order_tag    <= usa_cw_tag;
@@ -261,9 +272,11 @@ module cw_dec_in #(
         if (ovf_valid && !ovf_push) begin
           ovf_tag <= run_merge_tag;
           ovf_codewords <= same_burst ? codewords_merged : {{(CW_RES_CORR_W - 8) {1'b0}}, arrival_codewords};
+          ovf_tokens <= tokens_merged;
         end else begin
           ovf_tag       <= run_start_tag;
           ovf_codewords <= {{(CW_RES_CORR_W - 8) {1'b0}}, arrival_codewords};
+          ovf_tokens    <= {{(CW_RES_ITER_W - 1) {1'b0}}, burst_token};
         end
       end else if (ovf_push) begin
         ovf_valid <= 1'b0;

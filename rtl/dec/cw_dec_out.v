@@ -15,6 +15,7 @@ module cw_dec_out #(
     order_kind,
     order_tag,
     order_number,
+    order_tokens,
     order_full,
     order_count,
     out_alloc,
@@ -52,7 +53,7 @@ module cw_dec_out #(
   `include "cw_dec_banks.vh"
 
   localparam Z = LDPC_Z;
-  localparam ORDER_W = CW_RES_CORR_W + DEC_KIND_W + CW_TAG_W;
+  localparam ORDER_W = CW_RES_ITER_W + CW_RES_CORR_W + DEC_KIND_W + CW_TAG_W;
   localparam OUT_W = CW_WORD_W + CW_BYTE_CNT_W + 2 + CW_TAG_W + CW_RES_W;
   localparam PART_BITS = 48;
   localparam PARTS = Z / PART_BITS;
@@ -74,6 +75,7 @@ module cw_dec_out #(
   input wire [DEC_KIND_W-1:0] order_kind;
   input wire [CW_TAG_W-1:0] order_tag;
   input wire [CW_RES_CORR_W-1:0] order_number;
+  input wire [CW_RES_ITER_W-1:0] order_tokens;
   output wire order_full;
   output wire [5:0] order_count;
   input wire out_alloc;
@@ -127,6 +129,7 @@ module cw_dec_out #(
   wire [DEC_KIND_W-1:0] head_kind = order_head[CW_TAG_W+:DEC_KIND_W];
   wire [CW_TAG_W-1:0] head_tag = order_head[CW_TAG_W-1:0];
   wire [CW_RES_CORR_W-1:0] head_number = order_head[CW_TAG_W+DEC_KIND_W+:CW_RES_CORR_W];
+  wire [CW_RES_ITER_W-1:0] head_tokens = order_head[ORDER_W-1-:CW_RES_ITER_W];
 
   assign order_full = !order_in_ready;
 
@@ -138,7 +141,7 @@ module cw_dec_out #(
       .rst_n         (rst_n),
       .fifo_in_valid (order_push),
       .fifo_in_ready (order_in_ready),
-      .fifo_in_data  ({order_number, order_kind, order_tag}),
+      .fifo_in_data  ({order_tokens, order_number, order_kind, order_tag}),
       .fifo_out_valid(order_valid),
       .fifo_out_ready(order_ready),
       .fifo_out_data (order_head),
@@ -499,6 +502,7 @@ module cw_dec_out #(
       if (head_kind == DEC_KIND_DROPPED) begin
         result[CW_RES_DROPPED] = 1'b1;
         result[CW_RES_CORR_LO+:CW_RES_CORR_W] = head_number;
+        result[CW_RES_ITER_LO+:CW_RES_ITER_W] = head_tokens;
       end else if (!token_last) begin
         tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W] = FULL_INFO_LEN;
         tag[CW_TAG_LAST] = 1'b0;

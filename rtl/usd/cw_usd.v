@@ -227,6 +227,7 @@ module cw_usd #(
   wire [      CW_TAG_W-1:0] tok_tag;
   wire [USD_LANE_CNT_W-1:0] tok_count;
   wire                      split_discovery;
+  wire [ CW_RES_ITER_W-1:0] split_tokens;
 
   cw_usd_split u_split (
       .clk            (clk),
@@ -252,7 +253,8 @@ module cw_usd #(
       .tok_eop        (split_eop),
       .tok_tag        (split_tag),
       .tok_count      (split_count),
-      .split_discovery(split_discovery)
+      .split_discovery(split_discovery),
+      .split_tokens   (split_tokens)
   );
 
   cw_usd_disc u_disc (
@@ -645,6 +647,7 @@ module cw_usd #(
       .cnt_msg_discarded (cnt_msg_discarded),
       .cnt_unmatched     (cnt_unmatched),
       .split_discovery   (split_discovery),
+      .split_tokens      (split_tokens),
       .cnt_ah_bad        (cnt_ah_bad),
       .cnt_rpt_suppressed(cnt_rpt_suppressed),
       .cnt_eh_bad        (cnt_eh_bad),

@@ -18,6 +18,7 @@ module cw_usd_regs #(
     cnt_msg_discarded,
     cnt_unmatched,
     split_discovery,
+    split_tokens,
     cnt_ah_bad,
     cnt_rpt_suppressed,
     cnt_eh_bad,
@@ -56,6 +57,7 @@ module cw_usd_regs #(
   input wire cnt_msg_discarded;
   input wire cnt_unmatched;
   input wire split_discovery;
+  input wire [CW_RES_ITER_W-1:0] split_tokens;
   input wire cnt_ah_bad;
   input wire cnt_rpt_suppressed;
   input wire cnt_eh_bad;
@@ -106,8 +108,11 @@ module cw_usd_regs #(
       count_rpt_suppressed <= {USD_CNT_W{1'b0}};
       count_eh_bad <= {USD_CNT_W{1'b0}};
     end else begin
-      count_burst <= count_burst + {{(USD_CNT_W - 1) {1'b0}}, cnt_burst};
-      count_bh_bad <= count_bh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_bh_bad};
+      // a dropped item's burst tokens count as missing bursts
+      count_burst <= count_burst + {{(USD_CNT_W - 1) {1'b0}}, cnt_burst} +
+          {{(USD_CNT_W - CW_RES_ITER_W) {1'b0}}, split_tokens};
+      count_bh_bad <= count_bh_bad + {{(USD_CNT_W - 1) {1'b0}}, cnt_bh_bad} +
+          {{(USD_CNT_W - CW_RES_ITER_W) {1'b0}}, split_tokens};
       count_hec_fixed <= count_hec_fixed + {{(USD_CNT_W - 1) {1'b0}}, cnt_hec_fixed};
       count_msg_sent <= count_msg_sent + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_sent};
       count_msg_discarded <= count_msg_discarded + {{(USD_CNT_W - 1) {1'b0}}, cnt_msg_discarded};

@@ -28,7 +28,8 @@ module cw_usd_split (
     tok_eop,
     tok_tag,
     tok_count,
-    split_discovery
+    split_discovery,
+    split_tokens
 );
 
   `include "cw_params.vh"
@@ -59,6 +60,7 @@ module cw_usd_split (
   output reg [CW_TAG_W-1:0] tok_tag;
   output reg [USD_LANE_CNT_W-1:0] tok_count;
   output reg split_discovery;
+  output reg [CW_RES_ITER_W-1:0] split_tokens;
 
 
   // held word
@@ -135,8 +137,10 @@ module cw_usd_split (
       hold_count <= {USD_LANE_CNT_W{1'b0}};
       discard_rest <= 1'b0;
       split_discovery <= 1'b0;
+      split_tokens <= {CW_RES_ITER_W{1'b0}};
     end else begin
       split_discovery <= 1'b0;
+      split_tokens <= {CW_RES_ITER_W{1'b0}};
       // Lanes leave from the bottom of the held word, shifted down one per
       // token, which keeps a lane mux off the HEC check.
       if (tok_load) begin
@@ -159,6 +163,7 @@ module cw_usd_split (
         // A dropped item carries the tag of its newest arrival, which may be
         // an empty token or a discovery codeword, so it is decided first.
         if (dec_out_sop && word_dropped) begin
+          split_tokens <= dec_out_result[CW_RES_ITER_LO+:CW_RES_ITER_W];
           hold_valid <= 1'b1;
           hold_kind <= USD_TOK_DROP;
           hold_lanes <= 3'd1;
