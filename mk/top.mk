@@ -21,10 +21,10 @@ TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65
 
 UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
 	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
-UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
+UNIT_TESTS += test-top-usd-skip test-top-usd-move test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
 
 .PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap \
+	test-top-backlog test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -108,6 +108,10 @@ test-top-backlog:
 # Design review R44: a cut burst of size-0 allocations ahead of 25 Gb/s bursts
 test-top-usd-skip:
 	$(call top_run,usd_skip,usd_skip,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=1000000)
+
+# An allocation ID moved to another ONU while its skipped records are counted
+test-top-usd-move:
+	$(call top_run,usd_move,usd_move,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=2000000)
 
 # A backlog drained once while reports and grants cross, at Teqd 3, by a
 # 10 Gb/s and by a 25 Gb/s ONU

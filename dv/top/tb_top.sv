@@ -141,6 +141,7 @@ module tb_top #(
   `include "tests/cw_top_tests.svh"
   `include "tests/cw_ctl_tests.svh"
   `include "tests/cw_usd_top_tests.svh"
+  `include "tests/cw_usd_move_tests.svh"
   `include "tests/cw_act_tests.svh"
   `include "tests/cw_grant_tests.svh"
   `include "tests/cw_act25_tests.svh"
@@ -163,6 +164,7 @@ module tb_top #(
     test = cw_top_test::create(name, env);
     if (test == null) test = cw_ctl_create(name, env);
     if (test == null) test = cw_usd_create(name, env);
+    if (test == null) test = cw_usd_move_create(name, env);
     if (test == null) test = cw_act_create(name, env);
     if (test == null) test = cw_act25_create(name, env);
     if (test == null) test = cw_grant_create(name, env);
