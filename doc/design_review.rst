@@ -844,10 +844,10 @@ table and of the decoder's dropped items.
        The allocator needs no change, and *Where requests meet* states the
        outcome of such a commit.
      - ``make test-usd`` (moved allocation: fails on the per-ONU hold with
-       unmarked frames and the skip checker's read check). ``make
-       test-top-usd-move`` moves an allocation ID by a commit with loss
-       around it, but its line timing gives the engine time to finish, so
-       it does not reach the race
+       unmarked frames and the skip checker's read check); ``make
+       test-top-usd-move`` (a commit moves an allocation ID while the cut
+       burst's records are counted: fails on the per-ONU hold with a frame
+       errored that lost nothing)
    * - R60
      - *Decoded stream*, dropped item. A dropped item keeps only the newest
        arrival's tag, so a missing burst's token merged into a run loses its

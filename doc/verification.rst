@@ -365,6 +365,17 @@ Target                 Runs
                        the decoder overflow alarm clear, and LOSS,
                        SKIPPED_BYTES and the port counters as in ``closes``;
                        the longest ``dec_out_ready`` hold is reported
+``test-top-usd-move``  Design review R59 with 2,048 allocation IDs and
+                       ``DEC_P`` = 8: allocation 1900 moves from ONU 4 to
+                       ONU 1 by a shadow-table commit in frame 5. ONU 4's
+                       burst 3 of each frame (800 size-0 allocations and
+                       allocation 1900 last) is cut after codeword 0, right
+                       behind three uncorrectable codewords of ONU 3 that
+                       hold the decoder, and ONU 1's burst opens the next
+                       frame. Both owners fill allocation 1900 from one
+                       queue. LOSS, SKIPPED_BYTES and the port counters must
+                       match the model, with every frame once and in order
+                       or errored
 ====================== ========================================================
 
 ``make test-top-enc_counters`` runs the ``traffic`` stimulus in the default

@@ -654,13 +654,16 @@ moved allocation                     Allocation 50 in bursts of ONU 9, each
                                      the walk must wait at least 8 cycles
 ==================================== =========================================
 
-``make test-top-usd-move`` moves an allocation ID from ONU 1 to ONU 2 by a
-shadow-table commit at the top level, with ONU 1's bursts cut after codeword
-0 around the commit and both ONUs filling the allocation from one queue. It
-checks the loss counts and that every frame leaves once and in order or
-errored. There the line time that follows a cut burst lets the engine
-finish long before the new owner's burst arrives, so the test passes on the
-per-ONU hold as well and covers the commit path only.
+``make test-top-usd-move`` moves an allocation ID from ONU 4 to ONU 1 by a
+shadow-table commit at the top level (see the verification plan). At the
+top the line time that follows a cut burst usually lets the engine finish
+before the next burst arrives, so the test places the cut burst last in the
+frame and holds the decoder with three uncorrectable codewords just ahead of
+it. The count then runs past the new owner's first burst, and the walk
+waited 575 cycles for it in the run recorded here. The RTL of commit
+``5ec7205`` waited 0 cycles there and failed the test: a frame that started
+in the new owner's burst took the loss count before the engine raised it,
+and left errored although it lost nothing.
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
 ``make target-usd`` with seeds 3 to 10. ``make usd-verilator`` builds and runs
@@ -714,8 +717,6 @@ Known limits
   burst right behind a skipped burst with the same allocation IDs therefore
   waits, and the long dropped run above, whose bursts all carry IDs 56 to
   58, takes 157 cycles where the walk alone took 126.
-* The top-level moved-allocation test (``make test-top-usd-move``) does not
-  reach the race, see *Testbench*.
 * A dropped item that ends inside the burst being walked, without ``last``,
   is still skipped one structure per cycle.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
