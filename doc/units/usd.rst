@@ -687,9 +687,9 @@ parser (the bound checker asserts 4)       stated     (``make test-usd``)
 Longest ``dec_out_ready`` hold, 2,040      none       4 cycles, decoder
 size-0 allocations cut after codeword 0,   dropped    DROPPED 0
 eight 25 Gb/s bursts behind (R44)                     (``test-top-usd-skip``)
-Setup slack at 360 MHz, slow corner,       >= 0 ps    +2 ps layout estimate,
-default build (``make synth-unit``)                   +39 ps ideal clock
-Setup slack, 1,024-cell layout build       >= 0 ps    +74 ps layout estimate,
+Setup slack at 360 MHz, slow corner,       >= 0 ps    +138 ps layout estimate,
+default build (``make synth-unit``)                   +45 ps ideal clock
+Setup slack, 1,024-cell layout build       >= 0 ps    +130 ps layout estimate,
 (``make synth-unit``)                                 +106 ps ideal clock
 Shortest period, default build             2,778 ps   1,060 ps (1,051 ps for
 (``make synth-unit SYN_GOAL=speed``)                  the layout build)
@@ -707,10 +707,13 @@ Known limits
   of the record table gave between +31 and +65 ps by the estimate, on the
   path from the token slice's read pointer through the parser's decision.
   The RAM inputs of the parser, the record table and reassembly are driven
-  from registers. The slack figures are from the deframer with the hold per
-  allocation ID, with the lines ``usd`` and ``usd_64k`` of the run list. Its
-  worst paths are reassembly's write-back compare and the record table's
-  range count through the hold into the walk.
+  from registers. The slack figures are from the final deframer of this
+  branch, with the lines ``usd`` and ``usd_64k`` of the run list. Its worst
+  paths are reassembly's write-back compare and the token slice through the
+  walk's decision into the copy of the record table's head. The head queue
+  is a ring with that copy because the walk's decision used to select all
+  three 69-bit entries, which missed the ideal-clock figure by 33 ps in one
+  run with ``AES_HOOK`` set.
 * The skip waits for the engine only at an allocation whose ID has an
   earlier record in the span still being counted, one cycle each, and
   ranges are counted one after another with a few cycles between them. A

@@ -99,11 +99,14 @@ module cw_usd_rtab #(
   wire [PREV_W-1:0] prev_rdata;
   reg tab_read_s1;
 
-  // head queue, entry 0 is the head, each record with its previous index
+  // head queue of three, each record with its previous index
   reg [OUT_W-1:0] out_data[0:2];
+  reg [1:0] out_rd;
+  reg [1:0] out_wr;
   reg [1:0] out_count;
-  reg [OUT_W-1:0] out_data_n[0:2];
-  reg [1:0] out_count_n;
+  reg [OUT_W-1:0] out_head;
+  wire [1:0] out_rd_next;
+  wire [OUT_W-1:0] out_in;
   wire out_pop;
   wire skip_take;
 
@@ -253,9 +256,10 @@ module cw_usd_rtab #(
 
   // Head queue, read ahead one record per cycle. A last record waits until
   // its end has reached the burst-end FIFO, so taking it always pops that
-  // FIFO.
-  assign rec_valid = (out_count != 2'd0) && (!out_data[0][CW_REC_LAST] || bend_valid);
-  assign rec_data = out_data[0][CW_REC_W-1:0];
+  // FIFO. The queue is a ring with a copy of its head, so the walk's
+  // decision selects only the copy and never reaches the ring's registers.
+  assign rec_valid = (out_count != 2'd0) && (!out_head[CW_REC_LAST] || bend_valid);
+  assign rec_data = out_head[CW_REC_W-1:0];
   assign out_pop = rec_valid && rec_ready;
   assign skip_take = skip && skip_ready;
   // The read enable comes from registers alone. A skip in the same cycle
@@ -263,23 +267,14 @@ module cw_usd_rtab #(
   assign tab_read = (tab_rd_ptr != tab_wr_ptr) &&
       ({1'b0, out_count} + {2'b00, tab_read_s1} < {1'b0, OUT_DEPTH});
 
-  always @(*) begin
-    out_data_n[0] = out_pop ? out_data[1] : out_data[0];
-    out_data_n[1] = out_pop ? out_data[2] : out_data[1];
-    out_data_n[2] = out_data[2];
-    out_count_n   = out_count - {1'b0, out_pop};
-    if (tab_read_s1) begin
-      out_data_n[out_count_n] = {prev_rdata, tab_rdata};
-      out_count_n = out_count_n + 2'd1;
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tab_wr_ptr <= {PTR_W{1'b0}};
       tab_head_ptr <= {PTR_W{1'b0}};
       tab_rd_ptr <= {PTR_W{1'b0}};
       tab_read_s1 <= 1'b0;
+      out_rd <= 2'd0;
+      out_wr <= 2'd0;
       out_count <= 2'd0;
     end else begin
       if (tab_write) begin
@@ -291,25 +286,35 @@ module cw_usd_rtab #(
         tab_head_ptr <= bend_ptr + PTR_ONE;
         tab_rd_ptr <= bend_ptr + PTR_ONE;
         tab_read_s1 <= 1'b0;
+        out_rd <= 2'd0;
+        out_wr <= 2'd0;
         out_count <= 2'd0;
       end else begin
         if (out_pop) begin
           tab_head_ptr <= tab_head_ptr + PTR_ONE;
+          out_rd <= out_rd_next;
         end
         if (tab_read) begin
           tab_rd_ptr <= tab_rd_ptr + PTR_ONE;
         end
+        if (tab_read_s1) begin
+          out_wr <= (out_wr == 2'd2) ? 2'd0 : out_wr + 2'd1;
+        end
         tab_read_s1 <= tab_read;
-        out_count   <= out_count_n;
+        out_count   <= out_count - {1'b0, out_pop} + {1'b0, tab_read_s1};
       end
     end
   end
 
   // record data needs no reset
+  assign out_rd_next = !out_pop ? out_rd : (out_rd == 2'd2) ? 2'd0 : out_rd + 2'd1;
+  assign out_in = {prev_rdata, tab_rdata};
+
   always @(posedge clk) begin
-    out_data[0] <= out_data_n[0];
-    out_data[1] <= out_data_n[1];
-    out_data[2] <= out_data_n[2];
+    if (tab_read_s1) begin
+      out_data[out_wr] <= out_in;
+    end
+    out_head <= (tab_read_s1 && out_wr == out_rd_next) ? out_in : out_data[out_rd_next];
   end
 
   // burst ends
@@ -441,8 +446,8 @@ module cw_usd_rtab #(
   assign count_start = eng_busy ? eng_first : (range_count != {RANGE_CNT_W{1'b0}}) ?
       range_start[0] : push_valid ? push_start : tab_head_ptr;
   assign count_span = tab_head_ptr - count_start;
-  assign head_prev_valid = out_data[0][OUT_W-1];
-  assign head_prev = out_data[0][CW_REC_W+:PTR_W];
+  assign head_prev_valid = out_head[OUT_W-1];
+  assign head_prev = out_head[CW_REC_W+:PTR_W];
   assign prev_offset = head_prev - count_start;
   assign rec_pending = head_prev_valid && (prev_offset < count_span);
 
