@@ -864,4 +864,4 @@ table and of the decoder's dropped items.
        ending on the second and one ending on the first of two discovery
        responses of one quiet window); ``make test-usd`` (dropped runs with
        tokens and quiet windows, BURSTS and BH_BAD against the model). Both
-       fail on the RTL of ``5ec7205`` on the burst-token count
+       fail on the earlier RTL on the burst-token count
