@@ -18,7 +18,8 @@ registers between units), again from the documents alone. R56 is an older
 rule that one of these cases ran into. R59 and R60 are allocator cases found
 later, one by tracing a failing top-level test and one by reading the report
 rule against a deframer that holds a report long. R61 was found while the
-tests of the corner case of a delimiter hit by errors were written.
+tests of the corner case of a delimiter hit by errors were written. R62 and R63 are later cases of
+the deframer's record table and of the decoder's dropped items.
 
 .. list-table::
    :header-rows: 1
@@ -950,3 +951,41 @@ tests of the corner case of a delimiter hit by errors were written.
      - ``make test-usa`` (MISMATCH and MISMATCH + 1 errors at both rates);
        ``make test-top-usa`` (``usa_mismatch``: 8 errors found and 9 missing
        at 10 and 25 Gb/s, aligner MISSING of 2)
+   * - R62
+     - *Skipping lost lanes* (deframer) and *Shadow tables*. The walk waited
+       for skipped allocations to be counted only while the ONU of the
+       record at its head matched a skipped range, which holds only while
+       every allocation ID belongs to one ONU. A commit moves allocation 50
+       from ONU 9 to ONU 12. Burst 100 of ONU 9 is cut after codeword 0 and
+       its record of allocation 50 is skipped, and burst 101 of ONU 12
+       starts with allocation 50. The walk reads row 50 before the engine
+       writes it, so a frame whose middle fragment was in burst 100 ends in
+       burst 101 without the errored flag.
+     - serious
+     - Fixed. Every record carries the table index of the previous record
+       of its allocation ID, and the walk waits at an allocation while that
+       record lies between the oldest uncounted skipped record and the head.
+       The allocator needs no change, and *Where requests meet* states the
+       outcome of such a commit.
+     - ``make test-usd`` (moved allocation: fails on the per-ONU hold with
+       unmarked frames and the skip checker's read check); ``make
+       test-top-usd-move`` (a commit moves an allocation ID while the cut
+       burst's records are counted: fails on the per-ONU hold with a frame
+       errored that lost nothing)
+   * - R63
+     - *Decoded stream*, dropped item. A dropped item keeps only the newest
+       arrival's tag, so a missing burst's token merged into a run loses its
+       status. Separately, the decoder testbench matches an item to its run
+       by the codeword count, and a run that ends on the first of two
+       discovery responses of one quiet window (both count 0) is matched to
+       the wrong arrival.
+     - minor
+     - Fixed. The item's ``iterations`` field counts the burst tokens of
+       the run (saturating at 15), and the deframer adds them to BURSTS and
+       BH_BAD. The testbench ends a run on the arrival whose tag the item
+       carries, since responses of one window differ in their position.
+     - ``make test-dec`` (``p8_runs``: three burst tokens in a run, a run
+       ending on the second and one ending on the first of two discovery
+       responses of one quiet window); ``make test-usd`` (dropped runs with
+       tokens and quiet windows, BURSTS and BH_BAD against the model). Both
+       fail on the earlier RTL on the burst-token count

@@ -399,6 +399,17 @@ Target                 Runs
                        errors at the reset MISMATCH of 8 in alternate frames;
                        the aligner's MISSING must read 2 and the frames of the
                        bursts with 8 errors must arrive
+``test-top-usd-move``  Design review R62 with 2,048 allocation IDs and
+                       ``DEC_P`` = 8: allocation 1900 moves from ONU 4 to
+                       ONU 1 by a shadow-table commit in frame 5. ONU 4's
+                       burst 3 of each frame (800 size-0 allocations and
+                       allocation 1900 last) is cut after codeword 0, right
+                       behind three uncorrectable codewords of ONU 3 that
+                       hold the decoder, and ONU 1's burst opens the next
+                       frame. Both owners fill allocation 1900 from one
+                       queue. LOSS, SKIPPED_BYTES and the port counters must
+                       match the model, with every frame once and in order
+                       or errored
 ====================== ========================================================
 
 Port reset tests

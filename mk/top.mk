@@ -26,13 +26,13 @@ UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed te
 TOP_PORT_TESTS := port_reset_ds port_reset_us port_reset_cpu_in port_reset_cpu_out port_reset_apb \
 	port_reset_rx port_reset_ser pad_bytes last_lane lob_disable
 UNIT_TESTS += $(addprefix test-top-,$(TOP_PORT_TESTS))
-UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
+UNIT_TESTS += test-top-usd-skip test-top-usd-move test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
 UNIT_TESTS += test-top-bwa-fix
 TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
 UNIT_TESTS += $(TOP_USA_TESTS)
 
 .PHONY: test-top test-top-ports test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
+	test-top-backlog test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -124,6 +124,10 @@ test-top-usd-skip:
 # Aligner: a burst on time after two windows closed early by the next
 # window, and delimiters with MISMATCH and MISMATCH + 1 errors, at both rates
 test-top-usa: $(TOP_USA_TESTS)
+
+# An allocation ID moved to another ONU while its skipped records are counted
+test-top-usd-move:
+	$(call top_run,usd_move,usd_move,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=2000000)
 
 # A backlog drained once while reports and grants cross, at Teqd 3, by a
 # 10 Gb/s and by a 25 Gb/s ONU
