@@ -1003,8 +1003,10 @@ module tb_dsq;
     int unsigned ports[$];
     longint unsigned onu_bytes[int];
     longint unsigned port_bytes[int];
+    longint unsigned offered[int];
     longint unsigned total = 0;
     longint start_cycle;
+    int next = 0;
     bit measuring = 0;
     bit stop = 0;
     foreach (onus[i]) config_onu(onus[i], 9600 * (i + 1));
@@ -1023,8 +1025,14 @@ module tb_dsq;
     start_cycle = cycle;
     fork
       begin
+        // Ports take turns, so every queue is offered the same bytes on
+        // average. A random pick left this to the solver's distribution,
+        // which under Verilator chose the last port of the list for about
+        // half the frames and let the heavier port IDs run dry.
         while (!stop) begin
-          dsq_frame frame = new_frame(ports, 0, 20);
+          dsq_frame frame = new_frame('{ports[next]}, 0, 20);
+          next = (next + 1) % ports.size();
+          if (measuring) offered[frame.port] += frame.length;
           send(frame);
           while (sink.frames.size() != 0) begin
             dsq_out_frame out = sink.frames.pop_front();
@@ -1046,6 +1054,16 @@ module tb_dsq;
       end
     join
     source.idle();
+
+    // The shares hold only while every queue stays backlogged, so each
+    // class-0 port ID must have been offered well over what it sent.
+    for (int i = 0; i < 8; i++) begin
+      int port = 3000 + i;
+      checks.check(real'(offered[port]) > 1.2 * real'(port_bytes[port]), $sformatf(
+                   "port %0d offered %0d bytes and sent %0d, so it may have run dry", port,
+                   offered[port], port_bytes[port]));
+    end
+
     foreach (onus[i]) begin
       real share = real'(onu_bytes[onus[i]]) / real'(total);
       real want = real'(i + 1) / 10.0;
