@@ -46,6 +46,12 @@ known to be errors. The reader's chain walker frees those cells in write slots
 never takes a cell, because a frame of one or two beats writes its only cell
 at its last beat, when its length is known.
 
+A frame is admitted only while more cells are free than the reserve
+``DSQ_RESERVE``, 150 cells by default, which is one maximum frame (9,600 bytes
+in 64-byte cells). A frame admitted at the last moment can therefore always
+finish. The parameter exists so that the proofs can build the unit with a few
+cells and a reserve of one; the product keeps the default.
+
 The first beat never completes a cell, so the admission result only has to
 reach a register, and later beats read that register. The over-length check
 compares each beat's byte count with the room left in the frame, which is

@@ -5,9 +5,10 @@
 // reset the port-ID tables are cleared, one entry per cycle, before the
 // fabric port opens.
 module cw_dsq #(
-    parameter PORT_COUNT = 4096,
-    parameter ONU_COUNT  = 128,
-    parameter DSQ_CELLS  = 8192
+    parameter PORT_COUNT  = 4096,
+    parameter ONU_COUNT   = 128,
+    parameter DSQ_CELLS   = 8192,
+    parameter DSQ_RESERVE = 150
 ) (
     input wire clk,
     input wire rst_n,
@@ -164,7 +165,8 @@ module cw_dsq #(
   cw_dsq_ingress #(
       .PORT_COUNT(PORT_COUNT),
       .ONU_COUNT (ONU_COUNT),
-      .CELLS     (DSQ_CELLS)
+      .CELLS     (DSQ_CELLS),
+      .RESERVE   (DSQ_RESERVE)
   ) u_ingress (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -5,7 +5,6 @@
 // cells and frames
 localparam DSQ_CELL_BYTES = 64;
 localparam DSQ_CELL_DATA_W = 512;
-localparam DSQ_RESERVE_CELLS = 150;
 localparam DSQ_MAX_CELLS_PER_FRAME = 150;
 localparam DSQ_LEN_W = 14;
 localparam DSQ_CELL_COUNT_W = 8;

@@ -7,6 +7,7 @@ module cw_dsq_ingress #(
     parameter PORT_COUNT = 4096,
     parameter ONU_COUNT = 128,
     parameter CELLS = 8192,
+    parameter RESERVE = 150,
     parameter PORT_IDX_W = $clog2(PORT_COUNT),
     parameter ONU_IDX_W = $clog2(ONU_COUNT),
     parameter CELL_W = $clog2(CELLS),
@@ -76,7 +77,7 @@ module cw_dsq_ingress #(
   localparam [2:0] ENQ_ROOM = ENQ_DEPTH - 2;
   localparam [DSQ_LEN_W-1:0] LEN_MIN = CW_FRAME_MIN_BYTES;
   localparam [DSQ_LEN_W-1:0] LEN_MAX = CW_FRAME_MAX_BYTES;
-  localparam [FREE_W-1:0] RESERVE = DSQ_RESERVE_CELLS;
+  localparam [FREE_W-1:0] RESERVE_CELLS = RESERVE[FREE_W-1:0];
   localparam [DSQ_CELL_COUNT_W-1:0] NO_CELLS = 0;
 
   // bus stage
@@ -193,7 +194,7 @@ module cw_dsq_ingress #(
   // the admission result only has to reach fr_accept, and every later step
   // of the frame reads that register.
   assign in_admit_s1 = in_lookup_enable && (in_lookup_bytes < in_lookup_thresh) &&
-      (fl_free_count > RESERVE);
+      (fl_free_count > RESERVE_CELLS);
   assign in_accept_s1 = !in_first_s1 && fr_accept;
   assign in_port_eff_s1 = in_first_s1 ? in_port_s1 : fr_port;
   assign in_onu_s1 = in_first_s1 ? in_lookup_onu : fr_onu;
