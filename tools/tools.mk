@@ -20,3 +20,6 @@ tools-check:
 	@for tool in poppy gatesyn; do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 	@echo "tools present"
 .PHONY: tools-check
+
+# equivalence of a waived mutant with its RTL, from reset (dv/mutants/equiv.py)
+MUTANT_EQUIV := $(CW_ROOT)/tools/mutant_equiv.sh
