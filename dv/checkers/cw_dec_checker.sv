@@ -402,3 +402,137 @@ bind cw_dec_in cw_dec_in_checker u_dec_in_checker (
     .order_number(order_number),
     .order_count (order_count)
 );
+
+// Output side: every word belongs to the oldest order entry not yet sent, a
+// codeword item is framed by its length, and the k-th codeword item carries
+// the result of the k-th loaded entry
+module cw_dec_out_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         order_push,
+    input logic [  1:0] order_kind,
+    input logic [ 55:0] order_tag,
+    input logic [ 14:0] order_number,
+    input logic         out_alloc,
+    input logic [  1:0] out_alloc_entry,
+    input logic         done_valid,
+    input logic [  1:0] done_entry,
+    input logic [  3:0] done_iter,
+    input logic         dec_out_valid,
+    input logic         dec_out_ready,
+    input logic [  5:0] dec_out_bytes,
+    input logic         dec_out_sop,
+    input logic         dec_out_eop,
+    input logic [ 55:0] dec_out_tag,
+    input logic [ 21:0] dec_out_result
+);
+
+  localparam logic [1:0] KIND_CODEWORD = 2'd0;
+  localparam logic [1:0] KIND_EMPTY = 2'd1;
+  localparam logic [1:0] KIND_DROPPED = 2'd2;
+  localparam int TAG_LAST = 30;
+  localparam int TAG_INFO_LEN_LO = 18;
+  localparam int RES_DROPPED = 21;
+  localparam int RES_CORR_LO = 4;
+
+  // entries pushed and not yet sent, oldest first
+  logic [1:0] entry_kind[$];
+  logic [55:0] entry_tag[$];
+  int entry_words[$];
+  int words_sent;
+
+  // results of the loaded entries, in load order
+  logic [1:0] loaded_entry[$];
+  logic [3:0] entry_iter[4];
+
+  wire word_taken = dec_out_valid && dec_out_ready;
+  wire [1:0] head_kind = (entry_kind.size() != 0) ? entry_kind[0] : 2'd3;
+  wire [55:0] head_tag = (entry_tag.size() != 0) ? entry_tag[0] : '0;
+  wire [31:0] head_words = (entry_words.size() != 0) ? entry_words[0] : 0;
+  wire head_last = words_sent + 1 >= head_words;
+
+  // the tag a word of the head entry must carry
+  logic [55:0] expected_tag;
+
+  always_comb begin
+    expected_tag = head_tag;
+    if (head_kind == KIND_EMPTY && !head_last) begin
+      expected_tag[TAG_INFO_LEN_LO+:11] = 11'd1824;
+      expected_tag[TAG_LAST] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_kind.delete();
+      entry_tag.delete();
+      entry_words.delete();
+      loaded_entry.delete();
+      words_sent = 0;
+    end else begin
+      if (word_taken && entry_kind.size() != 0) begin
+        if (head_last) begin
+          if (head_kind == KIND_CODEWORD && loaded_entry.size() != 0) void'(loaded_entry.pop_front());
+          void'(entry_kind.pop_front());
+          void'(entry_tag.pop_front());
+          void'(entry_words.pop_front());
+          words_sent = 0;
+        end else begin
+          words_sent++;
+        end
+      end
+      if (order_push) begin
+        entry_kind.push_back(order_kind);
+        entry_tag.push_back(order_tag);
+        if (order_kind == KIND_CODEWORD)
+          entry_words.push_back((int'(order_tag[TAG_INFO_LEN_LO+:11]) + 31) / 32);
+        else if (order_kind == KIND_EMPTY) entry_words.push_back(int'(order_number[7:0]) + 1);
+        else entry_words.push_back(1);
+      end
+      if (out_alloc) loaded_entry.push_back(out_alloc_entry);
+      if (done_valid) entry_iter[done_entry] <= done_iter;
+    end
+  end
+
+  follows_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_out_valid |-> entry_kind.size() != 0 && dec_out_tag == expected_tag)
+  else $error("decoder output word %h is not of the oldest order entry", dec_out_tag);
+
+  codeword_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && head_kind == KIND_CODEWORD |->
+      dec_out_sop == (words_sent == 0) && dec_out_eop == head_last)
+  else $error("codeword item framed wrong at word %0d of %0d", words_sent, head_words);
+
+  codeword_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && head_kind == KIND_CODEWORD |->
+      loaded_entry.size() != 0 && dec_out_result[3:0] == entry_iter[loaded_entry[0]])
+  else $error("codeword item carries the result of another entry");
+
+  token_words :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && head_kind != KIND_CODEWORD |->
+      dec_out_sop && dec_out_eop && (head_kind != KIND_DROPPED || dec_out_result[RES_DROPPED]))
+  else $error("token word %h not a one-word item", dec_out_tag);
+
+endmodule
+
+bind cw_dec_out cw_dec_out_checker u_dec_out_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .order_push     (order_push),
+    .order_kind     (order_kind),
+    .order_tag      (order_tag),
+    .order_number   (order_number),
+    .out_alloc      (out_alloc),
+    .out_alloc_entry(out_alloc_entry),
+    .done_valid     (done_valid),
+    .done_entry     (done_entry),
+    .done_iter      (done_iter),
+    .dec_out_valid  (dec_out_valid),
+    .dec_out_ready  (dec_out_ready),
+    .dec_out_bytes  (dec_out_bytes),
+    .dec_out_sop    (dec_out_sop),
+    .dec_out_eop    (dec_out_eop),
+    .dec_out_tag    (dec_out_tag),
+    .dec_out_result (dec_out_result)
+);
