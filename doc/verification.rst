@@ -934,8 +934,10 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
 ``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
 ``cw_dec_in_checker``, ``taken_once``, ``free_accounted`` and
-``free_cell_ready`` in ``cw_dsq_checker``, and ``frame_left_once`` and
-``frame_none_lost`` in ``cw_usd_rsm_checker``.
+``free_cell_ready`` in ``cw_dsq_checker``, ``frame_left_once`` and
+``frame_none_lost`` in ``cw_usd_rsm_checker``, and ``follows_order``,
+``codeword_framed``, ``codeword_entry`` and ``token_words`` in
+``cw_dec_out_checker``.
 
 Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
 inductive invariant and so proves the property for every reachable state with
@@ -995,6 +997,19 @@ Proof             RTL and size            Properties
                                           never a frame that did not start, and
                                           a new frame of the port ID closes the
                                           one before it within two cycles
+``dec_out``       ``cw_dec_out``, P = 2   Every output word belongs to the
+                                          oldest order entry not yet sent, so
+                                          items leave in order and never
+                                          interleave. A codeword item has
+                                          sop on its first word, eop on its
+                                          last and the byte count of its
+                                          length, and the *k*-th codeword item
+                                          carries the result of the *k*-th
+                                          loaded entry. Tokens leave as
+                                          one-word items, a rest token as its
+                                          count of them with the last one
+                                          marked, and a dropped item with its
+                                          flag
 ================= ======================= ======================================
 
 The harnesses abstract the neighbours as follows.
@@ -1022,6 +1037,15 @@ The harnesses abstract the neighbours as follows.
   and nothing while ``ev_hold`` is high. Free cells, ages, ONU-down flags
   and register reads are free. Frames are told apart by port ID only, so the
   check does not follow cell contents.
+* ``dec_out`` numbers the order entries in their ``onu`` field and puts the
+  kind in the status field. A rest token carries its word count less one (at
+  most 3) in the offset field and has its last flag set. A codeword's
+  length is 1 to 64 bytes, one or two words, which keeps the items short
+  but still crosses a word boundary. The engine loads an entry only for a codeword
+  whose order entry is in, and reports each loaded entry done once, in any
+  order, with its load number as the iteration count. The decision and
+  channel RAMs are cut to free outputs, so the data words and the corrected
+  bit count are not checked.
 * ``reg_apb`` assumes an APB4 master: a setup cycle before every access
   phase, address and data held until PREADY, and no access phase in the cycle
   after PREADY.
@@ -1063,17 +1087,55 @@ Proof           Depth                    Engine         Time
 
 The whole target took 74 s.
 
+``dec_out`` was added later and measured in a run of ``make formal`` on
+2026-12-21 with four proofs side by side, at a load of about 40 on 8 cores.
+In that run the unchanged ``dsq_cells`` and ``usd_order`` check and the new
+cover task also reached their 240 s limit. Run again three at a time,
+``dsq_cells`` passed in 184 s and the ``dec_out`` cover task in 207 s, while
+``usd_order`` still timed out at step 17. Their RTL and harnesses did not
+change, so we take these as effects of the load, but the margin to the
+limit is small on a busy machine.
+
+=============== ======================== ============== ========
+Proof           Depth                    Engine         Time
+=============== ======================== ============== ========
+``dec_out``     unbounded (PDR),         abc pdr        240 s
+                undecided                               (limit)
+(cover task)    both covers reached,     smtbmc yices   207 s
+                depth 24
+=============== ======================== ============== ========
+
 Two rules of the plan have no proof yet. The queue manager's queues are
-chains in the link and frame-record RAMs behind a 150-cell admission reserve
-that is a fixed value, so the unit admits nothing at a size small enough to
-prove. Only its free cell list is proved, and the queues rely on the
-simulation checks. The message engine's pool ownership and acknowledgment
-bound are not proved: its pool has a fixed 256 slots, filled over 256 cycles
-after reset and linked in RAM, and the unit was being changed while the
-proofs were written. The Murphi models of ``make model`` cover its protocol.
-The reassembly check is bounded, as above, and does not cover frame data.
-The decoder proof stops at the order queue entries, and that the output
-follows the order queue is checked in simulation only.
+chains in the link and frame-record RAMs. The admission reserve is now the
+parameter ``DSQ_RESERVE`` (150 cells in the product), so that a build of a few
+cells with a reserve of one admits frames, but the proof that every cell is
+free or in exactly one queue has not been written. Only the free cell list is
+proved, and the queues rely on the simulation checks ``taken_once``,
+``freed_once`` and ``free_accounted`` of ``cw_dsq_checker``. The message
+engine's pool ownership and acknowledgment bound are not proved: its pool has
+a fixed 256 slots, filled over 256 cycles after reset and linked in RAM, and
+the unit was being changed while the proofs were written. The Murphi models of
+``make model`` cover its protocol.
+
+The reassembly check is still bounded at 18 cycles and does not cover frame
+data. That depth does not take a whole frame of the small build from its first
+fragment, since four cells of eight lanes need a header and 32 lane events
+after the two cycles of clearing. A longer bound did not fit the time limit:
+with the same harness, PDR ran for 19 minutes and was still working on its
+fourteenth frame, and the bounded check at depth 40 took 7 minutes to reach
+step 20. An unbounded proof needs helper invariants that tie the packed
+port-ID state to the write-back and working registers, and those have not been
+written.
+
+``dec_out`` is not decided. PDR works through about twelve frames in its 240
+seconds and stops, so the target lists ``formal-dec_out_prove`` as a known
+failure. Bounded checks did no better: both Yices and ABC's ``bmc3`` slowed
+sharply after step 9, while the first codeword item leaves at about step 12.
+The cover task passes and shows a rest token of four words leaving at step 7
+and a second codeword item at step 19. The same rules run as
+``cw_dec_out_checker`` in the decoder testbench, where the ``p8_rest`` and
+``p2_hard`` runs of ``make test-dec`` passed with it, and a copy that emits
+the result of the next entry failed ``codeword_entry`` in ``p2_hard``.
 
 Coverage
 --------
