@@ -934,7 +934,8 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
 ``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
 ``cw_dec_in_checker``, ``taken_once``, ``free_accounted`` and
-``free_cell_ready`` in ``cw_dsq_checker``, ``frame_left_once`` and
+``free_cell_ready`` and ``drained_all_free`` in ``cw_dsq_checker``,
+``frame_left_once`` and
 ``frame_none_lost`` in ``cw_usd_rsm_checker``, and ``follows_order``,
 ``codeword_framed``, ``codeword_entry`` and ``token_words`` in
 ``cw_dec_out_checker``.
@@ -992,6 +993,13 @@ Proof             RTL and size            Properties
                                           held is always 4, and while a cell is
                                           free the ready buffer is empty for at
                                           most four cycles
+``dsq_queues``    ``cw_dsq``, 2 port IDs, No cell is handed out while a frame,
+                  2 ONUs, 8 cells,        queue, the reader or the chain walker
+                  reserve 1               holds it, none is given back that is
+                                          not held, and once every accepted
+                                          frame has left and nothing is in
+                                          ingress or the walker, all 8 cells
+                                          are free
 ``usd_order``     ``cw_usd_rsm``, 2 port  Every frame of a port ID that took a
                   IDs, 4 cells            cell leaves the egress queue once,
                                           never a frame that did not start, and
@@ -1031,6 +1039,14 @@ The harnesses abstract the neighbours as follows.
   order of enqueue, dequeue, tail drop, over-length discard and table commit.
   It follows one cell, picked freely, which may come back only while held,
   and counts the others. It does not model the queues themselves.
+* ``dsq_queues`` drives the whole queue manager. Fabric beats follow the
+  rules of ``cw_dsq_checker`` (valid and beat held while stalled, full beats
+  before the last, one port ID per frame) with any length, so runts,
+  over-long frames, admission drops at the reserve and ordinary frames all
+  occur. The framer's ready, frame sync and register accesses (held until
+  their acknowledgment, so thresholds, quanta, the shadow bank and its
+  commit all change freely) are free. Beat data is zero and no property reads
+  cell data. One cell, picked freely, is followed as in ``dsq_cells``.
 * ``usd_order`` drives parser events as the parser makes them: a header,
   then one lane per 8 bytes with ``fin`` on the last (or a header with
   ``fin`` for an empty fragment), lost lanes ending a fragment with a cut,
@@ -1103,15 +1119,28 @@ Proof           Depth                    Engine         Time
                 undecided                               (limit)
 (cover task)    both covers reached,     smtbmc yices   207 s
                 depth 24
+``dsq_queues``  bounded, depth 24        abc bmc3       186 s
+(cover task)    reached at step 23       smtbmc yices   86 s
 =============== ======================== ============== ========
 
-Two rules of the plan have no proof yet. The queue manager's queues are
-chains in the link and frame-record RAMs. The admission reserve is now the
-parameter ``DSQ_RESERVE`` (150 cells in the product), so that a build of a few
-cells with a reserve of one admits frames, but the proof that every cell is
-free or in exactly one queue has not been written. Only the free cell list is
-proved, and the queues rely on the simulation checks ``taken_once``,
-``freed_once`` and ``free_accounted`` of ``cw_dsq_checker``. The message
+``dsq_queues`` was timed in a run of its two tasks side by side, after the
+rest, at the same load. Its limit is 300 s. A copy of the reader that never
+frees the last cell of a frame fails ``none_lost`` at step 23, and the same
+copy fails ``drained_all_free`` in the ``order`` test of ``make test-dsq``.
+
+The queue manager's queues are chains in the link and frame-record RAMs.
+The admission reserve is now the parameter ``DSQ_RESERVE`` (150 cells in the
+product), so that ``dsq_queues`` can build the unit with 8 cells and a
+reserve of one. Its check is bounded at 24 cycles with ABC's ``bmc3``. Its
+cover task shows why that depth means something: the shortest frame is
+accepted, linked, chosen, read and sent, and its cell is free again, at step
+23. The check therefore holds for every order of enqueue, dequeue, tail drop
+and table commit within the life of one short frame, but not for longer
+histories such as a full buffer or a queue of several frames. PDR ran for
+six minutes on the same harness and was still at its fifteenth frame, and the
+bounded search took 5 minutes to reach step 25 on the loaded machine.
+
+One rule of the plan has no proof yet. The message
 engine's pool ownership and acknowledgment bound are not proved: its pool has
 a fixed 256 slots, filled over 256 cycles after reset and linked in RAM, and
 the unit was being changed while the proofs were written. The Murphi models of

@@ -3,6 +3,7 @@ FORMAL_PROOFS := formal/fifo.sby:flop formal/fifo.sby:ram formal/reg_apb.sby
 FORMAL_PROOFS += formal/usa_queue.sby formal/dec_order.sby formal/dsq_cells.sby
 FORMAL_PROOFS += formal/usd_order.sby:check formal/usd_order.sby:cover
 FORMAL_PROOFS += formal/dec_out.sby:prove formal/dec_out.sby:cover
+FORMAL_PROOFS += formal/dsq_queues.sby:check formal/dsq_queues.sby:cover
 
 .PHONY: formal
 

@@ -33,7 +33,10 @@ module cw_dsq_checker #(
     input logic              cell_read,
     input logic              read_slot,
     input logic              cmd_push,
-    input logic              cmd_room
+    input logic              cmd_room,
+    input logic              frames_held,
+    input logic              ingress_busy,
+    input logic              walker_busy
 );
 
   localparam INIT_LIMIT = 8320;
@@ -189,6 +192,13 @@ module cw_dsq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fl_free_count + in_use == CELLS)
   else $error("free cells %0d plus cells in use %0d differ from %0d", fl_free_count, in_use, CELLS);
 
+  // once every accepted frame has left and nothing is in flight, every cell
+  // is free again
+  drained_all_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frames_held && !ingress_busy && !walker_busy |-> fl_free_count == CELLS)
+  else $error("unit drained with %0d of %0d cells free", fl_free_count, CELLS);
+
   // a free cell reaches the ready buffer within four cycles
   int unsigned starved;
 
@@ -302,7 +312,10 @@ bind cw_dsq cw_dsq_checker #(
     .cell_read     (rd_read),
     .read_slot     (read_slot),
     .cmd_push      (cmd_push),
-    .cmd_room      (cmd_room)
+    .cmd_room      (cmd_room),
+    .frames_held   (dsq_frames != '0),
+    .ingress_busy  (u_ingress.in_frame || u_ingress.in_valid_s1),
+    .walker_busy   (u_reader.wk_req || u_reader.wk_busy)
 );
 
 bind cw_dsq_ingress cw_dsq_ingress_checker u_ingress_checker (
