@@ -1162,9 +1162,9 @@ failure. Bounded checks did no better: both Yices and ABC's ``bmc3`` slowed
 sharply after step 9, while the first codeword item leaves at about step 12.
 The cover task passes and shows a rest token of four words leaving at step 7
 and a second codeword item at step 19. The same rules run as
-``cw_dec_out_checker`` in the decoder testbench, where the ``p8_rest`` and
-``p2_hard`` runs of ``make test-dec`` passed with it, and a copy that emits
-the result of the next entry failed ``codeword_entry`` in ``p2_hard``.
+``cw_dec_out_checker`` in the decoder testbench, where all ten runs of
+``make test-dec`` passed with it, and a copy that emits the result of the next
+entry failed ``codeword_entry`` in ``p2_hard``.
 
 Coverage
 --------
