@@ -1103,30 +1103,36 @@ Proof           Depth                    Engine         Time
 
 The whole target took 74 s.
 
-``dec_out`` was added later and measured in a run of ``make formal`` on
-2026-12-21 with four proofs side by side, at a load of about 40 on 8 cores.
-In that run the unchanged ``dsq_cells`` and ``usd_order`` check and the new
-cover task also reached their 240 s limit. Run again three at a time,
-``dsq_cells`` passed in 184 s and the ``dec_out`` cover task in 207 s, while
-``usd_order`` still timed out at step 17. Their RTL and harnesses did not
-change, so we take these as effects of the load, but the margin to the
-limit is small on a busy machine.
+``dec_out`` and ``dsq_queues`` were added later. A first run of ``make
+formal`` on 2026-12-21, with four proofs side by side at a load of about 40 on
+8 cores, failed on time: the unchanged ``dsq_cells`` and ``usd_order`` check
+and the new ``dec_out`` cover task reached their limits. A second run at a
+load of about 20 passed, with ``dec_out_prove`` as its one known failure, in
+306 s:
 
-=============== ======================== ============== ========
-Proof           Depth                    Engine         Time
-=============== ======================== ============== ========
-``dec_out``     unbounded (PDR),         abc pdr        240 s
-                undecided                               (limit)
-(cover task)    both covers reached,     smtbmc yices   207 s
-                depth 24
-``dsq_queues``  bounded, depth 24        abc bmc3       186 s
-(cover task)    reached at step 23       smtbmc yices   86 s
-=============== ======================== ============== ========
+================ ======================== ============== ========
+Proof            Depth                    Engine         Time
+================ ======================== ============== ========
+``fifo_flop``    unbounded (PDR)          abc pdr        4 s
+``fifo_ram``     unbounded (PDR)          abc pdr        63 s
+``reg_apb``      unbounded (PDR)          abc pdr        5 s
+``usa_queue``    unbounded (PDR)          abc pdr        8 s
+``dec_order``    k-induction, k = 6       smtbmc yices   51 s
+``dsq_cells``    unbounded (PDR)          abc pdr        111 s
+``dsq_queues``   bounded, depth 24        abc bmc3       103 s
+(cover task)     reached at step 23       smtbmc yices   52 s
+``usd_order``    bounded, depth 18        smtbmc yices   140 s
+(cover task)     all three covers reached smtbmc yices   48 s
+``dec_out``      unbounded (PDR),         abc pdr        243 s
+                 undecided                               (limit)
+(cover task)     both covers reached,     smtbmc yices   83 s
+                 depth 24
+================ ======================== ============== ========
 
-``dsq_queues`` was timed in a run of its two tasks side by side, after the
-rest, at the same load. Its limit is 300 s. A copy of the reader that never
-frees the last cell of a frame fails ``none_lost`` at step 23, and the same
-copy fails ``drained_all_free`` in the ``order`` test of ``make test-dsq``.
+The margin to the 240 s limits is small on a busy machine. ``dsq_queues``
+has a limit of 300 s. A copy of the reader that never frees the last cell of
+a frame fails its ``none_lost`` at step 23, and the same copy fails
+``drained_all_free`` in the ``order`` test of ``make test-dsq``.
 
 The queue manager's queues are chains in the link and frame-record RAMs.
 The admission reserve is now the parameter ``DSQ_RESERVE`` (150 cells in the
