@@ -1224,10 +1224,12 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``request_in_access`` in ``cw_reg_checker``, ``queue_room`` in
 ``cw_usa_checker``, ``entry_names_arrivals`` and ``arrivals_named`` in
 ``cw_dec_in_checker``, ``taken_once``, ``free_accounted`` and
-``free_cell_ready`` in ``cw_dsq_checker``, ``frame_left_once`` and
-``frame_none_lost`` in ``cw_usd_rsm_checker``, and ``slot_linked_from_ingress``,
-``slot_freed_by_holder``, ``slot_head_held``, ``slot_tail_held``,
-``kept_slots`` and ``flight_bounded`` in ``cw_msg_checker``.
+``free_cell_ready`` and ``drained_all_free`` in ``cw_dsq_checker``,
+``frame_left_once`` and ``frame_none_lost`` in ``cw_usd_rsm_checker``,
+``slot_linked_from_ingress``, ``slot_freed_by_holder``, ``slot_head_held``,
+``slot_tail_held``, ``kept_slots`` and ``flight_bounded`` in
+``cw_msg_checker``, and ``follows_order``, ``codeword_framed``,
+``codeword_entry`` and ``token_words`` in ``cw_dec_out_checker``.
 
 Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
 inductive invariant and so proves the property for every reachable state with
@@ -1286,6 +1288,13 @@ Proof             RTL and size            Properties
                                           held is always 4, and while a cell is
                                           free the ready buffer is empty for at
                                           most four cycles
+``dsq_queues``    ``cw_dsq``, 2 port IDs, No cell is handed out while a frame,
+                  2 ONUs, 8 cells,        queue, the reader or the chain walker
+                  reserve 1               holds it, none is given back that is
+                                          not held, and once every accepted
+                                          frame has left and nothing is in
+                                          ingress or the walker, all 8 cells
+                                          are free
 ``usd_order``     ``cw_usd_rsm``, 2 port  Every frame of a port ID that took a
                   IDs, 4 cells            cell leaves the egress queue once,
                                           never a frame that did not start, and
@@ -1302,6 +1311,19 @@ Proof             RTL and size            Properties
                                           (RETRY_LIMIT + 1) x TIMEOUT-th sweep
                                           step of its ONU after its first
                                           transmission (``bound``)
+``dec_out``       ``cw_dec_out``, P = 2   Every output word belongs to the
+                                          oldest order entry not yet sent, so
+                                          items leave in order and never
+                                          interleave. A codeword item has
+                                          sop on its first word, eop on its
+                                          last and the byte count of its
+                                          length, and the *k*-th codeword item
+                                          carries the result of the *k*-th
+                                          loaded entry. Tokens leave as
+                                          one-word items, a rest token as its
+                                          count of them with the last one
+                                          marked, and a dropped item with its
+                                          flag
 ================= ======================= ======================================
 
 The harnesses abstract the neighbours as follows.
@@ -1325,12 +1347,29 @@ The harnesses abstract the neighbours as follows.
   order of enqueue, dequeue, tail drop, over-length discard and table commit.
   It follows one cell, picked freely, which may come back only while held,
   and counts the others. It does not model the queues themselves.
+* ``dsq_queues`` drives the whole queue manager. Fabric beats follow the
+  rules of ``cw_dsq_checker`` (valid and beat held while stalled, full beats
+  before the last, one port ID per frame) with any length, so runts,
+  over-long frames, admission drops at the reserve and ordinary frames all
+  occur. The framer's ready, frame sync and register accesses (held until
+  their acknowledgment, so thresholds, quanta, the shadow bank and its
+  commit all change freely) are free. Beat data is zero and no property reads
+  cell data. One cell, picked freely, is followed as in ``dsq_cells``.
 * ``usd_order`` drives parser events as the parser makes them: a header,
   then one lane per 8 bytes with ``fin`` on the last (or a header with
   ``fin`` for an empty fragment), lost lanes ending a fragment with a cut,
   and nothing while ``ev_hold`` is high. Free cells, ages, ONU-down flags
   and register reads are free. Frames are told apart by port ID only, so the
   check does not follow cell contents.
+* ``dec_out`` numbers the order entries in their ``onu`` field and puts the
+  kind in the status field. A rest token carries its word count less one (at
+  most 3) in the offset field and has its last flag set. A codeword's
+  length is 1 to 64 bytes, one or two words, which keeps the items short
+  but still crosses a word boundary. The engine loads an entry only for a codeword
+  whose order entry is in, and reports each loaded entry done once, in any
+  order, with its load number as the iteration count. The decision and
+  channel RAMs are cut to free outputs, so the data words and the corrected
+  bit count are not checked.
 * ``reg_apb`` assumes an APB4 master: a setup cycle before every access
   phase, address and data held until PREADY, and no access phase in the cycle
   after PREADY.
@@ -1394,11 +1433,48 @@ tasks on their own as well (three side by side, 114 s in all). The
 ``msg_queue`` tasks have a time limit of 600 s, since ``own`` took up to 406 s
 on the loaded machine.
 
-One rule of the plan has no proof yet. The queue manager's queues are
-chains in the link and frame-record RAMs behind a 150-cell admission reserve
-that is a fixed value, so the unit admits nothing at a size small enough to
-prove. Only its free cell list is proved, and the queues rely on the
-simulation checks.
+``dec_out`` and ``dsq_queues`` were added later. A first run of ``make
+formal`` on 2026-12-21, with four proofs side by side at a load of about 40 on
+8 cores, failed on time: the unchanged ``dsq_cells`` and ``usd_order`` check
+and the new ``dec_out`` cover task reached their limits. A second run at a
+load of about 20 passed, with ``dec_out_prove`` as its one known failure, in
+306 s:
+
+================ ======================== ============== ========
+Proof            Depth                    Engine         Time
+================ ======================== ============== ========
+``fifo_flop``    unbounded (PDR)          abc pdr        4 s
+``fifo_ram``     unbounded (PDR)          abc pdr        63 s
+``reg_apb``      unbounded (PDR)          abc pdr        5 s
+``usa_queue``    unbounded (PDR)          abc pdr        8 s
+``dec_order``    k-induction, k = 6       smtbmc yices   51 s
+``dsq_cells``    unbounded (PDR)          abc pdr        111 s
+``dsq_queues``   bounded, depth 24        abc bmc3       103 s
+(cover task)     reached at step 23       smtbmc yices   52 s
+``usd_order``    bounded, depth 18        smtbmc yices   140 s
+(cover task)     all three covers reached smtbmc yices   48 s
+``dec_out``      unbounded (PDR),         abc pdr        243 s
+                 undecided                               (limit)
+(cover task)     both covers reached,     smtbmc yices   83 s
+                 depth 24
+================ ======================== ============== ========
+
+The margin to the 240 s limits is small on a busy machine. ``dsq_queues``
+has a limit of 300 s. A copy of the reader that never frees the last cell of
+a frame fails its ``none_lost`` at step 23, and the same copy fails
+``drained_all_free`` in the ``order`` test of ``make test-dsq``.
+
+The queue manager's queues are chains in the link and frame-record RAMs.
+The admission reserve is now the parameter ``DSQ_RESERVE`` (150 cells in the
+product), so that ``dsq_queues`` can build the unit with 8 cells and a
+reserve of one. Its check is bounded at 24 cycles with ABC's ``bmc3``. Its
+cover task shows why that depth means something: the shortest frame is
+accepted, linked, chosen, read and sent, and its cell is free again, at step
+23. The check therefore holds for every order of enqueue, dequeue, tail drop
+and table commit within the life of one short frame, but not for longer
+histories such as a full buffer or a queue of several frames. PDR ran for
+six minutes on the same harness and was still at its fifteenth frame, and the
+bounded search took 5 minutes to reach step 25 on the loaded machine.
 
 The message engine's proof ``msg_queue`` is bounded in two of its three
 tasks. The kept slots close with PDR. PDR did not close the ownership rules
@@ -1424,9 +1500,26 @@ witness (``yosys-witness`` stops with an assertion error), so ``sby``
 reports them as ERROR rather than FAIL. Either way the target fails. The
 traces were read by replaying ABC's inputs and initial values in the
 simulator. The Murphi models of ``make model`` cover the protocol.
-The reassembly check is bounded, as above, and does not cover frame data.
-The decoder proof stops at the order queue entries, and that the output
-follows the order queue is checked in simulation only.
+
+The reassembly check is still bounded at 18 cycles and does not cover frame
+data. That depth does not take a whole frame of the small build from its first
+fragment, since four cells of eight lanes need a header and 32 lane events
+after the two cycles of clearing. A longer bound did not fit the time limit:
+with the same harness, PDR ran for 19 minutes and was still working on its
+fourteenth frame, and the bounded check at depth 40 took 7 minutes to reach
+step 20. An unbounded proof needs helper invariants that tie the packed
+port-ID state to the write-back and working registers, and those have not been
+written.
+
+``dec_out`` is not decided. PDR works through about twelve frames in its 240
+seconds and stops, so the target lists ``formal-dec_out_prove`` as a known
+failure. Bounded checks did no better: both Yices and ABC's ``bmc3`` slowed
+sharply after step 9, while the first codeword item leaves at about step 12.
+The cover task passes and shows a rest token of four words leaving at step 7
+and a second codeword item at step 19. The same rules run as
+``cw_dec_out_checker`` in the decoder testbench, where all ten runs of
+``make test-dec`` passed with it, and a copy that emits the result of the next
+entry failed ``codeword_entry`` in ``p2_hard``.
 
 Coverage
 --------
