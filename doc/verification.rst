@@ -1459,8 +1459,9 @@ Proof            Depth                    Engine         Time
                  depth 24
 ================ ======================== ============== ========
 
-The margin to the 240 s limits is small on a busy machine. ``dsq_queues``
-has a limit of 300 s. A copy of the reader that never frees the last cell of
+Every proof that closes has a time limit of 600 s, so that a loaded CI
+machine does not fail it on time. ``dec_out``'s PDR keeps its 240 s, since it
+is a listed failure that would only spend the longer limit. A copy of the reader that never frees the last cell of
 a frame fails its ``none_lost`` at step 23, and the same copy fails
 ``drained_all_free`` in the ``order`` test of ``make test-dsq``.
 

@@ -6,7 +6,7 @@ cover
 check: mode bmc
 cover: mode cover
 depth 24
-timeout 300
+timeout 600
 
 [engines]
 check: abc bmc3

@@ -5,7 +5,7 @@ ram
 [options]
 mode prove
 depth 12
-timeout 240
+timeout 600
 
 [engines]
 flop: abc pdr

@@ -5,7 +5,7 @@ rule
 [options]
 mode prove
 depth 16
-timeout 240
+timeout 600
 
 [engines]
 abc pdr

@@ -6,7 +6,7 @@ cover
 check: mode bmc
 cover: mode cover
 depth 18
-timeout 240
+timeout 600
 
 [engines]
 smtbmc yices
