@@ -72,3 +72,64 @@ bind cw_bwa_class cw_bwa_cover u_bwa_cover (
     .place_answer   (cls_place_answer),
     .place_placed   (cls_place_placed)
 );
+
+// Allocator cover points at the map start: reports, message-pending flags and
+// quiet window requests that meet it
+module cw_bwa_map_cover #(
+    parameter int ONU_COUNT = 128
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       map_start,
+    input logic       report,
+    input logic       header,
+    input logic       pending,
+    input logic [7:0] header_onu,
+    input logic       slot_sent,
+    input logic [7:0] slot_onu,
+    input logic       quiet_running,
+    input logic       ranging_quiet,
+    input logic       software_quiet
+);
+
+  report_at_map_start :
+  cover property (@(posedge clk) disable iff (!rst_n) report && map_start);
+  report_before_map_start :
+  cover property (@(posedge clk) disable iff (!rst_n) report ##1 map_start);
+
+  // slots published since the map started, per ONU
+  logic [ONU_COUNT-1:0] slot_in_map;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_in_map <= '0;
+    else if (map_start) slot_in_map <= '0;
+    else if (slot_sent && slot_onu < ONU_COUNT) slot_in_map[slot_onu] <= 1'b1;
+  end
+
+  pending_at_slot_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      header && pending && slot_sent && header_onu == slot_onu);
+  pending_after_slot_sent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      header && pending && header_onu < ONU_COUNT && slot_in_map[header_onu]);
+
+  quiet_requests_meet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      map_start && !quiet_running && ranging_quiet && software_quiet);
+endmodule
+
+bind cw_bwa cw_bwa_map_cover #(
+    .ONU_COUNT(ONU_COUNT)
+) u_bwa_map_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .map_start     (map_begin),
+    .report        (usd_rpt_valid && init_done),
+    .header        (usd_bh_valid),
+    .pending       (usd_bh_pending),
+    .header_onu    (usd_bh_onu),
+    .slot_sent     (pub_msg_sent),
+    .slot_onu      (pub_msg_onu),
+    .quiet_running (u_seq.quiet_running),
+    .ranging_quiet (rng_quiet_req),
+    .software_quiet(quiet_sw_request)
+);

@@ -1,4 +1,4 @@
-// Framer cover points: fragments at frame ends and key switches, idle filler of no payload
+// Framer cover points: fragments at frame ends, key switches and DS_ENABLE writes, idle filler
 module cw_dsf_cover (
     input logic clk,
     input logic rst_n,
@@ -20,6 +20,17 @@ module cw_dsf_cover (
   fragment_across_key_switch :
   cover property (@(posedge clk) disable iff (!rst_n)
       header && !idle && continued && crypt && key_slot != previous_key_slot);
+
+  // a frame whose fragments straddle a DS_ENABLE write
+  logic previous_crypt;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) previous_crypt <= 1'b0;
+    else if (header && !idle) previous_crypt <= crypt;
+  end
+
+  fragment_across_enable_change :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      header && !idle && continued && crypt != previous_crypt);
   idle_of_no_payload :
   cover property (@(posedge clk) disable iff (!rst_n) header && idle && idle_one_lane && !end_fill);
   end_fill_header :

@@ -4,6 +4,8 @@ module cw_olt_cover (
     input logic        rst_n,
     input logic        s_ds_tvalid,
     input logic        s_ds_tready,
+    input logic        s_ds_tlast,
+    input logic [11:0] s_ds_tuser,
     input logic        m_us_tvalid,
     input logic        m_us_tready,
     input logic        ser_valid,
@@ -124,6 +126,28 @@ module cw_olt_cover (
   windows_64 :
   cover property (@(posedge clk) disable iff (!rst_n) win_valid && windows == 63);
 
+  // two frames of one port ID in a row from the fabric
+  logic ds_first;
+  logic ds_seen;
+  logic [11:0] ds_port;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ds_first <= 1'b1;
+      ds_seen  <= 1'b0;
+      ds_port  <= '0;
+    end else if (s_ds_tvalid && s_ds_tready) begin
+      ds_first <= s_ds_tlast;
+      if (ds_first) begin
+        ds_seen <= 1'b1;
+        ds_port <= s_ds_tuser;
+      end
+    end
+  end
+
+  port_frames_in_a_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_ds_tvalid && s_ds_tready && ds_first && ds_seen && s_ds_tuser == ds_port);
+
   // CPU events that answer requests that meet
   logic m_cpu_header;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +171,8 @@ bind cw_olt cw_olt_cover u_olt_cover (
     .rst_n       (rst_n),
     .s_ds_tvalid (s_ds_tvalid),
     .s_ds_tready (s_ds_tready),
+    .s_ds_tlast  (s_ds_tlast),
+    .s_ds_tuser  (s_ds_tuser),
     .m_us_tvalid (m_us_tvalid),
     .m_us_tready (m_us_tready),
     .ser_valid   (ser_valid),

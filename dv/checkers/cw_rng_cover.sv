@@ -86,3 +86,30 @@ bind cw_rng_ctl cw_rng_cover u_rng_cover (
     .stopped    (rng_n_stopped),
     .burst_lost (rng_n_lob)
 );
+
+// Ranging cover points: discovery responses that meet a held or known ID
+module cw_rng_meet_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic response,
+    input logic free_held,
+    input logic decided,
+    input logic known,
+    input logic ranging
+);
+
+  response_with_held_free_id :
+  cover property (@(posedge clk) disable iff (!rst_n) response && free_held);
+  known_serial_while_ranging :
+  cover property (@(posedge clk) disable iff (!rst_n) decided && known && ranging);
+endmodule
+
+bind cw_rng_ctl cw_rng_meet_cover u_rng_meet_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .response (rng_res_valid),
+    .free_held(|(rng_free & rng_deact_out)),
+    .decided  (rng_job_active && rng_phase == PH_EX3),
+    .known    (rng_n_bits[0]),
+    .ranging  (rng_job_state == RNG_RANGING)
+);
