@@ -5,7 +5,7 @@ CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
 # seeds beside CTL_SEED on which make test runs every control test
 CTL_MORE_SEEDS ?= 2 3
-CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
+CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits ds_enable
 CTL_LONG := activation_small collide drift act25 act_mixed
 ACT_TESTS := reassign lost_delay refused teqd rate25
 ACT_LONG := mixed pool
@@ -40,6 +40,11 @@ CTL_CHECK_crypt = @$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/$(1)_keys.tx
 
 test-ctl-crypt:
 	$(call ctl_run,crypt,,$(call CTL_CHECK_crypt,crypt))
+
+CTL_CHECK_ds_enable = @$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/$(1)_keys.txt --min-ds 1000
+
+test-ctl-ds_enable:
+	$(call ctl_run,ds_enable,,$(call CTL_CHECK_ds_enable,ds_enable))
 
 # a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
 test-ctl-alarms:

@@ -147,6 +147,7 @@ module tb_top #(
   `include "tests/cw_bwa_top_tests.svh"
   `include "tests/cw_bwa_fix_tests.svh"
   `include "tests/cw_usa_top_tests.svh"
+  `include "tests/cw_meet_tests.svh"
 
   initial begin
     string name;
@@ -172,6 +173,7 @@ module tb_top #(
     if (test == null) test = cw_bwa_fix_create(name, env);
     if (test == null) test = cw_usa_create(name, env);
     if (test == null) test = cw_cov_create(name, env);
+    if (test == null) test = cw_meet_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
