@@ -537,6 +537,12 @@ are the top-level tests, the others unit testbenches, named as in
 ONU state covers in generate loops, which Verilator joins into one point for
 all bits, so their per-bit hits below come from the unit testbenches only.
 
+The points marked (simulator) were added after that run, for the rows of
+*Where requests meet*, and ``make coverage`` has not been run with them. Their
+hits come from runs of the named ``make test`` targets in the simulator, with
+the cover files bound and an action block that prints each hit added to a
+scratch copy of them, on the seeds that ``make test`` uses.
+
 ======================================== ========================== ============================================================
 Cover point                              Coded in                   Hit by (seed 1)
 ======================================== ========================== ============================================================
@@ -565,6 +571,8 @@ Cover point                              Coded in                   Hit by (seed
 ``pad_by_rate.bytes[3]_x_auto_1``        ``cw_onu`` (covergroup)    top_guard top_minburst
 ``pad_by_rate.bytes[4]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
 ``pad_by_rate.bytes[4]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
+``key_write_while_armed``                ``cw_aes_cover.sv``        test-ctl-crypt (simulator)
+``key_write_while_locked``               ``cw_aes_cover.sv``        test-ctl-crypt (simulator)
 ``assured_cut_in_quiet_map``             ``cw_bwa_cover.sv``        bwa bwa_small
 ``assured_deferred_at_cap``              ``cw_bwa_cover.sv``        bwa bwa_small
 ``assured_granted``                      ``cw_bwa_cover.sv``        bwa bwa_small
@@ -575,6 +583,17 @@ Cover point                              Coded in                   Hit by (seed
 ``non_assured_deferred_at_cap``          ``cw_bwa_cover.sv``        not hit: No table of the tests reaches the structure cap
                                                                     while a non-assured allocation asks for a grant.
 ``non_assured_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
+``pending_after_slot_sent``              ``cw_bwa_cover.sv``        test-ctl-messages, test-bwa tb_bwa (simulator)
+``pending_at_slot_sent``                 ``cw_bwa_cover.sv``        not hit: No test sends a burst header with the pending flag
+                                                                    in the cycle that a slot of the same ONU is published.
+``quiet_requests_meet``                  ``cw_bwa_cover.sv``        not hit: No test asks for a software quiet window while
+                                                                    ranging asks for one; the activation tests write no QUIET
+                                                                    request and the allocator's own testbench asks for one or
+                                                                    the other.
+``report_at_map_start``                  ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1 (simulator)
+``report_before_map_start``              ``cw_bwa_cover.sv``        not hit: The allocator's testbench holds its reports off
+                                                                    around each sync, and no top-level run probed had a report
+                                                                    in the cycle before a map start.
 ``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_reached``                          ``cw_dec_cover.sv``        ctl_alarm_bits dec_p2_cap dec_p8_cap dec_p8_short and 6 more
@@ -584,6 +603,7 @@ Cover point                              Coded in                   Hit by (seed
                                                                     more
 ``forced_stop``                          ``cw_dec_cover.sv``        dec_p2_cap dec_p2_hard dec_p8_cap dec_p8_stall and 1 more
 ``end_fill_header``                      ``cw_dsf_cover.sv``        ctl_alarm_bits ctl_alarms ctl_crypt ctl_reset and 6 more
+``fragment_across_enable_change``        ``cw_dsf_cover.sv``        test-ctl-ds_enable (simulator)
 ``fragment_across_key_switch``           ``cw_dsf_cover.sv``        ctl_crypt
 ``fragment_at_frame_end``                ``cw_dsf_cover.sv``        ctl_counters ctl_crypt dsf_build_clear dsf_build_crypt and
                                                                     13 more
@@ -592,6 +612,11 @@ Cover point                              Coded in                   Hit by (seed
 ``idle_of_no_payload``                   ``cw_dsf_cover.sv``        not hit: No test leaves exactly 8 bytes before the end of a
                                                                     partition outside the end fill.
 ``psbd_at_gear_byte_20``                 ``cw_dsf_phy_checker.sv``  dsf_phy_short_frames
+``table_read_waits``                     ``cw_dsq_cover.sv``        test-dsq random (seed 7) (simulator)
+``table_write_meets_lookup``             ``cw_dsq_cover.sv``        test-dsq remap (seed 19) (simulator)
+``cpu_refused_at_kept_slots``            ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
+``cpu_taken_while_ranging_waits``        ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
+``urgent_into_full_queue``               ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
 ``acknowledged_event``                   ``cw_olt_cover.sv``        ctl_messages ctl_reset top_closes_ranged
 ``apb_first_cycle``                      ``cw_olt_cover.sv``        not hit: The reset tests start no APB setup phase in the
                                                                     first cycle of ready; not looked into further.
@@ -601,6 +626,8 @@ Cover point                              Coded in                   Hit by (seed
 ``failed_event``                         ``cw_olt_cover.sv``        ctl_messages
 ``m_cpu_held``                           ``cw_olt_cover.sv``        ctl_messages
 ``m_us_held``                            ``cw_olt_cover.sv``        ctl_alarms ctl_counters top_backpressure
+``port_frames_in_a_row``                 ``cw_olt_cover.sv``        test-top-threshold, test-ctl counters crypt messages shadow
+                                                                    ds_enable, test-act-reassign (simulator)
 ``queue_full_event``                     ``cw_olt_cover.sv``        ctl_messages
 ``reset_before_ready``                   ``cw_olt_cover.sv``        ctl_reset top_reset
 ``reset_in_apb_transfer``                ``cw_olt_cover.sv``        not hit: No test asserts rst_n during an APB transfer.
@@ -668,6 +695,7 @@ Cover point                              Coded in                   Hit by (seed
 ``drift_stopped``                        ``cw_rng_cover.sv``        rng_2 rng_4
 ``free_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
 ``free_to_discovered``                   ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
+``known_serial_while_ranging``           ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2, test-act-reassign (simulator)
 ``loss_of_burst``                        ``cw_rng_cover.sv``        rng_2 rng_4
 ``lost_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
 ``lost_to_disabled``                     ``cw_rng_cover.sv``        not hit: No test disables an ONU whose state is lost.
@@ -679,6 +707,7 @@ Cover point                              Coded in                   Hit by (seed
 ``ranging_to_disabled``                  ``cw_rng_cover.sv``        rng_2 rng_4
 ``ranging_to_free``                      ``cw_rng_cover.sv``        rng_2 rng_4
 ``ranging_to_operation``                 ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
+``response_with_held_free_id``           ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2 (simulator)
 ``event_lost``                           ``cw_stat_cover.sv``       ctl_alarm_bits stat
 ``read_meets_update_s1``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
 ``read_meets_update_s2``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
@@ -698,18 +727,66 @@ Cover point                              Coded in                   Hit by (seed
 
 Points of the plan that are not coded, and why:
 
-* The rows of *Where requests meet* in the interface specification that are not
-  in the table: a table write against a datapath read of the same entry, a key
-  write against a switch, a DS_ENABLE write against a frame being built, a queue
-  report against the start of a map, the message-pending flag against a
-  published slot, ranging's and software's quiet windows at one map start, and
-  two frames of one port ID. Each needs the state of two requests in one unit
-  cycle that no bound signal names yet; the tests that check their outcomes at
-  the ports are ``shadow``, ``crypt``, ``messages`` and the scoreboard's order
-  check, which runs on every frame.
+* The rows of *Where requests meet* in the interface specification that have
+  no cover point in the table below. Their outcomes are checked at the ports
+  where a test names one, but nothing shows the two requests meeting.
 * The allocation class ``fixed``: its structures come from the committed fixed
   schedule, not the class engine, and the map model compares them with every
   map of every top-level test.
+
+Each row of *Where requests meet* is listed below with its cover points.
+
+============================================ ==================================
+Requests                                     Cover points
+============================================ ==================================
+Software write to a table entry that the     ``table_write_meets_lookup`` and
+datapath reads in the same cycle             ``table_read_waits`` (queue
+                                             manager tables only)
+Software read of a counter that the datapath ``read_meets_update_s1`` to
+updates in the same cycle                    ``read_meets_update_s3``
+Shadow-bank commit against frame sync        ``write_at_sync``
+Key write against a switch                   ``key_write_while_armed``,
+                                             ``key_write_while_locked``
+DS_ENABLE write against a frame being built  ``fragment_across_enable_change``
+Queue report against the start of a map      ``report_at_map_start``,
+                                             ``report_before_map_start``
+Queue report against grants of the same      none
+allocation published after its burst's map
+Message-pending flag against a published     ``pending_at_slot_sent``,
+message slot of the same ONU                 ``pending_after_slot_sent``
+Quiet window asked by ranging and by         ``quiet_requests_meet`` (not hit)
+software at one map start
+Message for a full ONU queue                 ``queue_full_event``
+CPU transfer against the last 16 free pool   ``cpu_refused_at_kept_slots``
+slots
+Ranging delay or deactivate for a queue the  ``urgent_into_full_queue``
+CPU has filled
+CPU transfer while a ranging message waits   ``cpu_taken_while_ranging_waits``
+for a pool slot
+Discovery response against a free ID whose   ``response_with_held_free_id``
+deactivate waits
+Quiet window acknowledgment against the      none
+later sub-windows of the window before
+Offset of a ranging burst against the        none
+acknowledgment of the delay
+Delay retransmission against the ranging     none
+grant
+Response of a known serial number against    ``known_serial_while_ranging``
+its ID's ranging
+Acknowledgment against an ONU reset,         none (``acknowledged_event`` and
+assignment or superseding ranging message    ``failed_event`` see the events
+of the same ONU                              only)
+Two frames of one port ID from the fabric    ``port_frames_in_a_row``
+============================================ ==================================
+
+Only the queue manager's tables have a table point. Their writes never wait,
+because only the configuration port writes them, so what a datapath read of
+the same entry returns in that cycle is left to the RAM. We have not checked
+that against the row, which says the datapath access goes first. Their
+register reads wait for a cycle without a datapath read of the same RAM, which
+is the wait that the row describes. The DS_ENABLE point is hit, but
+``ds_enable`` checks the timing of the change only to within two line frames,
+because the framer's lead over the line is not visible at the ports.
 
 Configuration and registers
 ---------------------------
@@ -786,6 +863,13 @@ Test               Stimulus and checks
 ``alarm_bits``     Alarm bits 5, 6 and 7, each set, held while masked, into
                    ``irq`` when unmasked and gone after its clear, and four
                    counters read above 2^32 (see below)
+``ds_enable``      DS_ENABLE written about every 200 cycles for eight frames
+                   under a backlog of 1,500- to 9,600-byte frames on encrypted
+                   port IDs, so that some writes fall between two fragments of
+                   one frame. Every frame must arrive intact, which holds only
+                   if each fragment is encrypted as its own header says, and no
+                   line frame from two after the last write (which clears the
+                   bit) may carry an encrypted fragment
 ================== ============================================================
 
 ``make target-ctl`` runs five longer activation tests, and ``make
