@@ -5,7 +5,7 @@ CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
 # seeds beside CTL_SEED on which make test runs every control test
 CTL_MORE_SEEDS ?= 2 3
-CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits ds_enable
+CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits ds_enable quiet_meet
 CTL_LONG := activation_small collide drift act25 act_mixed
 ACT_TESTS := reassign lost_delay refused teqd rate25
 ACT_LONG := mixed pool
