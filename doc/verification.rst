@@ -586,10 +586,7 @@ Cover point                              Coded in                   Hit by (seed
 ``pending_after_slot_sent``              ``cw_bwa_cover.sv``        test-ctl-messages, test-bwa tb_bwa (simulator)
 ``pending_at_slot_sent``                 ``cw_bwa_cover.sv``        not hit: No test sends a burst header with the pending flag
                                                                     in the cycle that a slot of the same ONU is published.
-``quiet_requests_meet``                  ``cw_bwa_cover.sv``        not hit: No test asks for a software quiet window while
-                                                                    ranging asks for one; the activation tests write no QUIET
-                                                                    request and the allocator's own testbench asks for one or
-                                                                    the other.
+``quiet_requests_meet``                  ``cw_bwa_cover.sv``        test-ctl-quiet_meet (simulator)
 ``report_at_map_start``                  ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1 (simulator)
 ``report_before_map_start``              ``cw_bwa_cover.sv``        not hit: The allocator's testbench holds its reports off
                                                                     around each sync, and no top-level run probed had a report
@@ -754,7 +751,7 @@ Queue report against grants of the same      none
 allocation published after its burst's map
 Message-pending flag against a published     ``pending_at_slot_sent``,
 message slot of the same ONU                 ``pending_after_slot_sent``
-Quiet window asked by ranging and by         ``quiet_requests_meet`` (not hit)
+Quiet window asked by ranging and by         ``quiet_requests_meet``
 software at one map start
 Message for a full ONU queue                 ``queue_full_event``
 CPU transfer against the last 16 free pool   ``cpu_refused_at_kept_slots``
@@ -870,6 +867,16 @@ Test               Stimulus and checks
                    if each fragment is encrypted as its own header says, and no
                    line frame from two after the last write (which clears the
                    bit) may carry an encrypted fragment
+``quiet_meet``     Ranging asks for 10 Gb/s quiet windows of 20,000 units every
+                   8 frames, while software asks for a 25 Gb/s window of
+                   100,000 units again as soon as QUIET shows its last request
+                   taken, for 30 frames. At the map start after a software
+                   window both requests wait. In every such map ranging's
+                   window must come alone and the software window must follow
+                   in the next map, no map may hold windows of both rates, and
+                   at least one such meeting must happen. With ranging enabled
+                   the test's ONU, which is not ranged, gets no grants, so the
+                   map check stops after the first three frames
 ================== ============================================================
 
 ``make target-ctl`` runs five longer activation tests, and ``make
