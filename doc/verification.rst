@@ -591,6 +591,7 @@ Cover point                              Coded in                   Hit by (seed
 ``report_before_map_start``              ``cw_bwa_cover.sv``        not hit: The allocator's testbench holds its reports off
                                                                     around each sync, and no top-level run probed had a report
                                                                     in the cycle before a map start.
+``report_less_later_grants``             ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1, test-top-classes (simulator)
 ``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_reached``                          ``cw_dec_cover.sv``        ctl_alarm_bits dec_p2_cap dec_p8_cap dec_p8_short and 6 more
@@ -747,7 +748,7 @@ Key write against a switch                   ``key_write_while_armed``,
 DS_ENABLE write against a frame being built  ``fragment_across_enable_change``
 Queue report against the start of a map      ``report_at_map_start``,
                                              ``report_before_map_start``
-Queue report against grants of the same      none
+Queue report against grants of the same      ``report_less_later_grants``
 allocation published after its burst's map
 Message-pending flag against a published     ``pending_at_slot_sent``,
 message slot of the same ONU                 ``pending_after_slot_sent``

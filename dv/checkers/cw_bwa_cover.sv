@@ -74,7 +74,7 @@ bind cw_bwa_class cw_bwa_cover u_bwa_cover (
 );
 
 // Allocator cover points at the map start: reports, message-pending flags and
-// quiet window requests that meet it
+// quiet window requests that meet it, and reports less the grants of later maps
 module cw_bwa_map_cover #(
     parameter int ONU_COUNT = 128
 ) (
@@ -82,6 +82,7 @@ module cw_bwa_map_cover #(
     input logic       rst_n,
     input logic       map_start,
     input logic       report,
+    input logic       report_less_grants,
     input logic       header,
     input logic       pending,
     input logic [7:0] header_onu,
@@ -96,6 +97,8 @@ module cw_bwa_map_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) report && map_start);
   report_before_map_start :
   cover property (@(posedge clk) disable iff (!rst_n) report ##1 map_start);
+  report_less_later_grants :
+  cover property (@(posedge clk) disable iff (!rst_n) report_less_grants);
 
   // slots published since the map started, per ONU
   logic [ONU_COUNT-1:0] slot_in_map;
@@ -120,16 +123,18 @@ endmodule
 bind cw_bwa cw_bwa_map_cover #(
     .ONU_COUNT(ONU_COUNT)
 ) u_bwa_map_cover (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .map_start     (map_begin),
-    .report        (usd_rpt_valid && init_done),
-    .header        (usd_bh_valid),
-    .pending       (usd_bh_pending),
-    .header_onu    (usd_bh_onu),
-    .slot_sent     (pub_msg_sent),
-    .slot_onu      (pub_msg_onu),
-    .quiet_running (u_seq.quiet_running),
-    .ranging_quiet (rng_quiet_req),
-    .software_quiet(quiet_sw_request)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .map_start         (map_begin),
+    .report            (usd_rpt_valid && init_done),
+    .report_less_grants(u_reports.take_s3 && u_reports.fresh_s3 && !u_reports.stale_s3 &&
+                        (u_reports.pair_low_s3 != '0 || u_reports.pair_high_s3 != '0)),
+    .header            (usd_bh_valid),
+    .pending           (usd_bh_pending),
+    .header_onu        (usd_bh_onu),
+    .slot_sent         (pub_msg_sent),
+    .slot_onu          (pub_msg_onu),
+    .quiet_running     (u_seq.quiet_running),
+    .ranging_quiet     (rng_quiet_req),
+    .software_quiet    (quiet_sw_request)
 );
