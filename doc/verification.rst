@@ -698,6 +698,7 @@ Cover point                              Coded in                   Hit by (seed
 ``lost_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
 ``lost_to_disabled``                     ``cw_rng_cover.sv``        not hit: No test disables an ONU whose state is lost.
 ``lost_to_free``                         ``cw_rng_cover.sv``        rng_2 rng_4
+``offset_before_delay_ack``              ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2 (simulator)
 ``operation_entered``                    ``cw_rng_cover.sv``        rng_2 rng_4
 ``operation_to_disabled``                ``cw_rng_cover.sv``        rng_2 rng_4
 ``operation_to_lost``                    ``cw_rng_cover.sv``        rng_2 rng_4
@@ -765,7 +766,7 @@ Discovery response against a free ID whose   ``response_with_held_free_id``
 deactivate waits
 Quiet window acknowledgment against the      none
 later sub-windows of the window before
-Offset of a ranging burst against the        none
+Offset of a ranging burst against the        ``offset_before_delay_ack``
 acknowledgment of the delay
 Delay retransmission against the ranging     none
 grant
@@ -785,6 +786,19 @@ register reads wait for a cycle without a datapath read of the same RAM, which
 is the wait that the row describes. The DS_ENABLE point is hit, but
 ``ds_enable`` checks the timing of the change only to within two line frames,
 because the framer's lead over the line is not visible at the ports.
+
+``make test-ctl-ds_enable`` and ``make test-ctl-quiet_meet`` passed on seed 1,
+and ``test-ctl-s2-ds_enable`` on seed 2. On seed 1, ``ds_enable`` made 1,686
+writes and 5 of the 11 frames cut at a frame end had their fragments under
+different DS_ENABLE values, and ``quiet_meet``
+saw 4 ranging windows, each in the map after a software window and followed
+by the next one. Both also passed on the RTL of ``5ec7205``, so neither shows
+a fault of that tree. A copy of the allocator that takes software's quiet
+window ahead of ranging's failed ``quiet_meet`` (no ranging window reached the
+line), and the copy is not kept. A framer that kept a frame's first DS_ENABLE
+value for its later fragments was not tried, but we expect it to pass
+``ds_enable``, because its headers and payload would still agree and its last
+continued fragment lies within the two frames that the test allows.
 
 Configuration and registers
 ---------------------------

@@ -87,7 +87,8 @@ bind cw_rng_ctl cw_rng_cover u_rng_cover (
     .burst_lost (rng_n_lob)
 );
 
-// Ranging cover points: discovery responses that meet a held or known ID
+// Ranging cover points: discovery responses that meet a held or known ID, and
+// a ranging burst's offset that comes before its delay is acknowledged
 module cw_rng_meet_cover (
     input logic clk,
     input logic rst_n,
@@ -95,21 +96,27 @@ module cw_rng_meet_cover (
     input logic free_held,
     input logic decided,
     input logic known,
-    input logic ranging
+    input logic ranging,
+    input logic offset_judged,
+    input logic delay_acked
 );
 
   response_with_held_free_id :
   cover property (@(posedge clk) disable iff (!rst_n) response && free_held);
   known_serial_while_ranging :
   cover property (@(posedge clk) disable iff (!rst_n) decided && known && ranging);
+  offset_before_delay_ack :
+  cover property (@(posedge clk) disable iff (!rst_n) decided && offset_judged && !delay_acked);
 endmodule
 
 bind cw_rng_ctl cw_rng_meet_cover u_rng_meet_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .response (rng_res_valid),
-    .free_held(|(rng_free & rng_deact_out)),
-    .decided  (rng_job_active && rng_phase == PH_EX3),
-    .known    (rng_n_bits[0]),
-    .ranging  (rng_job_state == RNG_RANGING)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .response     (rng_res_valid),
+    .free_held    (|(rng_free & rng_deact_out)),
+    .decided      (rng_job_active && rng_phase == PH_EX3),
+    .known        (rng_n_bits[0]),
+    .ranging      (rng_job_state == RNG_RANGING),
+    .offset_judged(rng_job == JOB_OFFSET && u_decide.rng_ctx_match && !u_decide.rng_old_delay),
+    .delay_acked  (rng_ctx_acked)
 );
