@@ -787,8 +787,9 @@ is the wait that the row describes. The DS_ENABLE point is hit, but
 ``ds_enable`` checks the timing of the change only to within two line frames,
 because the framer's lead over the line is not visible at the ports.
 
-``make test-ctl-ds_enable`` and ``make test-ctl-quiet_meet`` passed on seed 1,
-and ``test-ctl-s2-ds_enable`` on seed 2. On seed 1, ``ds_enable`` made 1,686
+``ds_enable`` passed on seeds 1, 2 and 3 (``make test-ctl-ds_enable``,
+``test-ctl-s2-ds_enable`` and ``test-ctl-s3-ds_enable``) and ``quiet_meet`` on
+seeds 1 and 2, while its seed 3 run was not made. On seed 1, ``ds_enable`` made 1,686
 writes and 5 of the 11 frames cut at a frame end had their fragments under
 different DS_ENABLE values, and ``quiet_meet``
 saw 4 ranging windows, each in the map after a software window and followed
