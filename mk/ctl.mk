@@ -10,7 +10,7 @@ CTL_LONG := activation_small collide drift act25 act_mixed cpu_wait
 ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full
 ACT_LONG := mixed pool lost_pool quiet_behind delay_late
 # control tests that make test runs on CTL_SEED alone
-CTL_ONCE := bcast_full
+CTL_ONCE := bcast_full ds_enable quiet_meet
 
 UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS) $(CTL_ONCE)) $(addprefix test-act-,$(ACT_TESTS)) \
 	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
@@ -42,6 +42,11 @@ CTL_CHECK_crypt = @$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/$(1)_keys.tx
 
 test-ctl-crypt:
 	$(call ctl_run,crypt,,$(call CTL_CHECK_crypt,crypt))
+
+CTL_CHECK_ds_enable = @$(PYTHON) dv/top/check_keystream.py $(CTL_BUILD)/$(1)_keys.txt --min-ds 1000
+
+test-ctl-ds_enable:
+	$(call ctl_run,ds_enable,,$(call CTL_CHECK_ds_enable,ds_enable))
 
 # a 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
 test-ctl-alarms:

@@ -151,6 +151,7 @@ module tb_top #(
   `include "tests/cw_port_reset_tests.svh"
   `include "tests/cw_fix_ctl_tests.svh"
   `include "tests/cw_review_tests.svh"
+  `include "tests/cw_meet_tests.svh"
 
   initial begin
     string name;
@@ -180,6 +181,7 @@ module tb_top #(
     if (test == null) test = cw_cov_create(name, env);
     if (test == null) test = cw_port_reset_create(name, env);
     if (test == null) test = cw_fix_ctl_create(name, env);
+    if (test == null) test = cw_meet_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
