@@ -17,7 +17,17 @@ always @(stat_queue_blocked)
   if (stat_queue_blocked) force u_olt.u_stat.u_bank_hec.queue_in_ready = 1'b0;
   else release u_olt.u_stat.u_bank_hec.queue_in_ready;
 
-// Alarm bits 5 (decoder overflow), 6 (unit timeout) and 7 (statistics
+// The allocator's map deadline pulsed by the testbench. Every map of every
+// table that the configuration checks accept finishes within 36,000 cycles of
+// its frame, far inside the 45,000-cycle deadline, so no stimulus can make a
+// map miss, and the force stands for an allocator that does.
+bit map_deadline_forced;
+
+always @(map_deadline_forced)
+  if (map_deadline_forced) force u_olt.bwa_deadline_alarm = 1'b1;
+  else release u_olt.bwa_deadline_alarm;
+
+// Alarm bits 2 (map deadline), 5 (decoder overflow), 6 (unit timeout) and 7 (statistics
 // events lost), and 64-bit counter reads whose high words are not zero. The counters cannot pass 2^32
 // in a simulation, so four of them are loaded just below a carry through the
 // RAM behind them before traffic starts, and the model adds what it sees.
@@ -124,6 +134,17 @@ class cw_ctl_alarm_bits_test extends cw_ctl_test;
   endtask
 
   // Unit timeout: one decoder access with its acknowledgment held off
+  task map_deadline();
+    bit [31:0] value;
+    read_alarm(value);
+    env.check(!value[2], $sformatf("map deadline alarm set before the deadline: ALARM 0x%02h", value));
+    @(posedge env.ds_vif.clk);
+    map_deadline_forced = 1;
+    @(posedge env.ds_vif.clk);
+    map_deadline_forced = 0;
+    check_alarm_bit(2, "map deadline");
+  endtask
+
   task unit_timeout();
     bit [31:0] value;
     bit slverr;
@@ -253,6 +274,7 @@ class cw_ctl_alarm_bits_test extends cw_ctl_test;
     read_alarm(value);
     env.check(value == 0, $sformatf("ALARM 0x%02h after configuration", value));
     preload();
+    map_deadline();
     unit_timeout();
     queue_ds_traffic(ds_frames);
     queue_us_traffic(us_frames);
