@@ -1072,9 +1072,10 @@ from 128 below a carry into the high word to several words above it. After
 the run each must read, low word first, as its load plus what the fabric
 monitor and the ONU model counted, with a nonzero high word, and
 COUNTER_HIGH and the high word of another counter must return the latched
-word. Alarm bit 2 (map deadline) is not raised at the top level: no table of
-the test builds makes a map outlast its frame, and the allocator's own
-testbench reaches it with forced deadlines only. The ONU model answers only
+word. No table of the test builds makes a map outlast its frame, so the
+same test pulses the allocator's deadline alarm by a force and checks alarm
+bit 2 set, masked, unmasked while held and cleared. The allocator's own
+testbench reaches the deadline itself with early syncs. The ONU model answers only
 quiet windows of its own rate, so no test puts a response of the wrong rate
 into a window. Two rules are not checked at the ports: that ranging hands over at most two assign messages per
 frame, and that one ONU is ranged at a time.
