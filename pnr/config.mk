@@ -33,6 +33,9 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # facing the next, which crowded the router, so the halo is 6 um.
 export MACRO_PLACE_HALO = 6 6
 
+# macro origins on the M5 track grid
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_grid.tcl
+
 # Units have many wide ports for their size, so pins take every track to keep
 # small dies from being set by their perimeter.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
