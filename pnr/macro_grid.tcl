@@ -8,48 +8,52 @@
 # (x = 0.048) and trips the M4 spacing, corner and end-of-line rules. We move
 # each macro by less than half a pitch so that every pin centre lies exactly
 # half a pitch from the nearest M5 track. The tracks then run just outside the
-# pin on either side, and the pin is reached along M4 from outside the macro.
-# The shift is worked out from the placed pins, so flipped macros and every
-# macro width get their own origin.
+# pin on either side. The shift is worked out from the placed pins, so flipped
+# macros and every macro width get their own origin.
+#
+# The track just inside the macro is still free to take a via beside the pin,
+# and its M4 stub then runs along the stripes (two violations in msg). A V4
+# blockage on that track beside each pin leaves the router to reach the pin
+# along M4 from outside the macro.
 
 set tech [ord::get_db_tech]
 set block [ord::get_db_block]
 set core [$block getCoreArea]
+set micron [$block getDbUnitsPerMicron]
 
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
   }
 
-  # pin centres across the tracks of the layer above
-  set centres {}
-  set upper ""
+  set pins {}
   foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ni {SIGNAL CLOCK}} {
-      continue
-    }
-    set layer [[lindex [[lindex [[$iterm getMTerm] getMPins] 0] getGeometry] 0] getTechLayer]
-    set upper [$tech findRoutingLayer [expr {[$layer getRoutingLevel] + 1}]]
-    set box [$iterm getBBox]
-    if {[$upper getDirection] eq "VERTICAL"} {
-      lappend centres [expr {([$box xMin] + [$box xMax]) / 2}]
-    } else {
-      lappend centres [expr {([$box yMin] + [$box yMax]) / 2}]
+    if {[[$iterm getMTerm] getSigType] in {SIGNAL CLOCK}} {
+      lappend pins $iterm
     }
   }
-  if {$upper eq ""} {
+  if {[llength $pins] == 0} {
     continue
   }
 
-  set grid [$block findTrackGrid $upper]
-  set vertical [expr {[$upper getDirection] eq "VERTICAL"}]
-  set tracks [expr {$vertical ? [$grid getGridX] : [$grid getGridY]}]
+  # tracks of the layer above the pins
+  set layer [[lindex [[lindex [[[lindex $pins 0] getMTerm] getMPins] 0] getGeometry] 0] getTechLayer]
+  set upper [$tech findRoutingLayer [expr {[$layer getRoutingLevel] + 1}]]
+  if {[$upper getDirection] ne "VERTICAL"} {
+    error "macro_grid: [$inst getName] has pins on [$layer getName], under horizontal [$upper getName]"
+  }
+  set tracks [[$block findTrackGrid $upper] getGridX]
   set origin [lindex $tracks 0]
   set pitch [expr {[lindex $tracks 1] - $origin}]
 
   # One shift must suit every pin, so pins on two edges of a macro whose
   # width is no whole number of pitches cannot all be kept off the tracks.
-  set phases [lsort -unique [lmap centre $centres {expr {($centre - $origin) % $pitch}}]]
+  set phases {}
+  foreach iterm $pins {
+    set box [$iterm getBBox]
+    lappend phases [expr {(([$box xMin] + [$box xMax]) / 2 - $origin) % $pitch}]
+  }
+  set phases [lsort -unique $phases]
   if {[llength $phases] != 1} {
     error "macro_grid: [$inst getName] has pins at [llength $phases] phases to the [$upper getName] tracks"
   }
@@ -59,21 +63,13 @@ foreach inst [$block getInsts] {
   }
 
   # stay inside the core, taking the step the other way if needed
-  lassign [$inst getLocation] x y
   set box [$inst getBBox]
-  if {$vertical} {
-    if {[$box xMin] + $shift < [$core xMin] || [$box xMax] + $shift > [$core xMax]} {
-      set shift [expr {$shift > 0 ? $shift - $pitch : $shift + $pitch}]
-    }
-    set x [expr {$x + $shift}]
-  } else {
-    if {[$box yMin] + $shift < [$core yMin] || [$box yMax] + $shift > [$core yMax]} {
-      set shift [expr {$shift > 0 ? $shift - $pitch : $shift + $pitch}]
-    }
-    set y [expr {$y + $shift}]
+  if {[$box xMin] + $shift < [$core xMin] || [$box xMax] + $shift > [$core xMax]} {
+    set shift [expr {$shift > 0 ? $shift - $pitch : $shift + $pitch}]
   }
 
-  set micron [$block getDbUnitsPerMicron]
+  lassign [$inst getLocation] x y
+  set x [expr {$x + $shift}]
   set orient [$inst getOrient]
   $inst setPlacementStatus PLACED
   place_macro -macro_name [$inst getName] -location [list [expr {double($x) / $micron}] [expr {double($y) / $micron}]] \
@@ -85,5 +81,16 @@ foreach inst [$block getInsts] {
   if {$placed_x != $x || $placed_y != $y || [$inst getOrient] ne $orient} {
     error "macro_grid: [$inst getName] was placed at $placed_x $placed_y [$inst getOrient], not $x $y $orient"
   }
-  puts "macro_grid: [$inst getName] $orient moved [expr {double($shift) / $micron}] um to [expr {double($x) / $micron}] [expr {double($y) / $micron}]"
+
+  # via blockage on the inner track beside each pin
+  set cut [$layer getUpperLayer]
+  set middle [expr {([[$inst getBBox] xMin] + [[$inst getBBox] xMax]) / 2}]
+  foreach iterm $pins {
+    set box [$iterm getBBox]
+    set centre [expr {([$box xMin] + [$box xMax]) / 2}]
+    set track [expr {$centre < $middle ? $centre + $pitch / 2 : $centre - $pitch / 2}]
+    odb::dbObstruction_create $block $cut [expr {$track - $pitch / 4}] [$box yMin] [expr {$track + $pitch / 4}] [$box yMax]
+  }
+
+  puts "macro_grid: [$inst getName] $orient moved [expr {double($shift) / $micron}] um, [llength $pins] pins blocked inside"
 }
