@@ -18,13 +18,27 @@ def read_known(path):
     return known
 
 
+# wall and CPU seconds of one target, its child processes included
 def run_target(target, log_dir):
     log_path = os.path.join(log_dir, target + ".log")
     start = time.time()
     with open(log_path, "w") as log:
-        result = subprocess.run(["make", "--no-print-directory", target],
-                                stdout=log, stderr=subprocess.STDOUT)
-    return target, result.returncode == 0, time.time() - start, log_path
+        process = subprocess.Popen(["make", "--no-print-directory", target],
+                                   stdout=log, stderr=subprocess.STDOUT)
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return target, process.returncode == 0, time.time() - start, cpu, log_path
+
+
+def write_times(path, times):
+    with open(path, "w") as table:
+        table.write(f"{'target':<40} {'wall s':>8} {'cpu s':>8}\n")
+        for target, wall, cpu in sorted(times, key=lambda row: -row[1]):
+            table.write(f"{target:<40} {wall:8.0f} {cpu:8.0f}\n")
+        wall_sum = sum(row[1] for row in times)
+        cpu_sum = sum(row[2] for row in times)
+        table.write(f"{'sum':<40} {wall_sum:8.0f} {cpu_sum:8.0f}\n")
 
 
 def tail(path, lines):
@@ -47,10 +61,13 @@ def main():
 
     passed = failed = known_failed = 0
     unexpected_pass = []
+    times = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         runs = [pool.submit(run_target, target, args.logs) for target in args.targets]
         for run in concurrent.futures.as_completed(runs):
-            target, ok, seconds, log_path = run.result()
+            target, ok, seconds, cpu, log_path = run.result()
+            times.append((target, seconds, cpu))
             if ok:
                 passed += 1
                 if target in known:
@@ -64,6 +81,10 @@ def main():
                 print(f"FAIL {target} ({seconds:.0f} s), last lines of {log_path}:", flush=True)
                 for line in tail(log_path, 25):
                     print("    " + line.rstrip(), flush=True)
+    write_times(os.path.join(args.logs, "times.txt"), times)
+    print(f"{len(times)} targets in {time.time() - start:.0f} s, "
+          f"{sum(row[1] for row in times):.0f} s of target time and {sum(row[2] for row in times):.0f} s of CPU, "
+          f"table in {os.path.join(args.logs, 'times.txt')}")
     for target in unexpected_pass:
         print(f"note: {target} is listed as a known failure but passed")
     print(f"known failures: {known_failed}")
