@@ -4,7 +4,6 @@ DEC_BUILD := $(BUILD)/dec
 DEC_TB := $(CW_ROOT)/dv/dec/tb_dec.f
 DEC_VECTORS := $(PYTHON) $(CW_ROOT)/dv/dec/dec_vectors.py
 
-UNIT_TESTS += test-dec
 LINT_TOPS += cw_dec:rtl/dec/dec.f cw_dec:rtl/dec/dec.f:DEC_P=4 cw_dec:rtl/dec/dec.f:DEC_P=2
 
 .PHONY: test-dec target-dec
@@ -22,16 +21,43 @@ define dec_run
 	$(DEC_VECTORS) score --out $(DEC_BUILD) --name $(1) $(6)
 endef
 
-test-dec:
+# each run is a target of its own, so that make test runs them side by side
+DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs
+
+UNIT_TESTS += $(addprefix test-dec-,$(DEC_TEST_RUNS))
+
+.PHONY: $(addprefix test-dec-,$(DEC_TEST_RUNS))
+
+test-dec: $(addprefix test-dec-,$(DEC_TEST_RUNS))
+
+test-dec-p2_hard:
 	$(call dec_run,p2_hard,2,10,1,70,--fixed --codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300)
+
+test-dec-p8_soft:
 	$(call dec_run,p8_soft,8,25,0,80,--fixed --codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100,$(call SIM_RANDOM_INIT,7,cw_dec))
+
+test-dec-p8_cap:
 	$(call dec_run,p8_cap,8,25,1,100,--fixed --codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
+
+test-dec-p2_cap:
 	$(call dec_run,p2_cap,2,10,1,100,--fixed --codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
+
+test-dec-p8_reset:
 	$(call dec_run,p8_reset,8,25,1,80,--fixed --codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
+
+test-dec-p8_overflow:
 	$(call dec_run,p8_overflow,8,25,1,100,--fixed --codewords 40 --seed 16 --channel hard --ber 1e-2 --lengths mixed --empty 1.0 --expect overflow,+stall_items=-1)
+
+test-dec-p8_short:
 	$(call dec_run,p8_short,8,25,0,80,--fixed --codewords 40 --seed 17 --channel soft --ber 2.1e-2 --lengths mixed --short 0.4 --empty 0.2 --gap 400)
+
+test-dec-p8_stall:
 	$(call dec_run,p8_stall,8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
+
+test-dec-p8_rest:
 	$(call dec_run,p8_rest,8,25,1,70,--fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7)
+
+test-dec-p8_runs:
 	$(call dec_run,p8_runs,8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none)
 
 # each run is its own target, so make -k target-dec reports all of them
