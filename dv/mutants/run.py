@@ -12,6 +12,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
@@ -56,18 +57,27 @@ def builds(work, row):
 def run_one(row):
     work, problem = prepare(row)
     if problem:
-        return row, problem
+        return row, problem, ""
     if not builds(work, row):
-        return row, "does not build"
-    try:
-        result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work,
-                                capture_output=True, text=True, timeout=TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock time-out is no kill)"
-    status = "killed" if result.returncode != 0 else "survived"
+        return row, "does not build", ""
+    start = time.time()
+    process = subprocess.Popen(["make", "--no-print-directory", row["test"]], cwd=work,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    # wait4 gives the CPU time of the test and its child processes
+    while True:
+        pid, code, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() - start > TIMEOUT:
+            process.kill()
+            os.wait4(process.pid, 0)
+            return row, "survived (wall-clock time-out is no kill)", ""
+        time.sleep(1)
+    spent = f" ({time.time() - start:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s CPU)"
+    status = "killed" if os.waitstatus_to_exitcode(code) != 0 else "survived"
     if status == "killed":
         shutil.rmtree(work, ignore_errors=True)
-    return row, status
+    return row, status, spent
 
 
 def main():
@@ -84,9 +94,9 @@ def main():
     jobs = max(1, int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 2)) // 2)
     killed = survived = broken = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, status in pool.map(run_one, rows):
+        for row, status, spent in pool.map(run_one, rows):
             print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} "
-                  f"({row['test']}): {status}", flush=True)
+                  f"({row['test']}): {status}{spent}", flush=True)
             if status == "killed":
                 killed += 1
             elif row["id"] in waived and status.startswith("survived"):
