@@ -6,12 +6,16 @@ CTL_SEED ?= 1
 # seeds beside CTL_SEED on which make test runs every control test
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
+# tests whose run on COV_SEED is made by make coverage, as for TOP_COV_TESTS
+CTL_COV_TESTS := counters shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift act25 act_mixed
 ACT_TESTS := reassign lost_delay refused teqd rate25
 ACT_LONG := mixed pool
 
+ctl_seeds = $(if $(filter $(1),$(CTL_COV_TESTS)),$(filter-out $(COV_SEED),$(CTL_MORE_SEEDS)),$(CTL_MORE_SEEDS))
+
 UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS)) $(addprefix test-act-,$(ACT_TESTS)) \
-	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
+	$(foreach test,$(CTL_TESTS),$(foreach seed,$(call ctl_seeds,$(test)),test-ctl-s$(seed)-$(test)))
 
 .PHONY: test-ctl target-ctl target-ctl-activation
 

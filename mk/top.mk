@@ -1,4 +1,14 @@
 # Top-level tests: the environment's self-test, then end-to-end runs on cw_olt
+#
+# Every run is a make target of its own, so that make test runs them side by
+# side: test-top-<test> on TOP_SEED, test-top-s<seed>-<test> on the seeds of
+# TOP_MORE_SEEDS, and test-top-<build>-<test> in the other builds. A test of
+# the default build is added to TOP_TESTS. If it is also added to
+# TOP_COV_TESTS, make coverage runs it on COV_SEED under Verilator and that
+# run stands for the simulator's run on that seed, so make test leaves it
+# out. A test for another build gets a line in its build's list. The
+# simulator compiles each run itself, because runs from a random start
+# cannot share a compile and the compile is a few seconds of each run.
 
 TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
@@ -7,8 +17,12 @@ TOP_SEED ?= 1
 TOP_MORE_SEEDS ?= 2 3
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
 	threshold hold itercap mapcap timeout closes closes_ranged overflow
+TOP_COV_TESTS := backpressure delimiter minburst itercap mapcap closes_ranged
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
+
+# the traffic run also reads the encoder's counters at its end
+TOP_TEST_traffic := enc_counters
 
 # Builds beside the default (P = 2, 16 ONUs, 128 allocation IDs, 10 Gb/s)
 TOP_P8 := -GDEC_P=8 +US_RATE=25
@@ -19,9 +33,15 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-UNIT_TESTS += test-top test-top-p8 test-top-p4 test-top-builds test-top-mixed test-top-backlog \
-	$(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
-UNIT_TESTS += test-top-usd-skip test-top-enc_counters test-top-bwa test-top-classes test-top-classes-cap
+# the seeds on which make test runs a test of the default build
+top_seeds = $(if $(filter $(1),$(TOP_COV_TESTS)),$(filter-out $(COV_SEED),$(TOP_MORE_SEEDS)),$(TOP_MORE_SEEDS))
+
+UNIT_TESTS += test-top-loop $(addprefix test-top-,$(TOP_TESTS)) \
+	$(foreach test,$(TOP_TESTS),$(foreach seed,$(call top_seeds,$(test)),test-top-s$(seed)-$(test))) \
+	$(addprefix test-top-p8-,$(TOP_P8_TESTS)) $(addprefix test-top-p4-,$(TOP_P4_TESTS)) \
+	test-top-onu256-traffic test-top-alloc2048-traffic \
+	test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-mixed test-top-backlog
+UNIT_TESTS += test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap
 
 .PHONY: test-top test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-bwa test-top-classes test-top-classes-cap \
@@ -59,12 +79,12 @@ test-top-loop:
 	@$(PYTHON) dv/top/check_codewords.py $(TOP_BUILD)/loop_cw.txt --min-ds 1800 --min-us 10
 
 test-top-%:
-	$(call top_run,$*,$*,)
+	$(call top_run,$*,$(or $(TOP_TEST_$*),$*),)
 
 # the default build's tests on the other seeds, run apart as test-top-s<seed>-<test>
 define top_seed_rule
 test-top-s$(1)-%:
-	$$(call top_run,s$(1)_$$*,$$*,,,$(1))
+	$$(call top_run,s$(1)_$$*,$$(or $$(TOP_TEST_$$*),$$*),,,$(1))
 endef
 $(foreach seed,$(TOP_MORE_SEEDS),$(eval $(call top_seed_rule,$(seed))))
 
