@@ -19,7 +19,7 @@ include $(sort $(wildcard mk/*.mk))
 all: check
 
 # what CI runs
-check: lint test elab mutants formal
+check: lint test elab mutants formal coverage
 
 test:
 	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(UNIT_TESTS)

@@ -4,21 +4,27 @@ COV_BUILD := $(BUILD)/coverage
 COV_DIR := $(CW_ROOT)/dv/coverage
 COV_VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_CXX_JOBS ?= 2
+COV_CXX_JOBS ?= $(shell nproc)
 COV_THRESHOLD ?= 90
+# The top-level runs take this seed, which make test then leaves out for them
+COV_SEED ?= 3
 
 # Testbench code is held to no lint rule here; make lint checks the RTL.
-# The C++ is split into several files even for one compile job, because one
-# file of the whole top level takes far longer to compile than its parts.
+# Variables start from random values, drawn at run time from the run's seed.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps -j $(COV_CXX_JOBS) --output-groups 6
-# Unit testbenches run for seconds, so their C++ is compiled for build time;
-# the top level keeps the default optimization, since its runs take minutes.
+	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps \
+	-j $(COV_CXX_JOBS) --output-groups 12 --x-assign unique --x-initial unique
+# Unit testbenches run for seconds, so their C++ is compiled for build time.
+# The top level keeps the default optimization where its runs spend their
+# time, and compiles its run-once code without it: the function that sets up
+# the coverage points alone took minutes at the default.
 COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_TOP_CXX := -MAKEFLAGS "OPT_SLOW=-O0"
 COV_VLT := $(COV_BUILD)/exclusions.vlt
 # every build takes every cover file; a bind to a module outside the build is ignored
 COV_COVERS := $(sort $(wildcard $(CW_ROOT)/dv/checkers/cw_*_cover.sv))
 COV_DATS :=
+COV_TIMED := $(PYTHON) $(CW_ROOT)/dv/timed.py --record
 
 .PHONY: coverage coverage-builds
 
@@ -31,11 +37,12 @@ define cov_build
 $(COV_BUILD)/$(1)/V$(2): $(COV_VLT) $(COV_COVERS)
 	@rm -rf $(COV_BUILD)/$(1) && mkdir -p $(COV_BUILD)/$(1)
 	@echo "coverage build $(1)"
-	@start=$$$$(date +%s); cd $(CW_ROOT) && $(COV_VERILATOR) $(COV_FLAGS) $(if $(filter top%,$(1)),,$(COV_QUICK_CXX)) \
+	@cd $(CW_ROOT) && $(COV_TIMED) $(COV_BUILD)/$(1)/time.txt -- \
+		$(COV_VERILATOR) $(COV_FLAGS) $(if $(filter top%,$(1)),$(COV_TOP_CXX),$(COV_QUICK_CXX)) \
 		-Mdir $(COV_BUILD)/$(1) $(COV_VLT) \
 		$(4) -F $(3) $(COV_COVERS) --top-module $(2) > $(COV_BUILD)/$(1)/build.log 2>&1 || \
 		{ grep -m 20 '%Error' $(COV_BUILD)/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
-		echo "coverage build $(1): $$$$(( $$$$(date +%s) - start )) s"
+		echo "coverage build $(1): $$$$(cat $(COV_BUILD)/$(1)/time.txt) (wall and CPU seconds)"
 coverage-builds: $(COV_BUILD)/$(1)/V$(2)
 endef
 
@@ -48,9 +55,9 @@ define cov_run
 $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 	@rm -rf $(COV_BUILD)/run/$(1) && mkdir -p $(COV_BUILD)/run/$(1) $(COV_BUILD)/dat
 	@cd $(COV_BUILD)/run/$(1) && $(if $(4),$(4),true) > prepare.log 2>&1 || { cat prepare.log; exit 1; }
-	@cd $(COV_BUILD)/run/$(1) && start=$$$$(date +%s); \
-		$(COV_BUILD)/$(2)/V$(3) +verilator+coverage+file+run.dat $(5) > run.log 2>&1; status=$$$$?; \
-		echo "coverage run $(1): $$$$(( $$$$(date +%s) - start )) s, $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
+	@cd $(COV_BUILD)/run/$(1) && $(COV_TIMED) time.txt -- \
+		$(COV_BUILD)/$(2)/V$(3) +verilator+coverage+file+run.dat +verilator+rand+reset+2 $(5) > run.log 2>&1; status=$$$$?; \
+		echo "coverage run $(1): $$$$(cat time.txt) (wall and CPU seconds), $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
 		if test $$$$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log; then \
 		  cd $(COV_BUILD)/run/$(1) && { $(if $(6),$(6),true); } > check.log 2>&1 || { cat check.log; exit 1; }; \
 		  test -s run.dat || { echo "coverage run $(1) wrote no data"; exit 1; }; \
@@ -63,25 +70,22 @@ $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 COV_DATS += $(COV_BUILD)/dat/$(1).dat
 endef
 
-# Top level: the default test build and the small reassembly buffer of the
-# backlog and alarm tests. The other builds of make test (P = 8 and 4, 256
-# ONUs, 2,048 allocation IDs) are left out to keep the run near 12 minutes;
-# the decoder at P = 8 is measured by its own testbench. The test lists come
-# from the test fragments, which are read after this one, so the runs are
-# pattern rules and the list of data files is expanded a second time.
+# Top level: the default test build, made once, whose runs pick their test
+# with +TEST. The tests come from TOP_COV_TESTS and CTL_COV_TESTS on COV_SEED,
+# which make test leaves out for them. The test fragments are read after this
+# one, so the runs are pattern rules and their list is expanded a second time.
 COV_TOP_F := $(CW_ROOT)/dv/top/tb.f -F $(CW_ROOT)/rtl/top/olt.f
 COV_TOP_SOURCES := $(wildcard $(CW_ROOT)/dv/top/*.sv $(CW_ROOT)/dv/top/tests/*.svh $(CW_ROOT)/dv/common/*.sv*)
 $(eval $(call cov_build,top,tb_top,$(COV_TOP_F),))
-$(eval $(call cov_build,top_usr1k,tb_top,$(COV_TOP_F),-GUSR_CELLS=1024))
-$(COV_BUILD)/top/Vtb_top $(COV_BUILD)/top_usr1k/Vtb_top: $(COV_TOP_SOURCES)
+$(COV_BUILD)/top/Vtb_top: $(COV_TOP_SOURCES)
 
 # Arguments: build, test, further arguments, check after the parity check
 define cov_top_recipe
 	@rm -rf $(COV_BUILD)/run/$(notdir $(basename $@)) && mkdir -p $(COV_BUILD)/run/$(notdir $(basename $@))
-	@cd $(COV_BUILD)/run/$(notdir $(basename $@)) && start=$$(date +%s); \
-		$(COV_BUILD)/$(1)/Vtb_top +verilator+coverage+file+run.dat +verilator+seed+$(TOP_SEED) \
+	@cd $(COV_BUILD)/run/$(notdir $(basename $@)) && $(COV_TIMED) time.txt -- \
+		$(COV_BUILD)/$(1)/Vtb_top +verilator+coverage+file+run.dat +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 \
 		+TEST=$(2) +DUMP=cw.txt +KEYS=keys.txt $(3) > run.log 2>&1; status=$$?; \
-		echo "coverage run $(notdir $(basename $@)): $$(( $$(date +%s) - start )) s, $$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
+		echo "coverage run $(notdir $(basename $@)) (test $(2), seed $(COV_SEED)): $$(cat time.txt) (wall and CPU seconds), $$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
 		test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log || \
 		{ grep -m 20 -E 'ERROR|FATAL|Error|error' run.log; echo "coverage run $(notdir $(basename $@)) failed"; exit 1; }
 	@cd $(COV_BUILD)/run/$(notdir $(basename $@)) && $(PYTHON) $(CW_ROOT)/dv/top/check_codewords.py cw.txt --min-ds 362 $(4)
@@ -90,7 +94,7 @@ define cov_top_recipe
 endef
 
 $(COV_BUILD)/dat/top_%.dat: $(COV_BUILD)/top/Vtb_top
-	$(call cov_top_recipe,top,$*,)
+	$(call cov_top_recipe,top,$(or $(TOP_TEST_$*),$*),)
 
 $(COV_BUILD)/dat/ctl_%.dat: $(COV_BUILD)/top/Vtb_top
 	$(call cov_top_recipe,top,ctl_$*,)
@@ -98,14 +102,8 @@ $(COV_BUILD)/dat/ctl_%.dat: $(COV_BUILD)/top/Vtb_top
 $(COV_BUILD)/dat/ctl_crypt.dat: $(COV_BUILD)/top/Vtb_top
 	$(call cov_top_recipe,top,ctl_crypt,,&& $(PYTHON) $(CW_ROOT)/dv/top/check_keystream.py keys.txt --min-ds 1000 --min-us 100)
 
-$(COV_BUILD)/dat/ctl_alarms.dat: $(COV_BUILD)/top_usr1k/Vtb_top
-	$(call cov_top_recipe,top_usr1k,ctl_alarms,)
-
-$(COV_BUILD)/dat/top_backlog.dat: $(COV_BUILD)/top_usr1k/Vtb_top
-	$(call cov_top_recipe,top_usr1k,backlog,)
-
-COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_TESTS) backlog) \
-	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_TESTS))
+COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_COV_TESTS)) \
+	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_COV_TESTS))
 
 # Unit testbenches, with the runs of their make test targets that need no other build
 $(eval $(call cov_build,aes,tb_aes,$(CW_ROOT)/dv/aes/tb_aes.f,))
@@ -197,3 +195,5 @@ coverage: $$(COV_TOP_DATS) $(COV_DATS)
 		--threshold $(COV_THRESHOLD) --summary $(COV_BUILD)/summary.txt
 	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/covers.py $(COV_BUILD)/merged.dat --root $(CW_ROOT) --waivers $(COV_DIR)/cover_waivers.txt \
 		--summary $(COV_BUILD)/covers.txt --runs $(COV_TOP_DATS) $(COV_DATS)
+	@$(PYTHON) $(CW_ROOT)/dv/timed.py --table $(COV_BUILD)/times.txt --base $(COV_BUILD) \
+		$(wildcard $(COV_BUILD)/*/time.txt $(COV_BUILD)/run/*/time.txt) && tail -n 1 $(COV_BUILD)/times.txt
