@@ -72,13 +72,13 @@ def main():
                 passed += 1
                 if target in known:
                     unexpected_pass.append(target)
-                print(f"PASS {target} ({seconds:.0f} s)", flush=True)
+                print(f"PASS {target} ({seconds:.0f} s, {cpu:.0f} s CPU)", flush=True)
             elif target in known:
                 known_failed += 1
-                print(f"KNOWN FAIL {target} ({seconds:.0f} s): {known[target]}", flush=True)
+                print(f"KNOWN FAIL {target} ({seconds:.0f} s, {cpu:.0f} s CPU): {known[target]}", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {target} ({seconds:.0f} s), last lines of {log_path}:", flush=True)
+                print(f"FAIL {target} ({seconds:.0f} s, {cpu:.0f} s CPU), last lines of {log_path}:", flush=True)
                 for line in tail(log_path, 25):
                     print("    " + line.rstrip(), flush=True)
     write_times(os.path.join(args.logs, "times.txt"), times)
