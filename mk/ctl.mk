@@ -7,7 +7,7 @@ CTL_SEED ?= 1
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
 # tests whose run on COV_SEED is made by make coverage, as for TOP_COV_TESTS
-CTL_COV_TESTS := counters shadow crypt messages reset alarm_bits
+CTL_COV_TESTS := shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift act25 act_mixed
 ACT_TESTS := reassign lost_delay refused teqd rate25
 ACT_LONG := mixed pool

@@ -17,7 +17,7 @@ TOP_SEED ?= 1
 TOP_MORE_SEEDS ?= 2 3
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
 	threshold hold itercap mapcap timeout closes closes_ranged overflow
-TOP_COV_TESTS := backpressure delimiter minburst itercap mapcap closes_ranged
+TOP_COV_TESTS := backpressure delimiter minburst mapcap
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 
