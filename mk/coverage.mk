@@ -10,10 +10,13 @@ COV_THRESHOLD ?= 90
 COV_SEED ?= 3
 
 # Testbench code is held to no lint rule here; make lint checks the RTL.
-# Variables start from random values, drawn at run time from the run's seed.
+# A bind to a signal that the RTL no longer has must stop the build, because
+# Verilator would make it an undriven net, which reads 0 or, from the random
+# reset, a constant 1, so a cover point could read as hit. Variables start
+# from random values, drawn at run time from the run's seed.
 COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-WIDTH --timescale 1ns/1ps \
-	-j $(COV_CXX_JOBS) --output-groups 12 --x-assign unique --x-initial unique
+	-Werror-IMPLICIT -j $(COV_CXX_JOBS) --output-groups 12 --x-assign unique --x-initial unique
 # Unit testbenches run for seconds, so their C++ is compiled for build time.
 # The top level keeps the default optimization where its runs spend their
 # time, and compiles its run-once code without it: the function that sets up
@@ -175,6 +178,9 @@ $(foreach seed,1 2 3 4,$(eval $(call cov_run,usa_$(seed),usa,tb_usa,,+verilator+
 
 $(eval $(call cov_build,usd,tb_usd,$(CW_ROOT)/dv/usd/usd.f,))
 $(foreach seed,1 2 3,$(eval $(call cov_run,usd_$(seed),usd,tb_usd,,+verilator+seed+$(seed) +seed=$(seed),)))
+
+$(eval $(call cov_build,ram,tb_ram,$(CW_ROOT)/dv/ram/tb_ram.f,))
+$(eval $(call cov_run,ram,ram,tb_ram,,+verilator+seed+1,))
 
 $(eval $(call cov_build,common,tb_common,$(CW_ROOT)/dv/lib/tb_common.f,))
 $(eval $(call cov_run,common,common,tb_common,$(PYTHON) $(CW_ROOT)/dv/lib/hec_vectors.py hec.txt 3000 11,+verilator+seed+1 +hec=hec.txt,))
