@@ -1112,8 +1112,9 @@ optimization, because the function that registers its coverage points (about
 40,000 lines) alone took minutes to compile at the default. Every run starts
 from Verilator's random reset (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with the run's seed, as the simulator's runs start
-from their two-state random state. Every build, every run and the whole
-target are timed in wall and CPU seconds, in ``build/coverage/times.txt``.
+from their two-state random state. Every build and every run is timed in
+wall and CPU seconds, and ``build/coverage/times.txt`` lists them with their
+sum.
 
 The top level runs a chosen list of the default build's tests, on seed 3
 (``COV_SEED``): ``TOP_COV_TESTS`` in ``mk/top.mk`` and ``CTL_COV_TESTS`` in
@@ -1181,8 +1182,9 @@ were split (for example ``rng_n_state_we``, now a port of a submodule driven
 by ``rng_n_bits[28]``). Verilator made them undriven nets, so their points
 read 0, or hit on every cycle where the random reset set the net to 1. The
 builds now stop on such a bind (``-Werror-IMPLICIT``), so ``make coverage``
-fails at the ``tb_rng``, ``tb_bwa``, ``tb_bwa_small`` and ``tb_top`` builds until the two cover
-modules are bound again. The figures above were measured before that flag.
+fails at the ``tb_rng``, ``tb_bwa``, ``tb_bwa_small`` and ``tb_top`` builds
+until the two cover modules are bound again. The figures above were measured
+before that flag.
 
 Not yet covered
 ---------------
