@@ -1165,11 +1165,12 @@ then reports the miss and fails only if the unit falls below that figure.
 The figures of this release come from the runs of the list above, made in
 stages under the settings of the target (seed 3 at the top level, random
 reset everywhere) and merged as the target merges them. Every run passed but
-``ram``, and every unit but ``common`` is above 90% of its lines and branches,
-the lowest being the deframer's branches at 94.5%. The RAM wrappers of
+``ram`` (``ctl_alarm_bits`` by its log and dump checks, as its make job was
+stopped before it ended), and every unit but ``common`` is above 90% of its lines and branches,
+the lowest being the deframer's branches at 94.8%. The RAM wrappers of
 ``common`` are reached only by ``tb_ram``, whose run stops under Verilator
 (``coverage-ram`` in ``dv/known_failures.txt``), so ``common`` stands at 69.4%
-of its lines and 50.1% of its branches and is listed in
+of its lines and 50.4% of its branches and is listed in
 ``dv/coverage/known_misses.txt``, as is the RTL's whole branch figure (81.3%),
 which the wrappers pull down. The queue manager's ``share`` run still fails
 under Verilator (``coverage-dsq_share``). The figures per unit are in
