@@ -6,14 +6,18 @@ CTL_SEED ?= 1
 # seeds beside CTL_SEED on which make test runs every control test
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
+# control tests that make coverage runs on COV_SEED
+CTL_COV_TESTS := shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift act25 act_mixed cpu_wait
 ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full
 ACT_LONG := mixed pool lost_pool quiet_behind delay_late
 # control tests that make test runs on CTL_SEED alone
 CTL_ONCE := bcast_full ds_enable quiet_meet
 
+ctl_seeds = $(CTL_MORE_SEEDS)
+
 UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS) $(CTL_ONCE)) $(addprefix test-act-,$(ACT_TESTS)) \
-	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
+	$(foreach test,$(CTL_TESTS),$(foreach seed,$(call ctl_seeds,$(test)),test-ctl-s$(seed)-$(test)))
 
 .PHONY: test-ctl target-ctl target-ctl-activation
 
