@@ -79,12 +79,12 @@ endmodule
 bind cw_rng_ctl cw_rng_cover u_rng_cover (
     .clk        (clk),
     .rst_n      (rst_n),
-    .write_state(rng_n_state_we),
+    .write_state(rng_n_bits[28]),
     .old_state  (rng_job_state),
     .new_state  (rng_n_state),
-    .corrected  (rng_n_corrected),
-    .stopped    (rng_n_stopped),
-    .burst_lost (rng_n_lob)
+    .corrected  (rng_n_bits[5]),
+    .stopped    (rng_n_bits[4]),
+    .burst_lost (rng_n_bits[3])
 );
 
 // Ranging cover points: discovery responses that meet a held or known ID, and
