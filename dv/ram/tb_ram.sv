@@ -37,10 +37,13 @@ module tb_ram_1r1w_case #(
       .ram_wdata(ram_wdata)
   );
 
+  // Fill a variable 32 bits wider than the word, so that no part-select runs
+  // past its top. Verilator leaves the bits of such a select above the word
+  // set, and they spill into the next word of a packed macro row.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int k = 0; k < WIDTH; k += 32) word[k+:32] = $urandom();
-    return word;
+    logic [WIDTH+31:0] bits;
+    for (int k = 0; k < WIDTH; k += 32) bits[k+:32] = $urandom();
+    return bits[WIDTH-1:0];
   endfunction
 
   initial begin
@@ -116,10 +119,13 @@ module tb_ram_sp_case #(
       .ram_rdata(ram_rdata)
   );
 
+  // Fill a variable 32 bits wider than the word, so that no part-select runs
+  // past its top. Verilator leaves the bits of such a select above the word
+  // set, and they spill into the next word of a packed macro row.
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    for (int k = 0; k < WIDTH; k += 32) word[k+:32] = $urandom();
-    return word;
+    logic [WIDTH+31:0] bits;
+    for (int k = 0; k < WIDTH; k += 32) bits[k+:32] = $urandom();
+    return bits[WIDTH-1:0];
   endfunction
 
   initial begin
