@@ -1723,14 +1723,18 @@ reset everywhere) and merged as the target merges them. Every run passed but
 ``ram`` (``ctl_alarm_bits`` by its log and dump checks, as its make job was
 stopped before it ended), and every unit but ``common`` is above 90% of its lines and branches,
 the lowest being the deframer's branches at 94.8%. The RAM wrappers of
-``common`` are reached only by ``tb_ram``, whose run stops under Verilator
-(``coverage-ram`` in ``dv/known_failures.txt``), so ``common`` stands at 69.4%
+``common`` are reached only by ``tb_ram``, whose run stopped under Verilator
+in those runs, so ``common`` stands at 69.4%
 of its lines and 50.4% of its branches and is listed in
 ``dv/coverage/known_misses.txt``, as is the RTL's whole branch figure (81.3%),
-which the wrappers pull down. The queue manager's ``share`` run still fails
-under Verilator (``coverage-dsq_share``). The figures per unit are in
-*Measured results* of the README. The uncovered lines and branches can be
-read in ``build/coverage/annotated``.
+which the wrappers pull down. The ``tb_ram`` run stopped because its random
+words were written through a part-select that ran past the top of the word.
+Verilator kept the bits above the word, and in a packed macro row they spilled
+into the next word. The testbench now fills a wider variable and keeps its low
+bits, and the run passes, but the figures were not measured again. The queue
+manager's ``share`` run still fails under Verilator (``coverage-dsq_share``).
+The figures per unit are in *Measured results* of the README. The uncovered
+lines and branches can be read in ``build/coverage/annotated``.
 
 The cover points of the allocator's class engine and of the ranging
 controller are bound to signals that the RTL no longer has since those units
