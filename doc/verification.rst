@@ -232,12 +232,10 @@ also runs every test of this table on seeds 2 and 3 (``TOP_MORE_SEEDS``), each
 run a target of its own (``test-top-s2-<test>``), so that the runs go side by
 side. The default build is P = 2, 16 ONUs and 128 allocation IDs.
 
-Seed 3 of the tests in ``TOP_COV_TESTS`` runs in ``make coverage`` instead
-(see *Coverage*), under Verilator from its random reset, with the same
-testbench, every check of the test and the parity check of its dump, so
-``make test`` leaves those runs out and ``make check`` still runs each test
-on three seeds. Note that the two simulators draw different stimulus from one
-seed, so the third seed is a third draw, not the simulator's seed 3.
+``make coverage`` runs the tests in ``TOP_COV_TESTS`` once more, on seed 3
+under Verilator from its random reset (see *Coverage*). Note that the two
+simulators draw different stimulus from one seed, so that run is a fourth
+draw, not the simulator's seed 3.
 
 ================= =============================================================
 Test              Stimulus and checks
@@ -1649,7 +1647,9 @@ Coverage
 Verilator with line, branch and user coverage (``--coverage-line`` and
 ``--coverage-user``), runs tests in them, merges the data with
 ``verilator_coverage`` and sums it per unit with ``dv/coverage/report.py``. It
-is part of ``make check``. The testbenches are the same as in the simulator,
+is not part of ``make check`` in this release, because with it the sum of the
+job times of ``make check`` goes past what CI can spend on two cores (see the
+README). The testbenches are the same as in the simulator,
 with the cover modules of ``dv/checkers`` bound in. Only files under ``rtl/``
 count, and a unit is the directory below it. Every unit, and the RTL as a
 whole, must reach 90% of its lines and 90% of its branches. A branch is each
@@ -1675,8 +1675,7 @@ The top level runs a chosen list of the default build's tests, on seed 3
 (``COV_SEED``): ``TOP_COV_TESTS`` in ``mk/top.mk`` and ``CTL_COV_TESTS`` in
 ``mk/ctl.mk``. A run under Verilator costs about five times its run in the
 simulator, so the list holds the tests that reach cover points that no unit
-testbench reaches, and each such run is also the test's third seed (see
-*Tests*). The unit testbenches carry most of each unit's lines and branches.
+testbench reaches, and the port reset tests. The unit testbenches carry most of each unit's lines and branches.
 
 ================================== ===========================================
 Build                              Runs

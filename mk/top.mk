@@ -4,9 +4,8 @@
 # side: test-top-<test> on TOP_SEED, test-top-s<seed>-<test> on the seeds of
 # TOP_MORE_SEEDS, and test-top-<build>-<test> in the other builds. A test of
 # the default build is added to TOP_TESTS. If it is also added to
-# TOP_COV_TESTS, make coverage runs it on COV_SEED under Verilator and that
-# run stands for the simulator's run on that seed, so make test leaves it
-# out. A test for another build gets a line in its build's list. The
+# TOP_COV_TESTS, make coverage runs it once more on COV_SEED under Verilator.
+# A test for another build gets a line in its build's list. The
 # simulator compiles each run itself, because runs from a random start
 # cannot share a compile and the compile is a few seconds of each run.
 
@@ -33,7 +32,8 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-# the seeds on which make test runs a test of the default build
+# the seeds on which make test runs a test of the default build; while make
+# coverage is outside make check, every test keeps every seed
 top_seeds = $(TOP_MORE_SEEDS)
 
 UNIT_TESTS += test-top-loop $(addprefix test-top-,$(TOP_TESTS)) \
