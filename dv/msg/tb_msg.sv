@@ -1287,28 +1287,32 @@ module tb_msg #(
   endtask
 
 
-  // CPU transfers leave MSG_KEPT_SLOTS (16) slots to ranging: with no sweep
-  // running, the CPU fills the pool to 16 free slots and is refused there,
-  // while a ranging delay still finds a slot
-  task automatic test_kept_slots();
-    logic [31:0] value;
-    int offered;
-    reset_dut();
-    cfg_write(REG_QUEUE_DEPTH, 15);
-    sync_off = 1'b1;
-    repeat (2 * FRAME) @(posedge clk);
-    offered = 0;
+  // CPU messages until the pool is down to its 16 kept slots, unicast to
+  // every ONU but the last, then broadcasts
+  task automatic fill_pool_to_kept();
+    int offered = 0;
     for (int n = 0; n < ONU_COUNT - 1 && offered < 256 - 16; n++) begin
       for (int m = 0; m < 15 && offered < 256 - 16; m++) begin
         cpu_send(n);
         offered++;
       end
     end
-    // broadcasts too, until the pool's last 16 slots are reached
     while (offered < 256 - 16) begin
       cpu_send(8'hff);
       offered++;
     end
+  endtask
+
+  // CPU transfers leave MSG_KEPT_SLOTS (16) slots to ranging: with no sweep
+  // running, the CPU fills the pool to 16 free slots and is refused there,
+  // while a ranging delay still finds a slot
+  task automatic test_kept_slots();
+    logic [31:0] value;
+    reset_dut();
+    cfg_write(REG_QUEUE_DEPTH, 15);
+    sync_off = 1'b1;
+    repeat (2 * FRAME) @(posedge clk);
+    fill_pool_to_kept();
     repeat (50) @(posedge clk);
     cfg_read(REG_FREE_SLOTS, value);
     check(value == 16, $sformatf("FREE_SLOTS %0d after 240 CPU messages", value));
@@ -1360,7 +1364,6 @@ module tb_msg #(
   // open: a CPU transfer in that state is taken at once and refused
   task automatic test_ranging_wait_open();
     logic [31:0] value;
-    int offered;
     int open_cycles;
     bit waiting;
     bit cpu_done;
@@ -1368,17 +1371,7 @@ module tb_msg #(
     cfg_write(REG_QUEUE_DEPTH, 15);
     sync_off = 1'b1;
     repeat (2 * FRAME) @(posedge clk);
-    offered = 0;
-    for (int n = 0; n < ONU_COUNT - 1 && offered < 256 - 16; n++) begin
-      for (int m = 0; m < 15 && offered < 256 - 16; m++) begin
-        cpu_send(n);
-        offered++;
-      end
-    end
-    while (offered < 256 - 16) begin
-      cpu_send(8'hff);
-      offered++;
-    end
+    fill_pool_to_kept();
     for (int n = 0; n < 16; n++) rng_send(n % ONU_COUNT, 8'h43, 96'd0);
     repeat (50) @(posedge clk);
     cfg_read(REG_FREE_SLOTS, value);
