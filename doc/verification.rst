@@ -298,7 +298,8 @@ Test              Stimulus and checks
                   decode, which one is short and how many a rest token
                   stands for. TIMED_OUT, CUT_SHORT and CLOSED_CW must match
                   it, LOSS per allocation exactly and SKIPPED_BYTES within
-                  the garbage a short codeword can add, every frame with a
+                  the garbage a short codeword can add (for bursts still
+                  settling, see below), every frame with a
                   byte in a short or lost codeword (or skipped after lost
                   lanes) must leave errored or not at all and every other
                   frame good, FRAGS_DISCARDED per port ID must fall in the
@@ -319,6 +320,13 @@ Test              Stimulus and checks
                   checked as in ``closes``, and the decoder overflow alarm
                   must be set
 ================= =============================================================
+
+Bursts go on arriving while the deframer's LOSS and SKIPPED_BYTES are read,
+and the deframer counts an allocation only at its end, the allocations that
+a skip passes over a little later still. So the model counts a burst for sure
+once 8,000 cycles have passed since its end (taken as bits / 16 cycles after
+its arrival), and only as a possibility once it began to arrive before the
+read ended.
 
 Every test but ``overflow`` also reads the decoder's counters: CODEWORDS must
 match the codewords of the bursts found, UNCORRECTABLE the codewords the

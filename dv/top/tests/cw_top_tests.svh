@@ -1341,42 +1341,70 @@ class cw_loss_test extends cw_top_test;
   endtask
 
   // Every allocation that meets a lost or uncorrectable codeword counts
-  // once. Skipped bytes run from the first lost lane to the allocation's end;
-  // garbage headers in an uncorrectable codeword can only add to them.
+  // once, at the allocation's end. Skipped bytes run from the first lost lane
+  // to the allocation's end; garbage headers in an uncorrectable codeword can
+  // only add to them. Bursts go on arriving while the counters are read, and
+  // a burst is counted only after the decoder, the walk and the count of its
+  // skipped records have passed it. So a burst must have counted once it
+  // ended 8,000 cycles before the read, may have counted once it began to
+  // arrive, and cannot have counted before that.
   task check_allocations();
-    int loss[int];
-    longint skipped_min[int];
-    longint skipped_max[int];
-    bit [31:0] value;
-    bit slverr;
-    foreach (env.grants[i]) begin
-      loss[env.grants[i].alloc] = 0;
-      skipped_min[env.grants[i].alloc] = 0;
-      skipped_max[env.grants[i].alloc] = 0;
-    end
+    bit known[int];
+    longint unsigned arrival[int][$];
+    longint unsigned settled[int][$];
+    longint skipped_low[int][$];
+    longint skipped_high[int][$];
+    int in_flight = 0;
+    longint unsigned first_read = env.cycle;
+    bit [31:0] loss, skipped;
+    bit loss_error, skipped_error;
+    foreach (env.grants[i]) known[env.grants[i].alloc] = 1;
     foreach (env.rx.burst_record[i]) begin
       cw_line_burst burst = env.rx.burst_record[i];
+      longint unsigned arrived = env.rx.burst_arrival[i];
+      longint unsigned done = arrived + burst.bits / 16 + 8000;
       if (!burst.any_loss()) continue;
+      if (done >= first_read) in_flight++;
       foreach (burst.report_allocs[g]) begin
         int alloc = burst.report_allocs[g];
         int payload = burst.alloc_start[g] + 8;
         int lost = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwLost);
         int bad = burst.first_at(burst.alloc_start[g], burst.alloc_end[g], burst.CwShort);
         if (bad < 0) continue;
-        loss[alloc]++;
-        if (lost >= 0) skipped_min[alloc] += burst.alloc_end[g] - (lost > payload ? lost : payload);
-        skipped_max[alloc] += burst.alloc_end[g] - (bad > payload ? bad : payload);
+        known[alloc] = 1;
+        arrival[alloc].push_back(arrived);
+        settled[alloc].push_back(done);
+        skipped_low[alloc].push_back(
+            lost >= 0 ? burst.alloc_end[g] - (lost > payload ? lost : payload) : 0);
+        skipped_high[alloc].push_back(burst.alloc_end[g] - (bad > payload ? bad : payload));
       end
     end
-    foreach (loss[alloc]) begin
-      env.regs.read(CW_UNIT_USD, 20'h20000 + 8 * alloc, value, slverr);
-      env.check(!slverr && value[15:0] == loss[alloc], $sformatf(
-                "deframer LOSS of allocation %0d is %0d, the model has %0d", alloc, value[15:0],
-                loss[alloc]));
-      env.regs.read(CW_UNIT_USD, 20'h20004 + 8 * alloc, value, slverr);
-      env.check(!slverr && value >= skipped_min[alloc] && value <= skipped_max[alloc], $sformatf(
-                "deframer SKIPPED_BYTES of allocation %0d is %0d, the model has %0d to %0d", alloc,
-                value, skipped_min[alloc], skipped_max[alloc]));
+    if (in_flight != 0)
+      $display("upstream: %0d bursts with lost lanes not yet settled at cycle %0d", in_flight,
+               first_read);
+    foreach (known[alloc]) begin
+      longint unsigned read_start = env.cycle;
+      int loss_min = 0, loss_max = 0;
+      longint skipped_min = 0, skipped_max = 0;
+      env.regs.read(CW_UNIT_USD, 20'h20000 + 8 * alloc, loss, loss_error);
+      env.regs.read(CW_UNIT_USD, 20'h20004 + 8 * alloc, skipped, skipped_error);
+      if (arrival.exists(alloc))
+        foreach (arrival[alloc][k]) begin
+          if (settled[alloc][k] < read_start) begin
+            loss_min++;
+            skipped_min += skipped_low[alloc][k];
+          end
+          if (arrival[alloc][k] < env.cycle) begin
+            loss_max++;
+            skipped_max += skipped_high[alloc][k];
+          end
+        end
+      env.check(!loss_error && loss[15:0] >= loss_min && loss[15:0] <= loss_max, $sformatf(
+                "deframer LOSS of allocation %0d is %0d, the model has %0d to %0d", alloc,
+                loss[15:0], loss_min, loss_max));
+      env.check(!skipped_error && skipped >= skipped_min && skipped <= skipped_max, $sformatf(
+                "deframer SKIPPED_BYTES of allocation %0d is %0d, the model has %0d to %0d",
+                alloc, skipped, skipped_min, skipped_max));
     end
   endtask
 
