@@ -971,8 +971,8 @@ the deframer's record table and of the decoder's dropped items.
        unmarked frames and the skip checker's read check); ``make
        test-top-usd-move`` (a commit moves an allocation ID while the cut
        burst's records are counted: fails on the per-ONU hold with a frame
-       errored that lost nothing; on the merged tree a listed known failure,
-       on a LOSS count one short for the cut burst's size-0 allocations)
+       errored that lost nothing, and fails when the walk never waits at
+       the moved allocation)
    * - R63
      - *Decoded stream*, dropped item. A dropped item keeps only the newest
        arrival's tag, so a missing burst's token merged into a run loses its

@@ -422,7 +422,10 @@ Target                 Runs
                        frame. Both owners fill allocation 1900 from one
                        queue. LOSS, SKIPPED_BYTES and the port counters must
                        match the model, with every frame once and in order
-                       or errored
+                       or errored, and the walk must hold at allocation 1900
+                       in a burst of ONU 1 until the engine has written row
+                       1900 at least once. Seeds 1, 2 and 3 each run in
+                       ``make test``
 ====================== ========================================================
 
 Port reset tests

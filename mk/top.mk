@@ -41,7 +41,7 @@ UNIT_TESTS += test-top-loop $(addprefix test-top-,$(TOP_TESTS)) \
 	$(addprefix test-top-p8-,$(TOP_P8_TESTS)) $(addprefix test-top-p4-,$(TOP_P4_TESTS)) \
 	test-top-onu256-traffic test-top-alloc2048-traffic \
 	test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-mixed test-top-backlog
-UNIT_TESTS += test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap
+UNIT_TESTS += test-top-usd-skip test-top-usd-move test-top-s2-usd-move test-top-s3-usd-move test-top-bwa test-top-classes test-top-classes-cap
 # Resets in mid-transfer on each port, pad bytes at 25 Gb/s, a TC frame that
 # ends 8 bytes after a whole frame, and an ONU disabled while lost
 TOP_PORT_TESTS := port_reset_ds port_reset_us port_reset_cpu_in port_reset_cpu_out port_reset_apb \
@@ -52,7 +52,7 @@ TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch 
 UNIT_TESTS += $(TOP_USA_TESTS)
 
 .PHONY: test-top test-top-ports test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
-	test-top-backlog test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
+	test-top-backlog test-top-usd-skip test-top-usd-move test-top-s2-usd-move test-top-s3-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -145,9 +145,17 @@ test-top-usd-skip:
 # window, and delimiters with MISMATCH and MISMATCH + 1 errors, at both rates
 test-top-usa: $(TOP_USA_TESTS)
 
-# An allocation ID moved to another ONU while its skipped records are counted
+# An allocation ID moved to another ONU while its skipped records are counted,
+# on three seeds because the race hangs on the decoder's latency
+TOP_USD_MOVE := $(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=2000000
 test-top-usd-move:
-	$(call top_run,usd_move,usd_move,$(TOP_ALLOC2048) -GDEC_P=8 +WATCHDOG=2000000)
+	$(call top_run,usd_move,usd_move,$(TOP_USD_MOVE))
+
+test-top-s2-usd-move:
+	$(call top_run,s2_usd_move,usd_move,$(TOP_USD_MOVE),,2)
+
+test-top-s3-usd-move:
+	$(call top_run,s3_usd_move,usd_move,$(TOP_USD_MOVE),,3)
 
 # A backlog drained once while reports and grants cross, at Teqd 3, by a
 # 10 Gb/s and by a 25 Gb/s ONU

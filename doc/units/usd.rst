@@ -659,8 +659,11 @@ shadow-table commit at the top level (see the verification plan). At the
 top the line time that follows a cut burst usually lets the engine finish
 before the next burst arrives, so the test places the cut burst last in the
 frame and holds the decoder with three uncorrectable codewords just ahead of
-it. The count then runs past the new owner's first burst, and the walk
-waited 575 cycles for it in the run recorded here. The RTL of commit
+it. The count then runs past the new owner's first burst. The test counts
+the bursts of ONU 1 in which the walk holds at allocation 1900 while the
+engine has still to write row 1900, and fails when there is none, so a shift
+of the stimulus cannot turn the test into a silent pass. It runs on seeds 1,
+2 and 3, and on each the walk held once, for 570 cycles. The RTL of commit
 ``5ec7205`` waited 0 cycles there and failed the test: a frame that started
 in the new owner's burst took the loss count before the engine raised it,
 and left errored although it lost nothing.

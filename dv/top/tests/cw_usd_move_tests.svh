@@ -35,6 +35,9 @@ class cw_usd_move_test extends cw_loss_test;
   cw_onu noisy;
   cw_onu old_owner;
   cw_grant_setup moved;
+  int races = 0;
+  longint unsigned hold_min = 0;
+  longint unsigned hold_max = 0;
 
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
@@ -130,9 +133,38 @@ class cw_usd_move_test extends cw_loss_test;
     end
   endfunction
 
+  // The race itself: the walk holds at the header of allocation 1900 in a
+  // burst of ONU 1 while the count of skipped records has still to write row
+  // 1900. Each such write ends one race, and the test fails without one.
+  task watch_race();
+    longint unsigned hold = 0;
+    forever begin
+      @(posedge env.ds_vif.clk);
+      if (tb_top.u_olt.u_usd.u_parse.u_walk.mode === tb_top.u_olt.u_usd.u_parse.u_walk.USD_MODE_RUN
+          && tb_top.u_olt.u_usd.u_parse.u_walk.bst_active === 1'b1
+          && tb_top.u_olt.u_usd.u_parse.u_walk.bst_recs_done === 1'b0
+          && tb_top.u_olt.u_usd.u_parse.u_walk.item === tb_top.u_olt.u_usd.u_parse.u_walk.USD_ITEM_AH
+          && tb_top.u_olt.u_usd.u_parse.u_walk.bst_onu == new_owner.onu_id
+          && tb_top.u_olt.u_usd.u_parse.u_walk.bwa_rec_valid === 1'b1
+          && tb_top.u_olt.u_usd.u_parse.u_walk.rec_alloc == MovedAlloc
+          && tb_top.u_olt.u_usd.u_parse.u_walk.rec_pending === 1'b1) begin
+        hold++;
+        if (tb_top.u_olt.u_usd.u_parse.u_loss.lost_write === 1'b1
+            && tb_top.u_olt.u_usd.u_parse.u_loss.lost_s2_addr == MovedAlloc) begin
+          races++;
+          if (races == 1 || hold < hold_min) hold_min = hold;
+          if (hold > hold_max) hold_max = hold;
+        end
+      end else hold = 0;
+    end
+  endtask
+
   virtual task body();
     queue_ds_traffic(ds_frames);
     queue_moved_traffic(24);
+    fork
+      watch_race();
+    join_none
     wait_frames(move_frame);
 
     // One queue for both owners, so frames go on where ONU 4 stopped. The
@@ -165,6 +197,11 @@ class cw_usd_move_test extends cw_loss_test;
              usd_count_wait);
     env.check(cut >= 3, $sformatf("only %0d bursts of ONU 4 lost codewords", cut));
     env.check(moved_bursts > 0, "allocation 1900 never reached ONU 1");
+    $display(
+        "upstream: the walk held at allocation %0d in %0d bursts of ONU 1 until its skipped record was counted (%0d to %0d cycles)",
+        MovedAlloc, races, hold_min, hold_max);
+    env.check(races > 0, $sformatf(
+              "the walk never held at allocation %0d for a skipped record of ONU 4", MovedAlloc));
 
     // The loss model follows closed windows only, so the codewords made
     // uncorrectable here are marked in it before the loss counts are checked.
