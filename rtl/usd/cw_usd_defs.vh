@@ -45,6 +45,10 @@ localparam USD_LANES_PER_CELL = 8;
 localparam USD_SWEEP_GAP = 8;
 localparam USD_SWEEP_FORCE = 128;
 
+// walk state that the step over lost lanes reads and replaces (five lane
+// counts, an allocation ID, the item, the encapsulation state and six flags)
+localparam USD_STEP_W = 5 * USD_LANE_CNT_W + CW_ALLOC_W + 3 + 2 + 6;
+
 // register map (byte offsets inside unit 6)
 localparam [19:0] USD_REG_AGE_LIMIT = 20'h00000;
 localparam [19:0] USD_REG_FREE_CELLS = 20'h00004;

@@ -242,20 +242,7 @@ module cw_usd_walk #(
   wire lost_tok_ready;
   wire lost_bh_bad;
   wire lost_cut;
-  wire [2:0] lost_item_n;
-  wire [USD_LANE_CNT_W-1:0] lost_item_left_n;
-  wire lost_recs_done_n;
-  wire [USD_LANE_CNT_W-1:0] lost_bst_left_n;
-  wire [USD_LANE_CNT_W-1:0] lost_bst_lane_n;
-  wire lost_bst_ending_n;
-  wire lost_busy_next;
-  wire [USD_LANE_CNT_W-1:0] lost_left_next;
-  wire lost_alloc_active_n;
-  wire [CW_ALLOC_W-1:0] lost_alloc_id_n;
-  wire lost_alloc_lost_n;
-  wire lost_alloc_hit_n;
-  wire [USD_LANE_CNT_W-1:0] lost_skip_lanes_n;
-  wire [1:0] lost_enc_n;
+  wire [USD_STEP_W-1:0] lost_state_n;
   wire lost_zero_end;
 
   wire                        frag_ok = eh_len <= CW_FRAME_MAX_BYTES[CW_FRAME_LEN_W-1:0] &&
@@ -313,20 +300,7 @@ module cw_usd_walk #(
       .step_tok_ready     (lost_tok_ready),
       .step_bh_bad        (lost_bh_bad),
       .step_cut           (lost_cut),
-      .item_n             (lost_item_n),
-      .item_left_n        (lost_item_left_n),
-      .bst_recs_done_n    (lost_recs_done_n),
-      .bst_left_n         (lost_bst_left_n),
-      .bst_lane_n         (lost_bst_lane_n),
-      .bst_ending_n       (lost_bst_ending_n),
-      .lost_busy_n        (lost_busy_next),
-      .lost_left_n        (lost_left_next),
-      .alloc_active_n     (lost_alloc_active_n),
-      .alloc_id_n         (lost_alloc_id_n),
-      .alloc_lost_n       (lost_alloc_lost_n),
-      .alloc_hit_n        (lost_alloc_hit_n),
-      .skip_lanes_n       (lost_skip_lanes_n),
-      .enc_n              (lost_enc_n),
+      .state_n            (lost_state_n),
       .zero_end_n         (lost_zero_end)
   );
 
@@ -453,20 +427,9 @@ module cw_usd_walk #(
         ev_kind_n = USD_EV_CUT;
         ev_fin_n  = 1'b1;
       end
-      item_n = lost_item_n;
-      item_left_n = lost_item_left_n;
-      bst_recs_done_n = lost_recs_done_n;
-      bst_left_n = lost_bst_left_n;
-      bst_lane_n = lost_bst_lane_n;
-      bst_ending_n = lost_bst_ending_n;
-      lost_busy_n = lost_busy_next;
-      lost_left_n = lost_left_next;
-      alloc_active_n = lost_alloc_active_n;
-      alloc_id_n = lost_alloc_id_n;
-      alloc_lost_n = lost_alloc_lost_n;
-      alloc_hit_n = lost_alloc_hit_n;
-      skip_lanes_n = lost_skip_lanes_n;
-      enc_n = lost_enc_n;
+      {item_n, item_left_n, bst_recs_done_n, bst_left_n, bst_lane_n, bst_ending_n, lost_busy_n,
+          lost_left_n, alloc_active_n, alloc_id_n, alloc_lost_n, alloc_hit_n, skip_lanes_n,
+          enc_n} = lost_state_n;
       zero_end_n = lost_zero_end;
 
       // end of a burst: drain its remaining records

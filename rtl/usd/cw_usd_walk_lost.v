@@ -2,7 +2,8 @@
 // structure, or as much of an allocation's payload as is lost, and an
 // allocation header of lost lanes that run to the burst's end becomes a skip
 // of every remaining record of the burst. The walk applies the step only
-// while lanes are lost and the result is not a stall.
+// while lanes are lost and the result is not a stall, and takes the next walk
+// state from one bus, packed in the order of the concatenation below.
 module cw_usd_walk_lost (
     item,
     item_left,
@@ -37,20 +38,7 @@ module cw_usd_walk_lost (
     step_tok_ready,
     step_bh_bad,
     step_cut,
-    item_n,
-    item_left_n,
-    bst_recs_done_n,
-    bst_left_n,
-    bst_lane_n,
-    bst_ending_n,
-    lost_busy_n,
-    lost_left_n,
-    alloc_active_n,
-    alloc_id_n,
-    alloc_lost_n,
-    alloc_hit_n,
-    skip_lanes_n,
-    enc_n,
+    state_n,
     zero_end_n
 );
 
@@ -95,23 +83,20 @@ module cw_usd_walk_lost (
   output reg step_tok_ready;
   output reg step_bh_bad;
   output reg step_cut;
-  output reg [2:0] item_n;
-  output reg [USD_LANE_CNT_W-1:0] item_left_n;
-  output reg bst_recs_done_n;
-  output reg [USD_LANE_CNT_W-1:0] bst_left_n;
-  output reg [USD_LANE_CNT_W-1:0] bst_lane_n;
-  output reg bst_ending_n;
-  output reg lost_busy_n;
-  output reg [USD_LANE_CNT_W-1:0] lost_left_n;
-  output reg alloc_active_n;
-  output reg [CW_ALLOC_W-1:0] alloc_id_n;
-  output reg alloc_lost_n;
-  output reg alloc_hit_n;
-  output reg [USD_LANE_CNT_W-1:0] skip_lanes_n;
-  output reg [1:0] enc_n;
+  output wire [USD_STEP_W-1:0] state_n;
   output reg zero_end_n;
 
+  // next state, by width
+  reg [2:0] item_n;
+  reg [1:0] enc_n;
+  reg [CW_ALLOC_W-1:0] alloc_id_n;
+  reg [USD_LANE_CNT_W-1:0] item_left_n, bst_left_n, bst_lane_n, lost_left_n, skip_lanes_n;
+  reg bst_recs_done_n, bst_ending_n, lost_busy_n, alloc_active_n, alloc_lost_n, alloc_hit_n;
   reg [USD_LANE_CNT_W-1:0] chunk;
+
+  assign state_n = {item_n, item_left_n, bst_recs_done_n, bst_left_n, bst_lane_n, bst_ending_n,
+      lost_busy_n, lost_left_n, alloc_active_n, alloc_id_n, alloc_lost_n, alloc_hit_n,
+      skip_lanes_n, enc_n};
 
   // lost lanes that run to the end of the burst
   wire lost_to_end = bst_ending || lost_end;
