@@ -536,3 +536,52 @@ bind cw_dec_out cw_dec_out_checker u_dec_out_checker (
     .dec_out_tag    (dec_out_tag),
     .dec_out_result (dec_out_result)
 );
+
+// Syndrome check of a forced codeword: it has the entry's RAMs to itself, runs
+// for exactly seven rows of reads, and never starts while one is under way
+module cw_dec_check_checker #(
+    parameter int DEC_P = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic check_start,
+    input logic check_read,
+    input logic check_done,
+    input logic col_read
+);
+
+  localparam int Reads = 7 * 32 / DEC_P;
+
+  int running;
+
+  always @(posedge clk) begin
+    if (!rst_n) running <= 0;
+    else if (check_start) running <= 1;
+    else if (check_done) running <= 0;
+  end
+
+  check_owns_ram :
+  assert property (@(posedge clk) disable iff (!rst_n) !(check_read && col_read))
+  else $error("syndrome check read and emitter column read in one cycle");
+
+  check_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> running == 0)
+  else $error("syndrome check started while another runs");
+
+  check_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |=> check_read [* Reads] ##1 !check_read ##2 check_done)
+  else $error("syndrome check did not read %0d groups and finish", Reads);
+
+endmodule
+
+bind cw_dec_out cw_dec_check_checker #(
+    .DEC_P(DEC_P)
+) u_dec_check_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .check_start(check_start),
+    .check_read (check_read),
+    .check_done (check_done),
+    .col_read   (col_read)
+);

@@ -31,6 +31,8 @@ module cw_dec_cover (
   cover property (@(posedge clk) disable iff (!rst_n) capped && previous_capped && out_tag[TagFirst]);
   forced_stop :
   cover property (@(posedge clk) disable iff (!rst_n) codeword && out_result[ResForced]);
+  forced_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) codeword && out_result[ResForced] && out_result[ResOk]);
   dropped_item :
   cover property (@(posedge clk) disable iff (!rst_n) out_first && out_result[ResDropped]);
   empty_token :

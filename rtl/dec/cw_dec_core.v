@@ -146,33 +146,18 @@ module cw_dec_core #(
     end
   endfunction
 
-  // rows that hold a column, for the row syndrome flags
-  function [LDPC_ROWS-1:0] col_rows;
-    input [LDPC_COL_W-1:0] col;
-    integer c;
-    begin
-      col_rows = {LDPC_ROWS{1'b0}};
-      for (c = 0; c < LDPC_COLS; c = c + 1) begin
-        if (col == c[LDPC_COL_W-1:0]) begin
-          col_rows = LDPC_BASE_MASK[c*LDPC_ROWS+:LDPC_ROWS];
-        end
-      end
-    end
-  endfunction
-
   // slot state
   reg  [              1:0] slot_active;
   reg  [              1:0] slot_halt;
   reg  [              1:0] slot_stop;
   reg  [              1:0] slot_stop_ok;
-  reg  [              2:0] slot_row        [0:1];
-  reg  [   DEC_ITER_W-1:0] slot_iter       [0:1];
-  reg  [   DEC_ITER_W-1:0] slot_done_iter  [0:1];
-  reg  [              2:0] slot_clean      [0:1];
-  reg  [              2:0] slot_inflight   [0:1];
-  reg  [              1:0] slot_entry      [0:1];
-  reg  [        AGE_W-1:0] slot_age        [0:1];
-  reg  [    LDPC_ROWS-1:0] slot_row_ok     [0:1];
+  reg  [              2:0] slot_row       [0:1];
+  reg  [   DEC_ITER_W-1:0] slot_iter      [0:1];
+  reg  [   DEC_ITER_W-1:0] slot_done_iter [0:1];
+  reg  [              2:0] slot_clean     [0:1];
+  reg  [              2:0] slot_inflight  [0:1];
+  reg  [              1:0] slot_entry     [0:1];
+  reg  [        AGE_W-1:0] slot_age       [0:1];
   reg                      older_slot;
 
   // bank ports, one read and one write per lane and slot
@@ -189,8 +174,6 @@ module cw_dec_core #(
   wire [      GROUP_W-1:0] w3_group;
   wire                     w3_unsat;
   wire                     w3_changed;
-  wire [        DEC_P-1:0] w3_lane_changed;
-  wire                     w3_row_unsat;
   reg                      w3_job_changed;
   wire [ DEC_P*COLV_W-1:0] w3_post;
   wire [      DEC_P*Z-1:0] w3_msign;
@@ -364,7 +347,7 @@ module cw_dec_core #(
       col = bank_col(lane, conv_place);
       info = col < INFO_END;
       conv_write[lane] = conv_valid && (col != NO_COL);
-      core_cw_en[lane] = conv_valid && info;
+      core_cw_en[lane] = conv_write[lane];
       for (i = 0; i < Z; i = i + 1) begin
         sample = load_samples[(lane*Z+i)*CW_SAMPLE_W+:CW_SAMPLE_W];
         known = info && ((col > load_bound_col) || ((col == load_bound_col) && bound_tail[i]));
@@ -423,29 +406,27 @@ module cw_dec_core #(
   cw_dec_layer #(
       .DEC_P(DEC_P)
   ) u_layer (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .issue          (issue),
-      .issue_slot     (cand_slot),
-      .issue_row      (cand_row),
-      .issue_iter     (cand_iter),
-      .issue_group    (cand_group),
-      .post_rdata0    (post_rdata0),
-      .post_rdata1    (post_rdata1),
-      .sign_rdata     (sign_rdata),
-      .squash_slot    (slot_stop),
-      .w3_valid       (w3_valid),
-      .w3_write       (w3_write),
-      .w3_slot        (w3_slot),
-      .w3_row         (w3_row),
-      .w3_iter        (w3_iter),
-      .w3_group       (w3_group),
-      .w3_unsat       (w3_unsat),
-      .w3_changed     (w3_changed),
-      .w3_lane_changed(w3_lane_changed),
-      .w3_row_unsat   (w3_row_unsat),
-      .w3_post        (w3_post),
-      .w3_msign       (w3_msign)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue),
+      .issue_slot (cand_slot),
+      .issue_row  (cand_row),
+      .issue_iter (cand_iter),
+      .issue_group(cand_group),
+      .post_rdata0(post_rdata0),
+      .post_rdata1(post_rdata1),
+      .sign_rdata (sign_rdata),
+      .squash_slot(slot_stop),
+      .w3_valid   (w3_valid),
+      .w3_write   (w3_write),
+      .w3_slot    (w3_slot),
+      .w3_row     (w3_row),
+      .w3_iter    (w3_iter),
+      .w3_group   (w3_group),
+      .w3_unsat   (w3_unsat),
+      .w3_changed (w3_changed),
+      .w3_post    (w3_post),
+      .w3_msign   (w3_msign)
   );
 
   // ---------------------------------------------------------------------
@@ -464,22 +445,17 @@ module cw_dec_core #(
       .ram_wdata(w3_msign)
   );
 
-  // hard decisions of the information columns, by lane
-  reg [DEC_P*LDPC_ROWS-1:0] w3_touched;
-
+  // hard decisions by lane, parity columns included for the syndrome check
+  // of a forced codeword
   always @(*) begin : p_decision
     integer lane;
     integer i;
-    reg [LDPC_COL_W-1:0] col;
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      col = sched_col(w3_row, {w3_group, lane[LANE_W-1:0]});
-      core_dw_en[lane] = w3_write && (col < INFO_END);
+      core_dw_en[lane] = w3_write;
       core_dw_place[lane*PLACE_W+:PLACE_W] = sched_place(w3_row, {w3_group, lane[LANE_W-1:0]});
       for (i = 0; i < Z; i = i + 1) begin
         core_dw_data[lane*Z+i] = w3_post[(lane*Z+i)*PW+PW-1];
       end
-      w3_touched[lane*LDPC_ROWS+:LDPC_ROWS] = w3_lane_changed[lane] ?
-          col_rows(col) : {LDPC_ROWS{1'b0}};
     end
   end
 
@@ -494,19 +470,6 @@ module cw_dec_core #(
       w3_job_changed <= 1'b0;
     end else if (w3_valid) begin
       w3_job_changed <= (w3_group == GROUP_LAST) ? 1'b0 : (w3_job_changed || w3_changed);
-    end
-  end
-
-  // Row syndrome flags for a forced stop. A row is known clean when its own
-  // write-back left every check satisfied and no later write-back has flipped
-  // a hard decision in one of its columns since.
-  reg [LDPC_ROWS-1:0] touched_rows;
-
-  always @(*) begin : p_touched
-    integer lane;
-    touched_rows = {LDPC_ROWS{1'b0}};
-    for (lane = 0; lane < DEC_P; lane = lane + 1) begin
-      touched_rows = touched_rows | w3_touched[lane*LDPC_ROWS+:LDPC_ROWS];
     end
   end
 
@@ -531,7 +494,6 @@ module cw_dec_core #(
     reg [2:0] clean_next;
     reg force_target_valid;
     reg force_target;
-    reg [LDPC_ROWS-1:0] row_ok_next;
     if (!rst_n) begin
       slot_active      <= 2'b00;
       slot_halt        <= 2'b00;
@@ -551,7 +513,6 @@ module cw_dec_core #(
         slot_inflight[x]  <= 3'd0;
         slot_entry[x]     <= 2'd0;
         slot_age[x]       <= AGE_MAX;
-        slot_row_ok[x]    <= {LDPC_ROWS{1'b0}};
       end
     end else begin
       // issue advances the slot's layer
@@ -567,15 +528,6 @@ module cw_dec_core #(
         end else if (slot_age[x] != AGE_MAX) begin
           slot_age[x] <= slot_age[x] + 1'b1;
         end
-      end
-
-      // row syndrome flags
-      if (w3_write) begin
-        row_ok_next = slot_row_ok[w3_slot] & ~touched_rows;
-        if (w3_group == GROUP_LAST) begin
-          row_ok_next[w3_row] = !w3_row_unsat;
-        end
-        slot_row_ok[w3_slot] <= row_ok_next;
       end
 
       // layer results and the stop rule
@@ -607,13 +559,13 @@ module cw_dec_core #(
         slot_halt[force_target] <= 1'b1;
       end
 
-      // end of a codeword; a halted one is ok when every row syndrome is known clean
+      // end of a codeword; a halted one leaves ok to the syndrome check at the output
       core_done_valid <= |slot_end;
       if (|slot_end) begin
         slot_active[end_pick] <= 1'b0;
         core_done_entry <= slot_entry[end_pick];
         core_done_iter <= slot_done_iter[end_pick];
-        core_done_ok <= slot_stop[end_pick] ? slot_stop_ok[end_pick] : (&slot_row_ok[end_pick]);
+        core_done_ok <= slot_stop_ok[end_pick];
         core_done_forced <= slot_halt[end_pick] && !slot_stop[end_pick];
       end
 
@@ -629,7 +581,6 @@ module cw_dec_core #(
         slot_clean[copy_slot]     <= 3'd0;
         slot_entry[copy_slot]     <= copy_entry;
         slot_age[copy_slot]       <= AGE_MAX;
-        slot_row_ok[copy_slot]    <= {LDPC_ROWS{1'b0}};
         older_slot                <= slot_active[~copy_slot] ? ~copy_slot : copy_slot;
       end
     end

@@ -27,8 +27,6 @@ module cw_dec_layer #(
     w3_group,
     w3_unsat,
     w3_changed,
-    w3_lane_changed,
-    w3_row_unsat,
     w3_post,
     w3_msign
 );
@@ -69,8 +67,6 @@ module cw_dec_layer #(
   output reg [GROUP_W-1:0] w3_group;
   output reg w3_unsat;
   output reg w3_changed;
-  output reg [DEC_P-1:0] w3_lane_changed;
-  output wire w3_row_unsat;
   output reg [DEC_P*COLV_W-1:0] w3_post;
   output reg [DEC_P*Z-1:0] w3_msign;
 
@@ -152,8 +148,6 @@ module cw_dec_layer #(
   reg  [       DEC_ITER_W-1:0] s1_iter;
   reg  [          GROUP_W-1:0] s1_group;
   reg  [    DEC_P*PLACE_W-1:0] s1_place;
-  reg  [                Z-1:0] wpar_acc;
-  reg  [                Z-1:0] w1_par;
   reg  [            DEC_P-1:0] w1_lane_changed;
   reg                          w1_valid;
   reg  [          GROUP_W-1:0] w1_group;
@@ -539,7 +533,6 @@ module cw_dec_layer #(
     reg [COLV_W-1:0] post;
     reg sign;
     w1_changed = 1'b0;
-    w1_par = {Z{1'b0}};
     for (lane = 0; lane < DEC_P; lane = lane + 1) begin
       w1_lane_changed[lane] = 1'b0;
       k = {w1_group, lane[LANE_W-1:0]};
@@ -552,41 +545,22 @@ module cw_dec_layer #(
             : q + {{(PW - DEC_MSG_W) {1'b0}}, mag};
         w1_msign[lane*Z+i] = sign;
         w1_lane_changed[lane] = w1_lane_changed[lane] | (post[i*PW+PW-1] ^ q_rdata[(lane*Z+i)*QE_W+PW]);
-        w1_par[i] = w1_par[i] ^ post[i*PW+PW-1];
       end
       w1_post[lane*COLV_W+:COLV_W] = rotate_up(post, sched_shift(wj_row, k));
       w1_changed = w1_changed | w1_lane_changed[lane];
     end
   end
 
-  // Parity of the new hard decisions over the row, which is the row's
-  // syndrome right after its own write-back.
   always @(posedge clk) begin
     if (w1_valid) begin
-      wpar_acc <= (w1_group == {GROUP_W{1'b0}}) ? w1_par : (wpar_acc ^ w1_par);
-    end
-  end
-
-  wire [Z-1:0] w1_row_par = (w1_group == {GROUP_W{1'b0}}) ? w1_par : (wpar_acc ^ w1_par);
-
-  // The check over all 384 parities is made from the register, because it
-  // does not fit behind the adders of W1.
-  reg  [Z-1:0] w3_row_par;
-
-  assign w3_row_unsat = |w3_row_par;
-
-  always @(posedge clk) begin
-    if (w1_valid) begin
-      w3_post         <= w1_post;
-      w3_msign        <= w1_msign;
-      w3_changed      <= w1_changed;
-      w3_lane_changed <= w1_lane_changed;
-      w3_row_par      <= w1_row_par;
-      w3_slot         <= wj_slot;
-      w3_row          <= wj_row;
-      w3_iter         <= wj_iter;
-      w3_group        <= w1_group;
-      w3_unsat        <= wj_unsat;
+      w3_post    <= w1_post;
+      w3_msign   <= w1_msign;
+      w3_changed <= w1_changed;
+      w3_slot    <= wj_slot;
+      w3_row     <= wj_row;
+      w3_iter    <= wj_iter;
+      w3_group   <= w1_group;
+      w3_unsat   <= wj_unsat;
     end
   end
 

@@ -1,11 +1,11 @@
 // Output buffer and emitter. Every engine codeword owns one of four entries
 // from the moment it is loaded, which holds its hard decisions and channel
-// hard decisions for the 38 information columns, by lane in the engine's bank
-// order. A column that no layer has written yet reads as its channel
-// decisions. The emitter follows the
-// arrival order queue: it first counts corrected bits over the entry, then
-// sends the information bytes, byte 0 first. Empty tokens and dropped items
-// leave as words with no bytes, a rest token as one word per codeword.
+// hard decisions for all 45 columns, by lane in the engine's bank order. A
+// column that no layer has written yet reads as its channel decisions. The
+// emitter follows the arrival order queue: for a forced codeword it first
+// checks the syndrome of the entry, then it counts corrected bits and sends
+// the information bytes, byte 0 first. Empty tokens and dropped items leave as
+// words with no bytes, a rest token as one word per codeword.
 module cw_dec_out #(
     parameter DEC_P = 8
 ) (
@@ -60,6 +60,7 @@ module cw_dec_out #(
   localparam [1:0] EMIT_IDLE = 2'd0;
   localparam [1:0] EMIT_COUNT = 2'd1;
   localparam [1:0] EMIT_SEND = 2'd2;
+  localparam [1:0] EMIT_CHECK = 2'd3;
   localparam integer COLUMN_BYTES_INT = LDPC_Z / 8;
   localparam [CW_INFO_LEN_W:0] COLUMN_BYTES = COLUMN_BYTES_INT[CW_INFO_LEN_W:0];
   `include "cw_dec_select.vh"
@@ -201,6 +202,15 @@ module cw_dec_out #(
   wire [5:0] head_words = head_len_words(head_tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W]);
 
 
+  // a forced codeword that is not short has its syndrome checked first
+  wire emit_begin = (emit_state == EMIT_IDLE) && order_valid && (head_kind == DEC_KIND_CODEWORD)
+      && ent_done[emit_entry] && !send_v1;
+  wire check_start = emit_begin && ent_forced[emit_entry] && !ent_short[emit_entry];
+  wire check_read;
+  wire [DEC_P*PLACE_W-1:0] check_place;
+  wire check_done;
+  wire check_ok;
+
   assign send_issue = (emit_state == EMIT_SEND) && out_space;
   assign count_read = (emit_state == EMIT_COUNT) && !count_all_read;
   assign token_issue = (emit_state == EMIT_IDLE) && order_valid && (head_kind != DEC_KIND_CODEWORD)
@@ -257,8 +267,8 @@ module cw_dec_out #(
 
       case (emit_state)
         EMIT_IDLE: begin
-          if (order_valid && (head_kind == DEC_KIND_CODEWORD) && ent_done[emit_entry] && !send_v1) begin
-            emit_state <= EMIT_COUNT;
+          if (emit_begin) begin
+            emit_state <= check_start ? EMIT_CHECK : EMIT_COUNT;
             emit_col <= 6'd0;
             emit_col_end <= COLUMN_BYTES;
             count_all_read <= 1'b0;
@@ -282,6 +292,11 @@ module cw_dec_out #(
             emit_third <= 2'd0;
           end
         end
+        EMIT_CHECK: begin
+          if (check_done) begin
+            emit_state <= EMIT_COUNT;
+          end
+        end
         EMIT_SEND: begin
           if (send_issue) begin
             emit_word <= emit_word + 6'd1;
@@ -300,6 +315,11 @@ module cw_dec_out #(
         end
         default: emit_state <= EMIT_IDLE;
       endcase
+
+      // the syndrome check decides ok of a forced codeword
+      if (check_done) begin
+        ent_ok[emit_entry] <= check_ok;
+      end
     end
   end
 
@@ -413,18 +433,34 @@ module cw_dec_out #(
     end
   end
 
-  // decisions and channel decisions, one RAM each per lane
+  // decisions and channel decisions, one RAM each per lane; the syndrome
+  // check reads every lane at a place of its own
+  wire ram_read = col_read || check_read;
+  reg [DEC_P-1:0] check_written_v1;
+  wire [DEC_P*Z-1:0] check_data;
+
   genvar gl;
   generate
     for (gl = 0; gl < DEC_P; gl = gl + 1) begin : g_lane
+      wire [PLACE_W-1:0] lane_place = check_read ? check_place[gl*PLACE_W+:PLACE_W]
+          : read_place[PLACE_W-1:0];
+
+      always @(posedge clk) begin
+        if (check_read) begin
+          check_written_v1[gl] <= written[{emit_entry, gl[LANE_W-1:0], lane_place}];
+        end
+      end
+
+      assign check_data[gl*Z+:Z] = check_written_v1[gl] ? dec_rdata[gl*Z+:Z] : chan_rdata[gl*Z+:Z];
+
       cw_dec_ram #(
           .WIDTH  (Z),
           .DEPTH  (1 << ENTRY_AW),
           .SLICE_W(128)
       ) u_decision (
           .clk      (clk),
-          .ram_read (col_read),
-          .ram_raddr({emit_entry, read_place[PLACE_W-1:0]}),
+          .ram_read (ram_read),
+          .ram_raddr({emit_entry, lane_place}),
           .ram_rdata(dec_rdata[gl*Z+:Z]),
           .ram_write(dw_en[gl]),
           .ram_waddr({dw_entry, dw_place[gl*PLACE_W+:PLACE_W]}),
@@ -437,8 +473,8 @@ module cw_dec_out #(
           .SLICE_W(128)
       ) u_channel (
           .clk      (clk),
-          .ram_read (col_read),
-          .ram_raddr({emit_entry, read_place[PLACE_W-1:0]}),
+          .ram_read (ram_read),
+          .ram_raddr({emit_entry, lane_place}),
           .ram_rdata(chan_rdata[gl*Z+:Z]),
           .ram_write(cw_en[gl]),
           .ram_waddr({cw_entry, cw_place}),
@@ -446,6 +482,19 @@ module cw_dec_out #(
       );
     end
   endgenerate
+
+  cw_dec_check #(
+      .DEC_P(DEC_P)
+  ) u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .check_start(check_start),
+      .check_read (check_read),
+      .check_place(check_place),
+      .check_data (check_data),
+      .check_done (check_done),
+      .check_ok   (check_ok)
+  );
 
   // word assembly, code bit 8j is the top bit of byte j
   always @(posedge clk or negedge rst_n) begin

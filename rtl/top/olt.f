@@ -58,6 +58,7 @@
 ../dec/cw_dec_in.v
 ../dec/cw_dec_layer.v
 ../dec/cw_dec_core.v
+../dec/cw_dec_check.v
 ../dec/cw_dec_out.v
 ../dec/cw_dec.v
 ../usd/cw_usd_split.v
