@@ -133,6 +133,7 @@ $(eval $(call cov_dec_run,p8_short,dec_p8,25,0,80,--fixed --codewords 40 --seed 
 $(eval $(call cov_dec_run,p8_stall,dec_p8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none))
 $(eval $(call cov_dec_run,p8_rest,dec_p8,25,1,70,--fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7))
 $(eval $(call cov_dec_run,p8_runs,dec_p8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none))
+$(eval $(call cov_dec_run,p2_forced,dec_p2,25,1,100,--fixed --codewords 40 --seed 51 --channel hard --ber 5e-3 --lengths full --expect none --forced-cases))
 
 $(eval $(call cov_build,dsf_build,tb_dsf_build,$(CW_ROOT)/dv/dsf/tb_dsf_build.f,))
 $(eval $(call cov_build,dsf_phy,tb_dsf_phy,$(CW_ROOT)/dv/dsf/tb_dsf_phy.f,))

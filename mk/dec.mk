@@ -22,7 +22,7 @@ define dec_run
 endef
 
 # each run is a target of its own, so that make test runs them side by side
-DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs
+DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs p2_forced
 
 UNIT_TESTS += $(addprefix test-dec-,$(DEC_TEST_RUNS))
 
@@ -59,6 +59,11 @@ test-dec-p8_rest:
 
 test-dec-p8_runs:
 	$(call dec_run,p8_runs,8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none)
+
+# P = 2 paced at 25 Gb/s, past its 10 Gb/s rating, so that most codewords are
+# forced at random points of their decoding, before and after they converge
+test-dec-p2_forced:
+	$(call dec_run,p2_forced,2,25,1,100,--fixed --codewords 40 --seed 51 --channel hard --ber 5e-3 --lengths full --expect none --forced-cases)
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \

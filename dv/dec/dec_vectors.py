@@ -220,13 +220,17 @@ def generate(args):
 
 
 def read_output(path):
-    """Output items by arrival index, and the arrivals lost to a reset."""
+    """Output items by arrival index, the arrivals lost to a reset, and the
+    layers that each forced codeword finished."""
     items = {}
     lost = set()
+    layers = {}
     for line in open(path):
         parts = line.split()
         if parts and parts[0] == "L":
             lost.add(int(parts[1]))
+        if parts and parts[0] == "F":
+            layers[int(parts[1])] = int(parts[2])
         # M: an older arrival of the run that a dropped item stands for
         if not parts or parts[0] not in ("O", "M"):
             continue
@@ -235,13 +239,13 @@ def read_output(path):
         items[index] = dict(seq=seq, empty=empty, dropped=dropped, merged=parts[0] == "M",
                             iters=iters, corrected=corrected, ok=ok, forced=forced,
                             data=np.frombuffer(data, dtype=np.uint8))
-    return items, lost
+    return items, lost, layers
 
 
 def score(args):
     hard = args.channel == "hard"
     loaded = np.load(os.path.join(args.out, args.name + ".npy"), allow_pickle=True)
-    outputs, lost_in_reset = read_output(os.path.join(args.out, args.name + ".out"))
+    outputs, lost_in_reset, forced_layers = read_output(os.path.join(args.out, args.name + ".out"))
     if lost_in_reset:
         # arrivals in the unit at a reset are gone and leave the comparison
         print(f"{args.name}: {len(lost_in_reset)} items lost to the reset")
@@ -350,6 +354,41 @@ def score(args):
         if out["empty"]:
             check(len(out["data"]) == 0, f"empty token {i} carries data")
 
+    # A forced codeword is compared with the fixed-point model halted after
+    # the same layers: its bytes must be the model's, and ok must be set
+    # exactly when the model's hard decisions satisfy every parity check (a
+    # short codeword never has ok).
+    zero_syndrome = nonzero_syndrome = stale_flags = 0
+    for i, r in records:
+        out = outputs.get(i)
+        if r[0] != "C" or out is None or out["dropped"] or not out["forced"]:
+            continue
+        k_bytes = int(r[2])
+        if i not in forced_layers:
+            check(False, f"forced codeword {i} without its layer count")
+            continue
+        layers = forced_layers[i]
+        is_short = i in short_index
+        bits, flags_ok = dec_fixed.run_layers(r[4], k_bytes, hard, layers,
+                                              received=int(r[5]) if is_short else None)
+        clean = bool(ldpc.check(bits))
+        data = ldpc.bits_to_bytes(bits[:8 * k_bytes])
+        same = len(out["data"]) == k_bytes and (out["data"] == data).all()
+        check(same and out["iters"] == (layers + 6) // 7 and bool(out["ok"]) == (clean and not is_short),
+              f"forced codeword {i} after {layers} layers: {out['iters']} iterations, ok {out['ok']}; "
+              f"fixed-point model {(layers + 6) // 7}, zero syndrome {int(clean)}, bytes "
+              f"{'equal' if same else 'differ'}")
+        if not is_short:
+            zero_syndrome += clean
+            nonzero_syndrome += not clean
+            stale_flags += clean and not flags_ok
+    if forced_layers:
+        print(f"{args.name}: forced codewords with a zero syndrome {zero_syndrome} ({stale_flags} of them with "
+              f"a row flag cleared or never set), with a nonzero syndrome {nonzero_syndrome}")
+    if args.forced_cases:
+        check(stale_flags > 0, "no forced codeword with a zero syndrome and a stale row flag")
+        check(nonzero_syndrome > 0, "no forced codeword with a nonzero syndrome")
+
     limit = 1.5 * ref_fail + 2
     mean_dec = float(np.mean(iters)) if iters else 0.0
     mean_ref = float(np.mean([ref_iters[i] for i, _ in codewords]))
@@ -388,6 +427,8 @@ def main():
     parser.add_argument("--rest-counts", default="1:4:180", help="rest token counts, used in turn, colon-separated")
     parser.add_argument("--scenario", choices=["random", "runs"], default="random")
     parser.add_argument("--no-lost", action="store_true")
+    parser.add_argument("--forced-cases", action="store_true",
+                        help="require forced codewords with zero and nonzero syndromes")
     parser.add_argument("--fixed", action="store_true", help="also compare with the fixed-point model")
     parser.add_argument("--expect", choices=["ber", "nodrop", "none", "overflow"], default="ber")
     args = parser.parse_args()

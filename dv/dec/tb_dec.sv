@@ -78,6 +78,11 @@ package tb_dec_pkg;
     endfunction
   endclass
 
+  // layers an engine codeword finished, from its load on
+  class dec_load;
+    int layers;
+  endclass
+
   // Scoreboard: a model of the decoded stream rules, fed with the arrivals in
   // order and checking every item that leaves
   class dec_scoreboard;
@@ -189,7 +194,8 @@ package tb_dec_pkg;
       end
     endfunction
 
-    function void take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
+    // returns the arrival index of a codeword item, -1 for anything else
+    function int take(logic [55:0] tag, logic [21:0] result, byte unsigned data[$]);
       dec_item item;
       logic [55:0] want;
       bit last_word;
@@ -197,11 +203,11 @@ package tb_dec_pkg;
       seq = tag[TAG_SEQ_LO+:16];
       if (result[RES_DROPPED]) begin
         take_run(tag, result, data);
-        return;
+        return -1;
       end
       if (expected.size() == 0) begin
         check(0, $sformatf("output %0d with nothing expected", seq));
-        return;
+        return -1;
       end
       item = expected[0];
       want = item.tag;
@@ -215,7 +221,7 @@ package tb_dec_pkg;
       if (!last_word) begin
         rest_sent++;
         check(result == 0 && data.size() == 0, $sformatf("rest token %0d word came out wrong", seq));
-        return;
+        return -1;
       end
       void'(expected.pop_front());
       rest_sent = 0;
@@ -235,6 +241,7 @@ package tb_dec_pkg;
         if (result[RES_FORCED] && !result[RES_OK]) lost++;
       end
       write_line("O", item, tag, result, data);
+      return item.empty ? -1 : item.index;
     endfunction
   endclass
 
@@ -260,6 +267,9 @@ package tb_dec_pkg;
     string runs_expected[$];
     int final_actions[$];
     int rest_bubbles;
+    // engine codewords in load order, and the one each output entry holds
+    dec_load loads[$];
+    dec_load entry_load[4];
 
     function new(virtual dec_if vif, string out_path);
       this.vif = vif;
@@ -423,6 +433,7 @@ package tb_dec_pkg;
       vif.rst_n = 0;
       lost_items = board.expected.size();
       board.reset_flush();
+      loads.delete();
       repeat (3) @(negedge vif.clk);
       vif.rst_n = 1;
       vif.cfg_req = 1;
@@ -437,8 +448,11 @@ package tb_dec_pkg;
       board.check(vif.init_done, "decoder not ready in the first cycles after reset");
     endtask
 
+    // A forced codeword is written with the layers it finished, so that the
+    // scorer can run the fixed-point model to the same point.
     task automatic sink();
       byte unsigned data[$];
+      int index;
       forever begin
         @(posedge vif.clk);
         // the words of a rest token follow each other while ready is high
@@ -449,7 +463,14 @@ package tb_dec_pkg;
           last_progress = cycle;
           if (vif.out_eop) begin
             items_out++;
-            board.take(vif.out_tag, vif.out_result, data);
+            index = board.take(vif.out_tag, vif.out_result, data);
+            if (index >= 0) begin
+              board.check(loads.size() != 0, $sformatf("codeword %0d left without a load", index));
+              if (loads.size() != 0) begin
+                dec_load load = loads.pop_front();
+                if (vif.out_result[RES_FORCED]) $fdisplay(board.fd, "F %0d %0d", index, load.layers);
+              end
+            end
             last_out = cycle;
           end
         end
@@ -635,7 +656,7 @@ module tb_dec;
     dif.cfg_wdata = '0;
 
     env = new(dif, out);
-    env.rate_bits = (rate == 10) ? 10.0e9 / 360.0e6 : 25.0e9 / 360.0e6;
+    env.rate_bits = rate * 1.0e9 / 360.0e6;
     env.ready_pct = ready;
     env.reset_item = reset_item;
     env.stall_items = stall_items;
@@ -663,6 +684,13 @@ module tb_dec;
       env.count_cycles();
       forever begin
         @(posedge clk);
+        if (u_dut.u_core.core_layer_done)
+          env.entry_load[u_dut.u_core.slot_entry[u_dut.u_core.w3_slot]].layers++;
+        if (u_dut.load_start) begin
+          dec_load load = new();
+          env.loads.push_back(load);
+          env.entry_load[u_dut.out_alloc_entry] = load;
+        end
         if (|u_dut.u_core.slot_active) busy++;
         if (u_dut.u_core.core_layer_done) layers++;
         if (u_dut.u_core.core_stall) stalls++;
