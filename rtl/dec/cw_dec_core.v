@@ -477,6 +477,7 @@ module cw_dec_core #(
   // slot bookkeeping
 
   reg  [1:0] slot_end;
+  reg  [1:0] slot_running;
   wire       end_pick;
 
   always @(*) begin : p_end
@@ -484,6 +485,7 @@ module cw_dec_core #(
     for (x = 0; x < 2; x = x + 1) begin
       slot_end[x] = slot_active[x] && (slot_stop[x] || slot_halt[x]) && (slot_inflight[x] == 3'd0)
           && !(iss_busy && (iss_slot == x[0]));
+      slot_running[x] = slot_active[x] && !slot_stop[x] && !slot_halt[x];
     end
   end
 
@@ -492,8 +494,6 @@ module cw_dec_core #(
   always @(posedge clk or negedge rst_n) begin : p_slots
     integer x;
     reg [2:0] clean_next;
-    reg force_target_valid;
-    reg force_target;
     if (!rst_n) begin
       slot_active      <= 2'b00;
       slot_halt        <= 2'b00;
@@ -546,17 +546,11 @@ module cw_dec_core #(
         end
       end
 
-      // forced stop of the older codeword
-      force_target_valid = 1'b0;
-      force_target = older_slot;
-      if (slot_active[older_slot] && !slot_halt[older_slot]) begin
-        force_target_valid = 1'b1;
-      end else if (slot_active[~older_slot] && !slot_halt[~older_slot]) begin
-        force_target_valid = 1'b1;
-        force_target = ~older_slot;
-      end
-      if (force_stop && force_target_valid) begin
-        slot_halt[force_target] <= 1'b1;
+      // Forced stop of the older codeword, only while both slots decode. A
+      // slot that is empty, loading or on its way out takes the next load as
+      // soon as a halted one would, so halting then would only lose a decode.
+      if (force_stop && (&slot_running)) begin
+        slot_halt[older_slot] <= 1'b1;
       end
 
       // end of a codeword; a halted one leaves ok to the syndrome check at the output
