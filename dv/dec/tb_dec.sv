@@ -687,7 +687,7 @@ module tb_dec;
         if (u_dut.u_core.core_layer_done)
           env.entry_load[u_dut.u_core.slot_entry[u_dut.u_core.w3_slot]].layers++;
         if (u_dut.load_start) begin
-          dec_load load = new();
+          automatic dec_load load = new();
           env.loads.push_back(load);
           env.entry_load[u_dut.out_alloc_entry] = load;
         end
