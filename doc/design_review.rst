@@ -19,7 +19,8 @@ rule that one of these cases ran into. R59 and R60 are allocator cases found
 later, one by tracing a failing top-level test and one by reading the report
 rule against a deframer that holds a report long. R61 was found while the
 tests of the corner case of a delimiter hit by errors were written. R62 and R63 are later cases of
-the deframer's record table and of the decoder's dropped items.
+the deframer's record table and of the decoder's dropped items. R64 was found
+by tracing a failing top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -990,3 +991,20 @@ the deframer's record table and of the decoder's dropped items.
        responses of one quiet window); ``make test-usd`` (dropped runs with
        tokens and quiet windows, BURSTS and BH_BAD against the model). Both
        fail on the earlier RTL on the burst-token count
+   * - R64
+     - *Forced stop and drops* (decoder). A halted codeword took ``ok`` from
+       per-row syndrome flags, which are unset for rows not yet checked and
+       cleared by any later flip in a row's columns. At P = 2, a noiseless
+       codeword halted after five layers of its first iteration, or one
+       halted a few layers after it converged, leaves with ``ok`` clear and
+       is counted lost. The halt was also made while the other engine slot
+       was already free, where it frees nothing sooner.
+     - minor
+     - Fixed. Output entries hold the decisions of all 45 columns, and the
+       emitter computes the syndrome of a forced codeword from them before
+       it leaves (7L + 3 cycles). A codeword is halted only while both
+       engine codewords still decode.
+     - ``make test-dec`` (``p2_forced``: every forced codeword against the
+       fixed-point model halted after the same layers; on the earlier RTL
+       18 of its 19 forced codewords with a zero syndrome are counted lost);
+       ``make test-top-classes`` (seeds 1 to 3)

@@ -690,6 +690,7 @@ Cover point                              Coded in                   Hit by (seed
 ``empty_token``                          ``cw_dec_cover.sv``        ctl_alarms ctl_counters dec_p2_hard dec_p8_overflow and 12
                                                                     more
 ``forced_stop``                          ``cw_dec_cover.sv``        dec_p2_cap dec_p2_hard dec_p8_cap dec_p8_stall and 1 more
+``forced_ok``                            ``cw_dec_cover.sv``        test-dec-p2_forced, test-dec-p8_cap (simulator)
 ``end_fill_header``                      ``cw_dsf_cover.sv``        ctl_alarm_bits ctl_alarms ctl_crypt ctl_reset and 6 more
 ``fragment_across_enable_change``        ``cw_dsf_cover.sv``        test-ctl-ds_enable (simulator)
 ``fragment_across_key_switch``           ``cw_dsf_cover.sv``        ctl_crypt

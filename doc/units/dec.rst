@@ -5,7 +5,7 @@ The decoder takes codewords from the aligner, decodes them with layered
 normalized min-sum over the code of the *LDPC code* document, and hands the
 information bytes to the deframer in arrival order. It holds up to four
 codewords in an input buffer, two in the engine and four in the output
-buffer. ``cw_dec`` contains six modules:
+buffer. ``cw_dec`` contains seven modules:
 
 ============== ================================================================
 Module         Job
@@ -14,11 +14,12 @@ cw_dec_in      Input slots, packing of samples into 384-sample block columns,
                banked input RAMs, arrival order entries, forced-stop and drop
                decisions
 cw_dec_core    Engine slots, layer issue and spacing, posterior banks, codeword
-               load and LLR conversion, stop rule and row syndrome flags
+               load and LLR conversion, stop rule and forced stop
 cw_dec_layer   Read and write phases of a layer: forwarding, rotation, min-sum
                fold, normalization, Q fifo, new posteriors
 cw_dec_out     Output entries by bank, corrected-bit count, arrival order queue
                and the output stream
+cw_dec_check   Syndrome check of a forced codeword's output entry
 cw_dec_ram     A RAM of any width built from RAM wrappers of 256 or 128 bits
 cw_dec         Load control, counters and the register port
 ============== ================================================================
@@ -200,13 +201,9 @@ after all, the codeword continues one layer late. Because the next layer of
 the same codeword may still be in the pipeline when the rule fires in other
 cases, a stopped slot's later write-backs are suppressed.
 
-Each slot also keeps one syndrome flag per row, for a forced stop. W1 folds
-the new hard decisions of a row over its 32 circulants, so at the row's last
-write-back the flag is set when every one of its 384 checks is satisfied.
-Every later write-back that flips a hard decision clears the flags of all rows
-that hold that column. A halted codeword leaves with ``ok`` set when all seven
-flags are set, which means that its final hard decisions have a zero
-syndrome.
+A codeword halted by a forced stop has no such rule behind it, so its ``ok``
+is decided at the output from the syndrome of the hard decisions it leaves
+with (see Output).
 
 Codeword load
 -------------
@@ -225,19 +222,23 @@ Forced stop and drops
 ~~~~~~~~~~~~~~~~~~~~~
 
 The receiver cannot be stalled. When a codeword starts to arrive and takes the
-last free input slot, the older engine codeword is halted: it issues no new
-layer, finishes the layer it is in, and leaves. Its slot takes the oldest
-input codeword, which frees an input slot. Counting from the cycle of the
+last free input slot while both engine codewords are still decoding, the older
+one is halted: it issues no new layer, finishes the layer it is in, and leaves.
+Its slot takes the oldest input codeword, which frees an input slot. If an
+engine slot is empty, being loaded, or holds a codeword that has already
+stopped, nothing is halted, because that slot takes the next load at least as
+early as a halted one would. Counting from the cycle of the
 first word of the arriving codeword, the slot is free again after at most
 2L + 48 / ``DEC_P`` + 8 cycles: 2L + 5 to write back a layer that has just
-started, 3 to end the codeword and start the load, and one cycle per place.
+started (of a halted or a stopped codeword), 3 to end the codeword and start
+the load, and one cycle per place.
 
 ===== ============== ============================== ========================
 P     Bound, cycles  Minimum tail codeword (344 B)  Longest seen in test-dec
 ===== ============== ============================== ========================
 2     64             99 cycles at 10 Gb/s           61 (p2_cap)
 4     36             99 cycles at 10 Gb/s           not run
-8     22             40 cycles at 25 Gb/s           18 (p8_cap)
+8     22             40 cycles at 25 Gb/s           20 (p8_cap)
 ===== ============== ============================== ========================
 
 So with the output draining, no codeword finds the input buffer full. This
@@ -248,8 +249,8 @@ way is counted and leaves as a dropped item that stands for itself alone (see
 Output).
 
 A halted codeword reports ``forced`` and the iterations of its last finished
-layer. Its ``ok`` comes from the row syndrome flags above. Otherwise it is
-counted as lost to overflow.
+layer. It leaves with ``ok`` set when its hard decisions satisfy every parity
+check, and is otherwise counted as lost to overflow.
 
 Output
 ------
@@ -257,7 +258,7 @@ Output
 Every codeword owns one of four output entries from its load until it has
 left, so the two engine codewords always have their entries and a finished
 younger codeword never blocks the older one. An entry holds the hard
-decisions and channel hard decisions of columns 0 to 37, in one RAM of each
+decisions and channel hard decisions of all 45 columns, in one RAM of each
 per lane at the places of the bank table. The write-back of a lane writes the
 hard decisions of its column to its own RAM. A flag per entry and place
 records whether the column has been written since the load, and a column that
@@ -265,8 +266,9 @@ has not been written reads as its channel decisions, so an entry is complete
 even if the codeword is stopped before its first layer.
 
 The emitter follows the arrival order queue. For a codeword it waits until its
-entry is finished, counts the corrected bits over the columns that hold
-information (one column per cycle), then sends the information bytes in
+entry is finished, checks the syndrome of a forced codeword (below), counts
+the corrected bits over the columns that hold information (one column per
+cycle), then sends the information bytes in
 32-byte words, the last word with the remaining bytes. Three words take two
 columns, read one per cycle from the lane that holds each, and the rest of a
 column waits in a 384-bit register for the next word. Byte *j* carries code
@@ -297,6 +299,26 @@ A rest token's entry holds *r* - 1, and a word counter in the emitter sends
 one word per cycle until it reaches that value, so a rest token of 180 leaves
 in 180 cycles with ``dec_out_ready`` high. The words go through the same
 four-word fifo as codeword data.
+
+Syndrome check
+~~~~~~~~~~~~~~
+
+A forced codeword is halted at any layer, and layers after a row's last check
+may have flipped decisions in that row's columns, so the engine cannot tell
+whether its decisions form a codeword. We check that in the output entry,
+which holds exactly the decisions that leave. When a forced codeword that is
+not short reaches the head of the queue, ``cw_dec_check`` reads the entry row
+by row in the read order of the bank table, one place of every lane per cycle.
+Each column is rotated into the row's check order and folded into the row's
+384 parities, and ``ok`` is set when all seven rows fold to zero. The reads
+take 7L cycles and the decision two more, so a forced codeword spends 7L + 3
+more cycles in the emitter (31 at ``DEC_P`` = 8, 59 at 4, 115 at 2), while no
+other item leaves. A short codeword is not checked, because it never has
+``ok``.
+
+For example, a noiseless codeword halted after five layers of its first
+iteration never had rows 5 and 6 checked, but its channel decisions are a
+codeword, so it leaves with ``ok`` set and is not counted as lost.
 
 Dropped items
 ~~~~~~~~~~~~~
@@ -420,7 +442,10 @@ All runs above are on the RTL of commit ``992b521``. After the rest tokens
 and dropped runs were added, ``dec-p8-hard-2000`` and ``dec-p2-hard-2000``
 were repeated on the decoder RTL of ``35c869b`` and gave the same figures as
 the table (no failure, 5.23 / 5.20 and 5.25 / 5.22 iterations, 30.1 and
-113.1 cycles per iteration).
+113.1 cycles per iteration). They were not repeated after the syndrome check
+of forced codewords and the rule that halts a codeword only while both
+engine slots decode, because none of these runs had a forced stop and
+neither change acts without one.
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
@@ -450,10 +475,10 @@ codeword arrives every 622 cycles and takes about 590 cycles of the engine.
 Limits
 ------
 
-* The forced-stop ``ok`` rule is conservative. A row whose syndrome flag was
-  cleared by a later flip in one of its columns counts as unsatisfied, even
-  when the flips cancel, so a halted codeword with a zero syndrome can still
-  leave with ``ok`` clear and be counted as lost.
+* The syndrome check holds the emitter for 7L + 3 cycles per forced
+  codeword. Forced stops close together can therefore keep the output entries
+  longer, and a load that waits for a free entry can stretch the time to a
+  free input slot past the bound above.
 * A codeword that runs alone uses half of the engine, and a new codeword may
   wait up to 2L cycles for its first layer so that the other keeps its
   cadence.
@@ -478,7 +503,8 @@ information with the NumPy model, sends it through a binary symmetric channel
 or the soft receiver quantizer, and writes receiver words. Codewords come in
 bursts of one to three that share a sequence number, with ``first`` and
 ``last`` set as the aligner sets them, and a burst may be led by a burst token
-or ended by a rest token. ``tb_dec`` streams them at 10 or 25 Gb/s pace, takes
+or ended by a rest token. ``tb_dec`` streams them at the pace of a line rate
+(10 or 25 Gb/s, or faster to force stops), takes
 the output under random backpressure, checks order, framing and the counters
 against its own tally, and writes the decoded bytes. Its scoreboard is a model
 of the decoded stream rules of the architecture document. It expands rest
@@ -492,7 +518,13 @@ with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
 stop rule above, and every codeword that was not forced must match it exactly
-in bytes, iterations and ``ok``. ``cw_dec_checker`` is bound in every run. It
+in bytes, iterations and ``ok``. For a forced codeword the testbench writes
+the layers it finished, and the model is run for exactly those layers with no
+stop rule. The codeword must match it in bytes and iterations, and ``ok``
+must be set exactly when the model's hard decisions give a zero syndrome
+(H.c computed by NumPy). The scorer also counts the forced codewords with a
+zero syndrome whose row flags, under the earlier rule of flags cleared by
+later flips, would not all have been set. ``cw_dec_checker`` is bound in every run. It
 checks the output handshake, arrival order (rest tokens expanded and dropped
 items matched to their runs, as in the scoreboard), result zero on empty
 tokens, no
@@ -500,7 +532,8 @@ silent drop at a full input buffer, an overflow placeholder for every arrival
 that finds the order queue full, an order queue that never overflows,
 codewords that never run past their last parity column, at most one held
 column write in the input buffer, the Q fifo bounds, loads into idle slots
-only and no write-back into the slot being loaded. Short codewords are compared with the fixed-point
+only and no write-back into the slot being loaded, and that the syndrome check
+runs alone on the output RAMs for exactly 7L reads. Short codewords are compared with the fixed-point
 model given the same erasures, in bytes and iterations, and must leave with
 ``ok`` clear.
 
@@ -539,6 +572,11 @@ p8_runs     8      Output held, then released one item at a time: a codeword
                    dropped item (newest and oldest sequence number,
                    codewords, burst tokens) must equal the list that the
                    generator wrote from the rules
+p2_forced   2      40 full codewords, hard 5e-3, paced at 25 Gb/s, past the
+                   rating of P = 2, so that most are forced before or after
+                   they converge. At least one forced codeword must have a
+                   zero syndrome with a stale row flag, and one a nonzero
+                   syndrome
 =========== ====== ===========================================================
 
 ``make dec-verilator`` builds the same testbench under Verilator with
