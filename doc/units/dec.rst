@@ -442,10 +442,12 @@ All runs above are on the RTL of commit ``992b521``. After the rest tokens
 and dropped runs were added, ``dec-p8-hard-2000`` and ``dec-p2-hard-2000``
 were repeated on the decoder RTL of ``35c869b`` and gave the same figures as
 the table (no failure, 5.23 / 5.20 and 5.25 / 5.22 iterations, 30.1 and
-113.1 cycles per iteration). They were not repeated after the syndrome check
-of forced codewords and the rule that halts a codeword only while both
-engine slots decode, because none of these runs had a forced stop and
-neither change acts without one.
+113.1 cycles per iteration). After the syndrome check of forced codewords
+and the rule that halts a codeword only while both engine slots decode,
+``dec-p2-hard-2000`` and ``dec-p8-burst-2000`` were repeated once more and
+gave the figures of the table again (``dec-p2-hard-2000`` with the same stall
+and hold cycles). The other runs were not repeated, because none of them had
+a forced stop and neither change acts without one.
 
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
