@@ -1687,7 +1687,7 @@ Build                              Runs
                                    ``reset`` and ``alarm_bits``
 ``tb_aes``                         seeds 1 to 3
 ``tb_bwa``, ``tb_bwa_small``       one run each
-``tb_dec`` at P = 2 and P = 8      the ten runs of ``make test-dec``
+``tb_dec`` at P = 2 and P = 8      the eleven runs of ``make test-dec``
 ``tb_dsf_build``, ``tb_dsf_phy``   the default-size runs of ``make test-dsf``
 ``tb_dsq``                         the 13 tests at the default size
 ``tb_enc``                         the full frame and the short frames

@@ -526,7 +526,9 @@ stop rule. The codeword must match it in bytes and iterations, and ``ok``
 must be set exactly when the model's hard decisions give a zero syndrome
 (H.c computed by NumPy). The scorer also counts the forced codewords with a
 zero syndrome whose row flags, under the earlier rule of flags cleared by
-later flips, would not all have been set. ``cw_dec_checker`` is bound in every run. It
+later flips, would not all have been set. Every forced codeword of these runs
+with a nonzero syndrome has it in two rows or more, so a fault that leaves a
+single row out of the check is not caught. ``cw_dec_checker`` is bound in every run. It
 checks the output handshake, arrival order (rest tokens expanded and dropped
 items matched to their runs, as in the scoreboard), result zero on empty
 tokens, no
