@@ -22,7 +22,7 @@ define dec_run
 endef
 
 # each run is a target of its own, so that make test runs them side by side
-DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs p2_forced
+DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs p2_forced check
 
 UNIT_TESTS += $(addprefix test-dec-,$(DEC_TEST_RUNS))
 
@@ -64,6 +64,16 @@ test-dec-p8_runs:
 # forced at random points of their decoding, before and after they converge
 test-dec-p2_forced:
 	$(call dec_run,p2_forced,2,25,1,100,--fixed --codewords 40 --seed 51 --channel hard --ber 5e-3 --lengths full --expect none --forced-cases)
+
+# The syndrome check alone, on output entries with one check of each row left
+# unsatisfied, which the forced codewords of the runs above never leave
+test-dec-check:
+	mkdir -p $(DEC_BUILD)/check
+	$(PYTHON) $(CW_ROOT)/dv/dec/check_vectors.py --out $(DEC_BUILD)/check/check.vec --seed 1
+	cd $(DEC_BUILD)/check && for p in 2 4 8; do \
+	  $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/dec/tb_dec_check.f --top tb_dec_check -GDEC_P=$$p --seed 1 \
+	    +vectors=check.vec > sim_p$$p.log 2>&1; status=$$?; grep '^tb_dec_check\|passed\|Error\|ERROR\|FATAL' sim_p$$p.log; \
+	  test $$status -eq 0 || exit 1; done
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \

@@ -1,0 +1,2 @@
+-F ../../rtl/dec/dec.f
+tb_dec_check.sv
