@@ -1006,5 +1006,6 @@ by tracing a failing top-level test.
        engine codewords still decode.
      - ``make test-dec`` (``p2_forced``: every forced codeword against the
        fixed-point model halted after the same layers; on the earlier RTL
-       18 of its 19 forced codewords with a zero syndrome are counted lost);
-       ``make test-top-classes`` (seeds 1 to 3)
+       18 of its 19 forced codewords with a zero syndrome are counted lost,
+       and ``check`` tests the syndrome check alone with one unsatisfied
+       check in each row); ``make test-top-classes`` (seeds 1 to 3)

@@ -527,8 +527,13 @@ must be set exactly when the model's hard decisions give a zero syndrome
 (H.c computed by NumPy). The scorer also counts the forced codewords with a
 zero syndrome whose row flags, under the earlier rule of flags cleared by
 later flips, would not all have been set. Every forced codeword of these runs
-with a nonzero syndrome has it in two rows or more, so a fault that leaves a
-single row out of the check is not caught. ``cw_dec_checker`` is bound in every run. It
+with a nonzero syndrome has it in two rows or more, so ``tb_dec_check`` tests
+``cw_dec_check`` alone at all three parallelisms. It serves output entries
+from a file as the output RAMs would: the all-zero word, codewords, a codeword
+with one check of each row in turn left unsatisfied (parity bits found by the
+encoder's back-substitution), single flips and channel noise, each with ``ok``
+from the NumPy syndrome, and the result must come 7L + 3 cycles after the
+start. ``cw_dec_checker`` is bound in every run. It
 checks the output handshake, arrival order (rest tokens expanded and dropped
 items matched to their runs, as in the scoreboard), result zero on empty
 tokens, no
@@ -581,6 +586,8 @@ p2_forced   2      40 full codewords, hard 5e-3, paced at 25 Gb/s, past the
                    they converge. At least one forced codeword must have a
                    zero syndrome with a stale row flag, and one a nonzero
                    syndrome
+check       2, 4,  ``tb_dec_check``: 15 output entries, 7 of them with a
+            8      single unsatisfied check (one in each row)
 =========== ====== ===========================================================
 
 ``make dec-verilator`` builds the same testbench under Verilator with
