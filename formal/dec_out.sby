@@ -4,40 +4,29 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 24
-timeout 240
+timeout 600
 
 [engines]
-prove: abc pdr
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang --top cw_dec_out_formal -I . --keep-hierarchy cw_dec_out_formal.sv cw_dec_out.v cw_dec_ram.v cw_fifo.v cw_ram_1r1w.v fakeram7_128x64.v fakeram7_256x256.v fakeram7_256x32.v fakeram_512x8.v fakeregfile_128x64.v fakeregfile_32x46.v fakeregfile_64x64.v
-hierarchy -top cw_dec_out_formal
+read_slang --top cw_dec_out_formal -I . cw_dec_out_formal.sv cw_dec_out.v cw_dec_ram_free.sv cw_fifo.v
 # Only the control of the emitter is proved. The decision and channel RAMs
-# become free outputs, so the bit counts and data words drop out of the model.
-cutpoint t:cw_dec_ram*
-hierarchy -top cw_dec_out_formal
-prep -flatten -top cw_dec_out_formal
+# read free data, so the bit counts and data words drop out of the model.
+setundef -anyseq
+prep -top cw_dec_out_formal
 memory_map
 techmap
 opt -fast
-setundef -anyseq
 
 [files]
 cw_dec_out_formal.sv
+cw_dec_ram_free.sv
 ../rtl/dec/cw_dec_out.v
-../rtl/dec/cw_dec_ram.v
 ../rtl/common/cw_fifo.v
-../rtl/common/cw_ram_1r1w.v
-../rtl/common/ram/fakeram7_128x64.v
-../rtl/common/ram/fakeram7_256x256.v
-../rtl/common/ram/fakeram7_256x32.v
-../rtl/common/ram/fakeram_512x8.v
-../rtl/common/ram/fakeregfile_128x64.v
-../rtl/common/ram/fakeregfile_32x46.v
-../rtl/common/ram/fakeregfile_64x64.v
 ../rtl/dec/cw_dec_params.vh
 ../rtl/dec/cw_dec_banks.vh
 ../rtl/dec/cw_dec_select.vh

@@ -444,6 +444,7 @@ module cw_dec_out_checker (
   // results of the loaded entries, in load order
   logic [1:0] loaded_entry[$];
   logic [3:0] entry_iter[4];
+  logic [1:0] loads;
 
   wire word_taken = dec_out_valid && dec_out_ready;
   wire [1:0] head_kind = (entry_kind.size() != 0) ? entry_kind[0] : 2'd3;
@@ -469,6 +470,7 @@ module cw_dec_out_checker (
       entry_words.delete();
       loaded_entry.delete();
       words_sent = 0;
+      loads <= 2'd0;
     end else begin
       if (word_taken && entry_kind.size() != 0) begin
         if (head_last) begin
@@ -490,6 +492,7 @@ module cw_dec_out_checker (
         else entry_words.push_back(1);
       end
       if (out_alloc) loaded_entry.push_back(out_alloc_entry);
+      if (out_alloc) loads <= loads + 2'd1;
       if (done_valid) entry_iter[done_entry] <= done_iter;
     end
   end
@@ -513,6 +516,11 @@ module cw_dec_out_checker (
   assert property (@(posedge clk) disable iff (!rst_n) dec_out_valid && head_kind != KIND_CODEWORD |->
       dec_out_sop && dec_out_eop && (head_kind != KIND_DROPPED || dec_out_result[RES_DROPPED]))
   else $error("token word %h not a one-word item", dec_out_tag);
+
+  // entries are loaded in turn
+  entry_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) out_alloc_entry == loads)
+  else $error("entry %0d loaded where %0d is next", out_alloc_entry, loads);
 
 endmodule
 
