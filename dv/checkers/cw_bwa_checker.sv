@@ -317,3 +317,38 @@ bind cw_bwa cw_bwa_checker u_bwa_checker (
     .map_timer          (u_seq.map_timer),
     .map_expired        (u_seq.map_expired)
 );
+
+// The compile pass reads pick_any only in CMP_WAIT and CMP_ENTRY while the
+// head advance is ready, which must come after its first pick since reset.
+module cw_bwa_compile_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] cmp_state,
+    input logic [1:0] adv_state
+);
+
+  localparam logic [3:0] CMP_WAIT = 4'd8;
+  localparam logic [3:0] CMP_ENTRY = 4'd12;
+  localparam logic [1:0] ADV_READY = 2'd0;
+  localparam logic [1:0] ADV_PICK = 2'd2;
+
+  logic picked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) picked <= 1'b0;
+    else if (adv_state == ADV_PICK) picked <= 1'b1;
+  end
+
+  pick_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmp_state == CMP_WAIT || cmp_state == CMP_ENTRY) && adv_state == ADV_READY |-> picked)
+  else $error("compile state %0d reached before the first pick", cmp_state);
+
+endmodule
+
+bind cw_bwa_compile cw_bwa_compile_checker u_compile_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cmp_state(cmp_state),
+    .adv_state(adv_state)
+);

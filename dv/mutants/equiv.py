@@ -4,11 +4,14 @@
 Each row of equivalent.csv names a mutant of mutants.csv, the module that holds
 its line, the files that module needs and the parameters of the size checked.
 The mutated file is written to a copy, both sides are flattened with Verilator's
-preprocessor, and the equivalence checker compares them from reset.
+preprocessor, and the equivalence checker compares them from reset. A row whose
+module is a .sby file instead names the proof that its waiver argues from, which
+must pass in SymbiYosys.
 """
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -41,6 +44,28 @@ def flatten(files, output):
     open(output, "w").write(result.stdout)
 
 
+def run_proof(entry, work):
+    """Run the proof of a row that waives its mutant on a property of the RTL."""
+    path = os.path.join(ROOT, entry["top"])
+    log_path = work + ".log"
+    os.makedirs(os.path.dirname(work), exist_ok=True)
+    # ABC can hang with a long TMPDIR and no terminal, so keep it short.
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(log_path, "w") as log:
+        result = subprocess.run(["sby", "-f", "-d", work, os.path.basename(path)],
+                                cwd=os.path.dirname(path), env=env, stdout=log,
+                                stderr=subprocess.STDOUT)
+    status = "ERROR"
+    for line in open(log_path, errors="replace"):
+        match = re.search(r"DONE \((\w+), rc=(\d+)\)", line)
+        if match:
+            status = match.group(1)
+    proved = result.returncode == 0 and status == "PASS"
+    print(f"mutant {entry['id']} ({entry['top']}): " +
+          ("property proved" if proved else f"not proved ({status}, see {log_path})"))
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tool", required=True, help="script that runs the check")
@@ -63,6 +88,9 @@ def main():
             continue
         work = os.path.join(args.out, f"equiv{entry['id']}")
         shutil.rmtree(work, ignore_errors=True)
+        if entry["top"].endswith(".sby"):
+            failed += run_proof(entry, work)
+            continue
         os.makedirs(os.path.join(work, "in"))
         text = mutated_text(row)
         if text is None:
