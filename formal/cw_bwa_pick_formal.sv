@@ -1,7 +1,7 @@
 // Proof that the map compiler reads its pick flag only after a pick
 module cw_bwa_pick_formal #(
-    parameter ONU_COUNT   = 16,
-    parameter ALLOC_COUNT = 128
+    parameter ONU_COUNT   = 128,
+    parameter ALLOC_COUNT = 1024
 ) (
     input logic        clk,
     input logic        rst_n,
