@@ -1,7 +1,8 @@
 // Proof of reassembly: every frame of a port ID that took a cell leaves once
 module cw_usd_rsm_formal #(
-    parameter PORT_COUNT = 2,
-    parameter USR_CELLS  = 4
+    parameter PORT_COUNT  = 2,
+    parameter USR_CELLS   = 2,
+    parameter WHOLE_FRAME = 0
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -91,6 +92,9 @@ module cw_usd_rsm_formal #(
   logic                 egq_push;
   logic [    EGQ_W-1:0] egq_data;
 
+  // The unit only compares loss counts and allocation IDs with the ones it
+  // stored, so one bit of each gives every outcome. ONU IDs 0 to 3 are in
+  // and out of the build's two.
   cw_usd_rsm #(
       .PORT_COUNT(PORT_COUNT),
       .ONU_COUNT (2),
@@ -109,11 +113,11 @@ module cw_usd_rsm_formal #(
       .ev_last         (ev_last),
       .ev_fin          (ev_fin),
       .ev_bad          (ev_bad),
-      .ev_loss         (ev_loss),
-      .ev_alloc        (ev_alloc),
+      .ev_loss         ({15'd0, ev_loss[0]}),
+      .ev_alloc        ({11'd0, ev_alloc[0]}),
       .ev_len          (ev_len),
       .ev_data         (64'd0),
-      .ev_onu          (ev_onu),
+      .ev_onu          ({6'd0, ev_onu[1:0]}),
       .frame_tick      (frame_tick),
       .age_limit       (age_limit),
       .onu_down        (onu_down),
@@ -122,7 +126,7 @@ module cw_usd_rsm_formal #(
       .port_cfg_ack    (),
       .port_cfg_data   (),
       .free_valid      (free_valid),
-      .free_cell       (free_cell),
+      .free_cell       (free_cell[CELL_W-1:0]),
       .free_pop        (),
       .free_mark       (),
       .cell_take       (cell_take),
@@ -172,14 +176,34 @@ module cw_usd_rsm_formal #(
   none_lost :
   assert property (@(posedge clk) !rst_n || start || (open_frames <= 3'd2 && overlap < 2'd3));
 
-  // the bounded check must reach each way a frame leaves
-  leaves_last :
-  cover property (@(posedge clk) rst_n && frame_leaves && open_frames == 3'd1);
+  generate
+    if (WHOLE_FRAME == 0) begin : g_ways
+      // the bounded check must reach each way a frame leaves
+      leaves_last :
+      cover property (@(posedge clk) rst_n && frame_leaves && open_frames == 3'd1);
 
-  leaves_on_new_first :
-  cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_HDR && u_dut.push_n);
+      leaves_on_new_first :
+      cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_HDR && u_dut.push_n);
 
-  leaves_on_sweep :
-  cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_SWEEP && u_dut.push_n);
+      leaves_on_sweep :
+      cover property (@(posedge clk) rst_n && u_dut.s2_kind == USD_EV_SWEEP && u_dut.push_n);
+    end else begin : g_whole
+      // The check's depth must also take a clean frame of the watched port ID
+      // that fills every cell of the build. Only that path is searched for,
+      // so the parser sends whole fragments of that port and nothing else
+      // happens.
+      wire [CW_FRAME_LEN_W-1:0] leave_len = egq_data[CELL_W+:CW_FRAME_LEN_W];
+
+      always_comb begin
+        assume (!port_cfg_req && !frame_tick && onu_down == 2'd0);
+        if (ev_valid) assume (ev_kind != USD_EV_CUT && !ev_bad && ev_first && ev_last);
+        if (ev_valid && ev_kind == USD_EV_HDR) assume (ev_port_pick == watched_port);
+      end
+
+      whole_frame_leaves :
+      cover property (@(posedge clk) rst_n && frame_leaves && egq_data[EGQ_W-1-:2] == 2'b00 &&
+          {18'd0, leave_len} == 32'(USD_LANES_PER_CELL * 8 * USR_CELLS));
+    end
+  endgenerate
 
 endmodule

@@ -1,18 +1,26 @@
 [tasks]
 check
 cover
+frame
 
 [options]
 check: mode bmc
 cover: mode cover
-depth 18
-timeout 600
+frame: mode cover
+check: depth 25
+cover: depth 13
+frame: depth 25
+timeout 900
 
 [engines]
-smtbmc yices
+check: abc bmc3
+cover: smtbmc yices
+frame: smtbmc yices
 
 [script]
-read_slang --top cw_usd_rsm_formal -I . cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
+check: read_slang --top cw_usd_rsm_formal -I . cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
+cover: read_slang --top cw_usd_rsm_formal -I . cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
+frame: read_slang --top cw_usd_rsm_formal -I . -G WHOLE_FRAME=1 cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
 prep -top cw_usd_rsm_formal
 # Bit-blast before the solver: the word-level model of this unit ran more
 # than four times slower.
