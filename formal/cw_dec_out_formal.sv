@@ -1,5 +1,7 @@
 // Proof of the decoder output order: items leave as the order queue names them
-module cw_dec_out_formal (
+module cw_dec_out_formal #(
+    parameter STEERED = 0
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        push,
@@ -380,8 +382,18 @@ module cw_dec_out_formal (
 
   always_comb if (rst_n && !start) rules : assert (&rules_hold);
 
-  // the bounded check must reach a rest token of four words and a second
-  // codeword item
+  // The cover task must reach a rest token of four words and a second
+  // codeword item. It runs steered, with the output always ready and the
+  // engine loading and finishing entries as soon as it can, which keeps its
+  // search short.
+  if (STEERED != 0) begin : g_steered
+    always_comb begin
+      assume (out_ready);
+      assume (alloc == (out_room && codewords_waiting != 8'd0));
+      if (entry_waiting != 4'd0) assume (done);
+    end
+  end
+
   rest_of_four :
   cover property (@(posedge clk) rst_n && word_taken && rest_last && word_number == 8'd3);
 

@@ -13,7 +13,8 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang --top cw_dec_out_formal -I . cw_dec_out_formal.sv cw_dec_out.v cw_dec_ram_free.sv cw_fifo.v
+prove: read_slang --top cw_dec_out_formal -I . cw_dec_out_formal.sv cw_dec_out.v cw_dec_ram_free.sv cw_fifo.v
+cover: read_slang --top cw_dec_out_formal -I . -G STEERED=1 cw_dec_out_formal.sv cw_dec_out.v cw_dec_ram_free.sv cw_fifo.v
 # Only the control of the emitter is proved. The decision and channel RAMs
 # read free data, so the bit counts and data words drop out of the model.
 setundef -anyseq
