@@ -1346,24 +1346,35 @@ testbenches of ``make test`` load: ``words_in_order``, ``ready_when_room``,
 ``frame_left_once`` and ``frame_none_lost`` in ``cw_usd_rsm_checker``,
 ``slot_linked_from_ingress``, ``slot_freed_by_holder``, ``slot_head_held``,
 ``slot_tail_held``, ``kept_slots`` and ``flight_bounded`` in
-``cw_msg_checker``, and ``follows_order``, ``codeword_framed``,
-``codeword_entry`` and ``token_words`` in ``cw_dec_out_checker``.
+``cw_msg_checker``, ``follows_order``, ``codeword_framed``,
+``codeword_entry``, ``token_words`` and ``entry_in_step`` in
+``cw_dec_out_checker``, and ``pick_before_read`` in
+``cw_bwa_compile_checker``. The checker's ``follows_order`` compares the
+whole tag of each word, so it also holds the proof's ``pushed_first`` and
+``rest_marked``.
 
 Most proofs close with ABC's PDR engine (``abc pdr``), which finds its own
 inductive invariant and so proves the property for every reachable state with
-no depth bound. The decoder proof is a k-induction with Yices through
-``smtbmc``, at k = 6, strengthened by helper assertions that tie the ghost
-state to the RTL's overflow placeholder (``ovf_valid``, ``ovf_tag``,
-``ovf_codewords``). The reassembly check is bounded: PDR did not finish in 240
-s, and a k-induction would need invariants over the packed port-ID state in the
-RAM, the three write-back registers and the working register, which we have not
-written. It runs 18 cycles from reset with Yices, which covers the clearing of
-the state RAM, several fragments of one port ID back to back inside the three-
-event forwarding window and a sweep visit that closes a frame, but not two
-sweep visits of one port ID. A cover task of the same harness must reach,
-within the same 18 cycles, a frame leaving at its last lane, one closed by a
-new first fragment and one closed by a sweep. A planted fault that drops the
-errored close of an open frame fails at cycle 12.
+no depth bound. The two decoder proofs are k-inductions with Yices through
+``smtbmc``, strengthened by helper assertions. ``dec_order`` runs at k = 6,
+with helpers that tie the ghost state to the RTL's overflow placeholder
+(``ovf_valid``, ``ovf_tag``, ``ovf_codewords``). ``dec_out`` runs at k = 1,
+and its helpers are described below. The reassembly check is bounded: PDR did
+not finish, and a k-induction would need invariants over the packed port-ID
+state in the RAM, the three write-back registers and the working register,
+which we have not written. It runs 25 cycles from reset with ABC's
+``bmc3`` on a build of two cells. That depth takes a frame that fills both
+cells of the build, 16 lanes of eight bytes, from its first fragment to the
+egress queue. The task ``frame`` finds such a clean 128-byte frame leaving at
+step 24, the earliest step under that task's steering. The same depth
+covers the clearing of the state RAM, fragments of one port ID back to back
+inside the three-event forwarding window and a sweep visit that closes a
+frame. It does not cover longer histories, such as two frames of that size
+back to back or two sweep visits of one port ID. The cover task must reach a
+frame leaving at its last lane, one closed by a new first fragment and one
+closed by a sweep. A planted fault
+that drops the errored close of an open frame failed at cycle 12 on the
+earlier build of four cells, and was not run again on this one.
 
 ================= ======================= ======================================
 Proof             RTL and size            Properties
@@ -1414,7 +1425,7 @@ Proof             RTL and size            Properties
                                           ingress or the walker, all 8 cells
                                           are free
 ``usd_order``     ``cw_usd_rsm``, 2 port  Every frame of a port ID that took a
-                  IDs, 4 cells            cell leaves the egress queue once,
+                  IDs, 2 cells            cell leaves the egress queue once,
                                           never a frame that did not start, and
                                           a new frame of the port ID closes the
                                           one before it within two cycles
@@ -1442,6 +1453,13 @@ Proof             RTL and size            Properties
                                           count of them with the last one
                                           marked, and a dropped item with its
                                           flag
+``bwa_pick``      ``cw_bwa_compile``, 128 ``pick_any`` is read (in CMP_WAIT or
+                  ONUs, 1,024             CMP_ENTRY with the head advance
+                  allocation IDs          ready) only after the head advance
+                                          has passed ADV_PICK since the last
+                                          reset. This is the argument for
+                                          mutant 31 and is run by ``make
+                                          mutants-equiv``, not ``make formal``
 ================= ======================= ======================================
 
 The harnesses abstract the neighbours as follows.
@@ -1478,7 +1496,10 @@ The harnesses abstract the neighbours as follows.
   ``fin`` for an empty fragment), lost lanes ending a fragment with a cut,
   and nothing while ``ev_hold`` is high. Free cells, ages, ONU-down flags
   and register reads are free. Frames are told apart by port ID only, so the
-  check does not follow cell contents.
+  check does not follow cell contents. The unit only compares a fragment's
+  loss count and allocation ID with the ones stored for its port ID, so the
+  harness drives one bit of each, which still gives both outcomes, and ONU
+  IDs 0 to 3, in and out of the build's two ONUs.
 * ``dec_out`` numbers the order entries in their ``onu`` field and puts the
   kind in the status field. A rest token carries its word count less one (at
   most 3) in the offset field and has its last flag set. A codeword's
@@ -1486,8 +1507,18 @@ The harnesses abstract the neighbours as follows.
   but still crosses a word boundary. The engine loads an entry only for a codeword
   whose order entry is in, and reports each loaded entry done once, in any
   order, with its load number as the iteration count. The decision and
-  channel RAMs are cut to free outputs, so the data words and the corrected
-  bit count are not checked.
+  channel RAMs are replaced by a model whose reads return free data
+  (``formal/cw_dec_ram_free.sv``), so the data words and the corrected bit
+  count are not checked. No property reads them, and the emitter's control
+  never depends on them. The order queue keeps its full 32 places. The cover
+  task alone is steered: the output is always ready, and the engine loads an
+  entry as soon as one is free and reports a result in every cycle in which
+  an entry waits for one.
+* ``bwa_pick`` cuts the compiler's gather, its length pipeline and its
+  placement RAM to free outputs, so the allocation tables, lengths and
+  placement words are free in every cycle. That allows more behaviour than
+  the unit has, so the proof holds for the unit too. Start and abort are
+  free.
 * ``reg_apb`` assumes an APB4 master: a setup cycle before every access
   phase, address and data held until PREADY, and no access phase in the cycle
   after PREADY.
@@ -1578,8 +1609,8 @@ Proof            Depth                    Engine         Time
 ================ ======================== ============== ========
 
 Every proof that closes has a time limit of 600 s, so that a loaded CI
-machine does not fail it on time. ``dec_out``'s PDR keeps its 240 s, since it
-is a listed failure that would only spend the longer limit. A copy of the reader that never frees the last cell of
+machine does not fail it on time, and the reassembly tasks have 900 s. A copy
+of the reader that never frees the last cell of
 a frame fails its ``none_lost`` at step 23, and the same copy fails
 ``drained_all_free`` in the ``order`` test of ``make test-dsq``.
 
@@ -1620,25 +1651,86 @@ reports them as ERROR rather than FAIL. Either way the target fails. The
 traces were read by replaying ABC's inputs and initial values in the
 simulator. The Murphi models of ``make model`` cover the protocol.
 
-The reassembly check is still bounded at 18 cycles and does not cover frame
-data. That depth does not take a whole frame of the small build from its first
-fragment, since four cells of eight lanes need a header and 32 lane events
-after the two cycles of clearing. A longer bound did not fit the time limit:
-with the same harness, PDR ran for 19 minutes and was still working on its
-fourteenth frame, and the bounded check at depth 40 took 7 minutes to reach
-step 20. An unbounded proof needs helper invariants that tie the packed
-port-ID state to the write-back and working registers, and those have not been
-written.
+The reassembly check stays bounded and does not cover frame data. At four
+cells a whole frame needs a header and 32 lane events after the two cycles of
+clearing, and neither PDR (19 minutes, still at its fourteenth frame) nor a
+bounded check at depth 40 (7 minutes to reach step 20) came near it. The build
+of the proof therefore has two cells, the smallest the unit's cell numbering
+allows, and the check goes to depth 25, past the step at which the frame task
+sees a frame that fills both cells leave. An unbounded proof needs helper
+invariants that tie the packed port-ID state to the write-back and working
+registers, and those have not been written.
 
-``dec_out`` is not decided. PDR works through about twelve frames in its 240
-seconds and stops, so the target lists ``formal-dec_out_prove`` as a known
-failure. Bounded checks did no better: both Yices and ABC's ``bmc3`` slowed
-sharply after step 9, while the first codeword item leaves at about step 12.
-The cover task passes and shows a rest token of four words leaving at step 7
-and a second codeword item at step 19. The same rules run as
-``cw_dec_out_checker`` in the decoder testbench, where all ten runs of
-``make test-dec`` passed with it, and a copy that emits the result of the next
-entry failed ``codeword_entry`` in ``p2_hard``.
+``dec_out`` is proved by k-induction at k = 1. The helper assertions describe
+every state the emitter can be in, so that the induction needs no longer
+history:
+
+* The order queue's count, pointers and push number agree, and every held
+  entry is as the harness pushed it. Its number is its slot and the lap it
+  was written in, which keeps adders out of the 32 per-slot terms. With the
+  number written as the head's number plus the slot's distance, Yices ran
+  for more than ten minutes without an answer.
+* The output FIFO holds at most three words beside the word being
+  assembled, and its pointers agree with its count.
+* The words in flight, the output FIFO's oldest first and then the word being
+  assembled, continue the output from the word expected next. Each has the
+  next position (entry number and word index), the kind and framing of its
+  entry and, for a codeword, the next codeword result in load order. They end
+  where the emitter stands in the head entry: its next word of a codeword
+  being sent or of a rest token, or word 0.
+* While the emitter counts or sends, it holds the head's tag and word count
+  and a finished entry. A rest token's word count is within its entry.
+* The loaded entries run from the emitter's entry for ``out_used`` places,
+  each either waiting for its result or finished with its own load number,
+  and the word being assembled reads the entry the emitter has just left or
+  still holds.
+
+PDR did not close an earlier form of this harness in the three to six
+minutes it was given. The induction proves the rules and helpers as one
+assertion. In the one run with an assertion each, on a word-level model,
+Yices took 401 s, against 125 to 205 s in five runs of the single
+assertion. Two planted faults, on copies of
+``cw_dec_out.v`` that are not kept, fail the proof: an emitter that gives a
+codeword item the result of the next entry, and one that ends a rest token a
+word early. Each fails the induction within seconds, and a bounded check from
+reset finds it at step 10 and step 3. The rules also run as
+``cw_dec_out_checker`` in the decoder testbench, where a copy that emits the
+result of the next entry failed ``codeword_entry`` in ``p2_hard``. With the
+checker's new ``entry_in_step`` only the ``p2_hard`` run of ``make test-dec``
+was run, and it passed.
+
+The changed proofs were run on their own with ``formal/run.py`` on
+2026-12-21, at most two side by side, on the shared machine at a load of 30
+to 45 on 8 cores. The unchanged versions of the same tasks were run from the
+previous tree at the same load, so that the two columns compare:
+
+==================== ================== ============== ======== =============
+Task                 Depth              Engine         Time     Before
+==================== ================== ============== ======== =============
+``dec_out_prove``    k-induction,       smtbmc yices   131 s    240 s, PDR
+                     k = 1                                      undecided at
+                                                                its limit
+``dec_out_cover``    both covers        smtbmc yices   54 s     107 s
+                     reached, depth 24
+``usd_order_check``  bounded, depth 25  abc bmc3       243 s    73 s (depth
+                                                                18, 4 cells,
+                                                                Yices)
+``usd_order_cover``  three covers       smtbmc yices   19 s     34 s (depth
+                     reached, depth 13                          18)
+``usd_order_frame``  reached at step    smtbmc yices   25 s     (new)
+                     24, depth 25
+==================== ================== ============== ======== =============
+
+These five tasks took 472 s against 454 s before, so with them ``make
+formal`` sums about 20 s more than before, not less. That is within the spread
+of these runs, but it is not the saving that was aimed for. ``bwa_pick`` (11
+s) runs in ``make mutants-equiv`` and is not part of the sum. The reassembly
+check took 430 s at depth 25 before its loss, allocation and ONU inputs were
+narrowed, and Yices reached only step 20 of it in 5 minutes. The frame task
+searches only for the whole frame, with the parser sending whole fragments of
+the watched port ID and no register reads, frame ticks or ONUs down. As a
+cover of the full harness it took 217 s. The ``dec_out`` cover took 71 s
+before it was steered. The whole ``make formal`` was not run.
 
 Coverage
 --------
