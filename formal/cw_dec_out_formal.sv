@@ -237,10 +237,10 @@ module cw_dec_out_formal #(
       automatic logic [10:0] length = tag[CW_TAG_INFO_LEN_LO+:CW_INFO_LEN_W];
       automatic logic [7:0] offset = tag[CW_TAG_OFFSET_LO+:8];
       automatic logic after_write = 5'(s) >= order_wr;
-      automatic
-      logic
-      held = order_count[5] || (order_rd <= order_wr ?
-          (5'(s) >= order_rd && !after_write) : (5'(s) >= order_rd || !after_write));
+      automatic logic after_read = 5'(s) >= order_rd;
+      automatic logic wrapped = order_rd > order_wr;
+      automatic logic span = wrapped ? after_read || !after_write : after_read && !after_write;
+      automatic logic held = order_count[5] || span;
       if (held) begin
         if (tag[CW_TAG_ONU_LO+:CW_ONU_W] != {after_write ? lap_before : lap, 5'(s)})
           order_entries_ok = 1'b0;
@@ -279,9 +279,8 @@ module cw_dec_out_formal #(
     end_words  = out_words;
     end_serial = codeword_serial;
     for (int j = 0; j < 5; j++) begin
-      automatic
-      logic [OUT_W-1:0]
-      word = (j < 4) ? out_mem[2'(out_rd+2'(j))] : u_dut.out_fifo_in_data;
+      automatic logic [1:0] slot = out_rd + 2'(j);
+      automatic logic [OUT_W-1:0] word = (j < 4) ? out_mem[slot] : u_dut.out_fifo_in_data;
       automatic logic present = (j < 4) ? (3'(j) < out_count) : u_dut.send_v1;
       automatic logic [CW_RES_W-1:0] result = word[CW_RES_W-1:0];
       automatic logic [CW_TAG_W-1:0] tag = word[CW_RES_W+:CW_TAG_W];

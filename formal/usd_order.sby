@@ -11,6 +11,10 @@ check: depth 25
 cover: depth 13
 frame: depth 25
 timeout 900
+# Cover traces are written only as witness files, because the VCD of a
+# deep trace took longer than the search.
+cover: vcd off
+frame: vcd off
 
 [engines]
 check: abc bmc3
