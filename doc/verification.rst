@@ -1701,36 +1701,43 @@ was run, and it passed.
 
 The changed proofs were run on their own with ``formal/run.py`` on
 2026-12-21, at most two side by side, on the shared machine at a load of 30
-to 45 on 8 cores. The unchanged versions of the same tasks were run from the
-previous tree at the same load, so that the two columns compare:
+to 45 on 8 cores. The times below are from the last run of each task on its
+final files, with the range over the runs of the same form where there were
+several. The unchanged versions of the same tasks were run from the previous
+tree at the same load, so that the two columns compare:
 
-==================== ================== ============== ======== =============
-Task                 Depth              Engine         Time     Before
-==================== ================== ============== ======== =============
-``dec_out_prove``    k-induction,       smtbmc yices   131 s    240 s, PDR
-                     k = 1                                      undecided at
-                                                                its limit
-``dec_out_cover``    both covers        smtbmc yices   54 s     107 s
+==================== ================== ============== ========== ===========
+Task                 Depth              Engine         Time       Before
+==================== ================== ============== ========== ===========
+``dec_out_prove``    k-induction,       smtbmc yices   164 s      240 s, PDR
+                     k = 1                             (125 to    undecided
+                                                       205 s)     at its
+                                                                  limit
+``dec_out_cover``    both covers        smtbmc yices   53 s       107 s
                      reached, depth 24
-``usd_order_check``  bounded, depth 25  abc bmc3       243 s    73 s (depth
-                                                                18, 4 cells,
-                                                                Yices)
-``usd_order_cover``  three covers       smtbmc yices   19 s     34 s (depth
-                     reached, depth 13                          18)
-``usd_order_frame``  reached at step    smtbmc yices   25 s     (new)
-                     24, depth 25
-==================== ================== ============== ======== =============
+``usd_order_check``  bounded, depth 25  abc bmc3       409 s      73 s (depth
+                                                       (243 to    18, 4
+                                                       409 s)     cells,
+                                                                  Yices)
+``usd_order_cover``  three covers       smtbmc yices   16 s       34 s (depth
+                     reached, depth 13                            18)
+``usd_order_frame``  reached at step    smtbmc yices   30 s       (new)
+                     24, depth 25                      (25 to
+                                                       189 s)
+==================== ================== ============== ========== ===========
 
-These five tasks took 472 s against 454 s before, so with them ``make
-formal`` sums about 20 s more than before, not less. That is within the spread
-of these runs, but it is not the saving that was aimed for. ``bwa_pick`` (11
-s) runs in ``make mutants-equiv`` and is not part of the sum. The reassembly
-check took 430 s at depth 25 before its loss, allocation and ONU inputs were
-narrowed, and Yices reached only step 20 of it in 5 minutes. The frame task
-searches only for the whole frame, with the parser sending whole fragments of
-the watched port ID and no register reads, frame ticks or ONUs down. As a
-cover of the full harness it took 217 s. The ``dec_out`` cover took 71 s
-before it was steered. The whole ``make formal`` was not run.
+These five tasks took 506 to 672 s against 454 s before, so ``make formal``
+now sums more than before, not less, and the saving that was aimed for has
+not been reached. The deeper reassembly check costs more than the decoder
+output proof saves. ``bwa_pick`` (11 s) runs in ``make mutants-equiv`` and is
+not part of the sum. The reassembly check took 430 s at depth 25 before its
+loss, allocation and ONU inputs were narrowed, and Yices reached only step 20
+of it in 5 minutes. The frame task searches only for the whole frame, with
+the parser sending whole fragments of the watched port ID and no register
+reads, frame ticks or ONUs down. As a cover of the full harness it took 217
+s. Cover tasks write their traces as witness files only, because writing the
+VCD of the frame trace once took 74 s. The ``dec_out`` cover took 71 s before
+it was steered. The whole ``make formal`` was not run.
 
 Coverage
 --------
