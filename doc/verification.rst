@@ -1668,8 +1668,8 @@ history:
 * The order queue's count, pointers and push number agree, and every held
   entry is as the harness pushed it. Its number is its slot and the lap it
   was written in, which keeps adders out of the 32 per-slot terms. With the
-  number written as the head's number plus the slot's distance, Yices ran
-  for more than ten minutes without an answer.
+  number written as the head's number plus the slot's distance, Yices gave
+  no answer within 400 s.
 * The output FIFO holds at most three words beside the word being
   assembled, and its pointers agree with its count.
 * The words in flight, the output FIFO's oldest first and then the word being
@@ -1688,9 +1688,9 @@ history:
 PDR did not close an earlier form of this harness in the three to six
 minutes it was given. The induction proves the rules and helpers as one
 assertion. In the one run with an assertion each, on a word-level model,
-Yices took 401 s, against 125 to 205 s in five runs of the single
-assertion. Two planted faults, on copies of
-``cw_dec_out.v`` that are not kept, fail the proof: an emitter that gives a
+Yices took 401 s, against 125 to 205 s in seven runs of the single
+assertion. Two planted faults, on copies of ``cw_dec_out.v`` that are not
+kept, fail the proof: an emitter that gives a
 codeword item the result of the next entry, and one that ends a rest token a
 word early. Each fails the induction within seconds, and a bounded check from
 reset finds it at step 10 and step 3. The rules also run as
