@@ -1709,10 +1709,10 @@ tree at the same load, so that the two columns compare:
 ==================== ================== ============== ========== ===========
 Task                 Depth              Engine         Time       Before
 ==================== ================== ============== ========== ===========
-``dec_out_prove``    k-induction,       smtbmc yices   164 s      240 s, PDR
+``dec_out_prove``    k-induction,       smtbmc yices   164 s      281 s, PDR
                      k = 1                             (125 to    undecided
-                                                       205 s)     at its
-                                                                  limit
+                                                       205 s)     at its 240
+                                                                  s limit
 ``dec_out_cover``    both covers        smtbmc yices   53 s       107 s
                      reached, depth 24
 ``usd_order_check``  bounded, depth 25  abc bmc3       409 s      73 s (depth
@@ -1726,13 +1726,14 @@ Task                 Depth              Engine         Time       Before
                                                        189 s)
 ==================== ================== ============== ========== ===========
 
-These five tasks took 506 to 672 s against 454 s before, so ``make formal``
-now sums more than before, not less, and the saving that was aimed for has
-not been reached. The deeper reassembly check costs more than the decoder
+These five tasks took 506 to 672 s against 495 s before, so ``make formal``
+now sums about as much as before or more, and the saving that was aimed for
+has not been reached. The deeper reassembly check costs more than the decoder
 output proof saves. ``bwa_pick`` (11 s) runs in ``make mutants-equiv`` and is
 not part of the sum. The reassembly check took 430 s at depth 25 before its
 loss, allocation and ONU inputs were narrowed, and Yices reached only step 20
-of it in 5 minutes. The frame task searches only for the whole frame, with
+of it in 5 minutes. PDR on the narrowed two-cell harness was still at its
+eleventh frame when its 420 s ran out. The frame task searches only for the whole frame, with
 the parser sending whole fragments of the watched port ID and no register
 reads, frame ticks or ONUs down. As a cover of the full harness it took 217
 s. Cover tasks write their traces as witness files only, because writing the
