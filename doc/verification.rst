@@ -1373,8 +1373,8 @@ frame. It does not cover longer histories, such as two frames of that size
 back to back or two sweep visits of one port ID. The cover task must reach a
 frame leaving at its last lane, one closed by a new first fragment and one
 closed by a sweep. A planted fault
-that drops the errored close of an open frame failed at cycle 12 on the
-earlier build of four cells, and was not run again on this one.
+that drops the errored close of an open frame by a new first fragment fails
+``none_lost`` at step 12, on this build as on the earlier one of four cells.
 
 ================= ======================= ======================================
 Proof             RTL and size            Properties
