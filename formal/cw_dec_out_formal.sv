@@ -12,6 +12,7 @@ module cw_dec_out_formal #(
     input logic        alloc,
     input logic        done,
     input logic [ 1:0] done_pick,
+    input logic        done_forced,
     input logic        out_ready
 );
 
@@ -27,6 +28,9 @@ module cw_dec_out_formal #(
   localparam [1:0] EMIT_IDLE = 2'd0;
   localparam [1:0] EMIT_COUNT = 2'd1;
   localparam [1:0] EMIT_SEND = 2'd2;
+  localparam [1:0] EMIT_CHECK = 2'd3;
+  // 32 circulants a row, read P a cycle
+  localparam [3:0] CHECK_GROUP_LAST = 4'(32 / P - 1);
 
   // reset in the first cycle, then at any time
   logic start = 1'b1;
@@ -108,7 +112,7 @@ module cw_dec_out_formal #(
       .done_entry     (done_pick),
       .done_iter      (entry_serial[done_pick]),
       .done_ok        (1'b0),
-      .done_forced    (1'b0),
+      .done_forced    (done_forced),
       .dec_out_valid  (out_valid),
       .dec_out_ready  (out_ready),
       .dec_out_data   (),
@@ -333,6 +337,16 @@ module cw_dec_out_formal #(
     end
   end
 
+  // The syndrome check runs only in the check state, and its one pass is
+  // reading, or its last group is on the way to check_done.
+  wire check_reading = u_dut.u_check.reading;
+  wire check_data_valid = u_dut.u_check.data_valid;
+  wire check_fold_valid = u_dut.u_check.fold_valid;
+  wire check_done = u_dut.u_check.check_done;
+  wire check_data_last = check_data_valid && u_dut.u_check.data_row == DEC_LAST_ROW &&
+      u_dut.u_check.data_group == CHECK_GROUP_LAST;
+  wire check_fold_last = check_fold_valid && u_dut.u_check.fold_last;
+
   // helpers
   wire order_pointers = order_count <= 6'd32 && order_wr == order_rd + order_count[4:0] &&
       push_id[4:0] == order_wr;
@@ -344,9 +358,9 @@ module cw_dec_out_formal #(
       (end_id == head_id && {1'b0, end_words} == head_position) :
       (end_id == push_id && end_words == 7'd0 && emit_state == EMIT_IDLE && u_dut.token_word == 8'd0));
   wire emitter_on_head = emit_state == EMIT_IDLE ||
-      (emit_state != 2'd3 && order_count != 6'd0 && head_kind == DEC_KIND_CODEWORD &&
+      (order_count != 6'd0 && head_kind == DEC_KIND_CODEWORD &&
       u_dut.emit_tag == head_tag && u_dut.emit_words == head_words && u_dut.out_used != 3'd0 &&
-      u_dut.ent_done[u_dut.emit_entry] && (emit_state == EMIT_COUNT ? !u_dut.send_v1 :
+      u_dut.ent_done[u_dut.emit_entry] && (emit_state != EMIT_SEND ? !u_dut.send_v1 :
       u_dut.emit_word < u_dut.emit_words));
   wire token_on_head = u_dut.token_word == 8'd0 ||
       (emit_state == EMIT_IDLE && order_count != 6'd0 && head_kind == DEC_KIND_EMPTY &&
@@ -354,13 +368,18 @@ module cw_dec_out_formal #(
   wire word_entry = !u_dut.send_v1 ||
       (u_dut.send_last_v1 ? u_dut.emit_entry_v1 + 2'd1 == u_dut.emit_entry :
       u_dut.emit_entry_v1 == u_dut.emit_entry);
+  wire check_in_step = emit_state != EMIT_CHECK ?
+      !check_reading && !check_data_valid && !check_fold_valid && !check_done :
+      (check_reading ? !check_data_last && !check_fold_last && !check_done :
+      check_data_valid ? check_data_last && !check_fold_last && !check_done :
+      check_fold_valid ? check_fold_last && !check_done : check_done);
   wire entries_in_step = u_dut.out_used <= 3'd4 &&
       alloc_next == u_dut.emit_entry + u_dut.out_used[1:0] &&
       alloc_serial == issue_serial + {1'b0, u_dut.out_used} && entries_ok;
 
   // The rules and their helpers are asserted as one. With an assertion each,
   // Yices took more than twice as long over the same induction.
-  wire [15:0] rules_hold = {
+  wire [16:0] rules_hold = {
     follows_order,
     pushed_first,
     codeword_framed,
@@ -376,18 +395,20 @@ module cw_dec_out_formal #(
     emitter_on_head,
     token_on_head,
     word_entry,
-    entries_in_step
+    entries_in_step,
+    check_in_step
   };
 
   always_comb if (rst_n && !start) rules : assert (&rules_hold);
 
   // The cover task must reach a rest token of four words and a second
   // codeword item. It runs steered, with the output always ready and the
-  // engine loading and finishing entries as soon as it can, which keeps its
-  // search short.
+  // engine loading and finishing entries as soon as it can and forcing none,
+  // which keeps its search short.
   if (STEERED != 0) begin : g_steered
     always_comb begin
       assume (out_ready);
+      assume (!done_forced);
       assume (alloc == (out_room && codewords_waiting != 8'd0));
       if (entry_waiting != 4'd0) assume (done);
     end

@@ -23,7 +23,10 @@ cover: read_slang --top cw_dec_out_formal -I . -G STEERED=1 cw_dec_out_formal.sv
 setundef -anyseq
 prep -top cw_dec_out_formal
 memory_map
-techmap
+# The start flop stays a word-level cell. As a gate-level flop with an initial
+# value it is a Boolean in the SMT model, and writing a counterexample's
+# witness file then stops with a solver error.
+techmap w:start %ci1 %n
 opt -fast
 
 [files]
