@@ -1522,10 +1522,13 @@ The harnesses abstract the neighbours as follows.
   channel RAMs are replaced by a model whose reads return free data
   (``formal/cw_dec_ram_free.sv``), so the data words and the corrected bit
   count are not checked. No property reads them, and the emitter's control
-  never depends on them. The order queue keeps its full 32 places. The cover
-  task alone is steered: the output is always ready, and the engine loads an
-  entry as soon as one is free and reports a result in every cycle in which
-  an entry waits for one.
+  never depends on them. The engine marks each result forced or not freely,
+  so a forced codeword goes through the syndrome check before it is counted
+  and sent. The check reads the same free data, so its outcome is free too,
+  and only the order around it is proved. The order queue keeps its full 32
+  places. The cover task alone is steered: the output is always ready, the
+  engine loads an entry as soon as one is free and reports a result in every
+  cycle in which an entry waits for one, and no result is forced.
 * ``bwa_pick`` cuts the compiler's gather, its length pipeline and its
   placement RAM to free outputs, so the allocation tables, lengths and
   placement words are free in every cycle. That allows more behaviour than
@@ -1690,8 +1693,12 @@ history:
   entry and, for a codeword, the next codeword result in load order. They end
   where the emitter stands in the head entry: its next word of a codeword
   being sent or of a rest token, or word 0.
-* While the emitter counts or sends, it holds the head's tag and word count
-  and a finished entry. A rest token's word count is within its entry.
+* While the emitter checks, counts or sends, it holds the head's tag and
+  word count and a finished entry. A rest token's word count is within its
+  entry.
+* The syndrome check runs only in the emitter's check state. There it is
+  still reading, or its last group is in exactly one of the three stages that
+  end in ``check_done``. In every other state all its stages are empty.
 * The loaded entries run from the emitter's entry for ``out_used`` places,
   each either waiting for its result or finished with its own load number,
   and the word being assembled reads the entry the emitter has just left or
@@ -1710,6 +1717,23 @@ reset finds it at step 10 and step 3. The rules also run as
 result of the next entry failed ``codeword_entry`` in ``p2_hard``. With the
 checker's new ``entry_in_step`` only the ``p2_hard`` run of ``make test-dec``
 was run, and it passed.
+
+When the syndrome check was added to the unit, the induction failed. Nothing
+tied the check to the emitter, so the induction could start from an entry
+marked forced with the check idle, and the emitter then entered its check
+state, which no helper allowed. The check's helper above closes that. Writing
+the counterexample's witness file also stopped with a solver error (an
+extract applied to a Boolean). The harness's start flop, the one flop with an
+initial value, had been mapped to a gate-level flop with the rest of the
+design, and the SMT model keeps such a flop as a Boolean, which the witness
+writer of ``smtbmc`` reads as a bit vector. The script now leaves that flop a
+word-level cell. On the RTL with the check, the first planted fault was
+applied again to a copy: the induction fails, and a bounded check from reset
+fails at step 10, first on the helper for the word being assembled, which
+already carries the wrong result. Its counterexample and witness were
+written without error. The rest-token fault was not run again. A check takes more than 112 cycles at P = 2, so the
+cover task does not reach the check state, and only the induction speaks for
+it.
 
 The changed proofs were run on their own with ``formal/run.py`` on
 2026-12-21, at most two side by side, on the shared machine at a load of 30
@@ -1751,6 +1775,10 @@ reads, frame ticks or ONUs down. As a cover of the full harness it took 217
 s. Cover tasks write their traces as witness files only, because writing the
 VCD of the frame trace once took 74 s. The ``dec_out`` cover took 71 s before
 it was steered. The whole ``make formal`` was not run.
+
+With the syndrome check in the unit and its helper in the harness,
+``dec_out_prove`` took 183 s beside its cover task (65 s) and 133 s alone,
+with ``formal/run.py`` at a load of about 28 on 8 cores.
 
 Coverage
 --------
