@@ -417,6 +417,37 @@ Target                 Runs
                        or errored
 ====================== ========================================================
 
+Two more targets of ``make test`` exist for cover points that no other run
+reaches. Each binds ``cw_bwa_cover.sv`` in the simulator, whose cover module
+prints the count of each of these points at the end of the run, and the
+target fails when a point it names reads 0.
+
+========================= =====================================================
+Target                    Runs
+========================= =====================================================
+``test-top-cap_classes``  ``classes_cap`` with every dynamic allocation
+                          non-assured or best-effort, half in each class and
+                          swapped by the second commit, so that both classes
+                          ask for grants in maps already at the cap. Every
+                          dynamic burst must equal the grant model's, the wait
+                          at the cap must stay within its bound, and the run
+                          must reach ``non_assured_deferred_at_cap`` and
+                          ``best_effort_deferred_at_cap``
+``test-top-report_edge``  2,048 allocation IDs and ``DEC_P`` = 8, with two
+                          25 Gb/s ONUs of eight fixed bursts each. ONU 1
+                          carries 400 size-0 allocations in every burst, so
+                          each of its bursts becomes a run of reports. ONU 0's
+                          first region, one large flow, is sized so that ONU
+                          1's last burst ends 20 units before the end of the
+                          upstream frame, and five commits then end it 500
+                          units earlier each, which moves the run of reports
+                          across the next map start. Every map must equal the
+                          model, STRUCTURES and BURSTS must match the
+                          committed table, MAP_CYCLES must stay within 36,000,
+                          MISSES and STALE_REPORTS must read 0, and the run
+                          must reach ``report_before_map_start``
+========================= =====================================================
+
 Port reset tests
 ~~~~~~~~~~~~~~~~
 
@@ -638,8 +669,7 @@ Cover point                              Coded in                   Hit by (seed
 ======================================== ========================== ============================================================
 ``delimiter.clean``                      ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
 ``delimiter.few``                        ``cw_onu`` (covergroup)    top_delimiter
-``delimiter.limit``                      ``cw_onu`` (covergroup)    not hit: No test puts exactly MISMATCH (8) errors in a
-                                                                    delimiter; the delimiter test uses 6 and 20.
+``delimiter.limit``                      ``cw_onu`` (covergroup)    test-top-usa_mismatch, test-top-p8-usa_mismatch (simulator)
 ``delimiter.over``                       ``cw_onu`` (covergroup)    top_delimiter
 ``line_rate.auto_0``                     ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
 ``line_rate.auto_1``                     ``cw_onu`` (covergroup)    top_guard top_minburst
@@ -666,21 +696,17 @@ Cover point                              Coded in                   Hit by (seed
 ``assured_cut_in_quiet_map``             ``cw_bwa_cover.sv``        bwa bwa_small
 ``assured_deferred_at_cap``              ``cw_bwa_cover.sv``        bwa bwa_small
 ``assured_granted``                      ``cw_bwa_cover.sv``        bwa bwa_small
-``best_effort_deferred_at_cap``          ``cw_bwa_cover.sv``        not hit: No table of the tests reaches the structure cap
-                                                                    while a best-effort allocation asks for a grant.
+``best_effort_deferred_at_cap``          ``cw_bwa_cover.sv``        test-top-cap_classes (simulator)
 ``best_effort_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
 ``burst_deferred_whole``                 ``cw_bwa_cover.sv``        bwa bwa_small
-``non_assured_deferred_at_cap``          ``cw_bwa_cover.sv``        not hit: No table of the tests reaches the structure cap
-                                                                    while a non-assured allocation asks for a grant.
+``non_assured_deferred_at_cap``          ``cw_bwa_cover.sv``        test-top-cap_classes (simulator)
 ``non_assured_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
 ``pending_after_slot_sent``              ``cw_bwa_cover.sv``        test-ctl-messages, test-bwa tb_bwa (simulator)
 ``pending_at_slot_sent``                 ``cw_bwa_cover.sv``        not hit: No test sends a burst header with the pending flag
                                                                     in the cycle that a slot of the same ONU is published.
 ``quiet_requests_meet``                  ``cw_bwa_cover.sv``        test-ctl-quiet_meet (simulator)
 ``report_at_map_start``                  ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1 (simulator)
-``report_before_map_start``              ``cw_bwa_cover.sv``        not hit: The allocator's testbench holds its reports off
-                                                                    around each sync, and no top-level run probed had a report
-                                                                    in the cycle before a map start.
+``report_before_map_start``              ``cw_bwa_cover.sv``        test-top-report_edge (simulator)
 ``report_less_later_grants``             ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1, test-top-classes (simulator)
 ``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap

@@ -50,9 +50,11 @@ UNIT_TESTS += $(addprefix test-top-,$(TOP_PORT_TESTS))
 UNIT_TESTS += test-top-bwa-fix
 TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
 UNIT_TESTS += $(TOP_USA_TESTS)
+UNIT_TESTS += test-top-cap_classes test-top-report_edge
 
 .PHONY: test-top test-top-ports test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
+	test-top-cap_classes test-top-report_edge \
 	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -159,6 +161,25 @@ test-top-bwa:
 test-top-bwa-fix:
 	$(call top_run,bwa_teqd,bwa_teqd,+WATCHDOG=3000000)
 	$(call top_run,bwa_reset_drain,bwa_reset_drain,+WATCHDOG=3000000)
+
+# Cover points that need a run of their own: the run binds the cover file,
+# which prints the count of each point at the end, and every point named
+# must have been hit. Arguments: run name, points
+define top_cover_check
+	@for point in $(2); do \
+		grep -aqE "^cover .*\.$$point: [1-9]" $(TOP_BUILD)/$(1).log || \
+		{ echo "run $(1) did not hit cover point $$point"; exit 1; }; done
+endef
+
+# Non-assured and best-effort allocations deferred at the structure cap
+test-top-cap_classes:
+	$(call top_run,cap_classes,cap_classes,dv/checkers/cw_bwa_cover.sv)
+	$(call top_cover_check,cap_classes,non_assured_deferred_at_cap best_effort_deferred_at_cap)
+
+# Runs of reports from size-0 allocations moved across the map start
+test-top-report_edge:
+	$(call top_run,report_edge,report_edge,$(TOP_ALLOC2048) -GDEC_P=8 dv/checkers/cw_bwa_cover.sv)
+	$(call top_cover_check,report_edge,report_before_map_start)
 
 # Downstream targets run longer and are kept out of the unit's test
 target-top-ds: target-top-ds-random target-top-ds-rate

@@ -41,10 +41,22 @@ module cw_bwa_cover (
   cover property (@(posedge clk) disable iff (!rst_n) granted && class_s3 == BestEffort);
   assured_deferred_at_cap :
   cover property (@(posedge clk) disable iff (!rst_n) deferred && class_s3 == Assured);
+  // The simulator keeps no cover counts, so the points that a make target
+  // checks print their own at the end of the run
+  int non_assured_deferred_hits;
+  int best_effort_deferred_hits;
+
   non_assured_deferred_at_cap :
-  cover property (@(posedge clk) disable iff (!rst_n) deferred && class_s3 == NonAssured);
+  cover property (@(posedge clk) disable iff (!rst_n) deferred && class_s3 == NonAssured)
+    non_assured_deferred_hits++;
   best_effort_deferred_at_cap :
-  cover property (@(posedge clk) disable iff (!rst_n) deferred && class_s3 == BestEffort);
+  cover property (@(posedge clk) disable iff (!rst_n) deferred && class_s3 == BestEffort)
+    best_effort_deferred_hits++;
+
+  final begin
+    $display("cover %m.non_assured_deferred_at_cap: %0d", non_assured_deferred_hits);
+    $display("cover %m.best_effort_deferred_at_cap: %0d", best_effort_deferred_hits);
+  end
 
   // An assured grant cut to the room of a burst whose free interval a quiet
   // window shortened, and a burst that found no interval at all
@@ -95,8 +107,14 @@ module cw_bwa_map_cover #(
 
   report_at_map_start :
   cover property (@(posedge clk) disable iff (!rst_n) report && map_start);
+
+  // counted for the make target, as above
+  int report_before_map_start_hits;
   report_before_map_start :
-  cover property (@(posedge clk) disable iff (!rst_n) report ##1 map_start);
+  cover property (@(posedge clk) disable iff (!rst_n) report ##1 map_start)
+    report_before_map_start_hits++;
+  final $display("cover %m.report_before_map_start: %0d", report_before_map_start_hits);
+
   report_less_later_grants :
   cover property (@(posedge clk) disable iff (!rst_n) report_less_grants);
 

@@ -428,6 +428,11 @@ class cw_env;
         check(onus[i].parser.messages == 0, $sformatf(
               "%0d downstream messages with the message engine closed", onus[i].parser.messages));
     end
+    begin
+      int limit_bursts = 0;
+      foreach (onus[i]) limit_bursts += onus[i].delimiter_limit_bursts;
+      $display("cover burst_cover.delimiter.limit: %0d", limit_bursts);
+    end
     $display("line: %0d downstream frames, %0d codewords, %0d bursts, %0d windows, %0d words",
              onus.size() ? onus[0].parser.frames_seen : 0, dump.count, rx.bursts_placed,
              rx.windows_delivered, rx.words_delivered);

@@ -164,6 +164,8 @@ class cw_onu;
   // MISMATCH is 8 after reset) and pad bytes at each rate
   int cover_delimiter_errors;
   int cover_pad;
+  // the simulator keeps no covergroup counts, so the limit bin is counted here
+  int delimiter_limit_bursts;
   covergroup burst_cover;
     delimiter: coverpoint cover_delimiter_errors {
       bins clean = {0}; bins few = {[1 : 7]}; bins limit = {8}; bins over = {[9 : $]};
@@ -867,6 +869,7 @@ class cw_onu;
         cover_delimiter_errors = fault.delimiter_errors;
       end
       burst_cover.sample();
+      if (cover_delimiter_errors == 8) delimiter_limit_bursts++;
     end
 
     // A burst past the aligner's late threshold may be lost or errored

@@ -152,6 +152,7 @@ module tb_top #(
   `include "tests/cw_fix_ctl_tests.svh"
   `include "tests/cw_review_tests.svh"
   `include "tests/cw_meet_tests.svh"
+  `include "tests/cw_cover_close_tests.svh"
 
   initial begin
     string name;
@@ -182,6 +183,7 @@ module tb_top #(
     if (test == null) test = cw_port_reset_create(name, env);
     if (test == null) test = cw_fix_ctl_create(name, env);
     if (test == null) test = cw_meet_create(name, env);
+    if (test == null) test = cw_cover_close_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
