@@ -237,6 +237,14 @@ under Verilator from its random reset (see *Coverage*). Note that the two
 simulators draw different stimulus from one seed, so that run is a fourth
 draw, not the simulator's seed 3.
 
+A process's random generator is seeded by its place among the module's
+processes, so an ``initial`` or ``always`` block added to ``tb_top`` or to a
+test file would move the stimulus of every test after it. To avoid that, the
+testbench seeds its main process from the run's seed and the test's name
+before it builds the environment, and every object and forked process of the
+test draws from there. The make targets pass the seed as ``+SEED``, and under
+Verilator its own ``+verilator+seed+`` is read. A run without either stops.
+
 ================= =============================================================
 Test              Stimulus and checks
 ================= =============================================================

@@ -31,7 +31,7 @@ define ctl_run
 	@rm -f $(CTL_BUILD)/$(1)_cw.txt $(CTL_BUILD)/$(1)_keys.txt
 	@echo "control test $(or $(5),$(1)), seed $(or $(4),$(CTL_SEED))"
 	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(or $(4),$(CTL_SEED)) \
-		$(call SIM_RANDOM_INIT,$(or $(4),$(CTL_SEED)),cw_olt) +TEST=ctl_$(or $(5),$(1)) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
+		$(call SIM_RANDOM_INIT,$(or $(4),$(CTL_SEED)),cw_olt) +SEED=$(or $(4),$(CTL_SEED)) +TEST=ctl_$(or $(5),$(1)) +DUMP=$(CTL_BUILD)/$(1)_cw.txt \
 		+KEYS=$(CTL_BUILD)/$(1)_keys.txt $(2) > $(CTL_BUILD)/$(1).log 2>&1; status=$$?; \
 		grep -E "^(downstream|upstream|line|crypt|activation|alarms|messages):|passed, .* failed" $(CTL_BUILD)/$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/$(1).log && test $$status -eq 0 || \
@@ -76,7 +76,7 @@ define act_run
 	@rm -f $(CTL_BUILD)/act_$(1)_cw.txt
 	@echo "activation test $(1), seed $(CTL_SEED)"
 	@$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(CTL_SEED) $(2) \
-		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +TEST=act_$(1) +DUMP=$(CTL_BUILD)/act_$(1)_cw.txt \
+		$(call SIM_RANDOM_INIT,$(CTL_SEED),cw_olt) +SEED=$(CTL_SEED) +TEST=act_$(1) +DUMP=$(CTL_BUILD)/act_$(1)_cw.txt \
 		> $(CTL_BUILD)/act_$(1).log 2>&1; status=$$?; \
 		grep -E "^(downstream|upstream|line|activation):|passed, .* failed" $(CTL_BUILD)/act_$(1).log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(CTL_BUILD)/act_$(1).log && test $$status -eq 0 || \

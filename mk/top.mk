@@ -70,7 +70,7 @@ define top_run
 	@echo "top run $(1) (test $(2)), seed $(or $(5),$(TOP_SEED))"
 	@start=$$(date +%s); \
 		$(SIM) $(SIM_FLAGS) -F dv/top/tb.f -F $(TOP_RTL) --top tb_top --seed $(or $(5),$(TOP_SEED)) \
-		$(call SIM_RANDOM_INIT,$(or $(5),$(TOP_SEED)),cw_olt) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
+		$(call SIM_RANDOM_INIT,$(or $(5),$(TOP_SEED)),cw_olt) +SEED=$(or $(5),$(TOP_SEED)) +TEST=$(2) +DUMP=$(TOP_BUILD)/$(1)_cw.txt \
 		$(3) > $(TOP_BUILD)/$(1).log 2>&1; status=$$?; \
 		echo "run $(1): $$(( $$(date +%s) - start )) s" >> $(TOP_BUILD)/$(1).log; \
 		grep -E "^(downstream|upstream|line|decoder|map|grants|run [^ ]+):|passed, .* failed" $(TOP_BUILD)/$(1).log; \

@@ -154,9 +154,18 @@ module tb_top #(
   `include "tests/cw_meet_tests.svh"
   `include "tests/cw_cover_close_tests.svh"
 
+  // FNV-1a of the test's name, folded with the run's seed
+  function automatic int unsigned test_seed(int unsigned run_seed, string name);
+    int unsigned hash;
+    hash = 32'h811c9dc5;
+    foreach (name[i]) hash = (hash ^ {24'd0, name[i]}) * 32'h0100_0193;
+    return (hash ^ run_seed) * 32'h0100_0193;
+  endfunction
+
   initial begin
     string name;
     string dump_path;
+    int unsigned run_seed;
     cw_env env;
     cw_top_test test;
     // A falling edge just after time 0 lets the asynchronous resets act at
@@ -164,6 +173,12 @@ module tb_top #(
     reset_if.rst_n = 1'b1;
     #0.5 reset_if.rst_n = 1'b0;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    // Every test draws from a stream of its own before the environment is
+    // built. A process's generator is otherwise seeded by its place among
+    // the module's processes, so a block added later would move the stimulus.
+    if (!$value$plusargs("SEED=%d", run_seed) && !$value$plusargs("verilator+seed+%d", run_seed))
+      $fatal(1, "no run seed: give +SEED=<n>");
+    process::self().srandom(test_seed(run_seed, name));
     if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
     env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
     env.scoreboard.ds_buffer_cells = DSQ_CELLS;
