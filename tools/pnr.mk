@@ -24,9 +24,11 @@ PNR_REF_RUN = gatesyn ref --top $(1) -F $(2) $(addprefix -G,$(3)) \
 PNR_EQUIV_RUN = $(CW_ROOT)/tools/pnr_equiv.sh $(1) $(2) $(3) "$(PNR_SYNTH_LIBS) $(PNR_MACRO_LIBS)"
 
 # $(call PNR_GATE_SIM,file lists,top,folder,extra arguments)
-# The kit's cell models run without their timing, from X.
+# The kit's cell models run without their timing, from X. The netlist is
+# simulated on PNR_GATE_THREADS threads.
+PNR_GATE_THREADS ?= 3
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-PNR_GATE_SIM = cd $(3) && poppy sim --timescale 1ns/1ps -nospecify $(addprefix -F ,$(1)) $(PNR_CELL_MODELS) --top $(2) $(4)
+PNR_GATE_SIM = cd $(3) && poppy sim --timescale 1ns/1ps -nospecify --threads $(PNR_GATE_THREADS) $(addprefix -F ,$(1)) $(PNR_CELL_MODELS) --top $(2) $(4)
 
 PNR_TOOL_VERSIONS = gatesyn --version; laypnr -version; eqcheck --version
