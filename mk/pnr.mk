@@ -102,11 +102,13 @@ pnr-olt-synth: synth-check-platform
 
 pnr-gate:
 	@test -s $(PNR_OLT_DIR)/cw_olt.v || { echo "no netlist: run make pnr-olt-synth first"; exit 1; }
+	@rm -rf $(PNR_OLT_DIR)/gate
 	@mkdir -p $(PNR_OLT_DIR)/gate
 	@start=$$(date +%s); \
-		$(call PNR_GATE_SIM,$(CW_ROOT)/dv/gate/tb_gate.f $(CW_ROOT)/rtl/common/ram/ram.f,tb_gate,$(PNR_OLT_DIR)/gate,$(PNR_OLT_DIR)/cw_olt.v --seed 1) \
+		$(call PNR_GATE_SIM,$(CW_ROOT)/dv/gate/tb_gate.f $(CW_ROOT)/rtl/common/ram/ram.f,tb_gate,$(PNR_OLT_DIR)/gate,$(PNR_OLT_DIR)/cw_olt.v --seed 1 +DUMP=$(PNR_OLT_DIR)/gate/cw.txt) \
 		> $(PNR_OLT_DIR)/gate/sim.log 2>&1; status=$$?; \
 		echo "run took $$(( $$(date +%s) - start )) s" >> $(PNR_OLT_DIR)/gate/sim.log; \
-		grep -E "passed, .* failed|^ready|^control|^serializer|run took" $(PNR_OLT_DIR)/gate/sim.log; \
+		grep -E "passed, .* failed|^(ready|configured|drained|control|serializer|downstream|upstream|decoder|line):|run took" $(PNR_OLT_DIR)/gate/sim.log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(PNR_OLT_DIR)/gate/sim.log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|Error" $(PNR_OLT_DIR)/gate/sim.log; exit 1; }
+	@$(PYTHON) $(CW_ROOT)/dv/top/check_codewords.py $(PNR_OLT_DIR)/gate/cw.txt --min-ds 1000 --min-us 10

@@ -1,1 +1,3 @@
+-F ../common/classes.f
+../checkers/cw_stream_checker.sv
 tb_gate.sv

@@ -1,195 +1,312 @@
-// Gate-level run of the synthesized block from unknown state: reset, every
-// control output known, ready, and the first frames on the line
+// Gate-level run of the synthesized block from unknown state: reset with
+// every control output known, then frames both ways through the top-level
+// agents and scoreboard
+
+`timescale 1ns / 1ps
+
 module tb_gate;
+  import cw_tb_pkg::*;
+
+  // release build of make pnr
+  localparam ONU_COUNT = 128;
+  localparam ALLOC_COUNT = 1024;
+  localparam DSQ_CELLS = 1024;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
   always #1.389 clk = ~clk;
 
-  logic s_ds_tvalid = 1'b0;
-  logic s_ds_tready;
-  logic [255:0] s_ds_tdata = '0;
-  logic [31:0] s_ds_tkeep = '0;
-  logic s_ds_tlast = 1'b0;
-  logic [11:0] s_ds_tuser = '0;
-  logic m_us_tvalid;
-  logic m_us_tready = 1'b1;
-  logic [255:0] m_us_tdata;
-  logic [31:0] m_us_tkeep;
-  logic m_us_tlast;
-  logic [12:0] m_us_tuser;
-  logic ser_valid;
-  logic ser_ready = 1'b0;
-  logic [159:0] ser_data;
-  logic rx_valid = 1'b0;
-  logic rx_start = 1'b0;
-  logic [639:0] rx_data = '0;
-  logic win_valid, win_quiet, win_rate;
-  logic [15:0] win_frame;
-  logic [16:0] win_start;
-  logic [17:0] win_length;
-  logic [23:0] paddr = '0;
-  logic psel = 1'b0, penable = 1'b0, pwrite = 1'b0;
-  logic [31:0] pwdata = '0;
-  logic [ 3:0] pstrb = 4'hf;
-  logic [ 2:0] pprot = '0;
-  logic [31:0] prdata;
-  logic pready, pslverr;
-  logic s_cpu_tready, m_cpu_tvalid, m_cpu_tlast;
-  logic [63:0] m_cpu_tdata;
-  logic irq;
+  cw_axis_if ds_if (.clk(clk));
+  cw_axis_if us_if (.clk(clk));
+  cw_ser_if ser_if (.clk(clk));
+  cw_rx_if rx_if (.clk(clk));
+  cw_apb_if apb_if (.clk(clk));
+  cw_cpu_if cpu_if (.clk(clk));
+  cw_reset_if reset_if (.clk(clk));
 
-  int passed = 0;
-  int failed = 0;
-  longint cycle = 0;
-  always @(posedge clk) cycle++;
-
-  cw_olt u_dut (
+  cw_olt u_olt (
       .clk         (clk),
-      .rst_n       (rst_n),
-      .s_ds_tvalid (s_ds_tvalid),
-      .s_ds_tready (s_ds_tready),
-      .s_ds_tdata  (s_ds_tdata),
-      .s_ds_tkeep  (s_ds_tkeep),
-      .s_ds_tlast  (s_ds_tlast),
-      .s_ds_tuser  (s_ds_tuser),
-      .m_us_tvalid (m_us_tvalid),
-      .m_us_tready (m_us_tready),
-      .m_us_tdata  (m_us_tdata),
-      .m_us_tkeep  (m_us_tkeep),
-      .m_us_tlast  (m_us_tlast),
-      .m_us_tuser  (m_us_tuser),
-      .ser_valid   (ser_valid),
-      .ser_ready   (ser_ready),
-      .ser_data    (ser_data),
-      .rx_valid    (rx_valid),
-      .rx_start    (rx_start),
-      .rx_data     (rx_data),
-      .win_valid   (win_valid),
-      .win_quiet   (win_quiet),
-      .win_frame   (win_frame),
-      .win_start   (win_start),
-      .win_length  (win_length),
-      .win_rate    (win_rate),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr),
-      .s_cpu_tvalid(1'b0),
-      .s_cpu_tready(s_cpu_tready),
-      .s_cpu_tdata (64'd0),
-      .s_cpu_tlast (1'b0),
-      .m_cpu_tvalid(m_cpu_tvalid),
-      .m_cpu_tready(1'b1),
-      .m_cpu_tdata (m_cpu_tdata),
-      .m_cpu_tlast (m_cpu_tlast),
-      .irq         (irq)
+      .rst_n       (reset_if.rst_n),
+      .s_ds_tvalid (ds_if.tvalid),
+      .s_ds_tready (ds_if.tready),
+      .s_ds_tdata  (ds_if.tdata),
+      .s_ds_tkeep  (ds_if.tkeep),
+      .s_ds_tlast  (ds_if.tlast),
+      .s_ds_tuser  (ds_if.tuser[11:0]),
+      .m_us_tvalid (us_if.tvalid),
+      .m_us_tready (us_if.tready),
+      .m_us_tdata  (us_if.tdata),
+      .m_us_tkeep  (us_if.tkeep),
+      .m_us_tlast  (us_if.tlast),
+      .m_us_tuser  (us_if.tuser),
+      .ser_valid   (ser_if.valid),
+      .ser_ready   (ser_if.ready),
+      .ser_data    (ser_if.data),
+      .rx_valid    (rx_if.rx_valid),
+      .rx_start    (rx_if.rx_start),
+      .rx_data     (rx_if.rx_data),
+      .win_valid   (rx_if.win_valid),
+      .win_quiet   (rx_if.win_quiet),
+      .win_frame   (rx_if.win_frame),
+      .win_start   (rx_if.win_start),
+      .win_length  (rx_if.win_length),
+      .win_rate    (rx_if.win_rate),
+      .paddr       (apb_if.paddr),
+      .psel        (apb_if.psel),
+      .penable     (apb_if.penable),
+      .pwrite      (apb_if.pwrite),
+      .pwdata      (apb_if.pwdata),
+      .pstrb       (apb_if.pstrb),
+      .pprot       (apb_if.pprot),
+      .prdata      (apb_if.prdata),
+      .pready      (apb_if.pready),
+      .pslverr     (apb_if.pslverr),
+      .s_cpu_tvalid(cpu_if.s_tvalid),
+      .s_cpu_tready(cpu_if.s_tready),
+      .s_cpu_tdata (cpu_if.s_tdata),
+      .s_cpu_tlast (cpu_if.s_tlast),
+      .m_cpu_tvalid(cpu_if.m_tvalid),
+      .m_cpu_tready(cpu_if.m_tready),
+      .m_cpu_tdata (cpu_if.m_tdata),
+      .m_cpu_tlast (cpu_if.m_tlast),
+      .irq         (apb_if.irq)
   );
 
   // The netlist has no parameters. A check of this bench on the RTL
   // (+define+RTL) sets those of the release build.
 `ifdef RTL
-  defparam u_dut.DEC_P = 2, u_dut.DSQ_CELLS = 1024, u_dut.USR_CELLS = 1024;
+  defparam u_olt.DEC_P = 2, u_olt.DSQ_CELLS = DSQ_CELLS, u_olt.USR_CELLS = 1024;
 `endif
 
-  task automatic check(input bit condition, input string what);
-    if (condition) passed++;
-    else begin
-      failed++;
-      $error("%s", what);
-    end
-  endtask
+  cw_stream_checker #(
+      .WIDTH(256 + 32 + 1 + 13),
+      .NAME ("m_us")
+  ) u_us_checker (
+      .clk  (clk),
+      .rst_n(reset_if.rst_n),
+      .valid(us_if.tvalid),
+      .ready(us_if.tready),
+      .data ({us_if.tdata, us_if.tkeep, us_if.tlast, us_if.tuser})
+  );
 
-  // control outputs
+  cw_stream_checker #(
+      .WIDTH(160),
+      .NAME ("ser")
+  ) u_ser_checker (
+      .clk  (clk),
+      .rst_n(reset_if.rst_n),
+      .valid(ser_if.valid),
+      .ready(ser_if.ready),
+      .data (ser_if.data)
+  );
+
+  // control outputs, from the eighth cycle of reset on
   wire [8:0] controls = {
-    s_ds_tready, m_us_tvalid, ser_valid, win_valid, pready, pslverr, s_cpu_tready, m_cpu_tvalid, irq
+    ds_if.tready,
+    us_if.tvalid,
+    ser_if.valid,
+    rx_if.win_valid,
+    apb_if.pready,
+    apb_if.pslverr,
+    cpu_if.s_tready,
+    cpu_if.m_tvalid,
+    apb_if.irq
   };
+  longint cycle = 0;
   int unknown_cycles = 0;
-  logic checking = 1'b0;
   always @(posedge clk) begin
-    if (checking && $isunknown(controls)) begin
+    cycle++;
+    if (cycle > 8 && $isunknown(controls)) begin
       unknown_cycles++;
       if (unknown_cycles <= 5) $error("cycle %0d: control outputs unknown: %b", cycle, controls);
     end
   end
 
-  task automatic apb_read(input logic [23:0] address, output logic [31:0] data, output logic error);
-    @(posedge clk);
-    paddr  <= address;
-    pwrite <= 1'b0;
-    psel   <= 1'b1;
-    @(posedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (pready !== 1'b1);
-    data  = prdata;
-    error = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
-  endtask
-
-  // serializer takes 625 words in every 720 cycles
-  int ser_phase = 0;
-  always @(posedge clk) begin
-    ser_phase <= (ser_phase == 719) ? 0 : ser_phase + 1;
-    ser_ready <= (ser_phase % 720) < 625;
-  end
-
-  // line bytes, from the first word on
-  localparam [79:0] PSYNC = 80'h5a3c_f0e1_96c3_0f87_a55a;
-  int words_taken = 0;
+  // serializer words with unknown bits once it has started
   int unknown_words = 0;
-  byte line_head[$];
   always @(posedge clk) begin
-    if (checking && ser_valid === 1'b1 && ser_ready) begin
-      words_taken++;
-      if ($isunknown(ser_data)) unknown_words++;
-      for (int k = 0; k < 20; k++) begin
-        if (line_head.size() < 10) line_head.push_back(ser_data[8*k+:8]);
-      end
-    end
+    if (reset_if.rst_n === 1'b1 && ser_if.valid === 1'b1 && ser_if.ready === 1'b1
+        && $isunknown(ser_if.data))
+      unknown_words++;
   end
+
+  // The first landing's configuration of the top-level traffic test, with
+  // fewer frames: one 10 Gb/s ONU with two fixed allocations and four
+  // downstream port IDs
+  class cw_gate_test;
+    cw_env env;
+    cw_map_check map_check = new;
+    int ds_frames = 16;
+    int us_frames = 2;
+    int run_frames = 2;
+    int drain_frames = 1;
+    bit [11:0] ds_ports[$];
+
+    function new(cw_env test_env);
+      env = test_env;
+      void'($value$plusargs("RUN_FRAMES=%d", run_frames));
+      void'($value$plusargs("DRAIN_FRAMES=%d", drain_frames));
+    endfunction
+
+    function void setup();
+      cw_onu_setup   onu = new;
+      cw_grant_setup grant;
+      onu.onu_id = 5;
+      onu.rate = CW_RATE_10G;
+      onu.allocs = '{12'h040, 12'h041};
+      onu.us_ports = '{12'h300, 12'h301};
+      onu.ds_ports = '{12'h010, 12'h011, 12'h012, 12'h013};
+      ds_ports = onu.ds_ports;
+      void'(env.add_onu(onu));
+      grant = new;
+      grant.alloc = 12'h040;
+      grant.onu_id = onu.onu_id;
+      grant.size = 1000;
+      env.grants.push_back(grant);
+      grant = new;
+      grant.alloc = 12'h041;
+      grant.onu_id = onu.onu_id;
+      grant.size = 120;
+      grant.bursts = 2;
+      env.grants.push_back(grant);
+      map_check.add_onu(onu.onu_id, onu.rate,
+                        onu.guard_units + (onu.preamble_bytes + 8 + CW_US_BYTES_PER_UNIT_10G - 1)
+                        / CW_US_BYTES_PER_UNIT_10G, 0);
+      map_check.commit(env.grants);
+      map_check.structure_cap = 2 * ALLOC_COUNT;
+      env.onus[0].parser.map_check = map_check;
+    endfunction
+
+    function void queue_traffic();
+      for (int i = 0; i < ds_frames; i++) begin
+        cw_eth_frame frame = new;
+        frame.id = i;
+        frame.min_length = 64;
+        frame.max_length = 1600;
+        if (!frame.randomize() with {port inside {ds_ports};}) $fatal(1, "randomize failed");
+        env.source.pending.push_back(frame);
+      end
+      foreach (env.onus[0].allocs[a]) begin
+        cw_alloc_queue queue = env.onus[0].allocs[a];
+        for (int i = 0; i < us_frames; i++) begin
+          cw_eth_frame frame = new;
+          frame.id = 100000 + 1000 * a + i;
+          frame.min_length = 64;
+          frame.max_length = 400;
+          if (!frame.randomize() with {port == queue.ports[0];}) $fatal(1, "randomize failed");
+          queue.frames.push_back(frame);
+        end
+      end
+    endfunction
+
+    function bit us_idle();
+      foreach (env.onus[0].allocs[a]) if (env.onus[0].allocs[a].frames.size() != 0) return 0;
+      return 1;
+    endfunction
+
+    // progress every 5,000 cycles, since a gate-level frame takes long
+    task wait_frames(int count);
+      for (int i = 0; i < count * CW_FRAME_CYCLES; i++) begin
+        @(posedge clk);
+        if (env.cycle % 5000 == 0)
+          $display("progress: cycle %0d, downstream %0d of %0d delivered, upstream %0d of %0d, %0d failed",
+                   env.cycle, env.scoreboard.ds_delivered, env.scoreboard.ds_accepted_frames,
+                   env.scoreboard.us_delivered, env.scoreboard.us_sent_frames,
+                   env.failed + env.scoreboard.failed);
+      end
+    endtask
+
+    // decoder counters against the codewords the ONU put on the line
+    task check_decoder();
+      bit [31:0] value[6];
+      bit slverr;
+      int codewords_min, codewords_max, failed_min, failed_max;
+      env.rx.expected_decoder(env.cycle, codewords_min, codewords_max, failed_min, failed_max);
+      for (int i = 0; i < 6; i++) begin
+        env.regs.read(CW_UNIT_DEC, 20'h010 + 4 * i, value[i], slverr);
+        env.check(!slverr, $sformatf("decoder register 0x%03h refused", 16 + 4 * i));
+      end
+      $display("decoder: %0d codewords, %0d corrected bits, %0d uncorrectable, %0d dropped",
+               value[0], value[1], value[2], value[5]);
+      env.check(value[0] >= codewords_min && value[0] <= codewords_max, $sformatf(
+                "decoder CODEWORDS %0d, expected %0d to %0d", value[0], codewords_min, codewords_max));
+      env.check(value[2] >= failed_min && value[2] <= failed_max, $sformatf(
+                "decoder UNCORRECTABLE %0d, expected %0d to %0d", value[2], failed_min, failed_max));
+      env.check(value[5] == 0, $sformatf("decoder DROPPED %0d", value[5]));
+    endtask
+
+    task run();
+      bit ready;
+      int waited = 0;
+      setup();
+      env.start_agents();
+      env.reset_and_wait(ready);
+      $display("ready: %0d cycles after release", env.ready_cycle - env.release_cycle);
+      if (!ready) begin
+        env.final_report(env.cycle);
+        $fatal(1, "gate-level run failed: the block never became ready");
+      end
+      env.configure();
+      if (env.failed != 0) begin
+        env.final_report(env.cycle);
+        $fatal(1, "gate-level run failed: the block could not be configured");
+      end
+      $display("configured: cycle %0d", env.cycle);
+
+      queue_traffic();
+      wait_frames(run_frames);
+      while ((env.source.pending.size() != 0 || !us_idle()) && waited < 6) begin
+        wait_frames(1);
+        waited++;
+      end
+      wait_frames(drain_frames);
+      $display("drained: cycle %0d", env.cycle);
+
+      env.close_scoreboard(env.cycle - (drain_frames - 1) * CW_FRAME_CYCLES);
+      env.check(env.scoreboard.ds_accepted_frames == ds_frames
+                && env.scoreboard.ds_delivered == ds_frames, $sformatf(
+                "downstream: %0d of %0d frames accepted, %0d delivered",
+                env.scoreboard.ds_accepted_frames, ds_frames, env.scoreboard.ds_delivered));
+      env.check(env.scoreboard.us_sent_frames == 2 * us_frames
+                && env.scoreboard.us_delivered == 2 * us_frames, $sformatf(
+                "upstream: %0d of %0d frames sent, %0d delivered",
+                env.scoreboard.us_sent_frames, 2 * us_frames, env.scoreboard.us_delivered));
+      env.check(env.onus[0].parser.codeword_failures == 0, "downstream parity check in the model");
+      env.check_registers();
+      check_decoder();
+      map_check.final_check();
+      env.passed += map_check.passed;
+      env.failed += map_check.failed;
+      env.check(unknown_cycles == 0, $sformatf(
+                "control outputs unknown in %0d cycles", unknown_cycles));
+      env.check(unknown_words == 0, $sformatf(
+                "%0d serializer words with unknown bits", unknown_words));
+      $display("control: outputs known from cycle 8 on: %0s", unknown_cycles == 0 ? "yes" : "no");
+      $display("serializer: %0d words taken", env.ser.words);
+      env.final_report(env.cycle);
+      if (env.failed != 0) $fatal(1, "gate-level run failed");
+      $finish;
+    endtask
+  endclass
 
   initial begin
-    logic [31:0] data;
-    logic error;
-    logic [79:0] head;
-
-    // reset from unknown state
-    repeat (8) @(posedge clk);
-    checking = 1'b1;
-    repeat (8) @(posedge clk);
-    rst_n = 1'b1;
-
-    apb_read(24'h000004, data, error);
-    do apb_read(24'h000004, data, error); while (data[0] !== 1'b1);
-    $display("ready after %0d cycles", cycle);
-    check(cycle < 8400, $sformatf("ready took %0d cycles", cycle));
-    apb_read(24'h000000, data, error);
-    check(error === 1'b0 && data === 32'h4357_0100, $sformatf("ID read %h, error %b", data, error));
-
-    repeat (20000) @(posedge clk);
-    check(line_head.size() == 10, "fewer than 10 line bytes");
-    for (int k = 0; k < 10; k++) head = {head[71:0], line_head[k]};
-    check(head === PSYNC, $sformatf("first line bytes %h are not the sync pattern", head));
-    check(words_taken > 15000, $sformatf("only %0d serializer words", words_taken));
-    check(unknown_words == 0, $sformatf("%0d serializer words with unknown bits", unknown_words));
-    check(unknown_cycles == 0, $sformatf("control outputs unknown in %0d cycles", unknown_cycles));
-    $display("control outputs known from cycle 8 on: %0s", unknown_cycles == 0 ? "yes" : "no");
-    $display("serializer words %0d", words_taken);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "gate-level run failed");
-    $finish;
+    string dump_path;
+    cw_env env;
+    cw_gate_test test;
+    // a falling edge just after time 0 lets the asynchronous resets act
+    reset_if.rst_n = 1'b1;
+    #0.5 reset_if.rst_n = 1'b0;
+    if (!$value$plusargs("DUMP=%s", dump_path)) dump_path = "codewords.txt";
+    env = new(ds_if, us_if, ser_if, rx_if, apb_if, cpu_if, reset_if, dump_path);
+    env.scoreboard.ds_buffer_cells = DSQ_CELLS;
+    env.set_build(ONU_COUNT, ALLOC_COUNT);
+    test = new(env);
+    test.run();
   end
 
   // cycle watchdog
-  always @(posedge clk) begin
-    if (cycle > 40000) $fatal(1, "watchdog: gate-level run stalled");
+  initial begin
+    repeat (16 * CW_FRAME_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: gate-level run did not end");
   end
 
 endmodule
