@@ -13,13 +13,16 @@ PNR_CORES ?= 3
 PNR_OLT_PARAMS := DEC_P=2 DSQ_CELLS=1024 USR_CELLS=1024
 
 # Units laid out whole, in the order make pnr runs them, each with its core
-# utilization. The decoder is left out for its size (about 450,000 cells at
-# P = 2). The run names and their parameters are those of syn/units.txt.
-PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes
+# utilization. The decoder (about 450,000 cells at P = 2) goes in as its input
+# and output stages. The run names and their parameters are those of
+# syn/units.txt.
+PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes \
+	dec_p2_in dec_p2_out
 PNR_UTILIZATION_DEFAULT := 40
 PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
 PNR_UTILIZATION_bwa := 30
+PNR_UTILIZATION_dec_p2 := 30
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT))
 
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
