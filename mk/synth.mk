@@ -89,7 +89,7 @@ synth-table:
 # as one design, with every path that crosses a unit border. RAM bits come
 # from the elaborated RTL, as WIDTH x DEPTH of every RAM wrapper below each
 # unit. At DEC_P=8 the decoder's run takes the most time (4.5 GB), and the
-# stitched timing the most memory (11 GB).
+# stitched timing the most memory (about 12 GB).
 SYN_OLT_PARAMS ?=
 SYN_OLT_UNITS = $(sort $(shell sed -n -E 's/^  (cw_[a-z0-9_]+) ([^ a-z]|u_).*/\1/p' $(SYN_SRC)/rtl/top/cw_olt.v))
 # shared modules at the top (reset synchronizer, skid buffers) stay in the
