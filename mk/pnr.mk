@@ -13,13 +13,16 @@ PNR_CORES ?= 3
 PNR_OLT_PARAMS := DEC_P=2 DSQ_CELLS=1024 USR_CELLS=1024
 
 # Units laid out whole, in the order make pnr runs them, each with its core
-# utilization. The decoder is left out for its size (about 450,000 cells at
-# P = 2). The run names and their parameters are those of syn/units.txt.
-PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes
+# utilization. The decoder (about 450,000 cells at P = 2) goes in as its input
+# and output stages. The run names and their parameters are those of
+# syn/units.txt.
+PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes \
+	dec_p2_in dec_p2_out
 PNR_UTILIZATION_DEFAULT := 40
 PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
 PNR_UTILIZATION_bwa := 30
+PNR_UTILIZATION_dec_p2 := 30
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT))
 
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
@@ -102,11 +105,13 @@ pnr-olt-synth: synth-check-platform
 
 pnr-gate:
 	@test -s $(PNR_OLT_DIR)/cw_olt.v || { echo "no netlist: run make pnr-olt-synth first"; exit 1; }
+	@rm -rf $(PNR_OLT_DIR)/gate
 	@mkdir -p $(PNR_OLT_DIR)/gate
 	@start=$$(date +%s); \
-		$(call PNR_GATE_SIM,$(CW_ROOT)/dv/gate/tb_gate.f $(CW_ROOT)/rtl/common/ram/ram.f,tb_gate,$(PNR_OLT_DIR)/gate,$(PNR_OLT_DIR)/cw_olt.v --seed 1) \
+		$(call PNR_GATE_SIM,$(CW_ROOT)/dv/gate/tb_gate.f $(CW_ROOT)/rtl/common/ram/ram.f,tb_gate,$(PNR_OLT_DIR)/gate,$(PNR_OLT_DIR)/cw_olt.v --seed 1 +DUMP=$(PNR_OLT_DIR)/gate/cw.txt) \
 		> $(PNR_OLT_DIR)/gate/sim.log 2>&1; status=$$?; \
 		echo "run took $$(( $$(date +%s) - start )) s" >> $(PNR_OLT_DIR)/gate/sim.log; \
-		grep -E "passed, .* failed|^ready|^control|^serializer|run took" $(PNR_OLT_DIR)/gate/sim.log; \
+		grep -E "passed, .* failed|^(ready|configured|drained|control|serializer|downstream|upstream|decoder|line):|run took" $(PNR_OLT_DIR)/gate/sim.log; \
 		grep -qE "^[0-9]+ passed, 0 failed" $(PNR_OLT_DIR)/gate/sim.log && test $$status -eq 0 || \
 		{ grep -m 20 -E "ERROR|FATAL|Error" $(PNR_OLT_DIR)/gate/sim.log; exit 1; }
+	@$(PYTHON) $(CW_ROOT)/dv/top/check_codewords.py $(PNR_OLT_DIR)/gate/cw.txt --min-ds 1000 --min-us 10
