@@ -14,7 +14,11 @@
 # The track just inside the macro is still free to take a via beside the pin,
 # and its M4 stub then runs along the stripes (two violations in msg). A V4
 # blockage on that track beside each pin leaves the router to reach the pin
-# along M4 from outside the macro.
+# along M4 from outside the macro. The blockage covers only the half of that
+# track's via cut away from the pin, which keeps it 0.036 um from a via on the
+# track just outside the pin, over the 0.034 um V4 cut spacing. A blockage
+# over the whole cut left 0.024 um, and in stat the router broke that rule at
+# 567 pins and gave up.
 
 set tech [ord::get_db_tech]
 set block [ord::get_db_block]
@@ -88,8 +92,14 @@ foreach inst [$block getInsts] {
   foreach iterm $pins {
     set box [$iterm getBBox]
     set centre [expr {([$box xMin] + [$box xMax]) / 2}]
-    set track [expr {$centre < $middle ? $centre + $pitch / 2 : $centre - $pitch / 2}]
-    odb::dbObstruction_create $block $cut [expr {$track - $pitch / 4}] [$box yMin] [expr {$track + $pitch / 4}] [$box yMax]
+    if {$centre < $middle} {
+      set left [expr {$centre + $pitch / 2}]
+      set right [expr {$left + $pitch / 4}]
+    } else {
+      set right [expr {$centre - $pitch / 2}]
+      set left [expr {$right - $pitch / 4}]
+    }
+    odb::dbObstruction_create $block $cut $left [$box yMin] $right [$box yMax]
   }
 
   puts "macro_grid: [$inst getName] $orient moved [expr {double($shift) / $micron}] um, [llength $pins] pins blocked inside"
