@@ -3,12 +3,12 @@
 # the router that runs the stock flow's OpenROAD scripts
 PNR_ROUTER := /usr/local/bin/laypnr
 
-# $(call PNR_SYNTH_RUN,top,file list,top parameters,output folder)
+# $(call PNR_SYNTH_RUN,top,file list,top parameters,output folder,keep unread macros)
 # Library cells of the macros stand in for the behavioral models of the same
 # name, so the macro Liberty files come last (the first sets the time unit).
 PNR_SYNTH_RUN = gatesyn --top $(1) -F $(2) $(addprefix -G,$(3)) \
 	$(addprefix --lib ,$(PNR_SYNTH_LIBS) $(PNR_MACRO_LIBS)) \
-	$(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SDC) --same-polarity --reset rst_n \
+	$(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SDC) --same-polarity --reset rst_n $(if $(5),--keep-macros) \
 	--threads $(PNR_THREADS) $(if $(PNR_STAGES),--stages $(4)/stages) --stat $(4)/cells.rpt -o $(4)/$(1).v
 
 # the inner stages guide the equivalence check; the whole block goes without
