@@ -21,7 +21,13 @@ PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
 PNR_UTILIZATION_bwa := 30
 PNR_UTILIZATION_stat := 30
+PNR_UTILIZATION_bwa_a128 := 30
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT))
+
+# Synthesis drops the RAM macros of the allocator's dynamic burst list that
+# hold bits 64 to 69, because no logic reads them. These runs keep every macro
+# so that the equivalence check finds a partner for each one of the RTL.
+PNR_KEEP_RAMS := bwa bwa_a128
 
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
 PNR_SYNTH_LIBS = $(SYN_LIBS)
@@ -54,7 +60,7 @@ $(PNR_BUILD)/%/summary.txt: pnr-force
 	@mkdir -p $(PNR_BUILD)/$*/syn $(call pnr_results,$*)
 	@echo "layout: $* ($(call syn_field,$*,3) $(call syn_params,$*))"
 	@start=$$(date +%s); \
-		$(call PNR_SYNTH_RUN,$(call syn_field,$*,3),$(SYN_SRC)/$(call syn_field,$*,4),$(call syn_params,$*),$(PNR_BUILD)/$*/syn) \
+		$(call PNR_SYNTH_RUN,$(call syn_field,$*,3),$(SYN_SRC)/$(call syn_field,$*,4),$(call syn_params,$*),$(PNR_BUILD)/$*/syn,$(filter $*,$(PNR_KEEP_RAMS))) \
 		> $(PNR_BUILD)/$*/syn/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }; \
 		cp $(PNR_BUILD)/$*/syn/$(call syn_field,$*,3).v $(call pnr_results,$*)/1_2_yosys.v; \
 		cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc; \
