@@ -14,11 +14,9 @@ PNR_OLT_PARAMS := DEC_P=2 DSQ_CELLS=1024 USR_CELLS=1024
 
 # Units laid out whole, in the order make pnr runs them, each with its core
 # utilization. The decoder is left out for its size (about 450,000 cells at
-# P = 2). The allocator is laid out at 16 ONUs and 128 allocation IDs, the
-# size of its small testbench, because its 500 or so macros at full size
-# crowd the router. The run names and their parameters are those of
-# syn/units.txt.
-PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa_a128 aes
+# P = 2). The run names and their parameters are those of syn/units.txt,
+# where bwa_a128 is a shorter allocator run at 128 allocation IDs.
+PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes
 PNR_UTILIZATION_DEFAULT := 40
 PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
