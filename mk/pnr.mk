@@ -15,7 +15,8 @@ PNR_OLT_PARAMS := DEC_P=2 DSQ_CELLS=1024 USR_CELLS=1024
 # Units laid out whole, in the order make pnr runs them, each with its core
 # utilization. The decoder (about 450,000 cells at P = 2) goes in as its input
 # and output stages. The run names and their parameters are those of
-# syn/units.txt.
+# syn/units.txt, where bwa_a128 is a shorter allocator run at 128 allocation
+# IDs.
 PNR_UNITS := dsf_regs reg dsf_phy dsf_build dsf_pack msg rng stat usd_64k dsq_64k usa enc bwa aes \
 	dec_p2_in dec_p2_out
 PNR_UTILIZATION_DEFAULT := 40
@@ -23,7 +24,14 @@ PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
 PNR_UTILIZATION_bwa := 30
 PNR_UTILIZATION_dec_p2 := 30
+PNR_UTILIZATION_stat := 30
+PNR_UTILIZATION_bwa_a128 := 30
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT))
+
+# Synthesis drops the RAM macros of the allocator's dynamic burst list that
+# hold bits 64 to 69, because no logic reads them. These runs keep every macro
+# so that the equivalence check finds a partner for each one of the RTL.
+PNR_KEEP_RAMS := bwa bwa_a128
 
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
 PNR_SYNTH_LIBS = $(SYN_LIBS)
@@ -56,7 +64,7 @@ $(PNR_BUILD)/%/summary.txt: pnr-force
 	@mkdir -p $(PNR_BUILD)/$*/syn $(call pnr_results,$*)
 	@echo "layout: $* ($(call syn_field,$*,3) $(call syn_params,$*))"
 	@start=$$(date +%s); \
-		$(call PNR_SYNTH_RUN,$(call syn_field,$*,3),$(SYN_SRC)/$(call syn_field,$*,4),$(call syn_params,$*),$(PNR_BUILD)/$*/syn) \
+		$(call PNR_SYNTH_RUN,$(call syn_field,$*,3),$(SYN_SRC)/$(call syn_field,$*,4),$(call syn_params,$*),$(PNR_BUILD)/$*/syn,$(filter $*,$(PNR_KEEP_RAMS))) \
 		> $(PNR_BUILD)/$*/syn/synth.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/syn/synth.log; exit 1; }; \
 		cp $(PNR_BUILD)/$*/syn/$(call syn_field,$*,3).v $(call pnr_results,$*)/1_2_yosys.v; \
 		cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc; \
