@@ -4,7 +4,6 @@ module cw_dsf_cover (
     input logic rst_n,
     input logic header,
     input logic idle,
-    input logic idle_one_lane,
     input logic end_fill,
     input logic fits,
     input logic continued,
@@ -31,8 +30,17 @@ module cw_dsf_cover (
   fragment_across_enable_change :
   cover property (@(posedge clk) disable iff (!rst_n)
       header && !idle && continued && crypt != previous_crypt);
+  // An item that ends exactly 8 bytes before the partition end leaves room for
+  // an idle header of length 0 only. The framer always sends that as the end
+  // fill, so we look for an end fill right after a whole item.
+  logic whole_before;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) whole_before <= 1'b0;
+    else if (header) whole_before <= !idle && fits;
+  end
+
   idle_of_no_payload :
-  cover property (@(posedge clk) disable iff (!rst_n) header && idle && idle_one_lane && !end_fill);
+  cover property (@(posedge clk) disable iff (!rst_n) header && idle && end_fill && whole_before);
   end_fill_header :
   cover property (@(posedge clk) disable iff (!rst_n) header && idle && end_fill);
 endmodule
@@ -42,7 +50,6 @@ bind cw_dsf_build cw_dsf_cover u_dsf_cover (
     .rst_n            (rst_n),
     .header           (dsf_state == DSF_ST_ITEM && dsf_issue_s0),
     .idle             (dsf_idle_s0),
-    .idle_one_lane    (dsf_idle_count_s0 == 1),
     .end_fill         (dsf_end_fill_s0),
     .fits             (dsf_fits_s0),
     .continued        (dsf_frm_open),
