@@ -71,8 +71,8 @@ def read_info(path, root):
     return lines, branches
 
 
-# file, lines (all, N or N-M), reason
-def read_exclusions(path):
+# file, lines (all, functions, N or N-M), reason
+def read_exclusions(path, root):
     entries = []
     for number, text in enumerate(open(path), 1):
         text = text.strip()
@@ -83,16 +83,35 @@ def read_exclusions(path):
             fail(f"{path}:{number}: an exclusion needs a file, lines and a reason")
         name, span, reason = fields
         if span == "all":
-            first, last = 1, 1 << 30
+            ranges = [(1, 1 << 30)]
+        elif span == "functions":
+            ranges = function_lines(os.path.join(root, name))
+            if not ranges:
+                fail(f"{path}:{number}: {name} has no function")
         else:
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
             if not match:
-                fail(f"{path}:{number}: lines must be all, N or N-M: {span}")
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
-        entries.append({"file": os.path.normpath(name), "first": first, "last": last,
+                fail(f"{path}:{number}: lines must be all, functions, N or N-M: {span}")
+            ranges = [(int(match.group(1)), int(match.group(2) or match.group(1)))]
+        entries.append({"file": os.path.normpath(name), "ranges": ranges,
                         "whole": span == "all", "where": f"{path}:{number}", "used": 0})
     return entries
+
+
+# first and last line of each function of a Verilog file
+def function_lines(path):
+    if not os.path.exists(path):
+        return []
+    ranges = []
+    first = None
+    for number, text in enumerate(open(path), 1):
+        code = text.split("//")[0]
+        if first is None and re.search(r"\bfunction\b", code):
+            first = number
+        elif first is not None and re.search(r"\bendfunction\b", code):
+            ranges.append((first, number))
+            first = None
+    return ranges
 
 
 # unit, metric, recorded percent, reason
@@ -113,7 +132,7 @@ def read_known(path):
 
 def excluded_by(entries, name, line):
     for entry in entries:
-        if entry["file"] == name and entry["first"] <= line <= entry["last"]:
+        if entry["file"] == name and any(first <= line <= last for first, last in entry["ranges"]):
             entry["used"] += 1
             return True
     return False
@@ -129,6 +148,27 @@ def unit_of(name):
     return name.split(os.sep)[1]
 
 
+def rst_cell(item):
+    counted = item.total - item.excluded
+    text = f"{item.percent():.1f}% ({item.covered:,} of {counted:,}"
+    return text + (f"; {item.excluded:,} excluded)" if item.excluded else ")")
+
+
+# the unit table of the README, to paste
+def write_rst(path, figures, whole):
+    rows = [(f"``{unit}``", figures[unit]) for unit in sorted(figures)] + [("All RTL", whole)]
+    cells = [(name, rst_cell(item["lines"]), rst_cell(item["branches"])) for name, item in rows]
+    widths = [max(len(row[column]) for row in cells + [("Unit", "Lines", "Branches")]) for column in range(3)]
+    rule = " ".join("=" * width for width in widths)
+
+    def line(row):
+        return " ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
+
+    with open(path, "w") as handle:
+        handle.write("\n".join([rule, line(("Unit", "Lines", "Branches")), rule] +
+                               [line(row) for row in cells] + [rule]) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("info", nargs="?")
@@ -138,6 +178,7 @@ def main():
     parser.add_argument("--known")
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--summary")
+    parser.add_argument("--rst", help="also write the figures as a reStructuredText table")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
 
@@ -149,7 +190,7 @@ def main():
         # are matched.
         text = (f'`verilator_config\ncoverage_off -file "{root}/dv/*.sv"\n'
                 f'coverage_off -file "{root}/dv/*.svh"\n')
-        for entry in read_exclusions(args.exclusions):
+        for entry in read_exclusions(args.exclusions, root):
             if entry["whole"]:
                 # file lists reach a file by several relative paths, so the
                 # name alone is matched (module files have unique names)
@@ -166,7 +207,7 @@ def main():
     lines, branches = read_info(args.info, root)
     if not lines:
         fail(f"{args.info} holds no RTL line")
-    entries = read_exclusions(args.exclusions)
+    entries = read_exclusions(args.exclusions, root)
     known = read_known(args.known)
 
     figures = {}
@@ -250,6 +291,8 @@ def main():
 
     for unit in pointless:
         rows.append(f"{unit:8} no line or branch points (continuous assignments and instances only)")
+    if args.rst:
+        write_rst(args.rst, figures, whole)
     report = "\n".join(rows)
     print(report)
     if args.summary:
