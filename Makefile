@@ -14,26 +14,39 @@ ELAB_TOPS = $(LINT_TOPS)
 
 include $(sort $(wildcard mk/*.mk))
 
-.PHONY: all check lint test elab mutants model formal clean
+.PHONY: all check check-times lint test elab mutants model formal clean
+
+# CPU and wall seconds of each command of a check target, one line each
+CHECK_TIMES := $(BUILD)/check-times
+TIMED = $(PYTHON) $(CW_ROOT)/dv/timed.py --append --record $(CHECK_TIMES)/$@.txt --
 
 all: check
 
 # what CI runs
-check: lint test elab mutants formal
+check: lint test elab mutants formal coverage
 
+# Tests that make coverage runs are left out here, so that check runs each once.
 test:
-	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(UNIT_TESTS)
+	$(PYTHON) dv/run_tests.py --known dv/known_failures.txt --logs $(BUILD)/test-logs $(filter-out $(COV_TESTS),$(UNIT_TESTS))
 
 # The top list repeats the unit lists, because a common file named twice
 # breaks the tools; the check keeps the two in step.
 lint:
-	$(PYTHON) dv/check_filelists.py rtl/top/olt.f $(filter-out rtl/top/%,$(wildcard rtl/*/*.f))
-	$(PYTHON) dv/check_docs.py
-	$(PYTHON) dv/check_review.py
-	$(PYTHON) dv/run_lint.py $(LINT_TOPS)
+	@rm -f $(CHECK_TIMES)/$@.txt
+	$(TIMED) $(PYTHON) dv/check_filelists.py rtl/top/olt.f $(filter-out rtl/top/%,$(wildcard rtl/*/*.f))
+	$(TIMED) $(PYTHON) dv/check_docs.py
+	$(TIMED) $(PYTHON) dv/check_review.py
+	$(TIMED) $(PYTHON) dv/run_lint.py $(LINT_TOPS)
 
 elab:
-	ELAB_CMD="$(ELAB) $(ELAB_FLAGS)" $(PYTHON) dv/run_elab.py $(ELAB_TOPS)
+	@rm -f $(CHECK_TIMES)/$@.txt
+	ELAB_CMD="$(ELAB) $(ELAB_FLAGS)" $(TIMED) $(PYTHON) dv/run_elab.py $(ELAB_TOPS)
+
+# job times of the last make check, by group
+check-times:
+	@$(PYTHON) dv/timed.py --groups $(BUILD)/check-times.txt test=$(BUILD)/test-logs/times.txt \
+		lint=$(CHECK_TIMES)/lint.txt elab=$(CHECK_TIMES)/elab.txt mutants=$(CHECK_TIMES)/mutants.txt \
+		formal=$(CHECK_TIMES)/formal.txt coverage=$(BUILD)/coverage/times.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -917,8 +917,9 @@ the deframer's record table and of the decoder's dropped items.
        leaving out the lower IDs of that ONU for that map. An allocation
        that keeps asking is deferred at the cap in at most ceil(N / R) maps
        in a row, which the allocator document states with its conditions.
-     - ``make test-top-classes-cap`` (seeds 1 to 3, every queue drained and
-       the bound checked on every map by the grant model); ``make test-bwa``
+     - ``make test-top-classes-cap`` and ``make target-top-classes-cap``
+       (seeds 1 to 3, every queue drained and the bound checked on every map
+       by the grant model); ``make test-bwa``
        (structure cap against the unit model with the same rule)
    * - R60
      - *Queue reports*. The allocator keeps the grants of five maps. A report

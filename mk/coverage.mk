@@ -6,8 +6,13 @@ COV_VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_CXX_JOBS ?= $(shell nproc)
 COV_THRESHOLD ?= 90
-# The top-level runs take this seed, which make test then leaves out for them
+# seed of the top-level runs
 COV_SEED ?= 3
+# Every build compiles the same Verilator run-time files with the same flags,
+# so a compiler cache in the build folder makes them once. Without ccache the
+# builds run as before, only longer.
+COV_OBJCACHE ?= $(shell command -v ccache)
+COV_CACHE_ENV := OBJCACHE=$(COV_OBJCACHE) CCACHE_DIR=$(COV_BUILD)/ccache CCACHE_BASEDIR=$(COV_BUILD) CCACHE_NOHASHDIR=true
 
 # Testbench code is held to no lint rule here; make lint checks the RTL.
 # A bind to a signal that the RTL no longer has must stop the build, because
@@ -22,7 +27,7 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # time, and compiles its run-once code without it: the function that sets up
 # the coverage points alone took minutes at the default.
 COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-COV_TOP_CXX := -MAKEFLAGS "OPT_SLOW=-O0"
+COV_TOP_CXX := -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_VLT := $(COV_BUILD)/exclusions.vlt
 # every build takes every cover file; a bind to a module outside the build is ignored
 COV_COVERS := $(sort $(wildcard $(CW_ROOT)/dv/checkers/cw_*_cover.sv))
@@ -40,7 +45,7 @@ define cov_build
 $(COV_BUILD)/$(1)/V$(2): $(COV_VLT) $(COV_COVERS)
 	@rm -rf $(COV_BUILD)/$(1) && mkdir -p $(COV_BUILD)/$(1)
 	@echo "coverage build $(1)"
-	@cd $(CW_ROOT) && $(COV_TIMED) $(COV_BUILD)/$(1)/time.txt -- \
+	@cd $(CW_ROOT) && $(COV_CACHE_ENV) $(COV_TIMED) $(COV_BUILD)/$(1)/time.txt -- \
 		$(COV_VERILATOR) $(COV_FLAGS) $(if $(filter top%,$(1)),$(COV_TOP_CXX),$(COV_QUICK_CXX)) \
 		-Mdir $(COV_BUILD)/$(1) $(COV_VLT) \
 		$(4) -F $(3) $(COV_COVERS) --top-module $(2) > $(COV_BUILD)/$(1)/build.log 2>&1 || \
@@ -73,66 +78,78 @@ $(COV_BUILD)/dat/$(1).dat: $(COV_BUILD)/$(2)/V$(3)
 COV_DATS += $(COV_BUILD)/dat/$(1).dat
 endef
 
-# Top level: the default test build, made once, whose runs pick their test
-# with +TEST. The tests come from TOP_COV_TESTS and CTL_COV_TESTS on COV_SEED,
-# which make test leaves out for them. The test fragments are read after this
-# one, so the runs are pattern rules and their list is expanded a second time.
+# Top level: each build below is made once, and its runs pick their test with
+# +TEST, on COV_SEED and from random reset. A run is named by the make test
+# target of its test, and make test leaves that target out, so that no test
+# runs twice in make check. A test is added to the list of the build whose
+# parameters its make test target uses, with one line:
+#   COV_TOP_TESTS_top += test-top-<test>
+# Its further simulator arguments go in COV_ARGS_<target> and a check of its
+# dumps after the parity check in COV_CHECK_<target>. A run whose target is
+# listed in dv/known_failures.txt may fail; it then leaves no data.
+COV_TOP_BUILDS := top top_usr64k
+COV_TOP_PARAMS_top :=
+# the 64 KiB reassembly buffer, which a stopped fabric fills in a few frames
+COV_TOP_PARAMS_top_usr64k := -GUSR_CELLS=1024
+
+COV_TOP_TESTS_top := test-top-backpressure test-top-delimiter test-top-minburst test-top-mapcap \
+	test-top-port_reset_ds test-top-port_reset_us test-top-port_reset_cpu_out test-top-port_reset_apb \
+	test-top-pad_bytes test-top-last_lane test-top-lob_disable \
+	test-ctl-shadow test-ctl-crypt test-ctl-alarm_bits test-ctl-quiet_meet test-ctl-ds_enable
+COV_TOP_TESTS_top_usr64k := test-ctl-alarms
+
+COV_CHECK_test-ctl-crypt := $(PYTHON) $(CW_ROOT)/dv/top/check_keystream.py keys.txt --min-ds 1000 --min-us 100
+COV_CHECK_test-ctl-ds_enable := $(PYTHON) $(CW_ROOT)/dv/top/check_keystream.py keys.txt --min-ds 1000
+
+# every top-level run, and the build and +TEST name of a run
+COV_TOP_RUNS = $(foreach build,$(COV_TOP_BUILDS),$(COV_TOP_TESTS_$(build)))
+cov_top_build = $(firstword $(foreach build,$(COV_TOP_BUILDS),$(if $(filter $(1),$(COV_TOP_TESTS_$(build))),$(build))))
+cov_top_test = $(strip $(if $(filter test-top-%,$(1)),$(or $(TOP_TEST_$(1:test-top-%=%)),$(1:test-top-%=%)), \
+	$(if $(filter test-ctl-%,$(1)),ctl_$(1:test-ctl-%=%), \
+	$(if $(filter test-act-%,$(1)),act_$(1:test-act-%=%), \
+	$(if $(filter test-review-%,$(1)),review_$(1:test-review-%=%),$(error no top-level test for $(1)))))))
+
 COV_TOP_F := $(CW_ROOT)/dv/top/tb.f -F $(CW_ROOT)/rtl/top/olt.f
 COV_TOP_SOURCES := $(wildcard $(CW_ROOT)/dv/top/*.sv $(CW_ROOT)/dv/top/tests/*.svh $(CW_ROOT)/dv/common/*.sv*)
-$(eval $(call cov_build,top,tb_top,$(COV_TOP_F),))
-$(COV_BUILD)/top/Vtb_top: $(COV_TOP_SOURCES)
+$(foreach build,$(COV_TOP_BUILDS),$(eval $(call cov_build,$(build),tb_top,$(COV_TOP_F),$(COV_TOP_PARAMS_$(build))))\
+	$(eval $(COV_BUILD)/$(build)/Vtb_top: $(COV_TOP_SOURCES)))
 
-# Arguments: build, test, further arguments, check after the parity check
-define cov_top_recipe
-	@rm -rf $(COV_BUILD)/run/$(notdir $(basename $@)) && mkdir -p $(COV_BUILD)/run/$(notdir $(basename $@))
-	@cd $(COV_BUILD)/run/$(notdir $(basename $@)) && $(COV_TIMED) time.txt -- \
-		$(COV_BUILD)/$(1)/Vtb_top +verilator+coverage+file+run.dat +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 \
-		+TEST=$(2) +DUMP=cw.txt +KEYS=keys.txt $(3) > run.log 2>&1; status=$$?; \
-		echo "coverage run $(notdir $(basename $@)) (test $(2), seed $(COV_SEED)): $$(cat time.txt) (wall and CPU seconds), $$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
-		test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log || \
-		{ grep -m 20 -E 'ERROR|FATAL|Error|error' run.log; echo "coverage run $(notdir $(basename $@)) failed"; exit 1; }
-	@cd $(COV_BUILD)/run/$(notdir $(basename $@)) && $(PYTHON) $(CW_ROOT)/dv/top/check_codewords.py cw.txt --min-ds 362 $(4)
-	@test -s $(COV_BUILD)/run/$(notdir $(basename $@))/run.dat || { echo "no coverage data from $@"; exit 1; }
-	@mkdir -p $(COV_BUILD)/dat && mv $(COV_BUILD)/run/$(notdir $(basename $@))/run.dat $@
-endef
+.SECONDEXPANSION:
+$(COV_BUILD)/dat/top/%.dat: $$(COV_BUILD)/$$(call cov_top_build,$$*)/Vtb_top
+	@rm -rf $(COV_BUILD)/run/$* && mkdir -p $(COV_BUILD)/run/$* $(COV_BUILD)/dat/top
+	@cd $(COV_BUILD)/run/$* && $(COV_TIMED) time.txt -- \
+		$< +verilator+coverage+file+run.dat +verilator+seed+$(COV_SEED) +verilator+rand+reset+2 \
+		+TEST=$(call cov_top_test,$*) +DUMP=cw.txt +KEYS=keys.txt $(COV_ARGS_$*) > run.log 2>&1; status=$$?; \
+		echo "coverage run $* ($(call cov_top_build,$*), test $(call cov_top_test,$*), seed $(COV_SEED)): $$(cat time.txt) (wall and CPU seconds), $$(grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -n 1)"; \
+		if test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed' run.log && \
+		  $(PYTHON) $(CW_ROOT)/dv/top/check_codewords.py cw.txt --min-ds 362 > check.log 2>&1 && \
+		  { $(or $(COV_CHECK_$*),true); } >> check.log 2>&1; then \
+		  test -s run.dat || { echo "coverage run $* wrote no data"; exit 1; }; \
+		  mv run.dat $@; \
+		elif grep -q '^$*,' $(CW_ROOT)/dv/known_failures.txt; then \
+		  echo "coverage run $* failed, a known failure: its data is left out"; : > $@; \
+		else \
+		  grep -m 20 -E 'ERROR|FATAL|Error|error' run.log; tail -n 5 check.log 2>/dev/null; \
+		  echo "coverage run $* failed"; exit 1; \
+		fi
 
-$(COV_BUILD)/dat/top_%.dat: $(COV_BUILD)/top/Vtb_top
-	$(call cov_top_recipe,top,$(or $(TOP_TEST_$*),$*),)
+COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top/%.dat,$(COV_TOP_RUNS))
 
-$(COV_BUILD)/dat/ctl_%.dat: $(COV_BUILD)/top/Vtb_top
-	$(call cov_top_recipe,top,ctl_$*,)
+# make test targets that make coverage runs in their place
+COV_TESTS = $(COV_TOP_RUNS)
 
-$(COV_BUILD)/dat/ctl_crypt.dat: $(COV_BUILD)/top/Vtb_top
-	$(call cov_top_recipe,top,ctl_crypt,,&& $(PYTHON) $(CW_ROOT)/dv/top/check_keystream.py keys.txt --min-ds 1000 --min-us 100)
-
-COV_TOP_DATS = $(patsubst %,$(COV_BUILD)/dat/top_%.dat,$(TOP_COV_TESTS) $(TOP_PORT_TESTS)) \
-	$(patsubst %,$(COV_BUILD)/dat/ctl_%.dat,$(CTL_COV_TESTS))
-
-# Unit testbenches, with the runs of their make test targets that need no other build
-$(eval $(call cov_build,aes,tb_aes,$(CW_ROOT)/dv/aes/tb_aes.f,))
-$(foreach seed,1 2 3,$(eval $(call cov_run,aes_$(seed),aes,tb_aes,$(PYTHON) $(CW_ROOT)/dv/aes/aes_vectors.py --out vectors --seed $(seed) --onus 128,+verilator+seed+$(seed) +vectors=vectors,)))
+# Unit testbenches, with the runs of their make test targets that need no
+# other build. The AES, shadow-bank and register runs of every unit
+# (tb_aes, tb_dsq_shadow, tb_reg_all) and the decoder at P = 2 add no line,
+# branch or cover point to the top-level and other unit runs, so they are
+# left to make test.
 
 $(eval $(call cov_build,bwa,tb_bwa,$(CW_ROOT)/dv/bwa/tb_bwa.f,))
 $(eval $(call cov_run,bwa,bwa,tb_bwa,,+verilator+seed+1,))
 $(eval $(call cov_build,bwa_small,tb_bwa_small,$(CW_ROOT)/dv/bwa/tb_bwa.f,))
 $(eval $(call cov_run,bwa_small,bwa_small,tb_bwa_small,,+verilator+seed+1,))
 
-# Arguments: run name, build, rate, hard, ready, vector options, further arguments
-define cov_dec_run
-$(call cov_run,dec_$(1),$(2),tb_dec,$(PYTHON) $(CW_ROOT)/dv/dec/dec_vectors.py gen --out . --name $(1) $(6),+verilator+seed+1 +stim=$(1).stim +out=$(1).out +rate=$(3) +hard=$(4) +ready=$(5) $(7),$(PYTHON) $(CW_ROOT)/dv/dec/dec_vectors.py score --out . --name $(1) $(6))
-endef
-$(eval $(call cov_build,dec_p2,tb_dec,$(CW_ROOT)/dv/dec/tb_dec.f,-GDEC_P=2))
-$(eval $(call cov_build,dec_p8,tb_dec,$(CW_ROOT)/dv/dec/tb_dec.f,-GDEC_P=8))
-$(eval $(call cov_dec_run,p2_hard,dec_p2,10,1,70,--fixed --codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300))
-$(eval $(call cov_dec_run,p2_cap,dec_p2,10,1,100,--fixed --codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop))
-$(eval $(call cov_dec_run,p8_soft,dec_p8,25,0,80,--fixed --codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100))
-$(eval $(call cov_dec_run,p8_cap,dec_p8,25,1,100,--fixed --codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop))
-$(eval $(call cov_dec_run,p8_reset,dec_p8,25,1,80,--fixed --codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15))
-$(eval $(call cov_dec_run,p8_overflow,dec_p8,25,1,100,--fixed --codewords 40 --seed 16 --channel hard --ber 1e-2 --lengths mixed --empty 1.0 --expect overflow,+stall_items=-1))
-$(eval $(call cov_dec_run,p8_short,dec_p8,25,0,80,--fixed --codewords 40 --seed 17 --channel soft --ber 2.1e-2 --lengths mixed --short 0.4 --empty 0.2 --gap 400))
-$(eval $(call cov_dec_run,p8_stall,dec_p8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none))
-$(eval $(call cov_dec_run,p8_rest,dec_p8,25,1,70,--fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7))
-$(eval $(call cov_dec_run,p8_runs,dec_p8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none))
+# The decoder's runs are defined beside its make test runs, in mk/dec.mk.
 
 $(eval $(call cov_build,dsf_build,tb_dsf_build,$(CW_ROOT)/dv/dsf/tb_dsf_build.f,))
 $(eval $(call cov_build,dsf_phy,tb_dsf_phy,$(CW_ROOT)/dv/dsf/tb_dsf_phy.f,))
@@ -163,12 +180,8 @@ $(foreach seed,1 2 3,$(eval $(call cov_run,msg_$(seed),msg,tb_msg,,+verilator+se
 
 $(eval $(call cov_build,reg,tb_reg,$(CW_ROOT)/dv/reg/tb_reg.f,))
 $(eval $(call cov_run,reg,reg,tb_reg,,+verilator+seed+1,))
-$(eval $(call cov_build,reg_all,tb_reg_all,$(CW_ROOT)/dv/reg/tb_reg.f,))
-$(eval $(call cov_run,reg_all,reg_all,tb_reg_all,,+verilator+seed+1,))
 $(eval $(call cov_build,stat,tb_stat,$(CW_ROOT)/dv/reg/tb_stat.f,))
 $(eval $(call cov_run,stat,stat,tb_stat,,+verilator+seed+1,))
-$(eval $(call cov_build,dsq_shadow,tb_dsq_shadow,$(CW_ROOT)/dv/reg/tb_dsq_shadow.f,))
-$(eval $(call cov_run,dsq_shadow,dsq_shadow,tb_dsq_shadow,,+verilator+seed+1,))
 
 $(eval $(call cov_build,rng,tb_rng,$(CW_ROOT)/dv/rng/tb_rng.f,))
 $(foreach seed,2 4,$(eval $(call cov_run,rng_$(seed),rng,tb_rng,,+verilator+seed+$(seed) +seed=$(seed),)))
@@ -186,8 +199,7 @@ $(eval $(call cov_build,common,tb_common,$(CW_ROOT)/dv/lib/tb_common.f,))
 $(eval $(call cov_run,common,common,tb_common,$(PYTHON) $(CW_ROOT)/dv/lib/hec_vectors.py hec.txt 3000 11,+verilator+seed+1 +hec=hec.txt,))
 
 # Merge, annotate, then sum per unit against the thresholds
-.SECONDEXPANSION:
-coverage: $$(COV_TOP_DATS) $(COV_DATS)
+coverage: $$(COV_TOP_DATS) $$(COV_DATS)
 	@cd $(CW_ROOT) && $(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat \
 		$$(for file in $(COV_TOP_DATS) $(COV_DATS); do test -s $$file && echo $$file; done) > $(COV_BUILD)/merge.log 2>&1 || \
 		{ cat $(COV_BUILD)/merge.log; exit 1; }
@@ -198,7 +210,7 @@ coverage: $$(COV_TOP_DATS) $(COV_DATS)
 		{ cat $(COV_BUILD)/merge.log; exit 1; }
 	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/report.py $(COV_BUILD)/merged.info --root $(CW_ROOT) \
 		--exclusions $(COV_DIR)/exclusions.txt --known $(COV_DIR)/known_misses.txt \
-		--threshold $(COV_THRESHOLD) --summary $(COV_BUILD)/summary.txt
+		--threshold $(COV_THRESHOLD) --summary $(COV_BUILD)/summary.txt --rst $(COV_BUILD)/summary.rst
 	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/covers.py $(COV_BUILD)/merged.dat --root $(CW_ROOT) --waivers $(COV_DIR)/cover_waivers.txt \
 		--summary $(COV_BUILD)/covers.txt --runs $(COV_TOP_DATS) $(COV_DATS)
 	@$(PYTHON) $(CW_ROOT)/dv/timed.py --table $(COV_BUILD)/times.txt --base $(COV_BUILD) \

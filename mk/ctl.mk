@@ -3,23 +3,18 @@
 
 CTL_BUILD := $(BUILD)/ctl
 CTL_SEED ?= 1
-# seeds beside CTL_SEED on which make test runs every control test
+# seeds beside CTL_SEED on which target-ctl-seeds runs every control test
 CTL_MORE_SEEDS ?= 2 3
 CTL_TESTS := counters alarms shadow crypt messages reset alarm_bits
-# control tests that make coverage runs on COV_SEED
-CTL_COV_TESTS := shadow crypt messages reset alarm_bits
 CTL_LONG := activation_small collide drift act25 act_mixed cpu_wait
 ACT_TESTS := reassign lost_delay refused teqd rate25 disable_full
 ACT_LONG := mixed pool lost_pool quiet_behind delay_late
 # control tests that make test runs on CTL_SEED alone
 CTL_ONCE := bcast_full ds_enable quiet_meet
 
-ctl_seeds = $(CTL_MORE_SEEDS)
+UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS) $(CTL_ONCE)) $(addprefix test-act-,$(ACT_TESTS))
 
-UNIT_TESTS += $(addprefix test-ctl-,$(CTL_TESTS) $(CTL_ONCE)) $(addprefix test-act-,$(ACT_TESTS)) \
-	$(foreach test,$(CTL_TESTS),$(foreach seed,$(call ctl_seeds,$(test)),test-ctl-s$(seed)-$(test)))
-
-.PHONY: test-ctl target-ctl target-ctl-activation
+.PHONY: test-ctl target-ctl target-ctl-seeds target-ctl-activation
 
 # Each run dumps its codewords and keystream blocks, and the parity check of
 # the one and the AES check of the other are part of the test. Long tests
@@ -66,8 +61,8 @@ test-ctl-s$(1)-%:
 endef
 $(foreach seed,$(CTL_MORE_SEEDS),$(eval $(call ctl_seed_rule,$(seed))))
 
-test-ctl: $(addprefix test-ctl-,$(CTL_TESTS)) \
-	$(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
+test-ctl: $(addprefix test-ctl-,$(CTL_TESTS))
+target-ctl-seeds: $(foreach seed,$(CTL_MORE_SEEDS),$(addprefix test-ctl-s$(seed)-,$(CTL_TESTS)))
 
 # activation with a missed assign, lost and refused messages, a full pool,
 # Teqd 3 and 25 Gb/s ONUs

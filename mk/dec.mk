@@ -21,44 +21,56 @@ define dec_run
 	$(DEC_VECTORS) score --out $(DEC_BUILD) --name $(1) $(6)
 endef
 
-# each run is a target of its own, so that make test runs them side by side
+# Each run is a target of its own, so that make test runs them side by side.
+# A run's settings are P, line rate, hard-decision receiver and ready percent
+# (DEC_RUN_), vector options (DEC_VECTORS_) and plusargs (DEC_PLUSARGS_).
+# make coverage runs the P = 8 runs with the same settings under Verilator,
+# in place of make test.
 DEC_TEST_RUNS := p2_hard p8_soft p8_cap p2_cap p8_reset p8_overflow p8_short p8_stall p8_rest p8_runs
+DEC_COV_RUNS := $(filter p8_%,$(DEC_TEST_RUNS))
+
+DEC_RUN_p2_hard := 2 10 1 70
+DEC_VECTORS_p2_hard := --fixed --codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300
+DEC_RUN_p8_soft := 8 25 0 80
+DEC_VECTORS_p8_soft := --fixed --codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100
+DEC_RUN_p8_cap := 8 25 1 100
+DEC_VECTORS_p8_cap := --fixed --codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop
+DEC_RUN_p2_cap := 2 10 1 100
+DEC_VECTORS_p2_cap := --fixed --codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop
+DEC_RUN_p8_reset := 8 25 1 80
+DEC_VECTORS_p8_reset := --fixed --codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2
+DEC_PLUSARGS_p8_reset := +reset_item=15
+DEC_RUN_p8_overflow := 8 25 1 100
+DEC_VECTORS_p8_overflow := --fixed --codewords 40 --seed 16 --channel hard --ber 1e-2 --lengths mixed --empty 1.0 --expect overflow
+DEC_PLUSARGS_p8_overflow := +stall_items=-1
+DEC_RUN_p8_short := 8 25 0 80
+DEC_VECTORS_p8_short := --fixed --codewords 40 --seed 17 --channel soft --ber 2.1e-2 --lengths mixed --short 0.4 --empty 0.2 --gap 400
+DEC_RUN_p8_stall := 8 25 1 15
+DEC_VECTORS_p8_stall := --fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none
+DEC_RUN_p8_rest := 8 25 1 70
+DEC_VECTORS_p8_rest := --fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7
+DEC_RUN_p8_runs := 8 25 1 100
+DEC_VECTORS_p8_runs := --fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none
+# the simulator's run of p8_soft starts the decoder from a random state
+DEC_START_p8_soft = $(call SIM_RANDOM_INIT,7,cw_dec)
 
 UNIT_TESTS += $(addprefix test-dec-,$(DEC_TEST_RUNS))
+COV_TESTS += $(addprefix test-dec-,$(DEC_COV_RUNS))
 
 .PHONY: $(addprefix test-dec-,$(DEC_TEST_RUNS))
 
 test-dec: $(addprefix test-dec-,$(DEC_TEST_RUNS))
 
-test-dec-p2_hard:
-	$(call dec_run,p2_hard,2,10,1,70,--fixed --codewords 60 --seed 11 --channel hard --ber 1e-2 --lengths mixed --empty 0.3 --gap 300)
+$(addprefix test-dec-,$(DEC_TEST_RUNS)): test-dec-%:
+	$(call dec_run,$*,$(word 1,$(DEC_RUN_$*)),$(word 2,$(DEC_RUN_$*)),$(word 3,$(DEC_RUN_$*)),$(word 4,$(DEC_RUN_$*)),$(DEC_VECTORS_$*),$(DEC_PLUSARGS_$*) $(DEC_START_$*))
 
-test-dec-p8_soft:
-	$(call dec_run,p8_soft,8,25,0,80,--fixed --codewords 120 --seed 12 --channel soft --ber 2.1e-2 --lengths mixed --empty 0.2 --gap 100,$(call SIM_RANDOM_INIT,7,cw_dec))
-
-test-dec-p8_cap:
-	$(call dec_run,p8_cap,8,25,1,100,--fixed --codewords 40 --seed 13 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
-
-test-dec-p2_cap:
-	$(call dec_run,p2_cap,2,10,1,100,--fixed --codewords 30 --seed 14 --channel hard --ber 5e-2 --lengths captail --expect nodrop)
-
-test-dec-p8_reset:
-	$(call dec_run,p8_reset,8,25,1,80,--fixed --codewords 30 --seed 31 --channel hard --ber 1e-2 --lengths mixed --empty 0.2,+reset_item=15)
-
-test-dec-p8_overflow:
-	$(call dec_run,p8_overflow,8,25,1,100,--fixed --codewords 40 --seed 16 --channel hard --ber 1e-2 --lengths mixed --empty 1.0 --expect overflow,+stall_items=-1)
-
-test-dec-p8_short:
-	$(call dec_run,p8_short,8,25,0,80,--fixed --codewords 40 --seed 17 --channel soft --ber 2.1e-2 --lengths mixed --short 0.4 --empty 0.2 --gap 400)
-
-test-dec-p8_stall:
-	$(call dec_run,p8_stall,8,25,1,15,--fixed --codewords 30 --seed 15 --channel hard --ber 5e-2 --lengths mixed --empty 0.3 --expect none)
-
-test-dec-p8_rest:
-	$(call dec_run,p8_rest,8,25,1,70,--fixed --codewords 36 --seed 18 --channel hard --ber 1e-2 --lengths mixed --empty 0.2 --rest 0.5 --rest-counts 1:4:180:2:7)
-
-test-dec-p8_runs:
-	$(call dec_run,p8_runs,8,25,1,100,--fixed --seed 19 --channel hard --ber 1e-2 --scenario runs --expect none)
+# coverage runs at P = 8, every one from random reset
+$(eval $(call cov_build,dec_p8,tb_dec,$(CW_ROOT)/dv/dec/tb_dec.f,-GDEC_P=8))
+$(foreach run,$(DEC_COV_RUNS),$(eval $(call cov_run,dec_$(run),dec_p8,tb_dec, \
+	$(DEC_VECTORS) gen --out . --name $(run) $(DEC_VECTORS_$(run)), \
+	+verilator+seed+1 +stim=$(run).stim +out=$(run).out +rate=$(word 2,$(DEC_RUN_$(run))) \
+	+hard=$(word 3,$(DEC_RUN_$(run))) +ready=$(word 4,$(DEC_RUN_$(run))) $(DEC_PLUSARGS_$(run)), \
+	$(DEC_VECTORS) score --out . --name $(run) $(DEC_VECTORS_$(run)))))
 
 # each run is its own target, so make -k target-dec reports all of them
 DEC_TARGET_RUNS := dec-p8-hard-2000 dec-p8-soft-2000 dec-p2-hard-2000 dec-p2-soft-2000 \

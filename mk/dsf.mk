@@ -34,7 +34,7 @@ define dsf_verilate
 	  echo "FAIL $(1) under Verilator"; exit 1; fi
 endef
 
-.PHONY: test-dsf target-dsf
+.PHONY: test-dsf target-dsf dsf-verilator
 
 test-dsf:
 	@mkdir -p $(DSF_BUILD)
@@ -55,6 +55,11 @@ test-dsf:
 	$(call dsf_sim,phy_random_start,tb_dsf_phy,7,+frames=1 +ready=1 +source=1 $(call SIM_RANDOM_INIT,7,cw_dsf_phy))
 	$(call dsf_sim,phy_reset,tb_dsf_phy,5,+frames=2 +ready=1 +source=1 +reset_at=20000)
 	$(call dsf_sim,phy_short_frames,tb_dsf_phy,9,+frames=300 +ready=2 +source=0 +short_frames)
+
+# both testbenches under Verilator, outside make test because make coverage
+# builds and runs them
+dsf-verilator:
+	@mkdir -p $(DSF_BUILD)
 	$(call dsf_verilate,tb_dsf_build,+frames=1)
 	$(call dsf_verilate,tb_dsf_phy,+frames=1 +ready=1 +source=1 +reset_at=5000)
 

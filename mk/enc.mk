@@ -5,7 +5,7 @@ ENC_TB := $(CW_ROOT)/dv/enc/tb_enc.f
 ENC_CHECK := $(PYTHON) $(CW_ROOT)/dv/enc/check_enc.py
 
 LINT_TOPS += cw_enc:rtl/enc/enc.f
-UNIT_TESTS += test-enc test-enc-vl
+UNIT_TESTS += test-enc
 
 .PHONY: test-enc test-enc-vl
 
@@ -17,7 +17,8 @@ test-enc:
 	cd $(ENC_BUILD) && $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_INIT,7,cw_enc) -F $(ENC_TB) --top tb_enc --seed 2 +full_frame=0 +sent=sent_random.txt +out=out_random.txt > sim_random.log 2>&1; status=$$?; tail -1 sim_random.log; exit $$status
 	$(ENC_CHECK) $(ENC_BUILD)/sent_random.txt $(ENC_BUILD)/out_random.txt
 
-# the same testbench compiled by Verilator, for coverage later
+# the same testbench compiled by Verilator, outside make test because make
+# coverage builds and runs it
 test-enc-vl:
 	@mkdir -p $(ENC_BUILD)/vl
 	verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -j 2 --top-module tb_enc -F $(ENC_TB) -Mdir $(ENC_BUILD)/vl -o tb_enc > $(ENC_BUILD)/vl_build.log 2>&1 || { tail -20 $(ENC_BUILD)/vl_build.log; exit 1; }

@@ -8,5 +8,6 @@ FORMAL_PROOFS += formal/dsq_queues.sby:check formal/dsq_queues.sby:cover
 .PHONY: formal
 
 formal:
-	$(PYTHON) formal/run.py --known dv/known_failures.txt --out $(BUILD)/formal $(FORMAL_PROOFS)
+	@rm -f $(CHECK_TIMES)/$@.txt
+	$(TIMED) $(PYTHON) formal/run.py --known dv/known_failures.txt --out $(BUILD)/formal $(FORMAL_PROOFS)
 FORMAL_PROOFS += formal/msg_queue.sby:own formal/msg_queue.sby:kept formal/msg_queue.sby:bound

@@ -1,5 +1,6 @@
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	@rm -f $(CHECK_TIMES)/$@.txt
+	$(TIMED) $(PYTHON) dv/mutants/run.py
 
 # waived mutants, proved equal to the RTL by the equivalence checker
 mutants-equiv:

@@ -1,22 +1,21 @@
 # Top-level tests: the environment's self-test, then end-to-end runs on cw_olt
 #
 # Every run is a make target of its own, so that make test runs them side by
-# side: test-top-<test> on TOP_SEED, test-top-s<seed>-<test> on the seeds of
-# TOP_MORE_SEEDS, and test-top-<build>-<test> in the other builds. A test of
-# the default build is added to TOP_TESTS. If it is also added to
-# TOP_COV_TESTS, make coverage runs it once more on COV_SEED under Verilator.
-# A test for another build gets a line in its build's list. The
-# simulator compiles each run itself, because runs from a random start
-# cannot share a compile and the compile is a few seconds of each run.
+# side: test-top-<test> on TOP_SEED and test-top-<build>-<test> in the other
+# builds. A test of the default build is added to TOP_TESTS. A test for
+# another build gets a line in its build's list. The runs of the default
+# build's tests on the seeds of TOP_MORE_SEEDS (test-top-s<seed>-<test>) are
+# left to target-top-seeds. The simulator compiles each run itself, because
+# runs from a random start cannot share a compile and the compile is a few
+# seconds of each run.
 
 TOP_BUILD := $(BUILD)/top
 TOP_RTL := rtl/top/olt.f
 TOP_SEED ?= 1
-# seeds beside TOP_SEED on which make test runs the tests of the default build
+# seeds beside TOP_SEED on which target-top-seeds runs the tests of the default build
 TOP_MORE_SEEDS ?= 2 3
 TOP_TESTS := smoke traffic backpressure delimiter missing minburst guard uncorrectable reset \
 	threshold hold itercap mapcap timeout closes closes_ranged overflow
-TOP_COV_TESTS := backpressure delimiter minburst mapcap
 TOP_DS_TARGETS := ds_random ds_rate
 VERILATOR ?= verilator
 
@@ -32,12 +31,7 @@ TOP_ONU256 := -GONU_COUNT=256
 TOP_ALLOC2048 := -GALLOC_COUNT=2048
 TOP_DEFAULT_BUILD := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=8 -GUSR_CELLS=65536
 
-# the seeds on which make test runs a test of the default build; while make
-# coverage is outside make check, every test keeps every seed
-top_seeds = $(TOP_MORE_SEEDS)
-
 UNIT_TESTS += test-top-loop $(addprefix test-top-,$(TOP_TESTS)) \
-	$(foreach test,$(TOP_TESTS),$(foreach seed,$(call top_seeds,$(test)),test-top-s$(seed)-$(test))) \
 	$(addprefix test-top-p8-,$(TOP_P8_TESTS)) $(addprefix test-top-p4-,$(TOP_P4_TESTS)) \
 	test-top-onu256-traffic test-top-alloc2048-traffic \
 	test-top-mixed-default test-top-onu256-mixed test-top-alloc2048-mixed test-top-backlog
@@ -51,9 +45,9 @@ UNIT_TESTS += test-top-bwa-fix
 TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
 UNIT_TESTS += $(TOP_USA_TESTS)
 
-.PHONY: test-top test-top-ports test-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
+.PHONY: test-top test-top-ports target-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
-	target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
+	target-top-classes-cap target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
 # A run is named apart from its test, so that builds of one test never share
@@ -110,7 +104,7 @@ test-top-alloc2048-%:
 
 test-top: test-top-loop $(addprefix test-top-,$(TOP_TESTS))
 test-top-ports: $(addprefix test-top-,$(TOP_PORT_TESTS))
-test-top-seeds: $(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
+target-top-seeds: $(foreach seed,$(TOP_MORE_SEEDS),$(addprefix test-top-s$(seed)-,$(TOP_TESTS)))
 test-top-p8: $(addprefix test-top-p8-,$(TOP_P8_TESTS))
 test-top-p4: $(addprefix test-top-p4-,$(TOP_P4_TESTS))
 test-top-builds: test-top-onu256-traffic test-top-alloc2048-traffic
@@ -126,10 +120,12 @@ test-top-mixed-default:
 test-top-classes:
 	$(call top_run,classes,classes,+WATCHDOG=3000000)
 
-# The same with the fixed structures eight short of the cap, on three seeds,
-# with the wait bound at the cap checked on every map
+# The same with the fixed structures eight short of the cap, with the wait
+# bound at the cap checked on every map, and on seeds 2 and 3 in the target
 test-top-classes-cap:
 	$(call top_run,classes_cap,classes_cap,+WATCHDOG=3000000)
+
+target-top-classes-cap:
 	$(call top_run,s2_classes_cap,classes_cap,+WATCHDOG=3000000,,2)
 	$(call top_run,s3_classes_cap,classes_cap,+WATCHDOG=3000000,,3)
 
