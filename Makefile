@@ -22,8 +22,9 @@ TIMED = $(PYTHON) $(CW_ROOT)/dv/timed.py --append --record $(CHECK_TIMES)/$@.txt
 
 all: check
 
-# what CI runs
-check: lint test elab mutants formal coverage
+# What CI runs. The top-level coverage builds start first, because they and
+# their runs are the longest chain of jobs.
+check: coverage-top-builds lint test elab mutants formal coverage
 
 # Tests that make coverage runs are left out here, so that check runs each once.
 test:

@@ -34,7 +34,7 @@ COV_COVERS := $(sort $(wildcard $(CW_ROOT)/dv/checkers/cw_*_cover.sv))
 COV_DATS :=
 COV_TIMED := $(PYTHON) $(CW_ROOT)/dv/timed.py --record
 
-.PHONY: coverage coverage-builds
+.PHONY: coverage coverage-builds coverage-top-builds
 
 $(COV_VLT): $(COV_DIR)/exclusions.txt $(COV_DIR)/report.py
 	@mkdir -p $(COV_BUILD)
@@ -113,6 +113,7 @@ COV_TOP_F := $(CW_ROOT)/dv/top/tb.f -F $(CW_ROOT)/rtl/top/olt.f
 COV_TOP_SOURCES := $(wildcard $(CW_ROOT)/dv/top/*.sv $(CW_ROOT)/dv/top/tests/*.svh $(CW_ROOT)/dv/common/*.sv*)
 $(foreach build,$(COV_TOP_BUILDS),$(eval $(call cov_build,$(build),tb_top,$(COV_TOP_F),$(COV_TOP_PARAMS_$(build))))\
 	$(eval $(COV_BUILD)/$(build)/Vtb_top: $(COV_TOP_SOURCES)))
+coverage-top-builds: $(foreach build,$(COV_TOP_BUILDS),$(COV_BUILD)/$(build)/Vtb_top)
 
 .SECONDEXPANSION:
 $(COV_BUILD)/dat/top/%.dat: $$(COV_BUILD)/$$(call cov_top_build,$$*)/Vtb_top
