@@ -22,9 +22,9 @@ TIMED = $(PYTHON) $(CW_ROOT)/dv/timed.py --append --record $(CHECK_TIMES)/$@.txt
 
 all: check
 
-# What CI runs. The top-level coverage builds start first, because they and
-# their runs are the longest chain of jobs.
-check: coverage-top-builds lint test elab mutants formal coverage
+# What CI runs. Coverage comes first, because its top-level builds and runs
+# are the longest chain of jobs.
+check: coverage lint test elab mutants formal
 
 # Tests that make coverage runs are left out here, so that check runs each once.
 test:
