@@ -28,7 +28,6 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # the coverage points alone took minutes at the default.
 COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_TOP_CXX := -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-COV_VLT := $(COV_BUILD)/exclusions.vlt
 # every build takes every cover file; a bind to a module outside the build is ignored
 COV_COVERS := $(sort $(wildcard $(CW_ROOT)/dv/checkers/cw_*_cover.sv))
 COV_DATS :=
@@ -36,18 +35,18 @@ COV_TIMED := $(PYTHON) $(CW_ROOT)/dv/timed.py --record
 
 .PHONY: coverage coverage-builds coverage-top-builds
 
-$(COV_VLT): $(COV_DIR)/exclusions.txt $(COV_DIR)/report.py
-	@mkdir -p $(COV_BUILD)
-	$(PYTHON) $(COV_DIR)/report.py --root $(CW_ROOT) --exclusions $< --write-vlt $@
-
-# Arguments: build name, top module, file list, further Verilator arguments
+# Arguments: build name, top module, file list, further Verilator arguments.
+# Each build writes its own coverage_off lines, so that no job of make -j
+# waits on a shared one.
 define cov_build
-$(COV_BUILD)/$(1)/V$(2): $(COV_VLT) $(COV_COVERS)
+$(COV_BUILD)/$(1)/V$(2): $(COV_DIR)/exclusions.txt $(COV_DIR)/report.py $(COV_COVERS)
 	@rm -rf $(COV_BUILD)/$(1) && mkdir -p $(COV_BUILD)/$(1)
 	@echo "coverage build $(1)"
+	@$(PYTHON) $(COV_DIR)/report.py --root $(CW_ROOT) --exclusions $(COV_DIR)/exclusions.txt \
+		--write-vlt $(COV_BUILD)/$(1)/exclusions.vlt
 	@cd $(CW_ROOT) && $(COV_CACHE_ENV) $(COV_TIMED) $(COV_BUILD)/$(1)/time.txt -- \
 		$(COV_VERILATOR) $(COV_FLAGS) $(if $(filter top%,$(1)),$(COV_TOP_CXX),$(COV_QUICK_CXX)) \
-		-Mdir $(COV_BUILD)/$(1) $(COV_VLT) \
+		-Mdir $(COV_BUILD)/$(1) $(COV_BUILD)/$(1)/exclusions.vlt \
 		$(4) -F $(3) $(COV_COVERS) --top-module $(2) > $(COV_BUILD)/$(1)/build.log 2>&1 || \
 		{ grep -m 20 '%Error' $(COV_BUILD)/$(1)/build.log; echo "coverage build $(1) failed"; exit 1; }; \
 		echo "coverage build $(1): $$$$(cat $(COV_BUILD)/$(1)/time.txt) (wall and CPU seconds)"
@@ -213,6 +212,6 @@ coverage: $$(COV_TOP_DATS) $$(COV_DATS)
 		--exclusions $(COV_DIR)/exclusions.txt --known $(COV_DIR)/known_misses.txt \
 		--threshold $(COV_THRESHOLD) --summary $(COV_BUILD)/summary.txt --rst $(COV_BUILD)/summary.rst
 	@cd $(CW_ROOT) && $(PYTHON) $(COV_DIR)/covers.py $(COV_BUILD)/merged.dat --root $(CW_ROOT) --waivers $(COV_DIR)/cover_waivers.txt \
-		--summary $(COV_BUILD)/covers.txt --runs $(COV_TOP_DATS) $(COV_DATS)
+		--summary $(COV_BUILD)/covers.txt --rst $(COV_BUILD)/covers.rst --runs $(COV_TOP_DATS) $(COV_DATS)
 	@$(PYTHON) $(CW_ROOT)/dv/timed.py --table $(COV_BUILD)/times.txt --base $(COV_BUILD) \
 		$(wildcard $(COV_BUILD)/*/time.txt $(COV_BUILD)/run/*/time.txt) && tail -n 1 $(COV_BUILD)/times.txt

@@ -12,7 +12,7 @@ def fail(message):
 
 
 # C '<key fields>' count, fields joined by \x01 and split from their value by \x02
-def read_points(path, root):
+def read_points(path, root, sources=None):
     points = {}
     for number, text in enumerate(open(path, encoding="utf-8", errors="replace"), 1):
         if not text.startswith("C '"):
@@ -40,6 +40,8 @@ def read_points(path, root):
             name = hierarchy.split(".", 1)[-1] if "." in hierarchy else hierarchy
         key = f"{module}.{name}"
         points[key] = points.get(key, 0) + int(match.group(2))
+        if sources is not None:
+            sources[key] = (os.path.basename(source), kind)
     return points
 
 
@@ -57,6 +59,41 @@ def read_waivers(path):
     return waivers
 
 
+# Fill a cell's text into lines of a column
+def wrap(text, width):
+    lines = [""]
+    for word in text.split():
+        if lines[-1] and len(lines[-1]) + 1 + len(word) > width:
+            lines.append("")
+        lines[-1] += (" " if lines[-1] else "") + word
+    return lines
+
+
+# the cover point table of the test plan, to paste
+def write_rst(path, points, sources, hit_by, waivers):
+    rows = []
+    for name in sorted(points, key=lambda key: (sources[key][0], key)):
+        source, kind = sources[name]
+        coded = f"``{source.rsplit('.', 1)[0]}`` (covergroup)" if kind == "covergroup" else f"``{source}``"
+        runs = hit_by.get(name, [])
+        if points[name]:
+            state = " ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+        else:
+            state = "not hit: " + waivers.get(name, "no waiver")
+        rows.append((f"``{name.split('.', 1)[1]}``", coded, state))
+    widths = [max(len(row[0]) for row in rows), max(len(row[1]) for row in rows), 60]
+    header = ("Cover point", "Coded in", "Hit by")
+    rule = " ".join("=" * width for width in widths)
+    lines = [rule, " ".join(cell.ljust(width) for cell, width in zip(header, widths)).rstrip(), rule]
+    for point, coded, state in rows:
+        for index, text in enumerate(wrap(state, widths[2])):
+            first = (point, coded) if index == 0 else ("", "")
+            lines.append(" ".join(cell.ljust(width) for cell, width in zip(first + (text,), widths)).rstrip())
+    lines.append(rule)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
@@ -64,11 +101,13 @@ def main():
     parser.add_argument("--summary")
     parser.add_argument("--root", default=".")
     parser.add_argument("--runs", nargs="*", default=[], help="data files of single runs, to name the runs that hit each point")
+    parser.add_argument("--rst", help="also write the points as a reStructuredText table")
     args = parser.parse_args()
     if not os.path.exists(args.data):
         fail(f"{args.data} is missing")
     root = os.path.abspath(args.root)
-    points = read_points(args.data, root)
+    sources = {}
+    points = read_points(args.data, root, sources)
     if not points:
         fail(f"{args.data} holds no cover point of the testbench")
     waivers = read_waivers(args.waivers)
@@ -78,6 +117,9 @@ def main():
         for name, count in read_points(path, root).items():
             if count:
                 hit_by.setdefault(name, []).append(run)
+
+    if args.rst:
+        write_rst(args.rst, points, sources, hit_by, waivers)
 
     rows = []
     failures = []

@@ -182,8 +182,6 @@ def main():
     args = parser.parse_args()
     root = os.path.abspath(args.root)
 
-    # The file keeps its time when its text is unchanged, so that an edit of
-    # a reason or a line range does not rebuild every testbench.
     if args.write_vlt:
         # Testbench code keeps its cover points but counts no lines. Unit
         # file lists reach the RTL through dv/, so only testbench suffixes
