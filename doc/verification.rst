@@ -227,15 +227,18 @@ Tests
 -----
 
 ``make test-top`` runs the self-test and then each test below on seed 1 (seed
-``TOP_SEED``), from a random initial state, with assertions on. ``make test``
-also runs every test of this table on seeds 2 and 3 (``TOP_MORE_SEEDS``), each
-run a target of its own (``test-top-s2-<test>``), so that the runs go side by
-side. The default build is P = 2, 16 ONUs and 128 allocation IDs.
+``TOP_SEED``), from a random initial state, with assertions on. ``make
+target-top-seeds`` runs every test of this table on seeds 2 and 3
+(``TOP_MORE_SEEDS``), each run a target of its own (``test-top-s2-<test>``),
+so that the runs go side by side. The default build is P = 2, 16 ONUs and 128
+allocation IDs.
 
-``make coverage`` runs the tests in ``TOP_COV_TESTS`` once more, on seed 3
-under Verilator from its random reset (see *Coverage*). Note that the two
-simulators draw different stimulus from one seed, so that run is a fourth
-draw, not the simulator's seed 3.
+``make test`` runs each test of ``make test-top`` once. The tests that
+``make coverage`` runs (``backpressure``, ``delimiter``, ``minburst`` and
+``mapcap`` of this table, see *Coverage*) run there, on seed 3 under
+Verilator from its random reset, and ``make test`` leaves them out. Note that
+the two simulators draw different stimulus from one seed, so that run is not
+the simulator's seed 3.
 
 ================= =============================================================
 Test              Stimulus and checks
@@ -480,12 +483,17 @@ Test                   Stimulus and checks
 
 At 10 Gb/s a unit is 2 bytes and every coded length is even, so no grant
 leaves a pad byte there, and the 10 Gb/s pad points stay waived for that
-reason. From the line, an idle header of length 0 in the last 8 bytes looks
-the same whether the framer counts it as end fill or as an idle item with no
-payload, so ``last_lane`` checks the line only and does not tell the two apart.
+reason. The framer sends an idle header of length 0 in the last 8 bytes as
+its end fill, whatever came before it, so ``idle_of_no_payload`` looks for an
+end fill right after a whole item, which is the case that ``last_lane``
+builds.
 
 All ten passed on seeds 1, 2 and 3 (``TOP_SEED``) on the RTL of ``5ec7205``,
 in 18 to 64 s each under ``make -j2 test-top-ports`` on the shared machine.
+In ``make check``, ``port_reset_ds``, ``port_reset_us``,
+``port_reset_cpu_out``, ``port_reset_apb``, ``pad_bytes``, ``last_lane`` and
+``lob_disable`` run in ``make coverage`` and the other three in ``make
+test``.
 
 The ``traffic`` runs of the default build run the test ``enc_counters``
 (``TOP_TEST_traffic``), which is ``traffic`` with reads of the encoder's
@@ -921,10 +929,12 @@ that has arrived), and the aligner's FOUND, MISSING, LATE and SHORT_LEAD
 Control-plane tests
 -------------------
 
-``make test-ctl`` runs the control-plane tests on seed 1 (``CTL_SEED``) and on
-seeds 2 and 3 (``CTL_MORE_SEEDS``), and each run is also a target of its own
-(``test-ctl-<name>`` and ``test-ctl-s2-<name>``). As for the tests above,
-seed 3 of the tests in ``CTL_COV_TESTS`` runs in ``make coverage`` instead.
+``make test-ctl`` runs the control-plane tests on seed 1 (``CTL_SEED``), and
+``make target-ctl-seeds`` on seeds 2 and 3 (``CTL_MORE_SEEDS``). Each run is
+also a target of its own (``test-ctl-<name>`` and ``test-ctl-s2-<name>``). As
+for the tests above, ``shadow``, ``crypt``, ``alarm_bits`` and ``alarms``, and
+of the tests run once ``quiet_meet`` and ``ds_enable``, run in ``make
+coverage`` in place of ``make test``.
 They use three more pieces of the environment.
 
 * ``cw_cpu_agent`` sends seven-beat transfers on ``s_cpu_*`` with random valid
@@ -1646,53 +1656,68 @@ Coverage
 ``make coverage`` builds the testbenches of ``make test`` again under
 Verilator with line, branch and user coverage (``--coverage-line`` and
 ``--coverage-user``), runs tests in them, merges the data with
-``verilator_coverage`` and sums it per unit with ``dv/coverage/report.py``. It
-is not part of ``make check`` in this release, because with it the sum of the
-job times of ``make check`` goes past what CI can spend on two cores (see the
-README). The testbenches are the same as in the simulator,
-with the cover modules of ``dv/checkers`` bound in. Only files under ``rtl/``
-count, and a unit is the directory below it. Every unit, and the RTL as a
-whole, must reach 90% of its lines and 90% of its branches. A branch is each
-arm of an ``if``, a ``case`` item and each side of a ``?:``, as Verilator
-counts them, and a line or branch counts once however many instances it has.
-The merged data, the lcov file and the annotated sources stay in
+``verilator_coverage`` and sums it per unit with ``dv/coverage/report.py``.
+It is part of ``make check``. The testbenches are the same as in the
+simulator, with the cover modules of ``dv/checkers`` bound in. Only files
+under ``rtl/`` count, and a unit is the directory below it. Every unit, and
+the RTL as a whole, must reach 90% of its lines and 90% of its branches. A
+branch is each arm of an ``if``, a ``case`` item and each side of a ``?:``, as
+Verilator counts them. A line counts once however many instances it has,
+and a branch once for each set of parameters its module is built with. The
+merged data, the lcov file, the annotated sources and the unit table
+(``summary.txt``, and ``summary.rst`` for the README) stay in
 ``build/coverage``.
 
 Each testbench is built once for each set of parameters it runs with, and its
 runs pick their test at run time (``+TEST`` at the top level, plusargs and
 vector files in the unit testbenches), so a run costs its simulation and not a
-build. The C++ is compiled in parallel (``-j``, by default one job a core)
-from 12 output groups. The top level compiles its run-once code without
+build. The C++ is compiled in parallel (``-j``, ``COV_CXX_JOBS``, by default
+one job a core) from 12 output groups, and the Verilator run-time files go
+through ccache in ``build/coverage/ccache``, so that they are compiled once
+for all builds. The top level compiles its run-once code without
 optimization, because the function that registers its coverage points (about
 40,000 lines) alone took minutes to compile at the default. Every run starts
 from Verilator's random reset (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with the run's seed, as the simulator's runs start
 from their two-state random state. Every build and every run is timed in
-wall and CPU seconds, and ``build/coverage/times.txt`` lists them with their
-sum.
+wall and CPU seconds, and ``build/coverage/times.txt`` lists them with the
+sums of the builds and of the runs.
 
-The top level runs a chosen list of the default build's tests, on seed 3
-(``COV_SEED``): ``TOP_COV_TESTS`` in ``mk/top.mk`` and ``CTL_COV_TESTS`` in
-``mk/ctl.mk``. A run under Verilator costs about five times its run in the
-simulator, so the list holds the tests that reach cover points that no unit
-testbench reaches, and the port reset tests. The unit testbenches carry most of each unit's lines and branches.
+The top level runs a chosen list of tests, on seed 3 (``COV_SEED``), named by
+their ``make test`` targets in ``mk/coverage.mk``: ``COV_TOP_TESTS_top`` for
+the default test build and ``COV_TOP_TESTS_top_usr64k`` for the build with
+the 64 KiB reassembly buffer (``-GUSR_CELLS=1024``). ``make test`` leaves
+these targets out, so ``make check`` runs each test once. A run under
+Verilator costs about five to ten times its run in the simulator, so the list
+holds the tests that reach lines, branches or cover points that no unit
+testbench and no other listed test reaches. A test joins the list with one
+line, for example::
+
+   COV_TOP_TESTS_top += test-top-usa_mismatch
+
+and a run whose target is in ``dv/known_failures.txt`` may fail, leaving no
+data. The decoder's P = 8 runs take their settings from ``mk/dec.mk`` and
+also run here in place of ``make test``.
 
 ================================== ===========================================
 Build                              Runs
 ================================== ===========================================
-``tb_top``, default test build     seed 3 of ``backpressure``, ``delimiter``,
-                                   ``minburst``, ``mapcap`` and of the control
-                                   tests ``shadow``, ``crypt``, ``messages``,
-                                   ``reset`` and ``alarm_bits``
-``tb_aes``                         seeds 1 to 3
+``tb_top``, default test build     ``backpressure``, ``delimiter``,
+                                   ``minburst``, ``mapcap``, the port tests
+                                   ``port_reset_ds``, ``port_reset_us``,
+                                   ``port_reset_cpu_out``, ``port_reset_apb``,
+                                   ``pad_bytes``, ``last_lane`` and
+                                   ``lob_disable``, and the control tests
+                                   ``shadow``, ``crypt``, ``alarm_bits``,
+                                   ``quiet_meet`` and ``ds_enable``
+``tb_top``, 64 KiB reassembly      ``alarms``
 ``tb_bwa``, ``tb_bwa_small``       one run each
-``tb_dec`` at P = 2 and P = 8      the ten runs of ``make test-dec``
+``tb_dec`` at P = 8                the eight P = 8 runs of ``make test-dec``
 ``tb_dsf_build``, ``tb_dsf_phy``   the default-size runs of ``make test-dsf``
 ``tb_dsq``                         the 13 tests at the default size
 ``tb_enc``                         the full frame and the short frames
 ``tb_msg``, ``tb_usd``             seeds 1 to 3
-``tb_reg``, ``tb_reg_all``,        one run each
-``tb_stat``, ``tb_dsq_shadow``
+``tb_reg``, ``tb_stat``            one run each
 ``tb_rng`` (128 ONUs)              seeds 2 and 4
 ``tb_usa``                         seeds 1 to 4
 ``tb_common``                      the HEC vectors
@@ -1700,54 +1725,46 @@ Build                              Runs
 ================================== ===========================================
 
 Left out are the other top-level tests, the top-level builds at P = 8 and
-P = 4, with 256 ONUs, 2,048 allocation IDs or the 1,024-cell reassembly
-buffer of ``alarms`` and ``backlog`` (the decoder at P = 8 is measured by its
-own testbench), the unit runs at other sizes, ``tb_smoke`` and the
-environment's self-test, which has no RTL.
+P = 4 and with 256 ONUs or 2,048 allocation IDs (the decoder at P = 8 is
+measured by its own testbench), the unit runs at other sizes, ``tb_aes``,
+``tb_reg_all``, ``tb_dsq_shadow`` and ``tb_dec`` at P = 2, ``tb_smoke`` and
+the environment's self-test, which has no RTL. In the last run that had
+them, the control tests ``messages`` and ``reset``, the port tests
+``port_reset_cpu_in``, ``port_reset_rx`` and ``port_reset_ser`` and the four
+unit builds reached no line, branch or cover point that the runs above miss,
+so they stay in ``make test`` only.
 
 Exclusions stand in ``dv/coverage/exclusions.txt``, one a line with the file,
-the lines (``all``, one line or a range) and the reason, and the check fails
-on an entry that matches no point. A file excluded whole is left out of the
-builds, and its statements count as excluded lines. The one entry is the
-AES S-box, a constant table of 256 case items placed about 1,200 times, whose
-points alone made the top-level build 224 MB of C++ instead of 20 MB.
+the lines (``all``, ``functions``, one line or a range) and the reason, and
+the check fails on an entry that matches no point. A file excluded whole is
+left out of the builds, and its statements count as excluded lines. There are
+three entries. The AES S-box is a constant table of 256 case items placed
+about 1,200 times, whose points alone made the top-level build 224 MB of C++
+instead of 20 MB. The functions of the two RAM wrappers pick the macro shape
+and are called only from ``localparam`` declarations, so they never run in
+simulation, yet Verilator gives them points for every RAM size. They held
+``common`` at 69% of its lines and 51% of its branches in the last release.
 
-A unit that stays below 90% after its tests were written is listed in
+A unit that stays below 90% after its tests were written can be listed in
 ``dv/coverage/known_misses.txt`` with its figure and the reason. The check
-then reports the miss and fails only if the unit falls below that figure.
+then reports the miss and fails only if the unit falls below that figure. No
+unit is listed.
 
-The figures of this release come from the runs of the list above, made in
-stages under the settings of the target (seed 3 at the top level, random
-reset everywhere) and merged as the target merges them. Every run passed but
-``ram`` (``ctl_alarm_bits`` by its log and dump checks, as its make job was
-stopped before it ended), and every unit but ``common`` is above 90% of its lines and branches,
-the lowest being the deframer's branches at 94.8%. The RAM wrappers of
-``common`` are reached only by ``tb_ram``, whose run stopped under Verilator
-in those runs, so ``common`` stands at 69.4%
-of its lines and 50.4% of its branches and is listed in
-``dv/coverage/known_misses.txt``, as is the RTL's whole branch figure (81.3%),
-which the wrappers pull down. The ``tb_ram`` run stopped because its random
-words were written through a part-select that ran past the top of the word.
-Verilator kept the bits above the word, and in a packed macro row they spilled
-into the next word. The testbench now fills a wider variable and keeps its low
-bits, and the run passes, but the figures were not measured again. The queue
-manager's ``share`` run still fails under Verilator (``coverage-dsq_share``).
-The figures per unit are in *Measured results* of the README. The uncovered
-lines and branches can be read in ``build/coverage/annotated``.
-
-The cover points of the allocator's class engine and of the ranging
-controller are bound to signals that the RTL no longer has since those units
-were split (for example ``rng_n_state_we``, now a port of a submodule driven
-by ``rng_n_bits[28]``). Verilator made them undriven nets, so their points
-read 0, or hit on every cycle where the random reset set the net to 1. The
-builds now stop on such a bind (``-Werror-IMPLICIT``), so ``make coverage``
-fails at the ``tb_rng``, ``tb_bwa``, ``tb_bwa_small`` and ``tb_top`` builds
-until the two cover modules are bound again. The figures above were measured
-before that flag.
+``make coverage`` has not run to its end on this tree. In a ``make -k -j4
+check`` on a machine shared with other jobs, 15 of the 17 builds passed
+(the top level in 1,155 CPU seconds, the 64 KiB build in 866) and so did the
+unit runs that were made, while the ``tb_rng`` and ``tb_dec`` builds and the
+top-level runs were not finished before the run was stopped. The figures per unit in the README are recomputed from the last
+release's run with the exclusions and the list above, and the cover point
+table below is still that of an earlier run. ``make coverage`` writes both
+tables afresh (``build/coverage/summary.rst`` and
+``build/coverage/covers.rst``). The uncovered lines and branches can be read
+in ``build/coverage/annotated``.
 
 Not yet covered
 ---------------
 
-Soft-decision channels and late bursts are modelled in part. The tests of the
-default build and the control tests run on three seeds, the tests of the
-other builds on one.
+Soft-decision channels and late bursts are modelled in part. ``make check``
+runs each test of the default build and each control test on one seed, the
+tests of the coverage list under Verilator and the others in the simulator.
+``make target-top-seeds`` and ``make target-ctl-seeds`` run them on two more.
