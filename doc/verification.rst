@@ -1750,14 +1750,17 @@ A unit that stays below 90% after its tests were written can be listed in
 then reports the miss and fails only if the unit falls below that figure. No
 unit is listed.
 
-``make coverage`` has not run to its end on this tree. In a ``make -k -j4
-check`` on a machine shared with other jobs, 15 of the 17 builds passed
-(the top level in 1,155 CPU seconds, the 64 KiB build in 866) and so did the
-unit runs that were made, while the ``tb_rng`` and ``tb_dec`` builds and the
-top-level runs were not finished before the run was stopped. The figures per unit in the README are recomputed from the last
-release's run with the exclusions and the list above, and the cover point
-table below is still that of an earlier run. ``make coverage`` writes both
-tables afresh (``build/coverage/summary.rst`` and
+``make coverage`` has not run to its end on this tree. Its 17 builds passed
+(the top level in 1,155 CPU seconds, the 64 KiB build in 866), and so did its
+54 unit runs. Of the top-level runs, only ``alarms``, ``quiet_meet``,
+``ds_enable`` and ``last_lane`` were made, by hand with the target's binaries
+and arguments, and each passed and hit the points it is in the list for
+(``cleared_3``, ``cleared_4``, ``held_unmasked_3``, ``held_unmasked_4``,
+``quiet_requests_meet``, ``fragment_across_enable_change`` and
+``idle_of_no_payload``). The figures per unit in the README are recomputed
+from the last release's run with the exclusions and the list above, and the
+cover point table of *Cover points* is still that of an earlier run. ``make coverage``
+writes both tables afresh (``build/coverage/summary.rst`` and
 ``build/coverage/covers.rst``). The uncovered lines and branches can be read
 in ``build/coverage/annotated``.
 
