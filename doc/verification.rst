@@ -467,7 +467,9 @@ Target                    Runs
                           model, STRUCTURES and BURSTS must match the
                           committed table, MAP_CYCLES must stay within 36,000,
                           MISSES and STALE_REPORTS must read 0, and the run
-                          must reach ``report_before_map_start``
+                          must reach ``report_before_map_start``. It runs
+                          in ``make target-top-report-edge``, outside ``make
+                          test``
 ========================= =====================================================
 
 Port reset tests
@@ -733,7 +735,7 @@ Cover point                              Coded in                   Hit by (seed
                                                                     in the cycle that a slot of the same ONU is published.
 ``quiet_requests_meet``                  ``cw_bwa_cover.sv``        test-ctl-quiet_meet (simulator)
 ``report_at_map_start``                  ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1 (simulator)
-``report_before_map_start``              ``cw_bwa_cover.sv``        test-top-report_edge (simulator)
+``report_before_map_start``              ``cw_bwa_cover.sv``        target-top-report-edge (simulator)
 ``report_less_later_grants``             ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1, test-top-classes (simulator)
 ``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
 ``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
