@@ -38,6 +38,7 @@ cw_dec_ram_free.sv
 ../rtl/dec/cw_dec_params.vh
 ../rtl/dec/cw_dec_banks.vh
 ../rtl/dec/cw_dec_select.vh
+../rtl/dec/cw_dec_sched.vh
 ../rtl/include/cw_params.vh
 ../rtl/include/cw_formats.vh
 ../rtl/include/cw_ldpc_table.vh

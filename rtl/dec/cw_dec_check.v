@@ -28,6 +28,7 @@ module cw_dec_check #(
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
   `include "cw_dec_select.vh"
+  `include "cw_dec_sched.vh"
 
   input wire clk;
   input wire rst_n;
@@ -37,27 +38,6 @@ module cw_dec_check #(
   input wire [DEC_P*Z-1:0] check_data;
   output reg check_done;
   output reg check_ok;
-
-  // schedule lookups, the tables hold 5-bit places
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [PLACE_W-1:0] sched_place;
-    input [2:0] row;
-    input [4:0] k;
-    reg [4:0] place;
-    begin
-      place = SCHED_PLACE[{row, k}*5+:5];
-      sched_place = place[PLACE_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function [LDPC_SHIFT_W-1:0] sched_shift;
-    input [2:0] row;
-    input [4:0] k;
-    begin
-      sched_shift = SCHED_SHIFT[{row, k}*LDPC_SHIFT_W+:LDPC_SHIFT_W];
-    end
-  endfunction
 
   // check i of a circulant reads bit (i + shift) mod 384 of its column
   function [Z-1:0] rotate_down;

@@ -62,6 +62,7 @@ module cw_dec_core #(
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
   localparam PLACES = DEC_BANK_PLACES / DEC_P;
   `include "cw_dec_select.vh"
+  `include "cw_dec_sched.vh"
   localparam BANK_DEPTH = 1 << PLACE_W;
   localparam integer PLACE_LAST_INT = PLACES - 1;
   localparam [PLACE_W-1:0] PLACE_LAST = PLACE_LAST_INT[PLACE_W-1:0];
@@ -109,27 +110,6 @@ module cw_dec_core #(
   output reg core_done_forced;
   output wire core_stall;
   output wire core_layer_done;
-
-  // schedule lookups, the tables hold 5-bit places
-  function [LDPC_COL_W-1:0] sched_col;
-    input [2:0] row;
-    input [4:0] k;
-    begin
-      sched_col = SCHED_COL[{row, k}*LDPC_COL_W+:LDPC_COL_W];
-    end
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [PLACE_W-1:0] sched_place;
-    input [2:0] row;
-    input [4:0] k;
-    reg [4:0] place;
-    begin
-      place = SCHED_PLACE[{row, k}*5+:5];
-      sched_place = place[PLACE_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // column held at a place of a bank, selected by compare
   function [LDPC_COL_W-1:0] bank_col;

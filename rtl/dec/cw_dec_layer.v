@@ -47,6 +47,7 @@ module cw_dec_layer #(
   localparam integer GROUP_LAST_INT = GROUPS - 1;
   localparam [GROUP_W-1:0] GROUP_LAST = GROUP_LAST_INT[GROUP_W-1:0];
   `include "cw_dec_select.vh"
+  `include "cw_dec_sched.vh"
 
   input wire clk;
   input wire rst_n;
@@ -69,27 +70,6 @@ module cw_dec_layer #(
   output reg w3_changed;
   output reg [DEC_P*COLV_W-1:0] w3_post;
   output reg [DEC_P*Z-1:0] w3_msign;
-
-  function [LDPC_SHIFT_W-1:0] sched_shift;
-    input [2:0] row;
-    input [4:0] k;
-    begin
-      sched_shift = SCHED_SHIFT[{row, k}*LDPC_SHIFT_W+:LDPC_SHIFT_W];
-    end
-  endfunction
-
-  // the table holds 5-bit places, of which PLACE_W are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [PLACE_W-1:0] sched_place;
-    input [2:0] row;
-    input [4:0] k;
-    reg [4:0] place;
-    begin
-      place = SCHED_PLACE[{row, k}*5+:5];
-      sched_place = place[PLACE_W-1:0];
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Rotations over the 384-value ring, one mux level per shift bit. Check i of
   // a circulant reads bit (i + shift) mod 384 of its block column.
@@ -195,7 +175,6 @@ module cw_dec_layer #(
   reg  [           QPTR_W-1:0] q_rd_ptr;
   wire [     DEC_P*Z*QE_W-1:0] q_rdata;
   reg  [     DEC_P*Z*QE_W-1:0] q_wdata;
-
 
   wire [     Z*DEC_CMSG_W-1:0] cmsg_rdata;
   reg  [     Z*DEC_CMSG_W-1:0] cmsg_wdata;
