@@ -33,6 +33,11 @@ pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTI
 # so that the equivalence check finds a partner for each one of the RTL.
 PNR_KEEP_RAMS := bwa bwa_a128
 
+# Parts of the decoder take their inputs from registers of the decoder's own
+# clock tree, so their earliest input change is counted from the clock at one
+# of their registers (see pnr/constraints.sdc).
+PNR_INPUT_REFERENCE_dec_p2_out := register
+
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
 PNR_SYNTH_LIBS = $(SYN_LIBS)
 PNR_MACRO_LIBS = $(foreach macro,$(PNR_MACROS),$(SYN_PLATFORM)/lib/NLDM/$(macro).lib)
@@ -41,7 +46,7 @@ PNR_DONT_USE = $(SYN_DONT_USE)
 pnr_results = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
 	WORK_HOME=$(PNR_BUILD)/$(1)/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	PNR_HOME=$(PNR_HOME) PNR_UNIT=$(1) PNR_TOP=$(call syn_field,$(1),3) \
+	PNR_HOME=$(PNR_HOME) PNR_UNIT=$(1) PNR_INPUT_REFERENCE=$(PNR_INPUT_REFERENCE_$(1)) PNR_TOP=$(call syn_field,$(1),3) \
 	PNR_NETLIST=$(PNR_BUILD)/$(1)/syn/$(call syn_field,$(1),3).v PNR_UTILIZATION=$(call pnr_utilization,$(1))
 
 .PHONY: pnr pnr-unit pnr-force pnr-table pnr-olt-synth pnr-gate

@@ -9,6 +9,8 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_HOME)/constraints.sdc
+# set by mk/pnr.mk for a part of a unit, read by the SDC
+export PNR_INPUT_REFERENCE
 
 # RAM macros behind the wrappers
 PNR_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
