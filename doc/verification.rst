@@ -680,208 +680,215 @@ The cover points are cover properties in bound modules
 are bound to ``cw_olt`` and see its ports only; the others are bound to the unit
 that holds the signals. ``make coverage`` lists every point with its count and
 the runs that hit it in ``build/coverage/covers.txt``, and fails on a point that
-no run hits unless ``dv/coverage/cover_waivers.txt`` gives the reason. The runs
-below are those of the recorded coverage run on seed 1 (``top_`` and ``ctl_``
-are the top-level tests, the others unit testbenches, named as in
-``mk/coverage.mk``). The top-level builds of that run still had the alarm and
-ONU state covers in generate loops, which Verilator joins into one point for
-all bits, so their per-bit hits below come from the unit testbenches only.
+no run hits unless ``dv/coverage/cover_waivers.txt`` gives the reason. The table
+below comes from the ``make coverage`` run of this release, on seed 3 at the
+top level (``test-`` names are the top-level tests, named by their ``make
+test`` targets, the others unit testbench runs, named as in
+``mk/coverage.mk``). It hit 148 of the 154 points. The six left are waived:
+the four 10 Gb/s pad points, which the burst format rules out,
+``report_before_map_start``, which only the 2,048-ID build reaches (``make
+target-top-report-edge`` hits it in the simulator), and
+``pending_at_slot_sent``, which no test reaches yet (see the README's Known
+issues).
 
-The points marked (simulator) were added after that run, for the rows of
-*Where requests meet*, and ``make coverage`` has not been run with them. Their
-hits come from runs of the named ``make test`` targets in the simulator, with
-the cover files bound and an action block that prints each hit added to a
-scratch copy of them, on the seeds that ``make test`` uses.
-
-======================================== ========================== ============================================================
-Cover point                              Coded in                   Hit by (seed 1)
-======================================== ========================== ============================================================
-``delimiter.clean``                      ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
-``delimiter.few``                        ``cw_onu`` (covergroup)    top_delimiter
-``delimiter.limit``                      ``cw_onu`` (covergroup)    test-top-usa_mismatch, test-top-p8-usa_mismatch (simulator)
-``delimiter.over``                       ``cw_onu`` (covergroup)    top_delimiter
-``line_rate.auto_0``                     ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
-``line_rate.auto_1``                     ``cw_onu`` (covergroup)    top_guard top_minburst
-``pad.bytes[0]``                         ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
-``pad.bytes[1]``                         ``cw_onu`` (covergroup)    not hit: The grants of the tests give bursts with 0 or 3 pad
-                                                                    bytes only; no test picks a grant for 1 pad byte.
-``pad.bytes[2]``                         ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
-``pad.bytes[3]``                         ``cw_onu`` (covergroup)    top_guard top_minburst
-``pad.bytes[4]``                         ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
-``pad_by_rate.bytes[0]_x_auto_0``        ``cw_onu`` (covergroup)    ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
-``pad_by_rate.bytes[0]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No 25 Gb/s ONU of the default build sends a burst
-                                                                    without pad bytes in the coverage run.
-``pad_by_rate.bytes[1]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 1 pad byte.
-``pad_by_rate.bytes[1]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 1 pad byte.
-``pad_by_rate.bytes[2]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
-``pad_by_rate.bytes[2]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 2 pad bytes.
-``pad_by_rate.bytes[3]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: Only the 25 Gb/s ONU of minburst and guard sends 3
-                                                                    pad bytes.
-``pad_by_rate.bytes[3]_x_auto_1``        ``cw_onu`` (covergroup)    top_guard top_minburst
-``pad_by_rate.bytes[4]_x_auto_0``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
-``pad_by_rate.bytes[4]_x_auto_1``        ``cw_onu`` (covergroup)    not hit: No test picks a grant for 4 pad bytes.
-``key_write_while_armed``                ``cw_aes_cover.sv``        test-ctl-crypt (simulator)
-``key_write_while_locked``               ``cw_aes_cover.sv``        test-ctl-crypt (simulator)
-``assured_cut_in_quiet_map``             ``cw_bwa_cover.sv``        bwa bwa_small
-``assured_deferred_at_cap``              ``cw_bwa_cover.sv``        bwa bwa_small
-``assured_granted``                      ``cw_bwa_cover.sv``        bwa bwa_small
-``best_effort_deferred_at_cap``          ``cw_bwa_cover.sv``        test-top-cap_classes (simulator)
-``best_effort_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
-``burst_deferred_whole``                 ``cw_bwa_cover.sv``        bwa bwa_small
-``non_assured_deferred_at_cap``          ``cw_bwa_cover.sv``        test-top-cap_classes (simulator)
-``non_assured_granted``                  ``cw_bwa_cover.sv``        bwa bwa_small
-``pending_after_slot_sent``              ``cw_bwa_cover.sv``        test-ctl-messages, test-bwa tb_bwa (simulator)
-``pending_at_slot_sent``                 ``cw_bwa_cover.sv``        not hit: No test sends a burst header with the pending flag
-                                                                    in the cycle that a slot of the same ONU is published.
-``quiet_requests_meet``                  ``cw_bwa_cover.sv``        test-ctl-quiet_meet (simulator)
-``report_at_map_start``                  ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1 (simulator)
-``report_before_map_start``              ``cw_bwa_cover.sv``        target-top-report-edge (simulator)
-``report_less_later_grants``             ``cw_bwa_cover.sv``        test-bwa tb_bwa seed 1, test-top-classes (simulator)
-``cap_consecutive``                      ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
-``cap_consecutive_across_bursts``        ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_short dec_p8_stall top_itercap
-``cap_reached``                          ``cw_dec_cover.sv``        ctl_alarm_bits dec_p2_cap dec_p8_cap dec_p8_short and 6 more
-``dropped_item``                         ``cw_dec_cover.sv``        ctl_alarm_bits dec_p8_overflow dec_p8_runs dec_p8_stall and
-                                                                    1 more
-``empty_token``                          ``cw_dec_cover.sv``        ctl_alarms ctl_counters dec_p2_hard dec_p8_overflow and 12
-                                                                    more
-``forced_stop``                          ``cw_dec_cover.sv``        dec_p2_cap dec_p2_hard dec_p8_cap dec_p8_stall and 1 more
-``forced_ok``                            ``cw_dec_cover.sv``        test-dec-p2_forced, test-dec-p8_cap (simulator)
-``end_fill_header``                      ``cw_dsf_cover.sv``        ctl_alarm_bits ctl_alarms ctl_crypt ctl_reset and 6 more
-``fragment_across_enable_change``        ``cw_dsf_cover.sv``        test-ctl-ds_enable (simulator)
-``fragment_across_key_switch``           ``cw_dsf_cover.sv``        ctl_crypt
-``fragment_at_frame_end``                ``cw_dsf_cover.sv``        ctl_counters ctl_crypt dsf_build_clear dsf_build_crypt and
-                                                                    13 more
-``fragment_continued``                   ``cw_dsf_cover.sv``        ctl_counters ctl_crypt dsf_build_clear dsf_build_crypt and
-                                                                    13 more
-``idle_of_no_payload``                   ``cw_dsf_cover.sv``        not hit: No test leaves exactly 8 bytes before the end of a
-                                                                    partition outside the end fill.
-``psbd_at_gear_byte_20``                 ``cw_dsf_phy_checker.sv``  dsf_phy_short_frames
-``table_read_waits``                     ``cw_dsq_cover.sv``        test-dsq random (seed 7) (simulator)
-``table_write_meets_lookup``             ``cw_dsq_cover.sv``        test-dsq remap (seed 19) (simulator)
-``cpu_refused_at_kept_slots``            ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
-``cpu_taken_while_ranging_waits``        ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
-``urgent_into_full_queue``               ``cw_msg_cover.sv``        test-msg seed 1 (simulator)
-``acknowledged_event``                   ``cw_olt_cover.sv``        ctl_messages ctl_reset top_closes_ranged
-``apb_first_cycle``                      ``cw_olt_cover.sv``        not hit: The reset tests start no APB setup phase in the
-                                                                    first cycle of ready; not looked into further.
-``apb_wait``                             ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
-``cpu_first_cycle``                      ``cw_olt_cover.sv``        ctl_reset top_reset
-``ds_first_cycle``                       ``cw_olt_cover.sv``        ctl_reset top_reset
-``failed_event``                         ``cw_olt_cover.sv``        ctl_messages
-``m_cpu_held``                           ``cw_olt_cover.sv``        ctl_messages
-``m_us_held``                            ``cw_olt_cover.sv``        ctl_alarms ctl_counters top_backpressure
-``port_frames_in_a_row``                 ``cw_olt_cover.sv``        test-top-threshold, test-ctl counters crypt messages shadow
-                                                                    ds_enable, test-act-reassign (simulator)
-``queue_full_event``                     ``cw_olt_cover.sv``        ctl_messages
-``reset_before_ready``                   ``cw_olt_cover.sv``        ctl_reset top_reset
-``reset_in_apb_transfer``                ``cw_olt_cover.sv``        not hit: No test asserts rst_n during an APB transfer.
-``reset_in_burst``                       ``cw_olt_cover.sv``        not hit: No test asserts rst_n while a burst arrives; the
-                                                                    reset tests reset while the line sends.
-``reset_in_cpu_event``                   ``cw_olt_cover.sv``        not hit: No test asserts rst_n while the block offers a CPU
-                                                                    event.
-``reset_in_cpu_transfer``                ``cw_olt_cover.sv``        not hit: No test asserts rst_n while the CPU offers a
-                                                                    transfer; ctl_reset leaves it waiting before the reset.
-``reset_in_ds_traffic``                  ``cw_olt_cover.sv``        not hit: No test asserts rst_n in a cycle after one with
-                                                                    s_ds_tvalid high.
-``reset_in_line_traffic``                ``cw_olt_cover.sv``        ctl_reset top_reset
-``reset_in_us_traffic``                  ``cw_olt_cover.sv``        not hit: No test asserts rst_n in a cycle after one with
-                                                                    m_us_tvalid high.
-``s_cpu_held``                           ``cw_olt_cover.sv``        ctl_messages ctl_reset top_reset
-``s_ds_held``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 18 more
-``ser_gap_1``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
-``ser_gap_32``                           ``cw_olt_cover.sv``        top_backpressure
-``ser_gap_64``                           ``cw_olt_cover.sv``        top_backpressure
-``ser_held``                             ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 21 more
-``windows_1``                            ``cw_olt_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 20 more
-``windows_32``                           ``cw_olt_cover.sv``        top_backlog top_mapcap top_overflow
-``windows_64``                           ``cw_olt_cover.sv``        top_mapcap
-``cleared_0``                            ``cw_reg_cover.sv``        reg reg_all
-``cleared_1``                            ``cw_reg_cover.sv``        reg reg_all
-``cleared_2``                            ``cw_reg_cover.sv``        reg reg_all
-``cleared_3``                            ``cw_reg_cover.sv``        not hit: Reached at the top by the alarms test; the top-
-                                                                    level builds of the recorded run had the earlier cover file,
-                                                                    whose loop joined the eight bits into one point.
-``cleared_4``                            ``cw_reg_cover.sv``        not hit: As cleared_3.
-``cleared_5``                            ``cw_reg_cover.sv``        reg reg_all
-``cleared_6``                            ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
-``cleared_7``                            ``cw_reg_cover.sv``        reg reg_all
-``held_masked_0``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_1``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_2``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_3``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_4``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_5``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_6``                        ``cw_reg_cover.sv``        reg reg_all
-``held_masked_7``                        ``cw_reg_cover.sv``        reg reg_all
-``held_unmasked_0``                      ``cw_reg_cover.sv``        reg reg_all
-``held_unmasked_1``                      ``cw_reg_cover.sv``        not hit: No test unmasks loss of burst while it is set.
-``held_unmasked_2``                      ``cw_reg_cover.sv``        reg reg_all
-``held_unmasked_3``                      ``cw_reg_cover.sv``        not hit: As cleared_3.
-``held_unmasked_4``                      ``cw_reg_cover.sv``        not hit: As cleared_3.
-``held_unmasked_5``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
-``held_unmasked_6``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
-``held_unmasked_7``                      ``cw_reg_cover.sv``        not hit: As cleared_3 (alarm_bits test).
-``raised_0``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_1``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_2``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_3``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_4``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_5``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_6``                             ``cw_reg_cover.sv``        reg reg_all
-``raised_7``                             ``cw_reg_cover.sv``        reg reg_all
-``write_at_sync``                        ``cw_reg_cover.sv``        ctl_shadow
-``disabled_entered``                     ``cw_rng_cover.sv``        rng_2 rng_4
-``disabled_to_free``                     ``cw_rng_cover.sv``        rng_2 rng_4
-``discovered_entered``                   ``cw_rng_cover.sv``        rng_2 rng_4
-``discovered_to_disabled``               ``cw_rng_cover.sv``        rng_2
-``discovered_to_ranging``                ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
-``drift_corrected``                      ``cw_rng_cover.sv``        rng_2 rng_4
-``drift_stopped``                        ``cw_rng_cover.sv``        rng_2 rng_4
-``free_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
-``free_to_discovered``                   ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
-``known_serial_while_ranging``           ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2, test-act-reassign (simulator)
-``loss_of_burst``                        ``cw_rng_cover.sv``        rng_2 rng_4
-``lost_entered``                         ``cw_rng_cover.sv``        rng_2 rng_4
-``lost_to_disabled``                     ``cw_rng_cover.sv``        not hit: No test disables an ONU whose state is lost.
-``lost_to_free``                         ``cw_rng_cover.sv``        rng_2 rng_4
-``offset_before_delay_ack``              ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2 (simulator)
-``operation_entered``                    ``cw_rng_cover.sv``        rng_2 rng_4
-``operation_to_disabled``                ``cw_rng_cover.sv``        rng_2 rng_4
-``operation_to_lost``                    ``cw_rng_cover.sv``        rng_2 rng_4
-``ranging_entered``                      ``cw_rng_cover.sv``        rng_2 rng_4
-``ranging_to_disabled``                  ``cw_rng_cover.sv``        rng_2 rng_4
-``ranging_to_free``                      ``cw_rng_cover.sv``        rng_2 rng_4
-``ranging_to_operation``                 ``cw_rng_cover.sv``        rng_2 rng_4 top_closes_ranged
-``response_with_held_free_id``           ``cw_rng_cover.sv``        test-rng 128 ONUs seed 2 (simulator)
-``event_lost``                           ``cw_stat_cover.sv``       ctl_alarm_bits stat
-``read_meets_update_s1``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
-``read_meets_update_s2``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
-``read_meets_update_s3``                 ``cw_stat_cover.sv``       ctl_alarm_bits ctl_counters stat
-``burst_off_its_time``                   ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
-``discovery_response``                   ``cw_usa_cover.sv``        top_closes_ranged usa_1 usa_2 usa_3 and 1 more
-``good_after_late``                      ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
-``good_after_missing``                   ``cw_usa_cover.sv``        ctl_alarms ctl_counters top_closes top_delimiter and 5 more
-``late_burst``                           ``cw_usa_cover.sv``        usa_1 usa_2 usa_3 usa_4
-``missing_burst``                        ``cw_usa_cover.sv``        ctl_alarms ctl_counters top_closes top_delimiter and 5 more
-``one_codeword_burst_at_minimum``        ``cw_usa_cover.sv``        top_closes_ranged top_guard top_minburst usa_1 and 3 more
-``allocation_cut``                       ``cw_usd_cover.sv``        top_closes top_closes_ranged top_overflow usd_1 and 2 more
-``fragment_across_key_switch_upstream``  ``cw_usd_cover.sv``        ctl_crypt
-``fragment_continued_upstream``          ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
-``fragment_split_upstream``              ``cw_usd_cover.sv``        ctl_alarm_bits ctl_alarms ctl_counters ctl_crypt and 23 more
-======================================== ========================== ============================================================
-
-The recorded run predates the port tests. ``port_reset_*`` reach the seven
-``reset_in_*`` points and ``apb_first_cycle`` (each log shows the port's
-state in the cycle before ``rst_n`` falls and the ready flag in the first
-ready cycle), ``pad_bytes`` the 25 Gb/s pad points, ``last_lane`` the line
-condition of ``idle_of_no_payload``, and ``lob_disable`` ``held_unmasked_1``
-and ``lost_to_disabled``. Their waivers are gone, and ``make coverage`` now
-runs these tests in the default test build, but it has not been run again
-since. The 10 Gb/s pad points stay waived, because the burst format rules them
-out. The waivers of ``cleared_3``, ``cleared_4``, ``cleared_6`` and
-``held_unmasked_3`` to ``held_unmasked_7`` are gone too: ``alarms`` and
-``alarm_bits`` check ``irq`` high with each of those bits set and unmasked,
-and each bit cleared, in runs that ``make coverage`` already makes.
+======================================= ======================= ============================================================
+Cover point                             Coded in                Hit by
+======================================= ======================= ============================================================
+``key_write_while_armed``               ``cw_aes_cover.sv``     test-ctl-crypt
+``key_write_while_locked``              ``cw_aes_cover.sv``     test-ctl-crypt
+``assured_cut_in_quiet_map``            ``cw_bwa_cover.sv``     bwa bwa_small
+``assured_deferred_at_cap``             ``cw_bwa_cover.sv``     bwa bwa_small
+``assured_granted``                     ``cw_bwa_cover.sv``     bwa bwa_small
+``best_effort_deferred_at_cap``         ``cw_bwa_cover.sv``     test-top-cap_classes
+``best_effort_granted``                 ``cw_bwa_cover.sv``     bwa bwa_small test-top-cap_classes
+``burst_deferred_whole``                ``cw_bwa_cover.sv``     bwa bwa_small
+``non_assured_deferred_at_cap``         ``cw_bwa_cover.sv``     test-top-cap_classes
+``non_assured_granted``                 ``cw_bwa_cover.sv``     bwa bwa_small test-top-cap_classes
+``pending_after_slot_sent``             ``cw_bwa_cover.sv``     bwa bwa_small
+``pending_at_slot_sent``                ``cw_bwa_cover.sv``     not hit: No test sends a burst header with the pending flag
+                                                                in the cycle that a slot of the same ONU is published.
+``quiet_requests_meet``                 ``cw_bwa_cover.sv``     test-ctl-quiet_meet
+``report_at_map_start``                 ``cw_bwa_cover.sv``     bwa bwa_small
+``report_before_map_start``             ``cw_bwa_cover.sv``     not hit: Reached only in the 2,048-ID build at P = 8, which
+                                                                make coverage does not build; make target-top-report-edge
+                                                                hits it in the simulator and fails if it does not.
+``report_less_later_grants``            ``cw_bwa_cover.sv``     bwa bwa_small test-top-cap_classes
+``cap_consecutive``                     ``cw_dec_cover.sv``     dec_p8_short test-ctl-alarm_bits
+``cap_consecutive_across_bursts``       ``cw_dec_cover.sv``     dec_p8_short test-ctl-alarm_bits
+``cap_reached``                         ``cw_dec_cover.sv``     dec_p8_cap dec_p8_short dec_p8_stall test-ctl-alarm_bits and
+                                                                2 more
+``dropped_item``                        ``cw_dec_cover.sv``     dec_p8_overflow dec_p8_runs dec_p8_stall test-ctl-alarm_bits
+                                                                and 1 more
+``empty_token``                         ``cw_dec_cover.sv``     dec_p8_overflow dec_p8_reset dec_p8_rest dec_p8_runs and 10
+                                                                more
+``forced_ok``                           ``cw_dec_cover.sv``     dec_p8_cap
+``forced_stop``                         ``cw_dec_cover.sv``     dec_p8_cap dec_p8_stall
+``psbd_at_gear_byte_20``                ``cw_dsf_checker.sv``   dsf_phy_short_frames
+``end_fill_header``                     ``cw_dsf_cover.sv``     dsf_build_end_fill test-ctl-alarms test-ctl-quiet_meet
+                                                                test-top-cap_classes and 10 more
+``fragment_across_enable_change``       ``cw_dsf_cover.sv``     test-ctl-ds_enable
+``fragment_across_key_switch``          ``cw_dsf_cover.sv``     test-ctl-crypt
+``fragment_at_frame_end``               ``cw_dsf_cover.sv``     dsf_build_clear dsf_build_crypt dsf_build_end_cut1
+                                                                dsf_build_end_cut2 and 11 more
+``fragment_continued``                  ``cw_dsf_cover.sv``     dsf_build_clear dsf_build_crypt dsf_build_end_cut1
+                                                                dsf_build_end_cut2 and 11 more
+``idle_of_no_payload``                  ``cw_dsf_cover.sv``     dsf_build_end_fill test-top-last_lane
+``table_read_waits``                    ``cw_dsq_cover.sv``     dsq_random
+``table_write_meets_lookup``            ``cw_dsq_cover.sv``     dsq_remap
+``cpu_refused_at_kept_slots``           ``cw_msg_cover.sv``     msg_1 msg_2 msg_3
+``cpu_taken_while_ranging_waits``       ``cw_msg_cover.sv``     msg_1 msg_2 msg_3
+``urgent_into_full_queue``              ``cw_msg_cover.sv``     msg_1 msg_2 msg_3
+``acknowledged_event``                  ``cw_olt_cover.sv``     test-top-lob_disable test-top-port_reset_apb
+                                                                test-top-port_reset_cpu_out test-top-port_reset_ds and 1
+                                                                more
+``apb_first_cycle``                     ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``apb_wait``                            ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``cpu_first_cycle``                     ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``ds_first_cycle``                      ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``failed_event``                        ``cw_olt_cover.sv``     test-top-lob_disable
+``m_cpu_held``                          ``cw_olt_cover.sv``     test-top-port_reset_cpu_out
+``m_us_held``                           ``cw_olt_cover.sv``     test-ctl-alarms test-top-backpressure test-top-port_reset_us
+``port_frames_in_a_row``                ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 16 more
+``queue_full_event``                    ``cw_olt_cover.sv``     test-top-port_reset_cpu_out
+``reset_before_ready``                  ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``reset_in_apb_transfer``               ``cw_olt_cover.sv``     test-top-port_reset_apb
+``reset_in_burst``                      ``cw_olt_cover.sv``     test-top-port_reset_ds test-top-port_reset_us
+``reset_in_cpu_event``                  ``cw_olt_cover.sv``     test-top-port_reset_cpu_out
+``reset_in_cpu_transfer``               ``cw_olt_cover.sv``     test-top-port_reset_cpu_out
+``reset_in_ds_traffic``                 ``cw_olt_cover.sv``     test-top-port_reset_ds
+``reset_in_line_traffic``               ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``reset_in_us_traffic``                 ``cw_olt_cover.sv``     test-top-port_reset_us
+``s_cpu_held``                          ``cw_olt_cover.sv``     test-top-port_reset_apb test-top-port_reset_cpu_out
+                                                                test-top-port_reset_ds test-top-port_reset_us
+``s_ds_held``                           ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 16 more
+``ser_gap_1``                           ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``ser_gap_32``                          ``cw_olt_cover.sv``     test-top-backpressure
+``ser_gap_64``                          ``cw_olt_cover.sv``     test-top-backpressure
+``ser_held``                            ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``windows_1``                           ``cw_olt_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``windows_32``                          ``cw_olt_cover.sv``     test-top-cap_classes test-top-mapcap test-top-overflow
+``windows_64``                          ``cw_olt_cover.sv``     test-top-cap_classes test-top-mapcap
+``delimiter.clean``                     ``cw_onu`` (covergroup) test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``delimiter.few``                       ``cw_onu`` (covergroup) test-top-delimiter
+``delimiter.limit``                     ``cw_onu`` (covergroup) test-top-usa_mismatch
+``delimiter.over``                      ``cw_onu`` (covergroup) test-top-delimiter test-top-usa_mismatch
+``line_rate.auto_0``                    ``cw_onu`` (covergroup) test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``line_rate.auto_1``                    ``cw_onu`` (covergroup) test-top-cap_classes test-top-minburst test-top-pad_bytes
+``pad.bytes[0]``                        ``cw_onu`` (covergroup) test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``pad.bytes[1]``                        ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad.bytes[2]``                        ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad.bytes[3]``                        ``cw_onu`` (covergroup) test-top-cap_classes test-top-minburst
+``pad.bytes[4]``                        ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad_by_rate.bytes[0]_x_auto_0``       ``cw_onu`` (covergroup) test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``pad_by_rate.bytes[0]_x_auto_1``       ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad_by_rate.bytes[1]_x_auto_0``       ``cw_onu`` (covergroup) not hit: At 10 Gb/s a unit is 2 bytes and every coded length
+                                                                (information bytes in 8-byte steps plus 336 per codeword) is
+                                                                even, so the burst format rules out any pad byte.
+``pad_by_rate.bytes[1]_x_auto_1``       ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad_by_rate.bytes[2]_x_auto_0``       ``cw_onu`` (covergroup) not hit: At 10 Gb/s a unit is 2 bytes and every coded length
+                                                                (information bytes in 8-byte steps plus 336 per codeword) is
+                                                                even, so the burst format rules out any pad byte.
+``pad_by_rate.bytes[2]_x_auto_1``       ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``pad_by_rate.bytes[3]_x_auto_0``       ``cw_onu`` (covergroup) not hit: At 10 Gb/s a unit is 2 bytes and every coded length
+                                                                (information bytes in 8-byte steps plus 336 per codeword) is
+                                                                even, so the burst format rules out any pad byte.
+``pad_by_rate.bytes[3]_x_auto_1``       ``cw_onu`` (covergroup) test-top-cap_classes test-top-minburst
+``pad_by_rate.bytes[4]_x_auto_0``       ``cw_onu`` (covergroup) not hit: At 10 Gb/s a unit is 2 bytes and every coded length
+                                                                (information bytes in 8-byte steps plus 336 per codeword) is
+                                                                even, so the burst format rules out any pad byte.
+``pad_by_rate.bytes[4]_x_auto_1``       ``cw_onu`` (covergroup) test-top-cap_classes test-top-pad_bytes
+``cleared_0``                           ``cw_reg_cover.sv``     reg test-ctl-alarms
+``cleared_1``                           ``cw_reg_cover.sv``     reg test-top-lob_disable
+``cleared_2``                           ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``cleared_3``                           ``cw_reg_cover.sv``     test-ctl-alarms
+``cleared_4``                           ``cw_reg_cover.sv``     test-ctl-alarms
+``cleared_5``                           ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``cleared_6``                           ``cw_reg_cover.sv``     test-ctl-alarm_bits
+``cleared_7``                           ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``held_masked_0``                       ``cw_reg_cover.sv``     reg test-top-lob_disable
+``held_masked_1``                       ``cw_reg_cover.sv``     reg test-top-lob_disable
+``held_masked_2``                       ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``held_masked_3``                       ``cw_reg_cover.sv``     reg test-ctl-alarms
+``held_masked_4``                       ``cw_reg_cover.sv``     reg test-ctl-alarms
+``held_masked_5``                       ``cw_reg_cover.sv``     reg test-ctl-alarm_bits test-top-overflow
+``held_masked_6``                       ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``held_masked_7``                       ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``held_unmasked_0``                     ``cw_reg_cover.sv``     reg test-ctl-alarms test-top-lob_disable
+``held_unmasked_1``                     ``cw_reg_cover.sv``     test-top-lob_disable
+``held_unmasked_2``                     ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``held_unmasked_3``                     ``cw_reg_cover.sv``     test-ctl-alarms
+``held_unmasked_4``                     ``cw_reg_cover.sv``     test-ctl-alarms
+``held_unmasked_5``                     ``cw_reg_cover.sv``     test-ctl-alarm_bits
+``held_unmasked_6``                     ``cw_reg_cover.sv``     test-ctl-alarm_bits
+``held_unmasked_7``                     ``cw_reg_cover.sv``     test-ctl-alarm_bits
+``raised_0``                            ``cw_reg_cover.sv``     reg test-ctl-alarms test-top-lob_disable
+``raised_1``                            ``cw_reg_cover.sv``     reg test-top-lob_disable
+``raised_2``                            ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``raised_3``                            ``cw_reg_cover.sv``     reg test-ctl-alarms
+``raised_4``                            ``cw_reg_cover.sv``     reg test-ctl-alarms
+``raised_5``                            ``cw_reg_cover.sv``     reg test-ctl-alarm_bits test-top-overflow
+``raised_6``                            ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``raised_7``                            ``cw_reg_cover.sv``     reg test-ctl-alarm_bits
+``write_at_sync``                       ``cw_reg_cover.sv``     test-ctl-shadow
+``disabled_entered``                    ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``disabled_to_free``                    ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``discovered_entered``                  ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``discovered_to_disabled``              ``cw_rng_cover.sv``     rng_4
+``discovered_to_ranging``               ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``drift_corrected``                     ``cw_rng_cover.sv``     rng_2 rng_4
+``drift_stopped``                       ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``free_entered``                        ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``free_to_discovered``                  ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``loss_of_burst``                       ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``lost_entered``                        ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``lost_to_disabled``                    ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``lost_to_free``                        ``cw_rng_cover.sv``     rng_2 rng_4
+``operation_entered``                   ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``operation_to_disabled``               ``cw_rng_cover.sv``     rng_2 rng_4
+``operation_to_lost``                   ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``ranging_entered``                     ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``ranging_to_disabled``                 ``cw_rng_cover.sv``     rng_2 rng_4
+``ranging_to_free``                     ``cw_rng_cover.sv``     rng_2 rng_4
+``ranging_to_operation``                ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``known_serial_while_ranging``          ``cw_rng_cover.sv``     rng_2 rng_4
+``offset_before_delay_ack``             ``cw_rng_cover.sv``     rng_2 rng_4 test-top-lob_disable
+``response_with_held_free_id``          ``cw_rng_cover.sv``     rng_2 rng_4
+``event_lost``                          ``cw_stat_cover.sv``    stat test-ctl-alarm_bits
+``read_meets_update_s1``                ``cw_stat_cover.sv``    stat test-ctl-alarm_bits
+``read_meets_update_s2``                ``cw_stat_cover.sv``    stat test-ctl-alarm_bits
+``read_meets_update_s3``                ``cw_stat_cover.sv``    stat test-ctl-alarm_bits
+``burst_off_its_time``                  ``cw_usa_cover.sv``     usa_1 usa_2 usa_3 usa_4
+``discovery_response``                  ``cw_usa_cover.sv``     test-top-lob_disable usa_1 usa_2 usa_3 and 1 more
+``good_after_late``                     ``cw_usa_cover.sv``     usa_1 usa_2 usa_3 usa_4
+``good_after_missing``                  ``cw_usa_cover.sv``     test-ctl-alarms test-top-closes test-top-delimiter
+                                                                test-top-missing and 5 more
+``late_burst``                          ``cw_usa_cover.sv``     usa_1 usa_2 usa_3 usa_4
+``missing_burst``                       ``cw_usa_cover.sv``     test-ctl-alarms test-top-closes test-top-delimiter
+                                                                test-top-lob_disable and 6 more
+``one_codeword_burst_at_minimum``       ``cw_usa_cover.sv``     test-top-cap_classes test-top-lob_disable test-top-minburst
+                                                                usa_1 and 3 more
+``allocation_cut``                      ``cw_usd_cover.sv``     test-top-closes test-top-overflow usd_1 usd_2 and 1 more
+``fragment_across_key_switch_upstream`` ``cw_usd_cover.sv``     test-ctl-crypt
+``fragment_continued_upstream``         ``cw_usd_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+``fragment_split_upstream``             ``cw_usd_cover.sv``     test-ctl-alarm_bits test-ctl-alarms test-ctl-crypt
+                                                                test-ctl-ds_enable and 18 more
+======================================= ======================= ============================================================
 
 Points of the plan that are not coded, and why:
 
@@ -1883,7 +1890,9 @@ Build                              Runs
                                    ``port_reset_ds``, ``port_reset_us``,
                                    ``port_reset_cpu_out``, ``port_reset_apb``,
                                    ``pad_bytes``, ``last_lane`` and
-                                   ``lob_disable``, and the control tests
+                                   ``lob_disable``, ``cap_classes``,
+                                   ``usa_mismatch``, ``missing``, ``closes``
+                                   and ``overflow``, and the control tests
                                    ``shadow``, ``crypt``, ``alarm_bits``,
                                    ``quiet_meet`` and ``ds_enable``
 ``tb_top``, 64 KiB reassembly      ``alarms``
@@ -1926,19 +1935,17 @@ A unit that stays below 90% after its tests were written can be listed in
 then reports the miss and fails only if the unit falls below that figure. No
 unit is listed.
 
-``make coverage`` has not run to its end on this tree. Its 17 builds passed
-(the top level in 1,155 CPU seconds, the 64 KiB build in 866), and so did its
-54 unit runs. Of the top-level runs, only ``alarms``, ``quiet_meet``,
-``ds_enable`` and ``last_lane`` were made, by hand with the target's binaries
-and arguments, and each passed and hit the points it is in the list for
-(``cleared_3``, ``cleared_4``, ``held_unmasked_3``, ``held_unmasked_4``,
-``quiet_requests_meet``, ``fragment_across_enable_change`` and
-``idle_of_no_payload``). The figures per unit in the README are recomputed
-from the last release's run with the exclusions and the list above, and the
-cover point table of *Cover points* is still that of an earlier run. ``make coverage``
-writes both tables afresh (``build/coverage/summary.rst`` and
-``build/coverage/covers.rst``). The uncovered lines and branches can be read
-in ``build/coverage/annotated``.
+``make coverage`` ran to its end on this tree inside one ``make check``,
+with ``missing``, ``closes`` and ``overflow`` added to the list afterwards
+and run with the same binaries. Without them the deframer's branches stood
+at 89.6%, because only those tests reach the walk's recovery paths (bursts
+that never came, closed early or overflowing), and with them at 91.6%. The
+control test ``reset`` and the port tests ``port_reset_cpu_in``,
+``port_reset_rx`` and ``port_reset_ser`` were tried the same way and changed
+no figure. The README gives the figures per unit, and the cover point table
+above is that of this run. ``make coverage`` writes both tables afresh
+(``build/coverage/summary.rst`` and ``build/coverage/covers.rst``). The
+uncovered lines and branches can be read in ``build/coverage/annotated``.
 
 Not yet covered
 ---------------

@@ -96,6 +96,9 @@ COV_TOP_TESTS_top := test-top-backpressure test-top-delimiter test-top-minburst 
 	test-top-pad_bytes test-top-last_lane test-top-lob_disable \
 	test-ctl-shadow test-ctl-crypt test-ctl-alarm_bits test-ctl-quiet_meet test-ctl-ds_enable
 COV_TOP_TESTS_top += test-top-cap_classes test-top-usa_mismatch
+# bursts that never came, closed early or overflowing reach the recovery paths
+# of the deframer's walk
+COV_TOP_TESTS_top += test-top-missing test-top-closes test-top-overflow
 COV_TOP_TESTS_top_usr64k := test-ctl-alarms
 
 COV_CHECK_test-ctl-crypt := $(PYTHON) $(CW_ROOT)/dv/top/check_keystream.py keys.txt --min-ds 1000 --min-us 100
