@@ -33,27 +33,7 @@ module tb_gate;
   defparam u_olt.DEC_P = 2, u_olt.DSQ_CELLS = DSQ_CELLS, u_olt.USR_CELLS = 1024;
 `endif
 
-  cw_stream_checker #(
-      .WIDTH(256 + 32 + 1 + 13),
-      .NAME ("m_us")
-  ) u_us_checker (
-      .clk  (clk),
-      .rst_n(reset_if.rst_n),
-      .valid(us_if.tvalid),
-      .ready(us_if.tready),
-      .data ({us_if.tdata, us_if.tkeep, us_if.tlast, us_if.tuser})
-  );
-
-  cw_stream_checker #(
-      .WIDTH(160),
-      .NAME ("ser")
-  ) u_ser_checker (
-      .clk  (clk),
-      .rst_n(reset_if.rst_n),
-      .valid(ser_if.valid),
-      .ready(ser_if.ready),
-      .data (ser_if.data)
-  );
+  `include "cw_olt_port_checkers.svh"
 
   // control outputs, from the eighth cycle of reset on
   wire [8:0] controls = {

@@ -35,27 +35,7 @@ module tb_top #(
   );
 
   // port rules that hold in every test
-  cw_stream_checker #(
-      .WIDTH(256 + 32 + 1 + 13),
-      .NAME ("m_us")
-  ) u_us_checker (
-      .clk  (clk),
-      .rst_n(reset_if.rst_n),
-      .valid(us_if.tvalid),
-      .ready(us_if.tready),
-      .data ({us_if.tdata, us_if.tkeep, us_if.tlast, us_if.tuser})
-  );
-
-  cw_stream_checker #(
-      .WIDTH(160),
-      .NAME ("ser")
-  ) u_ser_checker (
-      .clk  (clk),
-      .rst_n(reset_if.rst_n),
-      .valid(ser_if.valid),
-      .ready(ser_if.ready),
-      .data (ser_if.data)
-  );
+  `include "cw_olt_port_checkers.svh"
 
   // once the first word is out, the serializer never waits for data
   logic ser_started;

@@ -1,14 +1,6 @@
 // Schedule look-ups of the decoder's modules, after cw_dec_select.vh
 // Each includer uses a subset of these.
 
-function [LDPC_COL_W-1:0] sched_col;
-  input [2:0] row;
-  input [4:0] k;
-  begin
-    sched_col = SCHED_COL[{row, k}*LDPC_COL_W+:LDPC_COL_W];
-  end
-endfunction
-
 function [LDPC_SHIFT_W-1:0] sched_shift;
   input [2:0] row;
   input [4:0] k;
