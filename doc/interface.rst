@@ -15,8 +15,9 @@ Conventions
 * Every port is synchronous to ``clk`` and sampled on its rising edge.
 * A ready/valid transfer happens in a cycle where both are high. Once valid is
   raised it stays high, with its data unchanged, until the transfer.
-* In every 256-bit or 64-bit data bus, byte *k* of the bus is bits
-  ``[8k+7:8k]`` (byte 0 in the least significant lane), as in AXI4-Stream.
+* In every 256-bit or 64-bit data bus and in ``ser_data``, byte *k* of the
+  bus is bits ``[8k+7:8k]`` (byte 0 in the least significant lane), as in
+  AXI4-Stream.
 * On the optical line, bytes go out in order and each byte is sent most
   significant bit first.
 * An 8-byte *structure* is a 64-bit value sent most significant byte first:
@@ -117,7 +118,8 @@ skips whole. An encapsulation header is bad when its HEC cannot be
 corrected, its length is over 9,600, its padded fragment does not fit the
 rest of the allocation, or a fragment without ``last`` has a length that is
 not a multiple of 8. A bad header costs the rest of its allocation, counted
-as skipped bytes of that allocation ID.
+as skipped bytes of that allocation ID from the header's first byte, so its
+own 8 bytes are among them.
 
 A frame is dropped only when it needs a cell and none is free. The cells it
 holds are then freed, its later fragments are discarded, and it is counted
@@ -213,6 +215,8 @@ A window whose words stop is closed in the same way by a time-out. Once its
 first word has arrived, a window that receives no word for WINDOW_TIMEOUT
 cycles (an aligner register, reset value 64, 0 turning the time-out off) is
 closed in the following cycle and counted in TIMED_OUT instead of CUT_SHORT.
+A time-out close that falls in the cycle of the next window's ``rx_start``
+counts in CUT_SHORT.
 The close sends down what a cut sends: a missing token when the burst was
 not found yet, otherwise the word of zero samples and the empty token for the
 codewords that did not come. At line pace a word arrives every 2.3 cycles at
@@ -248,7 +252,10 @@ the window closes right after the delimiter word, no codeword has started, so
 *r* is the burst's whole codeword count *n* and ``first`` is still clear. A
 quiet window sends no rest token. A burst lies within one upstream frame, so
 *r* is at most 181 at 25 Gb/s and 73 at 10 Gb/s. The codeword cut by the
-close is not counted in CLOSED_CW.
+close is not counted in CLOSED_CW. A codeword after the first has started
+once a word after the one that holds the end of the codeword before it has
+come. One that has not started is among the *r*, so it is counted in
+CLOSED_CW and never decoded.
 
 The aligner sends at most one item a cycle, in the order of the receiver
 words that made them, so the items of a close come before those of the next
@@ -338,8 +345,14 @@ Reset and initialization
 ------------------------
 
 ``rst_n`` resets the whole block, configuration included; there is a single
-clock domain, so there is no partial reset. After the release of ``rst_n``
-every unit clears the tables it keeps in RAM. The block is ready at most
+clock domain, so there is no partial reset. ``rst_n`` reaches the logic
+through a three-stage synchronizer, so the logic leaves reset at the third
+rising edge of ``clk`` at which ``rst_n`` is high, and acts from the next
+edge on. An APB access whose access phase begins before then keeps PREADY
+low, and is answered as if its access phase had begun in the cycle before
+that next edge. For example, an access to a global register whose access
+phase begins in the cycle after the first edge with ``rst_n`` high (cycle A)
+completes in A + 3, against A + 1 otherwise. After the release every unit clears the tables it keeps in RAM. The block is ready at most
 8,320 cycles after the release, when the global status register's ready bit
 is set. Until then:
 
@@ -604,6 +617,13 @@ earlier, and stay inside the five kept maps while Teqd is at most 3. A report
 that the deframer holds longer is dropped rather than granted twice, and the
 allocation is granted again from its next report, which a poll brings.
 
+No input that this specification allows holds a report that long. From the
+end of a burst, its reports wait only for the decoder and the deframer. At
+most six codewords are in the decoder, each ending within 12 iterations
+(about 8,000 cycles for all six at P = 2), and the deframer walks at least
+one allocation a cycle. ``m_us_tready`` does not hold reports back, because
+the deframer drops frames rather than stall (see *Fabric upstream*).
+
 After a reset no grants are kept, so the first reports are taken whole.
 Grants stay with their allocation ID across a commit, as demand does.
 
@@ -667,8 +687,11 @@ active and carries the ONU's downstream payload. One SWITCH_FRAME serves all
 ONUs armed at the same time, and it can only be rewritten once every armed
 switch has taken effect.
 
-The framer starts TC frame *S* during line frame *S* - 1, at a time no port
-shows. A SWITCH_ARM that counts (see below) before the frame sync of frame
+The framer starts TC frame *S* during line frame *S* - 1, about 200 cycles
+before the frame sync of *S*. No port shows that moment, but the registers
+do: in the cycle the framer starts TC frame *S'*, the ONU's active slot in
+ONU_STATE flips, its armed bit clears, its lock starts, and STATUS bit 0
+clears if no other ONU has a switch armed. A SWITCH_ARM that counts (see below) before the frame sync of frame
 *S* - 1 therefore takes effect at *S*. One that counts after that sync may
 take effect at *S* or at *S* + 1, and either is correct. The key field of the
 ONU's headers on the line shows which.
@@ -921,7 +944,9 @@ deactivate message and is lost. Otherwise, when \|*e*\| exceeds
 DRIFT_THRESHOLD1, ranging subtracts *e* from the ONU's equalization delay,
 sends the new delay, clears *a*, and holds the ONU's offsets while the ONU
 applies the new delay. The hold lasts until the delay is acknowledged and
-DRIFT_HOLD frames have passed since its last transmission. A held offset is
+DRIFT_HOLD frames have passed since its last transmission. The equalization
+delay that ranging sent before operation is held for in the same way, so an
+ONU can enter operation with its offsets held. A held offset is
 not filtered, but its own drift *o* >>> 3 is still compared with
 DRIFT_THRESHOLD2, and the ONU is stopped when it is exceeded, so that a step
 just after a correction cannot make two bursts overlap. A delay sent by the
@@ -1154,7 +1179,8 @@ ONU reset
 
 Writing an ONU ID to ONU_RESET restarts that ONU's sequence. A message in
 flight is given up with a 0x84 event (status bit 1 set) and counted in
-FAILED; queued messages stay queued. A held ONU is released, and its next
+FAILED; queued messages stay queued. A given-up message that was already
+staged for the framer still goes out in its TC frame. A held ONU is released, and its next
 message goes out with ``restart`` set and the next sequence number. The CPU
 writes ONU_RESET after a failure and whenever the ONU has restarted (left
 operation and been activated again).
@@ -1270,6 +1296,14 @@ unicast message keeps one place in it until its event is written, so that
 event always has room. ``s_cpu_tready`` falls while the buffer has no room for
 one more refusal, which can only happen while the CPU holds ``m_cpu_tready``
 low.
+
+``s_cpu_tready`` is also low from the cycle after each transfer's last beat
+until the engine has taken that transfer's request, which is one cycle when
+the engine is idle. The request waits behind the operation in progress and
+the operations that go first, at four cycles each: ONU resets, the queued
+acknowledgments of burst headers (at most four) and an ID assignment. The
+wait is therefore at most 28 cycles, and four more for every ONU_RESET write
+or burst header that comes while it waits.
 
 Header fields of transfers to the CPU:
 

@@ -37,5 +37,6 @@ several ONUs. The following accesses answer PSLVERR and change nothing:
 * a write to STATUS, US_UNMATCHED or ONU_STATE, and a read of ONU_STATE past
   the last ONU.
 
-Keys are never readable. After reset every key slot holds the all-zero key,
+ONU_STATE and STATUS change for a switch when the framer starts TC frame
+*S'*, as *Encryption* says. Keys are never readable. After reset every key slot holds the all-zero key,
 slot 0 is active for every ONU, no switch is armed and nothing is locked.

@@ -5,9 +5,10 @@ LDPC decoder registers (unit 5)
 Offset  Name           Type Description
 ======= ============== ==== ====================================================
 0x000   ID             RO   Bits 31:16 0xDEC0, bits 15:8 the parallelism P
-0x004   STATUS         RO   Bits 1:0 engine slots holding a codeword, bits
-                            10:8 codewords in the input buffer, bits 14:12
-                            output entries in use
+0x004   STATUS         RO   Bits 1:0 one bit per engine slot, set while it
+                            holds a codeword (3 with both busy), bits 10:8
+                            codewords in the input buffer, bits 14:12 output
+                            entries in use
 0x008   CONTROL        WO   Bit 0: write 1 to clear every counter below; reads
                             return 0
 0x010   CODEWORDS      RO   Codewords sent on the output, without empty tokens

@@ -55,7 +55,9 @@ Offset  Name             Type Description
                               was out of range
 0x08C   RANGED           RO   ONUs that entered operation
 0x090   RANGE_RETRY      RO   Ranging grants asked for again
-0x094   RANGE_FAILED     RO   ONU IDs freed after the last ranging retry
+0x094   RANGE_FAILED     RO   ONU IDs freed after the last ranging retry, or
+                              at once because the corrected delay would be
+                              below zero
 0x098   CORRECTIONS      RO   Corrected delays sent in operation
 0x09C   STOPPED          RO   ONUs stopped beyond DRIFT_THRESHOLD2
 0x0A0   LOSS_OF_BURST    RO   ONUs lost by loss of burst

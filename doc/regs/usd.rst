@@ -46,7 +46,8 @@ Offset Name              Description
 ====== ================= ======================================================
 +0x0   LOSS              Bits 15:0: loss count of the allocation ID
 +0x4   SKIPPED_BYTES     Payload bytes of the allocation ID that were lost or
-                         skipped
+                         skipped, the 8 bytes of a bad encapsulation header
+                         included
 ====== ================= ======================================================
 
 A burst that a dropped item enters or skips whole counts in neither BURSTS
