@@ -210,6 +210,7 @@ module cw_bwa_class #(
   reg  [           15:0] onu_first_credit;
   reg  [            7:0] onu_first_age;
   reg                    onu_first_taken;
+  reg                    onu_due;
   reg  [       ONU_AW:0] onu_visited;
   reg  [     ONU_AW-1:0] onu_next;
 
@@ -409,6 +410,7 @@ module cw_bwa_class #(
       onu_first_credit <= 16'd0;
       onu_first_age <= 8'd0;
       onu_first_taken <= 1'b0;
+      onu_due <= 1'b0;
       onu_visited <= {(ONU_AW + 1) {1'b0}};
       onu_next <= {ONU_AW{1'b0}};
       grant_ptr <= {(ALLOC_AW + 1) {1'b0}};
@@ -562,6 +564,7 @@ module cw_bwa_class #(
             onu_words <= 18'd0;
             onu_structures <= {(ALLOC_AW + 1) {1'b0}};
             onu_first_taken <= 1'b0;
+            onu_due <= 1'b0;
             resume_skip <= resume_map && (onu_visited == {(ONU_AW + 1) {1'b0}});
             grant_saved <= grant_ptr;
             structures_saved <= structures;
@@ -627,6 +630,11 @@ module cw_bwa_class #(
               onu_words <= onu_words + 18'd1;
               cls_state <= ST_LENGTH;
             end else if (onu_structures == {(ALLOC_AW + 1) {1'b0}}) begin
+              // A burst that was due but got no structure, for want of
+              // words under the limit or at the cap, found no room too.
+              if (onu_due || onu_slot) begin
+                cls_deferred_count <= cls_deferred_count + 1'b1;
+              end
               cls_state <= ST_ONU_READ;
             end else begin
               cls_state <= ST_LENGTH;
@@ -722,6 +730,9 @@ module cw_bwa_class #(
           onu_first_demand <= demand_s3;
           onu_first_credit <= credit_s3;
           onu_first_age <= age_s3;
+        end
+        if (((assured_s3 != 16'd0) || polled_s3) && !skip_s3) begin
+          onu_due <= 1'b1;
         end
         if (capped_s3 && !capped_seen) begin
           capped_seen  <= 1'b1;
