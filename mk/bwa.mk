@@ -26,3 +26,11 @@ bwa-verilator:
 	cd $(BWA_BUILD)/verilator && ./obj/tb_bwa_small > run.log 2>&1; status=$$?; \
 	  grep -E '^[0-9]+ passed' run.log; \
 	  test $$status -eq 0 && grep -qE '^[0-9]+ passed, 0 failed$$' run.log
+
+# polls that find no room at the end of a nearly full frame, counted in
+# DYNAMIC bits 31:16
+UNIT_TESTS += test-bwa-no-room
+.PHONY: test-bwa-no-room
+test-bwa-no-room:
+	@mkdir -p $(BWA_BUILD)
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_small --seed 1 +no_room > sim_no_room.log 2>&1; status=$$?; grep "polls without room\|polls at the cap" sim_no_room.log; tail -1 sim_no_room.log; exit $$status

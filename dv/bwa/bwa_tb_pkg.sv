@@ -761,6 +761,7 @@ package bwa_tb_pkg;
         int words = 0;
         int position;
         int limit_units, words_limit, share_room, assured_room;
+        bit due = slot;
         dyn_burst_t b;
         if (!onu_active[o] || dyn_list[active][o].size() == 0) continue;
         limit_units = max2(longest_left(quiet_first, quiet_last, longest_after) - p.overhead -
@@ -785,6 +786,7 @@ package bwa_tb_pkg;
           int share = min2(min2(want, d.credit), min2(budget_words, room_words));
           int size = assured_given + share;
           if (skipped) continue;
+          if (assured > 0 || polled[a]) due = 1;
           if ((size > 0 || polled_given) && used >= room && !capped) begin
             capped = 1;
             capped_onu = o;
@@ -807,7 +809,11 @@ package bwa_tb_pkg;
           used++;
           words += 1;
         end
-        if (b.grants.size() == 0) continue;
+        // a burst that was due and got no structure found no room
+        if (b.grants.size() == 0) begin
+          if (due) deferred_count++;
+          continue;
+        end
         b.kind = 0;
         b.words = min2(words + (slot ? 7 : 1), WORDS_MAX);
         b.overhead = p.overhead;

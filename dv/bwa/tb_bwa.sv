@@ -1005,6 +1005,114 @@ module tb_bwa_env #(
     check(model.state[3].demand == 0 && model.state[4].demand == 0, "demand did not age out");
   endtask
 
+  // Polls without room. Two single-burst fixed flows leave between
+  // free_low and free_high units at the end of the frame, and three idle
+  // allocations (classes 1 to 3) on ONUs 2 to 4 are polled in every map.
+  // Only one or two of their bursts fit, and DYNAMIC counts the others. With
+  // a message slot on ONU 2 and less than 260 units free, its forced size-0
+  // grant is sized and then refused by placement, which counts it once.
+  task automatic polls_without_room(int free_low, int free_high, int maps, int slot_period = 0);
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int cycles, burst_units, bytes, poll_region, fixed_region, free_units = -1;
+    int room, fit = 0;
+    bit [31:0] dynamic;
+    for (int o = 0; o < 5; o++) t.onus[o] = '{en: 1, rate: 0, period: 0, overhead: 60};
+    t.onus[2].period = slot_period;
+    for (int c = 1; c <= 3; c++)
+      t.allocs[8 * c] = '{en: 1, cls: 2'(c), k: 1, onu: 1 + c, size: 0,
+                          rates: {16'd400, 16'd100}, weight: 1};
+
+    // Fixed sizes that leave the free units in the range. A codeword more
+    // adds 168 units at once, so the first flow moves in steps of 4 units to
+    // fill the steps of the second.
+    for (int first = 7000; first < 7060 && free_units < 0; first++) begin
+      burst_size(first + 8, 0, burst_units, bytes);
+      fixed_region = 60 + burst_units;
+      for (int second = 8000; second < 12000 && free_units < 0; second++) begin
+        int left;
+        burst_size(second + 8, 0, burst_units, bytes);
+        left = UNITS_PER_FRAME - fixed_region - 60 - burst_units;
+        if (left inside {[free_low : free_high]}) begin
+          t.allocs[0] = '{en: 1, cls: 0, k: 1, onu: 0, size: first, rates: 0, weight: 0};
+          t.allocs[1] = '{en: 1, cls: 0, k: 1, onu: 1, size: second, rates: 0, weight: 0};
+          free_units = left;
+        end
+      end
+    end
+    check(free_units >= 0, $sformatf("no fixed size leaves %0d to %0d units", free_low, free_high));
+    write_table(t);
+    commit();
+    settings(0, 0, 1);
+
+    // Bursts that fit, worked out from the word limit: a poll's burst of 2
+    // words needs a limit of 2 words, and each one placed takes its region
+    // off the single free interval.
+    burst_size(2, 0, burst_units, bytes);
+    poll_region = 60 + burst_units;
+    room = free_units;
+    for (int n = 0; n < 3; n++) begin
+      if ((room - 60 - 169) / 5 >= 2) begin
+        fit++;
+        room -= poll_region;
+      end
+    end
+    if (slot_period != 0) check(fit == 0, "a burst fits beside the forced message slot");
+
+    for (int m = 0; m < maps; m++) begin
+      sync();
+      drain(cycles);
+      check(!model.refused, "table of the polls without room refused");
+      check(model.placed_count == fit && model.deferred_count == 3 - fit, $sformatf(
+            "model: %0d polls placed and %0d without room at %0d units free, expected %0d and %0d",
+            model.placed_count, model.deferred_count, free_units, fit, 3 - fit));
+      cfg_read(REG_DYNAMIC, dynamic);
+      check(dynamic == {16'(model.deferred_count), 16'(model.placed_count)}, $sformatf(
+            "map %0d, %0d units free: DYNAMIC reads %h, expected %0d placed and %0d without room",
+            m, free_units, dynamic, model.placed_count, model.deferred_count));
+    end
+    $display("polls without room: %0d units free, %0d of 3 polls placed in each of %0d maps",
+             free_units, model.placed_count, maps);
+  endtask
+
+  // Polls at the structure cap. Fixed flows leave 24 structures of the map
+  // to 48 idle allocations on 12 ONUs, all polled in every map. Every ONU
+  // is either placed or counted once as without room.
+  task automatic polls_at_cap(int maps);
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int next = 32;
+    int cycles;
+    bit [31:0] dynamic;
+    for (int o = 0; o < ONU_COUNT; o++) t.onus[o] = '{en: 1, rate: 0, period: 0, overhead: 60};
+    for (int a = 0; a < 29; a++)
+      t.allocs[a] = '{en: 1, cls: 0, k: 8, onu: a % 4, size: 0, rates: 0, weight: 0};
+    for (int o = 4; o < ONU_COUNT; o++) begin
+      for (int n = 0; n < 3 + o % 3; n++) begin
+        t.allocs[next] = '{en: 1, cls: 2'(1 + next % 3), k: 1, onu: o, size: 0,
+                           rates: {16'd400, 16'd100}, weight: 1};
+        next++;
+      end
+    end
+    write_table(t);
+    commit();
+    settings(0, 0, 1);
+    for (int m = 0; m < maps; m++) begin
+      sync();
+      drain(cycles);
+      check(!model.refused && model.structures[model.active] == 232, $sformatf(
+            "cap table: refused %0d, %0d fixed structures", model.refused,
+            model.structures[model.active]));
+      check(model.deferred_count > 0 && model.placed_count + model.deferred_count == ONU_COUNT - 4,
+            $sformatf("model at the cap: %0d bursts placed and %0d without room of %0d ONUs",
+                      model.placed_count, model.deferred_count, ONU_COUNT - 4));
+      cfg_read(REG_DYNAMIC, dynamic);
+      check(dynamic == {16'(model.deferred_count), 16'(model.placed_count)}, $sformatf(
+            "map %0d at the cap: DYNAMIC reads %h, expected %0d placed and %0d without room", m,
+            dynamic, model.placed_count, model.deferred_count));
+    end
+    $display("polls at the cap: %0d bursts placed and %0d without room in the last of %0d maps",
+             model.placed_count, model.deferred_count, maps);
+  endtask
+
   // message slot asked for by a burst header, on an ONU without fixed bursts
   task automatic message_requests();
     int cycles;
@@ -1293,6 +1401,17 @@ module tb_bwa_env #(
     // map 0 comes right after initialization
     model.build(0);
     drain(cycles);
+
+    // polls without room alone, for a make target of its own
+    if ($test$plusargs("no_room")) begin
+      polls_without_room(360, 470, 2);
+      polls_without_room(480, 640, 2);
+      polls_without_room(120, 230, 2, 1);
+      polls_at_cap(3);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "allocator test failed");
+      $finish;
+    end
 
     if (FULL) begin
       unmapped_accesses();
