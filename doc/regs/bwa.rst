@@ -90,6 +90,22 @@ shadow bank holds the table that was active before, so software rewrites the
 entries it changes before the next commit. A refused table leaves the active
 bank, and the shadow bank's contents, as they were.
 
+DYNAMIC counts only the ONUs that the grant pass visits, which are enabled,
+active and have non-fixed allocations. An ONU is due a dynamic burst in a map
+when one of its allocations has an assured grant or a poll due in that map, or
+when it has no fixed allocations and is marked for a message slot. Allocations
+that the resume point leaves out are not due. A due ONU that ends the pass
+without a burst in the map counts once in bits 31:16, whether its word limit
+left none of its grants a structure, the map was at its structure cap or
+placement deferred the burst whole. A burst that is placed counts in bits
+15:0, also when some of its grants were cut or some of its polls left out.
+
+For example, two fixed flows leave 469 units free at the end of the frame,
+and three ONUs at 10 Gb/s with overhead 60 are each due a poll. The first ONU
+visited gets a word limit of 48 words and its burst of 2 words (236 units)
+is placed. The 233 units left give the other two a word limit of 0, so
+DYNAMIC reads 0x00020001.
+
 The assured rate and maximum rate are in words per map, and the assured rate
 is ignored for best effort. Only enabled entries of enabled ONUs below
 ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START, the quiet rate and
