@@ -3,7 +3,7 @@
 DSQ_BUILD := $(BUILD)/dsq
 DSQ_TB := $(CW_ROOT)/dv/dsq
 
-UNIT_TESTS += test-dsq
+UNIT_TESTS += test-dsq test-dsq-hold
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f:ONU_COUNT=16
 LINT_TOPS += cw_dsq:rtl/dsq/dsq.f:ONU_COUNT=256
@@ -24,7 +24,7 @@ define dsq_sim
 	  echo "FAIL $(1): see $(DSQ_BUILD)/$(1).log"; exit 1; fi
 endef
 
-.PHONY: test-dsq target-dsq
+.PHONY: test-dsq test-dsq-hold target-dsq
 
 test-dsq:
 	@mkdir -p $(DSQ_BUILD)
@@ -50,6 +50,11 @@ test-dsq:
 	$(call dsq_sim,random_small,random,16,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
 	$(call dsq_sim,remap_small,remap,26,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
 	$(call dsq_sim,edges_small,edges,27,-G ONU_COUNT=16 -G DSQ_CELLS=1024)
+
+# HOLD toggled while frames leave
+test-dsq-hold:
+	@mkdir -p $(DSQ_BUILD)
+	$(call dsq_sim,hold_toggle,hold_toggle,28,)
 
 # longer runs and the Verilator build, outside CI
 target-dsq:

@@ -209,3 +209,13 @@ under traffic, where each frame must leave once, in order and with an ONU
 that its port ID was mapped to. The edges test checks thresholds one byte
 either side of a queue's byte count and quanta of 0, 1 and 2^20 - 1 against
 the model.
+
+``make test-dsq-hold`` sends 9,600-byte frames to three port IDs back to back
+and toggles HOLD every 200 to 400 cycles while they leave. Frames already
+chosen go on leaving while HOLD is set, so the test requires beats in that
+state, ``dsq_backlog`` low throughout it, and every frame whole and in order.
+The checker's ``out_backlog`` therefore requires ``dsq_backlog`` with every
+beat only while HOLD is clear. The specification gives no cycle in which a
+HOLD write takes effect, so the checker counts HOLD as set from the request
+of the write that sets it until two cycles after the acknowledgment of the
+write that clears it.

@@ -22,7 +22,11 @@ module cw_dsq_checker #(
     input logic              dsq_ds_crypt,
     input logic              dsq_backlog,
     input logic              cfg_req,
+    input logic              cfg_write,
+    input logic [      19:0] cfg_addr,
+    input logic [      31:0] cfg_wdata,
     input logic              cfg_ack,
+    input logic              cfg_error,
     input logic              fl_alloc_take,
     input logic [CELL_W-1:0] fl_alloc_cell,
     input logic              fl_free_valid,
@@ -128,9 +132,33 @@ module cw_dsq_checker #(
   ))
   else $error("dsq_ds beat changed while stalled");
 
+  // HOLD as last written through the config port
+  logic       hold;
+  logic [1:0] hold_recent;
+  logic       control_write;
+  logic       hold_window;
+
+  assign control_write = cfg_req && cfg_write && cfg_addr[19:2] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold        <= 1'b0;
+      hold_recent <= '0;
+    end else begin
+      if (control_write && cfg_ack && !cfg_error) hold <= cfg_wdata[0];
+      hold_recent <= {hold_recent[0], hold};
+    end
+  end
+
+  // Frames already chosen still leave while HOLD is set, with dsq_backlog
+  // low. The cycle in which a write takes effect is not specified, so we
+  // count HOLD from the request that sets it to two cycles after the ack
+  // that clears it.
+  assign hold_window = hold || hold_recent != '0 || control_write && cfg_wdata[0];
+
   out_backlog :
-  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid |-> dsq_backlog)
-  else $error("frame on dsq_ds without dsq_backlog");
+  assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !hold_window |-> dsq_backlog)
+  else $error("frame on dsq_ds without dsq_backlog while HOLD is clear");
 
   out_length_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -301,7 +329,11 @@ bind cw_dsq cw_dsq_checker #(
     .dsq_ds_crypt  (dsq_ds_crypt),
     .dsq_backlog   (dsq_backlog),
     .cfg_req       (dsq_cfg_req),
+    .cfg_write     (dsq_cfg_write),
+    .cfg_addr      (dsq_cfg_addr),
+    .cfg_wdata     (dsq_cfg_wdata),
     .cfg_ack       (dsq_cfg_ack),
+    .cfg_error     (dsq_cfg_error),
     .fl_alloc_take (fl_alloc_take),
     .fl_alloc_cell (fl_alloc_cell),
     .fl_free_valid (fl_free_valid),

@@ -351,6 +351,57 @@ module tb_dsq;
     check_counters();
   endtask
 
+  // HOLD toggled while maximum frames to three port IDs leave back to back.
+  // Frames already chosen go on leaving while HOLD is set and dsq_backlog is
+  // low then, which is the case this test must reach.
+  task automatic test_hold_toggle(int frames);
+    int unsigned ports[$] = '{700, 1801, 2902};
+    int unsigned received = 0;
+    int unsigned toggles = 0;
+    int unsigned beats_held = 0;
+    int unsigned backlog_held = 0;
+    bit hold = 0;
+    longint hold_changed = 0;
+    source.idle_pct = 0;
+    sink.ready_pct  = 100;
+    fork
+      for (int i = 0; i < frames; i++) begin
+        dsq_frame frame = fixed_frame(ports[i%3], 9600);
+        frame.fate = FATE_ACCEPT;
+        send(frame);
+      end
+
+      while (received < frames) begin
+        gap($urandom_range(200, 400));
+        set_hold(!hold);
+        hold = !hold;
+        hold_changed = cycle;
+        toggles++;
+      end
+
+      // beats and backlog while HOLD has been set for over two cycles
+      while (received < frames) begin
+        @(posedge clk);
+        if (hold && cycle - hold_changed > 2) begin
+          if (vif.o_valid && vif.o_ready) beats_held++;
+          if (vif.backlog) backlog_held++;
+        end
+        while (sink.frames.size() != 0) begin
+          scoreboard.received(sink.frames.pop_front());
+          received++;
+        end
+      end
+    join
+    if (hold) set_hold(1'b0);
+    $display("hold: %0d toggles, %0d beats left while held", toggles, beats_held);
+    checks.check(toggles >= 8, $sformatf("HOLD toggled only %0d times", toggles));
+    checks.check(beats_held > 0, "no beat left while HOLD was set");
+    checks.check(backlog_held == 0, $sformatf(
+                 "dsq_backlog high in %0d cycles while HOLD was set", backlog_held));
+    wait_empty();
+    check_counters();
+  endtask
+
   // exact order: load with the scheduler held, then release
   // Mode 0 uses quanta of a maximum frame and more, mode 1 small quanta on
   // fewer port IDs with more frames each, mode 2 fixed 1,000-byte frames with
@@ -1146,6 +1197,7 @@ module tb_dsq;
       "share": test_share(1200000);
       "remap": test_remap();
       "edges": test_edges();
+      "hold_toggle": test_hold_toggle(12);
       default: checks.check(0, {"unknown test ", test});
     endcase
     finish_test();
