@@ -3,10 +3,10 @@
 USA_BUILD := $(BUILD)/usa
 USA_SEEDS ?= 1 2 3 4
 
-UNIT_TESTS += test-usa
+UNIT_TESTS += test-usa test-usa-rest
 LINT_TOPS += cw_usa:rtl/usa/usa.f
 
-.PHONY: test-usa target-usa verilate-usa
+.PHONY: test-usa test-usa-rest target-usa verilate-usa
 
 # one run per seed; even seeds start the design from a random state
 test-usa:
@@ -18,6 +18,14 @@ test-usa:
 	  echo "seed $$seed: $$(tail -1 $(USA_BUILD)/test_$$seed.log)"; \
 	  if [ $$status -ne 0 ] || ! grep -q "^[0-9]* passed, 0 failed" $(USA_BUILD)/test_$$seed.log; then exit 1; fi; \
 	done
+
+# bursts of 161 to 181 codewords closed right after the delimiter word
+test-usa-rest:
+	@mkdir -p $(USA_BUILD)
+	@cd $(USA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/usa/tb_usa.f --top tb_usa \
+	  --seed 1 +seed=1 +test=full_rest > rest.log 2>&1; status=$$?; \
+	echo "full_rest: $$(tail -1 rest.log)"; \
+	if [ $$status -ne 0 ] || ! grep -q "^[0-9]* passed, 0 failed" rest.log; then exit 1; fi
 
 # forty seeds, about two minutes
 target-usa:

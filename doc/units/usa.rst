@@ -378,6 +378,13 @@ by a closing word), burst tokens of count 0 and rest tokens of count 181 or
 less with their tag bits, that no item is lost at the stream queue, and that
 no burst is found crowded while the receiver has kept the close rule.
 
+``make test-usa-rest`` runs the testbench's ``full_rest`` case alone. Four
+25 Gb/s bursts of 181 and 161 codewords (the first fills upstream frame 1)
+have their windows closed right after the delimiter word, two by the
+time-out and two by the next ``rx_start``, so each rest token stands for the
+whole burst. The test checks the four tokens against the model, 684
+codewords in CLOSED_CW and every counter.
+
 Directed cases:
 
 * multi-codeword bursts at both rates, and two full codewords without pad;

@@ -135,11 +135,12 @@ module cw_usa_checker (
   assert property (@(posedge clk) disable iff (!rst_n) usa_cw_valid && !usa_cw_eop |-> usa_cw_count == 8'd160)
   else $error("short word inside a codeword");
 
+  // an empty token's count is codewords, and token_count bounds it
   eop_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      usa_cw_valid && usa_cw_eop |-> usa_cw_count <= 8'd160 &&
-      (usa_cw_count != 8'd0 || usa_cw_tag[TAG_EMPTY] || !usa_cw_sop))
-  else $error("bad count %0d on the last word", usa_cw_count);
+      usa_cw_valid && usa_cw_eop && !(usa_cw_sop && usa_cw_tag[TAG_EMPTY]) |->
+      usa_cw_count <= 8'd160 && (usa_cw_count != 8'd0 || !usa_cw_sop))
+  else $error("bad count %0d on the last word", $sampled(usa_cw_count));
 
   // A burst token has count 0. A rest token counts the codewords it stands
   // for, and its tag has first clear, last set and status missing.

@@ -1132,6 +1132,75 @@ module tb_usa;
     check_counters("rest tokens");
   endtask
 
+  // Bursts of 161 and 181 codewords at 25 Gb/s whose windows close right
+  // after the delimiter word, so each rest token stands for the whole burst.
+  // The first fills upstream frame 1 and is closed by the time-out, like the
+  // second. The third is closed by the fourth's rx_start, and the fourth by
+  // that of a short burst.
+  localparam int LAST_INFO = 1000;
+
+  function automatic usa_burst whole_rest(int codewords, int onu);
+    usa_burst b;
+    b = data_burst(1'b1, (codewords - 1) * INFO_BYTES + LAST_INFO, 0, onu);
+    b.cut_words = delimiter_word(b) + 1;
+    return b;
+  endfunction
+
+  task automatic full_frame_rests();
+    usa_burst b;
+    int closed_before;
+    int timed_before;
+    int cut_before;
+    int rest_before;
+    int burst_end;
+    closed_before = model.closed_cw;
+    timed_before = model.timed_out;
+    cut_before = model.cut_short;
+    rest_before = seen_rest;
+
+    b = whole_rest(181, 20);
+    schedule(b, int'(UNITS_PER_FRAME - next_unit));
+    burst_end = b.start + ceil_div(b.length, 5);
+    check(b.frame == 1 && burst_end <= UNITS_PER_FRAME, $sformatf(
+          "181-codeword burst in frame %0d ends at unit %0d", b.frame, burst_end));
+    b = whole_rest(161, 21);
+    b.follow = FOLLOW_TIMEOUT;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    b = whole_rest(181, 22);
+    b.follow = FOLLOW_TIMEOUT;
+    b.fast = 1'b1;
+    schedule(b, int'((next_unit / UNITS_PER_FRAME + 1) * UNITS_PER_FRAME - next_unit));
+    b = whole_rest(161, 23);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    b = data_burst(1'b1, 600, 0, 24);
+    b.follow = FOLLOW_WORD;
+    b.fast = 1'b1;
+    schedule(b, 0);
+    wait_idle("full frame rests");
+
+    check(seen_rest - rest_before == 4, $sformatf(
+          "%0d rest tokens, expected 4", seen_rest - rest_before));
+    check(model.closed_cw - closed_before == 2 * (181 + 161), $sformatf(
+          "%0d codewords closed, expected %0d", model.closed_cw - closed_before, 2 * (181 + 161)));
+    check(model.timed_out - timed_before == 2 && model.cut_short - cut_before == 2, $sformatf(
+          "%0d windows timed out and %0d cut short, expected 2 and 2",
+          model.timed_out - timed_before,
+          model.cut_short - cut_before
+          ));
+    check_counters("full frame rests");
+  endtask
+
+  task automatic finish_run();
+    $display("compared %0d codewords, %0d empty tokens (%0d rest), %0d discovery responses",
+             seen_codewords, seen_tokens, seen_rest, seen_responses);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "usa test failed");
+    $finish;
+  endtask
+
   // windows started in consecutive cycles
   int     adjacent_starts = 0;
   longint last_start_cycle = -10;
@@ -1163,11 +1232,13 @@ module tb_usa;
   end
 
   int seed;
+  string test;
 
   initial begin
     settings = new();
     model = new(settings);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "all";
     void'($urandom(seed));
 
     // reset and registers
@@ -1191,6 +1262,10 @@ module tb_usa;
 
     // directed cases, a random mix and a window across a frame edge
     start_time_base();
+    if (test == "full_rest") begin
+      full_frame_rests();
+      finish_run();
+    end
     directed();
     wait_idle("directed");
     check_counters("directed");
@@ -1362,11 +1437,7 @@ module tb_usa;
           queued_words,
           crowded_finds
           ));
-    $display("compared %0d codewords, %0d empty tokens (%0d rest), %0d discovery responses",
-             seen_codewords, seen_tokens, seen_rest, seen_responses);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed > 0) $fatal(1, "usa test failed");
-    $finish;
+    finish_run();
   end
 
 endmodule
