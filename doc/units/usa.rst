@@ -374,9 +374,11 @@ asserts the descriptor handshake, window order without overlap (frame
 numbers compared modulo 2^16), at most 64 outstanding commands, the codeword
 stream framing (sop and eop pairing, 160 samples on every word but the last,
 and exactly the words of the coded length in every codeword except one ended
-by a closing word), burst tokens of count 0 and rest tokens of count 181 or
-less with their tag bits, that no item is lost at the stream queue, and that
-no burst is found crowded while the receiver has kept the close rule.
+by a closing word), burst tokens of count 0, and rest tokens with their tag
+bits and a count from 1 to the burst's own codeword count, which is at most
+181 at 25 Gb/s and 73 at 10 Gb/s. It also asserts that no item is lost at
+the stream queue, and that no burst is found crowded while the receiver has
+kept the close rule.
 
 ``make test-usa-rest`` runs the testbench's ``full_rest`` case alone. Four
 25 Gb/s bursts of 181 and 161 codewords (the first fills upstream frame 1)

@@ -31,8 +31,11 @@ module cw_usa_checker (
   localparam int TAG_STATUS_LO = 16;
   localparam int STATUS_MISSING = 2;
   localparam int QUEUE_DEPTH = 4;
-  // a burst fits in one 25 Gb/s frame of 390,625 bytes, 181 codewords
-  localparam int MOST_REST = 181;
+  // a burst lies within one upstream frame: 390,625 bytes at 25 Gb/s and
+  // 156,250 at 10 Gb/s, so 181 and 73 codewords
+  localparam int MOST_REST_25G = 181;
+  localparam int MOST_REST_10G = 73;
+  localparam int CW_BYTES = 2160;
   localparam int TAG_INFO_LO = 18;
   localparam int PARITY_BYTES = 336;
   localparam int FULL_WORDS = 108;
@@ -142,15 +145,35 @@ module cw_usa_checker (
       usa_cw_count <= 8'd160 && (usa_cw_count != 8'd0 || !usa_cw_sop))
   else $error("bad count %0d on the last word", $sampled(usa_cw_count));
 
-  // A burst token has count 0. A rest token counts the codewords it stands
-  // for, and its tag has first clear, last set and status missing.
+  // rate and codeword count of every accepted descriptor, by sequence number
+  bit        burst_rate     [65536];
+  int        burst_codewords[65536];
+  bit [15:0] token_seq;
+  int        most_rest;
+
+  always_ff @(posedge clk) begin
+    if (bwa_desc_valid && bwa_desc_ready) begin
+      burst_rate[bwa_desc_data[80:65]] <= bwa_desc_data[3];
+      burst_codewords[bwa_desc_data[80:65]] <=
+          (int'(bwa_desc_data[31:12]) + CW_BYTES - 1) / CW_BYTES;
+    end
+  end
+
+  assign token_seq = usa_cw_tag[55:40];
+  assign most_rest = burst_rate[token_seq] ? MOST_REST_25G : MOST_REST_10G;
+
+  // A burst token has count 0. A rest token counts the r codewords of its
+  // burst that never started, and its tag has first clear, last set, status
+  // missing and offset 0.
   token_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       usa_cw_valid && usa_cw_sop && usa_cw_tag[TAG_EMPTY] |->
       usa_cw_count == 8'd0 && usa_cw_tag[TAG_FIRST] && usa_cw_tag[TAG_LAST] ||
-      usa_cw_count <= MOST_REST && !usa_cw_tag[TAG_FIRST] && usa_cw_tag[TAG_LAST] &&
-      usa_cw_tag[TAG_STATUS_LO+:2] == STATUS_MISSING)
-  else $error("bad empty token, count %0d tag %h", usa_cw_count, usa_cw_tag);
+      usa_cw_count >= 8'd1 && usa_cw_count <= most_rest &&
+      usa_cw_count <= burst_codewords[token_seq] && !usa_cw_tag[TAG_FIRST] &&
+      usa_cw_tag[TAG_LAST] && usa_cw_tag[TAG_STATUS_LO+:2] == STATUS_MISSING &&
+      usa_cw_tag[15:0] == 16'd0)
+  else $error("bad empty token, count %0d tag %h", $sampled(usa_cw_count), $sampled(usa_cw_tag));
 
   // a codeword has the words of its coded length, unless a window closed
   // early ended it with a word of zero samples
