@@ -215,7 +215,8 @@ and toggles HOLD every 200 to 400 cycles while they leave. Frames already
 chosen go on leaving while HOLD is set, so the test requires beats in that
 state, ``dsq_backlog`` low throughout it, and every frame whole and in order.
 The checker's ``out_backlog`` therefore requires ``dsq_backlog`` with every
-beat only while HOLD is clear. The specification gives no cycle in which a
-HOLD write takes effect, so the checker counts HOLD as set from the request
-of the write that sets it until two cycles after the acknowledgment of the
-write that clears it.
+beat only while HOLD is clear, and ``hold_backlog_low`` requires it low while
+HOLD is set. The specification gives no cycle in which a HOLD write takes
+effect, so the checker allows two cycles after the acknowledgment of each
+HOLD write, and it counts HOLD as set from the request of the write that
+sets it.

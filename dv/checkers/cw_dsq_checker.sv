@@ -160,6 +160,11 @@ module cw_dsq_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) dsq_ds_valid && !hold_window |-> dsq_backlog)
   else $error("frame on dsq_ds without dsq_backlog while HOLD is clear");
 
+  hold_backlog_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold && hold_recent == 2'b11 && !(control_write && !cfg_wdata[0]) |-> !dsq_backlog)
+  else $error("dsq_backlog high while HOLD is set");
+
   out_length_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       dsq_ds_valid |-> dsq_ds_length >= 64 && dsq_ds_length <= 9600)
