@@ -24,6 +24,7 @@ PNR_UTILIZATION_dsq_64k := 30
 PNR_UTILIZATION_usd_64k := 30
 PNR_UTILIZATION_bwa := 30
 PNR_UTILIZATION_dec_p2 := 30
+PNR_UTILIZATION_dec_p2_out := 30
 PNR_UTILIZATION_stat := 30
 PNR_UTILIZATION_bwa_a128 := 30
 pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_DEFAULT))
@@ -33,10 +34,11 @@ pnr_utilization = $(if $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION_$(1)),$(PNR_UTI
 # so that the equivalence check finds a partner for each one of the RTL.
 PNR_KEEP_RAMS := bwa bwa_a128
 
-# Parts of the decoder take their inputs from registers of the decoder's own
-# clock tree, so their earliest input change is counted from the clock at one
-# of their registers (see pnr/constraints.sdc).
-PNR_INPUT_REFERENCE_dec_p2_out := register
+# The decoder's output stage takes its 1,536 data bits (cw_data, dw_data)
+# straight to RAM macros. Under the common input budget each of them must wait
+# out the stage's own clock tree, and hold repair needs more buffers than the
+# flow allows by default (see pnr/hold_repair.tcl).
+PNR_HOLD_BUFFER_PERCENT_dec_p2_out := 50
 
 PNR_MACROS := $(shell sed -n -e 's/^PNR_MACROS = //p' $(PNR_HOME)/config.mk)
 PNR_SYNTH_LIBS = $(SYN_LIBS)
@@ -46,7 +48,7 @@ PNR_DONT_USE = $(SYN_DONT_USE)
 pnr_results = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_HOME)/config.mk \
 	WORK_HOME=$(PNR_BUILD)/$(1)/flow OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES) \
-	PNR_HOME=$(PNR_HOME) PNR_UNIT=$(1) PNR_INPUT_REFERENCE=$(PNR_INPUT_REFERENCE_$(1)) PNR_TOP=$(call syn_field,$(1),3) \
+	PNR_HOME=$(PNR_HOME) PNR_UNIT=$(1) PNR_HOLD_BUFFER_PERCENT=$(PNR_HOLD_BUFFER_PERCENT_$(1)) PNR_TOP=$(call syn_field,$(1),3) \
 	PNR_NETLIST=$(PNR_BUILD)/$(1)/syn/$(call syn_field,$(1),3).v PNR_UTILIZATION=$(call pnr_utilization,$(1))
 
 .PHONY: pnr pnr-unit pnr-force pnr-table pnr-olt-synth pnr-gate

@@ -1,5 +1,6 @@
 # Layout of one unit in the stock flow for ASAP7. mk/pnr.mk sets PNR_TOP,
-# PNR_UNIT, PNR_NETLIST and PNR_UTILIZATION for the unit.
+# PNR_UNIT, PNR_NETLIST and PNR_UTILIZATION for the unit, and
+# PNR_HOLD_BUFFER_PERCENT for a run that needs it.
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
@@ -9,8 +10,6 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export VERILOG_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_HOME)/constraints.sdc
-# set by mk/pnr.mk for a part of a unit, read by the SDC
-export PNR_INPUT_REFERENCE
 
 # RAM macros behind the wrappers
 PNR_MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
@@ -46,3 +45,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # estimated wires and the final extraction differs from them.
 export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 10
+
+# a wider hold buffer cap after the clock tree, for runs that set one
+export PNR_HOLD_BUFFER_PERCENT
+ifneq ($(PNR_HOLD_BUFFER_PERCENT),)
+export POST_CTS_TCL = $(PNR_HOME)/hold_repair.tcl
+endif

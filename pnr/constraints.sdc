@@ -32,17 +32,6 @@ set_input_delay -clock clk -min 30 $data_inputs
 set_input_delay -clock clk -max 1389 [get_ports rst_n]
 set_input_delay -clock clk -min 30 [get_ports rst_n]
 
-# A part of a unit (PNR_INPUT_REFERENCE=register) is fed by registers of the
-# same clock tree, its reset synchronizer included, which switch one insertion
-# delay after the edge. Its earliest input change is therefore counted from
-# the clock at one of its own registers, less 50 ps for skew between that
-# register and the sending ones. Before the tree is built the clock is ideal,
-# and the part's inputs may change 20 ps before the edge.
-if {[info exists ::env(PNR_INPUT_REFERENCE)] && $::env(PNR_INPUT_REFERENCE) eq "register"} {
-  set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
-  set_input_delay -clock clk -min -20 -reference_pin $reference $data_inputs
-}
-
 # outputs
 # Max: the receiving unit keeps 30% of the cycle for its own input logic and
 # setup, so our outputs must settle by 70% of the period.
