@@ -1231,11 +1231,21 @@ Upstream messages and discovery responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The deframer forwards an upstream message (message slot with a nonzero type
-in a correctable codeword) with the burst's ONU ID. The engine sends it to
-the CPU as a 0x81 transfer carrying the 48 bytes unchanged. Message slots in
-uncorrectable codewords and slots of bursts whose header was bad are dropped
-and counted by the deframer (MSG_DISCARDED and BH_BAD in the deframer's
-registers); they never reach the engine.
+in a correctable codeword, behind a good burst header) with the burst's ONU
+ID. The engine sends it to the CPU as a 0x81 transfer carrying the 48 bytes
+unchanged. A burst header is good when its HEC is good or corrected, its
+codeword is correctable and it names the ONU of the grant. Only good headers
+reach the engine and the allocator, as acknowledgments and pending flags,
+and every other one counts in the deframer's BH_BAD. A burst sent in another
+ONU's grant therefore never has its message delivered under the granted
+ONU's ID.
+
+The deframer drops every slot in an uncorrectable codeword and every slot
+with a nonzero type behind a bad header, and counts each in its
+MSG_DISCARDED register. Idle slots (type 0) are dropped without a count.
+Dropped slots never reach the engine. The allocation headers and fragments
+of such a burst are checked against their own records as usual, so a report
+or frame can still be taken from a burst whose header was bad.
 
 A discovery response reported by the deframer becomes a 0x82 transfer with
 ONU 0xFF and these data bytes, multi-byte fields most significant byte first:

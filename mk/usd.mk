@@ -4,13 +4,13 @@ USD_BUILD := $(BUILD)/usd
 USD_SEEDS ?= 1 2
 USD_TARGET_SEEDS ?= 3 4 5 6 7 8 9 10
 
-UNIT_TESTS += test-usd
+UNIT_TESTS += test-usd test-usd-bad-header
 LINT_TOPS += cw_usd:rtl/usd/usd.f
 LINT_TOPS += cw_usd:rtl/usd/usd.f:USR_CELLS=1024
 LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=256,ALLOC_COUNT=2048
 LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=16,ALLOC_COUNT=128
 
-.PHONY: test-usd target-usd usd-verilator
+.PHONY: test-usd test-usd-bad-header target-usd usd-verilator
 
 define usd_run
 	mkdir -p $(USD_BUILD)/seed$(1)$(3)
@@ -24,6 +24,10 @@ endef
 test-usd:
 	$(foreach seed,$(USD_SEEDS),$(call usd_run,$(seed)))
 	$(call usd_run,3,$(call SIM_RANDOM_INIT,3,cw_usd),_random_start)
+
+# message slots of bursts whose header was bad or named another ONU
+test-usd-bad-header:
+	$(call usd_run,1,+test=bad_header_messages,_bad_header)
 
 target-usd:
 	$(foreach seed,$(USD_TARGET_SEEDS),$(call usd_run,$(seed)))

@@ -16,7 +16,9 @@ Offset  Name             Type Description
 0x010   HEC_CORRECTED    RO   Burst, allocation and encapsulation headers with
                               one bit corrected
 0x014   MSG_SENT         RO   Upstream messages forwarded
-0x018   MSG_DISCARDED    RO   Message slots in uncorrectable codewords
+0x018   MSG_DISCARDED    RO   Message slots dropped: every slot in an
+                              uncorrectable codeword, and a slot with a
+                              nonzero type behind a header counted in BH_BAD
 0x01C   CW_UNMATCHED     RO   Codewords and empty tokens without a record,
                               discovery responses included
 0x020   AH_BAD           RO   Allocation headers with a bad HEC or an

@@ -92,10 +92,12 @@ Lane                           Outcome
 Burst header                   Event if the HEC is good or corrected, the ONU
                                matches the record and the codeword is
                                correctable; otherwise BH_BAD
-Message lane 0                 The message is forwarded if its type (byte 1)
-                               is not 0 and the codeword is correctable;
-                               idle messages are dropped silently, those in
-                               uncorrectable codewords count in MSG_DISCARDED
+Message lane 0                 The message is forwarded if the burst header
+                               made an event, the codeword is correctable
+                               and its type (byte 1) is not 0. Otherwise it
+                               is dropped, and counted in MSG_DISCARDED
+                               unless it is an idle message in a correctable
+                               codeword
 Allocation header              Report if the HEC is good or corrected, the
                                allocation ID matches the record and the
                                codeword is correctable, sent with the
@@ -111,6 +113,11 @@ Encapsulation header           Starts a fragment (or idle filler) if the HEC
                                (EH_BAD)
 Payload lane                   Goes to reassembly
 ============================== ===============================================
+
+The walk keeps the burst header's outcome until the message slot
+(``bst_bh_good``), because a header that is bad or names another ONU leaves
+no way to tell whose message follows it. Reports and fragments do not look
+at it, since each allocation header is checked against its own record.
 
 The rule on non-last fragments keeps every fragment but the last of a frame a
 whole number of lanes, so reassembly never has to shift bytes. An ONU only
@@ -600,7 +607,8 @@ bursts cut by the aligner            Five-codeword bursts cut inside codeword
                                      whole burst
 allocations of size 0                Size-0 allocations in a good burst, a
                                      missing burst and a dropped codeword
-burst-header errors                  A two-bit error (no event, BH_BAD) and a
+burst-header errors                  A two-bit error (no event, BH_BAD, its
+                                     message slot in MSG_DISCARDED) and a
                                      one-bit error (corrected event)
 read after initialization            Per-allocation and per-port-ID counter
                                      reads raised in the first cycle after
@@ -667,6 +675,24 @@ of the stimulus cannot turn the test into a silent pass. It runs on seeds 1,
 ``5ec7205`` waited 0 cycles there and failed the test: a frame that started
 in the new owner's burst took the loss count before the engine raised it,
 and left errored although it lost nothing.
+
+Every case ends by comparing the model's counts with the per-port-ID and
+per-allocation-ID counters, BURSTS, BH_BAD, MSG_SENT, MSG_DISCARDED and
+CW_UNMATCHED.
+
+Two more cases have make targets of their own and stay out of the seeded
+runs:
+
+======================== ======================================================
+Target                   What it does
+======================== ======================================================
+``test-usd-bad-header``  ONUs 3 and 4 send a message in every burst over three
+                         frames. In the second frame ONU 3's header has two
+                         bit errors and ONU 4's names ONU 6 with a good HEC.
+                         The model expects those two slots dropped and counted
+                         in MSG_DISCARDED, BH_BAD 2, and the other four
+                         messages sent with their own ONU's ID
+======================== ======================================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
 ``make target-usd`` with seeds 3 to 10. ``make usd-verilator`` builds and runs

@@ -488,14 +488,17 @@ module tb_usd;
     end
   endtask
 
+  task automatic frame_sync();
+    @(posedge clk);
+    dsf_sync <= 1'b1;
+    @(posedge clk);
+    dsf_sync <= 1'b0;
+    model.frame_sync();
+  endtask
+
   // age every open frame out through the sweep
   task automatic sweep_all();
-    for (int i = 0; i < 10; i++) begin
-      @(posedge clk);
-      dsf_sync <= 1'b1;
-      @(posedge clk);
-      dsf_sync <= 1'b0;
-    end
+    repeat (10) frame_sync();
     model.flush();
     repeat (PORT_COUNT * 12) @(posedge clk);
     drain(200);
@@ -552,6 +555,12 @@ module tb_usd;
     cfg_read(20'h0000c, value);
     check(value == model.bh_bad, $sformatf("%s: BH_BAD %0d, expected %0d", name, value,
                                            model.bh_bad));
+    cfg_read(20'h00014, value);
+    check(value == model.msg_sent, $sformatf("%s: MSG_SENT %0d, expected %0d", name, value,
+                                             model.msg_sent));
+    cfg_read(20'h00018, value);
+    check(value == model.msg_discarded, $sformatf("%s: MSG_DISCARDED %0d, expected %0d", name,
+                                                  value, model.msg_discarded));
     cfg_read(20'h0001c, value);
     check(value == model.unmatched, $sformatf("%s: CW_UNMATCHED %0d, expected %0d", name, value,
                                               model.unmatched));
@@ -1657,33 +1666,74 @@ module tb_usd;
     final_checks("moved allocation");
   endtask
 
+  // Two ONUs send a message in every burst over three frames. In the middle
+  // frame the header of ONU 3's burst has two bit errors and that of ONU 4's
+  // burst names ONU 6 with a good HEC, so both of those slots are dropped and
+  // counted, and the four other messages go out with their own ONU's ID.
+  task automatic test_bad_header_messages();
+    usd_gen gen = new(3, 300);
+    usd_burst b;
+    int ids[$];
+    int sizes[$];
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+    for (int frame = 0; frame < 3; frame++) begin
+      for (int onu = 3; onu <= 4; onu++) begin
+        ids = '{onu * 4};
+        sizes = '{20};
+        b = gen.burst(ids, sizes, 1'b1);
+        b.onu = onu;
+        b.msg_bytes[0] = 8'(onu);
+        b.msg_bytes[1] = 8'(8'h20 + frame);
+        if (frame == 1 && onu == 3) b.flips[0] = 2;
+        if (frame == 1 && onu == 4) b.header_onu = 6;
+        send_burst(b);
+        if (frame == 1 && onu == 3) check(b.lane_bad(0), "planned burst-header double error is detectable");
+      end
+      frame_sync();
+    end
+    check(model.msg_sent == 4 && model.msg_discarded == 2 && model.bh_bad == 2,
+          "model outcome of the bad-header plan");
+    drain(300);
+    sweep_all();
+    final_checks("message slots of bursts with a bad header");
+  endtask
+
   initial begin
     int seed;
+    string only;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    test_back_to_back();
-    test_clean();
-    test_header_errors();
-    test_lost_fragments();
-    test_errors();
-    test_sweep();
-    test_buffer_full();
-    test_throughput();
-    test_unmatched();
-    test_reset();
-    test_frame_limit();
-    test_cut_bursts();
-    test_empty_allocs();
-    test_burst_header_errors();
-    test_first_cycle_read();
-    test_write_gaps();
-    test_header_rules();
-    test_dropped_runs();
-    test_dropped_tokens();
-    test_wrap_run();
-    test_random_runs();
-    test_long_run();
-    test_skip_runs();
-    test_moved_alloc();
+    // the tests with a make target of their own
+    if ($value$plusargs("test=%s", only)) begin
+      if (only == "bad_header_messages") test_bad_header_messages();
+      else check(0, $sformatf("no test named %s", only));
+    end else begin
+      test_back_to_back();
+      test_clean();
+      test_header_errors();
+      test_lost_fragments();
+      test_errors();
+      test_sweep();
+      test_buffer_full();
+      test_throughput();
+      test_unmatched();
+      test_reset();
+      test_frame_limit();
+      test_cut_bursts();
+      test_empty_allocs();
+      test_burst_header_errors();
+      test_first_cycle_read();
+      test_write_gaps();
+      test_header_rules();
+      test_dropped_runs();
+      test_dropped_tokens();
+      test_wrap_run();
+      test_random_runs();
+      test_long_run();
+      test_skip_runs();
+      test_moved_alloc();
+    end
     $display("initialization: %0d cycles", init_cycles);
     passed += scoreboard.passed;
     failed += scoreboard.failed;

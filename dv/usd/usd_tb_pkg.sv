@@ -76,6 +76,8 @@ package usd_tb_pkg;
   class usd_burst;
     int seq;
     int onu;
+    // the ONU that the burst header names, when it is not the record's
+    int header_onu = -1;
     bit msg;
     byte msg_bytes[48];
     int ack;
@@ -100,6 +102,10 @@ package usd_tb_pkg;
     function void lose(int from, int to);
       lost_lo.push_back(from);
       lost_hi.push_back(to);
+    endfunction
+
+    function bit names_other_onu();
+      return header_onu >= 0 && header_onu != onu;
     endfunction
 
     function int codewords();
@@ -130,7 +136,7 @@ package usd_tb_pkg;
       lost_lo.delete();
       lost_hi.delete();
       fields = '0;
-      fields[50:43] = onu;
+      fields[50:43] = names_other_onu() ? header_onu : onu;
       fields[42:35] = ack;
       fields[34] = ack_valid;
       fields[33] = pending;
@@ -303,9 +309,12 @@ package usd_tb_pkg;
     int position;
     int bursts_matched;
     int bh_bad;
+    int msg_sent;
+    int msg_discarded;
     int unmatched;
     int discovered;
     int plan_errors;
+    int syncs;
 
     // a frame that closes with no payload is counted as discarded, not sent
     function void emit(int port, bit is_errored);
@@ -450,7 +459,7 @@ package usd_tb_pkg;
           return;
         end
         bursts_matched++;
-        if (kind != ITEM_CODEWORD || !ok || walked.lane_bad(0)) bh_bad++;
+        if (kind != ITEM_CODEWORD || !ok || walked.lane_bad(0) || walked.names_other_onu()) bh_bad++;
       end
       if (kind == ITEM_BURST_TOKEN) walked.lose(position, ALL_LANES);
       else if (kind == ITEM_REST) walked.lose(position, position + lanes);
@@ -460,16 +469,21 @@ package usd_tb_pkg;
 
     function void burst(usd_burst b);
       int lane;
+      bit header_good;
       foreach (b.allocs[a]) touch_alloc(b.allocs[a].id);
 
       // burst header and message
-      if (b.lane_status(0) == CW_GOOD && !b.lane_bad(0))
-        bh_events.push_back({8'(b.onu), 8'(b.ack), b.ack_valid, b.pending, 6'd0});
-      if (b.msg && b.lane_status(1) == CW_GOOD && b.msg_bytes[1] != 0) begin
-        byte message[$];
-        foreach (b.msg_bytes[i]) message.push_back(b.msg_bytes[i]);
-        messages.push_back(message);
-        message_onus.push_back(b.onu);
+      header_good = b.lane_status(0) == CW_GOOD && !b.lane_bad(0) && !b.names_other_onu();
+      if (header_good) bh_events.push_back({8'(b.onu), 8'(b.ack), b.ack_valid, b.pending, 6'd0});
+      if (b.msg && b.lane_status(1) == CW_UNCORRECTABLE) msg_discarded++;
+      else if (b.msg && b.lane_status(1) == CW_GOOD && b.msg_bytes[1] != 0) begin
+        if (header_good) begin
+          byte message[$];
+          foreach (b.msg_bytes[i]) message.push_back(b.msg_bytes[i]);
+          messages.push_back(message);
+          message_onus.push_back(b.onu);
+          msg_sent++;
+        end else msg_discarded++;
       end
 
       foreach (b.allocs[a]) begin
@@ -571,6 +585,10 @@ package usd_tb_pkg;
     // the sweep closes every frame still open
     function void flush();
       foreach (open[port]) if (open[port]) emit(port, 1'b1);
+    endfunction
+
+    function void frame_sync();
+      syncs++;
     endfunction
   endclass
 

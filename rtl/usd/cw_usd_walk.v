@@ -180,6 +180,7 @@ module cw_usd_walk #(
   reg [CW_SEQ_W-1:0] bst_seq;
   reg [CW_ONU_W-1:0] bst_onu;
   reg bst_msg;
+  reg bst_bh_good;
   reg bst_recs_done;
   reg [USD_LANE_CNT_W-1:0] bst_left;
   reg [USD_LANE_CNT_W-1:0] bst_lane;
@@ -212,6 +213,7 @@ module cw_usd_walk #(
   reg [CW_SEQ_W-1:0] bst_seq_n;
   reg [CW_ONU_W-1:0] bst_onu_n;
   reg bst_msg_n;
+  reg bst_bh_good_n;
   reg bst_recs_done_n;
   reg [USD_LANE_CNT_W-1:0] bst_left_n;
   reg [USD_LANE_CNT_W-1:0] bst_lane_n;
@@ -248,6 +250,8 @@ module cw_usd_walk #(
   wire                        frag_ok = eh_len <= CW_FRAME_MAX_BYTES[CW_FRAME_LEN_W-1:0] &&
       (eh_last || eh_len[2:0] == 3'd0) && {6'd0, eh_lanes} < item_left;
   wire idle_ok = {6'd0, eh_lanes} < item_left;
+  // only a burst that its own ONU's header opened may pass on its message
+  wire msg_wanted = bst_bh_good && !tok_cw_bad && tok_type != 8'd0;
 
   // event fields that follow from the state
   assign loss_raddr = rec_alloc[ALLOC_AW-1:0];
@@ -315,6 +319,7 @@ module cw_usd_walk #(
     bst_seq_n = bst_seq;
     bst_onu_n = bst_onu;
     bst_msg_n = bst_msg;
+    bst_bh_good_n = bst_bh_good;
     bst_recs_done_n = bst_recs_done;
     bst_left_n = bst_left;
     bst_lane_n = bst_lane;
@@ -469,6 +474,7 @@ module cw_usd_walk #(
         bst_seq_n = rec_seq;
         bst_onu_n = rec_onu;
         bst_msg_n = rec_msg;
+        bst_bh_good_n = 1'b0;
         bst_recs_done_n = rec_last;
         bst_left_n = {{(USD_LANE_CNT_W - CW_AS_SIZE_W) {1'b0}}, rec_size};
         bst_lane_n = {USD_LANE_CNT_W{1'b0}};
@@ -515,6 +521,7 @@ module cw_usd_walk #(
         USD_ITEM_BH: begin
           if (tok_hec_good && !tok_cw_bad && tok_struct[CW_BH_ONU_LO+:CW_ONU_W] == bst_onu) begin
             bh_fire = 1'b1;
+            bst_bh_good_n = 1'b1;
           end else begin
             c_bh_bad = 1'b1;
           end
@@ -523,11 +530,13 @@ module cw_usd_walk #(
           msg_forward_n = 1'b0;
         end
         USD_ITEM_MSG: begin
+          // A message behind a bad header counts as discarded, and so does
+          // every slot of an uncorrectable codeword, whose type is unknown.
           if (item_left == USD_MSG_BEATS) begin
-            msg_forward_n   = !tok_cw_bad && tok_type != 8'd0;
-            c_msg_discarded = tok_cw_bad;
+            msg_forward_n   = msg_wanted;
+            c_msg_discarded = tok_cw_bad || (!bst_bh_good && tok_type != 8'd0);
           end
-          if ((item_left == USD_MSG_BEATS) ? (!tok_cw_bad && tok_type != 8'd0) : msg_forward) begin
+          if ((item_left == USD_MSG_BEATS) ? msg_wanted : msg_forward) begin
             if (!msg_room) begin
               stall = 1'b1;
             end else begin
@@ -701,6 +710,7 @@ module cw_usd_walk #(
       bst_seq <= {CW_SEQ_W{1'b0}};
       bst_onu <= {CW_ONU_W{1'b0}};
       bst_msg <= 1'b0;
+      bst_bh_good <= 1'b0;
       bst_recs_done <= 1'b0;
       bst_left <= {USD_LANE_CNT_W{1'b0}};
       bst_lane <= {USD_LANE_CNT_W{1'b0}};
@@ -732,6 +742,7 @@ module cw_usd_walk #(
       bst_seq <= bst_seq_n;
       bst_onu <= bst_onu_n;
       bst_msg <= bst_msg_n;
+      bst_bh_good <= bst_bh_good_n;
       bst_recs_done <= bst_recs_done_n;
       bst_left <= bst_left_n;
       bst_lane <= bst_lane_n;
