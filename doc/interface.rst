@@ -110,6 +110,13 @@ A frame leaves with the errored flag set when any of these holds:
   age limit (a deframer register, in frames, 0 turning the check off) or its
   ONU was marked lost or disabled.
 
+The age limit is checked in frame syncs. A frame counts as open longer than
+AGE_LIMIT frames once more than AGE_LIMIT frame syncs have come since its
+first fragment arrived, and the sweep closes it at its next visit of the
+port ID. A frame that has seen AGE_LIMIT syncs or fewer is never closed for
+its age. For example, with AGE_LIMIT 1 a frame that starts in the last
+burst before a sync and ends in a burst of the next frame leaves intact.
+
 An allocation's loss count rises at the end of any allocation that lost or
 skipped payload, or touched an uncorrectable codeword, and for every
 allocation of a missing or late burst or of a burst that a dropped item

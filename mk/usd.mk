@@ -4,13 +4,13 @@ USD_BUILD := $(BUILD)/usd
 USD_SEEDS ?= 1 2
 USD_TARGET_SEEDS ?= 3 4 5 6 7 8 9 10
 
-UNIT_TESTS += test-usd test-usd-bad-header
+UNIT_TESTS += test-usd test-usd-bad-header test-usd-age
 LINT_TOPS += cw_usd:rtl/usd/usd.f
 LINT_TOPS += cw_usd:rtl/usd/usd.f:USR_CELLS=1024
 LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=256,ALLOC_COUNT=2048
 LINT_TOPS += cw_usd:rtl/usd/usd.f:ONU_COUNT=16,ALLOC_COUNT=128
 
-.PHONY: test-usd test-usd-bad-header target-usd usd-verilator
+.PHONY: test-usd test-usd-bad-header test-usd-age target-usd usd-verilator
 
 define usd_run
 	mkdir -p $(USD_BUILD)/seed$(1)$(3)
@@ -28,6 +28,10 @@ test-usd:
 # message slots of bursts whose header was bad or named another ONU
 test-usd-bad-header:
 	$(call usd_run,1,+test=bad_header_messages,_bad_header)
+
+# frames open across AGE_LIMIT syncs for less than, and more than, the limit
+test-usd-age:
+	$(call usd_run,1,+test=age_limit,_age)
 
 target-usd:
 	$(foreach seed,$(USD_TARGET_SEEDS),$(call usd_run,$(seed)))

@@ -4,9 +4,9 @@ Upstream deframer registers (unit 6)
 ======= ================ ==== ==================================================
 Offset  Name             Type Description
 ======= ================ ==== ==================================================
-0x000   AGE_LIMIT        RW   Bits 3:0: age in frames at which the sweep closes
-                              a partial frame; 0 turns the age check off;
-                              reset 8
+0x000   AGE_LIMIT        RW   Bits 3:0: the sweep closes a partial frame
+                              that has been open longer than this many
+                              frames; 0 turns the age check off; reset 8
 0x004   FREE_CELLS       RO   Reassembly cells not held by any frame
 0x008   BURSTS           RO   Bursts matched to a burst record by a codeword,
                               a burst token or a rest token

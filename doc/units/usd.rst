@@ -368,11 +368,14 @@ A sweep visits one port ID in a free S0 slot at most every 8 cycles. When no
 slot has been free for 128 cycles it holds the parser for one cycle to make
 one. A full round over 4,096 port IDs therefore takes 32,768 cycles when the
 line is quiet and at most 524,288 cycles (about 11.7 frames) under
-continuous traffic. A visit closes an open frame when its age in frames
-(``dsf_sync`` pulses since its first fragment, counted modulo 256, far beyond
-the longest round) is at least AGE_LIMIT, or when ``rng_onu_down`` is set for
-the ONU of its first fragment.
-The frame leaves errored and its cells are freed after egress. The port ID
+continuous traffic. A visit closes an open frame that has been open longer
+than the age limit, or whose first fragment came from an ONU with
+``rng_onu_down`` set. The age is the number of ``dsf_sync`` pulses since the
+first fragment, counted modulo 256, far beyond the longest round, and a
+frame is closed once its age is more than AGE_LIMIT. A frame closed for its
+age has therefore been open for more than AGE_LIMIT frames, and for at most
+AGE_LIMIT + 1 frames and one round. The frame leaves errored and its cells
+are freed after egress. The port ID
 whose fragment is in the working register is skipped until the next round.
 
 Egress
@@ -583,8 +586,8 @@ random errors                        40 bursts, each with one of: missing,
                                      error
 age and ONU-down sweep               An abandoned partial frame closed by ONU
                                      down; with AGE_LIMIT 3 another stays open
-                                     after two frames and leaves after the
-                                     third
+                                     after three syncs and leaves after the
+                                     fourth
 buffer full                          Fabric stalled while 30 bursts arrive with
                                      a 1,024-cell buffer; drops counted and
                                      every other frame exact
@@ -692,6 +695,13 @@ Target                   What it does
                          The model expects those two slots dropped and counted
                          in MSG_DISCARDED, BH_BAD 2, and the other four
                          messages sent with their own ONU's ID
+``test-usd-age``         Syncs every 60,000 cycles, each rest a sweep round
+                         after a sync. With AGE_LIMIT 1, a frame that starts
+                         before a sync and ends after it (open under a frame)
+                         leaves intact, and one open across two syncs leaves
+                         errored with its rest discarded. With AGE_LIMIT 2, a
+                         frame open across two syncs for under two frames
+                         leaves intact. A short frame follows each rest
 ======================== ======================================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and

@@ -792,8 +792,8 @@ module tb_usd;
     drain(100);
     check(beats_seen > beats_before, "ONU down closed the open frame");
 
-    // age limit 3: two frames later the partial frame is still open, at the
-    // third it leaves
+    // age limit 3: three frame syncs later the partial frame is still open,
+    // at the fourth it leaves
     cfg_write(20'h00000, 3);
     begin
       usd_item items[$];
@@ -807,22 +807,17 @@ module tb_usd;
     end
     drain(300);
     beats_before = beats_seen;
-    repeat (2) begin
-      @(posedge clk);
-      dsf_sync <= 1'b1;
-      @(posedge clk);
-      dsf_sync <= 1'b0;
-    end
+    repeat (3) frame_sync();
+    model.age_sweep(3);
     repeat (PORT_COUNT * 12) @(posedge clk);
     check(beats_seen == beats_before, "partial frame closed before its age limit");
-    model.flush();
-    @(posedge clk);
-    dsf_sync <= 1'b1;
-    @(posedge clk);
-    dsf_sync <= 1'b0;
+    check(model.open[150], "model keeps the partial frame open at three syncs");
+    frame_sync();
+    model.age_sweep(3);
     repeat (PORT_COUNT * 12) @(posedge clk);
     drain(100);
-    check(beats_seen > beats_before, "partial frame closed at its age limit");
+    check(beats_seen > beats_before, "partial frame closed past its age limit");
+    check(!model.open[150], "model closes the partial frame at four syncs");
     cfg_write(20'h00000, 8);
     sweep_all();
     final_checks("age and ONU-down sweep");
@@ -1700,6 +1695,79 @@ module tb_usd;
     final_checks("message slots of bursts with a bad header");
   endtask
 
+  // Syncs come every 60,000 cycles, more than a quiet sweep round, and
+  // every rest arrives a sweep round after a sync. The model closes its aged
+  // frames at the sync, ahead of the round that closes them in the design. With AGE_LIMIT 1, port
+  // 600's frame opens just before a sync and ends after it, open for less
+  // than a frame, while port 602's frame stays open across two syncs and
+  // leaves errored, its rest discarded. With AGE_LIMIT 2, port 604's frame
+  // crosses two syncs in less than two frames and must leave intact. A short
+  // frame follows each rest on the same port ID.
+  task automatic test_age_limit();
+    int frame_cycles = 60000;
+    int round_cycles = PORT_COUNT * 12;
+    usd_gen gen = new(5, 800);
+    int opened;
+    int synced;
+    reset_dut();
+    valid_percent = 100;
+    ready_percent = 100;
+
+    // AGE_LIMIT 1: one sync under a frame, then a second one
+    cfg_write(20'h00000, 1);
+    send_burst(age_burst(gen, '{60, 61}, '{make_item(600, 1, 0, 800)}, '{make_item(602, 1, 0, 800)}));
+    drain(300);
+    opened = cycle;
+    frame_sync();
+    model.age_sweep(1);
+    synced = cycle;
+    repeat (round_cycles) @(posedge clk);
+    send_burst(age_burst(gen, '{60}, '{make_item(600, 0, 1, 300), make_item(600, 1, 1, 100)}));
+    drain(300);
+    check(cycle - opened < frame_cycles, $sformatf(
+          "port 600's frame was open for %0d cycles, a frame is %0d", cycle - opened, frame_cycles));
+    repeat (frame_cycles - (cycle - synced)) @(posedge clk);
+    frame_sync();
+    model.age_sweep(1);
+    repeat (round_cycles) @(posedge clk);
+    send_burst(age_burst(gen, '{61}, '{make_item(602, 0, 1, 300), make_item(602, 1, 1, 100)}));
+    drain(300);
+    check(model.count_ok[600] == 2 && model.count_errored[602] == 1 &&
+          model.count_discarded[602] == 1 && model.count_ok[602] == 1,
+          "model outcome of the AGE_LIMIT 1 plan");
+
+    // AGE_LIMIT 2: two syncs in under two frames
+    cfg_write(20'h00000, 2);
+    send_burst(age_burst(gen, '{62}, '{make_item(604, 1, 0, 800)}));
+    drain(300);
+    opened = cycle;
+    frame_sync();
+    repeat (frame_cycles) @(posedge clk);
+    frame_sync();
+    model.age_sweep(2);
+    repeat (round_cycles) @(posedge clk);
+    send_burst(age_burst(gen, '{62}, '{make_item(604, 0, 1, 300), make_item(604, 1, 1, 100)}));
+    drain(300);
+    check(cycle - opened < 2 * frame_cycles, $sformatf(
+          "port 604's frame was open for %0d cycles, two frames are %0d", cycle - opened,
+          2 * frame_cycles));
+    check(model.count_ok[604] == 2, "model outcome of the AGE_LIMIT 2 plan");
+    sweep_all();
+    final_checks("frames against the age limit");
+  endtask
+
+  // a burst of ONU 5 with one allocation per list of items
+  function automatic usd_burst age_burst(usd_gen gen, int ids[$], usd_item first[$],
+                                         usd_item second[$] = {});
+    usd_burst b = new();
+    b.seq = gen.next_seq;
+    gen.next_seq++;
+    b.onu = gen.onu;
+    b.allocs.push_back(make_alloc(ids[0], first));
+    if (ids.size() > 1) b.allocs.push_back(make_alloc(ids[1], second));
+    return b;
+  endfunction
+
   initial begin
     int seed;
     string only;
@@ -1707,6 +1775,7 @@ module tb_usd;
     // the tests with a make target of their own
     if ($value$plusargs("test=%s", only)) begin
       if (only == "bad_header_messages") test_bad_header_messages();
+      else if (only == "age_limit") test_age_limit();
       else check(0, $sformatf("no test named %s", only));
     end else begin
       test_back_to_back();

@@ -314,7 +314,9 @@ package usd_tb_pkg;
     int unmatched;
     int discovered;
     int plan_errors;
+    // frame syncs seen, and the count at each open frame's first fragment
     int syncs;
+    int open_sync[int];
 
     // a frame that closes with no payload is counted as discarded, not sent
     function void emit(int port, bit is_errored);
@@ -356,6 +358,7 @@ package usd_tb_pkg;
       if (item.first) begin
         if (open[item.port]) emit(item.port, 1'b1);
         open[item.port] = 1'b1;
+        open_sync[item.port] = syncs;
         errored[item.port] = bad;
         snap[item.port] = loss_now;
         snap_alloc[item.port] = alloc_id;
@@ -589,6 +592,14 @@ package usd_tb_pkg;
 
     function void frame_sync();
       syncs++;
+    endfunction
+
+    // A sweep round with an age limit of `limit` frames. The frames that have
+    // seen more than `limit` syncs since their first fragment have been open
+    // longer than the limit and leave errored.
+    function void age_sweep(int limit);
+      if (limit == 0) return;
+      foreach (open[port]) if (open[port] && syncs - open_sync[port] > limit) emit(port, 1'b1);
     endfunction
   endclass
 

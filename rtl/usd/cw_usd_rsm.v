@@ -229,8 +229,10 @@ module cw_usd_rsm #(
   wire work_hit = work_active && s2_match_work;
   // frame numbers wrap at 256, far beyond the longest sweep round
   wire [USD_FRAME_NUM_W-1:0] st_age = age_now - fwd_state[PS_START_LO+:USD_FRAME_NUM_W];
+  // More syncs than the limit since the first fragment mean the frame has
+  // been open longer than the limit. As many as the limit may take less.
   wire st_aged = age_limit != {USD_AGE_W{1'b0}} &&
-      st_age >= {{(USD_FRAME_NUM_W - USD_AGE_W) {1'b0}}, age_limit};
+      st_age > {{(USD_FRAME_NUM_W - USD_AGE_W) {1'b0}}, age_limit};
   wire [CW_ONU_W-1:0] st_onu = fwd_state[PS_ONU_LO+:CW_ONU_W];
   wire st_down = {24'd0, st_onu} < ONU_COUNT && onu_down[st_onu[ONU_AW-1:0]];
 
