@@ -527,8 +527,9 @@ codewords) and the runs of them that leave as dropped items, and the model
 reads the resulting decoded stream by the specification's rule, marking the
 lanes each burst loses before it walks the burst. Reports, burst-header
 events and messages are checked in order, and at the end of each case the
-per-port-ID and per-allocation-ID counters, BURSTS, BH_BAD, CW_UNMATCHED and
-the number of discovery responses passed on are compared with the model. ``cw_usd_checker`` is bound
+per-port-ID and per-allocation-ID counters, BURSTS, BH_BAD, MSG_SENT,
+MSG_DISCARDED, CW_UNMATCHED and the number of discovery responses passed on
+are compared with the model. ``cw_usd_checker`` is bound
 to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
 frames of a port ID enter and leave the egress queue in the order in which
 they took their first cell, that the egress queue and free list never refuse,
@@ -544,7 +545,11 @@ a skip never goes backwards, and that no loss row is read while a skipped
 record of its allocation ID waits to be counted. For that check it keeps its
 own copy of the table's allocation IDs and a count per ID of skipped records
 not yet written to the loss RAM. It also counts the skips and those over the
-table's end for the testbench.
+table's end for the testbench. A fifth, ``cw_usd_rsm_checker``, is bound to
+reassembly. It checks that every frame that took a cell leaves once, and
+that the sweep closes only a frame whose ONU is down or that has seen more
+than AGE_LIMIT syncs since its first fragment. On a copy of reassembly that
+closed frames at AGE_LIMIT syncs, it fired in ``make test-usd-age``.
 
 Applied by hand to copies of the RTL, a free list that hands out the same
 cell twice made the ownership and order checks fire, and a missing second
@@ -678,10 +683,6 @@ of the stimulus cannot turn the test into a silent pass. It runs on seeds 1,
 ``5ec7205`` waited 0 cycles there and failed the test: a frame that started
 in the new owner's burst took the loss count before the engine raised it,
 and left errored although it lost nothing.
-
-Every case ends by comparing the model's counts with the per-port-ID and
-per-allocation-ID counters, BURSTS, BH_BAD, MSG_SENT, MSG_DISCARDED and
-CW_UNMATCHED.
 
 Two more cases have make targets of their own and stay out of the seeded
 runs:

@@ -444,19 +444,33 @@ bind cw_usd cw_usd_skip_checker #(
 );
 
 // Reassembly: every frame of a port ID that took a cell leaves the egress
-// queue once, and a new frame closes the one before it within two cycles
+// queue once, a new frame closes the one before it within two cycles, and
+// the sweep closes only frames past the age limit or of an ONU that is down
 module cw_usd_rsm_checker #(
-    parameter CELL_W = 16,
-    parameter EGQ_W  = 58
+    parameter CELL_W    = 16,
+    parameter EGQ_W     = 58,
+    parameter ONU_COUNT = 128
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             cell_take,
-    input logic             cell_frame_start,
-    input logic [     11:0] cell_port,
-    input logic             egq_push,
-    input logic [EGQ_W-1:0] egq_data
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 cell_take,
+    input logic                 cell_frame_start,
+    input logic [         11:0] cell_port,
+    input logic                 egq_push,
+    input logic [    EGQ_W-1:0] egq_data,
+    input logic [          2:0] s2_kind,
+    input logic                 s2_first,
+    input logic [         11:0] s2_port,
+    input logic [          7:0] s2_onu,
+    input logic                 wr_en,
+    input logic                 frame_tick,
+    input logic [          3:0] age_limit,
+    input logic [ONU_COUNT-1:0] onu_down
 );
+
+  `include "cw_params.vh"
+  `include "cw_formats.vh"
+  `include "cw_usd_defs.vh"
 
   localparam int PORT_LO = CELL_W + 14;
 
@@ -464,6 +478,38 @@ module cw_usd_rsm_checker #(
   int overlap[int];
   logic left_once;
   logic none_lost;
+
+  // frame syncs since reset, and the count and ONU at each first fragment
+  int syncs;
+  int start_sync[int];
+  int start_onu[int];
+  logic closed_old;
+
+  always @(posedge clk) begin
+    int onu;
+    if (!rst_n) begin
+      syncs = 0;
+      start_sync.delete();
+      start_onu.delete();
+      closed_old <= 1'b1;
+    end else begin
+      closed_old <= 1'b1;
+      if (s2_kind == USD_EV_SWEEP && wr_en && start_sync.exists(int'(s2_port))) begin
+        onu = start_onu[int'(s2_port)];
+        closed_old <= (onu < ONU_COUNT && onu_down[onu]) ||
+            (age_limit != 4'd0 && syncs - start_sync[int'(s2_port)] > int'(age_limit));
+      end
+      if (s2_kind == USD_EV_HDR && s2_first) begin
+        start_sync[int'(s2_port)] = syncs;
+        start_onu[int'(s2_port)] = int'(s2_onu);
+      end
+      if (frame_tick) syncs++;
+    end
+  end
+
+  frame_closed_old :
+  assert property (@(posedge clk) disable iff (!rst_n) closed_old)
+  else $error("the sweep closed a frame open for no more than AGE_LIMIT syncs");
 
   // The verdicts are registered, so each assertion judges the cycle before,
   // which keeps the model out of combinational logic.
@@ -509,8 +555,9 @@ module cw_usd_rsm_checker #(
 endmodule
 
 bind cw_usd_rsm cw_usd_rsm_checker #(
-    .CELL_W(CELL_W),
-    .EGQ_W (EGQ_W)
+    .CELL_W   (CELL_W),
+    .EGQ_W    (EGQ_W),
+    .ONU_COUNT(ONU_COUNT)
 ) u_rsm_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -518,5 +565,13 @@ bind cw_usd_rsm cw_usd_rsm_checker #(
     .cell_frame_start(cell_frame_start),
     .cell_port       (cell_port),
     .egq_push        (egq_push),
-    .egq_data        (egq_data)
+    .egq_data        (egq_data),
+    .s2_kind         (s2_kind),
+    .s2_first        (s2_first),
+    .s2_port         (s2_port),
+    .s2_onu          (s2_onu),
+    .wr_en           (wr_en),
+    .frame_tick      (frame_tick),
+    .age_limit       (age_limit),
+    .onu_down        (onu_down)
 );

@@ -227,12 +227,8 @@ module cw_usd_rsm #(
   wire cell_avail = free_valid || mark != CELLS_TOTAL;
   wire [CELL_W-1:0] new_cell = free_valid ? free_cell : mark[CELL_W-1:0];
   wire work_hit = work_active && s2_match_work;
-  // frame numbers wrap at 256, far beyond the longest sweep round
-  wire [USD_FRAME_NUM_W-1:0] st_age = age_now - fwd_state[PS_START_LO+:USD_FRAME_NUM_W];
-  // More syncs than the limit since the first fragment mean the frame has
-  // been open longer than the limit. As many as the limit may take less.
-  wire st_aged = age_limit != {USD_AGE_W{1'b0}} &&
-      st_age > {{(USD_FRAME_NUM_W - USD_AGE_W) {1'b0}}, age_limit};
+  reg fwd_aged;
+  wire st_aged = age_limit != {USD_AGE_W{1'b0}} && fwd_aged;
   wire [CW_ONU_W-1:0] st_onu = fwd_state[PS_ONU_LO+:CW_ONU_W];
   wire st_down = {24'd0, st_onu} < ONU_COUNT && onu_down[st_onu[ONU_AW-1:0]];
 
@@ -264,17 +260,37 @@ module cw_usd_rsm #(
     end
   endfunction
 
+  // More syncs than the limit since the first fragment mean the frame has
+  // been open longer than the limit, while as many as the limit may take
+  // less. Frame numbers wrap at 256, far beyond the longest sweep round.
+  function older_than_limit;
+    input [USD_FRAME_NUM_W-1:0] start;
+    input [USD_FRAME_NUM_W-1:0] frame_now;
+    input [USD_AGE_W-1:0] limit;
+    reg [USD_FRAME_NUM_W-1:0] age;
+    begin
+      age = frame_now - start;
+      older_than_limit = age > {{(USD_FRAME_NUM_W - USD_AGE_W) {1'b0}}, limit};
+    end
+  endfunction
+
   // forwarding: the newest write wins
+  // The age is compared on every source before the pick, which keeps the
+  // subtraction off the path from the write-back compares.
   always @(*) begin
     fwd_state = s2_rd;
+    fwd_aged  = older_than_limit(s2_rd[PS_START_LO+:USD_FRAME_NUM_W], age_now, age_limit);
     if (wb3_valid && s2_match_wb3) begin
       fwd_state = wb3_state;
+      fwd_aged  = older_than_limit(wb3_state[PS_START_LO+:USD_FRAME_NUM_W], age_now, age_limit);
     end
     if (wb2_valid && s2_match_wb2) begin
       fwd_state = wb2_state;
+      fwd_aged  = older_than_limit(wb2_state[PS_START_LO+:USD_FRAME_NUM_W], age_now, age_limit);
     end
     if (wb1_valid && s2_match_wb1) begin
       fwd_state = wb1_state;
+      fwd_aged  = older_than_limit(wb1_state[PS_START_LO+:USD_FRAME_NUM_W], age_now, age_limit);
     end
   end
 
@@ -419,7 +435,13 @@ module cw_usd_rsm #(
         if (st[PS_LEN_LO+:CW_FRAME_LEN_W] != {CW_FRAME_LEN_W{1'b0}}) begin
           push_n = 1'b1;
           push_final_n = 1'b1;
-          st = bump(st, st[PS_ERRORED] ? CNT_ERRORED : CNT_OK);
+          // A fixed counter in each branch lets both increments run beside
+          // the loss and allocation compares instead of after them.
+          if (st[PS_ERRORED]) begin
+            st = bump(st, CNT_ERRORED);
+          end else begin
+            st = bump(st, CNT_OK);
+          end
         end else begin
           st = bump(st, CNT_DISCARDED);
         end
