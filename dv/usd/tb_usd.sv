@@ -1684,7 +1684,8 @@ module tb_usd;
         if (frame == 1 && onu == 3) b.flips[0] = 2;
         if (frame == 1 && onu == 4) b.header_onu = 6;
         send_burst(b);
-        if (frame == 1 && onu == 3) check(b.lane_bad(0), "planned burst-header double error is detectable");
+        if (frame == 1 && onu == 3)
+          check(b.lane_bad(0), "planned burst-header double error is detectable");
       end
       frame_sync();
     end
@@ -1715,7 +1716,8 @@ module tb_usd;
 
     // AGE_LIMIT 1: one sync under a frame, then a second one
     cfg_write(20'h00000, 1);
-    send_burst(age_burst(gen, '{60, 61}, '{make_item(600, 1, 0, 800)}, '{make_item(602, 1, 0, 800)}));
+    send_burst(age_burst(gen, '{60, 61}, '{make_item(600, 1, 0, 800)},
+                         '{make_item(602, 1, 0, 800)}));
     drain(300);
     opened = cycle;
     frame_sync();
@@ -1732,6 +1734,8 @@ module tb_usd;
     repeat (round_cycles) @(posedge clk);
     send_burst(age_burst(gen, '{61}, '{make_item(602, 0, 1, 300), make_item(602, 1, 1, 100)}));
     drain(300);
+    check(cycle - opened > frame_cycles, $sformatf(
+          "port 602's frame was open for %0d cycles, a frame is %0d", cycle - opened, frame_cycles));
     check(model.count_ok[600] == 2 && model.count_errored[602] == 1 &&
           model.count_discarded[602] == 1 && model.count_ok[602] == 1,
           "model outcome of the AGE_LIMIT 1 plan");
@@ -1742,6 +1746,7 @@ module tb_usd;
     drain(300);
     opened = cycle;
     frame_sync();
+    model.age_sweep(2);
     repeat (frame_cycles) @(posedge clk);
     frame_sync();
     model.age_sweep(2);
