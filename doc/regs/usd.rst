@@ -4,9 +4,9 @@ Upstream deframer registers (unit 6)
 ======= ================ ==== ==================================================
 Offset  Name             Type Description
 ======= ================ ==== ==================================================
-0x000   AGE_LIMIT        RW   Bits 3:0: age in frames at which the sweep closes
-                              a partial frame; 0 turns the age check off;
-                              reset 8
+0x000   AGE_LIMIT        RW   Bits 3:0: the sweep closes a partial frame
+                              that has been open longer than this many
+                              frames; 0 turns the age check off; reset 8
 0x004   FREE_CELLS       RO   Reassembly cells not held by any frame
 0x008   BURSTS           RO   Bursts matched to a burst record by a codeword,
                               a burst token or a rest token
@@ -16,7 +16,9 @@ Offset  Name             Type Description
 0x010   HEC_CORRECTED    RO   Burst, allocation and encapsulation headers with
                               one bit corrected
 0x014   MSG_SENT         RO   Upstream messages forwarded
-0x018   MSG_DISCARDED    RO   Message slots in uncorrectable codewords
+0x018   MSG_DISCARDED    RO   Message slots dropped: every slot in an
+                              uncorrectable codeword, and a slot with a
+                              nonzero type behind a header counted in BH_BAD
 0x01C   CW_UNMATCHED     RO   Codewords and empty tokens without a record,
                               discovery responses included
 0x020   AH_BAD           RO   Allocation headers with a bad HEC or an

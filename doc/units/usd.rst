@@ -92,10 +92,12 @@ Lane                           Outcome
 Burst header                   Event if the HEC is good or corrected, the ONU
                                matches the record and the codeword is
                                correctable; otherwise BH_BAD
-Message lane 0                 The message is forwarded if its type (byte 1)
-                               is not 0 and the codeword is correctable;
-                               idle messages are dropped silently, those in
-                               uncorrectable codewords count in MSG_DISCARDED
+Message lane 0                 The message is forwarded if the burst header
+                               made an event, the codeword is correctable
+                               and its type (byte 1) is not 0. Otherwise it
+                               is dropped, and counted in MSG_DISCARDED
+                               unless it is an idle message in a correctable
+                               codeword
 Allocation header              Report if the HEC is good or corrected, the
                                allocation ID matches the record and the
                                codeword is correctable, sent with the
@@ -111,6 +113,11 @@ Encapsulation header           Starts a fragment (or idle filler) if the HEC
                                (EH_BAD)
 Payload lane                   Goes to reassembly
 ============================== ===============================================
+
+The walk keeps the burst header's outcome until the message slot
+(``bst_bh_good``), because a header that is bad or names another ONU leaves
+no way to tell whose message follows it. Reports and fragments do not look
+at it, since each allocation header is checked against its own record.
 
 The rule on non-last fragments keeps every fragment but the last of a frame a
 whole number of lanes, so reassembly never has to shift bytes. An ONU only
@@ -361,11 +368,14 @@ A sweep visits one port ID in a free S0 slot at most every 8 cycles. When no
 slot has been free for 128 cycles it holds the parser for one cycle to make
 one. A full round over 4,096 port IDs therefore takes 32,768 cycles when the
 line is quiet and at most 524,288 cycles (about 11.7 frames) under
-continuous traffic. A visit closes an open frame when its age in frames
-(``dsf_sync`` pulses since its first fragment, counted modulo 256, far beyond
-the longest round) is at least AGE_LIMIT, or when ``rng_onu_down`` is set for
-the ONU of its first fragment.
-The frame leaves errored and its cells are freed after egress. The port ID
+continuous traffic. A visit closes an open frame that has been open longer
+than the age limit, or whose first fragment came from an ONU with
+``rng_onu_down`` set. The age is the number of ``dsf_sync`` pulses since the
+first fragment, counted modulo 256, far beyond the longest round, and a
+frame is closed once its age is more than AGE_LIMIT. A frame closed for its
+age has therefore been open for more than AGE_LIMIT frames, and for at most
+AGE_LIMIT + 1 frames and one round. The frame leaves errored and its cells
+are freed after egress. The port ID
 whose fragment is in the working register is skipped until the next round.
 
 Egress
@@ -517,8 +527,9 @@ codewords) and the runs of them that leave as dropped items, and the model
 reads the resulting decoded stream by the specification's rule, marking the
 lanes each burst loses before it walks the burst. Reports, burst-header
 events and messages are checked in order, and at the end of each case the
-per-port-ID and per-allocation-ID counters, BURSTS, BH_BAD, CW_UNMATCHED and
-the number of discovery responses passed on are compared with the model. ``cw_usd_checker`` is bound
+per-port-ID and per-allocation-ID counters, BURSTS, BH_BAD, MSG_SENT,
+MSG_DISCARDED, CW_UNMATCHED and the number of discovery responses passed on
+are compared with the model. ``cw_usd_checker`` is bound
 to ``cw_usd`` and checks that no cell is taken twice or freed while free, that
 frames of a port ID enter and leave the egress queue in the order in which
 they took their first cell, that the egress queue and free list never refuse,
@@ -534,7 +545,11 @@ a skip never goes backwards, and that no loss row is read while a skipped
 record of its allocation ID waits to be counted. For that check it keeps its
 own copy of the table's allocation IDs and a count per ID of skipped records
 not yet written to the loss RAM. It also counts the skips and those over the
-table's end for the testbench.
+table's end for the testbench. A fifth, ``cw_usd_rsm_checker``, is bound to
+reassembly. It checks that every frame that took a cell leaves once, and
+that the sweep closes only a frame whose ONU is down or that has seen more
+than AGE_LIMIT syncs since its first fragment. On a copy of reassembly that
+closed frames at AGE_LIMIT syncs, it fired in ``make test-usd-age``.
 
 Applied by hand to copies of the RTL, a free list that hands out the same
 cell twice made the ownership and order checks fire, and a missing second
@@ -576,8 +591,8 @@ random errors                        40 bursts, each with one of: missing,
                                      error
 age and ONU-down sweep               An abandoned partial frame closed by ONU
                                      down; with AGE_LIMIT 3 another stays open
-                                     after two frames and leaves after the
-                                     third
+                                     after three syncs and leaves after the
+                                     fourth
 buffer full                          Fabric stalled while 30 bursts arrive with
                                      a 1,024-cell buffer; drops counted and
                                      every other frame exact
@@ -600,7 +615,8 @@ bursts cut by the aligner            Five-codeword bursts cut inside codeword
                                      whole burst
 allocations of size 0                Size-0 allocations in a good burst, a
                                      missing burst and a dropped codeword
-burst-header errors                  A two-bit error (no event, BH_BAD) and a
+burst-header errors                  A two-bit error (no event, BH_BAD, its
+                                     message slot in MSG_DISCARDED) and a
                                      one-bit error (corrected event)
 read after initialization            Per-allocation and per-port-ID counter
                                      reads raised in the first cycle after
@@ -667,6 +683,27 @@ of the stimulus cannot turn the test into a silent pass. It runs on seeds 1,
 ``5ec7205`` waited 0 cycles there and failed the test: a frame that started
 in the new owner's burst took the loss count before the engine raised it,
 and left errored although it lost nothing.
+
+Two more cases have make targets of their own and stay out of the seeded
+runs:
+
+======================== ======================================================
+Target                   What it does
+======================== ======================================================
+``test-usd-bad-header``  ONUs 3 and 4 send a message in every burst over three
+                         frames. In the second frame ONU 3's header has two
+                         bit errors and ONU 4's names ONU 6 with a good HEC.
+                         The model expects those two slots dropped and counted
+                         in MSG_DISCARDED, BH_BAD 2, and the other four
+                         messages sent with their own ONU's ID
+``test-usd-age``         Syncs every 60,000 cycles, each rest a sweep round
+                         after a sync. With AGE_LIMIT 1, a frame that starts
+                         before a sync and ends after it (open under a frame)
+                         leaves intact, and one open across two syncs leaves
+                         errored with its rest discarded. With AGE_LIMIT 2, a
+                         frame open across two syncs for under two frames
+                         leaves intact. A short frame follows each rest
+======================== ======================================================
 
 ``make test-usd`` runs the testbench in the simulator with seeds 1 and 2, and
 ``make target-usd`` with seeds 3 to 10. ``make usd-verilator`` builds and runs
