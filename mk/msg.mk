@@ -3,12 +3,12 @@
 MSG_BUILD := $(BUILD)/msg
 MSG_SEEDS ?= 1 2
 
-UNIT_TESTS += test-msg
+UNIT_TESTS += test-msg test-msg-stage
 LINT_TOPS += cw_msg:rtl/msg/msg.f
 LINT_TOPS += cw_msg:rtl/msg/msg.f:ONU_COUNT=16
 LINT_TOPS += cw_msg:rtl/msg/msg.f:ONU_COUNT=256
 
-.PHONY: test-msg
+.PHONY: test-msg test-msg-stage
 
 define msg_run
 	mkdir -p $(MSG_BUILD)/seed$(1)$(3)
@@ -24,6 +24,10 @@ test-msg:
 	$(foreach seed,$(MSG_SEEDS),$(call msg_run,$(seed)))
 	$(call msg_run,3,$(call SIM_RANDOM_INIT,3,cw_msg),_random_start)
 	$(call msg_run,4,-GONU_COUNT=256,_256)
+
+# a full sweep with the skid buffer in front of the framer, once
+test-msg-stage:
+	$(call msg_run,1,+test=stage_limit,_stage)
 
 .PHONY: msg-verilator
 

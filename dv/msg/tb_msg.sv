@@ -47,6 +47,11 @@ module tb_msg #(
   logic m_cpu_tready = 1'b0;
   logic [63:0] m_cpu_tdata;
   logic m_cpu_tlast;
+  logic engine_ds_valid;
+  logic engine_ds_ready;
+  logic [255:0] engine_ds_data;
+  logic [7:0] engine_ds_count;
+  logic msg_ds_taken;
   logic msg_ds_valid;
   logic msg_ds_ready = 1'b0;
   logic [255:0] msg_ds_data;
@@ -100,10 +105,11 @@ module tb_msg #(
       .m_cpu_tready     (m_cpu_tready),
       .m_cpu_tdata      (m_cpu_tdata),
       .m_cpu_tlast      (m_cpu_tlast),
-      .msg_ds_valid     (msg_ds_valid),
-      .msg_ds_ready     (msg_ds_ready),
-      .msg_ds_data      (msg_ds_data),
-      .msg_ds_count     (msg_ds_count),
+      .msg_ds_valid     (engine_ds_valid),
+      .msg_ds_ready     (engine_ds_ready),
+      .msg_ds_data      (engine_ds_data),
+      .msg_ds_count     (engine_ds_count),
+      .msg_ds_taken     (msg_ds_taken),
       .dsf_sync         (dsf_sync),
       .dsf_sync_frame   (dsf_sync_frame),
       .usd_bh_valid     (usd_bh_valid),
@@ -140,6 +146,48 @@ module tb_msg #(
       .msg_cfg_error    (msg_cfg_error),
       .msg_init_done    (msg_init_done)
   );
+
+  // Skid buffer and count to the framer, built as the top builds them, so
+  // one message can wait between the engine and the framer.
+  logic engine_in_second;
+  logic framer_in_second;
+  logic [1:0] skid_messages;
+  logic [1:0] skid_messages_next;
+  logic engine_end;
+  logic framer_end;
+
+  cw_skid #(
+      .WIDTH(256)
+  ) u_ds_skid (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .skid_in_valid (engine_ds_valid),
+      .skid_in_ready (engine_ds_ready),
+      .skid_in_data  (engine_ds_data),
+      .skid_out_valid(msg_ds_valid),
+      .skid_out_ready(msg_ds_ready),
+      .skid_out_data (msg_ds_data)
+  );
+
+  assign engine_end = engine_ds_valid && engine_ds_ready && engine_in_second;
+  assign framer_end = msg_ds_valid && msg_ds_ready && framer_in_second;
+  assign skid_messages_next = skid_messages + 2'(engine_end) - 2'(framer_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_in_second <= 1'b0;
+      framer_in_second <= 1'b0;
+      skid_messages <= '0;
+      msg_ds_count <= '0;
+      msg_ds_taken <= 1'b0;
+    end else begin
+      if (engine_ds_valid && engine_ds_ready) engine_in_second <= !engine_in_second;
+      if (msg_ds_valid && msg_ds_ready) framer_in_second <= !framer_in_second;
+      skid_messages <= skid_messages_next;
+      msg_ds_count <= engine_ds_count - 8'(engine_end) + 8'(skid_messages_next);
+      msg_ds_taken <= framer_end;
+    end
+  end
 
   // environment state
   msg_item items[int];
@@ -195,6 +243,8 @@ module tb_msg #(
     byte unsigned ack;
   } header_t;
   header_t headers[$];
+  // messages named by each frame's header
+  int header_count[int];
 
   task automatic check(input bit condition, input string what);
     if (!condition) begin
@@ -233,6 +283,8 @@ module tb_msg #(
         automatic int frame = frame_no;
         repeat (3) @(posedge clk);
         count = msg_ds_count;
+        header_count[frame] = count;
+        check(count <= 16, $sformatf("frame %0d header names %0d messages", frame, count));
         for (int m = 0; m < count; m++) begin
           for (int b = 0; b < 2; b++) begin
             msg_ds_ready <= ($urandom_range(0, 99) >= framer_gap_pct);
@@ -609,6 +661,7 @@ module tb_msg #(
     uplinks.delete();
     discoveries.delete();
     headers.delete();
+    header_count.delete();
     next_id = 1;
     frame_no = 0;
     line_position = 0;
@@ -1549,6 +1602,33 @@ module tb_msg #(
     final_checks("delay_past_depth");
   endtask
 
+  // Eighteen messages wait for the first sweep. A TC frame names at most 16,
+  // so the next frame carries the other two, although one message can wait
+  // in the skid buffer outside the engine.
+  task automatic test_stage_limit();
+    int first;
+    reset_dut();
+    sync_off = 1'b1;
+    repeat (FRAME) @(posedge clk);
+    for (int n = 0; n < 16; n++) cpu_send(n % ONU_COUNT);
+    cpu_send(8'hff);
+    cpu_send(8'hff);
+    sync_off = 1'b0;
+    repeat (4 * FRAME) @(posedge clk);
+    first = -1;
+    foreach (header_count[f]) begin
+      if (first < 0 && header_count[f] > 0) first = f;
+    end
+    check(first >= 0 && header_count.exists(first + 1), "no frame named a message");
+    if (first >= 0 && header_count.exists(first + 1)) begin
+      check(header_count[first] == 16 && header_count[first+1] == 2, $sformatf(
+            "frames %0d and %0d named %0d and %0d messages, expected 16 and 2", first,
+            first + 1, header_count[first], header_count[first+1]));
+    end
+    wait_settled(20);
+    final_checks("stage_limit");
+  endtask
+
   task automatic test_registers();
     logic [31:0] value;
     bit error;
@@ -1572,7 +1652,17 @@ module tb_msg #(
 
   initial begin
     int seed;
+    string name;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    // one named test alone, for a target of its own
+    if ($value$plusargs("test=%s", name)) begin
+      case (name)
+        "stage_limit": test_stage_limit();
+        default: $fatal(1, "unknown test %s", name);
+      endcase
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
     test_registers();
     if (ONU_COUNT == 256) begin
       // the large build runs the tests that need its ID range

@@ -20,6 +20,7 @@ module cw_msg #(
     input  wire         msg_ds_ready,
     output wire [255:0] msg_ds_data,
     output wire [  7:0] msg_ds_count,
+    input  wire         msg_ds_taken,
     input  wire         dsf_sync,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 50:0] dsf_sync_frame,
@@ -285,7 +286,8 @@ module cw_msg #(
       .msg_ds_valid  (msg_ds_valid),
       .msg_ds_ready  (msg_ds_ready),
       .msg_ds_data   (msg_ds_data),
-      .msg_ds_count  (msg_ds_count)
+      .msg_ds_count  (msg_ds_count),
+      .msg_ds_taken  (msg_ds_taken)
   );
 
   // transfers to the CPU

@@ -18,7 +18,8 @@ module cw_msg_egress (
     output wire         msg_ds_valid,
     input  wire         msg_ds_ready,
     output wire [255:0] msg_ds_data,
-    output reg  [  7:0] msg_ds_count
+    output reg  [  7:0] msg_ds_count,
+    input  wire         msg_ds_taken
 );
 
   `include "cw_msg_defs.vh"
@@ -148,8 +149,9 @@ module cw_msg_egress (
       .fifo_count    (stage_count)
   );
 
-  // Messages requested but not yet taken by the framer, from the request
-  // to the second beat leaving; at most MSG_STAGE.
+  // Messages requested and not yet in the framer, from the request to the
+  // msg_ds_taken pulse; at most MSG_STAGE. A message that waits in the top's
+  // skid buffer still counts here, or the framer could be offered 17.
   reg  [MSG_STAGE_W-1:0] reserved;
   wire                   message_taken;
 
@@ -161,7 +163,7 @@ module cw_msg_egress (
       stage_pop_second <= 1'b0;
       msg_ds_count <= 8'd0;
     end else begin
-      reserved <= reserved + msg_tx_valid - message_taken;
+      reserved <= reserved + msg_tx_valid - msg_ds_taken;
       if (msg_ds_valid && msg_ds_ready) begin
         stage_pop_second <= !stage_pop_second;
       end

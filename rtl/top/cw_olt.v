@@ -509,11 +509,15 @@ module cw_olt #(
   // Message engine to framer. The framer takes exactly msg_ds_count
   // messages, so its count adds the whole messages in the skid buffer. A
   // message leaving the engine is taken off at once and a new one counts a
-  // cycle later, to avoid naming a message that is not there.
+  // cycle later, to avoid naming a message that is not there. The engine
+  // keeps a message's stage place until msg_ds_taken_r, a cycle after the
+  // framer takes its second beat, so the framer is never offered more than
+  // 16.
   wire         msg_ds_valid_r;
   wire         msg_ds_ready_r;
   wire [255:0] msg_ds_data_r;
   reg  [  7:0] msg_ds_count_r;
+  reg          msg_ds_taken_r;
   reg          msg_ds_in_second;
   reg          msg_ds_out_second;
   reg  [  1:0] msg_ds_skid_count;
@@ -541,11 +545,13 @@ module cw_olt #(
       msg_ds_out_second <= 1'b0;
       msg_ds_skid_count <= 2'd0;
       msg_ds_count_r <= 8'd0;
+      msg_ds_taken_r <= 1'b0;
     end else begin
       if (msg_ds_valid && msg_ds_ready) msg_ds_in_second <= !msg_ds_in_second;
       if (msg_ds_valid_r && msg_ds_ready_r) msg_ds_out_second <= !msg_ds_out_second;
       msg_ds_skid_count <= msg_ds_skid_next;
       msg_ds_count_r <= msg_ds_count - {7'd0, msg_ds_in_end} + {6'd0, msg_ds_skid_next};
+      msg_ds_taken_r <= msg_ds_out_end;
     end
   end
 
@@ -1531,6 +1537,7 @@ module cw_olt #(
       .msg_ds_ready     (msg_ds_ready),
       .msg_ds_data      (msg_ds_data),
       .msg_ds_count     (msg_ds_count),
+      .msg_ds_taken     (msg_ds_taken_r),
       .dsf_sync         (dsf_sync_r[SYNC_MSG]),
       .dsf_sync_frame   (dsf_sync_frame),
       .usd_bh_valid     (usd_bh_valid),
