@@ -593,7 +593,11 @@ The added cycles keep every rule between the units:
 * The framer takes exactly ``msg_ds_count`` messages. The count that it sees
   adds the whole messages in the skid buffer to the engine's count, and takes
   a message off in the cycle that it leaves the engine, so the count never
-  names a message that is not there.
+  names a message that is not there. The engine keeps counting a message
+  against its 16 until the framer has taken it, through ``msg_ds_taken``,
+  which the top registers from the framer's handshake of the second beat.
+  The skid buffer's message is thus one of the 16, and a TC frame never
+  carries more.
 * The AES unit counts upstream events at its input for ``aes_dcr_hold``. The
   register before it adds one event in flight, and the unit's FIFO keeps four
   entries spare over the hold level.

@@ -49,6 +49,7 @@ msg_ds_valid       out    1     Message beats to the framer (ready/valid)
 msg_ds_ready       in     1
 msg_ds_data        out    256   Two beats per message
 msg_ds_count       out    8     Whole messages staged, at most 16
+msg_ds_taken       in     1     Pulse: the framer has taken a whole message
 dsf_sync           in     1     Frame sync, starts the sweep
 dsf_sync_frame     in     51    Frame number; the low 32 bits go into events
 usd_bh_*           in           Burst-header events (``ack``, ``ack_valid``)
@@ -173,6 +174,14 @@ the framer samples at a TC header always has its messages ready. The sweep
 never has more than 16 messages requested or staged, and at most two waiting
 for the reader.
 
+A message keeps its place among the 16 until ``msg_ds_taken`` reports it in
+the framer, not just until its second beat leaves the engine. The top places
+a skid buffer in front of the framer that can hold one whole message and
+adds it to the framer's count, so a message in there must still count here,
+or a TC frame could carry 17. The top raises ``msg_ds_taken`` a cycle after
+the framer takes the message's second beat, so the sweep resumes a cycle
+after the framer's read.
+
 CPU channel out
 ---------------
 
@@ -191,8 +200,10 @@ Verification
 ``make test-msg`` runs the unit testbench (``dv/msg``) on two seeds and once
 from a random initial state, with ONU_COUNT = 16 and a 600-cycle frame, and
 the registers and ``onu_255`` tests in the 256-ONU build. The
-testbench has a CPU driver, a framer model that samples the count after each
-frame sync and takes exactly that many messages, an ONU model written from
+testbench has a CPU driver, a skid buffer and count in front of the framer
+model built as the top builds them, a framer model that samples the count
+after each frame sync, checks that it is at most 16 and takes exactly that
+many messages, an ONU model written from
 *ONU behaviour* with lossy links in both directions and a round trip of two
 frames, and a scoreboard. It checks every message's bytes, sequence number
 and flags, one first-transmission event per delay put on the line and one
@@ -281,14 +292,21 @@ burst_period_rule        A burst every TIMEOUT - 4 frames (Teqd 1 in the
 random_loss              80 messages to 16 ONUs with 20% loss each way, CPU
                          backpressure and framer gaps; failures reset by the
                          CPU
+stage_limit              Sixteen unicast messages and two broadcasts wait for
+                         the first sweep: the next TC header names 16 while
+                         one waits in the skid buffer, the one after names 2
+                         (``make test-msg-stage``, run alone)
 ======================== ======================================================
 
 The whole run takes about 7 s. ``make msg-verilator`` runs the same
 testbench under Verilator on seed 1. Synthesis (``make synth-unit UNIT=msg``) of
-the default build gives 17,304 cells and 4,695 registers with a setup slack
-of 336 ps at 360 MHz at the slow corner (414 ps with an ideal clock). The
-tightest path is the combinational ``rng_msg_type`` to ``rng_msg_ready``,
-which also waits for a free slot.
+the default build gives 18,267 cells and 5,016 registers with a setup slack
+of 184 ps at 360 MHz at the slow corner (385 ps with an ideal clock). With an
+ideal clock the tightest path is the combinational ``rng_msg_type`` to
+``rng_msg_ready``, which also waits for a free slot. The estimate's worst
+path runs from the queue's operation register ``u_queue.op_valid_s2`` to the
+read of the state RAM, through the buffer tree of that register's wide
+fanout.
 
 The Murphi model's runs and what they found are in *Message protocol* of the
 interface specification (``make model``, outside CI).
