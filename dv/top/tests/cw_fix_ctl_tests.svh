@@ -618,7 +618,9 @@ class cw_fix_ctl_test extends cw_act_test;
     flood_broadcast = 0;
     wait_cycles(2000);
     env.cpu.to_block.delete();
-    wait_frames(3);
+    // The last message may become sendable late in the flood, and its
+    // limit is bound + 3 frames after that.
+    wait_frames(bound + 3);
 
     // each CPU message once on the line in time, in order
     begin
