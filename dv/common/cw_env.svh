@@ -8,6 +8,8 @@ class cw_onu_setup;
   int guard_units = 32;
   bit map_ports = 1;
   real drift_bits_per_frame = 0.0;
+  // message slot every this many frames, 0 for none
+  int msg_period;
   bit [11:0] allocs[$];
   bit [11:0] us_ports[$];
   bit [11:0] ds_ports[$];

@@ -136,6 +136,19 @@ class cw_burst_fault;
   bit expect_loss;
   bit applied;
   real corrupt_ber = 0.2;
+
+  // A burst header that the OLT must not take: header_errors bits flipped
+  // past what the HEC corrects, or another ONU's ID under a good HEC
+  int header_errors;
+  int header_onu = -1;
+
+  // The ONU keeps its frames back and fills the burst's allocations with
+  // idle encapsulation, which lets a test choose where a frame is cut
+  bit hold_payload;
+
+  function bit bad_header();
+    return header_errors != 0 || header_onu >= 0;
+  endfunction
 endclass
 
 class cw_alloc_queue;
@@ -689,10 +702,30 @@ class cw_onu;
     return null;
   endfunction
 
+  // A burst header with bit errors that the HEC cannot correct. Two flipped
+  // bits can look like a third single-bit error, so pairs are tried until
+  // the receiver's check rejects the header.
+  function bit [63:0] bad_header(bit [50:0] fields, int flips);
+    bit [63:0] value = cw_util::make_struct(fields);
+    bit [63:0] flipped;
+    bit corrected;
+    if (flips == 0) return value;
+    for (int shift = 0; shift < 64; shift++) begin
+      flipped = value;
+      for (int e = 0; e < flips; e++) flipped[(20 + shift + 17 * e) % 64] ^= 1'b1;
+      begin
+        bit [63:0] checked = flipped;
+        if (!cw_util::check_struct(checked, corrected)) return flipped;
+      end
+    end
+    error($sformatf("no pattern of %0d bit errors defeats the burst header HEC", flips));
+    return value;
+  endfunction
+
   // Fill an allocation with fragments of its queue, then idle filler
   function void fill(cw_alloc_queue queue, int room, ref u8_q info, ref cw_fragment_place places[$],
-                     input int alloc_index);
-    while (room >= 16 && queue.frames.size() != 0) begin
+                     input int alloc_index, input bit hold = 0);
+    while (!hold && room >= 16 && queue.frames.size() != 0) begin
       cw_eth_frame frame = queue.frames[0];
       int left = frame.data.size() - queue.head_offset;
       int take = left < room - 8 ? left : room - 8;
@@ -758,7 +791,9 @@ class cw_onu;
       send_ack = 0;
     end
     fields = {onu_id[7:0], ack_seq, send_ack, up_queue.size() != 0, 33'd0};
-    cw_util::push_u64(info, cw_util::make_struct(fields));
+    if (fault != null && fault.header_onu >= 0) fields[50:43] = fault.header_onu;
+    cw_util::push_u64(info, fault != null ? bad_header(fields, fault.header_errors) :
+                      cw_util::make_struct(fields));
     if (group[0].msg) begin
       if (up_queue.size() != 0) begin
         up_message = up_queue.pop_front();
@@ -798,7 +833,7 @@ class cw_onu;
       queue = allocs[group[g].alloc];
       alloc_start.push_back(header_at);
       repeat (8) info.push_back(0);
-      fill(queue, 8 * group[g].size, info, burst.places, g);
+      fill(queue, 8 * group[g].size, info, burst.places, g, fault != null && fault.hold_payload);
       burst.alloc_end.push_back(info.size());
       report = queue.backlog_words();
       if (report > 24'hffffff) report = 24'hffffff;
@@ -888,7 +923,8 @@ class cw_onu;
     burst.info_bytes  = info.size();
     if (rx != null) rx.place(this, burst, fault, cycle);
     if (up_message != null)
-      up_message.lost = burst.missing || burst.late || burst.lost || burst.uncorrectable;
+      up_message.lost = burst.missing || burst.late || burst.lost || burst.uncorrectable
+          || fault != null && fault.bad_header();
     bursts_sent++;
     if (shortest_burst == 0 || length < shortest_burst) shortest_burst = length;
   endfunction

@@ -56,7 +56,7 @@ class cw_regs;
       end
     if (setup.allocs.size() != 0) begin
       write(CW_UNIT_BWA, 20'h30000 + 4 * setup.onu_id, {
-            1'b1, 6'd0, setup.rate, 8'd0, 4'd0, overhead[11:0]}, slverr);
+            1'b1, 6'd0, setup.rate, setup.msg_period[7:0], 4'd0, overhead[11:0]}, slverr);
       env.check(!slverr, $sformatf("ONU profile write for ONU %0d refused", setup.onu_id));
     end
   endtask

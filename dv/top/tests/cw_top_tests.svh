@@ -353,7 +353,7 @@ class cw_top_test;
       cw_onu_setup onu = env.onu_setups[i];
       int unit_bytes = onu.rate ? CW_US_BYTES_PER_UNIT_25G : CW_US_BYTES_PER_UNIT_10G;
       int overhead = onu.guard_units + (onu.preamble_bytes + 8 + unit_bytes - 1) / unit_bytes;
-      map_check.add_onu(onu.onu_id, onu.rate, overhead, 0);
+      map_check.add_onu(onu.onu_id, onu.rate, overhead, onu.msg_period);
     end
     if (env.grants.size() != 0) map_check.commit(env.grants);
   endfunction
