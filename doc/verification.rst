@@ -1337,6 +1337,84 @@ Target                    Before the fixes                   With the fixes
                           the step was still taken off       off and never early
 ========================= ================================== ==================================
 
+Messages, burst headers and the age limit
+-----------------------------------------
+
+Three short tests of the default build drive rules of the interface
+specification that had been broken at the top level. Each takes the fewest
+frames that reach its case, and each runs in ``make test``.
+
+========================= =====================================================
+Target                    Stimulus and checks
+========================= =====================================================
+``test-top-msg_frame``    Early in one line frame (5,000 cycles after its
+                          sync) the CPU sends four broadcasts and one unicast
+                          message to each of the 16 ONUs, none of which has a
+                          grant, at QUEUE_DEPTH 4. All must be taken in that
+                          frame, so the next sweep stages the 20 together. No
+                          TC frame may carry more than 16 messages, and the 20
+                          must appear once each, whole (bytes 0, 2 and 3 as
+                          the engine writes them, the rest as sent), in the
+                          sweep's order from that sync's *s*: the first 16 in
+                          the first TC frame that holds any, which must be
+                          the sweep frame plus one or two, and the last four
+                          in the one after
+``test-top-bad_header``   Two ONUs with one fixed burst a frame, no traffic,
+                          a message-slot period of 1 and three upstream
+                          messages each. In their second granted frame ONU 3's
+                          burst header has two bit errors that its HEC cannot
+                          correct, and ONU 7's names ONU 3 under a good HEC.
+                          The codewords stay clean. Those two slots must not
+                          reach the CPU, and the other four must, each once
+                          and as a 0x81 transfer of its own ONU. BH_BAD and
+                          MSG_DISCARDED must read 2, MSG_SENT and UP_SENT 4
+``test-top-age_sweep``    AGE_LIMIT 1 and one 10 Gb/s ONU with a fixed flow of
+                          eight 40-word bursts a frame. Frame A (500 bytes)
+                          starts in the last burst of one frame and ends in
+                          the seventh burst of the next (units 68,399 and
+                          58,634), so it is open for 0.875 frames across one
+                          sync. Frame B (500 bytes) is open for exactly three
+                          frames, and short frames follow each on the same
+                          port ID. A and both short frames must arrive whole,
+                          and B errored once, with FRAMES_GOOD 3,
+                          FRAMES_ERRORED 1, FRAMES_DROPPED 0 and
+                          FRAGS_DISCARDED 1 (the rest of B)
+========================= =====================================================
+
+Two knobs of the ONU model serve these tests, as fields of a burst fault. A
+bad header flips bits of the burst header after its HEC is computed, trying
+bit pairs until the receiver's check rejects the header, because some pairs
+are miscorrected into a third single-bit error. Another ONU's ID can also be
+written into the header with a good HEC. A held burst fills its allocations
+with idle encapsulation and keeps the ONU's frames queued, which places a
+frame's cut in the burst the test chooses. The ONU set-up also carries the
+message-slot period into the ONU profile and the map model.
+
+Some rules leave room, and the tests read them as follows. The first TC frame
+must take 16 messages, which assumes that its header is built after the sweep
+has staged them. The specification does not say when in the line frame the
+header is built, but on this tree it was late enough for 17.
+The interface specification names both BH_BAD and MSG_DISCARDED for slots
+behind a bad header, while MSG_DISCARDED's own description counts only slots
+in uncorrectable codewords. We read the interface as the rule: the header
+counts in BH_BAD and its slot, which carries a message, in MSG_DISCARDED. A
+frame open longer than the limit may be closed at any later visit of the
+sweep, since no bound is given. Frame B's rest therefore comes 0.875 frames
+after the third sync it crosses.
+
+On this tree each of the three fails as follows, on seed 1.
+
+========================= =====================================================
+Target                    Failure seen
+========================= =====================================================
+``test-top-msg_frame``    TC frame 3 carries 17 messages, and the 17th message
+                          of the sweep is there instead of in TC frame 4
+``test-top-bad_header``   both slots of the bad headers reach the CPU,
+                          MSG_SENT and UP_SENT read 6 and MSG_DISCARDED 0
+``test-top-age_sweep``    frame A leaves errored and its rest is discarded:
+                          FRAMES_GOOD 2, FRAMES_ERRORED 2, FRAGS_DISCARDED 2
+========================= =====================================================
+
 Design review cases
 -------------------
 

@@ -45,6 +45,10 @@ UNIT_TESTS += test-top-bwa-fix
 TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
 UNIT_TESTS += $(TOP_USA_TESTS)
 UNIT_TESTS += test-top-cap_classes
+# Sixteen messages a TC frame, message slots behind bad burst headers, and
+# both sides of the reassembly age limit
+TOP_DIRECTED_TESTS := msg_frame bad_header age_sweep
+UNIT_TESTS += $(addprefix test-top-,$(TOP_DIRECTED_TESTS))
 
 .PHONY: test-top test-top-ports target-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-usd-move test-top-s2-usd-move test-top-s3-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
