@@ -388,8 +388,9 @@ class cw_age_sweep_test extends cw_top_test;
     end
     env.check(env.scoreboard.us_delivered == 3, $sformatf(
               "%0d frames delivered whole, expected A, C and D", env.scoreboard.us_delivered));
-    env.check(env.scoreboard.us_closed_early == 1, $sformatf(
-              "%0d frames closed by the sweep, expected B alone", env.scoreboard.us_closed_early));
+    // B's close can come before or after the ONU has built its rest
+    env.check(env.scoreboard.us_errored == 1, $sformatf(
+              "%0d frames errored, expected B alone", env.scoreboard.us_errored));
   endtask
 endclass
 
