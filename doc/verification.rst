@@ -1393,16 +1393,13 @@ message-slot period into the ONU profile and the map model.
 Some rules leave room, and the tests read them as follows. The first TC frame
 must take 16 messages, which assumes that its header is built after the sweep
 has staged them. The specification does not say when in the line frame the
-header is built, but on this tree it was late enough for 17.
-The interface specification names both BH_BAD and MSG_DISCARDED for slots
-behind a bad header, while MSG_DISCARDED's own description counts only slots
-in uncorrectable codewords. We read the interface as the rule: the header
-counts in BH_BAD and its slot, which carries a message, in MSG_DISCARDED. A
-frame open longer than the limit may be closed at any later visit of the
+header is built. The header counts in BH_BAD and its slot, which carries a
+message, in MSG_DISCARDED. A frame open longer than the limit may be closed at any later visit of the
 sweep, since no bound is given. Frame B's rest therefore comes 0.875 frames
 after the third sync it crosses.
 
-On this tree each of the three fails as follows, on seed 1.
+On the RTL before the fixes of the message count, the bad-header slot and
+the age rule, each failed as follows on seed 1, and each passes with them.
 
 ========================= =====================================================
 Target                    Failure seen
