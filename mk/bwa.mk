@@ -1,10 +1,10 @@
 # Bandwidth allocator
 BWA_BUILD := $(BUILD)/bwa
 
-UNIT_TESTS += test-bwa
+UNIT_TESTS += test-bwa test-bwa-spacing
 LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048 cw_bwa:rtl/bwa/bwa.f:ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256
 
-.PHONY: test-bwa bwa-verilator
+.PHONY: test-bwa test-bwa-spacing bwa-verilator
 
 # random tables of all four classes against the model at 1,024 IDs, again
 # from a random start state and at 128 IDs on 16 ONUs, then map build time
@@ -16,6 +16,11 @@ test-bwa:
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_small --seed 1 > sim_small.log 2>&1; status=$$?; grep "map build\|compared" sim_small.log; tail -1 sim_small.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_2048 --seed 1 > sim_2048.log 2>&1; status=$$?; grep "map build\|compared" sim_2048.log; tail -1 sim_2048.log; exit $$status
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa_256 --seed 1 > sim_256.log 2>&1; status=$$?; grep "map build\|compared" sim_256.log; tail -1 sim_256.log; exit $$status
+
+# fixed tables whose burst counts divide one another, placed side by side
+test-bwa-spacing:
+	@mkdir -p $(BWA_BUILD)
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 +BWA_TEST=spacing > sim_spacing.log 2>&1; status=$$?; grep "compared" sim_spacing.log; tail -1 sim_spacing.log; exit $$status
 
 # the small testbench under Verilator, for line and branch coverage later
 bwa-verilator:

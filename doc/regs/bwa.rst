@@ -8,7 +8,8 @@ Offset  Name           Type Description
                             bit 0 as 1 while a commit is pending
 0x004   STATUS         RO   Bit 0 active bank; bit 1 commit pending; bit 2 the
                             last commit was refused; bit 3 refused because its
-                            fixed bursts cannot be placed; bit 4 refused because
+                            fixed bursts cannot be placed (rule in *Commit
+                            check*); bit 4 refused because
                             it has more than 2 x ALLOC_COUNT structures; bit 5
                             the last map was a fallback map; bit 6 a ranging
                             request was answered without a burst
@@ -98,3 +99,29 @@ reset to 0, except RANGE_OVERHEAD. A QUIET write
 while a request waits changes nothing. DEMAND reads are answered from a read
 slot that the demand and grant passes leave free every other cycle, so they
 do not wait for a map.
+
+Commit check
+^^^^^^^^^^^^
+
+The check places every fixed burst of the frame once per commit, and the
+maps repeat those places. Every ONU with fixed allocations gets a reserved
+region: its overhead plus the units of its largest fixed burst, counted with
+the burst header, the message slot and the header and size of each of its
+fixed allocations. The regions are packed from unit 0 in ascending ONU order.
+The ONU's burst count *K* is the largest burst count among its fixed
+allocations, and burst *j* (0 to *K* - 1) starts floor(*j* x 78,125 / *K*)
+units after the start of its region. An allocation with *k* bursts is carried
+in burst *j* when (*j* x *k*) mod *K* is below *k*.
+
+STATUS bit 3 refuses a table when an ONU's first region ends past
+floor(78,125 / *K*), or when two regions overlap once every burst is sorted
+by time. A region may start in the unit where the one before it ends.
+Because the first regions of all ONUs are packed side by side, single-burst
+flows included, they must all end before the second burst of every ONU with
+more than one burst. Where one ONU's burst count divides another's, their
+later bursts then keep the order of their first ones, and ONUs with other
+counts must not meet later in the frame. For example, ONU 35 with one allocation of
+two bursts and ONU 74 with one of six, each of 10 words at 10 Gb/s with
+overhead 60, have regions of 300 units at [0, 300) and [300, 600). Burst 3 of
+ONU 74 starts its region at 300 + 39,062 = 39,362, where the region of burst
+1 of ONU 35 ends, and the table passes with BURSTS 8.

@@ -71,21 +71,27 @@ is 0 and non-fixed otherwise.
 Fixed placement
 ---------------
 
-An ONU's burst count *K* is the largest *k* among its fixed allocations.
-Each ONU with fixed allocations gets a reserved region, its overhead plus the
-units of its largest possible burst: the burst header, the message slot and
-the header and size of every fixed allocation it has. Regions are packed
-from unit 0 in ONU order, and burst *j* of the ONU starts *j* x
-floor(78,125 / *K*) units after its first. An allocation with *k* bursts is
-carried in burst *j* when (*j* x *k*) mod *K* is below *k*, so it appears in
-exactly *k* of the ONU's *K* bursts, spread evenly, and always in burst 0.
-The start unit of a burst is its region start plus the ONU's overhead.
+The placement and its refusal rule are given in *Commit check* of the
+allocator's registers in the interface specification. In short, every ONU
+with fixed allocations gets a reserved region (its overhead plus its largest
+possible burst), the regions are packed from unit 0 in ONU order, and burst
+*j* of an ONU with *K* bursts starts floor(*j* x 78,125 / *K*) units after
+its first. An allocation with *k* bursts appears in exactly *k* of the ONU's
+*K* bursts, spread evenly, and always in burst 0. The start unit of a burst
+is its region start plus the ONU's overhead. The check looks the offsets up
+in a constant table of the 36 pairs of *K* and *j*.
 
-A table is refused for placement when an ONU's first region ends past
-floor(78,125 / *K*), or when two regions overlap once all bursts are sorted
-by time. It is refused for size when its fixed structures (the sum of *k*)
-exceed 2 x ALLOC_COUNT. This rule can refuse a table that some other
-arrangement would fit. Software must include in the overhead everything the
+The offsets were once *j* x floor(78,125 / *K*). When one ONU's burst count
+is a multiple of another's, that falls one or two units short of the other
+ONU's burst, so two regions packed side by side overlapped in a later burst
+whatever their size, and a table of two small flows with 2 and 6 bursts
+passed or was refused depending on which ONU ID was lower. Rounding each
+offset down from the exact share keeps both ONUs' bursts in the same order
+as their first ones.
+
+The placement rule can refuse a table that some other arrangement would
+fit. A table is refused for size when its fixed structures (the sum of *k*)
+exceed 2 x ALLOC_COUNT. Software must include in the overhead everything the
 line needs between bursts: guard, preamble and delimiter. The overhead must
 also be at least the aligner's ALLOWANCE plus the delimiter (20 units at
 10 Gb/s and 18 at 25 Gb/s with the aligner's reset values), so that each
@@ -649,6 +655,16 @@ Run                                Result
 ``tb_bwa_2048``, seed 1            67,318 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,504 passed, 0 failed
 ================================== ========================================
+
+``make test-bwa-spacing`` runs one group of ``tb_bwa`` (128 ONUs, 1,024
+IDs, seed 1) against the same model and monitor. It commits four fixed tables
+of two ONUs at 10 Gb/s with overhead 60 whose burst counts divide one
+another: ONU 35 with 2 and with 3 bursts beside ONU 74 with 6, of 10 words
+each, ONU 20 with 4 beside ONU 60 with 8, of 782 words, and ONU 20 with 3
+beside ONU 60 with 6, of 1,057 words. Each must pass the check with BURSTS
+equal to the sum of the counts (8 for the first) and give the model's maps.
+On the RTL before the offsets were rounded per burst, the run failed with
+the tables refused (STATUS 0x0C).
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
 branch coverage later. It gave 66,574 passed, 0 failed on the testbench

@@ -362,8 +362,9 @@ package bwa_tb_pkg;
       return banks[1-active];
     endfunction
 
-    static function int spacing(int bursts);
-      return UNITS_PER_FRAME / bursts;
+    // burst j of an ONU with K bursts starts floor(j x 78,125 / K) after its first
+    static function int burst_offset(int burst, int bursts);
+      return (burst * UNITS_PER_FRAME) / bursts;
     endfunction
 
     static function int min2(int a, int b);
@@ -420,7 +421,7 @@ package bwa_tb_pkg;
         burst_size(words, t.onus[o].rate, units, bytes);
         region[o] = units + t.onus[o].overhead;
         base[o] = cursor;
-        if (cursor + region[o] > spacing(bursts_of[o])) begin
+        if (cursor + region[o] > burst_offset(1, bursts_of[o])) begin
           placement_error = 1;
           return 0;
         end
@@ -431,7 +432,7 @@ package bwa_tb_pkg;
         if (owned[o].size() == 0) continue;
         for (int j = 0; j < bursts_of[o]; j++) begin
           burst_t b;
-          b.region = base[o] + j * spacing(bursts_of[o]);
+          b.region = base[o] + burst_offset(j, bursts_of[o]);
           b.length = region[o];
           b.start = b.region + t.onus[o].overhead;
           b.onu = o;

@@ -1283,8 +1283,55 @@ module tb_bwa_env #(
     check(error, "write to DYNAMIC accepted");
   endtask
 
+  // Fixed tables whose burst counts divide one another: burst j of an ONU
+  // with K bursts starts floor(j x 78,125 / K) after its first, so regions
+  // packed side by side never overlap in a later burst.
+  task automatic spacing_table(int onu_low, int bursts_low, int onu_high, int bursts_high,
+                               int words);
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    bit [31:0] status, bursts;
+    int cycles;
+    t.onus[onu_low] = '{en: 1, rate: 0, period: 0, overhead: 60};
+    t.onus[onu_high] = '{en: 1, rate: 0, period: 0, overhead: 60};
+    t.allocs[8] = '{en: 1, cls: 0, k: bursts_low, onu: onu_low, size: words, rates: 0, weight: 0};
+    t.allocs[704] = '{en: 1, cls: 0, k: bursts_high, onu: onu_high, size: words, rates: 0,
+                      weight: 0};
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check_status();
+    cfg_read(REG_STATUS, status);
+    cfg_read(REG_BURSTS, bursts);
+    check(!model.refused && status[2] == 1'b0 && bursts == 32'(bursts_low + bursts_high),
+          $sformatf("ONU %0d with %0d bursts and ONU %0d with %0d of %0d words: STATUS %h BURSTS %0d",
+                    onu_low, bursts_low, onu_high, bursts_high, words, status, bursts));
+    frames(2);
+  endtask
+
+  task automatic spacing_tables();
+    spacing_table(35, 2, 74, 6, 10);
+    spacing_table(35, 3, 74, 6, 10);
+    spacing_table(20, 4, 60, 8, 782);
+    spacing_table(20, 3, 60, 6, 1057);
+  endtask
+
+  task automatic finish_run();
+    $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
+             rec_seen);
+    $display("%0d quiet sub-windows and %0d ranging bursts among the descriptors", quiet_seen,
+             ranging_seen);
+    foreach (seen_class_words[c]) shown_class_words[c] += seen_class_words[c];
+    $display("words granted by class, each equal to the model's: fixed %0d, assured %0d, non-assured %0d, best effort %0d",
+             shown_class_words[0], shown_class_words[1], shown_class_words[2], shown_class_words[3]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "allocator test failed");
+    $finish;
+  endtask
+
   initial begin
     int cycles;
+    string single;
     model = new(ALLOC_COUNT, ONU_COUNT);
     generator = new(ALLOC_COUNT, ONU_COUNT);
     repeat (3) @(negedge clk);
@@ -1293,6 +1340,15 @@ module tb_bwa_env #(
     // map 0 comes right after initialization
     model.build(0);
     drain(cycles);
+
+    // one group of tests alone
+    if ($value$plusargs("BWA_TEST=%s", single)) begin
+      case (single)
+        "spacing": spacing_tables();
+        default: check(0, {"unknown test ", single});
+      endcase
+      finish_run();
+    end
 
     if (FULL) begin
       unmapped_accesses();
@@ -1332,16 +1388,7 @@ module tb_bwa_env #(
       class_tables(1, 4);
     end
 
-    $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
-             rec_seen);
-    $display("%0d quiet sub-windows and %0d ranging bursts among the descriptors", quiet_seen,
-             ranging_seen);
-    foreach (seen_class_words[c]) shown_class_words[c] += seen_class_words[c];
-    $display("words granted by class, each equal to the model's: fixed %0d, assured %0d, non-assured %0d, best effort %0d",
-             shown_class_words[0], shown_class_words[1], shown_class_words[2], shown_class_words[3]);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "allocator test failed");
-    $finish;
+    finish_run();
   end
 
 endmodule

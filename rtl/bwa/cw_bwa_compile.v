@@ -2,8 +2,8 @@
 // list of bursts and their allocations in line-time order. Once the gather
 // has linked each ONU's fixed allocations, it gives every ONU a reserved region
 // (overhead plus its largest burst) packed from unit 0 in ONU order, with
-// its k-th burst one k-th of the frame later. The bursts come out of an
-// eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
+// burst j at floor(j x 78,125 / K) units after its first. The bursts come out
+// of an eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
 // burst's region must start after the previous one ends, or the table is
 // refused. The free time between regions is written out as the gap list.
 module cw_bwa_compile #(
@@ -113,22 +113,28 @@ module cw_bwa_compile #(
 
   localparam [511:0] INCL = incl_table(0);
 
-  // burst spacing: floor(78,125 / K)
-  function [16:0] spacing;
-    input [2:0] bursts_m1;
+  // Start of burst j + 1 after the ONU's first, floor((j + 1) x 78,125 / K),
+  // at {K - 1, j}. Each start is rounded down from the exact share, so two
+  // ONUs whose burst counts divide one another keep their regions' order
+  // in every burst, which a fixed step of floor(78,125 / K) did not.
+  function [1087:0] offset_table;
+    input integer unused;
+    integer bursts, burst;
     begin
-      case (bursts_m1)
-        3'd0: spacing = 17'd78125;
-        3'd1: spacing = 17'd39062;
-        3'd2: spacing = 17'd26041;
-        3'd3: spacing = 17'd19531;
-        3'd4: spacing = 17'd15625;
-        3'd5: spacing = 17'd13020;
-        3'd6: spacing = 17'd11160;
-        default: spacing = 17'd9765;
-      endcase
+      offset_table = 1088'd0;
+      for (bursts = 1; bursts <= 8; bursts = bursts + 1) begin
+        for (burst = 0; burst < 8; burst = burst + 1) begin
+          // every offset is below 2^17, so the narrowing loses nothing
+          /* verilator lint_off WIDTHTRUNC */
+          offset_table[((bursts-1)*8+burst)*17+:17] = ((burst + 1) * 78125) / bursts;
+          /* verilator lint_on WIDTHTRUNC */
+        end
+      end
+      if (unused != 0) offset_table = 1088'd0;
     end
   endfunction
+
+  localparam [1087:0] NEXT_OFFSET = offset_table(0);
 
   reg     [          3:0] cmp_state;
 
@@ -525,7 +531,7 @@ module cw_bwa_compile #(
 
           CMP_PLACE: begin
             if (len_done) begin
-              if (place_end > {1'b0, spacing(place_km1)}) begin
+              if (place_end > {1'b0, NEXT_OFFSET[{place_km1, 3'd0}*17+:17]}) begin
                 cmp_placement_error <= 1'b1;
                 cmp_state <= CMP_DONE;
               end else begin
@@ -614,7 +620,7 @@ module cw_bwa_compile #(
             end else begin
               head_onu[pick_index] <= group_head[pick_index];
               head_burst[pick_index] <= sel_burst + 1'b1;
-              head_offset[pick_index] <= head_offset[pick_index] + spacing(pick_index);
+              head_offset[pick_index] <= NEXT_OFFSET[{pick_index, sel_burst}*17+:17];
               adv_state <= ADV_LOAD;
             end
             cmp_state <= CMP_LIST;
@@ -686,7 +692,8 @@ module cw_bwa_compile #(
 
   // group links, written without reset
   always @(posedge clk) begin
-    if ((cmp_state == CMP_PLACE) && len_done && (place_end <= {1'b0, spacing(place_km1)})) begin
+    if ((cmp_state == CMP_PLACE) && len_done &&
+        (place_end <= {1'b0, NEXT_OFFSET[{place_km1, 3'd0}*17+:17]})) begin
       if (group_has[place_km1]) begin
         group_next[group_tail[place_km1]] <= place_onu[ONU_AW-1:0];
       end else begin
