@@ -251,10 +251,13 @@ by tracing a failing top-level test.
      - serious
      - Every structure counts against the cap, in the order fixed
        structures, ranging structure, quiet sub-windows in line-time order,
-       dynamic structures. Sub-windows past the cap are left out and
-       nothing else is placed in their time.
-     - ``make test-bwa`` (fixed structures two short of the cap and at
-       the cap, with a whole-frame quiet window and a ranging request)
+       dynamic structures. The commit check refuses a table whose fixed
+       structures leave no room for a ranging structure, a sub-window in
+       every gap and one dynamic structure (STATUS bit 4).
+     - ``make test-bwa`` (fixed structures at the most that rule allows and
+       two fewer, with a whole-frame quiet window and a ranging request);
+       ``make test-bwa-room`` (a table at the cap and one a structure over
+       the rule refused)
    * - R17
      - One fixed ONU splits the frame into two 38,918-unit gaps. A
        best-effort allocation with a maximum rate of 10,000 words at
@@ -275,7 +278,7 @@ by tracing a failing top-level test.
      - After eight maps in a row without room, the request is acknowledged
        with no ranging burst in the map and allocator STATUS bit 6 is set.
        Ranging handles it as a grant that timed out.
-     - ``make test-bwa`` (ranging request at the structure cap, answered
+     - ``make test-bwa`` (ranging request with no gap long enough, answered
        after eight maps, STATUS bit 6 read back)
    * - R19
      - The ranging burst takes its rate and overhead from the ONU profile.

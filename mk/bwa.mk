@@ -1,10 +1,10 @@
 # Bandwidth allocator
 BWA_BUILD := $(BUILD)/bwa
 
-UNIT_TESTS += test-bwa test-bwa-spacing
+UNIT_TESTS += test-bwa test-bwa-spacing test-bwa-room
 LINT_TOPS += cw_bwa:rtl/bwa/bwa.f cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=16,ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256,ALLOC_COUNT=2048 cw_bwa:rtl/bwa/bwa.f:ALLOC_COUNT=128 cw_bwa:rtl/bwa/bwa.f:ONU_COUNT=256
 
-.PHONY: test-bwa test-bwa-spacing bwa-verilator
+.PHONY: test-bwa test-bwa-spacing test-bwa-room bwa-verilator
 
 # random tables of all four classes against the model at 1,024 IDs, again
 # from a random start state and at 128 IDs on 16 ONUs, then map build time
@@ -21,6 +21,13 @@ test-bwa:
 test-bwa-spacing:
 	@mkdir -p $(BWA_BUILD)
 	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 +BWA_TEST=spacing > sim_spacing.log 2>&1; status=$$?; grep "compared" sim_spacing.log; tail -1 sim_spacing.log; exit $$status
+
+# structure room kept by the commit check, and a software quiet window
+# that gets no sub-window
+test-bwa-room:
+	@mkdir -p $(BWA_BUILD)
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 +BWA_TEST=room > sim_room.log 2>&1; status=$$?; grep "compared\|sub-windows" sim_room.log; tail -1 sim_room.log; exit $$status
+	cd $(BWA_BUILD) && $(SIM) $(SIM_FLAGS) -F $(CW_ROOT)/dv/bwa/tb_bwa.f --top tb_bwa --seed 1 +BWA_TEST=quiet > sim_quiet.log 2>&1; status=$$?; grep "compared\|sub-windows" sim_quiet.log; tail -1 sim_quiet.log; exit $$status
 
 # the small testbench under Verilator, for line and branch coverage later
 bwa-verilator:

@@ -8,11 +8,12 @@ Offset  Name           Type Description
                             bit 0 as 1 while a commit is pending
 0x004   STATUS         RO   Bit 0 active bank; bit 1 commit pending; bit 2 the
                             last commit was refused; bit 3 refused because its
-                            fixed bursts cannot be placed (rule in *Commit
-                            check*); bit 4 refused because
-                            it has more than 2 x ALLOC_COUNT structures; bit 5
-                            the last map was a fallback map; bit 6 a ranging
-                            request was answered without a burst
+                            fixed bursts cannot be placed (placement rule in
+                            *Commit check*); bit 4 refused because its fixed
+                            structures leave a map too little room (size rule
+                            in *Commit check*); bit 5 the last map was a
+                            fallback map; bit 6 a ranging request was answered
+                            without a burst
 0x008   MAP_CYCLES     RO   Cycles from the frame sync to the last output entry
                             of the most recent map
 0x00C   MISSES         RO   Maps published as fallback maps, wrapping at 2^32
@@ -28,7 +29,9 @@ Offset  Name           Type Description
 0x028   QUIET          RW   Write with bit 31 set to ask for a quiet window of
                             bits 17:0 units. Reads bit 31 as 1 while the
                             request waits, bit 30 while a window is in
-                            progress, and bits 17:0 as the length last written
+                            progress, bit 29 when the last software window
+                            that ended got no sub-window, and bits 17:0 as the
+                            length last written
 0x02C   QUIET_START    RW   Bits 16:0: first unit of a quiet window in its
                             first map (below 78,125); bit 24: rate of the
                             quiet windows asked for by software, 0 for
@@ -100,6 +103,15 @@ while a request waits changes nothing. DEMAND reads are answered from a read
 slot that the demand and grant passes leave free every other cycle, so they
 do not wait for a map.
 
+A software window is done when QUIET reads bits 31 and 30 as 0. Bit 29 then
+tells whether it was placed. It is set when the last map of a software window
+ends and the window has had no sub-window (it lay wholly under fixed regions,
+or its maps fell back), and cleared when a later software window gets its
+first sub-window. It resets to 0. Software asks again with another
+QUIET_START or length if it still needs the window. A ranging window that
+gets no sub-window is not marked, because ranging holds its request until it
+is acknowledged.
+
 Commit check
 ^^^^^^^^^^^^
 
@@ -111,7 +123,10 @@ fixed allocations. The regions are packed from unit 0 in ascending ONU order.
 The ONU's burst count *K* is the largest burst count among its fixed
 allocations, and burst *j* (0 to *K* - 1) starts floor(*j* x 78,125 / *K*)
 units after the start of its region. An allocation with *k* bursts is carried
-in burst *j* when (*j* x *k*) mod *K* is below *k*.
+in burst *j* when (*j* x *k*) mod *K* is below *k*. The gaps of the table are
+the free intervals between the regions of all bursts in line-time order:
+from unit 0 to the first region, between regions, and from the last region
+to unit 78,125, leaving out empty ones.
 
 STATUS bit 3 refuses a table when an ONU's first region ends past
 floor(78,125 / *K*), or when two regions overlap once every burst is sorted
@@ -125,3 +140,32 @@ two bursts and ONU 74 with one of six, each of 10 words at 10 Gb/s with
 overhead 60, have regions of 300 units at [0, 300) and [300, 600). Burst 3 of
 ONU 74 starts its region at 300 + 39,062 = 39,362, where the region of burst
 1 of ONU 35 ends, and the table passes with BURSTS 8.
+
+STATUS bit 4 refuses a table when *S* + *G* + 2 exceeds 2 x ALLOC_COUNT,
+where *S* is its fixed structures (the sum of *k* over the fixed allocations
+that take part) and *G* its gaps. Every map then has room for a ranging
+structure, a quiet sub-window in every gap and at least one dynamic
+structure. Tables with *S* above 2 x ALLOC_COUNT are refused before
+placement, with bit 3 clear. For example, at 1,024 IDs 16 ONUs of 32 fixed
+flows with four bursts each give *S* = 2,048 and are refused. With two of
+those flows left out, *S* is 2,040, the regions form four gaps, and the table
+passes.
+
+Structure cap
+^^^^^^^^^^^^^
+
+A map holds at most 2 x ALLOC_COUNT allocation structures. They count in
+this order: the fixed structures of the active schedule, the ranging
+structure when a ranging burst is asked for, the quiet sub-windows in
+line-time order, and then the dynamic allocation structures in the order of
+the grant pass. The size rule above leaves room for all but the last, so
+only dynamic structures meet the cap. A dynamic allocation that finds the
+map at the cap gets no structure, and its grant or poll waits for a later
+map. The first allocation deferred this way is where the grant pass of the
+next map starts, and an allocation that asks in every map is deferred in at
+most ceil(*N* / *R*) maps in a row, where *N* is the number of non-fixed
+allocations of active ONUs and *R* the smallest room for dynamic structures
+among those maps. An allocation of that first ONU with a lower ID than the
+resumed one can wait one map more. The bound holds while the table and ONU
+activity stay as they are and no burst is deferred whole for want of time in
+the frame.

@@ -71,7 +71,7 @@ is 0 and non-fixed otherwise.
 Fixed placement
 ---------------
 
-The placement and its refusal rule are given in *Commit check* of the
+The placement and the two refusal rules are given in *Commit check* of the
 allocator's registers in the interface specification. In short, every ONU
 with fixed allocations gets a reserved region (its overhead plus its largest
 possible burst), the regions are packed from unit 0 in ONU order, and burst
@@ -90,8 +90,10 @@ offset down from the exact share keeps both ONUs' bursts in the same order
 as their first ones.
 
 The placement rule can refuse a table that some other arrangement would
-fit. A table is refused for size when its fixed structures (the sum of *k*)
-exceed 2 x ALLOC_COUNT. Software must include in the overhead everything the
+fit. The size rule keeps room in every map for a ranging structure, a quiet
+sub-window in every gap and one dynamic structure, so it refuses some tables
+whose maps would only meet the cap with a quiet window or ranging burst in
+them. Software must include in the overhead everything the
 line needs between bursts: guard, preamble and delimiter. The overhead must
 also be at least the aligner's ALLOWANCE plus the delimiter (20 units at
 10 Gb/s and 18 at 25 Gb/s with the aligner's reset values), so that each
@@ -319,13 +321,12 @@ or it is polled, and only while the map stays within 2 x ALLOC_COUNT
 structures. Past that cap, its grant is deferred and its share goes back to
 *B*.
 
-Every structure of a map counts against the cap, in this order: the fixed
-structures (never dropped), the ranging structure when a ranging burst is
-asked for, the quiet sub-windows in line-time order, and then the dynamic
-allocation structures. Sub-windows past the cap are left out of the map
-(nothing else is placed in their time either), and a ranging request that
-finds the map at the cap waits as if it found no room. The room kept for a
-ranging burst that is not placed returns to the dynamic structures.
+Every structure of a map counts against the cap in the order that
+*Structure cap* in the interface specification gives: fixed, ranging, quiet
+sub-windows, dynamic. The room kept for a ranging burst that is not placed
+returns to the dynamic structures. The grant pass still stops sub-windows and
+the ranging burst at the cap, but the commit check's size rule leaves room
+for them in every map, so no accepted table reaches those limits.
 
 The rotating start alone does not keep an allocation from waiting for ever at
 the cap. When the ONUs ahead of it in the pass ask for more structures than
@@ -462,10 +463,13 @@ window. The window is acknowledged when the grant pass ends in the first map
 that holds one of its sub-windows: ``bwa_quiet_ack`` pulses with
 ``bwa_quiet_frame`` that map's frame number and ``bwa_quiet_start`` that
 sub-window's first unit, which is where the ONUs take the window to start.
-A window that ends without a sub-window in a normal map (for example one
-that lies wholly under fixed bursts, or whose maps fall back) is not
-acknowledged, so a request that ranging still holds is taken again as a new
-window at the next map start.
+A window that ends without a sub-window (for example one that lies wholly
+under fixed bursts, or whose maps fall back) is not acknowledged, so a
+request that ranging still holds is taken again as a new window at the next
+map start. For a software window the sequencer sets QUIET bit 29 when the
+publication of the window's last map ends, because software's request was
+retired when the window was taken and would otherwise read as done. The bit
+is cleared when a later software window is acknowledged.
 
 A window of *U* units covers [QUIET_START, min(78,125, QUIET_START + *U*))
 in the map that takes it and, while units remain, [0, min(78,125,
@@ -598,11 +602,13 @@ The full tests are:
 * crowded maps, in which every ONU may ask for up to 30,000 words while a
   100,000-unit window and a ranging burst take their share, so that assured
   grants and shares are cut to the longest interval left;
-* fixed structures two short of the cap and at the cap, with dynamic grants
-  asked for (the model follows the resume point of the cap), then a quiet
-  window over whole frames and a ranging request:
-  sub-windows past the cap are left out, and at the cap the ranging request
-  is answered without a burst after eight maps;
+* fixed structures at the most that the size rule allows with eight gaps
+  (2 x ALLOC_COUNT - 10) and two fewer, with dynamic grants asked for (the
+  model follows the resume point of the cap), then a quiet window over whole
+  frames and a ranging request, which both get their structures;
+* eight fixed bursts of one ONU that leave no gap long enough for a 10 Gb/s
+  ranging burst, so that a ranging request is answered without a burst
+  after eight maps and STATUS bit 6 is set;
 * a refused table, a table with too many structures, a commit in the sync
   cycle, forced deadlines in the message pass and in the grant pass, and a
   reset while a map is published, followed by fixed tables and by a table of
@@ -649,22 +655,38 @@ every cycle, sweeping all allocation IDs.
 ================================== ========================================
 Run                                Result
 ================================== ========================================
-``tb_bwa``, seed 1                 658,171 passed, 0 failed
-``tb_bwa``, random start, seed 2   658,833 passed, 0 failed
-``tb_bwa_small``, seed 1           61,724 passed, 0 failed
+``tb_bwa``, seed 1                 630,322 passed, 0 failed
+``tb_bwa``, random start, seed 2   640,948 passed, 0 failed
+``tb_bwa_small``, seed 1           59,349 passed, 0 failed
 ``tb_bwa_2048``, seed 1            67,318 passed, 0 failed
 ``tb_bwa_256``, seed 1             64,504 passed, 0 failed
+``test-bwa-spacing``               642 passed, 0 failed
+``test-bwa-room``, room group      21,903 passed, 0 failed
+``test-bwa-room``, quiet group     112 passed, 0 failed
 ================================== ========================================
 
-``make test-bwa-spacing`` runs one group of ``tb_bwa`` (128 ONUs, 1,024
-IDs, seed 1) against the same model and monitor. It commits four fixed tables
-of two ONUs at 10 Gb/s with overhead 60 whose burst counts divide one
-another: ONU 35 with 2 and with 3 bursts beside ONU 74 with 6, of 10 words
-each, ONU 20 with 4 beside ONU 60 with 8, of 782 words, and ONU 20 with 3
-beside ONU 60 with 6, of 1,057 words. Each must pass the check with BURSTS
-equal to the sum of the counts (8 for the first) and give the model's maps.
-On the RTL before the offsets were rounded per burst, the run failed with
-the tables refused (STATUS 0x0C).
+Two shorter targets run single groups of ``tb_bwa`` (128 ONUs, 1,024 IDs,
+seed 1) against the same model and monitor:
+
+* ``make test-bwa-spacing`` commits four fixed tables of two ONUs at
+  10 Gb/s with overhead 60 whose burst counts divide one another: ONU 35
+  with 2 and with 3 bursts beside ONU 74 with 6, of 10 words each, ONU 20
+  with 4 beside ONU 60 with 8, of 782 words, and ONU 20 with 3 beside ONU 60
+  with 6, of 1,057 words. Each must pass the check with BURSTS equal to the
+  sum of the counts (8 for the first) and give the model's maps. On the RTL
+  before the offsets were rounded per burst, the run failed with the tables
+  refused (STATUS 0x0C);
+* ``make test-bwa-room`` commits 16 ONUs of 32 fixed flows with four bursts
+  of 0 or 1 word and 512 dynamic allocations on the other 112 ONUs, with
+  POLL_PERIOD 1, QUANTUM 100 and a software window of 500 to 3,000 units
+  asked for. That table (2,048 fixed structures) and one of 2,043 must be
+  refused with STATUS bit 4, and one of 2,042 (four gaps) accepted, after
+  which three maps must each place polls (DYNAMIC above 0) and the window
+  must get its sub-window. A second run (``+BWA_TEST=quiet``) places a
+  window wholly under a fixed region and another whose only map falls back,
+  and QUIET bit 29 must follow the model, with a placed window between them
+  clearing it. Before the size rule the 2,048-structure table was accepted,
+  and before bit 29 it read 0 after both missed windows.
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
 branch coverage later. It gave 66,574 passed, 0 failed on the testbench
@@ -681,9 +703,9 @@ not move with the other tests.
 Run              ONUs   IDs    Table         Check   Of it, Without Per ID
                                                      check
 ================ ====== ====== ============= ======= ====== ======= ======
-``tb_bwa_small`` 16     128    all classes   1,871   656    1,216   14.6
+``tb_bwa_small`` 16     128    all classes   1,871   656    1,214   14.6
 ``tb_bwa_small`` 16     128    eight bursts  2,158   1,713  444     16.9
-``tb_bwa``       128    1,024  all classes   13,862  5,136  9,212   13.5
+``tb_bwa``       128    1,024  all classes   13,891  5,136  9,243   13.6
 ``tb_bwa``       128    1,024  full fixed    7,023   5,266  1,756   6.9
 ``tb_bwa``       128    1,024  eight bursts  14,382  11,985 2,396   14.0
 ``tb_bwa_2048``  128    2,048  all classes   17,204  6,929  12,151  8.4

@@ -272,6 +272,12 @@ package bwa_tb_pkg;
     int rec_class[$];
     int quiet_acks[$];
     bit quiet_ack_pending;
+    // the window in progress came from software, and the last software
+    // window that ended got no sub-window (QUIET bit 29)
+    bit quiet_software;
+    bit quiet_missed;
+    // the last map had a window (QUIET bit 30 until the next map starts)
+    bit window_in_map;
     int range_misses;
     // first allocation deferred at the structure cap in the last normal map
     bit resume_valid;
@@ -349,6 +355,9 @@ package bwa_tb_pkg;
       rec_class.delete();
       quiet_acks.delete();
       quiet_ack_pending = 0;
+      quiet_software = 0;
+      quiet_missed = 0;
+      window_in_map = 0;
       range_misses = 0;
       resume_valid = 0;
       resume_onu = 0;
@@ -463,6 +472,12 @@ package bwa_tb_pkg;
         last_end = result[i].region + result[i].length;
       end
       if (last_end < UNITS_PER_FRAME) free.push_back('{first: last_end, last: UNITS_PER_FRAME});
+      // room in every map for a ranging structure, a sub-window per gap and
+      // one dynamic structure
+      if (structure_count + free.size() + 2 > 2 * alloc_count) begin
+        count_error = 1;
+        return 0;
+      end
       return 1;
     endfunction
 
@@ -953,6 +968,7 @@ package bwa_tb_pkg;
         quiet_left = units - (window_last - window_first);
         quiet_running = quiet_left > 0;
         quiet_ack_pending = 1;
+        quiet_software = !rng_quiet_req;
         window_rate = rng_quiet_req ? rng_quiet_rate : quiet_rate;
         if (!rng_quiet_req) quiet_sw_request = 0;
       end
@@ -978,9 +994,15 @@ package bwa_tb_pkg;
           if (dyn[i].kind == 1) begin
             quiet_acks.push_back((frame << 17) | dyn[i].start);
             quiet_ack_pending = 0;
+            if (quiet_software) quiet_missed = 0;
             break;
           end
         end
+      end
+      window_in_map = window;
+      if (window && !quiet_running && quiet_ack_pending) begin
+        quiet_ack_pending = 0;
+        if (quiet_software) quiet_missed = 1;
       end
       publish(fallback, flags, dyn);
       if (!fallback) msg_count = next;

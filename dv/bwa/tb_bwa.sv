@@ -1031,10 +1031,13 @@ module tb_bwa_env #(
     foreach (model.onu_active[o]) model.onu_active[o] = 1;
   endtask
 
-  // Fixed structures short of the cap by room: of the dynamic grants asked
-  // for, only room get a structure and the rest wait.
-  task automatic structure_cap(int room);
+  // Fixed structures up to spare above the least room that the commit check
+  // leaves (a ranging structure, a sub-window in each of the eight gaps and
+  // one dynamic structure): of the dynamic grants asked for, only the room
+  // get a structure and the rest wait.
+  task automatic structure_cap(int spare);
     bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int room = 10 + spare;
     int target = 2 * ALLOC_COUNT - room;
     int fixed = (target + 7) / 8;
     int alloc[$], words[$];
@@ -1056,8 +1059,10 @@ module tb_bwa_env #(
     settings(0, 0, 0);
     sync();
     drain(cycles);
-    check(!model.refused && model.structures[model.active] == target, $sformatf(
-          "cap table: refused %0d, %0d fixed structures", model.refused, model.structures[model.active]));
+    check(!model.refused && model.structures[model.active] == target &&
+          model.gaps[model.active].size() == 8, $sformatf(
+          "cap table: refused %0d, %0d fixed structures, %0d gaps", model.refused,
+          model.structures[model.active], model.gaps[model.active].size()));
     send_reports(alloc, words);
     for (int f = 0; f < 4; f++) begin
       sync();
@@ -1069,8 +1074,7 @@ module tb_bwa_env #(
     check_demand(2);
 
     // A quiet window over the whole frame and a ranging request take the
-    // room first; past it, sub-windows are left out and the ranging request
-    // waits until it is answered without a burst after eight maps.
+    // room first, and the check has left enough of it for both.
     cfg_write_ok(REG_QUIET_START, 32'd0);
     model.quiet_start = 0;
     model.quiet_rate = 0;
@@ -1092,9 +1096,47 @@ module tb_bwa_env #(
     model.rng_range_req = 0;
     check(range_acks == model.range_acks, $sformatf("%0d ranging acknowledgments, expected %0d",
                                                     range_acks, model.range_acks));
-    if (room == 0) check(model.range_none, "ranging request at the cap not answered without a burst");
+    check(!model.range_none && range_acks != 0, "ranging request near the cap not placed");
     check_status();
     frames(2);
+  endtask
+
+  // Eight fixed bursts that leave no gap long enough for a 10 Gb/s ranging
+  // burst and its overhead: the request is answered without a burst after
+  // eight maps and STATUS bit 6 is set.
+  task automatic ranging_without_room();
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int cycles, units, bytes;
+    int size = 0;
+    int acks_before = range_acks;
+    for (int words = 3000; words < 6000; words++) begin
+      burst_size(1 + MSG_WORDS + 1 + words, 1, units, bytes);
+      if (1000 + units <= 9765 - 200) size = words;
+    end
+    t.onus[2] = '{en: 1, rate: 1, period: 0, overhead: 1000};
+    t.allocs[5] = '{en: 1, cls: 0, k: 8, onu: 2, size: size, rates: 0, weight: 0};
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check(!model.refused, "table of eight large bursts refused");
+    foreach (model.gaps[model.active][g])
+      check(model.gaps[model.active][g].last - model.gaps[model.active][g].first <
+            model.range_overhead + 172, "a gap holds a ranging burst");
+    range_req <= 1'b1;
+    range_onu <= 8'd9;
+    range_rate <= 1'b0;
+    model.rng_range_req = 1;
+    model.rng_range_onu = 9;
+    model.rng_range_rate = 0;
+    frames(8);
+    range_req <= 1'b0;
+    model.rng_range_req = 0;
+    check(range_acks == acks_before + 1 && model.range_none, $sformatf(
+          "%0d ranging acknowledgments without room, none %0d", range_acks - acks_before,
+          model.range_none));
+    check_status();
+    frames(1);
   endtask
 
   // Crowded maps: every ONU asks for more than the frame holds while a quiet
@@ -1316,6 +1358,136 @@ module tb_bwa_env #(
     spacing_table(20, 3, 60, 6, 1057);
   endtask
 
+  // QUIET against the model: bit 31 waiting, bit 29 the last software
+  // window got no sub-window
+  task automatic check_quiet();
+    bit [31:0] quiet;
+    bit busy = model.quiet_running || model.window_in_map;
+    cfg_read(REG_QUIET, quiet);
+    check(quiet[31] == model.quiet_sw_request && quiet[30] == busy &&
+          quiet[29] == model.quiet_missed, $sformatf(
+          "QUIET reads %h, expected waiting %0d, in progress %0d, missed %0d", quiet,
+          model.quiet_sw_request, busy, model.quiet_missed));
+  endtask
+
+  task automatic quiet_request(int start, int units);
+    cfg_write_ok(REG_QUIET_START, 32'(start));
+    model.quiet_start = start;
+    model.quiet_rate = 0;
+    cfg_write_ok(REG_QUIET, {1'b1, 13'd0, 18'(units)});
+    model.quiet_sw_request = 1;
+    model.quiet_sw_units = units;
+  endtask
+
+  // 16 ONUs of 32 fixed flows of four bursts, less the flows dropped, and
+  // 512 dynamic allocations on the other 112 ONUs
+  function automatic bwa_table room_table(int dropped, int extra_bursts);
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    for (int o = 0; o < ONU_COUNT; o++) t.onus[o] = '{en: 1, rate: 0, period: 0, overhead: 30};
+    for (int a = 0; a < 512; a++)
+      t.allocs[a] = '{en: (a % 32 != 0 || a / 32 >= dropped), cls: 0, k: 4, onu: a / 32,
+                      size: a % 2, rates: 0, weight: 0};
+    for (int a = 512; a < 1024; a++) begin
+      int cls = 1 + a % 3;
+      t.allocs[a] = '{en: 1, cls: cls, k: 1, onu: 16 + (a - 512) % 112, size: 0,
+                      rates: {16'd400, 16'(cls == 3 ? 0 : 40)}, weight: 1 + a % 4};
+    end
+    if (extra_bursts != 0) begin
+      t.allocs[0] = '{en: 1, cls: 0, k: extra_bursts, onu: 0, size: 0, rates: 0, weight: 0};
+    end
+    return t;
+  endfunction
+
+  task automatic room_commit(bwa_table t, bit accepted, int structures);
+    bit [31:0] status;
+    int cycles;
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check_status();
+    cfg_read(REG_STATUS, status);
+    if (accepted)
+      check(status[2] == 1'b0 && model.structures[model.active] == structures, $sformatf(
+            "table of %0d fixed structures refused: STATUS %h", structures, status));
+    else
+      check(status[2] == 1'b1 && status[4] == 1'b1 && model.refused_count, $sformatf(
+            "table of %0d fixed structures not refused for size: STATUS %h", structures, status));
+  endtask
+
+  // The commit check keeps room in every map for a ranging structure, a
+  // sub-window in each gap and one dynamic structure. With four gaps at
+  // 1,024 IDs that allows 2,042 fixed structures.
+  task automatic structure_room();
+    int cycles;
+    bit [31:0] dynamic;
+    int start = $urandom_range(16000, 8000);
+    int units = $urandom_range(3000, 500);
+    int sub_windows;
+    settings(100, 0, 1);
+    quiet_request(start, units);
+    room_commit(room_table(0, 0), 0, 2048);
+    check(model.quiet_acks.size() == 0, "quiet window not acknowledged under the refused table");
+    check_quiet();
+    room_commit(room_table(2, 3), 0, 2043);
+    room_commit(room_table(2, 2), 1, 2042);
+    sub_windows = quiet_seen;
+    quiet_request(start, units);
+    for (int f = 0; f < 3; f++) begin
+      sync();
+      drain(cycles);
+      cfg_read(REG_DYNAMIC, dynamic);
+      check(dynamic[15:0] != 0 && dynamic[15:0] == 16'(model.placed_count), $sformatf(
+            "DYNAMIC reads %h next to 2,042 fixed structures, model %0d placed", dynamic,
+            model.placed_count));
+    end
+    check(model.quiet_acks.size() == 0 && quiet_seen > sub_windows,
+          "quiet window not placed next to 2,042 structures");
+    check_quiet();
+    check_status();
+  endtask
+
+  // A software window that gets no sub-window, because it lies under a
+  // fixed region or its only map falls back, reads QUIET bit 29 until a
+  // later software window is placed.
+  task automatic quiet_missed();
+    bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
+    int cycles;
+    int alarms_before = alarms;
+    t.onus[0] = '{en: 1, rate: 0, period: 0, overhead: 60};
+    t.allocs[3] = '{en: 1, cls: 0, k: 1, onu: 0, size: 10, rates: 0, weight: 0};
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check(!model.refused && model.gaps[model.active][0].first == 300,
+          "model did not place ONU 0's region at [0, 300)");
+
+    quiet_request(5, 10);
+    sync();
+    drain(cycles);
+    check_quiet();
+    frames(1);
+    check(model.quiet_missed, "model placed a window under a fixed region");
+    check_quiet();
+
+    quiet_request(1000, 600);
+    frames(1);
+    check(!model.quiet_missed, "model missed a window in a gap");
+    check_quiet();
+
+    quiet_request(20000, 500);
+    sync(1);
+    repeat (ONU_COUNT / 2) @(negedge clk);
+    sync(0);
+    drain(cycles);
+    frames(1);
+    check(alarms == alarms_before + 1 && model.quiet_missed, $sformatf(
+          "%0d deadline alarms, window missed %0d", alarms - alarms_before, model.quiet_missed));
+    check_quiet();
+    check_status();
+  endtask
+
   task automatic finish_run();
     $display("compared %0d map structures, %0d descriptors, %0d records", map_seen, desc_seen,
              rec_seen);
@@ -1345,6 +1517,8 @@ module tb_bwa_env #(
     if ($value$plusargs("BWA_TEST=%s", single)) begin
       case (single)
         "spacing": spacing_tables();
+        "room": structure_room();
+        "quiet": quiet_missed();
         default: check(0, {"unknown test ", single});
       endcase
       finish_run();
@@ -1360,6 +1534,7 @@ module tb_bwa_env #(
       inactive_onus();
       structure_cap(2);
       structure_cap(0);
+      ranging_without_room();
       fixed_bursts_kept();
       quiet_windows(60000, 156250, 0);
       quiet_windows(1000, 40000, 1);

@@ -352,3 +352,30 @@ bind cw_bwa_compile cw_bwa_compile_checker u_compile_checker (
     .cmp_state(cmp_state),
     .adv_state(adv_state)
 );
+
+// The commit check leaves every map room for its ranging structure, all of
+// its quiet sub-windows and one dynamic structure, so the cap never cuts them
+module cw_bwa_room_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 4:0] cls_state,
+    input logic [31:0] quiet_count_wide,
+    input logic [31:0] room_wide
+);
+
+  localparam logic [4:0] ST_ROOM = 5'd13;
+
+  room_for_quiet_and_ranging :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_state == ST_ROOM |-> quiet_count_wide < room_wide)
+  else $error("%0d sub-windows against a room of %0d after ranging", quiet_count_wide, room_wide);
+
+endmodule
+
+bind cw_bwa_class cw_bwa_room_checker u_room_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cls_state       (cls_state),
+    .quiet_count_wide(quiet_count_wide),
+    .room_wide       (room_wide)
+);

@@ -129,6 +129,7 @@ module cw_bwa #(
   wire [31:0] reg_dynamic;
   wire seq_quiet_busy;
   wire seq_quiet_taken;
+  wire seq_quiet_missed;
   wire [SCHED_AW-1:0] sched_length;
   wire [15:0] sched_bursts;
   wire [ALLOC_AW+3:0] sched_structures;
@@ -402,6 +403,7 @@ module cw_bwa #(
       .reg_dynamic         (reg_dynamic),
       .seq_quiet_busy      (seq_quiet_busy),
       .seq_quiet_taken     (seq_quiet_taken),
+      .seq_quiet_missed    (seq_quiet_missed),
       .init_done           (init_done),
       .init_addr           (init_addr),
       .bank                (bank),
@@ -488,6 +490,7 @@ module cw_bwa #(
       .reg_dynamic(reg_dynamic),
       .reg_quiet_busy(seq_quiet_busy),
       .reg_quiet_taken(seq_quiet_taken),
+      .reg_quiet_missed(seq_quiet_missed),
       .reg_quantum(reg_quantum),
       .reg_age_limit(reg_age_limit),
       .reg_poll_period(reg_poll_period),

@@ -86,6 +86,7 @@ module cw_bwa_compile #(
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
   localparam [ALLOC_AW+3:0] STRUCTURE_LIMIT = 2 * ALLOC_COUNT;
   /* verilator lint_on WIDTHTRUNC */
+  localparam [31:0] STRUCTURE_WIDE = 2 * ALLOC_COUNT;
   localparam [16:0] UNIT_LIMIT = 17'h1ffff;
   localparam [17:0] FRAME_UNITS = 18'd78125;
 
@@ -225,10 +226,15 @@ module cw_bwa_compile #(
   wire                    len_unused_rate;
   wire                    len_unused_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [         31:0] structures_needed;
   integer                 index;
 
-  assign cmp_busy  = (cmp_state != CMP_IDLE);
-  assign walk_sum  = {1'b0, place_words} + {2'b00, cmp_alloc_size} + 19'd1;
+  // fixed structures, every gap's sub-window, ranging and one dynamic
+  assign structures_needed = {{(32 - ALLOC_AW - 4) {1'b0}}, cmp_structures} +
+      {{(32 - GAP_AW) {1'b0}}, gap_ptr} + {31'd0, (merge_end < FRAME_UNITS)} + 32'd2;
+
+  assign cmp_busy = (cmp_state != CMP_IDLE);
+  assign walk_sum = {1'b0, place_words} + {2'b00, cmp_alloc_size} + 19'd1;
   assign burst_sum = {1'b0, burst_words} + {2'b00, cmp_alloc_size} + 19'd1;
 
   // table, list and placement reads, data in the next cycle
@@ -672,12 +678,17 @@ module cw_bwa_compile #(
             end
           end
 
-          // the last gap runs to the end of the frame
+          // The last gap runs to the end of the frame. Every map must keep
+          // room for a ranging structure, a sub-window in every gap and one
+          // dynamic structure beside the fixed ones, or the table is refused.
           default: begin
             cmp_done   <= 1'b1;
             cmp_length <= sched_ptr;
             cmp_state  <= CMP_IDLE;
             cmp_gaps   <= gap_ptr;
+            if (!cmp_placement_error && !cmp_count_error && (structures_needed > STRUCTURE_WIDE)) begin
+              cmp_count_error <= 1'b1;
+            end
             if (merge_end < FRAME_UNITS) begin
               cmp_gap_write <= 1'b1;
               cmp_gap_addr <= gap_ptr;

@@ -34,6 +34,7 @@ module cw_bwa_regs #(
     input wire [        31:0] reg_dynamic,
     input wire                reg_quiet_busy,
     input wire                reg_quiet_taken,
+    input wire                reg_quiet_missed,
 
     // settings
     output reg [15:0] reg_quantum,
@@ -131,7 +132,9 @@ module cw_bwa_regs #(
         cfg_reg_error = 1'b0;
       end
       BWA_REG_QUIET: begin
-        cfg_reg_rdata = {quiet_sw_request, reg_quiet_busy, 12'd0, reg_quiet_units};
+        cfg_reg_rdata = {
+          quiet_sw_request, reg_quiet_busy, reg_quiet_missed, 11'd0, reg_quiet_units
+        };
         cfg_reg_error = 1'b0;
       end
       BWA_REG_QUIET_START: begin

@@ -53,6 +53,7 @@ module cw_bwa_seq #(
     output reg  [31:0] reg_dynamic,
     output wire        seq_quiet_busy,
     output wire        seq_quiet_taken,
+    output reg         seq_quiet_missed,
 
     // initialization and the active bank
     output reg                  init_done,
@@ -180,6 +181,7 @@ module cw_bwa_seq #(
   reg [17:0] quiet_units;
   reg quiet_taking;
   reg quiet_ack_pending;
+  reg quiet_software;
   reg prepare_started;
   wire [18:0] quiet_end_sum;
 
@@ -293,6 +295,8 @@ module cw_bwa_seq #(
       quiet_units <= 18'd0;
       quiet_taking <= 1'b0;
       quiet_ack_pending <= 1'b0;
+      quiet_software <= 1'b0;
+      seq_quiet_missed <= 1'b0;
       bwa_quiet_ack <= 1'b0;
       bwa_quiet_frame <= 16'd0;
       bwa_quiet_start <= 17'd0;
@@ -416,6 +420,7 @@ module cw_bwa_seq #(
               quiet_running <= (quiet_left > BWA_FRAME_UNITS);
             end else if (rng_quiet_req || quiet_sw_request) begin
               quiet_ack_pending <= 1'b1;
+              quiet_software <= !rng_quiet_req;
               quiet_taking <= 1'b1;
               map_quiet_rate <= rng_quiet_req ? rng_quiet_rate : reg_quiet_rate;
               quiet_units <= (quiet_request_units > BWA_QUIET_MAX) ? BWA_QUIET_MAX : quiet_request_units;
@@ -481,16 +486,28 @@ module cw_bwa_seq #(
                 bwa_quiet_ack <= 1'b1;
                 bwa_quiet_frame <= map_frame;
                 bwa_quiet_start <= pl_quiet_first;
+                if (quiet_software) begin
+                  seq_quiet_missed <= 1'b0;
+                end
               end
               reg_dynamic <= {cls_deferred_count, cls_placed_count};
               map_state   <= MAP_PUBLISH;
             end
           end
 
+          // A software window whose last map passes without a sub-window
+          // is marked in QUIET, because software has no other way to learn
+          // that nothing was placed. Ranging's request is simply taken again.
           MAP_PUBLISH: begin
             if (pub_done) begin
               reg_map_cycles <= map_cycles;
               map_state <= MAP_IDLE;
+              if (window_valid && !quiet_running && quiet_ack_pending) begin
+                quiet_ack_pending <= 1'b0;
+                if (quiet_software) begin
+                  seq_quiet_missed <= 1'b1;
+                end
+              end
             end
           end
 
