@@ -689,9 +689,8 @@ seed 1) against the same model and monitor:
   and before bit 29 it read 0 after both missed windows.
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
-branch coverage later. It gave 66,574 passed, 0 failed on the testbench
-before the credit test above was added (the count differs from the
-simulator's because the random draws differ).
+branch coverage later. It gives 65,369 passed, 0 failed (the count differs
+from the simulator's because the random draws differ).
 
 Map build time in cycles, all from ``make test-bwa``. "Check" is the map
 that includes the commit check, "without" the slowest of the maps after it
