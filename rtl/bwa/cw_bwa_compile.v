@@ -137,6 +137,19 @@ module cw_bwa_compile #(
 
   localparam [1087:0] NEXT_OFFSET = offset_table(0);
 
+  // A select with constant bounds per entry, so that no index can read
+  // past the table and leave unknown bits for the formal tools.
+  function [16:0] next_offset;
+    input [5:0] index;
+    integer entry;
+    begin
+      next_offset = 17'd0;
+      for (entry = 0; entry < 64; entry = entry + 1) begin
+        if (index == entry[5:0]) next_offset = NEXT_OFFSET[entry*17+:17];
+      end
+    end
+  endfunction
+
   reg     [          3:0] cmp_state;
 
   // gather and ONU lists
@@ -227,6 +240,7 @@ module cw_bwa_compile #(
   wire                    len_unused_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   wire    [         31:0] structures_needed;
+  wire    [         16:0] place_limit;
   integer                 index;
 
   // fixed structures, every gap's sub-window, ranging and one dynamic
@@ -359,6 +373,9 @@ module cw_bwa_compile #(
   assign place_region = (len_units[20:17] != 4'd0) ? {1'b0, UNIT_LIMIT} :
       {1'b0, len_units[16:0]} + {6'd0, place_overhead};
   assign place_end = {1'b0, place_cursor} + place_region;
+
+  // an ONU's first region must end by its second burst
+  assign place_limit = next_offset({place_km1, 3'd0});
 
   // earliest head of the eight groups
   cw_bwa_min8 u_min (
@@ -537,7 +554,7 @@ module cw_bwa_compile #(
 
           CMP_PLACE: begin
             if (len_done) begin
-              if (place_end > {1'b0, NEXT_OFFSET[{place_km1, 3'd0}*17+:17]}) begin
+              if (place_end > {1'b0, place_limit}) begin
                 cmp_placement_error <= 1'b1;
                 cmp_state <= CMP_DONE;
               end else begin
@@ -626,7 +643,7 @@ module cw_bwa_compile #(
             end else begin
               head_onu[pick_index] <= group_head[pick_index];
               head_burst[pick_index] <= sel_burst + 1'b1;
-              head_offset[pick_index] <= NEXT_OFFSET[{pick_index, sel_burst}*17+:17];
+              head_offset[pick_index] <= next_offset({pick_index, sel_burst});
               adv_state <= ADV_LOAD;
             end
             cmp_state <= CMP_LIST;
@@ -703,8 +720,7 @@ module cw_bwa_compile #(
 
   // group links, written without reset
   always @(posedge clk) begin
-    if ((cmp_state == CMP_PLACE) && len_done &&
-        (place_end <= {1'b0, NEXT_OFFSET[{place_km1, 3'd0}*17+:17]})) begin
+    if ((cmp_state == CMP_PLACE) && len_done && (place_end <= {1'b0, place_limit})) begin
       if (group_has[place_km1]) begin
         group_next[group_tail[place_km1]] <= place_onu[ONU_AW-1:0];
       end else begin
