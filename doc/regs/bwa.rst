@@ -135,21 +135,21 @@ Because the first regions of all ONUs are packed side by side, single-burst
 flows included, they must all end before the second burst of every ONU with
 more than one burst. Where one ONU's burst count divides another's, their
 later bursts then keep the order of their first ones, and ONUs with other
-counts must not meet later in the frame. For example, ONU 35 with one allocation of
-two bursts and ONU 74 with one of six, each of 10 words at 10 Gb/s with
-overhead 60, have regions of 300 units at [0, 300) and [300, 600). Burst 3 of
-ONU 74 starts its region at 300 + 39,062 = 39,362, where the region of burst
-1 of ONU 35 ends, and the table passes with BURSTS 8.
+counts must not meet later in the frame. For example, ONU 35 with one
+allocation of two bursts and ONU 74 with one of six, each of 10 words at
+10 Gb/s with overhead 60, have regions of 300 units at [0, 300) and [300,
+600). Burst 3 of ONU 74 starts its region at 300 + 39,062 = 39,362, where the
+region of burst 1 of ONU 35 ends, and the table passes with BURSTS 8.
 
 STATUS bit 4 refuses a table when *S* + *G* + 2 exceeds 2 x ALLOC_COUNT,
 where *S* is its fixed structures (the sum of *k* over the fixed allocations
 that take part) and *G* its gaps. Every map then has room for a ranging
 structure, a quiet sub-window in every gap and at least one dynamic
 structure. Tables with *S* above 2 x ALLOC_COUNT are refused before
-placement, with bit 3 clear. For example, at 1,024 IDs 16 ONUs of 32 fixed
-flows with four bursts each give *S* = 2,048 and are refused. With two of
-those flows left out, *S* is 2,040, the regions form four gaps, and the table
-passes.
+placement, with bit 3 clear. For example, at 1,024 IDs 16 ONUs at 10 Gb/s
+with overhead 30, each with 32 fixed flows of four bursts and 0 or 1 word,
+give *S* = 2,048 and are refused. With two of those flows left out, *S* is
+2,040, the regions form four gaps, and the table passes.
 
 Structure cap
 ^^^^^^^^^^^^^

@@ -619,8 +619,9 @@ The bound checkers assert guard spacing between consecutive bursts and
 sub-windows (each region starts after the previous one ends), the bursts' fit
 in the frame, the last-codeword size, the grant rounding, that a dynamic
 grant stays within its demand and credit and never overdraws the budget, the
-output streams' handshakes, FIFO room, the alarm pulse and that the bank
-changes only when a check passes. For the report banks they assert that a
+output streams' handshakes, FIFO room, the alarm pulse, that the bank
+changes only when a check passes, and that every grant pass finds room for
+its ranging structure and all its sub-windows with a structure to spare. For the report banks they assert that a
 report is only ever lowered, that a report of the newest kept map loses
 nothing, and that no grant is kept in the cycle in which a map takes its
 slot.
@@ -742,5 +743,9 @@ The wait bound at the structure cap is checked on every map by the
 top-level grant model, which stops at the first ranging burst and leaves out
 the waits of allocations left out of a resumed ONU. It is reached in
 ``make test-top-classes-cap`` only, where the most maps in a row that an
-allocation was deferred at the cap were 4, 3 and 3 on seeds 1 to 3.
+allocation was deferred at the cap were 4, 3 and 3 on seeds 1 to 3. Its
+table has 8 fixed structures fewer than the cap in eight gaps, which the
+size rule now refuses. On a copy with one eight-burst flow fewer and the
+top-level models placing bursts by the rule, seed 1 passed with at most 1
+map in a row.
 
