@@ -2,8 +2,8 @@
 // list of bursts and their allocations in line-time order. Once the gather
 // has linked each ONU's fixed allocations, it gives every ONU a reserved region
 // (overhead plus its largest burst) packed from unit 0 in ONU order, with
-// its k-th burst one k-th of the frame later. The bursts come out of an
-// eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
+// burst j at floor(j x 78,125 / K) units after its first. The bursts come out
+// of an eight-way merge over the groups of ONUs with 1 to 8 bursts, and every
 // burst's region must start after the previous one ends, or the table is
 // refused. The free time between regions is written out as the gap list.
 module cw_bwa_compile #(
@@ -86,6 +86,7 @@ module cw_bwa_compile #(
   localparam [ONU_AW:0] ONU_END = ONU_COUNT;
   localparam [ALLOC_AW+3:0] STRUCTURE_LIMIT = 2 * ALLOC_COUNT;
   /* verilator lint_on WIDTHTRUNC */
+  localparam [31:0] STRUCTURE_WIDE = 2 * ALLOC_COUNT;
   localparam [16:0] UNIT_LIMIT = 17'h1ffff;
   localparam [17:0] FRAME_UNITS = 18'd78125;
 
@@ -113,20 +114,39 @@ module cw_bwa_compile #(
 
   localparam [511:0] INCL = incl_table(0);
 
-  // burst spacing: floor(78,125 / K)
-  function [16:0] spacing;
-    input [2:0] bursts_m1;
+  // Start of burst j + 1 after the ONU's first, floor((j + 1) x 78,125 / K),
+  // at {K - 1, j}. Each start is rounded down from the exact share, so two
+  // ONUs whose burst counts divide one another keep their regions' order
+  // in every burst, which a fixed step of floor(78,125 / K) did not.
+  function [1087:0] offset_table;
+    input integer unused;
+    integer bursts, burst;
     begin
-      case (bursts_m1)
-        3'd0: spacing = 17'd78125;
-        3'd1: spacing = 17'd39062;
-        3'd2: spacing = 17'd26041;
-        3'd3: spacing = 17'd19531;
-        3'd4: spacing = 17'd15625;
-        3'd5: spacing = 17'd13020;
-        3'd6: spacing = 17'd11160;
-        default: spacing = 17'd9765;
-      endcase
+      offset_table = 1088'd0;
+      for (bursts = 1; bursts <= 8; bursts = bursts + 1) begin
+        for (burst = 0; burst < 8; burst = burst + 1) begin
+          // every offset is below 2^17, so the narrowing loses nothing
+          /* verilator lint_off WIDTHTRUNC */
+          offset_table[((bursts-1)*8+burst)*17+:17] = ((burst + 1) * 78125) / bursts;
+          /* verilator lint_on WIDTHTRUNC */
+        end
+      end
+      if (unused != 0) offset_table = 1088'd0;
+    end
+  endfunction
+
+  localparam [1087:0] NEXT_OFFSET = offset_table(0);
+
+  // A select with constant bounds per entry, so that no index can read
+  // past the table and leave unknown bits for the formal tools.
+  function [16:0] next_offset;
+    input [5:0] index;
+    integer entry;
+    begin
+      next_offset = 17'd0;
+      for (entry = 0; entry < 64; entry = entry + 1) begin
+        if (index == entry[5:0]) next_offset = NEXT_OFFSET[entry*17+:17];
+      end
     end
   endfunction
 
@@ -219,10 +239,16 @@ module cw_bwa_compile #(
   wire                    len_unused_rate;
   wire                    len_unused_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire    [         31:0] structures_needed;
+  wire    [         16:0] place_limit;
   integer                 index;
 
-  assign cmp_busy  = (cmp_state != CMP_IDLE);
-  assign walk_sum  = {1'b0, place_words} + {2'b00, cmp_alloc_size} + 19'd1;
+  // fixed structures, every gap's sub-window, ranging and one dynamic
+  assign structures_needed = {{(32 - ALLOC_AW - 4) {1'b0}}, cmp_structures} +
+      {{(32 - GAP_AW) {1'b0}}, gap_ptr} + {31'd0, (merge_end < FRAME_UNITS)} + 32'd2;
+
+  assign cmp_busy = (cmp_state != CMP_IDLE);
+  assign walk_sum = {1'b0, place_words} + {2'b00, cmp_alloc_size} + 19'd1;
   assign burst_sum = {1'b0, burst_words} + {2'b00, cmp_alloc_size} + 19'd1;
 
   // table, list and placement reads, data in the next cycle
@@ -347,6 +373,9 @@ module cw_bwa_compile #(
   assign place_region = (len_units[20:17] != 4'd0) ? {1'b0, UNIT_LIMIT} :
       {1'b0, len_units[16:0]} + {6'd0, place_overhead};
   assign place_end = {1'b0, place_cursor} + place_region;
+
+  // an ONU's first region must end by its second burst
+  assign place_limit = next_offset({place_km1, 3'd0});
 
   // earliest head of the eight groups
   cw_bwa_min8 u_min (
@@ -525,7 +554,7 @@ module cw_bwa_compile #(
 
           CMP_PLACE: begin
             if (len_done) begin
-              if (place_end > {1'b0, spacing(place_km1)}) begin
+              if (place_end > {1'b0, place_limit}) begin
                 cmp_placement_error <= 1'b1;
                 cmp_state <= CMP_DONE;
               end else begin
@@ -614,7 +643,7 @@ module cw_bwa_compile #(
             end else begin
               head_onu[pick_index] <= group_head[pick_index];
               head_burst[pick_index] <= sel_burst + 1'b1;
-              head_offset[pick_index] <= head_offset[pick_index] + spacing(pick_index);
+              head_offset[pick_index] <= next_offset({pick_index, sel_burst});
               adv_state <= ADV_LOAD;
             end
             cmp_state <= CMP_LIST;
@@ -666,12 +695,17 @@ module cw_bwa_compile #(
             end
           end
 
-          // the last gap runs to the end of the frame
+          // The last gap runs to the end of the frame. Every map must keep
+          // room for a ranging structure, a sub-window in every gap and one
+          // dynamic structure beside the fixed ones, or the table is refused.
           default: begin
             cmp_done   <= 1'b1;
             cmp_length <= sched_ptr;
             cmp_state  <= CMP_IDLE;
             cmp_gaps   <= gap_ptr;
+            if (!cmp_placement_error && !cmp_count_error && (structures_needed > STRUCTURE_WIDE)) begin
+              cmp_count_error <= 1'b1;
+            end
             if (merge_end < FRAME_UNITS) begin
               cmp_gap_write <= 1'b1;
               cmp_gap_addr <= gap_ptr;
@@ -686,7 +720,7 @@ module cw_bwa_compile #(
 
   // group links, written without reset
   always @(posedge clk) begin
-    if ((cmp_state == CMP_PLACE) && len_done && (place_end <= {1'b0, spacing(place_km1)})) begin
+    if ((cmp_state == CMP_PLACE) && len_done && (place_end <= {1'b0, place_limit})) begin
       if (group_has[place_km1]) begin
         group_next[group_tail[place_km1]] <= place_onu[ONU_AW-1:0];
       end else begin
