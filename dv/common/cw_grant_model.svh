@@ -433,13 +433,13 @@ class cw_grant_model;
       has_fixed[onu] = 1;
     end
     foreach (largest[onu]) begin
-      int spacing = CW_US_UNITS_PER_FRAME / big_k[onu];
       int length = table_used.onu_overhead[onu] + units(largest[onu], table_used.onu_rate[onu]);
       for (int j = 0; j < big_k[onu]; j++) begin
+        int unsigned first = region + cw_map_check::burst_offset(j, big_k[onu]);
         int at = firsts.size();
-        while (at > 0 && firsts[at-1] > region + j * spacing) at--;
-        firsts.insert(at, region + j * spacing);
-        ends.insert(at, region + j * spacing + length);
+        while (at > 0 && firsts[at-1] > first) at--;
+        firsts.insert(at, first);
+        ends.insert(at, first + length);
       end
       region += length;
     end

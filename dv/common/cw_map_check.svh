@@ -92,10 +92,17 @@ class cw_map_check;
     return rate ? int'((coded + 4) / 5) : int'((coded + 1) / 2);
   endfunction
 
+  // Burst j of an ONU with K bursts starts floor(j x 78,125 / K) units after
+  // its first. Stepping by floor(78,125 / K) instead falls short by up to
+  // K - 1 units, so regions of ONUs with K and 2K bursts would meet.
+  static function int unsigned burst_offset(int j, int bursts);
+    return int'(longint'(j) * CW_US_UNITS_PER_FRAME / bursts);
+  endfunction
+
   // Fixed placement: a region holds the ONU's overhead and its largest burst,
   // message slot included, regions are packed from unit 0 in ONU order, burst
-  // j of an ONU with K bursts is floor(78,125 / K) units after its first, and
-  // an allocation with k bursts is in burst j when (j k) mod K < k
+  // j of an ONU sits at burst_offset from its first, and an allocation with
+  // k bursts is in burst j when (j k) mod K < k
   function void commit(cw_grant_setup grants[$]);
     cw_grant_setup by_onu[int][$];
     cw_map_burst bursts[$];
@@ -116,16 +123,14 @@ class cw_map_check;
       cw_grant_setup list[$] = by_onu[onu];
       int big_k = 0;
       int largest = 1 + CW_MSG_BYTES / 8;
-      int spacing;
       foreach (list[a]) begin
         if (list[a].bursts > big_k) big_k = list[a].bursts;
         largest += 1 + list[a].size;
       end
-      spacing = CW_US_UNITS_PER_FRAME / big_k;
       for (int j = 0; j < big_k; j++) begin
         cw_map_burst burst = new;
         burst.onu = onu;
-        burst.start = region + onu_overhead[onu] + j * spacing;
+        burst.start = region + onu_overhead[onu] + burst_offset(j, big_k);
         foreach (list[a]) begin
           cw_grant_setup grant = list[a];
           if ((j * grant.bursts) % big_k < grant.bursts) begin
@@ -142,8 +147,9 @@ class cw_map_check;
         end
       end
       for (int j = 0; j < big_k; j++) begin
-        firsts.push_back(region + j * spacing);
-        ends.push_back(region + j * spacing + onu_overhead[onu] + burst_units(largest, onu_rate[onu]));
+        firsts.push_back(region + burst_offset(j, big_k));
+        ends.push_back(region + burst_offset(j, big_k) + onu_overhead[onu]
+                       + burst_units(largest, onu_rate[onu]));
       end
       region += onu_overhead[onu] + burst_units(largest, onu_rate[onu]);
     end
