@@ -45,10 +45,16 @@ UNIT_TESTS += test-top-bwa-fix
 TOP_USA_TESTS := test-top-usa_chain test-top-p8-usa_chain test-top-usa_mismatch test-top-p8-usa_mismatch
 UNIT_TESTS += $(TOP_USA_TESTS)
 UNIT_TESTS += test-top-cap_classes
+# Allocator cases on the release build (P = 2, 64 KiB buffers, 128 ONUs,
+# 1,024 allocation IDs): multi-burst fixed tables, polls without room, and a
+# fixed table at the structure limit
+TOP_RELEASE := -GONU_COUNT=128 -GALLOC_COUNT=1024 -GDEC_P=2 -GDSQ_CELLS=1024 -GUSR_CELLS=1024
+TOP_RELEASE_BWA_TESTS := test-top-bwa-spread test-top-bwa-no-room test-top-bwa-cap-fixed
+UNIT_TESTS += $(TOP_RELEASE_BWA_TESTS)
 
 .PHONY: test-top test-top-ports target-top-seeds test-top-loop test-top-p8 test-top-p4 test-top-builds test-top-mixed \
 	test-top-backlog test-top-usd-skip test-top-usd-move test-top-s2-usd-move test-top-s3-usd-move test-top-bwa test-top-classes test-top-classes-cap test-top-usa test-top-bwa-fix \
-	test-top-cap_classes test-top-report_edge target-top-report-edge \
+	test-top-cap_classes test-top-report_edge target-top-report-edge $(TOP_RELEASE_BWA_TESTS) \
 	target-top-classes-cap target-top-ds target-top-ds-random target-top-ds-rate target-top-us \
 	target-top-noise top-verilator
 
@@ -167,6 +173,15 @@ test-top-bwa:
 test-top-bwa-fix:
 	$(call top_run,bwa_teqd,bwa_teqd,+WATCHDOG=3000000)
 	$(call top_run,bwa_reset_drain,bwa_reset_drain,+WATCHDOG=3000000)
+
+test-top-bwa-spread:
+	$(call top_run,bwa_spread,bwa_spread,$(TOP_RELEASE))
+
+test-top-bwa-no-room:
+	$(call top_run,bwa_no_room,bwa_no_room,$(TOP_RELEASE))
+
+test-top-bwa-cap-fixed:
+	$(call top_run,bwa_cap_fixed,bwa_cap_fixed,$(TOP_RELEASE))
 
 # Cover points that need a run of their own: the run binds the cover file,
 # which prints the count of each point at the end, and every point named

@@ -89,6 +89,7 @@ module tb_top #(
   `include "tests/cw_review_tests.svh"
   `include "tests/cw_meet_tests.svh"
   `include "tests/cw_cover_close_tests.svh"
+  `include "tests/cw_ver2_tests.svh"
 
   // FNV-1a of the test's name, folded with the run's seed
   function automatic int unsigned test_seed(int unsigned run_seed, string name);
@@ -135,6 +136,7 @@ module tb_top #(
     if (test == null) test = cw_fix_ctl_create(name, env);
     if (test == null) test = cw_meet_create(name, env);
     if (test == null) test = cw_cover_close_create(name, env);
+    if (test == null) test = cw_ver2_create(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     test.run();
   end
