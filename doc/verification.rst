@@ -472,6 +472,63 @@ Target                    Runs
                           test``
 ========================= =====================================================
 
+Allocator tests on the release build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/top/tests/cw_ver2_tests.svh`` run in the release build
+(``DEC_P`` = 2, 64 KiB buffers, 128 ONUs, 1,024 allocation IDs, 10 Gb/s),
+each on seed 1 and each in ``make test``. Every ONU is idle, at 10 Gb/s with
+an overhead of 60 units. The first table is committed right after
+configuration. The block opens APB only when it is ready, in frame 0, so the
+commit is checked at the sync of frame 1 and its first map is map 2. The
+map check places burst *j* of an ONU of *K* fixed bursts floor(*j* x 78,125
+/ *K*) units after its first (``cw_map_check::burst_offset``), and the grant
+model takes its fixed regions from the same function.
+
+========================== ====================================================
+Target                     Stimulus and checks
+========================== ====================================================
+``test-top-bwa-spread``    Four fixed tables are committed in turn, each with
+                           one flow on each of two ONUs: 2 and 6 bursts, then
+                           3 and 6 bursts of 10 words (ONUs 35 and 74), 4 and
+                           8 bursts of 782 words, and 3 and 6 bursts of 1,057
+                           words (ONUs 20 and 60). Each must be accepted, with
+                           BURSTS and STRUCTURES equal to the sum of its burst
+                           counts (8 for the first), and every map must equal
+                           the map check's model. In every map burst *j* of an
+                           ONU must start floor(*j* x 78,125 / *K*) units after
+                           its burst 0, and each ONU's first burst must follow
+                           the region of the ONU before it, packed from unit 0
+``test-top-bwa-no-room``   ONUs 2 and 3 have single-burst fixed flows that
+                           leave 360 to 640 units free at the end of the frame.
+                           ONUs 5, 6 and 7 have one idle allocation each, of
+                           classes 1, 2 and 3, polled in every map, and only
+                           one or two polls of 236 units fit. DYNAMIC is read
+                           40,000 cycles after each of five syncs. Bits 15:0
+                           must equal the dynamic bursts of that map and bits
+                           31:16 the three polls due less the polls in the map,
+                           and at least four maps must be compared
+``test-top-bwa-cap-fixed`` ONUs 0 to 15 have 32 fixed flows each, of four
+                           bursts of 0 or 1 word (2,048 fixed structures), and
+                           512 idle allocations of classes 1 to 3 on ONUs 16 to
+                           127 are polled in every map, with QUANTUM 100. Once
+                           the commit's STATUS is read, a software quiet window
+                           of 500 to 3,000 units is asked for, starting in free
+                           time. If the table is refused, the next four maps
+                           must grant nothing. If it is taken, each of them
+                           must hold a dynamic structure, one must hold a quiet
+                           structure, and QUIET must read bits 31 and 30 clear
+                           at the end. The grant model is left out and the map
+                           check's cap is the map partition's 4,096, because
+                           the specification does not yet give the cap for
+                           such a table
+========================== ====================================================
+
+All three fail on this tree and are listed in ``dv/known_failures.txt``. Each
+outcome of ``test-top-bwa-cap-fixed`` was also run once on a copy of the test
+with 31 flows an ONU (taken, with dynamic polls and the quiet window in the
+maps) and with 33 (refused for size), and both passed.
+
 Port reset tests
 ~~~~~~~~~~~~~~~~
 
