@@ -252,7 +252,7 @@ endclass
 class cw_no_room_test extends cw_alloc_line_test;
   localparam int Maps = 5;
   cw_grant_setup fixed[$];
-  bit [11:0] polled[3] = '{12'd40, 12'd41, 12'd42};
+  bit [11:0] polled[$] = '{12'd40, 12'd41, 12'd42};
   int free_units;
   bit [31:0] dynamic_read[longint unsigned];
 
