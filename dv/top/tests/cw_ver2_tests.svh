@@ -491,7 +491,11 @@ class cw_cap_fixed_test extends cw_alloc_line_test;
     $display("cap_fixed: %s, QUIET reads 0x%08h at the end", refused ? "refused" : "accepted",
              quiet_read);
     env.check(maps == Maps, $sformatf("%0d maps seen of the %0d after the commit", maps, Maps));
-    if (refused) return;
+    if (refused) begin
+      env.check(status[4] && !status[3], $sformatf(
+                "table refused with STATUS 0x%02h, not by the size rule (bit 4)", status));
+      return;
+    end
     env.check(quiet_maps != 0, $sformatf(
               "no map holds a quiet structure for the software window, QUIET reads 0x%08h",
               quiet_read));
