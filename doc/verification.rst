@@ -514,14 +514,15 @@ Target                     Stimulus and checks
                            127 are polled in every map, with QUANTUM 100. Once
                            the commit's STATUS is read, a software quiet window
                            of 500 to 3,000 units is asked for, starting in free
-                           time. If the table is refused, the next four maps
-                           must grant nothing. If it is taken, each of them
-                           must hold a dynamic structure, one must hold a quiet
+                           time. If the table is refused, STATUS must give
+                           the size rule (bit 4) and the next four maps must
+                           grant nothing. If it is taken, each of them must
+                           hold a dynamic structure, one must hold a quiet
                            structure, and QUIET must read bits 31 and 30 clear
-                           at the end. The grant model is left out and the map
-                           check's cap is the map partition's 4,096, because
-                           the specification does not yet give the cap for
-                           such a table
+                           at the end. A taken table needs more than 2 x
+                           ALLOC_COUNT structures a map, so the grant model is
+                           left out and the map check allows the map
+                           partition's 4,096
 ========================== ====================================================
 
 All three fail on this tree and are listed in ``dv/known_failures.txt``. Each

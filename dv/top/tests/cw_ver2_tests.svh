@@ -406,8 +406,8 @@ class cw_cap_fixed_test extends cw_alloc_line_test;
       lists[FixedOnus + a % (onu_count - FixedOnus)].push_back(a);
     dynamic_count = alloc_count - FixedOnus * FlowsEach;
     foreach (lists[o]) add_idle_onu(o, lists[o]);
-    // the map partition's own limit: the cap that the fixed allocator keeps
-    // is left to the specification
+    // A taken table would need more than 2 x ALLOC_COUNT structures a map,
+    // so only the map partition's own limit is checked.
     map_check.structure_cap = 4096;
   endfunction
 
@@ -424,8 +424,7 @@ class cw_cap_fixed_test extends cw_alloc_line_test;
     end while (!clear);
   endfunction
 
-  // The fixed bursts and dynamic polls are the table's, so the grant model
-  // and its cap are left out here
+  // the grant model keeps the cap of 2 x ALLOC_COUNT, so it is left out
   virtual task configure_more();
     map_check.grant_model = null;
     foreach (fixed[f]) env.regs.add_grant(fixed[f], env);
