@@ -310,6 +310,12 @@ class cw_onu;
     if (errors <= 20) $error("%s: %s", name, text);
   endfunction
 
+  // The allocation an ONU ID brought goes with the ID, so that the ONU never
+  // answers grants meant for the next holder of that ID.
+  function void forget_id_alloc();
+    if (id_alloc_base >= 0 && onu_id != Unassigned) allocs.delete(id_alloc_base + onu_id);
+  endfunction
+
   function void add_alloc(bit [11:0] alloc, bit [11:0] port);
     if (!allocs.exists(alloc)) begin
       allocs[alloc] = new;
@@ -538,6 +544,7 @@ class cw_onu;
       end
       MsgDeactivate: begin
         if (verbose) $display("%s: deactivated in frame %0d", name, message.frame);
+        forget_id_alloc();
         onu_id = Unassigned;
         ack_valid = 0;
         eqd_bits.delete();
@@ -548,6 +555,7 @@ class cw_onu;
       if (message.field64(4) == serial) begin
         disabled = message.body[12] == 1;
         if (disabled) begin
+          forget_id_alloc();
           onu_id = Unassigned;
           eqd_bits.delete();
           eqd_from.delete();
