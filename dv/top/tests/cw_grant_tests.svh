@@ -93,7 +93,7 @@ class cw_classes_test extends cw_top_test;
           dynamic_onu.push_back(onu.onu_id);
         end
       end
-      if (crowd && o % 2 == 0) add_extra_flows(onu, (2 * alloc_count - 8) / 24 - 1 + (o == 0));
+      if (crowd && o % 2 == 0) add_extra_flows(onu, (2 * alloc_count - 8) / 24 - 1);
       if (o == 0) begin
         onu.ds_ports = '{12'h020, 12'h021};
         ds_ports = onu.ds_ports;
