@@ -113,8 +113,8 @@ Messages
 The message stream ``msg_ds_*`` carries one 48-byte message in two beats of
 the 256-bit bus: bytes 0 to 31, then bytes 32 to 47 in bus bytes 0 to 15.
 ``msg_ds_count`` (8 bits) is the number of whole messages ready, and it is
-read when the TC header is built. Until the message engine exists the top ties
-it to 0, which gives an empty message partition.
+read when the TC header is built. The top adds the message that waits in
+its skid buffer in front of the framer, so the count is at most 16.
 
 PHY stage
 ---------
