@@ -664,6 +664,7 @@ Run                                Result
 ``test-bwa-spacing``               642 passed, 0 failed
 ``test-bwa-room``, room group      21,903 passed, 0 failed
 ``test-bwa-room``, quiet group     112 passed, 0 failed
+``test-bwa-no-room``               2,422 passed, 0 failed
 ================================== ========================================
 
 Two shorter targets run single groups of ``tb_bwa`` (128 ONUs, 1,024 IDs,
@@ -687,7 +688,15 @@ seed 1) against the same model and monitor:
   window wholly under a fixed region and another whose only map falls back,
   and QUIET bit 29 must follow the model, with a placed window between them
   clearing it. Before the size rule the 2,048-structure table was accepted,
-  and before bit 29 it read 0 after both missed windows.
+  and before bit 29 it read 0 after both missed windows;
+* ``make test-bwa-no-room`` (16 ONUs, 128 IDs) leaves 469, 637 and 229 units
+  free after two fixed flows and gives three ONUs at 10 Gb/s with overhead 60
+  a poll in every map, then fills the structure cap with 48 polled
+  allocations on 12 ONUs against 24 free structures. DYNAMIC must count each
+  due ONU once, placed or without room, as the model does, and the polls
+  that fit are also worked out in the test from the word limit alone. Before
+  the count covered ONUs that got no structure, bits 31:16 read 0 in the
+  first two cases.
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
 branch coverage later. It gives 65,369 passed, 0 failed (the count differs
