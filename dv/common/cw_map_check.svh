@@ -3,6 +3,7 @@
 typedef class cw_onu_setup;
 typedef class cw_grant_setup;
 typedef class cw_grant_model;
+typedef class cw_rx_model;
 
 // One burst of a map, with the line units it takes
 class cw_map_burst;
@@ -30,6 +31,7 @@ class cw_map_check;
   bit alloc_fixed[int];
   int structure_cap = 256;
   cw_grant_model grant_model;
+  cw_rx_model rx;
 
   // maps the table should give, in the order the commits were written, and
   // the fixed regions that dynamic bursts must keep out of
@@ -304,7 +306,7 @@ class cw_map_check;
 
   // Every map: spacing, then the table's expected map (the active table's,
   // or the next committed one's once it has taken over)
-  function void take(longint unsigned frame, cw_map_entry map[$]);
+  virtual function void take(longint unsigned frame, cw_map_entry map[$]);
     cw_map_burst bursts[$];
     int unsigned quiet_first[$];
     int unsigned quiet_end[$];
@@ -320,6 +322,8 @@ class cw_map_check;
           "map %0d has %0d structures, over the cap of %0d", frame, map.size(), structure_cap));
     check_dynamic(frame, map, bursts);
     if (grant_model != null) grant_model.take_map(frame, map);
+    if (rx != null)
+      foreach (map[i]) if (map[i].quiet) rx.expect_quiet(frame, map[i].start, map[i].size);
   endfunction
 
   // The fixed bursts must be the committed table's, and every other burst

@@ -77,6 +77,7 @@ class cw_rx_model;
   int unsigned overlap_checks;
   longint unsigned collided_bits;
   cw_window issued[$];
+  cw_window quiet_record[$];
   longint unsigned burst_arrival[$];
   cw_line_burst burst_record[$];
   bit burst_found[$];
@@ -199,9 +200,21 @@ class cw_rx_model;
     end
   endfunction
 
-  // The window commands the bursts placed so far call for: the nominal
-  // window from MARGIN, the delimiter, the coded length and ALLOWANCE, then
-  // clipped behind the window before it. Returns the mismatches.
+  // Quiet sub-windows as the maps place them. Their commands are checked
+  // with the bursts' because they clip the window that follows them.
+  function void expect_quiet(longint unsigned frame, int unsigned start, int unsigned length);
+    cw_window window = new;
+    window.quiet  = 1;
+    window.frame  = frame;
+    window.start  = start;
+    window.length = length;
+    quiet_record.push_back(window);
+  endfunction
+
+  // The window commands the bursts and quiet sub-windows placed so far call
+  // for: for a burst the nominal window from MARGIN, the delimiter, the coded
+  // length and ALLOWANCE, for a sub-window itself, each then clipped behind
+  // the window before it. Returns the mismatches.
   function int check_windows(int margin, int allowance, output int compared);
     longint first_units[$];
     longint length_units[$];
@@ -225,6 +238,15 @@ class cw_rx_model;
       first_units.insert(at, start);
       length_units.insert(at, length);
       if (burst.frame > last_frame) last_frame = burst.frame;
+    end
+    foreach (quiet_record[i]) begin
+      longint start = longint'(quiet_record[i].frame) * CW_US_UNITS_PER_FRAME
+          + quiet_record[i].start;
+      int at = first_units.size();
+      if (start > horizon) continue;
+      while (at > 0 && first_units[at-1] > start) at--;
+      first_units.insert(at, start);
+      length_units.insert(at, quiet_record[i].length);
     end
     foreach (first_units[i]) begin
       longint start = first_units[i];
@@ -287,6 +309,7 @@ class cw_rx_model;
 
   function void reset();
     issued.delete();
+    quiet_record.delete();
     burst_arrival.delete();
     burst_record.delete();
     burst_found.delete();

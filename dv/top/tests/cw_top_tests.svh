@@ -381,6 +381,7 @@ class cw_top_test;
     add_faults();
     if (env.onus.size() != 0) env.onus[0].parser.map_check = map_check;
     map_check.structure_cap = 2 * alloc_count;
+    map_check.rx = env.rx;
     model_table();
     env.start_agents();
     env.reset_and_wait(ready);
