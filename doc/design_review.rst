@@ -228,9 +228,11 @@ by tracing a failing top-level test.
      - Both FIFOs hold five maximum maps plus the records held during decoder
        latency.
      - sizes checked by the bound FIFO room assertions in ``make
-       test-bwa``; ``make test-top`` (mapcap: Teqd of three frames, 8
-       bursts per ONU and 2 x ALLOC_COUNT structures in every map of the
-       16-ONU, 128-ID build, nothing lost)
+       test-bwa``; ``make test-top-mapcap`` (Teqd of three frames and, in
+       the 16-ONU, 128-ID build, every map at 8 bursts per ONU and 254
+       structures, 246 fixed ones and a quiet sub-window in each of the 8
+       gaps, which is the most the size rule leaves a map under a quiet
+       window over the whole frame, nothing lost)
    * - S5
      - 1,024 backlogged allocation IDs each keep one average frame open, about
        3.3 MB, far over a 1 MiB reassembly buffer, so frames drop on an

@@ -293,8 +293,15 @@ Test              Stimulus and checks
                   UNCORRECTABLE must equal the eight corrupted codewords,
                   nothing may be dropped, and every later frame must arrive
 ``mapcap``        Design review S4: Teqd of three frames, 16 ONUs with 8 bursts
-                  each and 256 structures per map (both caps of the build);
-                  every map must equal the model's
+                  each and 246 fixed structures, with a software quiet window
+                  over the whole frame asked for again as each one is taken,
+                  so that every map carries a sub-window in each of the
+                  table's 8 gaps; every map under the window must hold 254
+                  structures and 128 bursts, its fixed bursts equal to the
+                  model's and its sub-windows exactly the gaps. This is the
+                  largest map the size rule allows here, because the two
+                  structures it keeps for a ranging and a dynamic burst find
+                  no free time while the window covers the frame
 ``timeout``       The receiver's words stop inside the third codeword of one
                   burst; TIMED_OUT must read 1, CUT_SHORT 0, WINDOW_TIMEOUT its
                   reset value of 64, CLOSED_CW the two codewords that never

@@ -940,24 +940,120 @@ class cw_itercap_test extends cw_top_test;
   endtask
 endclass
 
-// Design review S4: Teqd of three frames and every map at its caps, 8 bursts
-// for each of the build's ONUs and 2 x ALLOC_COUNT structures. Each ONU has
-// ALLOC_COUNT / ONU_COUNT allocations: one in all 8 bursts, one in 2 and the
-// rest in 1, which gives 16 structures per ONU with the default 8. Sizes are
-// kept small so that 8 regions of every ONU fit the frame.
+// Map model of the mapcap test. Beside the common checks it keeps the size
+// of every map and whether its quiet sub-windows are exactly the gaps of the
+// committed table, as they are under a quiet window over the whole frame.
+class cw_mapcap_check extends cw_map_check;
+  bit quiet_rate;
+  longint unsigned frames[$];
+  int unsigned sizes[$];
+  int unsigned burst_counts[$];
+  int unsigned window_counts[$];
+  bit windows_fill_gaps[$];
+  bit fixed_matched[$];
+
+  // Gaps of a committed table: the free intervals between the regions of
+  // all its bursts, in line-time order
+  function void gaps_of(int index, ref int unsigned gap_first[$], ref int unsigned gap_end[$]);
+    int unsigned first[$] = region_first[index];
+    int unsigned stop[$] = region_end[index];
+    int unsigned cursor = 0;
+    int order[$];
+    foreach (first[r]) begin
+      int at = order.size();
+      while (at > 0 && first[order[at-1]] > first[r]) at--;
+      order.insert(at, r);
+    end
+    gap_first.delete();
+    gap_end.delete();
+    foreach (order[i]) begin
+      if (first[order[i]] > cursor) begin
+        gap_first.push_back(cursor);
+        gap_end.push_back(first[order[i]]);
+      end
+      if (stop[order[i]] > cursor) cursor = stop[order[i]];
+    end
+    if (cursor < CW_US_UNITS_PER_FRAME) begin
+      gap_first.push_back(cursor);
+      gap_end.push_back(CW_US_UNITS_PER_FRAME);
+    end
+  endfunction
+
+  virtual function void take(longint unsigned frame, cw_map_entry map[$]);
+    int unsigned matched_before = maps_matched;
+    int unsigned gap_first[$];
+    int unsigned gap_end[$];
+    int unsigned quiet_first[$];
+    int unsigned quiet_size[$];
+    bit fill = 1;
+    super.take(frame, map);
+    gaps_of(table_index, gap_first, gap_end);
+
+    // sub-windows by start unit
+    foreach (map[i])
+    if (map[i].quiet) begin
+      int at = quiet_first.size();
+      while (at > 0 && quiet_first[at-1] > map[i].start) at--;
+      quiet_first.insert(at, map[i].start);
+      quiet_size.insert(at, map[i].size);
+      if (map[i].rate != quiet_rate) fill = 0;
+    end
+    if (quiet_first.size() != gap_first.size()) fill = 0;
+    else
+      foreach (quiet_first[q])
+      if (quiet_first[q] != gap_first[q] || quiet_size[q] != gap_end[q] - gap_first[q]) fill = 0;
+
+    frames.push_back(frame);
+    sizes.push_back(map.size());
+    burst_counts.push_back(last_bursts.size());
+    window_counts.push_back(quiet_first.size());
+    windows_fill_gaps.push_back(fill);
+    fixed_matched.push_back(maps_matched != matched_before);
+  endfunction
+endclass
+
+// Design review S4: Teqd of three frames and every map as large as the
+// commit check lets it be, with 8 bursts for each of the build's ONUs. Each
+// ONU has ALLOC_COUNT / ONU_COUNT allocations of 11 words: one in all 8
+// bursts, one in 2 and the rest in 1, which is 16 structures per ONU with
+// the default 8. The size rule asks for S + G + 2 <= 2 x ALLOC_COUNT, so the
+// two-burst allocations of the first ONUs drop to one burst until S is
+// exactly 2 x ALLOC_COUNT - G - 2, with G counted from the table's own
+// placement. That leaves every region as it was, so G does not move.
+//
+// A software quiet window over two whole frames, asked for again whenever
+// the last request has been taken, puts a sub-window in every gap of every
+// map, so each map holds S + G structures (254 in this build). The two
+// structures the rule keeps free are for a ranging burst and a dynamic
+// burst, and neither can be placed while the window covers all the free
+// time of the frame. S + G is therefore the largest map this table reaches.
 class cw_mapcap_test extends cw_top_test;
+  localparam int QuietUnits = 156250;
+
+  cw_mapcap_check mapcap_check;
+  int structures;
+  int gaps;
+  int renewals;
+  longint unsigned last_renewed_map;
+
   function new(cw_env test_env, string test_name);
     super.new(test_env, test_name);
     us_frames = 1;
     us_max_length = 200;
     ds_frames = 40;
     run_frames = 5;
+    mapcap_check = new;
+    map_check = mapcap_check;
   endfunction
 
   virtual function void setup();
     int per_onu = alloc_count / onu_count;
-    int structures = 0;
+    int cut;
+    int unsigned gap_first[$];
+    int unsigned gap_end[$];
+    cw_grant_setup two_burst[$];
     env.teqd = 3;
+    mapcap_check.quiet_rate = us_rate;
     for (int o = 0; o < onu_count; o++) begin
       cw_onu_setup onu = new;
       onu.onu_id = o;
@@ -978,19 +1074,132 @@ class cw_mapcap_test extends cw_top_test;
         grant.onu_id = o;
         grant.size = 11;
         grant.bursts = a == 0 ? 8 : (a == 1 ? per_onu - 6 : 1);
+        if (a == 1 && grant.bursts > 1) two_burst.push_back(grant);
         structures += grant.bursts;
         env.grants.push_back(grant);
       end
     end
-    if (structures != 2 * alloc_count) $fatal(1, "mapcap table has %0d structures", structures);
+
+    // gaps of the full table, then back to an empty model for the run
+    model_table();
+    mapcap_check.gaps_of(1, gap_first, gap_end);
+    gaps = gap_first.size();
+    map_check.reset();
+
+    cut = structures + gaps + 2 - 2 * alloc_count;
+    if (cut < 0 || cut > two_burst.size())
+      $fatal(
+          1,
+          "mapcap: %0d structures and %0d gaps cannot be brought to the size rule",
+          structures,
+          gaps
+      );
+    for (int i = 0; i < cut; i++) two_burst[i].bursts--;
+    structures -= cut;
+    $display("mapcap: %0d fixed structures, %0d gaps, %0d two-burst allocations cut to one",
+             structures, gaps, cut);
   endfunction
 
+  // A refused table leaves every map empty, so name the rule that refused it
+  virtual task configure_more();
+    bit slverr;
+    bit [31:0] status;
+    int unsigned gap_first[$];
+    int unsigned gap_end[$];
+    env.regs.read(CW_UNIT_BWA, 20'h004, status, slverr);
+    env.check(!slverr && !status[2], $sformatf(
+              "mapcap table refused, allocator STATUS 0x%08h (bit 3 placement rule, bit 4 size rule) with S = %0d and G = %0d against 2 x ALLOC_COUNT = %0d",
+              status,
+              structures,
+              gaps,
+              2 * alloc_count
+              ));
+    mapcap_check.gaps_of(1, gap_first, gap_end);
+    if (gap_first.size() != gaps)
+      $fatal(1, "mapcap: the committed table has %0d gaps, not %0d", gap_first.size(), gaps);
+
+    env.regs.write(CW_UNIT_BWA, 20'h02C, {7'd0, us_rate, 24'd0}, slverr);
+    env.check(!slverr, "QUIET_START write refused");
+    renew_quiet();
+  endtask
+
+  // A request written while a window is in progress waits for it to end, so
+  // the windows follow each other with no map between them
+  task renew_quiet();
+    bit slverr;
+    bit [31:0] value;
+    env.regs.read(CW_UNIT_BWA, 20'h028, value, slverr);
+    env.check(!slverr, "QUIET read refused");
+    if (slverr || value[31]) return;
+    env.regs.write(CW_UNIT_BWA, 20'h028, {1'b1, 13'd0, 18'(QuietUnits)}, slverr);
+    env.check(!slverr, "QUIET write refused");
+    renewals++;
+  endtask
+
+  virtual task body();
+    queue_ds_traffic(ds_frames / 2);
+    queue_bad_lengths();
+    queue_ds_traffic(ds_frames / 2);
+    queue_us_traffic(us_frames);
+    repeat (4 * run_frames) begin
+      repeat (CW_FRAME_CYCLES / 4) @(posedge env.ds_vif.clk);
+      renew_quiet();
+    end
+    last_renewed_map = map_check.last_frame;
+  endtask
+
+  // Every map from the first quiet one to the last one built while the
+  // requests were renewed must be at the size the rule allows. For case S4
+  // at least Teqd + 2 maps in a row must be, so that the descriptor and
+  // record FIFOs hold as many maximum maps as can be live at once.
   virtual function void final_checks();
+    int full = 0;
+    int in_row = 0;
+    int first = -1;
     super.final_checks();
-    env.check(map_check.max_structures == 2 * alloc_count && map_check.max_bursts == 8 * onu_count,
-              $sformatf("largest map %0d structures and %0d bursts, caps %0d and %0d",
-                        map_check.max_structures, map_check.max_bursts, 2 * alloc_count,
-                        8 * onu_count));
+    foreach (mapcap_check.frames[i]) begin
+      bit at_size;
+      if (first < 0 && mapcap_check.window_counts[i] != 0) first = i;
+      if (first < 0) continue;
+      at_size = mapcap_check.sizes[i] == structures + gaps
+          && mapcap_check.burst_counts[i] == 8 * onu_count
+          && mapcap_check.windows_fill_gaps[i] && mapcap_check.fixed_matched[i];
+      if (at_size && in_row == i - first) in_row++;
+      if (mapcap_check.frames[i] > last_renewed_map) continue;
+      env.check(at_size, $sformatf(
+                "map %0d: %0d structures, %0d bursts, %0d quiet sub-windows%s%s; expected %0d, %0d and one in each of %0d gaps",
+                mapcap_check.frames[i],
+                mapcap_check.sizes[i],
+                mapcap_check.burst_counts[i],
+                mapcap_check.window_counts[i],
+                mapcap_check.windows_fill_gaps[i] ? "" : " not filling the gaps",
+                mapcap_check.fixed_matched[i] ? "" : ", fixed bursts not the model's",
+                structures + gaps,
+                8 * onu_count,
+                gaps
+                ));
+      full++;
+    end
+    $display(
+        "mapcap: %0d maps of %0d structures in a row under %0d quiet windows, %0d of them checked while the windows were renewed",
+        in_row, structures + gaps, renewals, full);
+    env.check(full >= run_frames - 2 && in_row >= env.teqd + 2, $sformatf(
+              "%0d maps at %0d structures in a row and %0d while the windows were renewed, expected at least %0d and %0d",
+              in_row,
+              structures + gaps,
+              full,
+              env.teqd + 2,
+              run_frames - 2
+              ));
+    env.check(
+        map_check.max_structures == structures + gaps && map_check.max_bursts == 8 * onu_count,
+        $sformatf(
+        "largest map %0d structures and %0d bursts, expected %0d and %0d",
+        map_check.max_structures,
+        map_check.max_bursts,
+        structures + gaps,
+        8 * onu_count
+        ));
     env.check(us_idle(), "upstream frames still queued in the ONUs");
   endfunction
 endclass
