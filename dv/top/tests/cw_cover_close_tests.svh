@@ -105,17 +105,16 @@ endclass
 // Reports in the cycles around a map start. Two 25 Gb/s ONUs with eight
 // fixed bursts each. ONU 1 carries REPORTERS size-0 allocations in every
 // burst, so its bursts turn into runs of reports, one per allocation header.
-// Its last burst of the frame starts 7 x 9,765 units after its first, and
-// ONU 0's first region, one large flow in burst 0, sets where ONU 1's
-// regions start. Each commit shrinks that flow so that ONU 1's last burst
-// ends a further 500 units before the end of the upstream frame, which
-// moves its run of reports across the next map start. Every map must match
-// the model, no map may fall back, and no report may go stale.
+// Its last burst of the frame starts floor(7 x 78,125 / 8) = 68,359 units
+// after its first, and ONU 0's first region, one large flow in burst 0, sets
+// where ONU 1's regions start. Each commit shrinks that flow so that ONU 1's
+// last burst ends a further 500 units before the end of the upstream frame,
+// which moves its run of reports across the next map start. Every map must
+// match the model, no map may fall back, and no report may go stale.
 class cw_report_edge_test extends cw_top_test;
   localparam int Reporters = 400;
   localparam int Steps = 6;
   localparam int StepUnits = 500;
-  localparam int Spacing = CW_US_UNITS_PER_FRAME / 8;
   cw_grant_setup flow;
   int overhead[2];
 
@@ -137,7 +136,8 @@ class cw_report_edge_test extends cw_top_test;
   // end of the frame
   function int unsigned flow_size(int gap);
     int last_units = cw_map_check::burst_units(1 + CW_MSG_BYTES / 8 + Reporters, CW_RATE_25G);
-    int region = CW_US_UNITS_PER_FRAME - gap - last_units - overhead[1] - 7 * Spacing;
+    int region = CW_US_UNITS_PER_FRAME - gap - last_units - overhead[1]
+        - cw_map_check::burst_offset(7, 8);
     int unsigned size = 0;
     while (overhead[0] + cw_map_check::burst_units(1 + CW_MSG_BYTES / 8 + 2 + size + 1,
                                                    CW_RATE_25G) < region)
