@@ -1156,7 +1156,7 @@ module tb_bwa_env #(
       int k = (a == fixed - 1 && target % 8 != 0) ? target % 8 : 8;
       t.allocs[a] = '{en: 1, cls: 0, k: k, onu: a % 4, size: 0, rates: 0, weight: 0};
     end
-    for (int n = 0; n < 6; n++) begin
+    for (int n = 0; n < 12; n++) begin
       int a = fixed + n;
       t.allocs[a] = '{en: 1, cls: 1, k: 1, onu: 4 + n % 4, size: 0, rates: {16'd50, 16'd20}, weight: 1};
       alloc.push_back(a);
