@@ -66,10 +66,11 @@ def table(output, base, records):
 def group_times(path):
     lines = open(path).read().splitlines()
     if lines and lines[0].split()[:1] in (["job"], ["target"]):
+        # the total row alone, not partial sums such as "sum of builds"
         for line in lines:
-            if line.startswith("sum "):
-                fields = line.split()
-                return float(fields[-2]), float(fields[-1])
+            fields = line.split()
+            if len(fields) == 3 and fields[0] == "sum":
+                return float(fields[1]), float(fields[2])
         raise ValueError("table without a sum row")
     return read_record(path)
 
