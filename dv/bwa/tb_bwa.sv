@@ -1433,6 +1433,17 @@ module tb_bwa_env #(
     check(error, "write to DYNAMIC accepted");
   endtask
 
+  // commit a table at the next sync and read STATUS once the map is out
+  task automatic commit_table(bwa_table t, output bit [31:0] status);
+    int cycles;
+    write_table(t);
+    commit();
+    sync();
+    drain(cycles);
+    check_status();
+    cfg_read(REG_STATUS, status);
+  endtask
+
   // Fixed tables whose burst counts divide one another: burst j of an ONU
   // with K bursts starts floor(j x 78,125 / K) after its first, so regions
   // packed side by side never overlap in a later burst.
@@ -1440,18 +1451,12 @@ module tb_bwa_env #(
                                int words);
     bwa_table t = new(ALLOC_COUNT, ONU_COUNT);
     bit [31:0] status, bursts;
-    int cycles;
     t.onus[onu_low] = '{en: 1, rate: 0, period: 0, overhead: 60};
     t.onus[onu_high] = '{en: 1, rate: 0, period: 0, overhead: 60};
     t.allocs[8] = '{en: 1, cls: 0, k: bursts_low, onu: onu_low, size: words, rates: 0, weight: 0};
     t.allocs[704] = '{en: 1, cls: 0, k: bursts_high, onu: onu_high, size: words, rates: 0,
                       weight: 0};
-    write_table(t);
-    commit();
-    sync();
-    drain(cycles);
-    check_status();
-    cfg_read(REG_STATUS, status);
+    commit_table(t, status);
     cfg_read(REG_BURSTS, bursts);
     check(!model.refused && status[2] == 1'b0 && bursts == 32'(bursts_low + bursts_high),
           $sformatf("ONU %0d with %0d bursts and ONU %0d with %0d of %0d words: STATUS %h BURSTS %0d",
@@ -1508,13 +1513,7 @@ module tb_bwa_env #(
 
   task automatic room_commit(bwa_table t, bit accepted, int structures);
     bit [31:0] status;
-    int cycles;
-    write_table(t);
-    commit();
-    sync();
-    drain(cycles);
-    check_status();
-    cfg_read(REG_STATUS, status);
+    commit_table(t, status);
     if (accepted)
       check(status[2] == 1'b0 && model.structures[model.active] == structures, $sformatf(
             "table of %0d fixed structures refused: STATUS %h", structures, status));
