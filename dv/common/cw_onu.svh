@@ -710,10 +710,10 @@ class cw_onu;
     return null;
   endfunction
 
-  // A burst header with bit errors that the HEC cannot correct. Two flipped
-  // bits can look like a third single-bit error, so pairs are tried until
-  // the receiver's check rejects the header.
-  function bit [63:0] bad_header(bit [50:0] fields, int flips);
+  // A burst header, with flips bit errors that the HEC cannot correct. Two
+  // flipped bits can look like a third single-bit error, so pairs are tried
+  // until the receiver's check rejects the header.
+  function bit [63:0] header_struct(bit [50:0] fields, int flips);
     bit [63:0] value = cw_util::make_struct(fields);
     bit [63:0] flipped;
     bit corrected;
@@ -800,8 +800,7 @@ class cw_onu;
     end
     fields = {onu_id[7:0], ack_seq, send_ack, up_queue.size() != 0, 33'd0};
     if (fault != null && fault.header_onu >= 0) fields[50:43] = fault.header_onu;
-    cw_util::push_u64(info, fault != null ? bad_header(fields, fault.header_errors) :
-                      cw_util::make_struct(fields));
+    cw_util::push_u64(info, header_struct(fields, fault != null ? fault.header_errors : 0));
     if (group[0].msg) begin
       if (up_queue.size() != 0) begin
         up_message = up_queue.pop_front();
