@@ -81,13 +81,14 @@ its first. An allocation with *k* bursts appears in exactly *k* of the ONU's
 is its region start plus the ONU's overhead. The check looks the offsets up
 in a constant table of the 36 pairs of *K* and *j*.
 
-The offsets were once *j* x floor(78,125 / *K*). When one ONU's burst count
-is a multiple of another's, that falls one or two units short of the other
-ONU's burst, so two regions packed side by side overlapped in a later burst
+Rounding each offset down from the exact share keeps the bursts of ONUs
+whose counts divide one another in the order of their first ones. When *M*
+is a multiple of *K*, burst *j* of an ONU with *K* bursts lies as far from
+its first as burst *j* x *M* / *K* of an ONU with *M* bursts. A fixed step
+of floor(78,125 / *K*) would fall one or two units short of the other ONU's
+burst, so two regions packed side by side would overlap in a later burst
 whatever their size, and a table of two small flows with 2 and 6 bursts
-passed or was refused depending on which ONU ID was lower. Rounding each
-offset down from the exact share keeps both ONUs' bursts in the same order
-as their first ones.
+would pass or be refused depending on which ONU ID is lower.
 
 The placement rule can refuse a table that some other arrangement would
 fit. The size rule keeps room in every map for a ranging structure, a quiet
