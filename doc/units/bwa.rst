@@ -356,12 +356,7 @@ one map more.
 
 For example, 22 non-fixed allocations on six ONUs that are polled in every
 map, with 248 fixed structures at 128 IDs, leave *R* = 8 and a bound of 3
-maps. Under the rotating start alone, allocation 28, the last of ONU 9's
-three, got a structure in 2 maps out of 16, and a backlog of 3,071 words at an
-assured rate of 597 words was not drained 52 maps later (``make
-test-top-classes-cap``, seed 1). With the resume point the same run drains
-every queue after 28 maps and no allocation is deferred at the cap in more
-than 4 maps in a row, within its bound.
+maps.
 
 Before an ONU's allocations are walked, its burst gets a word limit from the
 longest free interval *L* left at the cursor (counting the rest of the
@@ -646,7 +641,7 @@ allocations were granted 2,501 and 2,424 words for backlogs of 2,491 and
 10 Gb/s run granted 4,097 and 4,820 words and failed.
 
 Map build time is counted from the sync to the last output entry, with the
-outputs ready 80% of the time. Two fixed-only tables are as before: every
+outputs ready 80% of the time. There are two fixed-only tables: every
 allocation ID fixed over all ONUs at 25 Gb/s, half with two bursts, and up to
 64 ONUs with eight bursts each, which is the slowest case for the check. The
 all-classes table puts eight allocations on every ONU (per 8 IDs: a fixed flow
@@ -676,9 +671,9 @@ seed 1) against the same model and monitor:
   with 2 and with 3 bursts beside ONU 74 with 6, of 10 words each, ONU 20
   with 4 beside ONU 60 with 8, of 782 words, and ONU 20 with 3 beside ONU 60
   with 6, of 1,057 words. Each must pass the check with BURSTS equal to the
-  sum of the counts (8 for the first) and give the model's maps. On the RTL
-  before the offsets were rounded per burst, the run failed with the tables
-  refused (STATUS 0x0C);
+  sum of the counts (8 for the first) and give the model's maps. With a
+  fixed step of floor(78,125 / *K*) the tables are refused (STATUS 0x0C)
+  and the run fails;
 * ``make test-bwa-room`` commits 16 ONUs of 32 fixed flows with four bursts
   of 0 or 1 word and 512 dynamic allocations on the other 112 ONUs, with
   POLL_PERIOD 1, QUANTUM 100 and a software window of 500 to 3,000 units
@@ -688,16 +683,17 @@ seed 1) against the same model and monitor:
   must get its sub-window. A second run (``+BWA_TEST=quiet``) places a
   window wholly under a fixed region and another whose only map falls back,
   and QUIET bit 29 must follow the model, with a placed window between them
-  clearing it. Before the size rule the 2,048-structure table was accepted,
-  and before bit 29 it read 0 after both missed windows;
+  clearing it. Without the size rule the 2,048-structure table would be
+  accepted, and without bit 29 QUIET would read 0 there after both missed
+  windows;
 * ``make test-bwa-no-room`` (16 ONUs, 128 IDs) leaves 469, 637 and 229 units
   free after two fixed flows and gives three ONUs at 10 Gb/s with overhead 60
   a poll in every map, then fills the structure cap with 48 polled
   allocations on 12 ONUs against 24 free structures. DYNAMIC must count each
   due ONU once, placed or without room, as the model does, and the polls
-  that fit are also worked out in the test from the word limit alone. Before
-  the count covered ONUs that got no structure, bits 31:16 read 0 in the
-  first two cases.
+  that fit are also worked out in the test from the word limit alone. A
+  count that left out the ONUs without a structure would read 0 in bits
+  31:16 in the first two cases.
 
 ``make bwa-verilator`` builds ``tb_bwa_small`` with Verilator, for line and
 branch coverage later. It gives 65,369 passed, 0 failed (the count differs
@@ -752,10 +748,11 @@ rule was written by the allocator's designer.
 The wait bound at the structure cap is checked on every map by the
 top-level grant model, which stops at the first ranging burst and leaves out
 the waits of allocations left out of a resumed ONU. It is reached in
-``make test-top-classes-cap`` only, where the most maps in a row that an
-allocation was deferred at the cap were 4, 3 and 3 on seeds 1 to 3. Its
-table has 8 fixed structures fewer than the cap in eight gaps, which the
-size rule now refuses. On a copy with one eight-burst flow fewer and the
-top-level models placing bursts by the rule, seed 1 passed with at most 1
-map in a row.
+``make test-top-classes-cap`` only. The test's table keeps within the size
+rule by carrying one eight-burst flow less than a table of 8 fixed
+structures fewer than the cap in eight gaps. That heavier table, which the
+size rule refuses, drained every queue after 28 maps on seed 1, and the most
+maps in a row that an allocation was deferred at the cap were 4, 3 and 3 on
+seeds 1 to 3. The lighter table passed seed 1, on a copy whose top-level
+models placed bursts by the rule, with at most 1 map in a row.
 
