@@ -197,7 +197,8 @@ for the whole rest), a burst token, a dropped item with ``last`` set, and
 the rest of a burst that a codeword of another burst ended early. The walk
 skips them in a fixed number of cycles, whatever the number of structures
 left. It gives one cycle to the lost part of the allocation it is in and
-one to that allocation's end (a cut fragment is marked as before), one each
+one to that allocation's end (which marks a cut fragment, as a walk one
+structure per cycle does), one each
 to a lost burst header and message slot, and then one cycle in which it
 drops every remaining record of the burst at once. A further rest token of
 the same burst then takes two cycles.
@@ -252,7 +253,7 @@ burst's last record has not yet arrived, or eight ranges are queued. Nor
 are cycles in which a cut fragment waits for reassembly or a register read
 holds the loss RAM. ``make test-usd`` measures at most four waiting cycles.
 If a burst does not fit in the table, so that its last record cannot
-arrive, the walk skips it one structure per cycle as before.
+arrive, the walk skips it one structure per cycle.
 
 A dropped item without ``last`` for the burst being walked is followed by
 more codewords of that burst, so its lanes are still skipped one structure
@@ -559,12 +560,12 @@ fail: a dropped item's ``last`` inverted, 224 lanes per codeword, rest tokens
 taken as burst tokens, the discovery check ahead of the dropped one, no
 saturation of the lane count, and dropped items counted in BURSTS, BH_BAD or
 CW_UNMATCHED. The dropped-run and cut cases also fail on a copy of the
-earlier deframer, which took a dropped item as one lost codeword. For the
-record table, a copy whose engine left out the last allocation of each
-range failed the lost-fragment case, and a copy without the hold on the
-ONU (the hold of that time) failed the lost-fragment and random-error cases
-with frames that left unmarked. The RTL of commit ``5ec7205``, which held
-per ONU, fails the moved-allocation case: frames leave unmarked, and the
+deframer that takes a dropped item as one lost codeword. For the record
+table, a copy whose engine left out the last allocation of each range failed
+the lost-fragment case, and a copy without the walk's hold (made when the
+hold was per ONU) failed the lost-fragment and random-error cases with
+frames that left unmarked. A deframer that holds per ONU instead of per
+allocation ID fails the moved-allocation case: frames leave unmarked, and the
 skip checker reports loss row 50 read while its skipped record waits. Copies without any one of the three forwards of the loss counts
 (the update waiting to be written, the one just written, and the one
 decided in the read cycle), and one in which a lost size-0 allocation wrote
@@ -679,10 +680,10 @@ it. The count then runs past the new owner's first burst. The test counts
 the bursts of ONU 1 in which the walk holds at allocation 1900 while the
 engine has still to write row 1900, and fails when there is none, so a shift
 of the stimulus cannot turn the test into a silent pass. It runs on seeds 1,
-2 and 3, and on each the walk held once, for 570 cycles. The RTL of commit
-``5ec7205`` waited 0 cycles there and failed the test: a frame that started
-in the new owner's burst took the loss count before the engine raised it,
-and left errored although it lost nothing.
+2 and 3, and on each the walk held once, for 570 cycles. A walk that holds
+per ONU waits 0 cycles there and fails the test: a frame that starts in the
+new owner's burst takes the loss count before the engine raises it, and
+leaves errored although it lost nothing.
 
 Two more cases have make targets of their own and stay out of the seeded
 runs:
@@ -743,23 +744,24 @@ Known limits
   record table reached a period of 1,060 ps (not run again since). The
   worst path on both figures is reassembly's write-back compare into its
   working register, and the parser's decision to its lane count follows.
-  These paths trade places from one run to the next: three earlier commits
-  of the record table gave between +31 and +65 ps by the estimate, on the
-  path from the token slice's read pointer through the parser's decision.
+  These paths trade places from one run to the next, and other runs of the
+  record table gave between +31 and +65 ps by the estimate, on the path from
+  the token slice's read pointer through the parser's decision.
   The RAM inputs of the parser, the record table and reassembly are driven
   from registers. The slack figures are from the final deframer of this
   branch, with the lines ``usd`` and ``usd_64k`` of the run list. Its worst
   paths are reassembly's write-back compare and the token slice through the
   walk's decision into the copy of the record table's head. The head queue
-  is a ring with that copy because the walk's decision used to select all
-  three 69-bit entries, which missed the ideal-clock figure by 33 ps in one
-  run with ``AES_HOOK`` set.
+  is a ring with that copy because a walk decision that selects among all
+  three 69-bit entries missed the ideal-clock figure by 33 ps in one run
+  with ``AES_HOOK`` set.
 * The skip waits for the engine only at an allocation whose ID has an
   earlier record in the span still being counted, one cycle each, and
   ranges are counted one after another with a few cycles between them. A
   burst right behind a skipped burst with the same allocation IDs therefore
   waits, and the long dropped run above, whose bursts all carry IDs 56 to
-  58, takes 157 cycles where the walk alone took 126.
+  58, takes 157 cycles, where a walk of one structure per cycle with no
+  engine to wait for would take 126.
 * A dropped item that ends inside the burst being walked, without ``last``,
   is still skipped one structure per cycle.
 * ``PORT_COUNT`` must be 4,096, because port IDs index the state RAM directly.
