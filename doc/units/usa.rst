@@ -83,7 +83,8 @@ a delimiter that begins before the clipped start is not searched, and the
 burst is missing. Response positions in a clipped quiet sub-window also count
 from its nominal start, and a response that begins before the clipped start
 is not found. The window that caused the clip keeps its length, so the late
-threshold and the fit rule apply to its own burst exactly as before.
+threshold and the fit rule apply to its own burst exactly as they would
+with no window after it.
 
 For example, take a 25 Gb/s burst whose coded data ends at unit *e*, and the
 next burst at start unit *s* = *e* + 37, with the reset values. The first
@@ -102,9 +103,10 @@ In the pipeline, d3 wraps the nominal end into its frame, dc compares the
 window with the stored end and updates it, de works out the clipped length
 and the clip in bits, and df subtracts the clip in bits from the expected
 delimiter position. That position is a signed 24-bit field of the window
-context, so the search subtracts it as before. A quiet window's expected
-position is minus its clip, which turns the position in the window into the
-position from the nominal start. Frame numbers are compared in 24 bits. The
+context, so the search subtracts it in the same way for a clipped window
+as for a full one. A quiet window's expected position is minus its clip,
+which turns the position in the window into the position from the nominal
+start. Frame numbers are compared in 24 bits. The
 stored end is dropped once the line is 8 frames past it, so that after a long
 idle spell two frame numbers that far apart are never compared.
 
