@@ -579,15 +579,16 @@ The added cycles keep every rule between the units:
   that holds byte 0 of the PSBd. The configuration requests reach the units
   one cycle later too, in A + 2 of the register unit's access timing, so a
   COMMIT, KEY_WRITE, SWITCH_ARM or SWITCH_FRAME write meets the frame sync in
-  the same order as before, and the rules in the *Clearwater-OLT interface
-  specification* (*Shadow tables*, *Encryption*) hold as written.
+  the same order as it would without the registers, and the rules in the
+  *Clearwater-OLT interface specification* (*Shadow tables*, *Encryption*)
+  hold as written.
 * The aligner's time base starts at T0 all the same. The top sets the
   aligner's SYNC_LAG to 1, so its cycle count starts at 2 in the cycle after
   the late ``dsf_sync``.
-* A configuration request falls in the cycle after the acknowledgment, as
-  before, because its register clears on the acknowledgment. The register
-  unit allows 13 cycles for an acknowledgment at the top (ACK_LIMIT), one
-  more than a unit may take, so PREADY still comes within 16 cycles of the
+* A configuration request falls in the cycle after the acknowledgment,
+  because its register clears on the acknowledgment. The register unit
+  allows 13 cycles for an acknowledgment at the top (ACK_LIMIT), one more
+  than a unit may take, so PREADY still comes within 16 cycles of the
   access phase. ``rng_range_req`` is cleared on ``bwa_range_ack`` the same
   way.
 * The framer takes exactly ``msg_ds_count`` messages. The count that it sees
