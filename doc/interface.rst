@@ -1373,11 +1373,11 @@ Target               Size and result
 ==================== ========================================================
 
 Writing the model settled three rules above. The sequence number survives an
-ONU reset, because the model found the false acknowledgment that a return to
+ONU reset, because the model finds the false acknowledgment that a return to
 0 gives. The ``restart`` flag exists because an ONU that has just taken its
 ID has no sequence to follow. An ONU without an ID takes no message, and the
 assignment follows every message sent before the reset on the line; without
-that, a restarted ONU took a retransmitted restart message a second time.
+that, a restarted ONU would take a retransmitted restart message a second time.
 
 The model leaves out broadcast messages, the queued messages that an ID
 assignment gives up, the delay or deactivate that supersedes a message in
