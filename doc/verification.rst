@@ -123,23 +123,26 @@ the allocator document's *Dynamic bursts*. For every map it also counts, per
 allocation, the maps in a row in which the allocation was deferred at the
 cap, and fails the test when the count passes ceil(*N* / *R*), with *R* the
 smallest dynamic room of those maps (maps without room are not counted).
-The results line gives the longest such run. On the RTL before the resume
-point, with the rule also taken out of a copy of the model, ``classes_cap``
-on seed 1 matched all 64 maps and failed 436 checks, the first at map 15
-(allocation 29 deferred in 4 maps in a row against a bound of 3), with runs
-of up to 14 maps.
+The results line gives the longest such run. On ``5ec7205``, whose allocator
+has no resume point, with the resume point also taken out of a copy of the
+model, ``classes_cap`` on seed 1 matched all 64 maps and failed 436 checks,
+the first at map 15 (allocation 29 deferred in 4 maps in a row against a
+bound of 3), with runs of up to 14 maps.
 
-The runs below are on seed 1 unless named, with the grants-in-flight RTL, on
-``346f440``, under a load average near 40. Since then the model puts back the
-random state of the thread that calls it, which changes the stimulus of
-every seed. On seed 1 ``classes`` then compared 44 maps, 258 dynamic bursts
-and 970 grants, ``classes_cap`` 44, 135 and 325 (367 grants deferred at the
-cap) and ``mixed`` 13, 20 and 53, all equal; the other rows were not run
-again. ``test-top-alloc2048-mixed`` and
-``test-top-traffic`` ran with the model before it kept several states
-(``27f138e``); neither had a report near a map start, so one state was all
-there was. The three ``test-top-classes-cap`` rows were run again with the
-resume point at the structure cap, on its own commit.
+In the simulator the model puts back the random state of the thread that
+calls it, so a test draws the same stimulus with the model as without it
+(the Verilator build does not take the process class and leaves the state
+alone). The runs below are on seed 1 unless named, on ``346f440`` under a
+load average near 40. Their stimulus is that of ``346f440``, whose model
+leaves the caller's random state changed, not that of this tree. With the
+state put back (``a81720f``), seed 1 gave 44
+maps, 258 dynamic bursts and 970 grants in ``classes``, 44, 135 and 325 in
+``classes_cap`` (367 grants deferred at the cap) and 13, 20 and 53 in
+``mixed``, all equal. The other rows were not run that way. The rows of
+``test-top-alloc2048-mixed`` and ``test-top-traffic`` are from ``27f138e``,
+whose model keeps one state only; neither had a report near a map start, so
+one state was all there was. The three ``test-top-classes-cap`` rows are
+from ``842fc24``, which adds the resume point at the structure cap.
 
 ================================ ======================================= ======
 Run                              Maps compared, dynamic bursts, grants   Result
@@ -171,8 +174,8 @@ Run                              Maps compared, dynamic bursts, grants   Result
 
 Two variants of the model were run to see that the comparison can fail:
 with one more unit of weight per allocation, ``mixed`` differs from map 6 on
-(on the allocator before the grants-in-flight change), and with whole grants taken off reports instead of one word short,
-``bwa_drain`` differs from map 15 on. A run of ``classes`` that kept only the
+(on an allocator without grants in flight), and with whole grants taken off
+reports instead of one word short, ``bwa_drain`` differs from map 15 on. A run of ``classes`` that kept only the
 first report count that gave each map failed from map 12 of seed 1: a report
 left out of map 11, where its ONU got no dynamic burst either way, was
 missing from the credit of map 12. That is why the model keeps every state.
@@ -219,9 +222,10 @@ A frame is at risk upstream when one of its fragments sits in an allocation
 that touches a lost codeword (a forced uncorrectable codeword, or more than 3%
 bit errors in it), or in a burst that is missing, late or has a delimiter past
 the tolerance. Downstream, a frame is at risk when its queue is over the
-threshold set in the model at its first beat. These frames are counted, and
-the counters will be compared with the block's statistics registers once they
-are specified.
+threshold set in the model at its first beat. These frames are counted and
+reported in the results line. Where a test loses frames on purpose, the
+deframer's per-port-ID counters must account for them (see ``closes`` and
+``test-top-backlog`` below).
 
 Tests
 -----
@@ -532,7 +536,8 @@ Target                     Stimulus and checks
                            partition's 4,096
 ========================== ====================================================
 
-All three fail on this tree and are listed in ``dv/known_failures.txt``. Each
+All three passed on seed 1 on ``66bbb05``, where ``test-top-bwa-cap-fixed``
+sees its table refused for size (STATUS 0x14). Each
 outcome of ``test-top-bwa-cap-fixed`` was also run once on a copy of the test
 with 31 flows an ONU (taken, with dynamic polls and the quiet window in the
 maps) and with 33 (refused for size), and both passed.
@@ -614,8 +619,8 @@ test``.
 
 The ``traffic`` runs of the default build run the test ``enc_counters``
 (``TOP_TEST_traffic``), which is ``traffic`` with reads of the encoder's
-CODEWORDS and SHORTENED after its last check, so no run of ``traffic`` alone
-is left in the default build. On seed 1 both tests drew the same 120
+CODEWORDS and SHORTENED after its last check, so the default build has no
+run of ``traffic`` alone. On seed 1 both tests drew the same 120
 downstream and 20 upstream frames and passed the same checks, three more in
 ``enc_counters``. The two counters must lead
 the codewords and TC frames that the line parser found by at most four
@@ -705,16 +710,16 @@ decoder's own target, not here.
 Results
 -------
 
-``make test-top`` passed on seeds 1, 2 and 3 (``TOP_SEED``) before the
-itercap, mapcap and timeout tests were added, every test ending with no
-failed check and every dumped codeword passing the NumPy parity check. It
-took 2 min 17 s pinned to two cores then. The traffic test also passed in the
-Verilator build (``make top-verilator``). ``make target-top-noise`` passed on
-seed 1 for both channels.
+In the runs recorded up to ``e1d8689``, ``make test-top`` passed on seeds 1,
+2 and 3 (``TOP_SEED``), every test ending with no failed check and every
+dumped codeword passing the NumPy parity check, in 2 min 17 s pinned to two
+cores. That tree had no itercap, mapcap or timeout test. The traffic test
+also passed in the Verilator build (``make top-verilator``), and ``make
+target-top-noise`` passed on seed 1 for both channels.
 
-The later runs were made on seed 1 only (itercap, mapcap, timeout and backlog
-also on seed 2), on the working tree of 16:15, on a machine shared with
-other simulations (load average 20 to 60 on 8 cores), so their times are
+The runs below, recorded in ``910e108``, were made on seed 1 only (itercap,
+mapcap, timeout and backlog also on seed 2), on a machine shared with other
+simulations (load average 20 to 60 on 8 cores), so their times are
 upper bounds. Each run prints its own time, and ``make -j`` runs them side
 by side since every run has its own log and dump. All 29 runs below passed
 in 17 min 52 s with ``make -j2``.
@@ -1162,8 +1167,9 @@ before it, and each ONU's ONU_EQD against Teqd x 78,125 x 16 minus its
 present round trip, within 24 bits (DRIFT_THRESHOLD1 plus the filter's lag
 and the hold).
 
-Results on the working tree at about 17:20, seed 1, on the shared machine
-(load from other simulations, so the times are upper bounds):
+Results on seed 1 as recorded in ``2be2947`` (the act25 and act_mixed rows
+in ``8908125``), on the shared machine (load from other simulations, so the
+times are upper bounds):
 
 =============================== ===================================== =========
 Target                          Result                                Wall time
@@ -1178,10 +1184,10 @@ Target                          Result                                Wall time
                                 not stopped (STOPPED 0)
 ``test-ctl-activation_small``   passed, RANGED 4 after 30 frames of   34 s
                                 72
-``test-ctl-act25`` (later tree) passed, RANGED 4 after 36 frames of   130 s
+``test-ctl-act25``              passed, RANGED 4 after 36 frames of   130 s
                                 72, 4 responses at 25 Gb/s
-``test-ctl-act_mixed`` (later   passed, RANGED 4 after 30 frames of   115 s
-tree)                           80, 2 responses at each rate
+``test-ctl-act_mixed``          passed, RANGED 4 after 30 frames of   115 s
+                                80, 2 responses at each rate
 ``target-ctl-activation``       passed, RANGED 16 after 162 frames    197 s
                                 of 240, 10 ranging retries, 29
                                 corrections
@@ -1283,13 +1289,14 @@ Target                   Result
                          transfers refused, 16 slots free at the end
 ======================== ======================================================
 
-On the RTL before these changes (with the ONU model of that time), ``reassign``
-gives the ONU a second ID (RESPONSES 2, ranging of the first ID never ends),
-``lost_delay`` ends with a delay 100 bits off (the correction applied twice),
-and ``pool`` refuses 9 ranging messages and ranges neither ONU. Every
-activation test checks DRIFT_HOLD's reset value of 8, which read 6 in those
-runs and in a run of ``rate25``; ``refused``, ``teqd`` and ``mixed`` were not
-run on that RTL.
+On ``84c0135``, whose ranging unit looks up no serial number and takes no
+delay events and whose message engine keeps no pool slots for ranging (run
+with that commit's ONU model), ``reassign`` gives the ONU a second ID
+(RESPONSES 2, ranging of the first ID never ends), ``lost_delay`` ends with a
+delay 100 bits off (the correction applied twice), and ``pool`` refuses 9
+ranging messages and ranges neither ONU. Every activation test checks
+DRIFT_HOLD's reset value of 8, which read 6 in those runs and in a run of
+``rate25``; ``refused``, ``teqd`` and ``mixed`` were not run on that RTL.
 
 Review cases at the top level
 -----------------------------
@@ -1373,13 +1380,13 @@ Target                    Stimulus and checks
                           took
 ========================= =====================================================
 
-Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine.
-The first column is the RTL before the fixes of the ranging unit and the
-message engine for these cases, the second the same tree with both fixes
-merged.
+Results on seed 1, each run taking 1.5 to 5 minutes on the shared machine,
+as recorded in ``144545a``. The first column is the RTL of ``5ec7205``,
+without the changes to the ranging unit and the message engine for these
+cases, the second the same tree with both merged.
 
 ========================= ================================== ==================================
-Target                    Before the fixes                   With the fixes
+Target                    ``5ec7205``                        With both changes
 ========================= ================================== ==================================
 ``test-act-lost_pool``    failed: the new ONU's response of  passed: the response of frame
                           frame 164 was given ID 0 while     164 was given ID 1, and ID 0's
@@ -1406,7 +1413,8 @@ Messages, burst headers and the age limit
 -----------------------------------------
 
 Three short tests of the default build drive rules of the interface
-specification that had been broken at the top level. Each takes the fewest
+specification at the top level: the message count of a TC frame, the
+message slot of a bad burst header and the age limit. Each takes the fewest
 frames that reach its case, and each runs in ``make test``.
 
 ========================= =====================================================
@@ -1463,8 +1471,10 @@ message, in MSG_DISCARDED. A frame open longer than the limit may be closed at a
 sweep, since no bound is given. Frame B's rest therefore comes 0.875 frames
 after the third sync it crosses.
 
-On the RTL before the fixes of the message count, the bad-header slot and
-the age rule, each failed as follows on seed 1, and each passes with them.
+On the RTL of ``c256ce5``, without ``f0ba5b2`` (a staged message counts
+until the framer takes it), ``93dd075`` (the message slot of a bad burst
+header is dropped) and ``aee3dab`` (a frame is closed for its age only past
+the limit), each failed as follows on seed 1, and each passed with them.
 
 ========================= =====================================================
 Target                    Failure seen
@@ -1579,7 +1589,7 @@ back to back or two sweep visits of one port ID. The cover task must reach a
 frame leaving at its last lane, one closed by a new first fragment and one
 closed by a sweep. A planted fault
 that drops the errored close of an open frame by a new first fragment fails
-``none_lost`` at step 12, on this build as on the earlier one of four cells.
+``none_lost`` at step 12, on this build and on a build of four cells.
 
 ================= ======================= ======================================
 Proof             RTL and size            Properties
@@ -1757,13 +1767,13 @@ also fail the bound checkers in ``make test-usd`` and ``make test-common``, and
 a placeholder with the wrong oldest sequence number fails ``cw_dec_in_checker``
 in the decoder's ``p8_runs`` run. These copies are not kept.
 
-The results below are from ``make formal`` on 2026-12-20 with three proofs
-side by side (``FORMAL_JOBS=3``, where the target's default is four), on the
-shared machine at a load of about 15 to 20 on 8 cores, so the times are upper
-bounds. Each proof has a time limit of 240 s in its ``.sby`` file, and a proof that
-hits it, or ends undecided, fails the target. An earlier form of
-``dsq_cells`` that followed every cell at once took 97 s to over 420 s with
-PDR from run to run, so the proof now follows one cell.
+A proof that hits the time limit of its ``.sby`` file, or ends undecided,
+fails the target. ``dsq_cells`` follows one cell, because a form that
+followed every cell at once took 97 s to over 420 s with PDR from run to
+run. The results below are from ``make formal`` on 2026-12-20 with three
+proofs side by side (``FORMAL_JOBS=3``, where the target's default is four),
+each with a time limit of 240 s, on the shared machine at a load of about 15
+to 20 on 8 cores, so the times are upper bounds.
 
 =============== ======================== ============== ========
 Proof           Depth                    Engine         Time
@@ -1783,18 +1793,17 @@ Proof           Depth                    Engine         Time
 (``bound``)     bounded, depth 44        abc bmc3       38 s
 =============== ======================== ============== ========
 
-The whole target took 74 s before ``msg_queue`` was added. The two
-``usa_queue`` rows were measured later, on their own, with ``formal/run.py``
-after the aligner's queue grew to four places, and the three ``msg_queue``
-tasks on their own as well (three side by side, 114 s in all). The
-``msg_queue`` tasks have a time limit of 600 s, since ``own`` took up to 406 s
-on the loaded machine.
+The whole target took 74 s in that run, which had no ``msg_queue``. The two
+``usa_queue`` rows were measured on their own with ``formal/run.py``, on the
+aligner's four-place queue, and the three ``msg_queue`` tasks on their own as
+well (three side by side, 114 s in all), where ``own`` took up to 406 s on
+the loaded machine.
 
-``dec_out`` and ``dsq_queues`` were added later. A first run of ``make
-formal`` on 2026-12-21, with four proofs side by side at a load of about 40 on
-8 cores, failed on time: the unchanged ``dsq_cells`` and ``usd_order`` check
-and the new ``dec_out`` cover task reached their limits. A second run at a
-load of about 20 passed, with ``dec_out_prove`` as its one known failure, in
+A run of ``make formal`` on 2026-12-21 with ``dec_out`` and ``dsq_queues``,
+four proofs side by side at a load of about 40 on 8 cores, failed on time:
+``dsq_cells``, the ``usd_order`` check and the ``dec_out`` cover task reached
+their limits of 240 s. A second run at a load of about 20 passed, with
+``dec_out_prove`` (a PDR proof in that form) as its one known failure, in
 306 s:
 
 ================ ======================== ============== ========
@@ -1823,7 +1832,7 @@ a frame fails its ``none_lost`` at step 23, and the same copy fails
 ``drained_all_free`` in the ``order`` test of ``make test-dsq``.
 
 The queue manager's queues are chains in the link and frame-record RAMs.
-The admission reserve is now the parameter ``DSQ_RESERVE`` (150 cells in the
+The admission reserve is the parameter ``DSQ_RESERVE`` (150 cells in the
 product), so that ``dsq_queues`` can build the unit with 8 cells and a
 reserve of one. Its check is bounded at 24 cycles with ABC's ``bmc3``. Its
 cover task shows why that depth means something: the shortest frame is
@@ -1849,10 +1858,10 @@ is therefore not found by ``own`` (it fails the checker's ``slot_head_held``
 in ``make test-msg``), while one that frees the head slot instead of the
 slot of a bad transfer fails ``own`` at cycle 13, and one that lets the CPU
 take the last kept slot fails ``kept`` at cycle 26. These copies are not
-kept. The ``bound`` task found a real
-fault: a sweep step decided after its sweep had ended took the next sweep's
-frame as its time stamp, so the message waited one sweep too many (cycle 35
-of the trace). The RTL now carries each step's frame down the pipeline.
+kept. Each sweep step carries its frame down the pipeline, so that a step
+decided after its sweep has ended still stamps its message with that sweep's
+frame. On an RTL whose late step took the next sweep's frame, the ``bound``
+task failed at cycle 35: the message waited one sweep too many.
 ABC's counterexamples from this harness cannot be turned into a Yosys
 witness (``yosys-witness`` stops with an assertion error), so ``sby``
 reports them as ERROR rather than FAIL. Either way the target fails. The
@@ -1897,9 +1906,9 @@ history:
   and the word being assembled reads the entry the emitter has just left or
   still holds.
 
-PDR did not close an earlier form of this harness in the three to six
-minutes it was given. The induction proves the rules and helpers as one
-assertion. In the one run with an assertion each, on a word-level model,
+The proof is an induction because PDR did not close an earlier form of
+this harness in the three to six minutes it was given. The induction proves
+the rules and helpers as one assertion. In the one run with an assertion each, on a word-level model,
 Yices took 401 s, against 125 to 205 s in seven runs of the single
 assertion. Two planted faults, on copies of ``cw_dec_out.v`` that are not
 kept, fail the proof: an emitter that gives a
@@ -1907,36 +1916,36 @@ codeword item the result of the next entry, and one that ends a rest token a
 word early. Each fails the induction within seconds, and a bounded check from
 reset finds it at step 10 and step 3. The rules also run as
 ``cw_dec_out_checker`` in the decoder testbench, where a copy that emits the
-result of the next entry failed ``codeword_entry`` in ``p2_hard``. With the
-checker's new ``entry_in_step`` only the ``p2_hard`` run of ``make test-dec``
-was run, and it passed.
+result of the next entry failed ``codeword_entry`` in ``p2_hard``. The
+checker's ``entry_in_step`` runs with the rest of the checker in every run of
+the decoder testbench.
 
-When the syndrome check was added to the unit, the induction failed. Nothing
-tied the check to the emitter, so the induction could start from an entry
-marked forced with the check idle, and the emitter then entered its check
-state, which no helper allowed. The check's helper above closes that. Writing
-the counterexample's witness file also stopped with a solver error (an
-extract applied to a Boolean). The harness's start flop, the one flop with an
-initial value, had been mapped to a gate-level flop with the rest of the
-design, and the SMT model keeps such a flop as a Boolean, which the witness
-writer of ``smtbmc`` reads as a bit vector. The script now leaves that flop a
-word-level cell. On the RTL with the check, the first planted fault was
-applied again to a copy: the induction fails, and a bounded check from reset
-fails at step 10, first on the helper for the word being assembled, which
-already carries the wrong result. Its counterexample and witness were
-written without error. The rest-token fault was not run again. A check takes more than 112 cycles at P = 2, so the
-cover task does not reach the check state, and only the induction speaks for
-it.
+The check's helper above ties the syndrome check to the emitter. Without it
+the induction can start from an entry marked forced with the check idle, and
+the emitter then enters its check state, which no other helper allows. The
+script leaves the harness's start flop, its one flop with an initial value,
+a word-level cell. Mapped to a gate-level flop with the rest of the design,
+it becomes a Boolean in the SMT model, which the witness writer of
+``smtbmc`` reads as a bit vector, and writing a counterexample's witness file
+stops with a solver error (an extract applied to a Boolean). With the check
+in the unit, the first planted fault was applied again to a copy: the
+induction fails, and a bounded check from reset fails at step 10, first on
+the helper for the word being assembled, which already carries the wrong
+result. Its counterexample and witness were written without error. The
+rest-token fault was not run again on that RTL. A check takes more than 112
+cycles at P = 2, so the cover task does not reach the check state, and only
+the induction speaks for it.
 
-The changed proofs were run on their own with ``formal/run.py`` on
-2026-12-21, at most two side by side, on the shared machine at a load of 30
-to 45 on 8 cores. The times below are from the last run of each task on its
-final files, with the range over the runs of the same form where there were
-several. The unchanged versions of the same tasks were run from the previous
-tree at the same load, so that the two columns compare:
+The decoder output proof and the reassembly check were run on their own
+with ``formal/run.py`` on 2026-12-21, at most two side by side, on the shared
+machine at a load of 30 to 45 on 8 cores. The times below are from the last
+run of each task, with the range over the runs of the same form where there
+were several. The last column gives the same tasks in the form of the tree
+before them (PDR for ``dec_out``, four cells and depth 18 for
+``usd_order``), run at the same load, so that the two columns compare:
 
 ==================== ================== ============== ========== ===========
-Task                 Depth              Engine         Time       Before
+Task                 Depth              Engine         Time       Other form
 ==================== ================== ============== ========== ===========
 ``dec_out_prove``    k-induction,       smtbmc yices   164 s      281 s, PDR
                      k = 1                             (125 to    undecided
@@ -1950,24 +1959,26 @@ Task                 Depth              Engine         Time       Before
                                                                   Yices)
 ``usd_order_cover``  three covers       smtbmc yices   16 s       34 s (depth
                      reached, depth 13                            18)
-``usd_order_frame``  reached at step    smtbmc yices   30 s       (new)
+``usd_order_frame``  reached at step    smtbmc yices   30 s       (none)
                      24, depth 25                      (25 to
                                                        189 s)
 ==================== ================== ============== ========== ===========
 
-These five tasks took 506 to 672 s against 495 s before, so ``make formal``
-now sums about as much as before or more, and the saving that was aimed for
-has not been reached. The deeper reassembly check costs more than the decoder
-output proof saves. ``bwa_pick`` (11 s) runs in ``make mutants-equiv`` and is
-not part of the sum. The reassembly check took 430 s at depth 25 before its
-loss, allocation and ONU inputs were narrowed, and Yices reached only step 20
-of it in 5 minutes. PDR on the narrowed two-cell harness was still at its
-eleventh frame when its 420 s ran out. The frame task searches only for the whole frame, with
-the parser sending whole fragments of the watched port ID and no register
-reads, frame ticks or ONUs down. As a cover of the full harness it took 217
+These five tasks took 506 to 672 s, against 495 s in the other form,
+because the deeper reassembly check costs more than the decoder output proof
+saves. ``bwa_pick`` (11 s) runs in ``make mutants-equiv`` and is not part of
+the sum. The reassembly harness narrows the loss, allocation and ONU inputs
+(see above), because at full width the check took 430 s at depth 25 and
+Yices reached only step 20 of it in 5 minutes. PDR on the narrowed two-cell
+harness was still at its eleventh frame when its 420 s ran out. The frame
+task searches only for the whole frame, with the parser sending whole
+fragments of the watched port ID and no register reads, frame ticks or ONUs
+down. As a cover of the full harness it took 217
 s. Cover tasks write their traces as witness files only, because writing the
-VCD of the frame trace once took 74 s. The ``dec_out`` cover took 71 s before
-it was steered. The whole ``make formal`` was not run.
+VCD of the frame trace once took 74 s. The ``dec_out`` cover task is
+steered, because unsteered it took 71 s. ``make formal`` as a whole was not
+run with these measurements; the README gives its time in the CI run on
+this tree.
 
 With the syndrome check in the unit and its helper in the harness,
 ``dec_out_prove`` took 183 s beside its cover task (65 s) and 133 s alone,
@@ -2067,23 +2078,23 @@ three entries. The AES S-box is a constant table of 256 case items placed
 about 1,200 times, whose points alone made the top-level build 224 MB of C++
 instead of 20 MB. The functions of the two RAM wrappers pick the macro shape
 and are called only from ``localparam`` declarations, so they never run in
-simulation, yet Verilator gives them points for every RAM size. They held
-``common`` at 69% of its lines and 51% of its branches in the last release.
+simulation, yet Verilator gives them points for every RAM size. Counted,
+they held ``common`` at 69% of its lines and 51% of its branches in a run on
+the last release.
 
 A unit that stays below 90% after its tests were written can be listed in
 ``dv/coverage/known_misses.txt`` with its figure and the reason. The check
 then reports the miss and fails only if the unit falls below that figure. No
 unit is listed.
 
-``make coverage`` ran to its end on this tree inside one ``make check``,
-with ``missing``, ``closes`` and ``overflow`` added to the list afterwards
-and run with the same binaries. Without them the deframer's branches stood
-at 89.6%, because only those tests reach the walk's recovery paths (bursts
-that never came, closed early or overflowing), and with them at 91.6%. The
-control test ``reset`` and the port tests ``port_reset_cpu_in``,
+``missing``, ``closes`` and ``overflow`` are on the list because only they
+reach the walk's recovery paths (bursts that never came, closed early or
+overflowing). In a run of ``make coverage`` without them the deframer's
+branches stood at 89.6%, and at 91.6% with them run on the same binaries.
+The control test ``reset`` and the port tests ``port_reset_cpu_in``,
 ``port_reset_rx`` and ``port_reset_ser`` were tried the same way and changed
-no figure. The README gives the figures per unit, and the cover point table
-above is that of this run. ``make coverage`` writes both tables afresh
+no figure. The README gives the figures per unit from the CI run on this
+tree. ``make coverage`` writes both tables afresh
 (``build/coverage/summary.rst`` and ``build/coverage/covers.rst``). The
 uncovered lines and branches can be read in ``build/coverage/annotated``.
 
