@@ -378,7 +378,7 @@ module cw_dec_out_formal #(
       alloc_serial == issue_serial + {1'b0, u_dut.out_used} && entries_ok;
 
   // The rules and their helpers are asserted as one. With an assertion each,
-  // Yices took more than twice as long over the same induction.
+  // Yices takes more than twice as long over the same induction.
   wire [16:0] rules_hold = {
     follows_order,
     pushed_first,

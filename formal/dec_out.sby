@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 24
 timeout 600
 # Cover traces are written only as witness files, because the VCD of a
-# deep trace took longer than the search.
+# deep trace takes longer than the search.
 cover: vcd off
 
 [engines]

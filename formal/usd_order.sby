@@ -12,7 +12,7 @@ cover: depth 13
 frame: depth 25
 timeout 900
 # Cover traces are written only as witness files, because the VCD of a
-# deep trace took longer than the search.
+# deep trace takes longer than the search.
 cover: vcd off
 frame: vcd off
 
@@ -26,7 +26,7 @@ check: read_slang --top cw_usd_rsm_formal -I . cw_usd_rsm_formal.sv cw_usd_rsm.v
 cover: read_slang --top cw_usd_rsm_formal -I . cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
 frame: read_slang --top cw_usd_rsm_formal -I . -G WHOLE_FRAME=1 cw_usd_rsm_formal.sv cw_usd_rsm.v cw_ram_1r1w.v
 prep -top cw_usd_rsm_formal
-# Bit-blast before the solver: the word-level model of this unit ran more
+# Bit-blast before the solver: the word-level model of this unit runs more
 # than four times slower.
 memory_map
 techmap

@@ -10,7 +10,7 @@ COV_THRESHOLD ?= 90
 COV_SEED ?= 3
 # Every build compiles the same Verilator run-time files with the same flags,
 # so a compiler cache in the build folder makes them once. Without ccache the
-# builds run as before, only longer.
+# builds still run, only longer.
 COV_OBJCACHE ?= $(shell command -v ccache)
 COV_CACHE_ENV := OBJCACHE=$(COV_OBJCACHE) CCACHE_DIR=$(COV_BUILD)/ccache CCACHE_BASEDIR=$(COV_BUILD) CCACHE_NOHASHDIR=true
 
@@ -25,7 +25,7 @@ COV_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
 # Unit testbenches run for seconds, so their C++ is compiled for build time.
 # The top level keeps the default optimization where its runs spend their
 # time, and compiles its run-once code without it: the function that sets up
-# the coverage points alone took minutes at the default.
+# the coverage points alone takes minutes at the default.
 COV_QUICK_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_TOP_CXX := -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 # every build takes every cover file; a bind to a module outside the build is ignored

@@ -30,8 +30,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # The register-file macros carry over 200 pins on one edge at three tracks'
-# pitch. With 2 um halos the placer set macros 2.7 um apart, the pins of one
-# facing the next, which crowded the router, so the halo is 6 um.
+# pitch. With 2 um halos the placer sets macros 2.7 um apart, the pins of one
+# facing the next, which crowds the router, so the halo is 6 um.
 export MACRO_PLACE_HALO = 6 6
 
 # macro origins on the M5 track grid

@@ -17,8 +17,8 @@
 # along M4 from outside the macro. The blockage covers only the half of that
 # track's via cut away from the pin, which keeps it 0.036 um from a via on the
 # track just outside the pin, over the 0.034 um V4 cut spacing. A blockage
-# over the whole cut left 0.024 um, and in stat the router broke that rule at
-# 567 pins and gave up.
+# over the whole cut leaves only 0.024 um, under that spacing (567 violations
+# in stat, where the router gives up).
 
 set tech [ord::get_db_tech]
 set block [ord::get_db_block]

@@ -117,7 +117,7 @@ module cw_bwa_compile #(
   // Start of burst j + 1 after the ONU's first, floor((j + 1) x 78,125 / K),
   // at {K - 1, j}. Each start is rounded down from the exact share, so two
   // ONUs whose burst counts divide one another keep their regions' order
-  // in every burst, which a fixed step of floor(78,125 / K) did not.
+  // in every burst, which a fixed step of floor(78,125 / K) does not.
   function [1087:0] offset_table;
     input integer unused;
     integer bursts, burst;

@@ -106,7 +106,7 @@ module cw_dec_layer #(
   endfunction
 
   // Alpha 0.75 on magnitudes clamped to 41. Adding 1 before the shift rounds
-  // 0.5 down; rounding it up made the fixed-point decoder take about half an
+  // 0.5 down; rounding it up makes the fixed-point decoder take about half an
   // iteration more than the reference on soft samples.
   // The sum of 3 x 41 + 1 stays under 128, so the top bit and the two
   // rounding bits of the triple never reach the result.

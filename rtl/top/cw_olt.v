@@ -401,7 +401,7 @@ module cw_olt #(
   end
 
   // Configuration requests, a copy for each unit. The acknowledgment clears
-  // the request, which then falls in the same cycle as before.
+  // the copy, which falls in the cycle after it, as the register unit's does.
   localparam CFG_COPIES = 10;
   localparam CFG_DSQ = 0, CFG_DSF = 1, CFG_USA = 2, CFG_DEC = 3, CFG_USD = 4;
   localparam CFG_BWA = 5, CFG_RNG = 6, CFG_MSG = 7, CFG_AES = 8, CFG_STAT = 9;
