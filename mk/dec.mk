@@ -138,3 +138,44 @@ dec-verilator:
 	$(DEC_VECTORS) score --out $(DEC_BUILD) --name vl_short --channel hard --fixed
 
 .PHONY: dec-verilator
+
+# Decoder load, outside make check: 2,000 full codewords back to back at a
+# line rate (cycles between arrivals = 17,280 / (rate x 1e9 / 360e6)), or
+# mixed lengths back to back at 10 Gb/s. Paces that had no forced stop keep
+# the failure limit. The others are scored with nodrop, which still compares
+# every forced codeword with the fixed-point model. p2-mixed and p2-mixed-s2
+# each drop one codeword and fail (decoder notes, Limits).
+DEC_LOAD_RUNS := p2-hard-10-s2 p2-soft-10-s2 p2-hard-11 p2-soft-11 p2-hard-12 p2-mixed p2-mixed-s2 \
+  p4-hard-10 p4-soft-10 p4-hard-19 p4-hard-19-s2 p4-hard-20 p4-hard-20-s2 \
+  p4-hard-22 p4-hard-25 p4-soft-20 p4-soft-20-s2 p4-soft-21 p4-soft-22 p4-mixed
+
+DEC_HARD_LOAD := --codewords 2000 --fixed --channel hard --ber 1e-2
+DEC_SOFT_LOAD := --codewords 2000 --fixed --channel soft --ber 2.1e-2
+
+DEC_LOAD_p2-hard-10-s2 := 2 10 1 $(DEC_HARD_LOAD) --seed 66 --lengths full
+DEC_LOAD_p2-soft-10-s2 := 2 10 0 $(DEC_SOFT_LOAD) --seed 67 --lengths full
+DEC_LOAD_p2-hard-11 := 2 11 1 $(DEC_HARD_LOAD) --seed 61 --lengths full --expect nodrop
+DEC_LOAD_p2-soft-11 := 2 11 0 $(DEC_SOFT_LOAD) --seed 64 --lengths full --expect nodrop
+DEC_LOAD_p2-hard-12 := 2 12 1 $(DEC_HARD_LOAD) --seed 65 --lengths full --expect nodrop
+DEC_LOAD_p2-mixed := 2 10 1 $(DEC_HARD_LOAD) --seed 68 --lengths mixed --expect nodrop
+DEC_LOAD_p2-mixed-s2 := 2 10 1 $(DEC_HARD_LOAD) --seed 69 --lengths mixed --expect nodrop
+DEC_LOAD_p4-hard-10 := 4 10 1 $(DEC_HARD_LOAD) --seed 79 --lengths full
+DEC_LOAD_p4-soft-10 := 4 10 0 $(DEC_SOFT_LOAD) --seed 87 --lengths full
+DEC_LOAD_p4-hard-19 := 4 19 1 $(DEC_HARD_LOAD) --seed 76 --lengths full
+DEC_LOAD_p4-hard-19-s2 := 4 19 1 $(DEC_HARD_LOAD) --seed 89 --lengths full
+DEC_LOAD_p4-hard-20 := 4 20 1 $(DEC_HARD_LOAD) --seed 72 --lengths full --expect nodrop
+DEC_LOAD_p4-hard-20-s2 := 4 20 1 $(DEC_HARD_LOAD) --seed 78 --lengths full --expect nodrop
+DEC_LOAD_p4-hard-22 := 4 22 1 $(DEC_HARD_LOAD) --seed 74 --lengths full --expect nodrop
+DEC_LOAD_p4-hard-25 := 4 25 1 $(DEC_HARD_LOAD) --seed 75 --lengths full --expect nodrop
+DEC_LOAD_p4-soft-20 := 4 20 0 $(DEC_SOFT_LOAD) --seed 83 --lengths full
+DEC_LOAD_p4-soft-20-s2 := 4 20 0 $(DEC_SOFT_LOAD) --seed 85 --lengths full
+DEC_LOAD_p4-soft-21 := 4 21 0 $(DEC_SOFT_LOAD) --seed 86 --lengths full --expect nodrop
+DEC_LOAD_p4-soft-22 := 4 22 0 $(DEC_SOFT_LOAD) --seed 84 --lengths full --expect nodrop
+DEC_LOAD_p4-mixed := 4 10 1 $(DEC_HARD_LOAD) --seed 88 --lengths mixed --expect nodrop
+
+.PHONY: target-dec-load $(addprefix dec-load-,$(DEC_LOAD_RUNS))
+
+target-dec-load: $(addprefix dec-load-,$(DEC_LOAD_RUNS))
+
+$(addprefix dec-load-,$(DEC_LOAD_RUNS)): dec-load-%:
+	$(call dec_run,load_$(subst -,_,$*),$(word 1,$(DEC_LOAD_$*)),$(word 2,$(DEC_LOAD_$*)),$(word 3,$(DEC_LOAD_$*)),100,$(wordlist 4,99,$(DEC_LOAD_$*)))
