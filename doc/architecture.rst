@@ -66,10 +66,26 @@ Parameter     Default   Builds
 ONU_COUNT     128       16, 256
 ALLOC_COUNT   1024      128, 2048
 PORT_COUNT    4096
-DEC_P         8         2 and 4 (10 Gb/s upstream)
+DEC_P         8         2 and 4 (10 Gb/s upstream, load below)
 DSQ_CELLS     8192      1024 (64 KiB, layout build)
 USR_CELLS     65536     1024 (64 KiB, layout build)
 ============= ========= ================================================
+
+At 10 Gb/s a full codeword arrives every 622 cycles (72 per frame), and the
+P = 2 and P = 4 builds decode such codewords back to back at 1e-2 hard and
+2.1e-2 soft without a forced stop (``make dec-p2-hard-2000``,
+``dec-p2-soft-2000``, ``dec-load-p4-hard-10`` and ``dec-load-p4-soft-10``).
+That is also the densest pace measured without a forced stop at P = 2, while
+P = 4 takes full codewords as close as 327 cycles apart (137 per frame,
+``dec-load-p4-hard-19``). The spacing must hold over every few consecutive
+codewords, not only over a frame, because the decoder buffers only four. An
+iteration costs the engine as much for a shortened codeword as for a full
+one, so denser arrivals, such as back-to-back bursts of shortened codewords,
+end codewords by forced stops (over half of them at 566 cycles and P = 2,
+``dec-load-p2-hard-11``). Those left with a nonzero syndrome are lost and
+counted in LOST. Mixed lengths back to back at 10 Gb/s and P = 2 also dropped
+one codeword in 2,000 (``dec-load-p2-mixed``). The *LDPC decoder* document
+gives all the runs.
 
 Cells are 64 bytes. ``DSQ_CELLS`` of 8,192 is the 512 KiB queue buffer.
 ``USR_CELLS`` of 65,536 is a 4 MiB reassembly buffer: it holds one open frame

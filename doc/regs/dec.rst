@@ -15,7 +15,9 @@ Offset  Name           Type Description
                             and dropped items
 0x014   CORRECTED      RO   Sum of ``corrected`` over those codewords
 0x018   UNCORRECTABLE  RO   Codewords sent with ``ok`` clear
-0x01C   FORCED         RO   Codewords ended by a forced stop
+0x01C   FORCED         RO   Codewords ended by a forced stop. Arrivals
+                            denser than the build sustains cause them
+                            (*Clearwater-OLT architecture*, *Parameters*)
 0x020   LOST           RO   Forced stops with ``ok`` clear (lost to overflow)
 0x024   DROPPED        RO   Arrivals dropped, for want of an input slot or of
                             room in the order queue. Every arrival of a run

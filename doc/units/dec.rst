@@ -49,7 +49,7 @@ exact search over column types, and builds the banks of ``DEC_P`` = 4 and 2 as
 unions of two and four of them. It then orders each bank's circulants within
 each row so that the write-back of every column reaches the next layer's read
 in time (see Engine). The frozen matrix admits such an order at all three
-parallelisms, so it was not changed.
+parallelisms.
 
 ============ ====== ======= ===========================================
 ``DEC_P``    Banks  Places  Columns per bank
@@ -195,11 +195,10 @@ A codeword whose layers 0 to 5 were all clean will most likely stop after
 layer 6, so it does not start its next iteration until the decision is made
 (about five cycles after its regular start). The layer that would have been
 issued meanwhile, thrown away, and waited for before the slot could end, is
-saved. In ``p2_hard_2000`` of ``make target-dec`` this hold removed all 33
-forced stops that the same run had without it. If the rule does not fire
-after all, the codeword continues one layer late. Because the next layer of
-the same codeword may still be in the pipeline when the rule fires in other
-cases, a stopped slot's later write-backs are suppressed.
+saved. If the rule does not fire after all, the codeword continues one layer
+late. Because the next layer of the same codeword may still be in the pipeline
+when the rule fires in other cases, a stopped slot's later write-backs are
+suppressed.
 
 A codeword halted by a forced stop has no such rule behind it, so its ``ok``
 is decided at the output from the syndrome of the hard decisions it leaves
@@ -398,13 +397,14 @@ synthesis results.
 Results
 -------
 
-Figures from ``make target-dec`` on the banked decoder. The 2,000-codeword
-runs send full codewords back to back at the line rate given, or, in the
-burst run, two full codewords and one of random length per burst (one
-codeword every 215 cycles on average), with the output always ready. Decoder
-failures are codewords whose information bytes differ from those sent. The
-limit is the specification's 1.5 x NumPy failures + 2, and NumPy is the
-floating-point reference decoder on the same samples.
+Figures from ``make target-dec`` and ``make target-dec-load``, all measured on
+the decoder RTL of commit ``c256ce5``. The 2,000-codeword runs send full
+codewords back to back at the line rate given, or, in the burst run, two full
+codewords and one of random length per burst (one codeword every 215 cycles on
+average), with the output always ready. Decoder failures are codewords whose
+information bytes differ from those sent. The limit is the specification's
+1.5 x NumPy failures + 2, and NumPy is the floating-point reference decoder on
+the same samples.
 
 =============== = ==== ======= ========= ======== ======== ============= =========
 Run             P Rate Channel Codewords Decoder  NumPy    Mean          Cycles
@@ -438,26 +438,13 @@ by 8% and 1% over whole runs. At 25 Gb/s and ``DEC_P`` = 8 both slots decode
 together only a fifth of the time, because a codeword usually finishes before
 the next one arrives, so the changes weigh more there.
 
-All runs above are on the RTL of commit ``992b521``. After the rest tokens
-and dropped runs were added, ``dec-p8-hard-2000`` and ``dec-p2-hard-2000``
-were repeated on the decoder RTL of ``35c869b`` and gave the same figures as
-the table (no failure, 5.23 / 5.20 and 5.25 / 5.22 iterations, 30.1 and
-113.1 cycles per iteration). After the syndrome check of forced codewords
-and the rule that halts a codeword only while both engine slots decode,
-``dec-p2-hard-2000`` and ``dec-p8-burst-2000`` were repeated once more and
-gave the figures of the table again (``dec-p2-hard-2000`` with the same stall
-and hold cycles). The other runs were not repeated, because none of them had
-a forced stop and neither change acts without one.
-
 The short-codeword run (``dec-p2-short``, 40 codewords of which 7 cut short)
 passed with no forced stop or drop, and every short codeword matched the
 fixed-point model.
 
-The runs past the specified error rates, paced at 10 Gb/s so that every
-codeword gets its twelve iterations, were repeated on the banked decoder,
-``dec-p8-hard-edge`` at ``01b321e`` and ``dec-p8-soft-edge`` on the decoder
-RTL of ``35c869b``. Both stay inside the limit, with no undetected error,
-forced stop or drop.
+The runs past the specified error rates are paced at 10 Gb/s, so that every
+codeword gets its twelve iterations. Both stay inside the limit, with no
+undetected error, forced stop or drop.
 
 ================= ======= ========= ======== ======== ===== ===============
 Run               Channel Codewords Decoder  NumPy    Limit Mean iterations
@@ -469,18 +456,94 @@ p8_soft_edge      soft    300       108      88       134   10.25 / 10.03
                   2.6e-2
 ================= ======= ========= ======== ======== ===== ===============
 
-Before the hold for the stop decision was added, ``p2_hard_2000`` had 33
-forced stops and 6 lost codewords, 2 of them with wrong bytes (the limit is
-2). At ``DEC_P`` = 2 and 10 Gb/s the engine is busy nearly all the time: a
-codeword arrives every 622 cycles and takes about 590 cycles of the engine.
+Load
+~~~~
+
+At ``DEC_P`` = 2 and 10 Gb/s the engine is busy nearly all the time. In
+``p2_hard_2000`` a full codeword arrives every 622 cycles and takes 5.25
+iterations of 113.1 cycles on average, which is 594 cycles of the engine. The
+load runs pace full codewords faster than the line rate, or send codewords of
+mixed lengths back to back at 10 Gb/s (half of them full, 15% of 8 bytes and
+the rest of random length, 451 cycles apart on average and 99 at the least).
+The output is always ready. Spacing is the mean number of cycles between
+codeword arrivals, and per frame is 45,000 cycles divided by the spacing.
+Mean iterations count a forced codeword's iterations up to its last finished
+layer.
+
+====================== = ===== ======= ===== ======= ========= ====== ==== ======= ==========
+Target                 P Pace  Spacing Per   Channel Codewords Forced Lost Dropped Mean
+                         Gb/s  cycles  frame                                       iterations
+====================== = ===== ======= ===== ======= ========= ====== ==== ======= ==========
+dec-p2-hard-2000       2 10    622     72.3  hard    2,000     0      0    0       5.25
+dec-load-p2-hard-10-s2 2 10    622     72.3  hard    2,000     0      0    0       5.23
+dec-p2-soft-2000       2 10    622     72.3  soft    2,000     0      0    0       5.14
+dec-load-p2-soft-10-s2 2 10    622     72.3  soft    2,000     0      0    0       5.15
+dec-load-p2-hard-11    2 11    566     79.6  hard    2,000     1,225  39   0       5.00
+dec-load-p2-soft-11    2 11    566     79.6  soft    2,000     1,030  14   0       4.99
+dec-load-p2-hard-12    2 12    518     86.8  hard    2,000     1,816  156  0       4.95
+dec-load-p2-mixed      2 10,   451     99.7  hard    2,000     477    192  1       3.98
+                         mixed
+dec-load-p2-mixed-s2   2 10,   451     99.8  hard    2,000     475    205  1       3.98
+                         mixed
+dec-load-p4-hard-10    4 10    622     72.3  hard    2,000     0      0    0       5.22
+dec-load-p4-soft-10    4 10    622     72.3  soft    2,000     0      0    0       5.13
+dec-load-p4-hard-19    4 19    327     137.4 hard    2,000     0      0    0       5.20
+dec-load-p4-hard-19-s2 4 19    327     137.4 hard    2,000     0      0    0       5.21
+dec-load-p4-hard-20    4 20    311     144.7 hard    2,000     11     0    0       5.22
+dec-load-p4-hard-20-s2 4 20    311     144.7 hard    2,000     0      0    0       5.20
+dec-load-p4-hard-22    4 22    283     159.1 hard    2,000     1,752  55   0       4.98
+dec-load-p4-hard-25    4 25    249     180.8 hard    2,000     1,886  351  0       4.95
+dec-load-p4-soft-20    4 20    311     144.7 soft    2,000     0      0    0       5.15
+dec-load-p4-soft-20-s2 4 20    311     144.7 soft    2,000     0      0    0       5.15
+dec-load-p4-soft-21    4 21    296     151.9 soft    2,000     254    17   0       5.03
+dec-load-p4-soft-22    4 22    283     159.1 soft    2,000     1,638  37   0       4.97
+dec-load-p4-mixed      4 10,   461     97.7  hard    2,000     1      0    0       4.30
+                         mixed
+====================== = ===== ======= ===== ======= ========= ====== ==== ======= ==========
+
+Full codewords at 10 Gb/s had no forced stop at either parallelism, with hard
+decisions or soft values (two seeds each at ``DEC_P`` = 2, one at ``DEC_P`` =
+4, which also stays clean at far denser paces). The densest pace of full
+codewords without a forced stop is one every 622 cycles at ``DEC_P`` = 2 (72
+per frame) and one every 327 cycles at ``DEC_P`` = 4 (137 per frame, two
+seeds with hard decisions, and soft values stay clean down to 311). The next
+pace that the testbench offers at ``DEC_P`` = 2, 566 cycles, is already
+shorter than the 594 cycles that a codeword needs, so most codewords are
+forced there. At ``DEC_P`` = 4 forced stops start at 311 cycles with hard
+decisions (11 on one of two seeds, none lost) and at 296 with soft values.
+No load run had an undetected error.
+
+A layer reads all 32 circulants of its row whatever the codeword's length,
+known zeros included, and the load reads every place of every bank, so an
+iteration of a shortened codeword costs as much as one of a full codeword.
+Shortening therefore raises the load for the same bits on the line. Shortened
+codewords settle in somewhat fewer iterations (4.30 on average in
+``dec-load-p4-mixed`` against 5.22 for full codewords in
+``dec-load-p4-hard-10``), which does not make up for it, because mixed lengths
+back to back at 10 Gb/s bring about 100 codewords per frame against 72 full
+ones. ``DEC_P`` = 4 took them with one forced stop. At ``DEC_P`` = 2 about a
+quarter were forced and about 200 lost in each run, and each run also dropped
+one codeword (see Limits), so both of these targets fail their no-drop check.
 
 Limits
 ------
 
+* Full codewords must arrive at least 622 cycles apart at ``DEC_P`` = 2 and
+  327 cycles apart at ``DEC_P`` = 4, over every few consecutive codewords
+  and not only as a frame average, because the input buffer holds four.
+  Closer arrivals end codewords by forced stops, and a forced codeword with a
+  nonzero syndrome is lost (see Load).
 * The syndrome check holds the emitter for 7L + 3 cycles per forced
   codeword. Forced stops close together can therefore keep the output entries
   longer, and a load that waits for a free entry can stretch the time to a
-  free input slot past the bound above.
+  free input slot past the bound above, so that an arriving codeword is
+  dropped. Mixed lengths back to back at 10 Gb/s and ``DEC_P`` = 2 dropped
+  one codeword in each of ``dec-load-p2-mixed`` and ``dec-load-p2-mixed-s2``
+  this way. In both, codewords of 8 bytes came in a row, the halted
+  codeword's slot was free within 25 cycles but its load waited for an
+  output entry behind forced codewords in the syndrome check, and the next
+  codeword arrived 99 cycles after the forced stop and found the input
+  buffer still full.
 * A codeword that runs alone uses half of the engine, and a new codeword may
   wait up to 2L cycles for its first layer so that the other keeps its
   cadence.
@@ -490,9 +553,7 @@ Limits
   iteration cap. A codeword cut after a few words also arrives in a few
   cycles, shorter than the minimum tail codeword that the forced-stop bound
   assumes. Several cut codewords close together can therefore cause forced
-  stops and drops, which are counted. With half of the codewords cut at
-  ``DEC_P`` = 2, the ``dec-p2-short`` run had 6 forced stops and 2 drops, so
-  that run now cuts a quarter of them.
+  stops and drops, which are counted.
 * A dropped item keeps only the newest tag, the oldest sequence number and
   the count of burst tokens. The other tags of the run are lost, and a run
   of more than 15 burst tokens reports 15.
@@ -500,51 +561,51 @@ Limits
 Verification
 ------------
 
-``dv/dec`` holds the testbench. ``dec_vectors.py`` encodes random
-information with the NumPy model, sends it through a binary symmetric channel
-or the soft receiver quantizer, and writes receiver words. Codewords come in
-bursts of one to three that share a sequence number, with ``first`` and
-``last`` set as the aligner sets them, and a burst may be led by a burst token
-or ended by a rest token. ``tb_dec`` streams them at the pace of a line rate
-(10 or 25 Gb/s, or faster to force stops), takes
-the output under random backpressure, checks order, framing and the counters
-against its own tally, and writes the decoded bytes. Its scoreboard is a model
-of the decoded stream rules of the architecture document. It expands rest
-tokens word by word, and for a dropped item it walks the arrivals from the
-oldest one named by ``offset`` and checks that the run ends on the arrival
-whose tag the item carries, with exactly ``corrected`` codewords of that
-burst and ``iterations`` equal to the run's burst tokens. Two discovery
-responses of one quiet window both count 0, so the run's end is found by the
-tag, whose ONU field holds the response's position. The scorer compares every codeword with what was sent and
+``dv/dec`` holds the testbench. ``dec_vectors.py`` encodes random information
+with the NumPy model, sends it through a binary symmetric channel or the soft
+receiver quantizer, and writes receiver words. Codewords come in bursts of one
+to three that share a sequence number, with ``first`` and ``last`` set as the
+aligner sets them, and a burst may be led by a burst token or ended by a rest
+token. ``tb_dec`` streams them at the pace of a line rate (``+rate``, any
+whole number of Gb/s, so that a run can go past 10 or 25 Gb/s to force
+stops), takes the output under random
+backpressure, checks order, framing and the counters against its own tally,
+and writes the decoded bytes. Its scoreboard is a model of the decoded stream
+rules of the architecture document. It expands rest tokens word by word, and
+for a dropped item it walks the arrivals from the oldest one named by
+``offset`` and checks that the run ends on the arrival whose tag the item
+carries, with exactly ``corrected`` codewords of that burst and ``iterations``
+equal to the run's burst tokens. Two discovery responses of one quiet window
+both count 0, so the run's end is found by the tag, whose ONU field holds the
+response's position. The scorer compares every codeword with what was sent and
 with the NumPy floating-point decoder on the same samples, checks
 ``corrected`` of every good codeword against the channel, and applies the
 failure limit. ``dec_fixed.py`` is a NumPy model of the fixed-point format and
 stop rule above, and every codeword that was not forced must match it exactly
 in bytes, iterations and ``ok``. For a forced codeword the testbench writes
 the layers it finished, and the model is run for exactly those layers with no
-stop rule. The codeword must match it in bytes and iterations, and ``ok``
-must be set exactly when the model's hard decisions give a zero syndrome
-(H.c computed by NumPy). The scorer also counts the forced codewords with a
-zero syndrome whose row flags, under the earlier rule of flags cleared by
-later flips, would not all have been set. Every forced codeword of these runs
-with a nonzero syndrome has it in two rows or more, so ``tb_dec_check`` tests
-``cw_dec_check`` alone at all three parallelisms. It serves output entries
-from a file as the output RAMs would: the all-zero word, codewords, a codeword
-with one check of each row in turn left unsatisfied (parity bits found by the
-encoder's back-substitution), single flips and channel noise, each with ``ok``
-from the NumPy syndrome, and the result must come 7L + 3 cycles after the
-start. ``cw_dec_checker`` is bound in every run. It
-checks the output handshake, arrival order (rest tokens expanded and dropped
-items matched to their runs, as in the scoreboard), result zero on empty
-tokens, no
-silent drop at a full input buffer, an overflow placeholder for every arrival
-that finds the order queue full, an order queue that never overflows,
-codewords that never run past their last parity column, at most one held
-column write in the input buffer, the Q fifo bounds, loads into idle slots
-only and no write-back into the slot being loaded, and that the syndrome check
-runs alone on the output RAMs for exactly 7L reads. Short codewords are compared with the fixed-point
-model given the same erasures, in bytes and iterations, and must leave with
-``ok`` clear.
+stop rule. The codeword must match it in bytes and iterations, and ``ok`` must
+be set exactly when the model's hard decisions give a zero syndrome (H.c
+computed by NumPy). The scorer also counts the forced codewords with a zero
+syndrome that per-row flags would have rejected (a flag set by its row's own
+layer when all its checks hold and cleared by a later flip in its columns).
+Every forced codeword of these runs with a nonzero syndrome has it in two rows
+or more, so ``tb_dec_check`` tests ``cw_dec_check`` alone at all three
+parallelisms. It serves output entries from a file as the output RAMs would:
+the all-zero word, codewords, a codeword with one check of each row in turn
+left unsatisfied (parity bits found by the encoder's back-substitution),
+single flips and channel noise, each with ``ok`` from the NumPy syndrome, and
+the result must come 7L + 3 cycles after the start. ``cw_dec_checker`` is
+bound in every run. It checks the output handshake, arrival order (rest tokens
+expanded and dropped items matched to their runs, as in the scoreboard),
+result zero on empty tokens, no silent drop at a full input buffer, an
+overflow placeholder for every arrival that finds the order queue full, an
+order queue that never overflows, codewords that never run past their last
+parity column, at most one held column write in the input buffer, the Q fifo
+bounds, loads into idle slots only and no write-back into the slot being
+loaded, and that the syndrome check runs alone on the output RAMs for exactly
+7L reads. Short codewords are compared with the fixed-point model given the
+same erasures, in bytes and iterations, and must leave with ``ok`` clear.
 
 =========== ====== ===========================================================
 Run         P      Stimulus
@@ -595,9 +656,14 @@ assertions (P = 2, reset in mid-traffic) for the coverage runs.
 
 Every run reports the engine's cycles per iteration while both slots decode,
 the stall cycles that remain, the cycles held for a stop decision and the
-longest time from a forced stop to a free input slot.
+longest time from a forced stop to a free input slot. That time is counted
+from every forced-stop decision, also one taken in the cycle in which a load
+frees an input slot. Nothing is halted then, and the time runs until the
+next load, after an engine codeword has finished, so the overloaded load runs
+report several hundred cycles there.
 
 Every run ends with register reads against the testbench's own tally, the
 read-only and unmapped checks and the counter clear. ``DEC_P`` = 4 runs only
-in ``target-dec``, which also runs short codewords at ``DEC_P`` = 2 with the
-hard-decision receiver (``dec-p2-short``, drops allowed). A reset with the output stalled is not run.
+in ``target-dec`` and ``target-dec-load``. ``target-dec`` also runs short
+codewords at ``DEC_P`` = 2 with the hard-decision receiver (``dec-p2-short``,
+drops allowed). A reset with the output stalled is not run.
