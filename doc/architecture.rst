@@ -83,7 +83,12 @@ iteration costs the engine as much for a shortened codeword as for a full
 one, so denser arrivals, such as back-to-back bursts of shortened codewords,
 end codewords by forced stops (over half of them at 566 cycles and P = 2,
 ``dec-load-p2-hard-11``). Those left with a nonzero syndrome are lost and
-counted in LOST. Mixed lengths back to back at 10 Gb/s and P = 2 also dropped
+counted in LOST. For example, 64 one-codeword bursts of about 1,700 coded
+bytes packed into three quarters of a frame arrive about 520 cycles apart,
+faster than P = 2 decodes them (a steady stream 518 cycles apart forced
+1,816 of 2,000 codewords, ``dec-load-p2-hard-12``). The allocator does not limit this, so software
+that builds the allocation table for a P = 2 or P = 4 build must keep the
+spacing. Mixed lengths back to back at 10 Gb/s and P = 2 also dropped
 one codeword in 2,000 (``dec-load-p2-mixed``). The *LDPC decoder* document
 gives all the runs.
 
