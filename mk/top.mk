@@ -133,7 +133,7 @@ test-top-mixed-default:
 test-top-classes:
 	$(call top_run,classes,classes,+WATCHDOG=3000000)
 
-# The same with the fixed structures eight short of the cap, with the wait
+# The same with the fixed structures 16 short of the cap, with the wait
 # bound at the cap checked on every map, and on seeds 2 and 3 in the target
 test-top-classes-cap:
 	$(call top_run,classes_cap,classes_cap,+WATCHDOG=3000000)

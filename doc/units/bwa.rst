@@ -355,8 +355,8 @@ deferred whole by placement. An allocation left out of a resumed ONU can wait
 one map more.
 
 For example, 22 non-fixed allocations on six ONUs that are polled in every
-map, with 248 fixed structures at 128 IDs, leave *R* = 8 and a bound of 3
-maps.
+map, with 246 fixed structures at 128 IDs in eight gaps and no ranging burst
+or quiet window in the map, leave *R* = 10 and a bound of 3 maps.
 
 Before an ONU's allocations are walked, its burst gets a word limit from the
 longest free interval *L* left at the cursor (counting the rest of the
@@ -748,11 +748,8 @@ rule was written by the allocator's designer.
 The wait bound at the structure cap is checked on every map by the
 top-level grant model, which stops at the first ranging burst and leaves out
 the waits of allocations left out of a resumed ONU. It is reached in
-``make test-top-classes-cap`` only. The test's table keeps within the size
-rule by carrying one eight-burst flow less than a table of 8 fixed
-structures fewer than the cap in eight gaps. That heavier table, which the
-size rule refuses, drained every queue after 28 maps on seed 1, and the most
-maps in a row that an allocation was deferred at the cap were 4, 3 and 3 on
-seeds 1 to 3. The lighter table passed seed 1, on a copy whose top-level
-models placed bursts by the rule, with at most 1 map in a row.
+``make test-top-classes-cap`` only, whose table keeps within the size rule.
+On the RTL of ``66bbb05`` the most maps in a row that an allocation was
+deferred at the cap were 1, 2 and 1 on seeds 1 to 3 (seeds 2 and 3 in
+``make target-top-classes-cap``), over 19 maps each.
 

@@ -21,7 +21,7 @@ endfunction
 // moves the allocations to other classes and rates.
 //
 // classes_cap gives each fixed ONU a smaller flow and size-0 flows, all in
-// eight bursts, so that the fixed structures fill the cap but for 8, and
+// eight bursts, so that the fixed structures fill the cap but for 16, and
 // dynamic grants and quiet sub-windows meet it.
 class cw_classes_test extends cw_top_test;
   localparam int ExtraBase = 64;
