@@ -132,45 +132,45 @@ bound of 3), with runs of up to 14 maps.
 In the simulator the model puts back the random state of the thread that
 calls it, so a test draws the same stimulus with the model as without it
 (the Verilator build does not take the process class and leaves the state
-alone). The runs below are on seed 1 unless named, on ``346f440`` under a
-load average near 40. Their stimulus is that of ``346f440``, whose model
-leaves the caller's random state changed, not that of this tree. With the
-state put back (``a81720f``), seed 1 gave 44
-maps, 258 dynamic bursts and 970 grants in ``classes``, 44, 135 and 325 in
-``classes_cap`` (367 grants deferred at the cap) and 13, 20 and 53 in
-``mixed``, all equal. The other rows were not run that way. The rows of
-``test-top-alloc2048-mixed`` and ``test-top-traffic`` are from ``27f138e``,
-whose model keeps one state only; neither had a report near a map start, so
-one state was all there was. The three ``test-top-classes-cap`` rows are
-from ``842fc24``, which adds the resume point at the structure cap.
+alone). The runs below are on seed 1 unless named, on the RTL of
+``66bbb05``. The other seeds of ``classes`` ran as ``make test-top-classes
+TOP_SEED=`` *n*, and those of ``classes_cap`` in ``make
+target-top-classes-cap``. Every map that the model compared was equal to
+the allocator's.
 
 ================================ ======================================= ======
 Run                              Maps compared, dynamic bursts, grants   Result
 ================================ ======================================= ======
-``test-top-mixed-default``       14, 22, 57                              equal
-``test-top-onu256-mixed``        14, 22, 57                              equal
-``test-top-alloc2048-mixed``     14, 22, 57                              equal
-``test-top-traffic``             12, none                                equal
-``test-top-bwa``                 24, 23, 46 (Teqd 3), at each rate       equal
-``test-top-classes``             32, 155, 356 (28 shares cut by the      equal
-                                 budget, 4 assured grants cut, 2 bursts
-                                 deferred, at most 15 states)
-``test-top-classes`` seed 2      45, 240, 687 (14 cut by the budget, at  equal
-                                 most 25 states)
-``test-top-classes`` seed 3      39, 216, 656 (37 cut by the budget, 5   equal
-                                 assured grants cut)
-``test-top-classes`` seed 4      56, 301, 1,248 (66 cut by the budget,   equal
-                                 11 assured grants cut, 5 bursts
-                                 deferred)
-``test-top-classes`` seed 5      32, 164, 420 (39 cut by the budget, at  equal
-                                 most 52 states)
-``test-top-classes-cap``         28, 74, 192 (357 grants deferred at     equal
-                                 the cap, at most 4 maps in a row)
-``test-top-classes-cap`` seed 2  25, 63, 178 (343 deferred, at most 3    equal
+``test-top-mixed-default``       15, 24, 61                              equal
+``test-top-onu256-mixed``        15, 24, 61                              equal
+``test-top-alloc2048-mixed``     15, 24, 61                              equal
+``test-top-traffic``             10, none                                equal
+``test-top-bwa``                 25, 24, 48 (Teqd 3), at each rate       equal
+``test-top-classes``             34, 169, 555 (60 shares cut by the      equal
+                                 budget, 5 assured grants cut, 4 bursts
+                                 deferred, at most 24 states)
+``test-top-classes`` seed 2      33, 163, 395 (50 cut by the budget, 17  equal
+                                 assured grants cut, at most 20 states)
+``test-top-classes`` seed 3      36, 158, 320 (30 cut by the budget, 11  equal
+                                 assured grants cut, at most 40 states)
+``test-top-classes`` seed 5      29, 162, 590 (13 cut by the budget, at  equal
+                                 most 4 states)
+``test-top-classes-cap``         19, 76, 221 (61 grants deferred at the  equal
+                                 cap, at most 1 map in a row)
+``test-top-classes-cap`` seed 2  19, 76, 269 (144 deferred, at most 2    equal
                                  in a row)
-``test-top-classes-cap`` seed 3  29, 77, 210 (288 deferred, at most 3    equal
+``test-top-classes-cap`` seed 3  19, 73, 249 (104 deferred, at most 1    equal
                                  in a row)
 ================================ ======================================= ======
+
+Seed 4 of ``classes`` draws a table that the commit check must refuse, and
+the allocator does (STATUS 0x0C). Its ONUs with 2 and 3 fixed bursts have
+first regions that span 13,642 units, so burst 1 of the one with three
+starts at 35,868 and ends 621 units past the start of burst 1 of the other
+at 39,062 (*Commit check* in the interface specification). The test draws
+sizes and burst counts without the placement rule, so it stops with "the
+block could not be configured". About 3% of the generator's draws break the
+rule in this way, checked by a script written from the specification.
 
 Two variants of the model were run to see that the comparison can fail:
 with one more unit of weight per allocation, ``mixed`` differs from map 6 on
@@ -395,7 +395,7 @@ Target                 Runs
                        ``test-top-classes-cap`` runs ``classes_cap``, in
                        which each fixed ONU has a flow of 50 to 300 words
                        and nine or ten size-0 flows, all in eight bursts, so
-                       the fixed structures leave 8 of the 256 for quiet
+                       the fixed structures leave 16 of the 256 for quiet
                        sub-windows and dynamic grants, and backlogs stay
                        at 1 to 3 frames. At least one dynamic grant must be
                        deferred at the cap
