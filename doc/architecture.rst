@@ -86,11 +86,11 @@ end codewords by forced stops (over half of them at 566 cycles and P = 2,
 counted in LOST. For example, 64 one-codeword bursts of about 1,700 coded
 bytes packed into three quarters of a frame arrive about 520 cycles apart,
 faster than P = 2 decodes them (a steady stream 518 cycles apart forced
-1,816 of 2,000 codewords, ``dec-load-p2-hard-12``). The allocator does not limit this, so software
-that builds the allocation table for a P = 2 or P = 4 build must keep the
-spacing. Mixed lengths back to back at 10 Gb/s and P = 2 also dropped
-one codeword in 2,000 (``dec-load-p2-mixed``). The *LDPC decoder* document
-gives all the runs.
+1,816 of 2,000 codewords, ``dec-load-p2-hard-12``). The allocator does not
+limit this, so software that builds the allocation table for a P = 2 or
+P = 4 build must keep the spacing. Mixed lengths back to back at 10 Gb/s and
+P = 2 also dropped one codeword in 2,000 (``dec-load-p2-mixed``). The *LDPC
+decoder* document gives all the runs.
 
 Cells are 64 bytes. ``DSQ_CELLS`` of 8,192 is the 512 KiB queue buffer.
 ``USR_CELLS`` of 65,536 is a 4 MiB reassembly buffer: it holds one open frame
