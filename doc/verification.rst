@@ -169,8 +169,9 @@ first regions that span 13,642 units, so burst 1 of the one with three
 starts at 35,868 and ends 621 units past the start of burst 1 of the other
 at 39,062 (*Commit check* in the interface specification). The test draws
 sizes and burst counts without the placement rule, so it stops with "the
-block could not be configured". About 3% of the generator's draws break the
-rule in this way, checked by a script written from the specification.
+block could not be configured". The table was printed from a copy of the
+testbench and checked against the rule by a script written from the
+specification. Neither copy nor script is kept.
 
 Two variants of the model were run to see that the comparison can fail:
 with one more unit of weight per allocation, ``mixed`` differs from map 6 on
