@@ -454,7 +454,9 @@ Signal                    Width Meaning
 ========================= ===== ===============================================
 rng_quiet_req             1     Ranging asks for a quiet window, held until
                                 ``bwa_quiet_ack``
-rng_quiet_units           18    Window length in units, up to 156,250 (250 us)
+rng_quiet_units           18    Window length in units, limited by the
+                                allocator (*Quiet windows* in the *Bandwidth
+                                allocator* unit document)
 rng_quiet_rate            1     Rate of the window's sub-windows (1 for
                                 25 Gb/s), stable while the request is up
 bwa_quiet_ack             1     Pulse: the window's first sub-window is

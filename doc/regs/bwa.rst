@@ -27,7 +27,9 @@ Offset  Name           Type Description
                             POLL_PERIOD, maps between polls of an idle
                             allocation (0: no polls)
 0x028   QUIET          RW   Write with bit 31 set to ask for a quiet window of
-                            bits 17:0 units. Reads bit 31 as 1 while the
+                            bits 17:0 units. Lengths above 156,250 (250 us)
+                            act as 156,250, and 0 gives no window and leaves
+                            bit 29 as it was. Reads bit 31 as 1 while the
                             request waits, bit 30 while a window is in
                             progress, bit 29 when the last software window
                             that ended got no sub-window, and bits 17:0 as the

@@ -11,8 +11,11 @@ Offset  Name             Type Description
                               clear. Reset 0
 0x004   QUIET_PERIOD     RW   Bits 15:0: frames between quiet window requests;
                               values below 8 act as 8. Reset 16
-0x008   QUIET_UNITS      RW   Bits 17:0: quiet window length in units, at most
-                              156,250 (250 us). Reset 156,250
+0x008   QUIET_UNITS      RW   Bits 17:0: quiet window length in units. Values
+                              above 156,250 (250 us) act as 156,250. A value
+                              of 0 gives no window, so ranging's request stays
+                              up and software windows wait until a nonzero
+                              value is written. Reset 156,250
 0x00C   DRIFT_THRESHOLD1 RW   Bits 15:0: drift in bits beyond which a corrected
                               delay is sent, and the largest ranging offset
                               accepted. Reset 8

@@ -462,10 +462,12 @@ sub-window's first unit, which is where the ONUs take the window to start.
 A window that ends without a sub-window (for example one that lies wholly
 under fixed bursts, or whose maps fall back) is not acknowledged, so a
 request that ranging still holds is taken again as a new window at the next
-map start. For a software window the sequencer sets QUIET bit 29 when the
-publication of the window's last map ends, because software's request was
-retired when the window was taken and would otherwise read as done. The bit
-is cleared when a later software window is acknowledged.
+map start. While ranging holds a request of length 0, it is taken again at
+every map start in the same way and a software request waits behind it. For
+a software window the sequencer sets QUIET bit 29 when the publication of
+the window's last map ends, because software's request was retired when the
+window was taken and would otherwise read as done. The bit is cleared when a
+later software window is acknowledged.
 
 A window of *U* units covers [QUIET_START, min(78,125, QUIET_START + *U*))
 in the map that takes it and, while units remain, [0, min(78,125,
@@ -490,7 +492,8 @@ Example. QUIET_START = 60,000 and *U* = 156,250 give [60,000, 78,125) in map
 *m*, the whole of map *m* + 1 and [0, 60,000) in map *m* + 2. With ONU 3's
 regions at [0, 144) and [39,062, 39,206) only, map *m* + 1 has the
 sub-windows [144, 39,062) and [39,206, 78,125), and map *m* + 2 has [144,
-39,062) and [39,206, 60,000).
+39,062) and [39,206, 60,000). A length of 169,011 from QUIET_START = 39,668
+is taken as 156,250 and ends at unit 39,668 of map *m* + 2.
 
 Publication
 -----------
