@@ -50,7 +50,8 @@ Offset  Name           Type Description
                             allocation ID *n* (words below)
 0x30000 ONU[n]         RW   ONU burst profile, shadow bank, 4 bytes per ONU *n*
 0x40000 DEMAND[n]      RO   Demand of allocation ID *n* after the most recent
-                            map, in 8-byte words (bits 23:0)
+                            map, 4 bytes per allocation ID, in 8-byte words
+                            (bits 23:0)
 ======= ============== ==== ====================================================
 
 Allocation entry, at 0x10000 + 16 *n*:
@@ -76,7 +77,10 @@ Bits   Field
 31     Enable
 24     Upstream rate: 0 for 10 Gb/s, 1 for 25 Gb/s
 23:16  Message-slot period in frames; 0 gives no periodic message slot
-11:0   Overhead in units: guard, preamble and delimiter before the start unit
+11:0   Overhead in units: guard, preamble and delimiter before the start unit,
+       at least the aligner's ALLOWANCE plus the delimiter so that the
+       delimiter falls inside its receiver window (*Bandwidth
+       allocator*, *Fixed placement*)
 ====== ================================================================
 
 Unused bits read as 0 and writes to them are ignored. Every table word
@@ -113,7 +117,11 @@ is placed. The 233 units left give the other two a word limit of 0, so
 DYNAMIC reads 0x00020001.
 
 The assured rate and maximum rate are in words per map, and the assured rate
-is ignored for best effort. Only enabled entries of enabled ONUs below
+is ignored for best effort. An assured allocation (class 1) is granted up to
+its assured rate only, so its maximum rate and weight are not used, and in
+the other classes a maximum rate not above the assured grant gives no share.
+Shares are paid from credit, which QUANTUM 0 (its reset value) or a weight
+of 0 never raises. Only enabled entries of enabled ONUs below
 ONU_COUNT get grants. QUANTUM, AGEING, QUIET_START, the quiet rate and
 RANGE_OVERHEAD are read at the start of every map and are not banked. They
 reset to 0, except RANGE_OVERHEAD. A QUIET write

@@ -45,7 +45,8 @@ stays set. ``irq`` is the OR of the bits set in both ALARM and ALARM_MASK.
 ALARM_STATUS shows each input one cycle late. A pulse alarm shows there for
 one cycle only, so software reads those from ALARM.
 
-CONTROL drives ``cfg_teqd`` and ``cfg_hard``. Its other bits read as 0. A
+CONTROL drives ``cfg_teqd`` and ``cfg_hard``. Its other bits read as 0.
+With Teqd 0 ranging refuses ENABLE and freezes activation (ranging CONTROL). A
 write to ID, STATUS, FRAME, CFG_TIMEOUTS or ALARM_STATUS, an unmapped offset,
 a unit number without a unit in the build or a write whose PSTRB is not
 all ones answers PSLVERR and changes nothing. Reads that answer PSLVERR return
