@@ -812,10 +812,9 @@ answers a later window.
 The allocator acknowledges every window it places, whether ranging or
 software (QUIET) asked for it, with the frame and first unit of the window's
 first sub-window (``bwa_quiet_ack``). It takes a length above 156,250 units
-(250 us) as 156,250, and a length of 0 gives no window, so a ranging request
-of length 0 is never acknowledged and holds back software's windows (*Quiet
-windows* in the *Bandwidth allocator* unit document). Each ranging window has one rate, which
-ranging chooses by its QUIET_RATE register and passes with its request.
+(250 us) as 156,250, and a length of 0 gives no window (*Quiet windows* in
+the *Bandwidth allocator* unit document). Each ranging window has one rate,
+which ranging chooses by its QUIET_RATE register and passes with its request.
 An acknowledgment that comes while ranging's own request is up also answers
 that request.
 
